@@ -1,0 +1,36 @@
+#!/usr/bin/env bash
+# =============================================================================
+# sim_cocotb.sh  Run one cocotb test module in the simulator
+# =============================================================================
+# Usage: sim_cocotb.sh FILELIST TOPLEVEL MODULE OUTDIR SEED [EXTRA SIM ARGS]
+set -euo pipefail
+
+filelist=$(realpath "$1")
+toplevel=$2
+module=$3
+outdir=$4
+seed=$5
+shift 5
+
+mkdir -p "$outdir"
+outdir=$(realpath "$outdir")
+root=$(cd "$(dirname "$0")/.." && pwd)
+
+export COCOTB_TEST_MODULES=$module
+export COCOTB_TOPLEVEL=$toplevel
+export COCOTB_RANDOM_SEED=$seed
+export COCOTB_RESULTS_FILE=$outdir/results.xml
+export PYGPI_PYTHON_BIN
+PYGPI_PYTHON_BIN=$(command -v python3)
+export GPI_USERS
+GPI_USERS="$(cocotb-config --libpython);$(cocotb-config --pygpi-entry-point)"
+export PYTHONPATH="$root/dv:$root/dv/tests${PYTHONPATH:+:$PYTHONPATH}"
+
+rm -f "$outdir/results.xml"
+cd "$outdir"
+poppy sim --timescale 1ns/1ps -f "$filelist" --top "$toplevel" --seed "$seed" \
+  -vpi "$(cocotb-config --lib-name-path vpi icarus)" "$@" > "$outdir/sim.log" 2>&1 || {
+  echo "simulator exited with an error for $module (see $outdir/sim.log)"
+  tail -20 "$outdir/sim.log"
+  exit 1
+}

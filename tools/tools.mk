@@ -1,0 +1,14 @@
+# =============================================================================
+# tools.mk  Team tool commands used by the Makefile
+# =============================================================================
+
+# Simulator: cocotb test module runner (one module a call)
+SIM_COCOTB := $(CURDIR)/tools/sim_cocotb.sh
+
+# Simulator: plain SystemVerilog testbench with assertions
+SIM_SV      = poppy sim --timescale 1ns/1ps -f $(1) --top $(2) --seed $(3)
+
+# Elaboration check: latches, loops, undriven and multiply driven nets
+ELAB_CHECK  = gatesyn lint --top $(2) --rules chip --no-latches --blackbox kh_clkgate -f $(1)
+
+TOOL_VERSIONS := poppy --version; gatesyn --version
