@@ -1,0 +1,62 @@
+# =============================================================================
+# Makefile  Lint, test, elaboration and model targets
+# =============================================================================
+
+include tools/tools.mk
+
+BUILD      := build
+RTL_F      := rtl/kh_hnf.f
+TOP        := kh_hnf
+TB_F       := dv/tb/kh_tb.f
+TB_TOP     := kh_tb
+SEED       ?= 1
+TESTS      ?= $(sort $(basename $(notdir $(wildcard dv/tests/test_*.py))))
+LINT_FLAGS := --lint-only -Wall -Wno-DECLFILENAME --top-module $(TOP)
+
+.PHONY: all lint test elab model tool-versions clean
+
+all: lint test elab
+
+# -----------------------------------------------------------------------------
+# Lint: both shipped builds, Verilator and slang
+# -----------------------------------------------------------------------------
+
+lint:
+	verilator $(LINT_FLAGS) -f $(RTL_F)
+	verilator $(LINT_FLAGS) -DKH_CFG_REDUCED -f $(RTL_F)
+	slang --top $(TOP) -f $(RTL_F)
+	slang --top $(TOP) -DKH_CFG_REDUCED -f $(RTL_F)
+
+# -----------------------------------------------------------------------------
+# Tests: every cocotb module under dv/tests, then one verdict
+# -----------------------------------------------------------------------------
+
+TEST_RESULTS := $(addprefix $(BUILD)/test/,$(addsuffix /results.xml,$(TESTS)))
+
+test: $(TEST_RESULTS)
+	python3 dv/check_results.py --known dv/known_failures.txt $(TEST_RESULTS)
+
+$(BUILD)/test/%/results.xml: FORCE
+	-$(SIM_COCOTB) $(TB_F) $(TB_TOP) $* $(BUILD)/test/$* $(SEED)
+
+FORCE:
+
+# -----------------------------------------------------------------------------
+# Elaboration check
+# -----------------------------------------------------------------------------
+
+elab:
+	$(call ELAB_CHECK,$(RTL_F),$(TOP))
+
+# -----------------------------------------------------------------------------
+# Protocol models, outside CI
+# -----------------------------------------------------------------------------
+
+model:
+	bash model/run_models.sh
+
+tool-versions:
+	$(TOOL_VERSIONS)
+
+clean:
+	rm -rf $(BUILD)
