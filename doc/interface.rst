@@ -679,3 +679,931 @@ their ingress FIFOs, never lost or retried, and are admitted once the sweep
 has finished. Responses and data have no transaction to match at that time.
 An APB access in the first cycle after reset completes normally. SYSCOACK is
 not raised before the sweep has finished.
+
+5 Requests and admission
+========================
+
+5.1 Accepted requests
+---------------------
+
+The table below gives, per opcode, the ports it may come from, the value
+``snoopable`` must have, the legal sizes, whether CompAck is required and
+the admission lane. A partial request (size below 6) must have its address
+aligned to 2\ :sup:`size` bytes. A full-line request must have size 6 and a
+64-byte aligned address.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 10 10 14 14 8
+
+   * - Opcode
+     - Ports
+     - Snoopable
+     - Sizes
+     - CompAck
+     - Lane
+   * - ReadNoSnp
+     - RN-F, RN-I
+     - 0
+     - 0 to 6
+     - optional
+     - 0
+   * - ReadOnce
+     - RN-F, RN-I
+     - 1
+     - 0 to 6
+     - optional
+     - 0
+   * - ReadClean, ReadShared, ReadNotSharedDirty, ReadUnique
+     - RN-F
+     - 1
+     - 6
+     - required
+     - 0
+   * - CleanUnique, MakeUnique
+     - RN-F
+     - 1
+     - 6
+     - required
+     - 1
+   * - Evict, WriteBackFull, WriteCleanFull
+     - RN-F
+     - 1
+     - 6
+     - none
+     - 1
+   * - WriteNoSnpFull
+     - RN-F, RN-I
+     - 0
+     - 6
+     - none
+     - 0
+   * - WriteNoSnpPtl
+     - RN-F, RN-I
+     - 0
+     - 0 to 6
+     - none
+     - 0
+   * - WriteUniqueFull
+     - RN-F, RN-I
+     - 1
+     - 6
+     - none
+     - 0
+   * - WriteUniquePtl
+     - RN-F, RN-I
+     - 1
+     - 0 to 6
+     - none
+     - 0
+   * - CleanShared, CleanInvalid, MakeInvalid
+     - RN-F, RN-I
+     - 1
+     - 6
+     - none
+     - 0
+   * - AtomicStore, AtomicLoad
+     - RN-F, RN-I
+     - 1
+     - 0 to 3
+     - none
+     - 0
+   * - AtomicSwap
+     - RN-F, RN-I
+     - 1
+     - 0 to 5
+     - none
+     - 0
+   * - AtomicCompare
+     - RN-F, RN-I
+     - 1
+     - 1 to 5
+     - none
+     - 0
+
+An AtomicCompare of size ``s`` carries a compare value and a swap value of
+2\ :sup:`s-1` bytes each, and its address must be aligned to 2\ :sup:`s-1`.
+
+"Optional" CompAck means that a ReadNoSnp or ReadOnce with ``exp_comp_ack``
+set is held until its CompAck arrives, and one with it clear releases after
+its last data beat. ``exp_comp_ack`` is ignored on every opcode that is not
+a read. A required CompAck that is missing (``exp_comp_ack`` clear) is logged
+as ``EVT_ERR_NO_COMP_ACK`` and the request is completed normally without
+waiting for one. The requester must then not send a CompAck.
+
+A write request writes exactly the bytes whose ``be`` bits are set in its
+data. For a partial write, ``be`` bits outside the window
+[``addr``, ``addr`` + 2\ :sup:`size`) must be clear.
+
+5.2 Bad requests
+----------------
+
+The requests below are bad and are completed at admission without a tracker
+entry and without any memory access or snoop:
+
+* an opcode not allowed for the port type, or an opcode of 23 or more,
+* a ``snoopable`` value that disagrees with the table of section 5.1,
+* a size outside the legal range or a misaligned address,
+* a request with ``allow_retry`` clear that does not use a granted protocol
+  credit of its ``pcrd_type`` (logged as ``EVT_ERR_NO_PCRD``).
+
+A bad request receives one RSP flit, ``RSP_COMP`` with ``resp_err`` NDERR,
+the request's ``txn_id``, ``dbid`` 0 and ``resp`` 0. The first three kinds
+are logged as ``EVT_ERR_BAD_REQ``. The requester sends no data for a bad
+write and no CompAck for any bad request, and accepts the Comp in place of
+CompData for a bad read. A request code 0 flit on the REQ channel is a credit
+return, not a bad request.
+
+5.3 QoS classes
+---------------
+
+A request is in the high class when its ``qos`` is at least
+``QOS_HIGH_MIN`` (reset 8), and in the low class otherwise. A credited resend
+takes its class from ``pcrd_type``, whatever its ``qos``.
+
+The low class may hold at most ``NUM_TRK - HIGH_RESERVE`` tracker entries
+(reset reserve 4), counting both allocated entries and entries reserved for
+low-class credits. The high class may use any free entry. Among the requests
+presented in a cycle, high is served before low and ports within a class are
+served round-robin. Every ``LOW_GRANT_PERIOD``-th freed entry (reset 4) is
+given to a waiting or owed low-class request when one exists, so the low
+class is never starved by sustained high-class traffic. Each lane allocates
+at most one entry per cycle.
+
+5.4 Retry and protocol credits
+------------------------------
+
+A request with ``allow_retry`` set that cannot be given an entry receives
+``RSP_RETRY_ACK`` with its ``txn_id`` and ``pcrd_type`` set to its class, and
+the port is then owed one credit of that class. RetryAck is issued by its own
+picker and never takes an allocation slot. Whether a given request is retried
+depends on the timing of other traffic, and the testbench must accept either
+outcome for any request that arrives while the tracker is busy. A request
+that arrives while the tracker is empty and no credit is owed is never
+retried.
+
+When an entry becomes free and a class is owed credits, the entry is reserved
+for that class and ``RSP_PCRD_GRANT`` (``txn_id`` 0, ``pcrd_type`` the class)
+is sent to the next owed port of that class, round-robin over ports. A port
+receives at most as many grants of a class as it received RetryAcks of that
+class. The RN resends a request of that class with ``allow_retry`` clear and
+``pcrd_type`` equal to the class. The credit belongs to the port and class,
+not to the retried transaction, so the RN may spend it on any request of
+that class. A credited resend takes the reserved entry and is never retried.
+An RN must eventually spend every credit it is granted, because the entry
+stays reserved until it does.
+
+A retried request has no effect. Its place in the order of its line is taken
+when it is resent and allocated.
+
+5.5 Serialization
+-----------------
+
+The tracker serializes requests per 64-byte line. At most one transaction is
+active on a line at a time, whether a request or a back-invalidation, and
+requests to a line become active in the order they were allocated. Every
+opcode takes part, including non-snoopable ReadNoSnp and WriteNoSnp. When
+both lanes allocate requests to the same line in one cycle, the lane 0
+request is the older. Allocation order across ports within a cycle, and
+across cycles for requests arriving on different ports, is not otherwise
+specified.
+
+A transaction stays active until it releases. It releases when all of the
+following hold: its completion has been sent, its CompAck has arrived if one
+is expected, every line buffer it owns has drained, every SN-F write it
+issued has received its Comp, and every snoop it sent has been answered. A
+read that expects CompAck therefore holds its line until CompAck, so no snoop
+for the line reaches the requester before its data or Comp.
+
+Requests to different lines are not ordered with each other, except the
+ordered writes of an RN-I stream (section 6.12).
+
+6 Transaction flows
+===================
+
+6.1 Common rules
+----------------
+
+The messages of every flow use the fields below. Fields not listed are zero.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Message
+     - Fields
+   * - Comp, CompData, DBIDResp, CompDBIDResp, ReadReceipt to a requester
+     - ``src_id`` 12, ``tgt_id`` requester, ``txn_id`` of the request,
+       ``dbid`` the context. CompData also has ``home_nid`` 12, the
+       resulting state in ``resp`` and the line in two beats.
+   * - CompAck from a requester
+     - RSP ``txn_id`` equal to the ``dbid`` of the CompData or Comp it
+       acknowledges, ``tgt_id`` 12
+   * - Write data from a requester
+     - ``txn_id`` equal to the ``dbid`` of its DBIDResp or CompDBIDResp,
+       ``tgt_id`` 12, ``DAT_CB_WR_DATA`` for WriteBackFull and
+       WriteCleanFull, ``DAT_NCB_WR_DATA`` otherwise
+   * - Snoop
+     - ``src_id`` 12, ``txn_id`` the context, ``addr`` the line
+   * - Snoop response
+     - ``RSP_SNP_RESP`` or two ``DAT_SNP_RESP_DATA`` beats, ``txn_id`` of
+       the snoop, ``tgt_id`` 12, the snooped node's new state and
+       ``pass_dirty`` in ``resp``
+   * - Request to an SN-F
+     - ``src_id`` 12, ``txn_id`` a slot number (0 to 31) not in use on that
+       port, ``addr`` the line with bits [5:0] zero, ``size`` 6,
+       ``snoopable`` 0, ``allow_retry`` 0. A far atomic carries the
+       requester's ``addr``, ``size``, ``amo_op`` and ``endian``.
+       ``qos`` and ``mem_attr`` are not specified.
+   * - Read data from an SN-F
+     - Two ``DAT_COMP_DATA`` beats with the slot as ``txn_id``, in either
+       order, with ``resp_err`` and ``poison``
+   * - Write responses from an SN-F
+     - ``RSP_COMP_DBID_RESP``, or ``RSP_DBID_RESP`` and ``RSP_COMP`` in
+       either order, all with the slot as ``txn_id`` and the SN-F's own
+       ``dbid``
+   * - Write data to an SN-F
+     - Two ``DAT_NCB_WR_DATA`` beats, ``tgt_id`` the SN-F node, ``txn_id``
+       the SN-F's ``dbid``, ``be`` set on the bytes written, ``poison``
+
+An SN-F never answers with RetryAck and never sends ReadReceipt. A slot is
+reused only after its transaction has finished (both read beats received, or
+the write's Comp received and its data sent).
+
+Memory reads are always whole-line ReadNoSnp. A read that may be served from
+memory issues a speculative ReadNoSnp when it is allocated, before its
+lookup. Its data goes straight to the requester (direct memory transfer,
+DMT) when the flow confirms it, into a line buffer when the flow needs the
+line, or is discarded when a snoop supplies the line. The SN-F may therefore
+see a read whose data is discarded, and may see more than one read of a line
+for one request (section 8). DMT beats reach the requester in the order the
+SN-F returned them, as CompData from the home node with the SN-F's
+``resp_err`` and ``poison``.
+
+A flow needs at most one data-carrying snoop response, because at most one
+RN-F can hold a line in UC or UD. When a snoop response carries data, the
+line is taken from it and any memory data for the line is discarded. Dirty
+data passed to the home node (``pass_dirty`` set) is written to memory with
+WriteNoSnpFull, and the transaction waits for that write's Comp before it
+releases, unless the data is handed on to the requester as UD.
+
+6.2 Snoop filter results
+------------------------
+
+Every snoopable request looks up the SF once it is active. The flow, the
+snoops and the new SF entry depend on the lookup result as given in the
+table below. "Own" is the requester's presence bit and "other" means the
+single U holder is not the requester. Snoop targets are the presence vector,
+masked by the connected RN-Fs, without the requester. Atomics are the
+exception and include the requester (section 6.10).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 13 20 30 17
+
+   * - Request
+     - SF result
+     - Snoop
+     - Data and completion
+     - SF after
+   * - ReadNoSnp
+     - no lookup
+     - none
+     - DMT, CompData I
+     - unchanged
+   * - ReadOnce
+     - miss, S, U own
+     - none
+     - DMT, CompData I
+     - unchanged
+   * - ReadOnce
+     - U other
+     - SnpOnce
+     - snoop data: CompData I from it, memory written if passed dirty.
+       No data: DMT, CompData I
+     - unchanged
+   * - ReadClean, ReadShared, ReadNotSharedDirty
+     - miss, U own
+     - none
+     - DMT, CompData UC
+     - U own
+   * - same
+     - S
+     - none
+     - DMT, CompData SC
+     - S, own added
+   * - same
+     - U other
+     - SnpNotSharedDirty
+     - snoop data: CompData SC from it, memory written if passed dirty.
+       No data: DMT, CompData SC
+     - S, owner and own
+   * - ReadUnique
+     - miss, U own
+     - none
+     - DMT, CompData UC
+     - U own
+   * - ReadUnique
+     - S
+     - SnpCleanInvalid
+     - after every response, DMT, CompData UC
+     - U own
+   * - ReadUnique
+     - U other
+     - SnpUnique
+     - passed-dirty data: CompData UD with ``pass_dirty``, no memory
+       write. Clean data: CompData UC from it. No data: DMT, CompData UC
+     - U own
+   * - CleanUnique
+     - any
+     - SnpCleanInvalid
+     - passed-dirty data written to memory, then Comp UC
+     - U own
+   * - MakeUnique
+     - any
+     - SnpMakeInvalid
+     - Comp UC
+     - U own
+   * - Evict
+     - any
+     - none
+     - Comp I
+     - own cleared
+   * - WriteBackFull
+     - any
+     - none
+     - CompDBIDResp. UD data with ``pass_dirty`` written to memory
+     - own cleared
+   * - WriteCleanFull
+     - any
+     - none
+     - CompDBIDResp. Data with ``pass_dirty`` written to memory
+     - unchanged
+   * - WriteNoSnpFull, WriteNoSnpPtl
+     - no lookup
+     - none
+     - DBIDResp, write to memory, Comp
+     - unchanged
+   * - WriteUniqueFull
+     - any
+     - SnpMakeInvalid
+     - DBIDResp, WriteNoSnpFull, Comp
+     - invalid
+   * - WriteUniquePtl
+     - any
+     - SnpCleanInvalid
+     - DBIDResp, merge or WriteNoSnpPtl, Comp
+     - invalid
+   * - CleanShared
+     - any
+     - SnpCleanShared
+     - passed-dirty data written to memory, then Comp I
+     - unchanged
+   * - CleanInvalid
+     - any
+     - SnpCleanInvalid
+     - passed-dirty data written to memory, then Comp I
+     - invalid
+   * - MakeInvalid
+     - any
+     - SnpMakeInvalid
+     - Comp I
+     - invalid
+   * - Atomics
+     - any
+     - SnpUnique, requester included
+     - section 6.10
+     - invalid
+   * - Back-invalidation
+     - victim
+     - SnpCleanInvalid
+     - passed-dirty data written to memory
+     - already replaced
+
+A lookup that finds no entry where a snoop is listed sends no snoop. "SF
+after" is decided by the lookup alone. A presence bit may outlive the copy
+it covers (silent eviction, or a snoop that left the node in I), and the
+testbench must accept the extra snoops this causes. When forwarding snoops
+are built (section 6.8), the three "U other" read rows use them instead.
+
+A lookup in a set recorded as damaged (section 11.2) that finds no entry is a
+damaged-set miss. It is treated as a U hit held by every connected RN-F, and
+the read rows change as follows. ReadOnce, ReadClean, ReadShared and
+ReadNotSharedDirty send SnpCleanInvalid, and ReadUnique sends SnpUnique, to
+every connected RN-F except the requester. Data returned by the snoop is the
+line, and it is written to memory when passed dirty. The requester receives
+CompData I (ReadOnce) or UC (the others) from it, or by DMT when no data
+returns, except that ReadUnique receives passed-dirty data as UD without a
+memory write. The SF afterwards is U own, or unchanged for ReadOnce. No
+forwarding snoop is used on a damaged-set miss. The other requests behave as
+in the table, with every connected RN-F (except the requester) as their
+targets.
+
+6.3 ReadNoSnp and ReadOnce
+--------------------------
+
+A ReadOnce that misses runs as follows:
+
+1. The RN sends ReadOnce to the home node, which allocates an entry and
+   issues a speculative ReadNoSnp to the SN-F of the line.
+2. The lookup finds no U holder other than the requester. The flow confirms
+   the read.
+3. The SN-F returns two CompData beats. They are passed to the requester as
+   CompData I.
+4. If ``exp_comp_ack`` is set the requester sends CompAck and the entry
+   releases on it. Otherwise the entry releases after the last beat.
+
+A ReadNoSnp runs the same steps with no lookup. A ReadOnce that finds a U
+holder other than the requester runs these steps:
+
+1. The home node sends SnpOnce to the owner. The speculative read is still
+   outstanding.
+2. The owner answers. With data, the speculative read is cancelled and its
+   data discarded, and the home node sends CompData I built from the snoop
+   data. Passed-dirty data is also written to memory. Without data, the
+   speculative read is confirmed and the requester receives it by DMT.
+3. The entry releases as for the miss, and after the memory write's Comp if
+   there was one.
+
+6.4 ReadClean, ReadShared and ReadNotSharedDirty
+------------------------------------------------
+
+These three reads differ only in the RN-F's own use of the line, and the home
+node treats them alike:
+
+1. The RN-F sends the read with ``exp_comp_ack`` set. The home node
+   allocates an entry and issues a speculative ReadNoSnp.
+2. On a miss, or a U hit on the requester itself, the read is confirmed and
+   the requester receives CompData UC by DMT. The SF becomes U own.
+3. On an S hit, the read is confirmed and the requester receives CompData SC
+   by DMT. The requester is added to the S entry.
+4. On a U hit on another RN-F, the home node sends SnpNotSharedDirty to the
+   owner. A data response supplies CompData SC from the line buffer, the
+   speculative read is cancelled, and passed-dirty data is written to
+   memory. A response without data confirms the read, and the requester
+   receives CompData SC by DMT. The SF becomes S with the owner and the
+   requester.
+5. The requester sends CompAck. The entry releases once CompAck and any
+   memory write Comp have arrived.
+
+6.5 ReadUnique, CleanUnique and MakeUnique
+------------------------------------------
+
+ReadUnique runs these steps:
+
+1. The RN-F sends ReadUnique with ``exp_comp_ack`` set. The home node
+   allocates an entry and issues a speculative ReadNoSnp.
+2. On a miss or a U hit on the requester, the read is confirmed and
+   CompData UC goes to the requester by DMT.
+3. On an S hit, SnpCleanInvalid goes to every other holder. Once every
+   response has arrived the read is confirmed and CompData UC goes to the
+   requester by DMT.
+4. On a U hit on another RN-F, SnpUnique goes to the owner. Passed-dirty
+   data is sent to the requester as CompData UD with ``pass_dirty`` set and
+   memory is not written. Clean data is sent as CompData UC. In both cases
+   the speculative read is cancelled. A response without data confirms the
+   read, and CompData UC goes to the requester by DMT.
+5. The requester sends CompAck and the entry releases. The SF is U own.
+
+CleanUnique is sent from SC, or from I after the RN-F lost its copy (section
+8). It runs these steps:
+
+1. The RN-F sends CleanUnique with ``exp_comp_ack`` set.
+2. SnpCleanInvalid goes to every holder other than the requester.
+3. Passed-dirty data from a response is written to memory, and the home node
+   waits for that write's Comp.
+4. The home node sends Comp UC. The SF is U own.
+5. The requester sends CompAck and the entry releases.
+
+An RN-F whose copy was invalidated by a snoop while its CleanUnique waited
+ends in I after the Comp, and must issue ReadUnique to obtain the line.
+
+MakeUnique runs the same steps with SnpMakeInvalid, whose responses never
+carry data, and with no memory write. The RN-F must then write the whole
+line.
+
+6.6 CopyBacks and Evict
+-----------------------
+
+A WriteBackFull, following AMBA CHI write and atomic flows, section 5.3.3,
+runs as follows:
+
+1. The RN-F sends WriteBackFull.
+2. Once the request is active on its line, the home node sends CompDBIDResp.
+   The requester's presence bit is cleared in the SF.
+3. The RN-F sends two ``DAT_CB_WR_DATA`` beats whose ``resp`` is the state
+   it holds when CompDBIDResp arrives. UD with ``pass_dirty`` is written to
+   memory with WriteNoSnpFull. UC or SC data is not written. Data with state
+   I is dropped.
+4. The SN-F answers with CompDBIDResp, or DBIDResp and Comp, and the home
+   node sends the two data beats.
+5. The entry releases when the data has arrived and, for a memory write,
+   the SN-F's Comp has arrived.
+
+CompDBIDResp is never sent before the CopyBack is the active transaction on
+its line. A WriteCleanFull runs the same steps, writes data that carries
+``pass_dirty``, and leaves the SF unchanged, because the RN-F keeps its copy
+clean. An Evict receives Comp I once it is active, and clears the
+requester's presence bit.
+
+6.7 WriteNoSnp and WriteUnique
+------------------------------
+
+WriteNoSnpFull and WriteNoSnpPtl, following AMBA CHI write and atomic flows,
+section 5.3.1, run as follows:
+
+1. The RN sends the write. The home node allocates an entry.
+2. Once a line buffer is allocated, the home node sends DBIDResp. Comp is
+   not merged with it.
+3. The RN sends two ``DAT_NCB_WR_DATA`` beats.
+4. Once the request is active, the home node sends WriteNoSnpFull, or
+   WriteNoSnpPtl for a partial write, to the SN-F with the requester's byte
+   enables.
+5. The SN-F answers, and the home node sends the data.
+6. After the SN-F's Comp the home node sends Comp to the requester, carrying
+   the SN-F's ``resp_err``, and the entry releases.
+
+WriteUniquePtl, following AMBA CHI write and atomic flows, section 5.3.2,
+runs these steps:
+
+1. The RN sends WriteUniquePtl. The home node allocates an entry and, once a
+   buffer is allocated, sends DBIDResp.
+2. Once active, the home node sends SnpCleanInvalid to every holder other
+   than the requester.
+3. The holders answer. A UD holder sends ``SnpRespData`` I with
+   ``pass_dirty``.
+4. The RN sends its data. When dirty snoop data arrived, the requester's
+   bytes are merged over it and the line is written with WriteNoSnpFull.
+   Otherwise clean snoop data is discarded and the home node writes the
+   requester's bytes with WriteNoSnpPtl.
+5. The SN-F answers and the home node sends the data.
+6. After the SN-F's Comp, the home node sends Comp and the entry releases.
+   The SF entry is invalid.
+
+WriteUniqueFull runs the same steps with SnpMakeInvalid and always writes
+the requester's line with WriteNoSnpFull. An RN-F sends WriteUnique only for
+a line it holds in I.
+
+6.8 Direct cache transfer
+-------------------------
+
+Direct cache transfer (DCT) is not in the first build. Until it is, the
+"U other" read rows use the snoops of section 6.2. Once built, a ReadOnce,
+ReadClean, ReadShared, ReadNotSharedDirty or ReadUnique that finds a single
+U holder other than the requester, outside a damaged set, runs these steps:
+
+1. The home node sends the forwarding snoop to the owner with ``fwd_nid``
+   the requester and ``fwd_txn_id`` the request's ``txn_id``. The snoop is
+   SnpOnceFwd for ReadOnce, SnpNotSharedDirtyFwd for the three shared reads
+   and SnpUniqueFwd for ReadUnique. The speculative read stays outstanding.
+2. An owner that forwards sends two ``DAT_COMP_DATA`` beats on its own DAT
+   channel with ``tgt_id`` the requester, ``txn_id`` the request's
+   ``txn_id``, ``dbid`` the snoop's ``txn_id`` and ``home_nid`` 12. The home
+   node passes the beats unchanged to the requester's DAT output, without
+   buffering.
+3. The owner answers the home node with ``RSP_SNP_RESP_FWDED`` (``resp`` its
+   new state, ``fwd_state`` the state it gave), or with two
+   ``DAT_SNP_RESP_DATA_FWDED`` beats when it passes dirty data back. Such
+   data is written to memory.
+4. The speculative read is cancelled, and the requester sends CompAck when
+   the request expects one.
+
+The forwarded states are CompData I for SnpOnceFwd, SC for
+SnpNotSharedDirtyFwd, and UC, or UD with ``pass_dirty``, for SnpUniqueFwd.
+An owner may decline to forward, in particular when its line has crossed its
+own CopyBack. It then answers with a response of the non-forwarding snoop of
+section 7 (no Fwded opcode), and the flow continues as the "U other" row of
+section 6.2 does for that response. A CopyBack that crossed the forward later
+completes with data in state I, which is dropped.
+
+6.9 Cache maintenance
+---------------------
+
+CleanShared, CleanInvalid and MakeInvalid run as follows:
+
+1. The RN sends the request. An RN-F sends CleanShared only for a line it
+   holds in I, SC or UC, and CleanInvalid or MakeInvalid only for a line in
+   I.
+2. Once active, the home node sends SnpCleanShared, SnpCleanInvalid or
+   SnpMakeInvalid to every holder other than the requester.
+3. Passed-dirty data from CleanShared or CleanInvalid is written to memory,
+   and the home node waits for that write's Comp. MakeInvalid discards the
+   line, because its snoop returns no data.
+4. The home node sends Comp I and the entry releases. CleanShared leaves the
+   SF unchanged. CleanInvalid and MakeInvalid leave it invalid.
+
+6.10 Atomics
+------------
+
+Atomics are not in the first build, and are completed as bad requests
+(section 5.2) until they are. Each atomic is executed near, in the home
+node, or far, in the SN-F, as chosen by the atomic region registers (section
+10.3). An atomic that matches no enabled region is near.
+
+The three kinds of data are kept apart in separate line buffers: InitialData
+(the line before the atomic), TxnData (the requester's operand) and NewData
+(the line after it). The requester sends TxnData as two ``DAT_NCB_WR_DATA``
+beats with ``be`` set on its operand bytes. The snoop targets are every
+holder, the requester included, and the snoop is SnpUnique. An RN-F must
+answer a snoop to a line while its own atomic to that line is outstanding.
+
+A near AtomicLoad, AtomicSwap or AtomicCompare, following AMBA CHI write and
+atomic flows, section 5.4.1, runs as follows:
+
+1. The RN sends the atomic. The home node allocates an entry and its three
+   line buffers, sends DBIDResp, and may issue a speculative ReadNoSnp.
+2. Once active, the home node sends SnpUnique to every holder.
+3. A UD holder answers ``SnpRespData`` I with ``pass_dirty``, and that data
+   is the InitialData. Other holders answer ``SnpResp`` I. When no response
+   carries data, the InitialData is the memory line, read speculatively or
+   read after the lookup.
+4. Once every snoop response and the InitialData are in, the home node sends
+   CompData I carrying the InitialData as two beats. The requester must not
+   cache it.
+5. The requester sends TxnData.
+6. With InitialData and TxnData, the home node computes NewData and writes
+   the whole line to the SN-F with WriteNoSnpFull. Speculative data that a
+   snoop made unnecessary is discarded.
+7. The entry releases after the SN-F's Comp. The SF entry is invalid.
+
+A near AtomicStore, following section 5.4.2 of the same document, runs the
+same steps, except that the completion is a Comp without data. When the
+lookup finds no snoop target, Comp is merged with DBIDResp into one
+CompDBIDResp sent once the lookup is done. Otherwise DBIDResp is sent first
+and Comp once every snoop response has arrived.
+
+A far atomic, following section 5.4.3 of the same document, runs as follows:
+
+1. The RN sends the atomic. The home node allocates an entry and its line
+   buffers and sends DBIDResp, or CompDBIDResp for an AtomicStore whose
+   lookup finds no snoop target. No speculative read is issued.
+2. Once active, the home node sends SnpUnique to every holder.
+3. Passed-dirty snoop data is written to the SN-F with WriteNoSnpFull, and
+   the home node waits for its Comp. Clean snoop data is discarded.
+4. The requester sends TxnData.
+5. With the snoop data written and TxnData in, the home node sends the
+   atomic to the SN-F, receives its DBIDResp and sends the TxnData.
+6. For an AtomicStore the SN-F answers Comp, and the home node sends Comp to
+   the requester once every snoop response has arrived, if it has not
+   already. For the other atomics the SN-F returns the InitialData as two
+   CompData beats, and the home node sends them to the requester as
+   CompData I.
+7. The entry releases after the SN-F's Comp or CompData.
+
+The operand of AtomicStore, AtomicLoad and AtomicSwap is the 2\ :sup:`size`
+bytes at ``addr``. AtomicSwap writes TxnData's operand. AtomicLoad and
+AtomicStore apply ``amo_op`` (section 3.1). For AtomicCompare of size ``s``,
+the window is the 2\ :sup:`s` byte aligned block containing ``addr``. The
+compare value is the half of the TxnData window that holds ``addr`` and the
+swap value is the other half. When the memory bytes at ``addr`` equal the
+compare value they are replaced by the swap value, otherwise the line is
+unchanged. With ``endian`` set, the byte at the lowest address is the most
+significant byte of each operand. Bytes of the line outside the operand keep
+their InitialData values.
+
+When any operand byte of InitialData or TxnData is poisoned, every 64-bit
+chunk of NewData that holds an operand byte is poisoned. The other chunks
+keep the poison of InitialData. CompData carries the InitialData with its
+poison.
+
+6.11 Exclusive accesses
+-----------------------
+
+The exclusive monitor is not in the first build. Until it is, ``excl`` is
+ignored and every exclusive request is an ordinary one with ``resp_err`` OK,
+never EXOK.
+
+Once built, one monitor per RN-F port and ``lp_id`` (64 in all) holds a line
+address or nothing. ``excl`` is honoured on ReadClean, ReadShared,
+ReadNotSharedDirty, CleanUnique, ReadNoSnp, WriteNoSnpFull and WriteNoSnpPtl
+from RN-F ports, and ignored on every other opcode and on RN-I ports. The
+rules follow:
+
+* An exclusive read sets the requester's monitor to its line and returns
+  CompData with ``resp_err`` EXOK, unless the data carries DERR.
+* An exclusive CleanUnique or WriteNoSnp passes when the requester's
+  monitor holds its line. A passing request runs its normal flow, completes
+  with ``resp_err`` EXOK and clears every other monitor on the line.
+* A failing exclusive CleanUnique sends no snoop, leaves the SF unchanged and
+  receives Comp SC with ``resp_err`` OK. The RN-F keeps the state it had and
+  must not write.
+* A failing exclusive WriteNoSnp receives DBIDResp as usual. Its data is
+  dropped, no memory write is made, and Comp carries ``resp_err`` OK.
+* Any non-exclusive WriteNoSnp, WriteUnique, ReadUnique, CleanUnique,
+  MakeUnique, MakeInvalid or atomic to a line clears every monitor on it.
+  CopyBacks, Evict, reads, CleanShared and CleanInvalid leave monitors
+  unchanged.
+* A disconnect of an RN-F clears all its monitors, and a reset clears all.
+
+The order in which two exclusive stores to one line pass is their order on
+the line (section 5.5). The first passes if its monitor is set, and the
+second then fails.
+
+6.12 Ordered write streams
+--------------------------
+
+Ordered streams are not in the first build. Until they are, ``order`` and
+``stream_id`` are ignored.
+
+Once built, a WriteNoSnp or WriteUnique from an RN-I with ``order`` set
+belongs to stream (port, ``stream_id``). It does not make its data visible
+before the previous ordered write of its stream has. The SN-F write of a
+later write is issued, its Comp sent and its line released only after the
+earlier write has reached the same point. An RN-I sends the next ordered
+write of a stream only after DBIDResp for the previous one. A ReadNoSnp or
+ReadOnce from an RN-I with ``order`` set receives ``RSP_READ_RECEIPT`` once it
+is allocated, before its data, and the RN-I sends its next ordered read only
+after it. ``order`` on RN-F requests is ignored.
+
+6.13 Back-invalidation
+----------------------
+
+An allocation into a set with no free enabled way evicts the pseudo-LRU way
+(section 13.2) into the victim buffer, and the victim line is then
+serialized like a request. Once the victim is active on its line, the
+back-invalidation runs these steps:
+
+1. The home node sends SnpCleanInvalid, with ``txn_id`` ``NUM_TRK + v``, to
+   every connected RN-F of the victim's presence vector.
+2. Passed-dirty data is written to memory with WriteNoSnpFull and the home
+   node waits for its Comp.
+3. The victim entry is freed and the line passes to the next transaction.
+
+An RN-F answers a back-invalidation as any SnpCleanInvalid. An SN-F error on
+the write is logged (section 11), because no requester is waiting for it.
+
+7 Snoops
+========
+
+7.1 Permitted responses
+-----------------------
+
+An RN-F answers every snoop exactly once, from the state it holds when the
+snoop arrives. The responses the home node accepts for each snoop and state
+are given in the table below. "Resp X" is ``RSP_SNP_RESP`` with state X.
+"Data X" is two ``DAT_SNP_RESP_DATA`` beats with state X, and "PD" means
+``pass_dirty`` is set. The state in the response is the RN-F's state after
+the snoop.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 16 20 30
+
+   * - Snoop
+     - I
+     - SC
+     - UC
+     - UD
+   * - SnpOnce
+     - Resp I
+     - Resp SC
+     - Resp UC, Data UC
+     - Data UD, Data SC PD, Data I PD
+   * - SnpNotSharedDirty
+     - Resp I
+     - Resp SC, Resp I
+     - Resp SC, Data SC, Resp I
+     - Data SC PD, Data I PD
+   * - SnpUnique
+     - Resp I
+     - Resp I
+     - Resp I, Data I
+     - Data I PD
+   * - SnpCleanShared
+     - Resp I
+     - Resp SC, Resp I
+     - Resp UC, Resp I
+     - Data UC PD, Data I PD
+   * - SnpCleanInvalid
+     - Resp I
+     - Resp I
+     - Resp I, Data I
+     - Data I PD
+   * - SnpMakeInvalid
+     - Resp I
+     - Resp I
+     - Resp I
+     - Resp I
+
+The forwarding snoops (section 6.8) accept the responses below in addition
+to those of their non-forwarding snoop. A forward is made only by a UC or UD
+owner.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 32 42
+
+   * - Snoop
+     - UC owner
+     - UD owner
+   * - SnpOnceFwd
+     - RespFwded UC, forwards I
+     - RespFwded UD, forwards I. DataFwded I PD, forwards I
+   * - SnpNotSharedDirtyFwd
+     - RespFwded SC or I, forwards SC
+     - DataFwded SC PD or I PD, forwards SC
+   * - SnpUniqueFwd
+     - RespFwded I, forwards UC
+     - RespFwded I, forwards UD with ``pass_dirty``
+
+7.2 Obligations of an RN-F
+--------------------------
+
+The home node relies on the RN-F behaviour below, and the testbench's RN-F
+models must follow it:
+
+* A read is sent only for a line held in I, except ReadUnique, which may be
+  sent from SC. CleanUnique is sent from SC, MakeUnique from I or SC,
+  WriteBackFull from UC or UD, WriteCleanFull from UD, and Evict from SC or
+  UC. The RN-F moves to I when it sends WriteBackFull or Evict, and to UC
+  when it sends WriteCleanFull, as far as its own accesses are concerned.
+* An RN-F has at most one request outstanding per line.
+* SC and UC lines may be dropped silently. UD lines must be written back.
+* A snoop that arrives while the RN-F has a request outstanding to the line
+  is answered from the RN-F's current state. The home node never snoops a
+  line between the requester's data or Comp and its CompAck.
+* An RN-F accepts snoops and read data without depending on any of its own
+  channels into the home node, other than for the snoop response itself.
+* Before it is connected (SYSCOACK high), an RN-F sends only ReadNoSnp and
+  WriteNoSnp, and before it lowers SYSCOREQ it holds no line and has no
+  snoopable request outstanding.
+
+8 Requests that meet
+====================
+
+The table below gives the outcome wherever requests, snoops or resets can
+meet on one line or one resource. "Free" means either order can be seen and
+the testbench must accept both.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Case
+     - Outcome
+   * - Two requests to one line from different ports
+     - Serialized in allocation order, which is free. The later one
+       becomes active only after the earlier releases, so the earlier's
+       completion (and CompAck, when expected) comes first.
+   * - Two requests to one line from one RN-I
+     - Served in arrival order on that port.
+   * - Lane 0 and lane 1 allocate the same line in one cycle
+     - The lane 0 request is ordered first.
+   * - Requests to different lines
+     - Order free, except the ordered writes of one RN-I stream.
+   * - WriteBackFull or WriteCleanFull crossed by another request's snoop
+     - The RN-F answers the snoop from its current state, then sends its
+       CopyBack data with the state it holds at CompDBIDResp. Data in state
+       I is dropped and memory is not written.
+   * - Evict crossed by a snoop
+     - The RN-F answers Resp I. The Evict completes with Comp I.
+   * - CopyBack crossed by a back-invalidation of its line
+     - Whichever is allocated first is active first. If the
+       back-invalidation is first, its snoop takes the dirty data to
+       memory and the CopyBack later completes with data in state I. If
+       the CopyBack is first and not yet looked up, its lookup may take the
+       victim back and no snoop is sent. Memory ends with the dirty data
+       either way.
+   * - CleanUnique whose copy is invalidated while it waits
+     - It completes with Comp UC, the RN-F ends in I and the SF shows it
+       as U. The RN-F must issue ReadUnique to write the line.
+   * - A read or atomic whose speculative read races its snoop
+     - The requester receives exactly one copy of the line, two beats. The
+       SN-F may see a second ReadNoSnp of the line for the same request,
+       because a read whose first beat was dropped is read again.
+   * - Forwarding snoop meeting the owner's CopyBack
+     - The owner declines (section 6.8), and the line comes from the
+       snoop data or from memory.
+   * - A lookup that needs a victim while the victim buffer is full
+     - The request is delayed until an entry frees. It is never retried or
+       lost.
+   * - A lookup that takes back a victim and itself needs a victim
+     - It places its own victim in the entry it took back in the same
+       cycle, and never waits for a free entry.
+   * - Tracker full
+     - Requests with ``allow_retry`` set are retried (section 5.4).
+       Credited resends always find their reserved entry.
+   * - Line buffers or SN-F slots exhausted
+     - Requests are delayed, never retried. Four buffers and four slots per
+       SN-F port are kept for CopyBack and back-invalidation writes.
+   * - Ingress FIFO full
+     - The requester holds no credit and waits.
+   * - Atomic from an RN-F holding the line
+     - The requester is snooped with SnpUnique and its dirty data is the
+       InitialData.
+   * - Two exclusive stores to one line
+     - The first in line order passes, the second fails.
+   * - Disconnect with snoops outstanding to the node
+     - SYSCOACK falls only after every snoop sent to the node has been
+       answered (section 9.1).
+   * - Way shutdown with lookups in flight to the leaving ways
+     - Every lookup sees either the entry or its back-invalidation, never a
+       stale miss (section 9.2).
+   * - SF error found by a lookup
+     - A corrected error is invisible at the ports. An uncorrectable one
+       makes the lookup a damaged-set miss (section 6.2).
+   * - Home-node reset during traffic
+     - Every transaction is lost (section 4.4). Lines with a write in
+       progress are unknown.
+   * - Request arriving during the SF initialization sweep
+     - Held in the ingress FIFO and admitted after the sweep.
