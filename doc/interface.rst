@@ -1607,3 +1607,454 @@ the testbench must accept both.
        progress are unknown.
    * - Request arriving during the SF initialization sweep
      - Held in the ingress FIFO and admitted after the sweep.
+
+9 Power
+=======
+
+9.1 Coherency connect and disconnect
+------------------------------------
+
+Each RN-F has a SYSCOREQ/SYSCOACK pair. SYSCOACK is low after reset. When
+SYSCOREQ rises, the home node raises SYSCOACK within 8 cycles, or once the
+SF initialization sweep and any clean-up sweep for that node have finished
+if either is running. From then on the node's presence bits count and it is
+snooped.
+
+Disconnect is not in the first build, and the testbench lowers SYSCOREQ only
+across a reset until it is. Once built, it works as follows. When SYSCOREQ
+falls, no new snoop targets the node. Snoops already sent or queued for it
+are still delivered, and SYSCOACK falls once every snoop sent to the node has
+been answered. The node must answer them (with Resp I, since it holds no
+line) until SYSCOACK falls. Its presence bits are masked at once and cleared
+by a background sweep of the SF. SYSCOREQ may rise again only after SYSCOACK
+has fallen, and the reconnect is acknowledged only after that sweep has
+finished.
+
+9.2 Snoop-filter way shutdown
+-----------------------------
+
+Way shutdown is not in the first build, where all 16 ways are on. Once
+built, the SF runs with 16, 8 or 4 ways. With 8 ways, macros 0 and 1 (ways 0
+to 7) are on, and with 4 ways macro 0 (ways 0 to 3). The way count is forced
+by ``SF_WAY_CTRL.WAYS``, or follows the SF occupancy when
+``SF_WAY_CTRL.AUTO`` is set. In automatic mode the SF drops from 16 to 8
+ways when the occupancy falls below ``SHRINK8``, from 8 to 4 below
+``SHRINK4``, and grows from 4 to 8 above ``GROW8`` and from 8 to 16 above
+``GROW16``. One step is taken at a time.
+
+A shrink stops allocation into the leaving ways, then sweeps them. Every
+valid entry found is pushed through the victim buffer and back-invalidated
+(section 6.13), so the ports see SnpCleanInvalid with a victim-buffer
+context. Only then are the ways no longer read, and their macros are placed
+in retention or switched off as ``SF_WAY_CTRL.OFF_SELECT`` selects. A grow
+powers the macros up, and a macro that was off is swept to invalid before
+allocation into it resumes. A lookup in flight during a change finds either
+the entry or the line owned by its back-invalidation. Every finished change
+increments ``CNT_WAY_CHANGE`` and sets ``IRQ_STATUS.WAY_DONE``.
+
+9.3 Clock enables
+-----------------
+
+The home node derives a clock enable for each tracker entry, each line
+buffer and each pipeline. An entry's enable is high only in cycles in which
+its state can change. A sweep is work, and its last row and last
+back-invalidation count as completions. The enables are observed by the
+testbench (section 13.1). The clock gates they drive are added with the
+power manager.
+
+9.4 Q-Channel
+-------------
+
+The Q-Channel is not in the first build. Until it is, ``o_qacceptn`` stays
+high, ``o_qdeny`` low and ``o_qactive`` low, and ``i_qreqn`` must be held
+high. Once built, it works as follows.
+
+``o_qactive`` is high while the tracker, victim buffer, snoop unit, memory
+requester or a sweep is busy, or while any ``i_rn_rxlinkactivereq``,
+``i_sn_rxlinkactivereq``, ``i_rnf_syscoreq`` or ``i_psel`` is high. When
+``i_qreqn`` falls (after the synchronizer) and none of these units is busy,
+no sweep is running and every receive link is in STOP, the home node lowers
+its transmit link requests, returns its credits, and lowers ``o_qacceptn``
+once every transmit link is in STOP. Otherwise it raises ``o_qdeny``, and
+lowers it after ``i_qreqn`` rises. While quiesced (``i_qreqn`` and
+``o_qacceptn`` low) no receive link activation is acknowledged. When
+``i_qreqn`` rises the home node raises ``o_qacceptn`` and its transmit link
+requests again. The node leaves reset in the running state, so the
+controller must hold ``i_qreqn`` high across a home-node reset.
+
+10 Registers
+============
+
+10.1 APB access
+---------------
+
+The registers are reached through an APB port with a 12-bit byte address and
+32-bit registers. Every access completes with no wait state, ``o_pready``
+being high in the access phase. An offset that is not in the map, or an
+address with bits [1:0] not zero, completes with ``o_pslverr`` high, reads
+as zero and writes nothing. Writes honour ``i_pstrb``. Writes to read-only
+fields are ignored without error, and reserved bits read as zero.
+``i_pprot`` is ignored.
+
+The register block is not in the first build. Until it is, the
+configuration holds the reset values below, the APB outputs and ``o_irq``
+are driven low, and the testbench must not access the APB port.
+
+10.2 Register map
+-----------------
+
+The registers are listed below. Access types are RO (read only), RW, W1C
+(write 1 to clear) and WC (any write clears). Reset values are for the full
+build, with reduced-build values in brackets.
+
+==========  ====================  ======  ==========================  ==========================================
+Offset      Name                  Access  Reset                       Contents
+==========  ====================  ======  ==========================  ==========================================
+0x000       ``ID``                RO      0x480F_2040 [0x480C_2010]   Build sizes
+0x004       ``QOS_CTRL``          RW      0x0004_0408                 QoS threshold, reserve, low period
+0x008       ``SF_WAY_CTRL``       RW      0x0000_0000                 Way mode, automatic mode, off select
+0x00C       ``SF_WAY_THR8``       RW      0x3000_2000 [0x0600_0400]   Thresholds between 16 and 8 ways
+0x010       ``SF_WAY_THR4``       RW      0x1800_1000 [0x0300_0200]   Thresholds between 8 and 4 ways
+0x040+16r   ``AMO_BASE_LO``       RW      0                           Atomic region r base, bits [31:12]
+0x044+16r   ``AMO_BASE_HI``       RW      0                           Region r base [43:32], far, enable
+0x048+16r   ``AMO_MASK_LO``       RW      0                           Region r mask, bits [31:12]
+0x04C+16r   ``AMO_MASK_HI``       RW      0                           Region r mask, bits [43:32]
+0x100       ``OCC_STATUS``        RO      0                           Tracker, victim and buffer occupancy
+0x104       ``SF_STATUS``         RO      0                           SF occupancy, way mode, sweeps
+0x108       ``RN_RX_LINK``        RO      0                           Receive link state per RN port
+0x10C       ``RN_TX_LINK``        RO      0                           Transmit link state per RN port
+0x110       ``SN_LINK``           RO      0                           Link states of the SN-F ports
+0x114       ``COH_STATUS``        RO      0                           SYSCOACK, disconnects, snoops pending
+0x118       ``PWR_STATUS``        RO      0                           Macro power states, Q-Channel state
+0x11C       ``SF_DAMAGED``        RO      0                           Damaged-set records per bank
+0x200       ``ERR_FIRST``         W1C     0                           First error kind and port
+0x204       ``ERR_ADDR_LO``       RO      0                           First error address, bits [31:0]
+0x208       ``ERR_ADDR_HI``       RO      0                           First error address, bits [43:32]
+0x240+4k    ``ERR_COUNT``         WC      0                           Count of error kind k (0 to 9)
+0x300       ``CNT_CTRL``          RW      0x0000_0001                 Counter enable and clear
+0x304       ``CNT_CYCLES``        RO      0                           Cycles counted
+0x308       ``CNT_REQ``           RO      0                           Requests allocated
+0x30C       ``CNT_RETRY``         RO      0                           RetryAcks sent
+0x310       ``CNT_SNP``           RO      0                           Snoop flits sent
+0x314       ``CNT_SF_CE``         RO      0                           SF macro enables
+0x318       ``CNT_WAY_CHANGE``    RO      0                           Way changes finished
+0x31C       ``CNT_CG_TRK``        RO      0                           Tracker enable-high entry cycles
+0x320       ``CNT_CG_BUF``        RO      0                           Buffer enable-high buffer cycles
+0x324       ``CNT_CG_PIPE``       RO      0                           Pipeline enable-high pipeline cycles
+0x400       ``IRQ_STATUS``        W1C     0                           Interrupt causes
+0x404       ``IRQ_ENABLE``        RW      0x0000_000A                 Interrupt enables
+==========  ====================  ======  ==========================  ==========================================
+
+10.3 Configuration fields
+-------------------------
+
+The configuration fields are given below. A change takes effect from the
+cycle after the write and may be made under traffic.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 12 10 58
+
+   * - Register
+     - Field
+     - Bits
+     - Meaning
+   * - ``ID``
+     - 
+     - [7:0], [15:8], [23:16], [27:24], [31:28]
+     - Tracker entries, line buffers, log2 of SF entries, RN-F ports,
+       RN-I ports
+   * - ``QOS_CTRL``
+     - ``QOS_HIGH_MIN``
+     - [3:0]
+     - Lowest ``qos`` of the high class, reset 8
+   * - 
+     - ``HIGH_RESERVE``
+     - [14:8]
+     - Entries kept from the low class, reset 4. Values above
+       ``NUM_TRK - 1`` act as ``NUM_TRK - 1``.
+   * - 
+     - ``LOW_GRANT_PERIOD``
+     - [19:16]
+     - Every this many freed entries one goes to the low class, reset 4.
+       0 acts as 1.
+   * - ``SF_WAY_CTRL``
+     - ``WAYS``
+     - [1:0]
+     - Forced way count when ``AUTO`` is clear: 0 is 16, 1 is 8, 2 is 4.
+       3 acts as 0.
+   * - 
+     - ``AUTO``
+     - [4]
+     - Way count follows occupancy
+   * - 
+     - ``OFF_SELECT``
+     - [8]
+     - Unused macros are 0 retained, 1 switched off
+   * - ``SF_WAY_THR8``
+     - ``SHRINK8``, ``GROW16``
+     - [15:0], [31:16]
+     - Occupancy below which 16 ways drop to 8, above which 8 grow to 16
+   * - ``SF_WAY_THR4``
+     - ``SHRINK4``, ``GROW8``
+     - [15:0], [31:16]
+     - Occupancy below which 8 ways drop to 4, above which 4 grow to 8
+   * - ``AMO_BASE_LO``, ``AMO_MASK_LO``
+     - ``ADDR``
+     - [31:12]
+     - Address bits [31:12] of the base or mask
+   * - ``AMO_BASE_HI``, ``AMO_MASK_HI``
+     - ``ADDR``
+     - [11:0]
+     - Address bits [43:32] of the base or mask
+   * - ``AMO_BASE_HI``
+     - ``FAR``
+     - [30]
+     - Atomics in the region are forwarded to the SN-F
+   * - 
+     - ``ENABLE``
+     - [31]
+     - Region is in use
+
+An atomic is in region ``r`` when the region is enabled and its address
+agrees with the base on every address bit [43:12] set in the mask. When
+several regions match, the lowest-numbered decides.
+
+10.4 Status fields
+------------------
+
+The status fields are given below. Link states use the ``kh_link_state_e``
+codes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 14 12 54
+
+   * - Register
+     - Field
+     - Bits
+     - Meaning
+   * - ``OCC_STATUS``
+     - ``TRK_USED``
+     - [7:0]
+     - Tracker entries allocated
+   * - 
+     - ``VB_USED``
+     - [12:8]
+     - Victim-buffer entries in use
+   * - 
+     - ``DBUF_USED``
+     - [21:16]
+     - Line buffers allocated
+   * - ``SF_STATUS``
+     - ``OCCUPANCY``
+     - [15:0]
+     - SF entries with a presence bit set, all ways
+   * - 
+     - ``WAYS``
+     - [17:16]
+     - Current way count, coded as ``SF_WAY_CTRL.WAYS``
+   * - 
+     - ``WAY_BUSY``
+     - [18]
+     - A way change is in progress
+   * - 
+     - ``READY``
+     - [19]
+     - Initialization sweep finished
+   * - 
+     - ``SWEEP_BUSY``
+     - [20]
+     - Any sweep is running
+   * - ``RN_RX_LINK``, ``RN_TX_LINK``
+     - 
+     - [2n+1:2n]
+     - Link state of RN port n (0 to 11)
+   * - ``SN_LINK``
+     - 
+     - [1:0], [3:2], [5:4], [7:6]
+     - Receive link of SN-F 0 and 1, transmit link of SN-F 0 and 1
+   * - ``COH_STATUS``
+     - ``SYSCOACK``
+     - [7:0]
+     - SYSCOACK per RN-F
+   * - 
+     - ``DISCONNECTING``
+     - [15:8]
+     - Disconnect drain or clean-up sweep in progress per RN-F
+   * - 
+     - ``SNP_PENDING``
+     - [23:16]
+     - A snoop to the RN-F is unanswered
+   * - ``PWR_STATUS``
+     - ``MACRO_PWR``
+     - [2m+1:2m]
+     - Power state of macro m (0 to 3) in every bank: 0 on, 1 retention,
+       2 off
+   * - 
+     - ``QSTATE``
+     - [9:8]
+     - Q-Channel: 0 running, 1 stopping or restarting, 2 quiesced,
+       3 denied
+   * - ``SF_DAMAGED``
+     - 
+     - [4b+2:4b], [4b+3]
+     - Damaged-set records used in bank b (0 to 4), whole bank damaged
+
+10.5 Error log, counters and interrupt
+--------------------------------------
+
+The log and counter fields are given below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 14 12 54
+
+   * - Register
+     - Field
+     - Bits
+     - Meaning
+   * - ``ERR_FIRST``
+     - ``KIND``
+     - [3:0]
+     - ``kh_err_kind_e`` of the first error logged
+   * - 
+     - ``PORT``
+     - [8:4]
+     - Node ID of the port (12 for an internal error)
+   * - 
+     - ``VALID``
+     - [31]
+     - An error has been captured. Writing 1 clears the capture, and the
+       next error is captured.
+   * - ``ERR_ADDR_LO``, ``ERR_ADDR_HI``
+     - ``ADDR``
+     - [31:0], [11:0]
+     - Address of the first error, or 0 when the error has none
+   * - ``ERR_COUNT``
+     - ``COUNT``
+     - [31:0]
+     - Errors of kind k, saturating at 0xFFFF_FFFF
+   * - ``CNT_CTRL``
+     - ``ENABLE``
+     - [0]
+     - Event counters count while set
+   * - 
+     - ``CLEAR``
+     - [1]
+     - Writing 1 zeroes every event counter. Reads as 0.
+   * - ``IRQ_STATUS``, ``IRQ_ENABLE``
+     - ``SF_CORR``
+     - [0]
+     - A corrected SF error
+   * - 
+     - ``SF_UNCORR``
+     - [1]
+     - An uncorrectable SF error
+   * - 
+     - ``PROTOCOL``
+     - [2]
+     - An error of kinds 2 to 8
+   * - 
+     - ``SN_RESP_ERR``
+     - [3]
+     - An SN-F response with ``resp_err`` not OK
+   * - 
+     - ``WAY_DONE``
+     - [4]
+     - A way change finished
+
+Event counters are 32 bits and wrap. ``CNT_REQ`` counts tracker allocations,
+``CNT_SNP`` counts snoop flits sent (one per target), and ``CNT_SF_CE`` adds
+the number of SF macro enables high in each cycle. ``CNT_CG_TRK``,
+``CNT_CG_BUF`` and ``CNT_CG_PIPE`` add the number of tracker, buffer and
+pipeline enables high in each cycle. A status bit is set by its event
+whatever its enable, and ``o_irq`` is high while any bit is set in both
+``IRQ_STATUS`` and ``IRQ_ENABLE``.
+
+11 Errors
+=========
+
+11.1 Error cases
+----------------
+
+Every error is logged with its kind, port and address, and counted in
+``ERR_COUNT``. The cases and the home node's response are given below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 26 38 30
+
+   * - Kind
+     - Name and cause
+     - Response
+     - Port and address logged
+   * - 0
+     - ``EVT_ERR_SF_CORRECTED``, single-bit SF error
+     - Corrected, row rewritten, lookup replayed from the corrected row.
+       Not visible at the ports.
+     - 12, address of the lookup
+   * - 1
+     - ``EVT_ERR_SF_UNCORRECTED``, double-bit SF error
+     - Entry dropped, set recorded as damaged (section 11.2)
+     - 12, address of the lookup
+   * - 2
+     - ``EVT_ERR_NO_CREDIT``, flit without a credit
+     - Flit dropped
+     - Port, 0
+   * - 3
+     - ``EVT_ERR_SRC_ID``, ``src_id`` not the port's node ID
+     - Flit used as if from the port
+     - Port, 0
+   * - 4
+     - ``EVT_ERR_BAD_REQ``, bad opcode, port, snoopable, size or alignment
+     - Comp with NDERR (section 5.2)
+     - Port, request address
+   * - 5
+     - ``EVT_ERR_NO_PCRD``, ``allow_retry`` clear without a credit
+     - Comp with NDERR
+     - Port, request address
+   * - 6
+     - ``EVT_ERR_NO_COMP_ACK``, required CompAck not requested
+     - Completed normally without waiting
+     - Port, request address
+   * - 7
+     - ``EVT_ERR_STRAY_RSP``, response that matches no transaction
+     - Dropped
+     - Port, 0
+   * - 8
+     - ``EVT_ERR_STRAY_DAT``, data that matches no transaction
+     - Dropped
+     - Port, 0
+   * - 9
+     - ``EVT_ERR_SN_RESP``, SN-F response or data with ``resp_err`` not OK
+     - Passed to the requester's Comp or CompData. Logged only when the
+       requester already has its completion (CopyBack, merged-Comp
+       AtomicStore, back-invalidation).
+     - SN-F port, line address
+
+Poisoned data is not an error. It is carried per 64-bit chunk to memory and
+to requesters, and an atomic over poisoned bytes writes poisoned NewData and
+returns the poisoned InitialData (section 6.10). Data from an RN or SN-F with
+``resp_err`` DERR poisons every chunk it contributes to (a merged line,
+InitialData, NewData), and CompData built from it carries DERR.
+
+11.2 Snoop-filter errors
+------------------------
+
+Each SF entry is protected by SECDED (section 13.2). A lookup checks every
+entry of the rows it reads. A single-bit error is corrected, the row is
+written back, and the lookup is replayed from the corrected row, never by
+reading the macro again, so a stuck bit cannot loop. Each lookup that reads
+the stuck bit logs one corrected error.
+
+A double-bit error leaves the entry's tag unknown. The entry is dropped, and
+its bank and set are recorded in that bank's table of four damaged sets, or
+the whole bank is marked damaged once the table is full. ``IRQ_STATUS``
+bit 1 is set. Every later lookup in a damaged set that finds no entry is a
+damaged-set miss (section 6.2). The detecting lookup is itself a
+damaged-set miss unless it hits a correct entry. Sweeps follow the same rule.
+Records are cleared only by reset.
+
+A parity error on a row's pseudo-LRU bits is not logged. The bits are
+treated as zero and rewritten with the row's next write.
