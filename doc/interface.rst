@@ -2058,3 +2058,247 @@ Records are cleared only by reset.
 
 A parity error on a row's pseudo-LRU bits is not logged. The bits are
 treated as zero and rewritten with the row's next write.
+
+12 Targets and measurement
+==========================
+
+12.1 Targets
+------------
+
+The block's targets are given below. Each is measured by a test under the
+conditions of this section, and none is rewritten from a result.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Target
+     - Condition
+     - Limit
+   * - Read bandwidth
+     - Every RN-F issues random reads to uncached lines, SN-F latency 40
+       cycles
+     - At least 85% of the read data bandwidth of the two SN-F ports
+   * - Miss latency
+     - Unloaded SF miss
+     - ReadNoSnp at the SN-F within 6 cycles
+   * - Single-owner hit latency
+     - Unloaded hit on one U owner
+     - Forwarded snoop at the owner within 8 cycles
+   * - SF activity, 16 ways
+     - Mixed trace at quarter load
+     - At most 4.5 macro enables per request
+   * - SF activity, 4 ways
+     - Mixed trace at quarter load
+     - At most 1.3 macro enables per request
+   * - Idle gating
+     - After the last completion
+     - Every tracker, buffer and pipeline enable low within 32 cycles
+
+12.2 Bandwidth
+--------------
+
+Every RN-F issues ReadShared with ``qos`` 0 and ``allow_retry`` set to line
+addresses drawn at random, each used once, with up to 16 reads outstanding
+per RN-F, which is more than the tracker holds. Each RN-F cache holds 256
+lines. Once a cache is full, each read is preceded by an Evict of one of its
+clean lines, so the Evict traffic of a steady state is included. The SN-F
+models return the first data beat 40 cycles after the cycle in which the
+ReadNoSnp flit is valid at their port, and the second beat in the next
+cycle, and apply no backpressure. Every partner grants 15 credits per
+channel and returns each within one cycle.
+
+The measurement starts 2,000 cycles after every cache is full and lasts
+20,000 cycles. The bandwidth is the number of DAT flits received on
+``i_sn_rxdat_flitv`` over both ports, divided by twice the cycles measured.
+The target is met at 0.85 or more.
+
+12.3 Latency
+------------
+
+Latency is measured unloaded: links in RUN, every partner credit available,
+the SF initialized, and no flit at any port for the 64 cycles before the
+request. Cycle 0 is the cycle in which the REQ flit is valid on
+``i_rn_rxreq_flitv``. The miss latency is the number of cycles until the
+ReadNoSnp of a ReadShared to a line in no cache is valid on
+``o_sn_txreq_flitv``. The single-owner hit latency is the number of cycles
+until the snoop of a ReadShared from RN-F 1, to a line that RN-F 0 holds in
+UC, is valid on ``o_rnf_txsnp_flitv[0]``. Until forwarding snoops are built,
+that snoop is SnpNotSharedDirty and the same limit applies to it.
+
+12.4 Snoop-filter activity and the mixed trace
+----------------------------------------------
+
+SF activity is the total number of SF macro enables (section 13.1) in the
+measured window divided by the number of tracker allocations in it. Every
+macro enable counts once per cycle, whether it reads, writes or sweeps. The
+way count is forced with ``SF_WAY_CTRL.WAYS`` before the trace starts, so the
+4-way figure needs way shutdown and the register block.
+
+The mixed trace is fixed as follows, before any result. At quarter load the
+request ports together offer one request every four cycles on average: in
+each cycle a new request is created with probability 1/4. Its kind is drawn
+with the probabilities below, and its port is drawn at random among the
+ports of its type.
+
+==================================================  ===========  ===========
+Request                                             Port         Share
+==================================================  ===========  ===========
+ReadShared                                          RN-F         15%
+ReadNotSharedDirty                                  RN-F         5%
+ReadUnique                                          RN-F         5%
+CleanUnique                                         RN-F         5%
+WriteBackFull                                       RN-F         10%
+Evict                                               RN-F         5%
+Atomics, the four kinds equally, 8 bytes, near      RN-F         3%
+CleanShared, CleanInvalid, MakeInvalid equally      RN-F         2%
+ReadNoSnp and WriteNoSnpFull, non-snoopable         RN-I         35%
+ReadOnce                                            RN-I         10%
+WriteUniquePtl and WriteUniqueFull                  RN-I         5%
+==================================================  ===========  ===========
+
+Snoopable addresses come from a footprint of a quarter of the enabled SF
+capacity (8,192 lines with 16 ways and 2,048 with 4 ways in the full build),
+drawn once, without repeats, from the lines of the first GiB of the address
+space. Non-snoopable addresses come from a footprint of the same size in the
+second GiB. An RN-F picks a line in a state that allows the request (section
+7.2). When it holds no such line, the request becomes a ReadShared of a
+footprint line it does not hold. The seed is 1. The first 2,000 requests are
+a warm-up and are not counted, and the next 20,000 are measured.
+
+12.5 Idle gating
+----------------
+
+A completion is the last message of a transaction at any port: a Comp,
+CompData beat or RetryAck sent, a CompAck received, or an SN-F Comp received
+for a write. The last row of a sweep and the last back-invalidation of a
+sweep also count. If the last completion is in cycle ``C``, every bit of
+``cg_en_trk``, ``cg_en_buf`` and ``cg_en_pipe`` must be low from cycle
+``C + 32`` until the next flit, link request or acknowledge change,
+SYSCOREQ change, APB select or Q-Channel request arrives. Credit pulses from
+partners do not end the window, and the testbench's partners return every
+credit within 8 cycles of its flit. The check runs at the end of every test.
+
+13 Test observation points
+==========================
+
+13.1 Internal nets
+------------------
+
+The testbench reads the nets below inside ``kh_hnf``. They are part of this
+specification and are kept under these names.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Net
+     - Meaning
+   * - ``cg_en_trk[NUM_TRK-1:0]``
+     - Clock enable of each tracker entry
+   * - ``cg_en_buf[NUM_DBUF-1:0]``
+     - Clock enable of each line buffer
+   * - ``cg_en_pipe``
+     - Pipeline enables: bit 0 admission, bits 4 to 1 SF banks 0 to 3,
+       bit 5 snoop unit, bits 7 and 6 SN-F requesters 1 and 0, bit 8
+       atomic unit, bit 9 link ingress, bit 10 link egress. The testbench
+       checks the whole vector, whatever its width.
+   * - ``sf_macro_ce[SF_BANKS*SF_MACROS-1:0]``
+     - Bit ``4*b + m`` is high in each cycle in which macro ``m`` of bank
+       ``b`` is enabled
+
+The SF RAM model of macro ``m`` in bank ``b`` is
+``u_sf.g_bank[b].u_bank.g_macro[m].u_ram``. It provides two tasks:
+
+* ``inject_flip(row, bit)`` inverts one stored bit.
+* ``inject_stuck(row, bit, value, enable)`` makes the bit read as ``value``
+  while ``enable`` is 1, whatever is written. A call with ``enable`` 0
+  removes it.
+
+13.2 Snoop-filter row layout
+----------------------------
+
+The SF row of a line is in bank ``addr[7:6]`` at row ``addr[16:8]`` (reduced
+build ``addr[13:8]``), and its tag is ``addr[43:17]`` (reduced
+``addr[43:14]``). Way ``w`` is held in macro ``w / 4`` at position ``w % 4``
+of the row. The row (``kh_sf_row_t``) is laid out as follows.
+
+=================  ============  ============  ============================
+Field              Full          Reduced       Meaning
+=================  ============  ============  ============================
+``plru_parity``    [175]         [187]         Even parity of ``plru``
+``plru``           [174:172]     [186:184]     In-row pseudo-LRU
+``way[3]``         [171:129]     [183:138]     Entry with code, position 3
+``way[2]``         [128:86]      [137:92]      Position 2
+``way[1]``         [85:43]       [91:46]       Position 1
+``way[0]``         [42:0]        [45:0]        Position 0
+=================  ============  ============  ============================
+
+Each way (``kh_sf_entry_ecc_t``) holds the check bits above the entry. The
+entry bits are numbered from bit 0 of the way, as below.
+
+===============  ============  ============  ==============================
+Field            Full          Reduced       Meaning
+===============  ============  ============  ==============================
+``ecc``          [42:36]       [45:39]       SECDED check bits
+``tag``          [35:9]        [38:9]        Line address above the row
+``presence``     [8:1]         [8:1]         Bit n for RN-F n
+``uniq``         [0]           [0]           1 for state U, 0 for S
+===============  ============  ============  ==============================
+
+The SECDED code covers the ``SF_DATA_W`` entry bits (36, or 39 in the
+reduced build). Entry bit ``i`` takes codeword position ``p(i)``, the
+``(i+1)``-th integer from 3 upward that is not a power of two (3, 5, 6, 7, 9
+and so on, up to 42, or 45 in the reduced build). Check bit ``ecc[k]``, for
+``k`` from 0 to 5, is the XOR of every entry bit whose position has bit
+``k`` set. ``ecc[6]`` is the XOR of every entry bit and ``ecc[5:0]``. On a
+read, the syndrome ``s`` is the recomputed ``ecc[5:0]`` XOR the stored one,
+and ``P`` is the XOR of all stored entry and check bits. ``P`` = 0 and ``s``
+= 0 is a clean entry. ``P`` = 1 is a single error: in ``ecc[6]`` when ``s``
+= 0, in ``ecc[k]`` when ``s`` = 2\ :sup:`k`, or in entry bit ``i`` when ``s``
+= ``p(i)``. It is corrected. ``P`` = 0 with ``s`` not 0, or ``P`` = 1 with
+``s`` matching no position, is uncorrectable. An all-zero way is a valid
+codeword for an empty entry, and the initialization sweep writes every row
+as zero.
+
+An entry is allocated in the lowest-numbered free way among the enabled
+ways. When none is free the victim is chosen by pseudo-LRU in two levels,
+first the macro by three bits per set kept in flops, then the position by
+the row's ``plru`` bits. Each level is a 3-bit tree: bit 0 chooses positions
+2 and 3 when set and 0 and 1 when clear, bit 1 chooses 1 over 0 and bit 2
+chooses 3 over 2. With 8 ways only macros 0 and 1 are chosen (bit 0 taken as
+0), and with 4 ways only macro 0. When an entry is written (allocated or
+changed), both levels are updated to point away from it: bit 0 becomes the
+inverse of bit 1 of its index, and the bit below it (bit 1 for indices 0 and
+1, bit 2 for 2 and 3) becomes the inverse of bit 0 of its index. A lookup
+that changes no entry changes no pseudo-LRU bit.
+
+14 First build
+==============
+
+The first build does not contain the features below. Each is specified here
+in full so that its tests can be written ahead, and the behaviour given is
+what the first build does instead.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Feature
+     - First build
+   * - Atomics (section 6.10)
+     - Completed as bad requests with NDERR
+   * - Exclusive monitor (section 6.11)
+     - ``excl`` ignored, ``resp_err`` never EXOK
+   * - Ordered write streams (section 6.12)
+     - ``order`` and ``stream_id`` ignored, no ReadReceipt
+   * - Direct cache transfer (section 6.8)
+     - Non-forwarding snoops, data through the home node
+   * - Coherency disconnect (section 9.1)
+     - SYSCOREQ is lowered only across a reset
+   * - Way shutdown and macro power states (section 9.2)
+     - 16 ways always on
+   * - Registers, error log, counters, interrupt (section 10)
+     - Reset configuration, APB outputs and ``o_irq`` low
+   * - Q-Channel (section 9.4)
+     - ``o_qacceptn`` high, ``o_qdeny`` and ``o_qactive`` low
