@@ -2,9 +2,290 @@
 .. architecture.rst  Kashan-HNF microarchitecture
 .. ============================================================================
 
-==========================
+============================
 Kashan-HNF Microarchitecture
+============================
+
+1 Overview
+==========
+
+Kashan-HNF (``kh_hnf``) is a fully coherent home node and point of coherence
+for eight RN-F ports, four RN-I ports and two SN-F ports. It runs on one
+clock, ``i_clk``, with one synchronous active-low reset, ``i_rst_n``, and
+targets 360 MHz (2.78 ns) at the ASAP7 slow corner. The APB port, the
+Q-Channel and the coherency-connect handshakes are synchronous to ``i_clk``,
+except ``i_qreqn``, which passes through ``kh_sync``. What is visible at the
+ports and registers is specified in the interface specification, which also
+holds the transaction flows.
+
+Every size is a parameter of ``kh_pkg``. The full configuration is the
+product, and the reduced one (``KH_CFG_REDUCED``) is the one laid out. The
+two are compared in the table below.
+
+=================================  ===========================  ===========================
+Parameter                          Full                         Reduced
+=================================  ===========================  ===========================
+RN-F / RN-I / SN-F ports           8 / 4 / 2                    8 / 4 / 2
+Tracker entries                    64                           16
+Snoop filter entries               32,768 (2,048 sets x 16)     4,096 (256 sets x 16)
+Snoop filter banks x macros        4 x 4                        4 x 4
+Rows per macro                     512                          64
+Victim buffer                      16                           16
+Line buffers                       32                           32
+Outstanding per SN-F port          32                           32
+Physical address                   44 bits                      44 bits
+=================================  ===========================  ===========================
+
+A line is 64 bytes and moves as two 256-bit beats. Node IDs are fixed by
+port: RN-F 0 to 7, RN-I 8 to 11, the home node 12, SN-F 13 and 14.
+
+2 Units
+=======
+
+The block is built from eleven units and four wrappers. Each unit owns its
+state, and units are connected by valid/ready handshakes or by events whose
+payloads are packed structs of ``kh_pkg`` (section 9). The units are listed
+below.
+
+=============  ===========================================================================
+Unit           Owns
+=============  ===========================================================================
+kh_link        Channels, credit counters, ingress FIFOs, egress merging, link states
+kh_admit       Arbitration over 12 request ports, QoS classes, retry and protocol credits
+kh_pocq        Tracker entries, hazard CAM, wait lists, flow engines, hand-over, release
+kh_sf          Four bank pipelines, SF macros, SECDED, pseudo-LRU, victim buffer, sweeps
+kh_snp         Snoop groups, multicast issue, response counting, DCT routing
+kh_mem         Two SN-F requesters, 32 slots each, speculative reads, DMT return
+kh_dbuf        32 line buffers with byte masks and poison, merging, beat order
+kh_amo         Atomic ALU and near or far choice
+kh_excl        Exclusive monitor, RN-I ordered streams, maintenance decode
+kh_pwr         Connect and disconnect, way shutdown, clock-gate enables, Q-Channel
+kh_regs        APB registers, error syndrome log, event counters, interrupt
+=============  ===========================================================================
+
+The RAMs (``kh_ram_sp``, ``kh_ram_1r1w``), the clock gate (``kh_clkgate``)
+and the synchronizer (``kh_sync``) are wrappers with their own simulation
+models. A RAM wrapper maps an array of more than 4,096 bits to a PDK macro
+and a smaller one to flops.
+
+The first build contains the request path through kh_link, kh_admit,
+kh_pocq, kh_sf, kh_snp, kh_mem and kh_dbuf, with non-forwarding snoops,
+back-invalidation, SF error handling and coherency connect. Atomics (kh_amo),
+exclusives and ordered streams (kh_excl), forwarding snoops, disconnect, way
+shutdown, the Q-Channel and kh_regs follow, and the interface specification
+says what the first build does in their place.
+
+3 Links and flits
+=================
+
+Flit layouts are the project's own and are declared once in ``kh_pkg``. Each
+port has a receive and a transmit link with the states STOP, ACTIVATE, RUN
+and DEACTIVATE. The home node grants four credits per receive channel, one
+per ingress slot, and only in RUN. It holds up to 15 credits per transmit
+channel. A transmitter in DEACTIVATE returns its credits as flits with
+opcode 0, and the receiver lowers its acknowledge once all have come back.
+
+Each outgoing RSP channel merges kh_admit and kh_pocq. Each outgoing RN DAT
+channel merges the two SN-F read returns (DMT), DCT forwards and kh_dbuf
+through a two-beat egress FIFO, round-robin. RN ports must accept read data
+and return DAT credits independently of other channels, so a beat waiting
+for a slow port's FIFO is delayed and never deadlocked.
+
+4 Request pipeline and latency
+==============================
+
+A request is admitted, allocated, checked for hazards and looked up in a
+fixed pipeline. The unloaded timing is given below, counted from the cycle
+in which the REQ flit is valid at the port (cycle 0) to the cycle in which
+the outgoing flit is valid at its port.
+
+=====  ==========================================================================
+Cycle  Action
+=====  ==========================================================================
+0      REQ captured in the port ingress FIFO
+1      kh_admit picks a request per lane and checks the class limit
+2      kh_pocq allocates an entry and searches the CAM. A line with no owner
+       goes to its SF bank queue, and a read issues its speculative ReadNoSnp
+3      SF macro read (L1). kh_mem arbitrates and registers the ReadNoSnp
+4      SF tag compare and decision (L2). ReadNoSnp valid at the SN-F (target 6)
+5      Lookup result drives kh_snp directly, snoop enters its target queue
+6      Snoop valid at the RN-F (single-owner hit target 8)
+=====  ==========================================================================
+
+Admission has two lanes, each allocating one entry per cycle with its own CAM
+search port. Lane 0 takes reads, writes, atomics and maintenance. Lane 1
+takes Evict, WriteBackFull, WriteCleanFull, CleanUnique and MakeUnique, which
+need no speculative read. When both lanes carry the same line in one cycle,
+lane 0 is older. Two lanes are needed because a reading RN-F in steady state
+sends one Evict or CopyBack per read, so 85% of the memory read bandwidth
+needs about 1.7 requests per cycle. Each SF bank accepts one operation per
+cycle from its queue.
+
+The first snoop of a flow is issued straight from the lookup result into
+kh_snp, with priority over flow-engine requests. Its line buffer, when one is
+needed, is bound in the same cycle, and this path is taken only while a
+buffer is free. Later snoops go through the flow engine.
+
+5 Tracker
+=========
+
+Each entry of kh_pocq holds the request, its flow state, the buffers it owns
+and its lookup result. The entry index is the DBID given to the requester and
+the TxnID of its snoops. A victim-buffer entry ``v`` uses context
+``NUM_TRK + v``. Entries are allocated in one cycle from a free list.
+
+The hazard CAM compares each new line with every active entry and every
+victim-buffer line, and every opcode takes part. One transaction per line is
+active. A request that matches is appended to that line's wait list (a next
+pointer per entry and a tail flag), so waiters start in arrival order. When
+the owner releases, one arbiter in kh_pocq passes the line to the head of its
+wait list, tracker entry or victim, in the same cycle.
+
+The flow engine is a state machine per entry. It raises requests to the
+shared resources (SF bank, kh_snp, kh_mem, response egress, kh_dbuf), each of
+which grants one entry per cycle round-robin, and takes completion events
+tagged with its context. An entry releases when its completion has been
+sent, its CompAck has arrived when expected, its buffers have drained, every
+SN-F write it issued has its Comp and every snoop has been answered. A
+missing required CompAck is logged and not awaited. The line stays locked
+until CompAck, so no snoop reaches a requester before its data or Comp. An
+entry's clock enable is high only in cycles in which its state can change.
+
+6 Admission, QoS and retry
 ==========================
+
+kh_admit maps each request to the high class when its QoS is at least a
+register threshold (reset 8). The reserve (reset 4) caps the low class at
+``NUM_TRK`` minus the reserve, counting entries allocated to it and entries
+reserved for its credits. High may use any free entry and wins arbitration.
+Every N-th freed entry (register, reset 4) goes to a waiting or owed
+low-class request, so sustained high-class traffic cannot starve the low
+class. Ports within a class are served round-robin.
+
+A request that cannot get an entry receives RetryAck with its class, and the
+port's owed count for that class is incremented. RetryAck has its own picker
+and never takes an allocation slot, so a saturated tracker does not halve
+admission. A freed entry that a class is owed is reserved and a PCrdGrant is
+sent to the next owed port of that class. The credited resend takes the
+reserved entry and is never retried. Bad requests, and a request with
+AllowRetry clear and no credit, are completed by kh_admit with NDERR and take
+no entry. Requests are held while the SF initialization sweep runs.
+
+7 Snoop filter
+==============
+
+The filter is inclusive. Each entry holds a tag, an eight-bit presence
+vector and a unique bit, protected by a SECDED code of 7 bits over 36 data
+bits (39 in the reduced build). An entry is valid when a connected presence
+bit is set. S means every copy is clean and memory is current, and U means
+one RN-F holds the line and may hold it dirty. No RN-F is ever given a
+shared-dirty or partial-dirty line, so the two states are exact.
+
+The bank is line-address bits [1:0]. Each bank has four single-port macros,
+each holding four ways of a set per row together with three in-row
+pseudo-LRU bits and their parity. The three top-level pseudo-LRU bits of each
+set, which choose the macro, are flops. Only the macros of enabled ways are
+read, so a lookup costs 4, 2 or 1 macro enables with 16, 8 or 4 ways.
+
+Every change to the filter is made by the lookup that decides it. A bank
+pipeline reads the row (L1). It compares tags on the raw data while the
+syndromes are checked, and picks the lowest free way and the pseudo-LRU
+victim in parallel with the compare (L2). It encodes only the changed entry,
+merges it into the row and writes the one changed macro row (L3). A lookup
+that changes nothing writes nothing, and pseudo-LRU bits change only with an
+entry write. A write holds its macro for one cycle and stalls a read of that
+bank in that cycle. Rows being written are forwarded, unencoded, to younger
+lookups of the same row, so no lookup sees a stale row.
+
+A correctable error is corrected and written back, and the lookup is replayed
+from the corrected row held in the bypass, never by reading the macro again,
+so a stuck bit cannot loop. An uncorrectable entry has an unknown tag. Its
+set is recorded in a per-bank table of four damaged sets (the whole bank once
+the table overflows), the entry is dropped and the interrupt raised. A miss
+in a damaged set, including the miss of the detecting lookup and misses
+during sweeps, reports every connected RN-F as present and unique with the
+damaged flag set, and the flow then snoops all of them with an invalidating
+snoop and never forwards. Records are cleared only by reset.
+
+An allocation into a set with no free enabled way evicts the pseudo-LRU way
+into the 16-entry victim buffer. The victim line enters the hazard CAM in the
+cycle of the eviction, bypassed into that cycle's compares. It becomes the
+owner of its line if the line has none, and otherwise is inserted directly
+behind the owner, ahead of any waiters. A back-invalidation starts only when
+its victim owns the line. It sends SnpCleanInvalid to the holders, writes
+dirty data with WriteNoSnpFull, waits for the Comp and hands the line on.
+Four line buffers and four write slots per SN-F port are kept for these
+writes and for CopyBacks.
+
+A lookup also searches the victim buffer. Only the owner that a victim sits
+directly behind may take it back, and only before its own lookup. The lookup
+then uses the victim's presence and state as its hit and the victim leaves
+the wait list. A take-back whose allocation evicts another way places that
+new victim in the victim-buffer entry it has just emptied, in the same cycle,
+so a take-back never needs a free entry. Any other lookup that needs a victim
+while the buffer is full is replayed once to its tracker entry, which
+re-queues it when an entry frees.
+
+Sweeps (initialization, disconnect clean-up, way shutdown) are low-priority
+operations in the same bank pipelines, and are therefore ordered with
+lookups. The initialization sweep writes every row of every macro to zero,
+one row per cycle in every macro at once, and requests wait in their ingress
+FIFOs until it ends. A sweep's last row and last back-invalidation count as
+completions for idle gating.
+
+8 Snoops, memory and line buffers
+=================================
+
+**kh_snp.** A snoop group is identified by its context. The flow gives the
+snoop type, the target vector and, for a forward, the requester. Targets are
+the presence vector masked by the connected RN-Fs, without the requester,
+except for atomics, whose requester is snooped too. Any flow that snoops a U
+holder owns a line buffer before the snoop is sent. The group is pushed into
+per-target queues in one cycle and each SNP channel drains its queue
+independently. kh_snp counts responses, steers snoop data beats into the
+group's buffer and reports whether data arrived, whether it was passed
+dirty, whether the target kept a copy and whether a forward was made. A
+forwarding snoop goes only to a single U owner, whose CompData is routed to
+the requester's DAT output without buffering. An owner whose line crossed
+its own CopyBack declines, and the flow then uses the snoop data or the
+memory read.
+
+**kh_mem.** The SN-F port is line-address bit 0 XOR bit 8. Each port has 32
+slots, four of them kept for writes, and the slot is the SN-F TxnID. Read
+data returns to the home node and kh_mem decides each read once, at its
+first beat. It sends both beats to the requester as CompData when the flow
+has confirmed the read (DMT), into a line buffer when the flow asked for one,
+or drops them when the flow has cancelled it or has not decided yet. A
+decision that arrives after a dropped first beat is answered with
+``MEM_EVT_RD_DROPPED``, and the flow issues a fresh, decided read. A
+cancelled read still queued is removed. kh_mem never holds data without a
+destination, so SN-F data can never block behind a flow that waits for it.
+Writes are WriteNoSnpFull or WriteNoSnpPtl of a whole line with byte
+enables. On the SN-F's DBIDResp or CompDBIDResp, kh_mem streams the line
+buffer with that DBID.
+
+**kh_dbuf.** 32 lines of 64 bytes are held in a 1R1W RAM of 64 rows of 256
+bits, with byte masks and poison in flops. Beats are written by DataID in
+either order and read out in order. A merge is a read-modify-write of one
+beat in which requester write data wins over snooped dirty data, which wins
+over memory data. Poison follows each 64-bit chunk, and a chunk wholly
+overwritten takes the poison of the new data. A flow allocates all its
+buffers at once, so no entry holds one buffer while waiting for another. An
+atomic allocates before its speculative read and issues none when its
+buffers are not free.
+
+**kh_amo.** The ALU takes InitialData and TxnData from two line buffers and
+writes NewData into a third, so InitialData is never overwritten before its
+CompData has been sent. It handles add, bit clear, exclusive or, bit set,
+signed and unsigned maximum and minimum at 1 to 8 bytes, swap at 1 to 32
+bytes and compare-and-swap at 2 to 32 bytes, in either byte order. Four
+region registers (base, mask) choose near or far execution.
+
+**kh_excl.** One monitor per RN-F port and LPID holds a line address. It
+also records, for each RN-I ordered write, the tracker entry of the previous
+ordered write of its port and stream, which gates when the later one makes
+its data visible. Cache maintenance requests are decoded here into their
+snoop type and write-back rule.
 
 9 Unit interfaces
 =================
@@ -241,3 +522,101 @@ models for error injection.
   (one cycle), ``i_we``, ``i_waddr``, ``i_wdata``.
 * ``kh_clkgate``: ``i_clk``, ``i_en``, ``i_test_en``, ``o_gclk``.
 * ``kh_sync #(STAGES)``: ``i_clk``, ``i_rst_n``, ``i_d``, ``o_q``.
+
+10 Power
+========
+
+Each RN-F has a SYSCOREQ/SYSCOACK pair, and SYSCOACK is low in reset. When a
+disconnect starts, no new snoop targets the node, the snoops already sent to
+it are drained, and SYSCOACK then falls. The node's presence bits are masked
+at once and cleared by a background sweep, and a reconnect is acknowledged
+only after that sweep. An RN-F that sees SYSCOACK fall while its SYSCOREQ is
+high, as after a home-node reset, invalidates its cache and lowers SYSCOREQ
+before it connects again, so the cleared filter still covers every copy.
+
+Way shutdown steps from 16 to 8 to 4 ways and back, forced by register or
+driven by the SF occupancy against register thresholds with hysteresis. A
+shrink first stops allocation into the leaving ways, then sweeps them and
+pushes every valid entry through the victim buffer, and only then stops
+reading them and places their macros in retention or off. A macro brought
+back from off is swept to invalid before allocation into it resumes.
+
+kh_pwr drives one clock-gate enable per tracker entry, per line buffer and
+per pipeline (admission, each SF bank, kh_snp, each kh_mem port, kh_amo,
+link ingress, link egress). Each is low within 32 cycles of the last
+completion, defined as the last message of any transaction at any port (a
+Comp, CompData beat or RetryAck sent, a CompAck received, an SN-F Comp
+received for a write) or the end of a sweep.
+
+The Q-Channel accepts a quiesce only when the tracker, victim buffer, snoop
+and memory units are empty, no sweep runs and every receive link is in STOP.
+It then deactivates its transmit links, returns their credits and accepts.
+Otherwise it denies. No link activation is acknowledged while quiesced.
+QACTIVE is high while any of those units is busy or any link request,
+SYSCOREQ or APB select is asserted.
+
+11 Errors and reset
+===================
+
+Errors are handled as given in the table below, and each is logged in
+kh_regs with its kind, port, address and a count per kind.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Error
+     - Action
+   * - SF single-bit error
+     - Corrected, row rewritten, lookup replayed from the bypass
+   * - SF double-bit error
+     - Entry dropped, set recorded as damaged, interrupt. Misses in the set
+       snoop every connected RN-F.
+   * - Poisoned data
+     - Carried per 64 bits to memory and requesters. An atomic over
+       poisoned bytes writes poisoned NewData and returns the poisoned
+       InitialData.
+   * - Data with DERR
+     - Every 64-bit chunk it contributes to is poisoned
+   * - SN-F RespErr
+     - Returned on the requester's Comp or CompData. When the requester
+       already has its completion (CopyBack, merged-Comp AtomicStore,
+       back-invalidation), logged with its address and interrupt.
+   * - Bad request, AllowRetry clear without credit
+     - Completed by kh_admit with NDERR, no entry, no memory access
+   * - Missing required CompAck
+     - Logged, completed normally without waiting
+   * - Response or data with no transaction, flit without credit
+     - Dropped and logged
+
+The block has one reset domain. A home-node reset is a link abort. While
+``i_rst_n`` is low every link request and acknowledge, credit, flit valid,
+SYSCOACK and PREADY output is low and the Q-Channel outputs hold their
+running values, so no port accepts a transfer. Partners zero their credits
+and abandon their transactions, and every link restarts from STOP. Every
+control register is reset. RAM contents are not, so the SF is swept to
+invalid in at most ``SF_ROWS + 32`` cycles before the first lookup, and
+requests wait in their ingress FIFOs until then.
+
+12 Verification
+===============
+
+The testbench is cocotb with pyuvm. One transaction-level Python model of the
+home node, written from the interface specification, gives the expected
+memory contents, response states and atomic results. RN-F cache models
+(states I, SC, UC, UD), RN-I masters and an SN-F memory model with
+programmable latency and backpressure drive the ports. Scoreboards check
+three invariants at the ports: at most one RN-F holds a line unique and the
+presence vector covers every copy, every request receives exactly one
+completion and frees its entry, and per line every observed value belongs to
+one serial order of writes and atomics.
+
+Tests are directed and random on fixed seeds, with backpressure, errors and
+resets under traffic, and they measure the targets as the interface
+specification defines them. The same testbench runs in Verilator for line
+and branch coverage. The protocol (tracker states, snoop filter, retry
+credits, disconnect) is model-checked in Murphi at two RN-F, two trackers and
+one address, with one model of the messages and one of the SF bank pipeline
+with the tracker CAM, run by ``make model``. Ordering, exclusive ownership,
+loss and duplication and bounded progress are proved with SymbiYosys at small
+sizes, and each property is also a concurrent assertion in simulation.
