@@ -1,0 +1,211 @@
+.. ============================================================================
+.. design_review.rst  Review findings on the plan and their fixes
+.. ============================================================================
+
+==========================
+Kashan-HNF Design Review
+==========================
+
+1 Findings on the plan
+======================
+
+The plan was reviewed before design work by working concrete cases through
+it, recomputing its budgets, and reporting only faults that could be shown.
+Each finding below was fixed in the plan before the RTL was written. IDs
+beginning with L concern limits, errors and mode changes, O ordinary
+operation and B budgets.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 36 7 35 14
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - L1
+     - A double-bit error drops an entry of a full set whose tag is then
+       unknown. Snooping only the looked-up line leaves the lost line's UD
+       holder in place, and a later ReadUnique of it reads stale memory.
+     - high
+     - Per-bank table of damaged sets. A miss in a damaged set snoops every
+       connected RN-F with an invalidating snoop and no forward, sweeps
+       included. Correctable errors replay from the corrected row in the
+       bypass, because re-reading a stuck bit loops.
+     - no test yet
+   * - L2, O1
+     - A speculative read returns while its flow is undecided or has no
+       buffer. The beat sits in the SN-F port, blocks every later beat, and
+       the flows holding buffers wait behind it. With a full victim buffer,
+       back-invalidation writes also find every slot taken by reads.
+     - high
+     - kh_mem never holds data without a destination and drops it for a
+       fresh read. Atomics allocate buffers before their speculative read.
+       Four slots per SN-F port are kept for writes.
+     - no test yet
+   * - L3, O4
+     - The start of a back-invalidation and a line hand-over are decided in
+       different units in one cycle. A waiter becomes active on the victim
+       line, misses and reads memory while the holder still has dirty data.
+     - high
+     - The victim enters the CAM in its eviction cycle and becomes owner
+       or is placed directly behind the owner. One hand-over arbiter in
+       kh_pocq. Only that owner, before its lookup, may take the victim
+       back.
+     - no test yet
+   * - L4
+     - A near AtomicStore with CompDBIDResp reads InitialData with DERR and
+       no poison and writes NewData as clean. Errors on CopyBack and
+       back-invalidation writes are lost.
+     - high
+     - DERR data poisons every chunk it contributes to. SN-F errors after
+       the requester's completion are logged with the address and raise
+       the interrupt.
+     - no test yet
+   * - L5
+     - A reset in mid-traffic leaves RN-F 0 with stale REQ credits, waiting
+       for SNP credits that never return. After reset it overflows an
+       ingress FIFO or hangs.
+     - high
+     - A home-node reset is a link abort and partners zero their credits
+       and abandon their transactions. The Q-Channel accepts only with every
+       link stopped and its credits returned, and acknowledges no
+       activation while quiesced.
+     - no test yet
+   * - O2
+     - RN-F 0 holds a line dirty after its CleanUnique. RN-F 1's
+       CleanUnique snoops it, receives the dirty data and drops it. A
+       declined SnpOnceFwd loses data in the same way.
+     - high
+     - A flow that snoops a U holder owns a buffer first. Passed-dirty data
+       goes to memory and the entry waits for its Comp, unless the data is
+       handed to the requester as UD.
+     - no test yet
+   * - O3
+     - A CleanUnique releases without CompAck, and the next ReadShared's
+       snoop overtakes the Comp still in RN-F 0's egress. RN-F 0 upgrades
+       after the snoop and RN-F 2 keeps a stale SC copy. A ReadNoSnp with
+       ExpCompAck clear never releases.
+     - high
+     - CompAck is expected from ExpCompAck and required on the six reads
+       and upgrades. Its absence is a logged protocol error. The line is
+       held until CompAck.
+     - no test yet
+   * - O5
+     - A slow RN-I with no DAT credit at the head of an SN-F port stalls
+       every later beat of that port.
+     - medium
+     - Two-beat egress FIFO per RN DAT port, and RN ports must accept data
+       independently of other channels. The residual delay behind a slow
+       consumer is accepted as a known limitation.
+     - no test yet
+   * - B1
+     - With the tracker saturated every fresh request is retried and comes
+       back credited, so each line costs two admission slots and bandwidth
+       falls to 50%.
+     - high
+     - RetryAck has its own picker and takes no allocation slot. High
+       reserve of 4 by default.
+     - no test yet
+   * - B2
+     - In steady state every read brings an Evict or CopyBack, about 1.7
+       requests per cycle against one admission per cycle, so bandwidth
+       falls to 50%.
+     - high
+     - Two admission lanes with two CAM search ports. Lane 1 takes
+       CopyBacks and dataless upgrades.
+     - no test yet
+   * - B3
+     - A single-owner hit reaches its snoop in 9 cycles through the entry
+       state, the buffer grant and the kh_snp grant.
+     - high
+     - The lookup result drives kh_snp directly with priority, and the
+       buffer is bound in the same cycle.
+     - no test yet
+   * - B4
+     - Disconnect and way-shutdown sweeps and a final WriteBackFull's
+       memory write keep enables high long after the last Comp.
+     - high
+     - A completion is the last message of any transaction at any port,
+       the SN-F Comp of a write included, and a sweep's end counts. Entry
+       enables are high only when state can change.
+     - no test yet
+   * - B5
+     - The SF L2 stage (bypass, compare, select, new state, encode, merge)
+       takes about 2.7 ns against a 2.78 ns cycle.
+     - medium
+     - Encode and merge moved to L3. Free-way and victim choice run in
+       parallel with the compare.
+     - no test yet
+
+2 Further cases
+===============
+
+A second reading of the plan found the cases below. Each held for the plan,
+and the rule that settles it is part of the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 36 7 35 14
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - C1
+     - One set is full and its bank queue backlogged. Sixteen misses evict
+       V1 to V16, each placed behind its own reader T1 to T16, and the
+       victim buffer fills. Each T takes its victim back, finds the way
+       reused, needs a victim itself and is replayed while the buffer is
+       full. Nothing can move.
+     - high
+     - A lookup that takes back a victim places its own eviction in that
+       same victim-buffer entry in the same cycle, so it never needs a free
+       entry.
+     - no test yet
+   * - C2
+     - Sustained high-class load keeps the free count near zero, and a
+       low-class read is retried. Its credit needs more free entries than
+       the reserve, which never happens, so it never completes while the
+       load lasts.
+     - high
+     - The reserve caps the entries the low class may hold. Every N-th
+       freed entry goes to a waiting or owed low-class request.
+     - no test yet
+   * - C3
+     - Only the home node is reset while RN-F 0 holds a line UD. The filter
+       is cleared, RN-F 0 reconnects with the line, and RN-F 1 later reads
+       it from memory as UC. Two RN-Fs hold it unique.
+     - high
+     - SYSCOACK is low in reset. An RN-F that sees it fall while SYSCOREQ
+       is high invalidates its cache, losing dirty data, and lowers
+       SYSCOREQ before reconnecting.
+     - no test yet
+   * - C4
+     - RN-F 0 holds a line UD with value 5, memory holds 1, and RN-F 0 sends
+       AtomicLoad add 1. With the requester left out of the targets nothing
+       is snooped, 1 is returned and 2 written, and RN-F 0's later
+       WriteBackFull overwrites it with 5.
+     - high
+     - Atomics snoop every holder, the requester included, and an RN-F
+       answers a snoop while its own atomic to the line is outstanding.
+     - no test yet
+   * - C5
+     - A lookup detects a double-bit error in the entry of its own line,
+       held UD by RN-F 0. Treated as a plain miss, it gives RN-F 1 stale
+       data as UC, and the new entry then hides RN-F 0's copy.
+     - high
+     - The detecting lookup is itself a damaged-set miss unless it hits a
+       correct entry.
+     - no test yet
+   * - C6
+     - A read's first memory beat is dropped while its flow is undecided,
+       and the flow confirms it before the second beat. A fresh read then
+       delivers three beats, and relying on the confirmation delivers one.
+     - high
+     - kh_mem decides once per read at its first beat. A confirmation that
+       arrives after a dropped first beat is answered "dropped", and the
+       flow issues a fresh, decided read.
+     - no test yet
