@@ -19,8 +19,8 @@ encoding.
 
 This document is the reference for the testbench and the transaction-level
 model. It states everything that can be seen at the ports and the registers.
-Where it and the RTL disagree, the RTL is fixed. Internal structure is
-described in the microarchitecture document.
+Where the RTL and the model disagree, this specification decides which one is
+fixed. Internal structure is described in the microarchitecture document.
 
 The block runs on one clock, ``i_clk``, with one synchronous active-low reset,
 ``i_rst_n``. Every input is sampled and every output is driven on the rising
@@ -811,8 +811,8 @@ A bad request receives one RSP flit, ``RSP_COMP`` with ``resp_err`` NDERR,
 the request's ``txn_id``, ``dbid`` 0 and ``resp`` 0. The first three kinds
 are logged as ``EVT_ERR_BAD_REQ``. The requester sends no data for a bad
 write and no CompAck for any bad request, and accepts the Comp in place of
-CompData for a bad read. A request code 0 flit on the REQ channel is a credit
-return, not a bad request.
+CompData for a bad read. A REQ flit with opcode 0 is a credit return, not a
+bad request.
 
 5.3 QoS classes
 ---------------
