@@ -1,0 +1,682 @@
+// =============================================================================
+// kh_link.sv  Port links, credited channels and egress merge
+// =============================================================================
+
+module kh_link
+  import kh_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // ---------------------------------------------------------------------------
+    // RN ports
+    // ---------------------------------------------------------------------------
+
+    input  logic [NUM_RN-1:0] i_rn_rxlinkactivereq,
+    output logic [NUM_RN-1:0] o_rn_rxlinkactiveack,
+    output logic [NUM_RN-1:0] o_rn_txlinkactivereq,
+    input  logic [NUM_RN-1:0] i_rn_txlinkactiveack,
+
+    input  logic         [NUM_RN-1:0] i_rn_rxreq_flitv,
+    input  kh_req_flit_t [NUM_RN-1:0] i_rn_rxreq_flit,
+    output logic         [NUM_RN-1:0] o_rn_rxreq_lcrdv,
+    input  logic         [NUM_RN-1:0] i_rn_rxrsp_flitv,
+    input  kh_rsp_flit_t [NUM_RN-1:0] i_rn_rxrsp_flit,
+    output logic         [NUM_RN-1:0] o_rn_rxrsp_lcrdv,
+    input  logic         [NUM_RN-1:0] i_rn_rxdat_flitv,
+    input  kh_dat_flit_t [NUM_RN-1:0] i_rn_rxdat_flit,
+    output logic         [NUM_RN-1:0] o_rn_rxdat_lcrdv,
+
+    output logic         [NUM_RN-1:0] o_rn_txrsp_flitv,
+    output kh_rsp_flit_t [NUM_RN-1:0] o_rn_txrsp_flit,
+    input  logic         [NUM_RN-1:0] i_rn_txrsp_lcrdv,
+    output logic         [NUM_RN-1:0] o_rn_txdat_flitv,
+    output kh_dat_flit_t [NUM_RN-1:0] o_rn_txdat_flit,
+    input  logic         [NUM_RN-1:0] i_rn_txdat_lcrdv,
+
+    output logic         [NUM_RNF-1:0] o_rnf_txsnp_flitv,
+    output kh_snp_flit_t [NUM_RNF-1:0] o_rnf_txsnp_flit,
+    input  logic         [NUM_RNF-1:0] i_rnf_txsnp_lcrdv,
+
+    // ---------------------------------------------------------------------------
+    // SN-F ports
+    // ---------------------------------------------------------------------------
+
+    output logic [NUM_SNF-1:0] o_sn_txlinkactivereq,
+    input  logic [NUM_SNF-1:0] i_sn_txlinkactiveack,
+    input  logic [NUM_SNF-1:0] i_sn_rxlinkactivereq,
+    output logic [NUM_SNF-1:0] o_sn_rxlinkactiveack,
+
+    output logic         [NUM_SNF-1:0] o_sn_txreq_flitv,
+    output kh_req_flit_t [NUM_SNF-1:0] o_sn_txreq_flit,
+    input  logic         [NUM_SNF-1:0] i_sn_txreq_lcrdv,
+    output logic         [NUM_SNF-1:0] o_sn_txdat_flitv,
+    output kh_dat_flit_t [NUM_SNF-1:0] o_sn_txdat_flit,
+    input  logic         [NUM_SNF-1:0] i_sn_txdat_lcrdv,
+    input  logic         [NUM_SNF-1:0] i_sn_rxrsp_flitv,
+    input  kh_rsp_flit_t [NUM_SNF-1:0] i_sn_rxrsp_flit,
+    output logic         [NUM_SNF-1:0] o_sn_rxrsp_lcrdv,
+    input  logic         [NUM_SNF-1:0] i_sn_rxdat_flitv,
+    input  kh_dat_flit_t [NUM_SNF-1:0] i_sn_rxdat_flit,
+    output logic         [NUM_SNF-1:0] o_sn_rxdat_lcrdv,
+
+    // ---------------------------------------------------------------------------
+    // Ingress toward the core
+    // ---------------------------------------------------------------------------
+
+    output logic         [ NUM_RN-1:0] o_req_valid,
+    output kh_req_flit_t [ NUM_RN-1:0] o_req_flit,
+    input  logic         [ NUM_RN-1:0] i_req_ready,
+    output logic         [ NUM_RN-1:0] o_rsp_valid,
+    output kh_rsp_flit_t [ NUM_RN-1:0] o_rsp_flit,
+    output logic         [ NUM_RN-1:0] o_dat_valid,
+    output kh_dat_flit_t [ NUM_RN-1:0] o_dat_flit,
+    input  logic         [ NUM_RN-1:0] i_dat_ready,
+    output logic         [NUM_SNF-1:0] o_sn_rsp_valid,
+    output kh_rsp_flit_t [NUM_SNF-1:0] o_sn_rsp_flit,
+    output logic         [NUM_SNF-1:0] o_sn_dat_valid,
+    output kh_dat_flit_t [NUM_SNF-1:0] o_sn_dat_flit,
+    input  logic         [NUM_SNF-1:0] i_sn_dat_ready,
+
+    // ---------------------------------------------------------------------------
+    // Egress from the core
+    // ---------------------------------------------------------------------------
+
+    input  logic         [ NUM_RN-1:0] i_admit_rsp_valid,
+    input  kh_rsp_flit_t [ NUM_RN-1:0] i_admit_rsp_flit,
+    output logic         [ NUM_RN-1:0] o_admit_rsp_ready,
+    input  logic         [ NUM_RN-1:0] i_pocq_rsp_valid,
+    input  kh_rsp_flit_t [ NUM_RN-1:0] i_pocq_rsp_flit,
+    output logic         [ NUM_RN-1:0] o_pocq_rsp_ready,
+    input  logic         [NUM_SNF-1:0] i_mem_dat_valid,
+    input  kh_dat_flit_t [NUM_SNF-1:0] i_mem_dat_flit,
+    output logic         [NUM_SNF-1:0] o_mem_dat_ready,
+    input  logic                       i_buf_dat_valid,
+    input  kh_dat_flit_t               i_buf_dat_flit,
+    output logic                       o_buf_dat_ready,
+    input  logic         [NUM_RNF-1:0] i_snp_valid,
+    input  kh_snp_flit_t [NUM_RNF-1:0] i_snp_flit,
+    output logic         [NUM_RNF-1:0] o_snp_ready,
+    input  logic         [NUM_SNF-1:0] i_sn_req_valid,
+    input  kh_req_flit_t [NUM_SNF-1:0] i_sn_req_flit,
+    output logic         [NUM_SNF-1:0] o_sn_req_ready,
+    input  logic         [NUM_SNF-1:0] i_sn_dat_valid,
+    input  kh_dat_flit_t [NUM_SNF-1:0] i_sn_dat_flit,
+    output logic         [NUM_SNF-1:0] o_sn_dat_ready,
+
+    // ---------------------------------------------------------------------------
+    // Status and errors
+    // ---------------------------------------------------------------------------
+
+    output logic        [NUM_RN-1:0] o_rn_rx_run,
+    output logic                     o_links_stopped,
+    output logic                     o_idle,
+    output logic                     o_cg_en_ingress,
+    output logic                     o_cg_en_egress,
+    output logic                     o_err_valid,
+    output kh_err_evt_t              o_err
+);
+
+  localparam int RN_CHANNELS = 3;
+  localparam int SN_CHANNELS = 2;
+  localparam int NUM_ERR = NUM_RN * RN_CHANNELS + NUM_SNF * SN_CHANNELS;
+  localparam int DAT_SOURCES = NUM_SNF + 1;
+  localparam int SRC_BUF = NUM_SNF;
+
+  // ---------------------------------------------------------------------------
+  // Shared nets
+  // ---------------------------------------------------------------------------
+
+  logic         [    NUM_ERR-1:0]         err_evt;
+  logic         [    NUM_ERR-1:0]         err_src_id;
+  logic         [    NUM_ERR-1:0][RN_W:0] err_port;
+  kh_addr_t     [    NUM_ERR-1:0]         err_addr;
+  logic                                   err_busy;
+
+  logic         [     NUM_RN-1:0]         rn_rx_stopped;
+  logic         [     NUM_RN-1:0]         rn_tx_stopped;
+  logic         [    NUM_SNF-1:0]         sn_rx_stopped;
+  logic         [    NUM_SNF-1:0]         sn_tx_stopped;
+  logic         [     NUM_RN-1:0]         rn_rx_active;
+  logic         [     NUM_RN-1:0]         rn_tx_active;
+  logic         [    NUM_SNF-1:0]         sn_rx_active;
+  logic         [    NUM_SNF-1:0]         sn_tx_active;
+  logic         [     NUM_RN-1:0]         rn_rx_held;
+  logic         [    NUM_SNF-1:0]         sn_rx_held;
+
+  logic         [DAT_SOURCES-1:0]         merge_in_valid;
+  kh_dat_flit_t [DAT_SOURCES-1:0]         merge_in_flit;
+  logic         [DAT_SOURCES-1:0]         merge_in_ready;
+  logic         [     NUM_RN-1:0]         merge_out_valid;
+  kh_dat_flit_t [     NUM_RN-1:0]         merge_out_flit;
+  logic         [     NUM_RN-1:0]         merge_out_pop;
+  logic                                   merge_busy;
+
+  // ---------------------------------------------------------------------------
+  // RN ports
+  // ---------------------------------------------------------------------------
+
+  for (genvar n = 0; n < NUM_RN; n++) begin : g_rn
+    localparam int ERR_BASE = n * RN_CHANNELS;
+    localparam kh_node_id_t NODE = kh_node_id_t'(n);
+    localparam bit IS_RNF = (n < NUM_RNF);
+
+    // Receive link
+    logic                 rx_run;
+    logic           [2:0] rx_crd_clear;
+    logic           [2:0] rx_busy;
+    logic           [2:0] rx_push;
+    logic           [2:0] rx_no_credit;
+    logic                 rx_ctl_busy;
+    kh_link_state_e       rx_state;
+
+    kh_link_rx_ctl #(
+        .CHANNELS(RN_CHANNELS)
+    ) u_rx_ctl (
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_req      (i_rn_rxlinkactivereq[n]),
+        .i_crd_clear(rx_crd_clear),
+        .o_ack      (o_rn_rxlinkactiveack[n]),
+        .o_run      (rx_run),
+        .o_state    (rx_state),
+        .o_stopped  (rn_rx_stopped[n]),
+        .o_busy     (rx_ctl_busy)
+    );
+
+    kh_link_rx_chan #(
+        .WIDTH($bits(kh_req_flit_t))
+    ) u_rx_req (
+        .i_clk        (i_clk),
+        .i_rst_n      (i_rst_n),
+        .i_run        (rx_run),
+        .i_flitv      (i_rn_rxreq_flitv[n]),
+        .i_flit       (i_rn_rxreq_flit[n]),
+        .i_lcrd_return(i_rn_rxreq_flit[n].opcode == REQ_LCRD_RETURN),
+        .o_lcrdv      (o_rn_rxreq_lcrdv[n]),
+        .o_valid      (o_req_valid[n]),
+        .o_flit       (o_req_flit[n]),
+        .i_ready      (i_req_ready[n]),
+        .o_push       (rx_push[0]),
+        .o_no_credit  (rx_no_credit[0]),
+        .o_crd_clear  (rx_crd_clear[0]),
+        .o_busy       (rx_busy[0])
+    );
+
+    kh_link_rx_chan #(
+        .WIDTH($bits(kh_rsp_flit_t)),
+        .EVENT(1'b1)
+    ) u_rx_rsp (
+        .i_clk        (i_clk),
+        .i_rst_n      (i_rst_n),
+        .i_run        (rx_run),
+        .i_flitv      (i_rn_rxrsp_flitv[n]),
+        .i_flit       (i_rn_rxrsp_flit[n]),
+        .i_lcrd_return(i_rn_rxrsp_flit[n].opcode == RSP_LCRD_RETURN),
+        .o_lcrdv      (o_rn_rxrsp_lcrdv[n]),
+        .o_valid      (o_rsp_valid[n]),
+        .o_flit       (o_rsp_flit[n]),
+        .i_ready      (1'b1),
+        .o_push       (rx_push[1]),
+        .o_no_credit  (rx_no_credit[1]),
+        .o_crd_clear  (rx_crd_clear[1]),
+        .o_busy       (rx_busy[1])
+    );
+
+    kh_link_rx_chan #(
+        .WIDTH($bits(kh_dat_flit_t))
+    ) u_rx_dat (
+        .i_clk        (i_clk),
+        .i_rst_n      (i_rst_n),
+        .i_run        (rx_run),
+        .i_flitv      (i_rn_rxdat_flitv[n]),
+        .i_flit       (i_rn_rxdat_flit[n]),
+        .i_lcrd_return(i_rn_rxdat_flit[n].opcode == DAT_LCRD_RETURN),
+        .o_lcrdv      (o_rn_rxdat_lcrdv[n]),
+        .o_valid      (o_dat_valid[n]),
+        .o_flit       (o_dat_flit[n]),
+        .i_ready      (i_dat_ready[n]),
+        .o_push       (rx_push[2]),
+        .o_no_credit  (rx_no_credit[2]),
+        .o_crd_clear  (rx_crd_clear[2]),
+        .o_busy       (rx_busy[2])
+    );
+
+    assign rn_rx_held[n] = |rx_busy;
+    assign rn_rx_active[n] = rx_ctl_busy || (rx_busy != '0) || i_rn_rxreq_flitv[n] ||
+                             i_rn_rxrsp_flitv[n] || i_rn_rxdat_flitv[n] ||
+                             o_rn_rxreq_lcrdv[n] || o_rn_rxrsp_lcrdv[n] ||
+                             o_rn_rxdat_lcrdv[n];
+
+    // Receive errors
+    assign err_evt[ERR_BASE+0] = rx_no_credit[0] ||
+                                 (rx_push[0] && (i_rn_rxreq_flit[n].src_id != NODE));
+    assign err_evt[ERR_BASE+1] = rx_no_credit[1] ||
+                                 (rx_push[1] && (i_rn_rxrsp_flit[n].src_id != NODE));
+    assign err_evt[ERR_BASE+2] = rx_no_credit[2] ||
+                                 (rx_push[2] && (i_rn_rxdat_flit[n].src_id != NODE));
+
+    for (genvar c = 0; c < RN_CHANNELS; c++) begin : g_err
+      assign err_src_id[ERR_BASE+c] = !rx_no_credit[c];
+      assign err_port[ERR_BASE+c]   = (RN_W + 1)'(n);
+    end
+
+    assign err_addr[ERR_BASE+0] = i_rn_rxreq_flit[n].addr;
+    assign err_addr[ERR_BASE+1] = '0;
+    assign err_addr[ERR_BASE+2] = '0;
+
+    // Transmit link
+    kh_link_state_e       tx_state;
+    logic                 tx_ctl_busy;
+    logic           [2:0] tx_crd_clear;
+    logic           [2:0] tx_return;
+    logic                 rsp_ready;
+    logic                 rsp_flitv;
+    logic                 dat_ready;
+    logic                 dat_flitv;
+
+    kh_link_tx_ctl u_tx_ctl (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_stop (1'b0),
+        .i_ack  (i_rn_txlinkactiveack[n]),
+        .o_req  (o_rn_txlinkactivereq[n]),
+        .o_state(tx_state),
+        .o_busy (tx_ctl_busy)
+    );
+
+    // RSP egress: admission and tracker responses
+    logic [1:0] rsp_req;
+    logic [1:0] rsp_gnt;
+    logic       rsp_gnt_idx;
+
+    assign rsp_req = {i_pocq_rsp_valid[n], i_admit_rsp_valid[n]};
+
+    kh_rr_arb #(
+        .N(2)
+    ) u_rsp_arb (
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
+        .i_req    (rsp_req),
+        .i_advance(rsp_ready),
+        .o_gnt    (rsp_gnt),
+        .o_gnt_idx(rsp_gnt_idx)
+    );
+
+    kh_link_tx_chan u_tx_rsp (
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_state    (tx_state),
+        .i_lcrdv    (i_rn_txrsp_lcrdv[n]),
+        .i_valid    (rsp_req != '0),
+        .o_ready    (rsp_ready),
+        .o_flitv    (rsp_flitv),
+        .o_return   (tx_return[0]),
+        .o_crd_clear(tx_crd_clear[0])
+    );
+
+    assign o_admit_rsp_ready[n] = rsp_gnt[0] && rsp_ready;
+    assign o_pocq_rsp_ready[n]  = rsp_gnt[1] && rsp_ready;
+    assign o_rn_txrsp_flitv[n]  = rsp_flitv;
+
+    always_comb begin
+      if (tx_return[0]) begin
+        o_rn_txrsp_flit[n]        = '0;
+        o_rn_txrsp_flit[n].opcode = RSP_LCRD_RETURN;
+        o_rn_txrsp_flit[n].src_id = NODE_HN;
+        o_rn_txrsp_flit[n].tgt_id = NODE;
+      end else begin
+        o_rn_txrsp_flit[n] = rsp_gnt_idx ? i_pocq_rsp_flit[n] : i_admit_rsp_flit[n];
+      end
+    end
+
+    // DAT egress from the merge FIFO
+    kh_link_tx_chan u_tx_dat (
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_state    (tx_state),
+        .i_lcrdv    (i_rn_txdat_lcrdv[n]),
+        .i_valid    (merge_out_valid[n]),
+        .o_ready    (dat_ready),
+        .o_flitv    (dat_flitv),
+        .o_return   (tx_return[1]),
+        .o_crd_clear(tx_crd_clear[1])
+    );
+
+    assign merge_out_pop[n]    = merge_out_valid[n] && dat_ready;
+    assign o_rn_txdat_flitv[n] = dat_flitv;
+
+    always_comb begin
+      if (tx_return[1]) begin
+        o_rn_txdat_flit[n]        = '0;
+        o_rn_txdat_flit[n].opcode = DAT_LCRD_RETURN;
+        o_rn_txdat_flit[n].src_id = NODE_HN;
+        o_rn_txdat_flit[n].tgt_id = NODE;
+      end else begin
+        o_rn_txdat_flit[n] = merge_out_flit[n];
+      end
+    end
+
+    // SNP egress, RN-F only
+    if (IS_RNF) begin : g_snp
+      logic snp_ready;
+
+      kh_link_tx_chan u_tx_snp (
+          .i_clk      (i_clk),
+          .i_rst_n    (i_rst_n),
+          .i_state    (tx_state),
+          .i_lcrdv    (i_rnf_txsnp_lcrdv[n]),
+          .i_valid    (i_snp_valid[n]),
+          .o_ready    (snp_ready),
+          .o_flitv    (o_rnf_txsnp_flitv[n]),
+          .o_return   (tx_return[2]),
+          .o_crd_clear(tx_crd_clear[2])
+      );
+
+      assign o_snp_ready[n] = snp_ready;
+
+      always_comb begin
+        if (tx_return[2]) begin
+          o_rnf_txsnp_flit[n]        = '0;
+          o_rnf_txsnp_flit[n].opcode = SNP_LCRD_RETURN;
+          o_rnf_txsnp_flit[n].src_id = NODE_HN;
+        end else begin
+          o_rnf_txsnp_flit[n] = i_snp_flit[n];
+        end
+      end
+
+`ifndef SYNTHESIS
+      a_snp_held :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (i_snp_valid[n] && !snp_ready) |=> $stable(
+          i_snp_flit[n]
+      ));
+`endif
+    end else begin : g_no_snp
+      assign tx_return[2]    = 1'b0;
+      assign tx_crd_clear[2] = 1'b1;
+    end
+
+    assign rn_tx_stopped[n] = !o_rn_txlinkactivereq[n] && !i_rn_txlinkactiveack[n] &&
+                              (tx_crd_clear == '1);
+    assign rn_tx_active[n]  = tx_ctl_busy || (tx_return != '0) || i_rn_txrsp_lcrdv[n] ||
+                              i_rn_txdat_lcrdv[n] || (rsp_req != '0) ||
+                              (IS_RNF && i_rnf_txsnp_lcrdv[n % NUM_RNF]);
+
+`ifndef SYNTHESIS
+    a_admit_rsp_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_admit_rsp_valid[n] && !o_admit_rsp_ready[n]) |=>
+      (i_admit_rsp_valid[n] && $stable(
+        i_admit_rsp_flit[n]
+    )));
+    a_pocq_rsp_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_pocq_rsp_valid[n] && !o_pocq_rsp_ready[n]) |=>
+      (i_pocq_rsp_valid[n] && $stable(
+        i_pocq_rsp_flit[n]
+    )));
+    a_rx_state_legal :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (rx_state == LINK_STOP) |-> (rx_crd_clear == '1));
+`endif
+  end
+
+  // ---------------------------------------------------------------------------
+  // RN data egress merge
+  // ---------------------------------------------------------------------------
+
+  assign merge_in_valid             = {i_buf_dat_valid, i_mem_dat_valid};
+  assign merge_in_flit[NUM_SNF-1:0] = i_mem_dat_flit;
+  assign merge_in_flit[SRC_BUF]     = i_buf_dat_flit;
+  assign o_mem_dat_ready            = merge_in_ready[NUM_SNF-1:0];
+  assign o_buf_dat_ready            = merge_in_ready[SRC_BUF];
+
+  kh_link_dat_merge #(
+      .SOURCES(DAT_SOURCES),
+      .PORTS  (NUM_RN)
+  ) u_dat_merge (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(merge_in_valid),
+      .i_flit (merge_in_flit),
+      .o_ready(merge_in_ready),
+      .o_valid(merge_out_valid),
+      .o_flit (merge_out_flit),
+      .i_pop  (merge_out_pop),
+      .o_busy (merge_busy)
+  );
+
+  // ---------------------------------------------------------------------------
+  // SN-F ports
+  // ---------------------------------------------------------------------------
+
+  for (genvar k = 0; k < NUM_SNF; k++) begin : g_sn
+    localparam int ERR_BASE = NUM_RN * RN_CHANNELS + k * SN_CHANNELS;
+    localparam kh_node_id_t NODE = NODE_SN_BASE + kh_node_id_t'(k);
+
+    // Receive link
+    logic                 rx_run;
+    logic           [1:0] rx_crd_clear;
+    logic           [1:0] rx_busy;
+    logic           [1:0] rx_push;
+    logic           [1:0] rx_no_credit;
+    logic                 rx_ctl_busy;
+    kh_link_state_e       rx_state;
+
+    kh_link_rx_ctl #(
+        .CHANNELS(SN_CHANNELS)
+    ) u_rx_ctl (
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_req      (i_sn_rxlinkactivereq[k]),
+        .i_crd_clear(rx_crd_clear),
+        .o_ack      (o_sn_rxlinkactiveack[k]),
+        .o_run      (rx_run),
+        .o_state    (rx_state),
+        .o_stopped  (sn_rx_stopped[k]),
+        .o_busy     (rx_ctl_busy)
+    );
+
+    kh_link_rx_chan #(
+        .WIDTH($bits(kh_rsp_flit_t)),
+        .EVENT(1'b1)
+    ) u_rx_rsp (
+        .i_clk        (i_clk),
+        .i_rst_n      (i_rst_n),
+        .i_run        (rx_run),
+        .i_flitv      (i_sn_rxrsp_flitv[k]),
+        .i_flit       (i_sn_rxrsp_flit[k]),
+        .i_lcrd_return(i_sn_rxrsp_flit[k].opcode == RSP_LCRD_RETURN),
+        .o_lcrdv      (o_sn_rxrsp_lcrdv[k]),
+        .o_valid      (o_sn_rsp_valid[k]),
+        .o_flit       (o_sn_rsp_flit[k]),
+        .i_ready      (1'b1),
+        .o_push       (rx_push[0]),
+        .o_no_credit  (rx_no_credit[0]),
+        .o_crd_clear  (rx_crd_clear[0]),
+        .o_busy       (rx_busy[0])
+    );
+
+    kh_link_rx_chan #(
+        .WIDTH($bits(kh_dat_flit_t))
+    ) u_rx_dat (
+        .i_clk        (i_clk),
+        .i_rst_n      (i_rst_n),
+        .i_run        (rx_run),
+        .i_flitv      (i_sn_rxdat_flitv[k]),
+        .i_flit       (i_sn_rxdat_flit[k]),
+        .i_lcrd_return(i_sn_rxdat_flit[k].opcode == DAT_LCRD_RETURN),
+        .o_lcrdv      (o_sn_rxdat_lcrdv[k]),
+        .o_valid      (o_sn_dat_valid[k]),
+        .o_flit       (o_sn_dat_flit[k]),
+        .i_ready      (i_sn_dat_ready[k]),
+        .o_push       (rx_push[1]),
+        .o_no_credit  (rx_no_credit[1]),
+        .o_crd_clear  (rx_crd_clear[1]),
+        .o_busy       (rx_busy[1])
+    );
+
+    assign sn_rx_held[k] = |rx_busy;
+    assign sn_rx_active[k] = rx_ctl_busy || (rx_busy != '0) || i_sn_rxrsp_flitv[k] ||
+                             i_sn_rxdat_flitv[k] || o_sn_rxrsp_lcrdv[k] ||
+                             o_sn_rxdat_lcrdv[k];
+
+    // Receive errors
+    assign err_evt[ERR_BASE+0] = rx_no_credit[0] ||
+                                 (rx_push[0] && (i_sn_rxrsp_flit[k].src_id != NODE));
+    assign err_evt[ERR_BASE+1] = rx_no_credit[1] ||
+                                 (rx_push[1] && (i_sn_rxdat_flit[k].src_id != NODE));
+
+    for (genvar c = 0; c < SN_CHANNELS; c++) begin : g_err
+      assign err_src_id[ERR_BASE+c] = !rx_no_credit[c];
+      assign err_port[ERR_BASE+c]   = (RN_W + 1)'(NODE);
+      assign err_addr[ERR_BASE+c]   = '0;
+    end
+
+    // Transmit link
+    kh_link_state_e       tx_state;
+    logic                 tx_ctl_busy;
+    logic           [1:0] tx_crd_clear;
+    logic           [1:0] tx_return;
+    logic                 req_ready;
+    logic                 dat_ready;
+
+    kh_link_tx_ctl u_tx_ctl (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_stop (1'b0),
+        .i_ack  (i_sn_txlinkactiveack[k]),
+        .o_req  (o_sn_txlinkactivereq[k]),
+        .o_state(tx_state),
+        .o_busy (tx_ctl_busy)
+    );
+
+    // The memory request leaves in the cycle it is accepted, with no register
+    // on the way, to hold the read latency budget.
+    kh_link_tx_chan u_tx_req (
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_state    (tx_state),
+        .i_lcrdv    (i_sn_txreq_lcrdv[k]),
+        .i_valid    (i_sn_req_valid[k]),
+        .o_ready    (req_ready),
+        .o_flitv    (o_sn_txreq_flitv[k]),
+        .o_return   (tx_return[0]),
+        .o_crd_clear(tx_crd_clear[0])
+    );
+
+    assign o_sn_req_ready[k] = req_ready;
+
+    always_comb begin
+      if (tx_return[0]) begin
+        o_sn_txreq_flit[k]        = '0;
+        o_sn_txreq_flit[k].opcode = REQ_LCRD_RETURN;
+        o_sn_txreq_flit[k].src_id = NODE_HN;
+      end else begin
+        o_sn_txreq_flit[k] = i_sn_req_flit[k];
+      end
+    end
+
+    kh_link_tx_chan u_tx_dat (
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_state    (tx_state),
+        .i_lcrdv    (i_sn_txdat_lcrdv[k]),
+        .i_valid    (i_sn_dat_valid[k]),
+        .o_ready    (dat_ready),
+        .o_flitv    (o_sn_txdat_flitv[k]),
+        .o_return   (tx_return[1]),
+        .o_crd_clear(tx_crd_clear[1])
+    );
+
+    assign o_sn_dat_ready[k] = dat_ready;
+
+    always_comb begin
+      if (tx_return[1]) begin
+        o_sn_txdat_flit[k]        = '0;
+        o_sn_txdat_flit[k].opcode = DAT_LCRD_RETURN;
+        o_sn_txdat_flit[k].src_id = NODE_HN;
+        o_sn_txdat_flit[k].tgt_id = NODE;
+      end else begin
+        o_sn_txdat_flit[k] = i_sn_dat_flit[k];
+      end
+    end
+
+    assign sn_tx_stopped[k] = !o_sn_txlinkactivereq[k] && !i_sn_txlinkactiveack[k] &&
+                              (tx_crd_clear == '1);
+    assign sn_tx_active[k]  = tx_ctl_busy || (tx_return != '0) || i_sn_txreq_lcrdv[k] ||
+                              i_sn_txdat_lcrdv[k] || i_sn_req_valid[k] || i_sn_dat_valid[k];
+
+`ifndef SYNTHESIS
+    a_sn_req_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_sn_req_valid[k] && !req_ready) |=> $stable(
+        i_sn_req_flit[k]
+    ));
+    a_sn_dat_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_sn_dat_valid[k] && !dat_ready) |=> $stable(
+        i_sn_dat_flit[k]
+    ));
+    a_rx_state_legal :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (rx_state == LINK_STOP) |-> (rx_crd_clear == '1));
+`endif
+  end
+
+  // ---------------------------------------------------------------------------
+  // Error report
+  // ---------------------------------------------------------------------------
+
+  kh_link_err #(
+      .N(NUM_ERR)
+  ) u_err (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_evt      (err_evt),
+      .i_src_id   (err_src_id),
+      .i_port     (err_port),
+      .i_addr     (err_addr),
+      .o_err_valid(o_err_valid),
+      .o_err      (o_err),
+      .o_busy     (err_busy)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Status
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
+    for (int n = 0; n < NUM_RN; n++) begin
+      o_rn_rx_run[n] = i_rn_rxlinkactivereq[n] && o_rn_rxlinkactiveack[n];
+    end
+  end
+
+  assign o_links_stopped = (rn_rx_stopped == '1) && (rn_tx_stopped == '1) &&
+                           (sn_rx_stopped == '1) && (sn_tx_stopped == '1);
+  assign o_idle = (rn_rx_held == '0) && (sn_rx_held == '0) && !merge_busy;
+  assign o_cg_en_ingress = (rn_rx_active != '0) || (sn_rx_active != '0) || err_busy;
+  assign o_cg_en_egress  = (rn_tx_active != '0) || (sn_tx_active != '0) || merge_busy ||
+                           (merge_in_valid != '0);
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  a_buf_dat_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_buf_dat_valid && !o_buf_dat_ready) |=> (i_buf_dat_valid && $stable(
+      i_buf_dat_flit
+  )));
+  a_no_output_in_reset :
+  assert property (@(posedge i_clk)
+    !i_rst_n |=> (o_rn_rxlinkactiveack == '0) && (o_rn_txlinkactivereq == '0) &&
+                 (o_sn_rxlinkactiveack == '0) && (o_sn_txlinkactivereq == '0) &&
+                 (o_rn_rxreq_lcrdv == '0) && (o_rn_rxrsp_lcrdv == '0) &&
+                 (o_rn_rxdat_lcrdv == '0) && (o_sn_rxrsp_lcrdv == '0) &&
+                 (o_sn_rxdat_lcrdv == '0));
+`endif
+
+endmodule

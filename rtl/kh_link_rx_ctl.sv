@@ -1,0 +1,75 @@
+// =============================================================================
+// kh_link_rx_ctl.sv  Receive link activation state machine
+// =============================================================================
+
+module kh_link_rx_ctl #(
+    parameter int CHANNELS = 1
+) (
+    input  logic                                  i_clk,
+    input  logic                                  i_rst_n,
+    input  logic                                  i_req,
+    input  logic                   [CHANNELS-1:0] i_crd_clear,
+    output logic                                  o_ack,
+    output logic                                  o_run,
+    output kh_pkg::kh_link_state_e                o_state,
+    output logic                                  o_stopped,
+    output logic                                  o_busy
+);
+
+  import kh_pkg::*;
+
+  logic ack_r;
+  logic ack_nxt;
+  logic all_clear;
+
+  assign all_clear = &i_crd_clear;
+
+  // Ack falls only once every credit granted on every channel has come back
+  always_comb begin
+    unique case ({
+      i_req, ack_r
+    })
+      2'b10:   ack_nxt = 1'b1;
+      2'b01:   ack_nxt = !all_clear;
+      2'b11:   ack_nxt = 1'b1;
+      default: ack_nxt = 1'b0;
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ack_r <= 1'b0;
+    end else begin
+      ack_r <= ack_nxt;
+    end
+  end
+
+  assign o_ack  = ack_r;
+  assign o_run  = i_req && ack_r;
+  assign o_busy = i_req != ack_r;
+  always_comb begin
+    unique case ({
+      i_req, ack_r
+    })
+      2'b10:   o_state = LINK_ACTIVATE;
+      2'b11:   o_state = LINK_RUN;
+      2'b01:   o_state = LINK_DEACTIVATE;
+      default: o_state = LINK_STOP;
+    endcase
+  end
+
+  assign o_stopped = !i_req && !ack_r && all_clear;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  a_stop_clear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (!ack_r && !i_req) |-> all_clear);
+  a_ack_follows_req :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (!i_req && ack_r && !all_clear) |=> ack_r);
+`endif
+
+endmodule

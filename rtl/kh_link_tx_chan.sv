@@ -1,0 +1,52 @@
+// =============================================================================
+// kh_link_tx_chan.sv  Transmit channel credit counter
+// =============================================================================
+
+module kh_link_tx_chan (
+    input  logic                   i_clk,
+    input  logic                   i_rst_n,
+    input  kh_pkg::kh_link_state_e i_state,
+    input  logic                   i_lcrdv,
+    input  logic                   i_valid,
+    output logic                   o_ready,
+    output logic                   o_flitv,
+    output logic                   o_return,
+    output logic                   o_crd_clear
+);
+
+  import kh_pkg::*;
+
+  logic [CRD_W-1:0] crd_r;
+  logic             have_credit;
+
+  assign have_credit = (crd_r != '0);
+
+  // Real flits only in RUN, credit returns only in DEACTIVATE
+  assign o_ready     = have_credit && (i_state == LINK_RUN);
+  assign o_return    = have_credit && (i_state == LINK_DEACTIVATE);
+  assign o_flitv     = (i_valid && o_ready) || o_return;
+  assign o_crd_clear = !have_credit;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      crd_r <= '0;
+    end else begin
+      crd_r <= crd_r + CRD_W'(i_lcrdv) - CRD_W'(o_flitv);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  a_credit_max :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_lcrdv |-> (crd_r != CRD_W'(LINK_CREDITS_MAX)) || o_flitv);
+  a_send_with_credit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_flitv |-> have_credit);
+  a_valid_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_valid && !o_ready) |=> i_valid);
+`endif
+
+endmodule
