@@ -1,0 +1,576 @@
+// =============================================================================
+// kh_admit.sv  Request admission, QoS classes and retry credits
+// =============================================================================
+
+module kh_admit
+  import kh_pkg::*;
+(
+    input logic    i_clk,
+    input logic    i_rst_n,
+    /* verilator lint_off UNUSEDSIGNAL */  // sf_ways belongs to the snoop filter
+    input kh_cfg_t i_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic    i_enable,
+
+    input  logic         [NUM_RN-1:0] i_req_valid,
+    input  kh_req_flit_t [NUM_RN-1:0] i_req_flit,
+    output logic         [NUM_RN-1:0] o_req_ready,
+
+    output logic      [    1:0] o_alloc_valid,
+    output kh_alloc_t [    1:0] o_alloc,
+    input  logic      [TRK_W:0] i_free_cnt,
+    input  logic      [TRK_W:0] i_low_cnt,
+
+    output logic         [NUM_RN-1:0] o_rsp_valid,
+    output kh_rsp_flit_t [NUM_RN-1:0] o_rsp_flit,
+    input  logic         [NUM_RN-1:0] i_rsp_ready,
+
+    output logic        o_busy,
+    output logic        o_cg_en,
+    output logic        o_err_valid,
+    output kh_err_evt_t o_err
+);
+
+  localparam int LANES = 2;
+  localparam int CLASSES = 2;
+  localparam int LOW = 0;
+  localparam int HIGH = 1;
+  localparam int CNT_W = TRK_W + 1;
+  localparam int SUM_W = CNT_W + 2;
+  localparam int OWED_W = TXN_ID_W + 1;
+  localparam int BUD_W = 2;
+  localparam int RSP_DEPTH = 2;
+
+  typedef logic [OWED_W-1:0] owed_t;
+
+  // ---------------------------------------------------------------------------
+  // Request checks
+  // ---------------------------------------------------------------------------
+
+  function automatic logic request_legal(input kh_req_op_e opcode, input logic [2:0] size,
+                                         input logic [LINE_OFS_W-1:0] offset, input logic snoopable,
+                                         input logic is_rnf);
+    logic                  full_line;
+    logic                  partial;
+    logic                  rni_op;
+    logic                  no_snoop;
+    logic                  size_ok;
+    logic [LINE_OFS_W-1:0] offset_mask;
+
+    full_line = opcode inside {REQ_READ_CLEAN, REQ_READ_SHARED, REQ_READ_NOT_SHARED_DIRTY,
+                                   REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE, REQ_MAKE_UNIQUE,
+                                   REQ_EVICT, REQ_WRITE_BACK_FULL, REQ_WRITE_CLEAN_FULL,
+                                   REQ_WRITE_NO_SNP_FULL, REQ_WRITE_UNIQUE_FULL,
+                                   REQ_CLEAN_SHARED, REQ_CLEAN_INVALID, REQ_MAKE_INVALID};
+    partial   = opcode inside {REQ_READ_NO_SNP, REQ_READ_ONCE, REQ_WRITE_NO_SNP_PTL,
+                                   REQ_WRITE_UNIQUE_PTL};
+    rni_op    = opcode inside {REQ_READ_NO_SNP, REQ_READ_ONCE, REQ_WRITE_NO_SNP_FULL,
+                                   REQ_WRITE_NO_SNP_PTL, REQ_WRITE_UNIQUE_FULL,
+                                   REQ_WRITE_UNIQUE_PTL, REQ_CLEAN_SHARED, REQ_CLEAN_INVALID,
+                                   REQ_MAKE_INVALID};
+    no_snoop = opcode inside {REQ_READ_NO_SNP, REQ_WRITE_NO_SNP_FULL, REQ_WRITE_NO_SNP_PTL};
+
+    offset_mask = ~({LINE_OFS_W{1'b1}} << size);
+    if (full_line) begin
+      size_ok = (size == 3'd6) && (offset == '0);
+    end else begin
+      size_ok = (size <= 3'd6) && ((offset & offset_mask) == '0);
+    end
+
+    return (full_line || partial) && (is_rnf || rni_op) && (snoopable == !no_snoop) && size_ok;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // State
+  // ---------------------------------------------------------------------------
+
+  owed_t [ NUM_RN-1:0][CLASSES-1:0] owed_r;
+  owed_t [ NUM_RN-1:0][CLASSES-1:0] granted_r;
+  logic  [CLASSES-1:0][  CNT_W-1:0] reserved_r;
+  logic                             token_r;
+  logic  [  SUM_W-1:0]              period_cnt_r;
+  logic  [  CNT_W-1:0]              free_prev_r;
+  logic  [        1:0]              alloc_prev_r;
+  logic  [  SUM_W-1:0]              freed_r;
+
+  // ---------------------------------------------------------------------------
+  // Head decode
+  // ---------------------------------------------------------------------------
+
+  logic  [ NUM_RN-1:0]              head;
+  logic  [ NUM_RN-1:0]              legal;
+  logic  [ NUM_RN-1:0]              resend;
+  logic  [ NUM_RN-1:0]              high;
+  logic  [ NUM_RN-1:0]              lane1;
+  logic  [ NUM_RN-1:0]              has_credit;
+  logic  [ NUM_RN-1:0]              reject;
+  logic  [ NUM_RN-1:0]              usable;
+  logic  [ NUM_RN-1:0]              fresh;
+  logic  [  LANES-1:0][ NUM_RN-1:0] in_lane;
+  logic  [CLASSES-1:0][ NUM_RN-1:0] in_class;
+
+  always_comb begin
+    for (int n = 0; n < NUM_RN; n++) begin
+      head[n] = i_req_valid[n] && i_enable;
+      legal[n] = request_legal(
+        i_req_flit[n].opcode,
+        i_req_flit[n].size,
+        i_req_flit[n].addr[LINE_OFS_W-1:0],
+        i_req_flit[n].snoopable,
+        n < NUM_RNF
+      );
+      resend[n] = !i_req_flit[n].allow_retry;
+      high[n] = resend[n] ? i_req_flit[n].pcrd_type[0] : (i_req_flit[n].qos >= i_cfg.qos_high_min);
+      lane1[n] = kh_is_lane1(i_req_flit[n].opcode);
+      has_credit[n] = resend[n] && (i_req_flit[n].pcrd_type[PCRD_W-1:1] == '0) &&
+                      (granted_r[n][high[n]] != '0);
+      reject[n] = head[n] && (!legal[n] || (resend[n] && !has_credit[n]));
+      usable[n] = head[n] && !reject[n];
+      fresh[n] = usable[n] && !resend[n];
+      in_lane[0][n] = !lane1[n];
+      in_lane[1][n] = lane1[n];
+      in_class[LOW][n] = !high[n];
+      in_class[HIGH][n] = high[n];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Entry budget
+  // ---------------------------------------------------------------------------
+
+  logic signed [SUM_W-1:0] unreserved;
+  logic signed [SUM_W-1:0] low_room;
+  logic        [BUD_W-1:0] budget_init;
+  logic        [BUD_W-1:0] cap_init;
+  logic        [      1:0] inflight;
+  logic        [      1:0] inflight_low;
+
+  function automatic logic [BUD_W-1:0] saturate(input logic signed [SUM_W-1:0] value);
+    if (value <= 0) return '0;
+    if (value >= SUM_W'((1 << BUD_W) - 1)) return '1;
+    return BUD_W'(value);
+  endfunction
+
+  assign inflight = 2'(o_alloc_valid[0]) + 2'(o_alloc_valid[1]);
+  assign inflight_low = 2'(o_alloc_valid[0] && !o_alloc[0].high) +
+                        2'(o_alloc_valid[1] && !o_alloc[1].high);
+
+  // Free and low counts lag the allocations presented this cycle by one
+  assign unreserved = SUM_W'(i_free_cnt) - SUM_W'(inflight) - SUM_W'(reserved_r[HIGH]) -
+                      SUM_W'(reserved_r[LOW]);
+  assign low_room   = SUM_W'(NUM_TRK) - SUM_W'(i_cfg.high_reserve) - SUM_W'(i_low_cnt) -
+                      SUM_W'(inflight_low) - SUM_W'(reserved_r[LOW]);
+
+  assign budget_init = saturate(unreserved);
+  assign cap_init = saturate(low_room);
+
+  // ---------------------------------------------------------------------------
+  // Claims on free entries
+  // ---------------------------------------------------------------------------
+
+  logic [CLASSES-1:0][ NUM_RN-1:0] owed_nz;
+  logic [CLASSES-1:0]              owed_any;
+  logic [ NUM_RN-1:0]              rsp_full;
+  logic [CLASSES-1:0][ NUM_RN-1:0] grant_cand;
+  logic [  LANES-1:0][CLASSES-1:0] fresh_want;
+  logic [  LANES-1:0][CLASSES-1:0] fresh_ok;
+  logic [CLASSES-1:0]              grant_ok;
+
+  always_comb begin
+    for (int c = 0; c < CLASSES; c++) begin
+      for (int n = 0; n < NUM_RN; n++) owed_nz[c][n] = (owed_r[n][c] != '0);
+      owed_any[c]   = (owed_nz[c] != '0);
+      grant_cand[c] = owed_nz[c] & ~rsp_full;
+      for (int l = 0; l < LANES; l++) begin
+        fresh_want[l][c] = ((fresh & in_lane[l] & in_class[c]) != '0);
+      end
+    end
+  end
+
+  // Entries go to high first. With the low token set the order flips, so the
+  // next free entry reaches a low request even under sustained high load.
+  // Within a class an owed port is granted before fresh requests take what
+  // is left, which keeps the owed ports moving without throttling admission
+  // to one grant a cycle.
+  always_comb begin
+    logic [BUD_W-1:0] budget;
+    logic [BUD_W-1:0] cap;
+    int               c;
+
+    budget   = budget_init;
+    cap      = cap_init;
+    fresh_ok = '0;
+    grant_ok = '0;
+    for (int pass = 0; pass < CLASSES; pass++) begin
+      c = token_r ? pass : (CLASSES - 1 - pass);
+      if ((grant_cand[c] != '0) && (budget != '0) && ((c == HIGH) || (cap != '0))) begin
+        grant_ok[c] = 1'b1;
+        budget      = budget - 1'b1;
+        if (c == LOW) cap = cap - 1'b1;
+      end
+      for (int l = 0; l < LANES; l++) begin
+        if (fresh_want[l][c] && (budget != '0) && ((c == HIGH) || (cap != '0))) begin
+          fresh_ok[l][c] = 1'b1;
+          budget         = budget - 1'b1;
+          if (c == LOW) cap = cap - 1'b1;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Lane pick
+  // ---------------------------------------------------------------------------
+
+  logic [ LANES-1:0][CLASSES-1:0][NUM_RN-1:0] lane_cand;
+  logic [ LANES-1:0][CLASSES-1:0][NUM_RN-1:0] lane_gnt;
+  logic [ LANES-1:0][CLASSES-1:0][  RN_W-1:0] lane_gnt_idx;
+  logic [ LANES-1:0][CLASSES-1:0]             lane_advance;
+  logic [ LANES-1:0]                          lane_pick;
+  logic [ LANES-1:0]                          lane_high;
+  logic [ LANES-1:0][   RN_W-1:0]             lane_port;
+  logic [NUM_RN-1:0]                          alloc_take;
+  logic                                       first_class;
+
+  assign first_class = !token_r;
+
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      for (int c = 0; c < CLASSES; c++) begin
+        lane_cand[l][c] = usable & in_lane[l] & in_class[c] & (resend | {NUM_RN{fresh_ok[l][c]}});
+      end
+    end
+  end
+
+  for (genvar l = 0; l < LANES; l++) begin : g_lane
+    for (genvar c = 0; c < CLASSES; c++) begin : g_class
+      kh_rr_arb #(
+          .N(NUM_RN)
+      ) u_arb (
+          .i_clk    (i_clk),
+          .i_rst_n  (i_rst_n),
+          .i_req    (lane_cand[l][c]),
+          .i_advance(lane_advance[l][c]),
+          .o_gnt    (lane_gnt[l][c]),
+          .o_gnt_idx(lane_gnt_idx[l][c])
+      );
+    end
+  end
+
+  always_comb begin
+    alloc_take   = '0;
+    lane_advance = '0;
+    for (int l = 0; l < LANES; l++) begin
+      lane_pick[l] = (lane_cand[l] != '0);
+      lane_high[l] = (lane_cand[l][first_class] != '0) ? first_class : !first_class;
+      lane_port[l] = lane_gnt_idx[l][lane_high[l]];
+      if (lane_pick[l]) begin
+        lane_advance[l][lane_high[l]] = 1'b1;
+        alloc_take = alloc_take | lane_gnt[l][lane_high[l]];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Credit grants
+  // ---------------------------------------------------------------------------
+
+  logic [CLASSES-1:0][NUM_RN-1:0] grant_gnt;
+  logic [CLASSES-1:0][  RN_W-1:0] grant_idx;
+  logic [CLASSES-1:0]             grant_fire;
+  logic [ NUM_RN-1:0]             grant_here;
+  logic [ NUM_RN-1:0]             grant_high;
+
+  for (genvar c = 0; c < CLASSES; c++) begin : g_grant
+    kh_rr_arb #(
+        .N(NUM_RN)
+    ) u_arb (
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
+        .i_req    (grant_cand[c]),
+        .i_advance(grant_fire[c]),
+        .o_gnt    (grant_gnt[c]),
+        .o_gnt_idx(grant_idx[c])
+    );
+  end
+
+  // Both classes may grant in one cycle. On the same port the class that
+  // comes second in the entry order waits.
+  always_comb begin
+    grant_fire[first_class] = grant_ok[first_class];
+    grant_fire[!first_class] = grant_ok[!first_class] &&
+                               !(grant_ok[first_class] &&
+                                 (grant_idx[0] == grant_idx[1]));
+    grant_here = '0;
+    grant_high = '0;
+    for (int c = 0; c < CLASSES; c++) begin
+      if (grant_fire[c]) begin
+        grant_here = grant_here | grant_gnt[c];
+        if (c == HIGH) grant_high = grant_gnt[c];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Retry and error completion
+  // ---------------------------------------------------------------------------
+
+  logic [NUM_RN-1:0] retry;
+  logic [NUM_RN-1:0] reject_cand;
+  logic [NUM_RN-1:0] reject_gnt;
+  logic [  RN_W-1:0] reject_idx;
+  logic              reject_fire;
+
+  // RetryAck needs no allocation slot, so every port may be answered at once
+  always_comb begin
+    for (int n = 0; n < NUM_RN; n++) begin
+      retry[n] = fresh[n] && !fresh_ok[lane1[n]][high[n]] && !rsp_full[n] && !grant_here[n];
+    end
+  end
+
+  assign reject_cand = reject & ~rsp_full & ~grant_here;
+  assign reject_fire = (reject_cand != '0);
+
+  // One error completion a cycle keeps every one of them in the error log
+  kh_rr_arb #(
+      .N(NUM_RN)
+  ) u_reject_arb (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_req    (reject_cand),
+      .i_advance(reject_fire),
+      .o_gnt    (reject_gnt),
+      .o_gnt_idx(reject_idx)
+  );
+
+  assign o_req_ready = alloc_take | retry | reject_gnt;
+
+  // ---------------------------------------------------------------------------
+  // Response FIFOs
+  // ---------------------------------------------------------------------------
+
+  for (genvar n = 0; n < NUM_RN; n++) begin : g_rsp
+    kh_rsp_flit_t                             rsp;
+    logic                                     push;
+    logic                                     empty;
+    logic         [$clog2(RSP_DEPTH + 1)-1:0] count;
+
+    assign push = grant_here[n] || retry[n] || reject_gnt[n];
+
+    always_comb begin
+      rsp        = '0;
+      rsp.src_id = NODE_HN;
+      rsp.tgt_id = kh_node_id_t'(n);
+      if (grant_here[n]) begin
+        rsp.opcode    = RSP_PCRD_GRANT;
+        rsp.pcrd_type = PCRD_W'(grant_high[n]);
+      end else if (retry[n]) begin
+        rsp.opcode    = RSP_RETRY_ACK;
+        rsp.txn_id    = i_req_flit[n].txn_id;
+        rsp.pcrd_type = PCRD_W'(high[n]);
+      end else begin
+        rsp.opcode   = RSP_COMP;
+        rsp.txn_id   = i_req_flit[n].txn_id;
+        rsp.resp_err = ERR_NDERR;
+      end
+    end
+
+    kh_fifo #(
+        .WIDTH($bits(kh_rsp_flit_t)),
+        .DEPTH(RSP_DEPTH)
+    ) u_fifo (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_push (push),
+        .i_data (rsp),
+        .i_pop  (o_rsp_valid[n] && i_rsp_ready[n]),
+        .o_data (o_rsp_flit[n]),
+        .o_empty(empty),
+        .o_full (rsp_full[n]),
+        .o_count(count)
+    );
+
+    assign o_rsp_valid[n] = !empty;
+
+    logic unused_count;
+    assign unused_count = ^count;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Owed and granted credits
+  // ---------------------------------------------------------------------------
+
+  logic [ NUM_RN-1:0]      consume;
+  logic [CLASSES-1:0][1:0] consumed;
+
+  // A resend that turns out malformed still returns its reserved entry
+  assign consume = o_req_ready & resend & has_credit;
+
+  always_comb begin
+    consumed = '0;
+    for (int n = 0; n < NUM_RN; n++) begin
+      if (consume[n]) consumed[high[n]] = consumed[high[n]] + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      owed_r     <= '0;
+      granted_r  <= '0;
+      reserved_r <= '0;
+    end else begin
+      for (int n = 0; n < NUM_RN; n++) begin
+        for (int c = 0; c < CLASSES; c++) begin
+          owed_r[n][c] <= owed_r[n][c] +
+                          OWED_W'(retry[n] && (high[n] == 1'(c))) -
+                          OWED_W'(grant_fire[c] && grant_gnt[c][n]);
+          granted_r[n][c] <= granted_r[n][c] +
+                             OWED_W'(grant_fire[c] && grant_gnt[c][n]) -
+                             OWED_W'(consume[n] && (high[n] == 1'(c)));
+        end
+      end
+      for (int c = 0; c < CLASSES; c++) begin
+        reserved_r[c] <= reserved_r[c] + CNT_W'(grant_fire[c]) - CNT_W'(consumed[c]);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Low-class token
+  // ---------------------------------------------------------------------------
+
+  logic signed [SUM_W-1:0] freed;
+  logic        [SUM_W-1:0] period_sum;
+  logic                    period_wrap;
+  logic                    low_demand;
+  logic                    low_alloc;
+  logic                    token_nxt;
+
+  // Entries released last cycle: the change in the free count plus the
+  // allocations it had not yet counted
+  assign freed = SUM_W'(i_free_cnt) + SUM_W'(alloc_prev_r) - SUM_W'(free_prev_r);
+
+  assign period_sum = period_cnt_r + freed_r;
+  assign period_wrap = (i_cfg.low_grant_period != '0) &&
+                       (period_sum >= SUM_W'(i_cfg.low_grant_period));
+  assign low_demand = owed_any[LOW] || (reserved_r[LOW] != '0) || ((usable & in_class[LOW]) != '0);
+  assign low_alloc = (lane_pick[0] && !lane_high[0]) || (lane_pick[1] && !lane_high[1]);
+  assign token_nxt = low_demand && ((token_r && !low_alloc) || period_wrap);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      token_r      <= 1'b0;
+      period_cnt_r <= '0;
+      free_prev_r  <= CNT_W'(NUM_TRK);
+      alloc_prev_r <= '0;
+      freed_r      <= '0;
+    end else begin
+      token_r <= token_nxt;
+      period_cnt_r <= period_wrap ? (period_sum - SUM_W'(i_cfg.low_grant_period)) :
+                      (i_cfg.low_grant_period == '0) ? '0 : period_sum;
+      free_prev_r <= i_free_cnt;
+      alloc_prev_r <= inflight;
+      freed_r <= (freed > 0) ? SUM_W'(freed) : '0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Allocation and error outputs
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_alloc_valid <= '0;
+      o_err_valid   <= 1'b0;
+    end else begin
+      o_alloc_valid <= lane_pick;
+      o_err_valid   <= reject_fire;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int l = 0; l < LANES; l++) begin
+      if (lane_pick[l]) begin
+        o_alloc[l].req      <= i_req_flit[lane_port[l]];
+        o_alloc[l].port     <= lane_port[l];
+        o_alloc[l].high     <= lane_high[l];
+        o_alloc[l].credited <= resend[lane_port[l]];
+      end
+    end
+    if (reject_fire) begin
+      o_err.kind <= legal[reject_idx] ? EVT_ERR_NO_PCRD : EVT_ERR_BAD_REQ;
+      o_err.port <= (RN_W + 1)'(reject_idx);
+      o_err.addr <= i_req_flit[reject_idx].addr;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Status
+  // ---------------------------------------------------------------------------
+
+  assign o_busy  = (i_req_valid != '0) || (o_rsp_valid != '0) || (o_alloc_valid != '0) ||
+                   owed_any[HIGH] || owed_any[LOW] || (reserved_r != '0) || token_r;
+  assign o_cg_en = (head != '0) || (o_rsp_valid != '0) || (o_alloc_valid != '0) ||
+                   (alloc_prev_r != '0) || (freed_r != '0) || (i_free_cnt != free_prev_r) ||
+                   (grant_fire != '0) || (token_nxt != token_r);
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  logic [CLASSES-1:0][CNT_W+RN_W-1:0] granted_sum;
+
+  always_comb begin
+    granted_sum = '0;
+    for (int c = 0; c < CLASSES; c++) begin
+      for (int n = 0; n < NUM_RN; n++) begin
+        granted_sum[c] = granted_sum[c] + (CNT_W + RN_W)'(granted_r[n][c]);
+      end
+    end
+  end
+
+  a_reserved_matches_granted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (granted_sum[LOW] == (CNT_W + RN_W)'(reserved_r[LOW])) &&
+    (granted_sum[HIGH] == (CNT_W + RN_W)'(reserved_r[HIGH])));
+  a_reserved_within_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) unreserved >= 0);
+  a_ready_needs_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_req_ready & ~head) == '0);
+  a_one_rsp_per_port :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((grant_here & retry) == '0) && ((grant_here & reject_gnt) == '0) &&
+    ((retry & reject_gnt) == '0));
+  a_one_alloc_per_port :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((alloc_take & (retry | reject_gnt)) == '0));
+  a_resend_not_retried :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (retry & resend) == '0);
+  a_alloc_lane :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (!o_alloc_valid[0] || !kh_is_lane1(
+      o_alloc[0].req.opcode
+  )) && (!o_alloc_valid[1] || kh_is_lane1(
+      o_alloc[1].req.opcode
+  )));
+  a_disabled_holds :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_enable |-> (o_req_ready == '0));
+
+  for (genvar n = 0; n < NUM_RN; n++) begin : g_check
+    a_req_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_req_valid[n] && !o_req_ready[n]) |=> (i_req_valid[n] && $stable(
+        i_req_flit[n]
+    )));
+    a_rsp_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_rsp_valid[n] && !i_rsp_ready[n]) |=> (o_rsp_valid[n] && $stable(
+        o_rsp_flit[n]
+    )));
+    a_owed_no_wrap :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (owed_r[n][LOW] != '1) && (owed_r[n][HIGH] != '1));
+  end
+`endif
+
+endmodule
