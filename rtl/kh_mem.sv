@@ -1,0 +1,188 @@
+// =============================================================================
+// kh_mem.sv  Memory requester for the SN-F ports
+// =============================================================================
+
+module kh_mem
+  import kh_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Tracker requests
+    input  logic        i_rd_valid,
+    input  kh_mem_rd_t  i_rd,
+    output logic        o_rd_ready,
+    input  logic        i_dec_valid,
+    input  kh_mem_dec_t i_dec,
+    input  logic        i_wr_valid,
+    input  kh_mem_wr_t  i_wr,
+    output logic        o_wr_ready,
+
+    // Tracker events
+    output logic        [NUM_SNF-1:0] o_rd_evt_valid,
+    output kh_mem_evt_t [NUM_SNF-1:0] o_rd_evt,
+    output logic        [NUM_SNF-1:0] o_wr_evt_valid,
+    output kh_mem_evt_t [NUM_SNF-1:0] o_wr_evt,
+
+    // SN-F channels
+    output logic         [NUM_SNF-1:0] o_sn_req_valid,
+    output kh_req_flit_t [NUM_SNF-1:0] o_sn_req_flit,
+    input  logic         [NUM_SNF-1:0] i_sn_req_ready,
+    input  logic         [NUM_SNF-1:0] i_sn_rsp_valid,
+    input  kh_rsp_flit_t [NUM_SNF-1:0] i_sn_rsp_flit,
+    input  logic         [NUM_SNF-1:0] i_sn_dat_valid,
+    input  kh_dat_flit_t [NUM_SNF-1:0] i_sn_dat_flit,
+    output logic         [NUM_SNF-1:0] o_sn_dat_ready,
+
+    // Direct memory transfer
+    output logic         [NUM_SNF-1:0] o_rn_dat_valid,
+    output kh_dat_flit_t [NUM_SNF-1:0] o_rn_dat_flit,
+    input  logic         [NUM_SNF-1:0] i_rn_dat_ready,
+
+    // Line buffers
+    output logic          [NUM_SNF-1:0] o_buf_wr_valid,
+    output kh_dat_flit_t  [NUM_SNF-1:0] o_buf_wr_flit,
+    input  logic          [NUM_SNF-1:0] i_buf_wr_ready,
+    output logic          [NUM_SNF-1:0] o_buf_rd_valid,
+    output kh_buf_sn_rd_t [NUM_SNF-1:0] o_buf_rd,
+    input  logic          [NUM_SNF-1:0] i_buf_rd_ready,
+
+    output logic                      o_busy,
+    output logic        [NUM_SNF-1:0] o_cg_en,
+    output logic                      o_err_valid,
+    output kh_err_evt_t               o_err
+);
+
+  localparam int NUM_ERR = 2 * NUM_SNF;
+  localparam int ERR_W = $clog2(NUM_ERR);
+
+  // ---------------------------------------------------------------------------
+  // Port steering
+  // ---------------------------------------------------------------------------
+
+  // A read and a write for the same port in one cycle would need two slots
+  // there, so the write goes first and the read waits a cycle.
+  logic [  SNF_W-1:0] rd_port;
+  logic [  SNF_W-1:0] wr_port;
+  logic [NUM_SNF-1:0] rd_room;
+  logic [NUM_SNF-1:0] wr_room;
+  logic [NUM_SNF-1:0] rd_take;
+  logic [NUM_SNF-1:0] wr_take;
+  logic [NUM_SNF-1:0] dec_hit;
+  logic [NUM_SNF-1:0] busy;
+
+  assign rd_port = kh_sn_port(i_rd.line);
+  assign wr_port = kh_sn_port(i_wr.line);
+
+  assign o_wr_ready = wr_room[wr_port];
+  assign o_rd_ready = rd_room[rd_port] && !(i_wr_valid && o_wr_ready && (wr_port == rd_port));
+
+  always_comb begin
+    for (int p = 0; p < NUM_SNF; p++) begin
+      rd_take[p] = i_rd_valid && o_rd_ready && (rd_port == SNF_W'(p));
+      wr_take[p] = i_wr_valid && o_wr_ready && (wr_port == SNF_W'(p));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Ports
+  // ---------------------------------------------------------------------------
+
+  logic        [NUM_ERR-1:0] err_valid;
+  kh_err_evt_t [NUM_ERR-1:0] err;
+  logic        [NUM_ERR-1:0] err_taken;
+
+  for (genvar p = 0; p < NUM_SNF; p++) begin : g_port
+    kh_mem_port #(
+        .PORT(p)
+    ) u_port (
+        .i_clk          (i_clk),
+        .i_rst_n        (i_rst_n),
+        .o_rd_room      (rd_room[p]),
+        .o_wr_room      (wr_room[p]),
+        .i_rd_take      (rd_take[p]),
+        .i_rd           (i_rd),
+        .i_wr_take      (wr_take[p]),
+        .i_wr           (i_wr),
+        .i_dec_valid    (i_dec_valid),
+        .i_dec          (i_dec),
+        .o_dec_hit      (dec_hit[p]),
+        .o_rd_evt_valid (o_rd_evt_valid[p]),
+        .o_rd_evt       (o_rd_evt[p]),
+        .o_wr_evt_valid (o_wr_evt_valid[p]),
+        .o_wr_evt       (o_wr_evt[p]),
+        .o_sn_req_valid (o_sn_req_valid[p]),
+        .o_sn_req_flit  (o_sn_req_flit[p]),
+        .i_sn_req_ready (i_sn_req_ready[p]),
+        .i_sn_rsp_valid (i_sn_rsp_valid[p]),
+        .i_sn_rsp_flit  (i_sn_rsp_flit[p]),
+        .i_sn_dat_valid (i_sn_dat_valid[p]),
+        .i_sn_dat_flit  (i_sn_dat_flit[p]),
+        .o_sn_dat_ready (o_sn_dat_ready[p]),
+        .o_rn_dat_valid (o_rn_dat_valid[p]),
+        .o_rn_dat_flit  (o_rn_dat_flit[p]),
+        .i_rn_dat_ready (i_rn_dat_ready[p]),
+        .o_buf_wr_valid (o_buf_wr_valid[p]),
+        .o_buf_wr_flit  (o_buf_wr_flit[p]),
+        .i_buf_wr_ready (i_buf_wr_ready[p]),
+        .o_buf_rd_valid (o_buf_rd_valid[p]),
+        .o_buf_rd       (o_buf_rd[p]),
+        .i_buf_rd_ready (i_buf_rd_ready[p]),
+        .o_rsp_err_valid(err_valid[2*p]),
+        .o_rsp_err      (err[2*p]),
+        .i_rsp_err_taken(err_taken[2*p]),
+        .o_dat_err_valid(err_valid[2*p+1]),
+        .o_dat_err      (err[2*p+1]),
+        .i_dat_err_taken(err_taken[2*p+1]),
+        .o_busy         (busy[p]),
+        .o_cg_en        (o_cg_en[p])
+    );
+  end
+
+  assign o_busy = |busy;
+
+  // ---------------------------------------------------------------------------
+  // Error report
+  // ---------------------------------------------------------------------------
+
+  logic [ERR_W-1:0] err_pick;
+
+  kh_rr_arb #(
+      .N(NUM_ERR)
+  ) u_err_arb (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_req    (err_valid),
+      .i_advance(1'b1),
+      .o_gnt    (err_taken),
+      .o_gnt_idx(err_pick)
+  );
+
+  assign o_err_valid = |err_valid;
+  assign o_err       = err[err_pick];
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  a_rd_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rd_valid && !o_rd_ready |=> i_rd_valid && $stable(
+      i_rd
+  ));
+  a_wr_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_wr_valid && !o_wr_ready |=> i_wr_valid && $stable(
+      i_wr
+  ));
+  a_rd_mode :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rd_valid |-> i_rd.mode inside {RD_SPEC, RD_DMT, RD_BUF});
+  a_dec_match :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_dec_valid |-> $onehot(dec_hit));
+  a_take_one_port :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(rd_take) && $onehot0(wr_take));
+`endif
+
+endmodule

@@ -1,0 +1,651 @@
+// =============================================================================
+// kh_mem_port.sv  Requester slots and data steering for one SN-F port
+// =============================================================================
+
+module kh_mem_port
+  import kh_pkg::*;
+#(
+    parameter int PORT = 0
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Requests routed to this port
+    output logic        o_rd_room,
+    output logic        o_wr_room,
+    input  logic        i_rd_take,
+    input  kh_mem_rd_t  i_rd,
+    input  logic        i_wr_take,
+    input  kh_mem_wr_t  i_wr,
+    input  logic        i_dec_valid,
+    input  kh_mem_dec_t i_dec,
+    output logic        o_dec_hit,
+
+    // Events to the tracker
+    output logic        o_rd_evt_valid,
+    output kh_mem_evt_t o_rd_evt,
+    output logic        o_wr_evt_valid,
+    output kh_mem_evt_t o_wr_evt,
+
+    // SN-F channels
+    output logic         o_sn_req_valid,
+    output kh_req_flit_t o_sn_req_flit,
+    input  logic         i_sn_req_ready,
+    input  logic         i_sn_rsp_valid,
+    input  kh_rsp_flit_t i_sn_rsp_flit,
+    input  logic         i_sn_dat_valid,
+    input  kh_dat_flit_t i_sn_dat_flit,
+    output logic         o_sn_dat_ready,
+
+    // Read data out
+    output logic         o_rn_dat_valid,
+    output kh_dat_flit_t o_rn_dat_flit,
+    input  logic         i_rn_dat_ready,
+    output logic         o_buf_wr_valid,
+    output kh_dat_flit_t o_buf_wr_flit,
+    input  logic         i_buf_wr_ready,
+
+    // Write data request to the line buffers
+    output logic          o_buf_rd_valid,
+    output kh_buf_sn_rd_t o_buf_rd,
+    input  logic          i_buf_rd_ready,
+
+    // Errors, held until taken
+    output logic        o_rsp_err_valid,
+    output kh_err_evt_t o_rsp_err,
+    input  logic        i_rsp_err_taken,
+    output logic        o_dat_err_valid,
+    output kh_err_evt_t o_dat_err,
+    input  logic        i_dat_err_taken,
+
+    output logic o_busy,
+    output logic o_cg_en
+);
+
+  localparam int RD_LIMIT = SN_SLOTS - SN_WR_RESERVE;
+  localparam int CNT_W = $clog2(SN_SLOTS + 1);
+
+  localparam kh_node_id_t SN_NODE = NODE_SN_BASE + kh_node_id_t'(PORT);
+
+  typedef logic [SLOT_W-1:0] slot_t;
+
+  function automatic slot_t lowest_index(input logic [SN_SLOTS-1:0] vec);
+    slot_t index;
+    index = '0;
+    for (int i = SN_SLOTS - 1; i >= 0; i--) begin
+      if (vec[i]) index = slot_t'(i);
+    end
+    return index;
+  endfunction
+
+  function automatic logic [CNT_W-1:0] count_ones(input logic [SN_SLOTS-1:0] vec);
+    logic [CNT_W-1:0] count;
+    count = '0;
+    for (int i = 0; i < SN_SLOTS; i++) count = count + CNT_W'(vec[i]);
+    return count;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Slot state
+  // ---------------------------------------------------------------------------
+
+  logic         [SN_SLOTS-1:0] busy_r;
+  logic         [SN_SLOTS-1:0] write_r;
+  logic         [SN_SLOTS-1:0] queued_r;
+  logic         [SN_SLOTS-1:0] full_r;
+
+  // Read progress
+  logic         [SN_SLOTS-1:0] decided_r;
+  logic         [SN_SLOTS-1:0] dropped_r;
+  logic         [SN_SLOTS-1:0] drop_evt_r;
+  logic         [   BEATS-1:0] got_r         [SN_SLOTS];
+  kh_rd_dec_e                  action_r      [SN_SLOTS];
+
+  // Write progress
+  logic         [SN_SLOTS-1:0] have_dbid_r;
+  logic         [SN_SLOTS-1:0] have_comp_r;
+  logic         [SN_SLOTS-1:0] buf_rd_pend_r;
+
+  // Payload; txn_r holds the requester TxnID of a read or the SN-F DBID of a write
+  kh_ctx_t                     ctx_r         [SN_SLOTS];
+  kh_line_t                    line_r        [SN_SLOTS];
+  logic         [    RN_W-1:0] rn_port_r     [SN_SLOTS];
+  kh_txn_id_t                  txn_r         [SN_SLOTS];
+  kh_resp_t                    resp_r        [SN_SLOTS];
+  kh_resp_err_e                err_r         [SN_SLOTS];
+
+  // ---------------------------------------------------------------------------
+  // Slot allocation
+  // ---------------------------------------------------------------------------
+
+  logic         [   CNT_W-1:0] read_count;
+  slot_t                       alloc_slot;
+  logic                        alloc;
+
+  assign read_count = count_ones(busy_r & ~write_r);
+  assign alloc_slot = lowest_index(~busy_r);
+  assign alloc      = i_rd_take || i_wr_take;
+
+  assign o_wr_room  = !(&busy_r);
+  assign o_rd_room  = o_wr_room && (read_count < CNT_W'(RD_LIMIT));
+
+  // ---------------------------------------------------------------------------
+  // Request queue
+  // ---------------------------------------------------------------------------
+
+  slot_t head;
+  logic  queue_empty;
+  logic  queue_pop;
+  logic  head_cancelled;
+  logic  head_removed;
+  logic  presenting_r;
+
+  kh_fifo #(
+      .WIDTH(SLOT_W),
+      .DEPTH(SN_SLOTS)
+  ) u_req_q (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (alloc),
+      .i_data (alloc_slot),
+      .i_pop  (queue_pop),
+      .o_data (head),
+      .o_empty(queue_empty),
+      // The queue has a place for every slot, so it never fills
+      /* verilator lint_off PINCONNECTEMPTY */
+      .o_full (),
+      .o_count()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // A cancelled read is removed when it reaches the head, unless it was
+  // already presented there, because a presented request may not be withdrawn.
+  assign head_cancelled = decided_r[head] && (action_r[head] == DEC_CANCEL);
+  assign head_removed   = !queue_empty && head_cancelled && !presenting_r;
+  assign o_sn_req_valid = !queue_empty && (!head_cancelled || presenting_r);
+  assign queue_pop      = (o_sn_req_valid && i_sn_req_ready) || head_removed;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      presenting_r <= 1'b0;
+    end else begin
+      presenting_r <= o_sn_req_valid && !i_sn_req_ready;
+    end
+  end
+
+  always_comb begin
+    o_sn_req_flit        = '0;
+    o_sn_req_flit.src_id = NODE_HN;
+    o_sn_req_flit.txn_id = kh_txn_id_t'(head);
+    o_sn_req_flit.addr   = {line_r[head], LINE_OFS_W'(0)};
+    o_sn_req_flit.size   = 3'd6;
+    if (!write_r[head]) begin
+      o_sn_req_flit.opcode = REQ_READ_NO_SNP;
+    end else if (full_r[head]) begin
+      o_sn_req_flit.opcode = REQ_WRITE_NO_SNP_FULL;
+    end else begin
+      o_sn_req_flit.opcode = REQ_WRITE_NO_SNP_PTL;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Read decisions
+  // ---------------------------------------------------------------------------
+
+  logic [SN_SLOTS-1:0] dec_hit;
+
+  always_comb begin
+    for (int s = 0; s < SN_SLOTS; s++) begin
+      dec_hit[s] = i_dec_valid && busy_r[s] && !write_r[s] && !decided_r[s]
+                && (ctx_r[s] == i_dec.ctx);
+    end
+  end
+
+  assign o_dec_hit = |dec_hit;
+
+  // ---------------------------------------------------------------------------
+  // Read data ingress
+  // ---------------------------------------------------------------------------
+
+  // Routing fields of the SN-F beat are not used
+  /* verilator lint_off UNUSEDSIGNAL */
+  kh_dat_flit_t dat;
+  /* verilator lint_on UNUSEDSIGNAL */
+  slot_t        dat_slot;
+  logic         dat_known;
+  logic         dat_first;
+  logic         dat_deliver;
+  logic         dat_to_buf;
+  logic         dat_derr;
+  logic         dat_take;
+  logic         dat_drop_first;
+
+  logic         out_valid_r;
+  logic         out_to_buf_r;
+  logic         out_last_r;
+  kh_ctx_t      out_ctx_r;
+  kh_resp_err_e out_err_r;
+  kh_dat_flit_t out_flit_r;
+  logic         out_taken;
+  logic         out_free;
+
+  logic         dat_err_valid_r;
+  kh_err_evt_t  dat_err_r;
+
+  assign dat = i_sn_dat_flit;
+  assign dat_slot = dat.txn_id[SLOT_W-1:0];
+  assign dat_derr = (dat.resp_err == ERR_DERR);
+
+  assign dat_known = (dat.txn_id[TXN_ID_W-1:SLOT_W] == '0)
+                  && busy_r[dat_slot] && !write_r[dat_slot] && !queued_r[dat_slot]
+                  && (dat.opcode == DAT_COMP_DATA) && !got_r[dat_slot][dat.data_id];
+
+  // The route is fixed by the first beat and the second beat follows it
+  assign dat_first = (got_r[dat_slot] == '0);
+  assign dat_deliver = dat_first ? (decided_r[dat_slot] && (action_r[dat_slot] != DEC_CANCEL))
+                                 : !dropped_r[dat_slot];
+  assign dat_to_buf = (action_r[dat_slot] == DEC_TO_BUF);
+
+  assign out_taken = out_valid_r && (out_to_buf_r ? i_buf_wr_ready : i_rn_dat_ready);
+  assign out_free = !out_valid_r || out_taken;
+
+  always_comb begin
+    if (!dat_known) begin
+      o_sn_dat_ready = !dat_err_valid_r;
+    end else if (dat_deliver) begin
+      o_sn_dat_ready = out_free;
+    end else begin
+      o_sn_dat_ready = 1'b1;
+    end
+  end
+
+  assign dat_take       = i_sn_dat_valid && o_sn_dat_ready;
+  assign dat_drop_first = dat_take && dat_known && dat_first && !dat_deliver;
+
+  // Outgoing beat
+  kh_dat_flit_t out_flit_nxt;
+
+  always_comb begin
+    out_flit_nxt          = '0;
+    out_flit_nxt.src_id   = NODE_HN;
+    out_flit_nxt.opcode   = DAT_COMP_DATA;
+    out_flit_nxt.home_nid = NODE_HN;
+    out_flit_nxt.resp_err = dat.resp_err;
+    out_flit_nxt.data_id  = dat.data_id;
+    out_flit_nxt.be       = '1;
+    out_flit_nxt.data     = dat.data;
+    out_flit_nxt.poison   = dat.poison | {POISON_W{dat_derr}};
+    if (dat_to_buf) begin
+      out_flit_nxt.tgt_id = NODE_HN;
+      out_flit_nxt.txn_id = kh_txn_id_t'(ctx_r[dat_slot]);
+    end else begin
+      out_flit_nxt.tgt_id = kh_node_id_t'(rn_port_r[dat_slot]);
+      out_flit_nxt.txn_id = txn_r[dat_slot];
+      out_flit_nxt.dbid   = kh_txn_id_t'(ctx_r[dat_slot]);
+      out_flit_nxt.resp   = resp_r[dat_slot];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_valid_r <= 1'b0;
+    end else if (dat_take && dat_known && dat_deliver) begin
+      out_valid_r <= 1'b1;
+    end else if (out_taken) begin
+      out_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (dat_take && dat_known && dat_deliver) begin
+      out_to_buf_r <= dat_to_buf;
+      out_last_r   <= !dat_first;
+      out_ctx_r    <= ctx_r[dat_slot];
+      out_err_r    <= (dat_first || (err_r[dat_slot] == ERR_OK)) ? dat.resp_err
+                                                                   : err_r[dat_slot];
+      out_flit_r   <= out_flit_nxt;
+    end
+  end
+
+  assign o_rn_dat_valid = out_valid_r && !out_to_buf_r;
+  assign o_buf_wr_valid = out_valid_r && out_to_buf_r;
+  assign o_rn_dat_flit  = out_flit_r;
+  assign o_buf_wr_flit  = out_flit_r;
+
+  // ---------------------------------------------------------------------------
+  // Write responses
+  // ---------------------------------------------------------------------------
+
+  // Routing and state fields of the SN-F response are not used
+  /* verilator lint_off UNUSEDSIGNAL */
+  kh_rsp_flit_t rsp;
+  /* verilator lint_on UNUSEDSIGNAL */
+  slot_t        rsp_slot;
+  logic         rsp_is_comp;
+  logic         rsp_is_dbid;
+  logic         rsp_known;
+  logic         rsp_comp;
+  logic         rsp_dbid;
+
+  assign rsp = i_sn_rsp_flit;
+  assign rsp_slot = rsp.txn_id[SLOT_W-1:0];
+  assign rsp_is_comp = (rsp.opcode == RSP_COMP) || (rsp.opcode == RSP_COMP_DBID_RESP);
+  assign rsp_is_dbid = (rsp.opcode == RSP_DBID_RESP) || (rsp.opcode == RSP_COMP_DBID_RESP);
+
+  assign rsp_known = (rsp.txn_id[TXN_ID_W-1:SLOT_W] == '0)
+                  && busy_r[rsp_slot] && write_r[rsp_slot] && !queued_r[rsp_slot]
+                  && (rsp_is_comp || rsp_is_dbid)
+                  && !(rsp_is_comp && have_comp_r[rsp_slot])
+                  && !(rsp_is_dbid && have_dbid_r[rsp_slot]);
+
+  assign rsp_comp = i_sn_rsp_valid && rsp_known && rsp_is_comp;
+  assign rsp_dbid = i_sn_rsp_valid && rsp_known && rsp_is_dbid;
+
+  // ---------------------------------------------------------------------------
+  // Buffer read requests
+  // ---------------------------------------------------------------------------
+
+  logic          buf_rd_valid_r;
+  kh_buf_sn_rd_t buf_rd_r;
+  slot_t         buf_rd_pick;
+  logic          buf_rd_load;
+
+  assign buf_rd_pick = lowest_index(buf_rd_pend_r);
+  assign buf_rd_load = (|buf_rd_pend_r) && (!buf_rd_valid_r || i_buf_rd_ready);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      buf_rd_valid_r <= 1'b0;
+    end else if (buf_rd_load) begin
+      buf_rd_valid_r <= 1'b1;
+    end else if (i_buf_rd_ready) begin
+      buf_rd_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (buf_rd_load) begin
+      buf_rd_r.ctx  <= ctx_r[buf_rd_pick];
+      buf_rd_r.dbid <= txn_r[buf_rd_pick];
+    end
+  end
+
+  assign o_buf_rd_valid = buf_rd_valid_r;
+  assign o_buf_rd       = buf_rd_r;
+
+  // ---------------------------------------------------------------------------
+  // Slot update
+  // ---------------------------------------------------------------------------
+
+  logic  [SN_SLOTS-1:0] retire;
+  slot_t                drop_pick;
+  logic                 drop_emit;
+  logic                 done_valid_r;
+
+  assign drop_pick = lowest_index(drop_evt_r);
+  assign drop_emit = (|drop_evt_r) && !done_valid_r;
+
+  always_comb begin
+    for (int s = 0; s < SN_SLOTS; s++) begin
+      retire[s] = busy_r[s] && (write_r[s]
+          ? (have_comp_r[s] && have_dbid_r[s] && !buf_rd_pend_r[s])
+          : (dropped_r[s] && (&got_r[s]) && decided_r[s] && !drop_evt_r[s]));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      busy_r        <= '0;
+      queued_r      <= '0;
+      decided_r     <= '0;
+      dropped_r     <= '0;
+      drop_evt_r    <= '0;
+      have_dbid_r   <= '0;
+      have_comp_r   <= '0;
+      buf_rd_pend_r <= '0;
+    end else begin
+      busy_r <= busy_r & ~retire;
+
+      // Allocation
+      if (alloc) begin
+        busy_r[alloc_slot]      <= 1'b1;
+        queued_r[alloc_slot]    <= 1'b1;
+        decided_r[alloc_slot]   <= i_rd_take && (i_rd.mode != RD_SPEC);
+        dropped_r[alloc_slot]   <= 1'b0;
+        have_dbid_r[alloc_slot] <= 1'b0;
+        have_comp_r[alloc_slot] <= 1'b0;
+      end
+
+      // Leaving the queue
+      if (queue_pop) queued_r[head] <= 1'b0;
+      if (head_removed) busy_r[head] <= 1'b0;
+
+      // Decision, taken once; a late one after a dropped first beat is answered
+      for (int s = 0; s < SN_SLOTS; s++) begin
+        if (dec_hit[s]) begin
+          decided_r[s] <= 1'b1;
+          if ((dropped_r[s] || (dat_drop_first && dat_slot == slot_t'(s)))
+              && i_dec.action != DEC_CANCEL) begin
+            drop_evt_r[s] <= 1'b1;
+          end
+        end
+      end
+      if (drop_emit) drop_evt_r[drop_pick] <= 1'b0;
+
+      // Read beats
+      if (dat_drop_first) dropped_r[dat_slot] <= 1'b1;
+      if (dat_take && dat_known && dat_deliver && !dat_first) busy_r[dat_slot] <= 1'b0;
+
+      // Write responses
+      if (rsp_comp) have_comp_r[rsp_slot] <= 1'b1;
+      if (rsp_dbid) begin
+        have_dbid_r[rsp_slot]   <= 1'b1;
+        buf_rd_pend_r[rsp_slot] <= 1'b1;
+      end
+      if (buf_rd_load) buf_rd_pend_r[buf_rd_pick] <= 1'b0;
+    end
+  end
+
+  // Payload, written only by the slot owner
+  always_ff @(posedge i_clk) begin
+    if (alloc) begin
+      write_r[alloc_slot] <= i_wr_take;
+      got_r[alloc_slot]   <= '0;
+      if (i_wr_take) begin
+        ctx_r[alloc_slot]  <= i_wr.ctx;
+        line_r[alloc_slot] <= i_wr.line;
+        full_r[alloc_slot] <= i_wr.full;
+      end else begin
+        ctx_r[alloc_slot]     <= i_rd.ctx;
+        line_r[alloc_slot]    <= i_rd.line;
+        full_r[alloc_slot]    <= 1'b1;
+        rn_port_r[alloc_slot] <= i_rd.port;
+        txn_r[alloc_slot]     <= i_rd.txn_id;
+        resp_r[alloc_slot]    <= i_rd.resp;
+        action_r[alloc_slot]  <= (i_rd.mode == RD_BUF) ? DEC_TO_BUF : DEC_CONFIRM;
+      end
+    end
+
+    for (int s = 0; s < SN_SLOTS; s++) begin
+      if (dec_hit[s]) begin
+        action_r[s] <= i_dec.action;
+        if (i_dec.action == DEC_CONFIRM) resp_r[s] <= i_dec.resp;
+      end
+    end
+
+    if (dat_take && dat_known) begin
+      got_r[dat_slot][dat.data_id] <= 1'b1;
+      if (dat_first) err_r[dat_slot] <= dat.resp_err;
+    end
+
+    if (rsp_dbid) txn_r[rsp_slot] <= rsp.dbid;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Events
+  // ---------------------------------------------------------------------------
+
+  kh_mem_evt_t done_r;
+  logic        wr_evt_valid_r;
+  kh_mem_evt_t wr_evt_r;
+
+  // RD_DONE goes out the cycle after delivery and RD_DROPPED takes the gaps.
+  // A dropped read keeps its slot until its event has gone out.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      done_valid_r   <= 1'b0;
+      wr_evt_valid_r <= 1'b0;
+    end else begin
+      done_valid_r   <= out_taken && out_last_r;
+      wr_evt_valid_r <= rsp_comp;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (out_taken && out_last_r) begin
+      done_r.ctx      <= out_ctx_r;
+      done_r.kind     <= MEM_EVT_RD_DONE;
+      done_r.resp_err <= out_err_r;
+    end
+    if (rsp_comp) begin
+      wr_evt_r.ctx      <= ctx_r[rsp_slot];
+      wr_evt_r.kind     <= MEM_EVT_WR_COMP;
+      wr_evt_r.resp_err <= rsp.resp_err;
+    end
+  end
+
+  assign o_rd_evt_valid = done_valid_r || drop_emit;
+
+  always_comb begin
+    if (done_valid_r) begin
+      o_rd_evt = done_r;
+    end else begin
+      o_rd_evt.ctx      = ctx_r[drop_pick];
+      o_rd_evt.kind     = MEM_EVT_RD_DROPPED;
+      o_rd_evt.resp_err = ERR_OK;
+    end
+  end
+
+  assign o_wr_evt_valid = wr_evt_valid_r;
+  assign o_wr_evt       = wr_evt_r;
+
+  // ---------------------------------------------------------------------------
+  // Errors
+  // ---------------------------------------------------------------------------
+
+  logic        rsp_err_valid_r;
+  kh_err_evt_t rsp_err_r;
+  logic        rsp_err_new;
+  logic        rsp_err_load;
+  logic        dat_err_new;
+
+  // A stray beat waits at the ingress while the last one is unreported. A
+  // response cannot wait, so one that finds the register full is not logged.
+  assign rsp_err_new  = i_sn_rsp_valid && (!rsp_known || (rsp_is_comp && rsp.resp_err != ERR_OK));
+  assign rsp_err_load = rsp_err_new && (!rsp_err_valid_r || i_rsp_err_taken);
+  assign dat_err_new  = dat_take && !dat_known;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rsp_err_valid_r <= 1'b0;
+      dat_err_valid_r <= 1'b0;
+    end else begin
+      if (rsp_err_load) begin
+        rsp_err_valid_r <= 1'b1;
+      end else if (i_rsp_err_taken) begin
+        rsp_err_valid_r <= 1'b0;
+      end
+      if (dat_err_new) begin
+        dat_err_valid_r <= 1'b1;
+      end else if (i_dat_err_taken) begin
+        dat_err_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rsp_err_load) begin
+      rsp_err_r.port <= (RN_W + 1)'(SN_NODE);
+      if (rsp_known) begin
+        rsp_err_r.kind <= EVT_ERR_SN_RESP;
+        rsp_err_r.addr <= {line_r[rsp_slot], LINE_OFS_W'(0)};
+      end else begin
+        rsp_err_r.kind <= EVT_ERR_STRAY_RSP;
+        rsp_err_r.addr <= '0;
+      end
+    end
+    if (dat_err_new) begin
+      dat_err_r.kind <= EVT_ERR_STRAY_DAT;
+      dat_err_r.port <= (RN_W + 1)'(SN_NODE);
+      dat_err_r.addr <= '0;
+    end
+  end
+
+  assign o_rsp_err_valid = rsp_err_valid_r;
+  assign o_rsp_err       = rsp_err_r;
+  assign o_dat_err_valid = dat_err_valid_r;
+  assign o_dat_err       = dat_err_r;
+
+  // ---------------------------------------------------------------------------
+  // Status
+  // ---------------------------------------------------------------------------
+
+  logic pending_work;
+
+  assign pending_work = !queue_empty || out_valid_r || done_valid_r || wr_evt_valid_r
+                     || (|drop_evt_r) || (|buf_rd_pend_r) || buf_rd_valid_r || (|retire)
+                     || rsp_err_valid_r || dat_err_valid_r || presenting_r;
+
+  assign o_busy = (|busy_r) || pending_work;
+  assign o_cg_en = pending_work || alloc || i_dec_valid || i_sn_rsp_valid || i_sn_dat_valid;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  logic [CNT_W-1:0] busy_count;
+  assign busy_count = count_ones(busy_r);
+
+  a_alloc_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) alloc |-> !busy_r[alloc_slot]);
+  a_one_alloc :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_rd_take && i_wr_take));
+  a_read_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_take |-> o_rd_room);
+  a_write_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_take |-> o_wr_room);
+  a_read_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) read_count <= CNT_W'(RD_LIMIT));
+  a_queue_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_ones(queued_r) <= busy_count);
+  a_queued_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (queued_r & ~busy_r) == '0);
+  a_dec_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(dec_hit));
+  a_req_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_sn_req_valid && !i_sn_req_ready |=> o_sn_req_valid && $stable(
+      o_sn_req_flit
+  ));
+  a_rn_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_rn_dat_valid && !i_rn_dat_ready |=> o_rn_dat_valid && $stable(
+      o_rn_dat_flit
+  ));
+  a_buf_wr_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_buf_wr_valid && !i_buf_wr_ready |=> o_buf_wr_valid && $stable(
+      o_buf_wr_flit
+  ));
+  a_buf_rd_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_buf_rd_valid && !i_buf_rd_ready |=> o_buf_rd_valid && $stable(
+      o_buf_rd
+  ));
+  a_delivered_decided :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    dat_take && dat_known && dat_deliver |-> decided_r[dat_slot]);
+`endif
+
+endmodule
