@@ -1,0 +1,765 @@
+// =============================================================================
+// kh_dbuf.sv  Line buffers with byte merge and poison
+// =============================================================================
+
+module kh_dbuf
+  import kh_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Allocation and release
+    input  logic          i_alloc_valid,
+    input  kh_buf_alloc_t i_alloc,
+    output logic          o_alloc_gnt,
+    input  logic          i_free_valid,
+    input  kh_ctx_t       i_free_ctx,
+
+    // Data in
+    input  logic         [ NUM_RN-1:0] i_dat_valid,
+    input  kh_dat_flit_t [ NUM_RN-1:0] i_dat_flit,
+    output logic         [ NUM_RN-1:0] o_dat_ready,
+    input  logic         [NUM_SNF-1:0] i_mem_wr_valid,
+    input  kh_dat_flit_t [NUM_SNF-1:0] i_mem_wr_flit,
+    output logic         [NUM_SNF-1:0] o_mem_wr_ready,
+    output logic                       o_dat_evt_valid,
+    output kh_dat_evt_t                o_dat_evt,
+
+    // Data out to a requester
+    input  logic         i_send_valid,
+    input  kh_buf_send_t i_send,
+    output logic         o_send_ready,
+    output logic         o_rn_dat_valid,
+    output kh_dat_flit_t o_rn_dat_flit,
+    input  logic         i_rn_dat_ready,
+
+    // Data out to memory
+    input  logic          [NUM_SNF-1:0] i_sn_rd_valid,
+    input  kh_buf_sn_rd_t [NUM_SNF-1:0] i_sn_rd,
+    output logic          [NUM_SNF-1:0] o_sn_rd_ready,
+    output logic          [NUM_SNF-1:0] o_sn_dat_valid,
+    output kh_dat_flit_t  [NUM_SNF-1:0] o_sn_dat_flit,
+    input  logic          [NUM_SNF-1:0] i_sn_dat_ready,
+    output logic                        o_sent_evt_valid,
+    output kh_sent_evt_t                o_sent_evt,
+
+    output logic                       o_busy,
+    output logic        [NUM_DBUF-1:0] o_cg_en,
+    output logic                       o_err_valid,
+    output kh_err_evt_t                o_err
+);
+
+  localparam int ROWS = NUM_DBUF * BEATS;
+  localparam int ROW_W = $clog2(ROWS);
+  localparam int MAX_BUFS = 3;
+  localparam int CNT_W = $clog2(NUM_DBUF + 1);
+  localparam int NUM_SRC = NUM_RN + NUM_SNF;
+  localparam int SRC_W = $clog2(NUM_SRC);
+  localparam int NUM_RD = 1 + NUM_SNF;
+  localparam int RD_W = $clog2(NUM_RD);
+  localparam int CHUNK_BYTES = BE_W / POISON_W;
+  localparam int OUT_DEPTH = 2;
+  localparam int OUT_CNT_W = $clog2(OUT_DEPTH + 1);
+  localparam int OUT_W = CTX_W + $bits(kh_dat_flit_t);
+
+  // Byte source levels, higher wins
+  localparam int LEVEL_W = 2;
+  localparam logic [LEVEL_W-1:0] LEVEL_EMPTY = 2'd0;
+  localparam logic [LEVEL_W-1:0] LEVEL_MEMORY = 2'd1;
+  localparam logic [LEVEL_W-1:0] LEVEL_SNOOP = 2'd2;
+  localparam logic [LEVEL_W-1:0] LEVEL_REQUESTER = 2'd3;
+
+  function automatic logic [NUM_DBUF-1:0] lowest(input logic [NUM_DBUF-1:0] vec);
+    return vec & (~vec + 1'b1);
+  endfunction
+
+  function automatic logic [DBUF_W-1:0] index_of(input logic [NUM_DBUF-1:0] onehot);
+    logic [DBUF_W-1:0] index;
+    index = '0;
+    for (int i = 0; i < NUM_DBUF; i++) begin
+      if (onehot[i]) index = DBUF_W'(i);
+    end
+    return index;
+  endfunction
+
+  function automatic logic [CNT_W-1:0] count_ones(input logic [NUM_DBUF-1:0] vec);
+    logic [CNT_W-1:0] count;
+    count = '0;
+    for (int i = 0; i < NUM_DBUF; i++) count = count + CNT_W'(vec[i]);
+    return count;
+  endfunction
+
+  function automatic logic ctx_in_range(input logic [TXN_ID_W-1:0] txn_id);
+    return txn_id < TXN_ID_W'(NUM_CTX);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Buffer map
+  // ---------------------------------------------------------------------------
+
+  // The map has NUM_CTX entries, not a power of two. Every read of it with a
+  // context from outside is qualified by ctx_in_range.
+  logic [NUM_DBUF-1:0] used_r;
+  logic [         1:0] ctx_count_r[ NUM_CTX];
+  logic [  DBUF_W-1:0] ctx_buf_r  [ NUM_CTX] [MAX_BUFS];
+
+  logic [NUM_DBUF-1:0] pick       [MAX_BUFS];
+  logic [NUM_DBUF-1:0] alloc_mask;
+  logic [NUM_DBUF-1:0] free_mask;
+  logic [   CNT_W-1:0] free_count;
+  logic [   CNT_W-1:0] alloc_need;
+  logic                alloc_ok;
+  logic                free_ok;
+
+  assign pick[0] = lowest(~used_r);
+  assign pick[1] = lowest(~used_r & ~pick[0]);
+  assign pick[2] = lowest(~used_r & ~pick[0] & ~pick[1]);
+
+  assign free_count = count_ones(~used_r);
+  assign alloc_need = CNT_W'(i_alloc.count)
+                    + (i_alloc.use_reserve ? CNT_W'(0) : CNT_W'(DBUF_RESERVE));
+  assign alloc_ok = ctx_in_range(TXN_ID_W'(i_alloc.ctx)) && (i_alloc.count != '0);
+
+  // All or nothing, granted in the cycle of the request
+  assign o_alloc_gnt = i_alloc_valid && alloc_ok && (free_count >= alloc_need);
+
+  always_comb begin
+    alloc_mask = '0;
+    if (o_alloc_gnt) begin
+      for (int k = 0; k < MAX_BUFS; k++) begin
+        if (k < int'(i_alloc.count)) alloc_mask |= pick[k];
+      end
+    end
+  end
+
+  assign free_ok = i_free_valid && ctx_in_range(TXN_ID_W'(i_free_ctx));
+
+  always_comb begin
+    free_mask = '0;
+    if (free_ok) begin
+      for (int k = 0; k < MAX_BUFS; k++) begin
+        if (k < int'(ctx_count_r[i_free_ctx])) free_mask[ctx_buf_r[i_free_ctx][k]] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      used_r <= '0;
+      for (int c = 0; c < NUM_CTX; c++) ctx_count_r[c] <= '0;
+    end else begin
+      used_r <= (used_r & ~free_mask) | alloc_mask;
+      if (free_ok) ctx_count_r[i_free_ctx] <= '0;
+      if (o_alloc_gnt) ctx_count_r[i_alloc.ctx] <= i_alloc.count;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (o_alloc_gnt) begin
+      for (int k = 0; k < MAX_BUFS; k++) ctx_buf_r[i_alloc.ctx][k] <= index_of(pick[k]);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Write ingress
+  // ---------------------------------------------------------------------------
+
+  logic         [NUM_SRC-1:0] src_valid;
+  logic         [NUM_SRC-1:0] src_gnt;
+  logic         [  SRC_W-1:0] src_pick;
+  kh_dat_flit_t               src_flit;
+
+  assign src_valid = {i_mem_wr_valid, i_dat_valid};
+
+  kh_rr_arb #(
+      .N(NUM_SRC)
+  ) u_wr_arb (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_req    (src_valid),
+      .i_advance(1'b1),
+      .o_gnt    (src_gnt),
+      .o_gnt_idx(src_pick)
+  );
+
+  // The write pipeline never stalls, so a grant is a transfer
+  assign o_dat_ready    = src_gnt[NUM_RN-1:0];
+  assign o_mem_wr_ready = src_gnt[NUM_SRC-1:NUM_RN];
+
+  always_comb begin
+    src_flit = '0;
+    for (int n = 0; n < NUM_RN; n++) begin
+      if (src_gnt[n]) src_flit = i_dat_flit[n];
+    end
+    for (int p = 0; p < NUM_SNF; p++) begin
+      if (src_gnt[NUM_RN+p]) src_flit = i_mem_wr_flit[p];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Merge stage: byte priority and poison
+  // ---------------------------------------------------------------------------
+
+  logic         [BE_W*LEVEL_W-1:0] level_r       [ROWS];
+  logic         [    POISON_W-1:0] poison_r      [ROWS];
+
+  logic                            in_valid_r;
+  logic         [       SRC_W-1:0] in_src_r;
+  // Node IDs and DBID of an incoming beat are not used
+  /* verilator lint_off UNUSEDSIGNAL */
+  kh_dat_flit_t                    in_flit_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  kh_ctx_t                         in_ctx;
+  logic                            in_is_mem;
+  logic         [     LEVEL_W-1:0] in_level;
+  logic                            in_stray;
+  logic         [      DBUF_W-1:0] in_buf;
+  logic         [       ROW_W-1:0] in_row;
+  logic         [BE_W*LEVEL_W-1:0] in_old_level;
+  logic         [BE_W*LEVEL_W-1:0] in_new_level;
+  logic         [    POISON_W-1:0] in_new_poison;
+  logic         [        BE_W-1:0] in_win;
+  logic         [        BE_W-1:0] in_keep;
+  logic                            in_write;
+  logic                            in_read;
+  logic                            in_derr;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_valid_r <= 1'b0;
+    end else begin
+      in_valid_r <= |src_gnt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (|src_gnt) begin
+      in_src_r  <= src_pick;
+      in_flit_r <= src_flit;
+    end
+  end
+
+  assign in_ctx    = in_flit_r.txn_id[CTX_W-1:0];
+  assign in_is_mem = (in_src_r >= SRC_W'(NUM_RN));
+  assign in_derr   = (in_flit_r.resp_err == ERR_DERR);
+
+  always_comb begin
+    if (in_is_mem) begin
+      in_level = LEVEL_MEMORY;
+    end else begin
+      unique case (in_flit_r.opcode)
+        DAT_CB_WR_DATA, DAT_NCB_WR_DATA:            in_level = LEVEL_REQUESTER;
+        DAT_SNP_RESP_DATA, DAT_SNP_RESP_DATA_FWDED: in_level = LEVEL_SNOOP;
+        default:                                    in_level = LEVEL_EMPTY;
+      endcase
+    end
+  end
+
+  assign in_stray = !ctx_in_range(
+      in_flit_r.txn_id
+  ) || (ctx_count_r[in_ctx] == '0) || (in_level == LEVEL_EMPTY);
+  assign in_buf = ctx_buf_r[in_ctx][0];
+  assign in_row = {in_buf, in_flit_r.data_id};
+
+  assign in_old_level = level_r[in_row];
+
+  // A byte is taken when enabled and at least as strong as what it replaces
+  always_comb begin
+    for (int b = 0; b < BE_W; b++) begin
+      in_win[b] = in_valid_r && !in_stray && in_flit_r.be[b]
+               && (in_level >= in_old_level[b*LEVEL_W+:LEVEL_W]);
+      in_keep[b] = !in_win[b] && (in_old_level[b*LEVEL_W+:LEVEL_W] != LEVEL_EMPTY);
+      in_new_level[b*LEVEL_W+:LEVEL_W] = in_win[b] ? in_level : in_old_level[b*LEVEL_W+:LEVEL_W];
+    end
+  end
+
+  // Poison per chunk: replaced when the chunk is wholly taken, merged otherwise
+  always_comb begin
+    for (int c = 0; c < POISON_W; c++) begin
+      if (&in_win[c*CHUNK_BYTES+:CHUNK_BYTES]) begin
+        in_new_poison[c] = in_flit_r.poison[c] || in_derr;
+      end else if (|in_win[c*CHUNK_BYTES+:CHUNK_BYTES]) begin
+        in_new_poison[c] = poison_r[in_row][c] || in_flit_r.poison[c] || in_derr;
+      end else begin
+        in_new_poison[c] = poison_r[in_row][c];
+      end
+    end
+  end
+
+  // Old data is needed only when some bytes stay and some are replaced
+  assign in_write = |in_win;
+  assign in_read  = in_write && (|in_keep);
+
+  always_ff @(posedge i_clk) begin
+    for (int r = 0; r < ROWS; r++) begin
+      if (alloc_mask[r/BEATS]) begin
+        level_r[r]  <= '0;
+        poison_r[r] <= '0;
+      end
+    end
+    if (in_write) begin
+      level_r[in_row]  <= in_new_level;
+      poison_r[in_row] <= in_new_poison;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Write stage
+  // ---------------------------------------------------------------------------
+
+  logic                     wr_valid_r;
+  logic                     wr_write_r;
+  logic                     wr_read_r;
+  logic                     wr_bypass_r;
+  logic        [ ROW_W-1:0] wr_row_r;
+  logic        [  BE_W-1:0] wr_win_r;
+  logic        [DATA_W-1:0] wr_data_r;
+  logic                     wr_stray_r;
+  logic                     wr_from_rn_r;
+  logic        [ SRC_W-1:0] wr_src_r;
+  kh_dat_evt_t              wr_evt_r;
+
+  logic                     ram_re;
+  logic        [ ROW_W-1:0] ram_raddr;
+  logic        [DATA_W-1:0] ram_rdata;
+  logic                     ram_we;
+  logic        [DATA_W-1:0] old_data;
+  logic        [DATA_W-1:0] merged;
+  logic        [DATA_W-1:0] last_data_r;
+
+  assign ram_we = wr_valid_r && wr_write_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_valid_r <= 1'b0;
+    end else begin
+      wr_valid_r <= in_valid_r;
+    end
+  end
+
+  // The row read now misses a write of the same row in this cycle, so that
+  // write's data is taken from last_data_r instead.
+  always_ff @(posedge i_clk) begin
+    if (in_valid_r) begin
+      wr_write_r        <= in_write;
+      wr_read_r         <= in_read;
+      wr_bypass_r       <= ram_we && (wr_row_r == in_row);
+      wr_row_r          <= in_row;
+      wr_win_r          <= in_win;
+      wr_data_r         <= in_flit_r.data;
+      wr_stray_r        <= in_stray;
+      wr_from_rn_r      <= !in_is_mem;
+      wr_src_r          <= in_src_r;
+      wr_evt_r.ctx      <= in_ctx;
+      wr_evt_r.port     <= in_src_r[RN_W-1:0];
+      wr_evt_r.opcode   <= in_flit_r.opcode;
+      wr_evt_r.resp     <= in_flit_r.resp;
+      wr_evt_r.resp_err <= in_flit_r.resp_err;
+      wr_evt_r.data_id  <= in_flit_r.data_id;
+    end
+  end
+
+  always_comb begin
+    old_data = wr_data_r;
+    if (wr_read_r) old_data = wr_bypass_r ? last_data_r : ram_rdata;
+    for (int b = 0; b < BE_W; b++) begin
+      merged[b*8+:8] = wr_win_r[b] ? wr_data_r[b*8+:8] : old_data[b*8+:8];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (ram_we) last_data_r <= merged;
+  end
+
+  // ---------------------------------------------------------------------------
+  // RAM
+  // ---------------------------------------------------------------------------
+
+  kh_ram_1r1w #(
+      .WIDTH(DATA_W),
+      .DEPTH(ROWS)
+  ) u_ram (
+      .i_clk  (i_clk),
+      .i_re   (ram_re),
+      .i_raddr(ram_raddr),
+      .o_rdata(ram_rdata),
+      .i_we   (ram_we),
+      .i_waddr(wr_row_r),
+      .i_wdata(merged)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Read commands
+  // ---------------------------------------------------------------------------
+
+  kh_buf_send_t                send_head;
+  kh_buf_sn_rd_t [NUM_SNF-1:0] sn_head;
+  logic          [ NUM_RD-1:0] cmd_empty;
+  logic          [ NUM_RD-1:0] cmd_full;
+  logic          [ NUM_RD-1:0] cmd_pop;
+  logic          [ NUM_RD-1:0] cmd_beat_r;
+
+  kh_fifo #(
+      .WIDTH($bits(kh_buf_send_t)),
+      .DEPTH(2)
+  ) u_send_q (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push(i_send_valid && o_send_ready),
+      .i_data(i_send),
+      .i_pop(cmd_pop[0]),
+      .o_data(send_head),
+      .o_empty(cmd_empty[0]),
+      .o_full(cmd_full[0]),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .o_count()  // only full is needed
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  assign o_send_ready = !cmd_full[0];
+
+  for (genvar p = 0; p < NUM_SNF; p++) begin : g_sn_q
+    kh_fifo #(
+        .WIDTH($bits(kh_buf_sn_rd_t)),
+        .DEPTH(2)
+    ) u_sn_rd_q (
+        .i_clk(i_clk),
+        .i_rst_n(i_rst_n),
+        .i_push(i_sn_rd_valid[p] && o_sn_rd_ready[p]),
+        .i_data(i_sn_rd[p]),
+        .i_pop(cmd_pop[1+p]),
+        .o_data(sn_head[p]),
+        .o_empty(cmd_empty[1+p]),
+        .o_full(cmd_full[1+p]),
+        /* verilator lint_off PINCONNECTEMPTY */
+        .o_count()  // only full is needed
+        /* verilator lint_on PINCONNECTEMPTY */
+    );
+
+    assign o_sn_rd_ready[p] = !cmd_full[1+p];
+  end
+
+  // ---------------------------------------------------------------------------
+  // Read issue
+  // ---------------------------------------------------------------------------
+
+  kh_ctx_t                      rd_ctx      [NUM_RD];
+  logic         [    ROW_W-1:0] rd_row      [NUM_RD];
+  kh_dat_flit_t                 rd_hdr      [NUM_RD];
+  logic         [   NUM_RD-1:0] rd_room;
+  logic         [   NUM_RD-1:0] rd_hazard;
+  logic         [   NUM_RD-1:0] rd_req;
+  logic         [   NUM_RD-1:0] rd_gnt;
+  logic         [     RD_W-1:0] rd_pick;
+  logic                         rd_go;
+  logic         [    ROW_W-1:0] rd_sel_row;
+  kh_ctx_t                      rd_sel_ctx;
+  kh_dat_flit_t                 rd_sel_hdr;
+
+  logic         [OUT_CNT_W-1:0] out_count   [NUM_RD];
+  logic                         rd_valid_r;
+  logic         [     RD_W-1:0] rd_dest_r;
+  logic                         rd_bypass_r;
+  kh_ctx_t                      rd_ctx_r;
+  kh_dat_flit_t                 rd_hdr_r;
+
+  always_comb begin
+    rd_ctx[0] = send_head.ctx;
+    for (int p = 0; p < NUM_SNF; p++) rd_ctx[1+p] = sn_head[p].ctx;
+  end
+
+  // A read waits while a beat of its context is in the merge stage, and a
+  // write in the same cycle is bypassed, so it always sees the merged line.
+  always_comb begin
+    for (int d = 0; d < NUM_RD; d++) begin
+      rd_row[d]    = {ctx_buf_r[rd_ctx[d]][0], cmd_beat_r[d]};
+      rd_room[d]   = (32'(out_count[d]) + 32'(rd_valid_r && (rd_dest_r == RD_W'(d))))
+                   < OUT_DEPTH;
+      rd_hazard[d] = in_valid_r && (in_ctx == rd_ctx[d]);
+      rd_req[d]    = !cmd_empty[d] && rd_room[d] && !rd_hazard[d] && !(in_valid_r && in_read);
+    end
+  end
+
+  kh_rr_arb #(
+      .N(NUM_RD)
+  ) u_rd_arb (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_req    (rd_req),
+      .i_advance(1'b1),
+      .o_gnt    (rd_gnt),
+      .o_gnt_idx(rd_pick)
+  );
+
+  always_comb begin
+    rd_sel_row = '0;
+    rd_sel_ctx = '0;
+    rd_sel_hdr = '0;
+    for (int d = 0; d < NUM_RD; d++) begin
+      if (rd_gnt[d]) begin
+        rd_sel_row = rd_row[d];
+        rd_sel_ctx = rd_ctx[d];
+        rd_sel_hdr = rd_hdr[d];
+      end
+    end
+  end
+
+  assign rd_go   = |rd_gnt;
+  assign cmd_pop = rd_gnt & cmd_beat_r;
+
+  // The merge stage has the read port first
+  assign ram_re    = (in_valid_r && in_read) || rd_go;
+  assign ram_raddr = (in_valid_r && in_read) ? in_row : rd_sel_row;
+
+  // Beat headers
+  always_comb begin
+    for (int d = 0; d < NUM_RD; d++) begin
+      rd_hdr[d]          = '0;
+      rd_hdr[d].src_id   = NODE_HN;
+      rd_hdr[d].home_nid = NODE_HN;
+      rd_hdr[d].data_id  = cmd_beat_r[d];
+      rd_hdr[d].poison   = poison_r[rd_row[d]];
+    end
+
+    rd_hdr[0].opcode   = DAT_COMP_DATA;
+    rd_hdr[0].tgt_id   = kh_node_id_t'(send_head.port);
+    rd_hdr[0].txn_id   = send_head.txn_id;
+    rd_hdr[0].dbid     = kh_txn_id_t'(send_head.ctx);
+    rd_hdr[0].resp     = send_head.resp;
+    rd_hdr[0].resp_err = send_head.resp_err;
+    rd_hdr[0].be       = '1;
+
+    for (int p = 0; p < NUM_SNF; p++) begin
+      rd_hdr[1+p].opcode = DAT_NCB_WR_DATA;
+      rd_hdr[1+p].tgt_id = kh_sn_node(SNF_W'(p));
+      rd_hdr[1+p].txn_id = sn_head[p].dbid;
+      for (int b = 0; b < BE_W; b++) begin
+        rd_hdr[1+p].be[b] = (level_r[rd_row[1+p]][b*LEVEL_W+:LEVEL_W] != LEVEL_EMPTY);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_valid_r <= 1'b0;
+      cmd_beat_r <= '0;
+    end else begin
+      rd_valid_r <= rd_go;
+      cmd_beat_r <= cmd_beat_r ^ rd_gnt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rd_go) begin
+      rd_dest_r   <= rd_pick;
+      rd_bypass_r <= ram_we && (wr_row_r == rd_sel_row);
+      rd_ctx_r    <= rd_sel_ctx;
+      rd_hdr_r    <= rd_sel_hdr;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Data out
+  // ---------------------------------------------------------------------------
+
+  kh_dat_flit_t              rd_beat;
+  logic         [ OUT_W-1:0] out_head    [NUM_RD];
+  kh_dat_flit_t [NUM_RD-1:0] out_flit;
+  kh_ctx_t                   out_ctx     [NUM_RD];
+  logic         [NUM_RD-1:0] out_empty;
+  logic         [NUM_RD-1:0] out_valid;
+  logic         [NUM_RD-1:0] out_ready;
+  logic         [NUM_RD-1:0] out_pop;
+  logic         [NUM_RD-1:0] sent_pend_r;
+  kh_ctx_t                   sent_ctx_r  [NUM_RD];
+
+  always_comb begin
+    rd_beat      = rd_hdr_r;
+    rd_beat.data = rd_bypass_r ? last_data_r : ram_rdata;
+  end
+
+  assign out_ready = {i_sn_dat_ready, i_rn_dat_ready};
+
+  for (genvar d = 0; d < NUM_RD; d++) begin : g_out
+    kh_fifo #(
+        .WIDTH(OUT_W),
+        .DEPTH(OUT_DEPTH)
+    ) u_out_q (
+        .i_clk(i_clk),
+        .i_rst_n(i_rst_n),
+        .i_push(rd_valid_r && (rd_dest_r == RD_W'(d))),
+        .i_data({rd_ctx_r, rd_beat}),
+        .i_pop(out_pop[d]),
+        .o_data(out_head[d]),
+        .o_empty(out_empty[d]),
+        /* verilator lint_off PINCONNECTEMPTY */
+        .o_full(),  // room is counted with the read in flight
+        /* verilator lint_on PINCONNECTEMPTY */
+        .o_count(out_count[d])
+    );
+
+    assign {out_ctx[d], out_flit[d]} = out_head[d];
+
+    // A last beat waits until the sent event of the one before it has gone
+    assign out_valid[d] = !out_empty[d]
+                       && !(out_flit[d].data_id == BEAT_W'(BEATS - 1) && sent_pend_r[d]);
+    assign out_pop[d] = out_valid[d] && out_ready[d];
+  end
+
+  assign o_rn_dat_valid = out_valid[0];
+  assign o_rn_dat_flit  = out_flit[0];
+  assign o_sn_dat_valid = out_valid[NUM_RD-1:1];
+  assign o_sn_dat_flit  = out_flit[NUM_RD-1:1];
+
+  // ---------------------------------------------------------------------------
+  // Sent events
+  // ---------------------------------------------------------------------------
+
+  logic [NUM_RD-1:0] sent_gnt;
+  logic [  RD_W-1:0] sent_pick;
+
+  kh_rr_arb #(
+      .N(NUM_RD)
+  ) u_sent_arb (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_req    (sent_pend_r),
+      .i_advance(1'b1),
+      .o_gnt    (sent_gnt),
+      .o_gnt_idx(sent_pick)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sent_pend_r <= '0;
+    end else begin
+      for (int d = 0; d < NUM_RD; d++) begin
+        if (out_pop[d] && out_flit[d].data_id == BEAT_W'(BEATS - 1)) begin
+          sent_pend_r[d] <= 1'b1;
+        end else if (sent_gnt[d]) begin
+          sent_pend_r[d] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int d = 0; d < NUM_RD; d++) begin
+      if (out_pop[d]) sent_ctx_r[d] <= out_ctx[d];
+    end
+  end
+
+  assign o_sent_evt_valid = |sent_pend_r;
+  always_comb begin
+    o_sent_evt.ctx = '0;
+    for (int d = 0; d < NUM_RD; d++) begin
+      if (sent_gnt[d]) o_sent_evt.ctx = sent_ctx_r[d];
+    end
+  end
+
+  assign o_sent_evt.dest = (sent_pick == '0) ? SENT_TO_RN : SENT_TO_SN;
+
+  // ---------------------------------------------------------------------------
+  // Events, errors and status
+  // ---------------------------------------------------------------------------
+
+  assign o_dat_evt_valid = wr_valid_r && wr_from_rn_r;
+  assign o_dat_evt = wr_evt_r;
+
+  // Source port as a node ID: RN ports first, then the SN-F ports
+  assign o_err_valid = wr_valid_r && wr_stray_r;
+  assign o_err.kind = EVT_ERR_STRAY_DAT;
+  assign o_err.port  = wr_from_rn_r ? (RN_W + 1)'(wr_src_r)
+                                    : (RN_W + 1)'(NODE_SN_BASE) + (RN_W + 1)'(wr_src_r)
+                                      - (RN_W + 1)'(NUM_RN);
+  assign o_err.addr = '0;
+
+  always_comb begin
+    for (int b = 0; b < NUM_DBUF; b++) begin
+      o_cg_en[b] = alloc_mask[b] || free_mask[b]
+                || (in_write && (in_buf == DBUF_W'(b)))
+                || (ram_we && (wr_row_r[ROW_W-1:BEAT_W] == DBUF_W'(b)));
+    end
+  end
+
+  assign o_busy = (|used_r) || in_valid_r || wr_valid_r || !(&cmd_empty) || rd_valid_r
+               || !(&out_empty) || (|sent_pend_r);
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  logic [1:0] owners[NUM_DBUF];
+
+  always_comb begin
+    for (int b = 0; b < NUM_DBUF; b++) owners[b] = '0;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      for (int k = 0; k < MAX_BUFS; k++) begin
+        if (k < int'(ctx_count_r[c])) owners[ctx_buf_r[c][k]] += 2'd1;
+      end
+    end
+  end
+
+  for (genvar b = 0; b < NUM_DBUF; b++) begin : g_buf_check
+    a_owned_once :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      used_r[b] ? (owners[b] == 2'd1) : (owners[b] == 2'd0));
+  end
+
+  a_alloc_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_alloc_valid |-> (i_alloc.count != '0) && ctx_in_range(
+      TXN_ID_W'(i_alloc.ctx)
+  ));
+  a_alloc_fresh_ctx :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_alloc_valid |-> ctx_count_r[i_alloc.ctx] == '0);
+  a_alloc_free_bufs :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (alloc_mask & used_r) == '0);
+  a_alloc_not_freed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_alloc_valid && i_free_valid |-> i_alloc.ctx != i_free_ctx);
+  a_beat_to_used :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    in_valid_r && !in_stray |-> used_r[in_buf]);
+  a_read_owned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rd_go |-> (ctx_count_r[rd_sel_ctx] != '0) && used_r[rd_sel_row[ROW_W-1:BEAT_W]]);
+  a_one_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(in_valid_r && in_read && rd_go));
+  a_send_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_send_valid && !o_send_ready |=> i_send_valid && $stable(
+      i_send
+  ));
+  a_rn_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_rn_dat_valid && !i_rn_dat_ready |=> o_rn_dat_valid && $stable(
+      o_rn_dat_flit
+  ));
+
+  a_free_not_sending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_free_valid && !cmd_empty[0] |-> send_head.ctx != i_free_ctx);
+
+  for (genvar p = 0; p < NUM_SNF; p++) begin : g_sn_check
+    a_free_not_writing :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_free_valid && !cmd_empty[1+p] |-> sn_head[p].ctx != i_free_ctx);
+    a_sn_rd_hold :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_sn_rd_valid[p] && !o_sn_rd_ready[p] |=> i_sn_rd_valid[p] && $stable(
+        i_sn_rd[p]
+    ));
+    a_sn_dat_hold :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_sn_dat_valid[p] && !i_sn_dat_ready[p]
+      |=> o_sn_dat_valid[p] && $stable(
+        o_sn_dat_flit[p]
+    ));
+  end
+`endif
+
+endmodule
