@@ -533,6 +533,9 @@ package kh_pkg;
     endcase
   endfunction
 
+  // Each helper below uses only its own field of the line address
+  /* verilator lint_off UNUSEDSIGNAL */
+
   // SN-F port of a line
   function automatic logic [SNF_W-1:0] kh_sn_port(input kh_line_t line);
     return SNF_W'(line[0] ^ line[8]);
@@ -549,6 +552,8 @@ package kh_pkg;
   function automatic logic [SF_TAG_W-1:0] kh_sf_tag(input kh_line_t line);
     return line[LINE_ADDR_W-1-:SF_TAG_W];
   endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic kh_node_id_t kh_sn_node(input logic [SNF_W-1:0] sn);
     return NODE_SN_BASE + kh_node_id_t'(sn);

@@ -1,0 +1,591 @@
+// =============================================================================
+// kh_hnf.sv  Kashan-HNF coherent home node top level
+// =============================================================================
+
+module kh_hnf
+  import kh_pkg::*;
+(
+  input  logic                        i_clk,
+  input  logic                        i_rst_n,
+
+  // ---------------------------------------------------------------------------
+  // RN ports
+  // ---------------------------------------------------------------------------
+
+  input  logic         [NUM_RN-1:0]   i_rn_rxlinkactivereq,
+  output logic         [NUM_RN-1:0]   o_rn_rxlinkactiveack,
+  output logic         [NUM_RN-1:0]   o_rn_txlinkactivereq,
+  input  logic         [NUM_RN-1:0]   i_rn_txlinkactiveack,
+
+  input  logic         [NUM_RN-1:0]   i_rn_rxreq_flitv,
+  input  kh_req_flit_t [NUM_RN-1:0]   i_rn_rxreq_flit,
+  output logic         [NUM_RN-1:0]   o_rn_rxreq_lcrdv,
+  input  logic         [NUM_RN-1:0]   i_rn_rxrsp_flitv,
+  input  kh_rsp_flit_t [NUM_RN-1:0]   i_rn_rxrsp_flit,
+  output logic         [NUM_RN-1:0]   o_rn_rxrsp_lcrdv,
+  input  logic         [NUM_RN-1:0]   i_rn_rxdat_flitv,
+  input  kh_dat_flit_t [NUM_RN-1:0]   i_rn_rxdat_flit,
+  output logic         [NUM_RN-1:0]   o_rn_rxdat_lcrdv,
+
+  output logic         [NUM_RN-1:0]   o_rn_txrsp_flitv,
+  output kh_rsp_flit_t [NUM_RN-1:0]   o_rn_txrsp_flit,
+  input  logic         [NUM_RN-1:0]   i_rn_txrsp_lcrdv,
+  output logic         [NUM_RN-1:0]   o_rn_txdat_flitv,
+  output kh_dat_flit_t [NUM_RN-1:0]   o_rn_txdat_flit,
+  input  logic         [NUM_RN-1:0]   i_rn_txdat_lcrdv,
+
+  output logic         [NUM_RNF-1:0]  o_rnf_txsnp_flitv,
+  output kh_snp_flit_t [NUM_RNF-1:0]  o_rnf_txsnp_flit,
+  input  logic         [NUM_RNF-1:0]  i_rnf_txsnp_lcrdv,
+
+  input  logic         [NUM_RNF-1:0]  i_rnf_syscoreq,
+  output logic         [NUM_RNF-1:0]  o_rnf_syscoack,
+
+  // ---------------------------------------------------------------------------
+  // SN-F ports
+  // ---------------------------------------------------------------------------
+
+  output logic         [NUM_SNF-1:0]  o_sn_txlinkactivereq,
+  input  logic         [NUM_SNF-1:0]  i_sn_txlinkactiveack,
+  input  logic         [NUM_SNF-1:0]  i_sn_rxlinkactivereq,
+  output logic         [NUM_SNF-1:0]  o_sn_rxlinkactiveack,
+
+  output logic         [NUM_SNF-1:0]  o_sn_txreq_flitv,
+  output kh_req_flit_t [NUM_SNF-1:0]  o_sn_txreq_flit,
+  input  logic         [NUM_SNF-1:0]  i_sn_txreq_lcrdv,
+  output logic         [NUM_SNF-1:0]  o_sn_txdat_flitv,
+  output kh_dat_flit_t [NUM_SNF-1:0]  o_sn_txdat_flit,
+  input  logic         [NUM_SNF-1:0]  i_sn_txdat_lcrdv,
+  input  logic         [NUM_SNF-1:0]  i_sn_rxrsp_flitv,
+  input  kh_rsp_flit_t [NUM_SNF-1:0]  i_sn_rxrsp_flit,
+  output logic         [NUM_SNF-1:0]  o_sn_rxrsp_lcrdv,
+  input  logic         [NUM_SNF-1:0]  i_sn_rxdat_flitv,
+  input  kh_dat_flit_t [NUM_SNF-1:0]  i_sn_rxdat_flit,
+  output logic         [NUM_SNF-1:0]  o_sn_rxdat_lcrdv,
+
+  // ---------------------------------------------------------------------------
+  // APB, interrupt, Q-Channel
+  // ---------------------------------------------------------------------------
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // APB and Q-Channel inputs are read once the register block is built
+  input  logic                        i_psel,
+  input  logic                        i_penable,
+  input  logic                        i_pwrite,
+  input  logic         [11:0]         i_paddr,
+  input  logic         [31:0]         i_pwdata,
+  input  logic         [3:0]          i_pstrb,
+  input  logic         [2:0]          i_pprot,
+  output logic         [31:0]         o_prdata,
+  output logic                        o_pready,
+  output logic                        o_pslverr,
+
+  output logic                        o_irq,
+
+  input  logic                        i_qreqn,
+  /* verilator lint_on UNUSEDSIGNAL */
+  output logic                        o_qacceptn,
+  output logic                        o_qdeny,
+  output logic                        o_qactive
+);
+
+  localparam int NUM_PIPE_CG = 1 + SF_BANKS + 1 + NUM_SNF + 1 + 2;
+  localparam int NUM_ERR_SRC = 7;
+
+  // ---------------------------------------------------------------------------
+  // Interconnect
+  // ---------------------------------------------------------------------------
+
+  kh_cfg_t cfg;
+  kh_rnf_vec_t connected;
+
+  // Link ingress
+  logic         [NUM_RN-1:0]  req_valid;
+  kh_req_flit_t [NUM_RN-1:0]  req_flit;
+  logic         [NUM_RN-1:0]  req_ready;
+  logic         [NUM_RN-1:0]  rsp_valid;
+  kh_rsp_flit_t [NUM_RN-1:0]  rsp_flit;
+  logic         [NUM_RN-1:0]  dat_valid;
+  kh_dat_flit_t [NUM_RN-1:0]  dat_flit;
+  logic         [NUM_RN-1:0]  dat_ready;
+  logic         [NUM_SNF-1:0] sn_rsp_valid;
+  kh_rsp_flit_t [NUM_SNF-1:0] sn_rsp_flit;
+  logic         [NUM_SNF-1:0] sn_dat_in_valid;
+  kh_dat_flit_t [NUM_SNF-1:0] sn_dat_in_flit;
+  logic         [NUM_SNF-1:0] sn_dat_in_ready;
+
+  // Link egress
+  logic         [NUM_RN-1:0]  admit_rsp_valid;
+  kh_rsp_flit_t [NUM_RN-1:0]  admit_rsp_flit;
+  logic         [NUM_RN-1:0]  admit_rsp_ready;
+  logic         [NUM_RN-1:0]  pocq_rsp_valid;
+  kh_rsp_flit_t [NUM_RN-1:0]  pocq_rsp_flit;
+  logic         [NUM_RN-1:0]  pocq_rsp_ready;
+  logic         [NUM_SNF-1:0] mem_dat_valid;
+  kh_dat_flit_t [NUM_SNF-1:0] mem_dat_flit;
+  logic         [NUM_SNF-1:0] mem_dat_ready;
+  logic                       buf_dat_valid;
+  kh_dat_flit_t               buf_dat_flit;
+  logic                       buf_dat_ready;
+  logic         [NUM_RNF-1:0] snp_valid;
+  kh_snp_flit_t [NUM_RNF-1:0] snp_flit;
+  logic         [NUM_RNF-1:0] snp_ready;
+  logic         [NUM_SNF-1:0] sn_req_valid;
+  kh_req_flit_t [NUM_SNF-1:0] sn_req_flit;
+  logic         [NUM_SNF-1:0] sn_req_ready;
+  logic         [NUM_SNF-1:0] sn_dat_out_valid;
+  kh_dat_flit_t [NUM_SNF-1:0] sn_dat_out_flit;
+  logic         [NUM_SNF-1:0] sn_dat_out_ready;
+
+  // Admission
+  logic      [1:0]     alloc_valid;
+  kh_alloc_t [1:0]     alloc;
+  logic      [TRK_W:0] free_cnt;
+  logic      [TRK_W:0] low_cnt;
+
+  // Snoop filter
+  logic          [SF_BANKS-1:0] sf_lkup_valid;
+  kh_sf_lkup_t   [SF_BANKS-1:0] sf_lkup;
+  logic          [SF_BANKS-1:0] sf_lkup_ready;
+  logic          [SF_BANKS-1:0] sf_res_valid;
+  kh_sf_res_t    [SF_BANKS-1:0] sf_res;
+  logic                         sf_victim_valid;
+  kh_sf_victim_t                sf_victim;
+  logic          [NUM_VB-1:0]   vb_busy;
+  logic                         vb_free_valid;
+  logic          [VB_W-1:0]     vb_free;
+  logic                         sf_ready;
+
+  // Memory
+  logic                       mem_rd_valid;
+  kh_mem_rd_t                 mem_rd;
+  logic                       mem_rd_ready;
+  logic                       mem_dec_valid;
+  kh_mem_dec_t                mem_dec;
+  logic                       mem_wr_valid;
+  kh_mem_wr_t                 mem_wr;
+  logic                       mem_wr_ready;
+  logic         [NUM_SNF-1:0] mem_rd_evt_valid;
+  kh_mem_evt_t  [NUM_SNF-1:0] mem_rd_evt;
+  logic         [NUM_SNF-1:0] mem_wr_evt_valid;
+  kh_mem_evt_t  [NUM_SNF-1:0] mem_wr_evt;
+  logic          [NUM_SNF-1:0] mem_buf_wr_valid;
+  kh_dat_flit_t  [NUM_SNF-1:0] mem_buf_wr_flit;
+  logic          [NUM_SNF-1:0] mem_buf_wr_ready;
+  logic          [NUM_SNF-1:0] mem_buf_rd_valid;
+  kh_buf_sn_rd_t [NUM_SNF-1:0] mem_buf_rd;
+  logic          [NUM_SNF-1:0] mem_buf_rd_ready;
+
+  // Snoops
+  logic         snp_req_valid;
+  kh_snp_req_t  snp_req;
+  logic         snp_req_ready;
+  logic         snp_done_valid;
+  kh_snp_done_t snp_done;
+
+  // Line buffers
+  logic          buf_alloc_valid;
+  kh_buf_alloc_t buf_alloc;
+  logic          buf_alloc_gnt;
+  logic          buf_free_valid;
+  kh_ctx_t       buf_free_ctx;
+  logic          buf_send_valid;
+  kh_buf_send_t  buf_send;
+  logic          buf_send_ready;
+  logic          dat_evt_valid;
+  kh_dat_evt_t   dat_evt;
+  logic          sent_evt_valid;
+  kh_sent_evt_t  sent_evt;
+
+  // Status and observation. The power manager and register block will read
+  // these, and the testbench reads the enables today.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NUM_TRK-1:0]              cg_en_trk;
+  logic [NUM_DBUF-1:0]             cg_en_buf;
+  logic [NUM_PIPE_CG-1:0]          cg_en_pipe;
+  logic [SF_BANKS*SF_MACROS-1:0]   sf_macro_ce;
+  logic [NUM_RN-1:0]               rn_rx_run;
+  logic                            links_stopped;
+  logic                            link_idle;
+  logic                            cg_en_ingress;
+  logic                            cg_en_egress;
+  logic                            admit_cg_en;
+  logic [SF_BANKS-1:0]             sf_cg_en_bank;
+  logic                            snp_cg_en;
+  logic [NUM_SNF-1:0]              mem_cg_en;
+  logic                            admit_busy;
+  logic                            pocq_busy;
+  logic                            sf_busy;
+  logic                            snp_busy;
+  logic                            mem_busy;
+  logic                            dbuf_busy;
+
+  logic        [NUM_ERR_SRC-1:0] err_valid;
+  kh_err_evt_t [NUM_ERR_SRC-1:0] err;
+  kh_rnf_vec_t                   snp_outstanding;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Configuration registers and coherency connect come with the register
+  // block and the power manager. Until then every RN-F counts as connected,
+  // so snoops still reach a node that has lowered SYSCOREQ.
+  assign cfg       = CFG_RESET;
+  assign connected = '1;
+
+  // The atomic unit's enable is held low until that unit is built
+  assign cg_en_pipe = {cg_en_egress, cg_en_ingress, 1'b0, mem_cg_en, snp_cg_en, sf_cg_en_bank,
+                       admit_cg_en};
+
+  // ---------------------------------------------------------------------------
+  // Links
+  // ---------------------------------------------------------------------------
+
+  kh_link u_link (
+    .i_clk                (i_clk),
+    .i_rst_n              (i_rst_n),
+    .i_rn_rxlinkactivereq (i_rn_rxlinkactivereq),
+    .o_rn_rxlinkactiveack (o_rn_rxlinkactiveack),
+    .o_rn_txlinkactivereq (o_rn_txlinkactivereq),
+    .i_rn_txlinkactiveack (i_rn_txlinkactiveack),
+    .i_rn_rxreq_flitv     (i_rn_rxreq_flitv),
+    .i_rn_rxreq_flit      (i_rn_rxreq_flit),
+    .o_rn_rxreq_lcrdv     (o_rn_rxreq_lcrdv),
+    .i_rn_rxrsp_flitv     (i_rn_rxrsp_flitv),
+    .i_rn_rxrsp_flit      (i_rn_rxrsp_flit),
+    .o_rn_rxrsp_lcrdv     (o_rn_rxrsp_lcrdv),
+    .i_rn_rxdat_flitv     (i_rn_rxdat_flitv),
+    .i_rn_rxdat_flit      (i_rn_rxdat_flit),
+    .o_rn_rxdat_lcrdv     (o_rn_rxdat_lcrdv),
+    .o_rn_txrsp_flitv     (o_rn_txrsp_flitv),
+    .o_rn_txrsp_flit      (o_rn_txrsp_flit),
+    .i_rn_txrsp_lcrdv     (i_rn_txrsp_lcrdv),
+    .o_rn_txdat_flitv     (o_rn_txdat_flitv),
+    .o_rn_txdat_flit      (o_rn_txdat_flit),
+    .i_rn_txdat_lcrdv     (i_rn_txdat_lcrdv),
+    .o_rnf_txsnp_flitv    (o_rnf_txsnp_flitv),
+    .o_rnf_txsnp_flit     (o_rnf_txsnp_flit),
+    .i_rnf_txsnp_lcrdv    (i_rnf_txsnp_lcrdv),
+    .o_sn_txlinkactivereq (o_sn_txlinkactivereq),
+    .i_sn_txlinkactiveack (i_sn_txlinkactiveack),
+    .i_sn_rxlinkactivereq (i_sn_rxlinkactivereq),
+    .o_sn_rxlinkactiveack (o_sn_rxlinkactiveack),
+    .o_sn_txreq_flitv     (o_sn_txreq_flitv),
+    .o_sn_txreq_flit      (o_sn_txreq_flit),
+    .i_sn_txreq_lcrdv     (i_sn_txreq_lcrdv),
+    .o_sn_txdat_flitv     (o_sn_txdat_flitv),
+    .o_sn_txdat_flit      (o_sn_txdat_flit),
+    .i_sn_txdat_lcrdv     (i_sn_txdat_lcrdv),
+    .i_sn_rxrsp_flitv     (i_sn_rxrsp_flitv),
+    .i_sn_rxrsp_flit      (i_sn_rxrsp_flit),
+    .o_sn_rxrsp_lcrdv     (o_sn_rxrsp_lcrdv),
+    .i_sn_rxdat_flitv     (i_sn_rxdat_flitv),
+    .i_sn_rxdat_flit      (i_sn_rxdat_flit),
+    .o_sn_rxdat_lcrdv     (o_sn_rxdat_lcrdv),
+    .o_req_valid          (req_valid),
+    .o_req_flit           (req_flit),
+    .i_req_ready          (req_ready),
+    .o_rsp_valid          (rsp_valid),
+    .o_rsp_flit           (rsp_flit),
+    .o_dat_valid          (dat_valid),
+    .o_dat_flit           (dat_flit),
+    .i_dat_ready          (dat_ready),
+    .o_sn_rsp_valid       (sn_rsp_valid),
+    .o_sn_rsp_flit        (sn_rsp_flit),
+    .o_sn_dat_valid       (sn_dat_in_valid),
+    .o_sn_dat_flit        (sn_dat_in_flit),
+    .i_sn_dat_ready       (sn_dat_in_ready),
+    .i_admit_rsp_valid    (admit_rsp_valid),
+    .i_admit_rsp_flit     (admit_rsp_flit),
+    .o_admit_rsp_ready    (admit_rsp_ready),
+    .i_pocq_rsp_valid     (pocq_rsp_valid),
+    .i_pocq_rsp_flit      (pocq_rsp_flit),
+    .o_pocq_rsp_ready     (pocq_rsp_ready),
+    .i_mem_dat_valid      (mem_dat_valid),
+    .i_mem_dat_flit       (mem_dat_flit),
+    .o_mem_dat_ready      (mem_dat_ready),
+    .i_buf_dat_valid      (buf_dat_valid),
+    .i_buf_dat_flit       (buf_dat_flit),
+    .o_buf_dat_ready      (buf_dat_ready),
+    .i_snp_valid          (snp_valid),
+    .i_snp_flit           (snp_flit),
+    .o_snp_ready          (snp_ready),
+    .i_sn_req_valid       (sn_req_valid),
+    .i_sn_req_flit        (sn_req_flit),
+    .o_sn_req_ready       (sn_req_ready),
+    .i_sn_dat_valid       (sn_dat_out_valid),
+    .i_sn_dat_flit        (sn_dat_out_flit),
+    .o_sn_dat_ready       (sn_dat_out_ready),
+    .o_rn_rx_run          (rn_rx_run),
+    .o_links_stopped      (links_stopped),
+    .o_idle               (link_idle),
+    .o_cg_en_ingress      (cg_en_ingress),
+    .o_cg_en_egress       (cg_en_egress),
+    .o_err_valid          (err_valid[0]),
+    .o_err                (err[0])
+  );
+
+  // ---------------------------------------------------------------------------
+  // Admission
+  // ---------------------------------------------------------------------------
+
+  kh_admit u_admit (
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_cfg         (cfg),
+    .i_enable      (sf_ready),
+    .i_req_valid   (req_valid),
+    .i_req_flit    (req_flit),
+    .o_req_ready   (req_ready),
+    .o_alloc_valid (alloc_valid),
+    .o_alloc       (alloc),
+    .i_free_cnt    (free_cnt),
+    .i_low_cnt     (low_cnt),
+    .o_rsp_valid   (admit_rsp_valid),
+    .o_rsp_flit    (admit_rsp_flit),
+    .i_rsp_ready   (admit_rsp_ready),
+    .o_busy        (admit_busy),
+    .o_cg_en       (admit_cg_en),
+    .o_err_valid   (err_valid[1]),
+    .o_err         (err[1])
+  );
+
+  // ---------------------------------------------------------------------------
+  // Tracker
+  // ---------------------------------------------------------------------------
+
+  kh_pocq u_pocq (
+    .i_clk              (i_clk),
+    .i_rst_n            (i_rst_n),
+    .i_alloc_valid      (alloc_valid),
+    .i_alloc            (alloc),
+    .o_free_cnt         (free_cnt),
+    .o_low_cnt          (low_cnt),
+    .o_sf_lkup_valid    (sf_lkup_valid),
+    .o_sf_lkup          (sf_lkup),
+    .i_sf_lkup_ready    (sf_lkup_ready),
+    .i_sf_res_valid     (sf_res_valid),
+    .i_sf_res           (sf_res),
+    .i_sf_victim_valid  (sf_victim_valid),
+    .i_sf_victim        (sf_victim),
+    .o_vb_busy          (vb_busy),
+    .o_vb_free_valid    (vb_free_valid),
+    .o_vb_free          (vb_free),
+    .o_mem_rd_valid     (mem_rd_valid),
+    .o_mem_rd           (mem_rd),
+    .i_mem_rd_ready     (mem_rd_ready),
+    .o_mem_dec_valid    (mem_dec_valid),
+    .o_mem_dec          (mem_dec),
+    .o_mem_wr_valid     (mem_wr_valid),
+    .o_mem_wr           (mem_wr),
+    .i_mem_wr_ready     (mem_wr_ready),
+    .i_mem_rd_evt_valid (mem_rd_evt_valid),
+    .i_mem_rd_evt       (mem_rd_evt),
+    .i_mem_wr_evt_valid (mem_wr_evt_valid),
+    .i_mem_wr_evt       (mem_wr_evt),
+    .o_snp_req_valid    (snp_req_valid),
+    .o_snp_req          (snp_req),
+    .i_snp_req_ready    (snp_req_ready),
+    .i_snp_done_valid   (snp_done_valid),
+    .i_snp_done         (snp_done),
+    .o_buf_alloc_valid  (buf_alloc_valid),
+    .o_buf_alloc        (buf_alloc),
+    .i_buf_alloc_gnt    (buf_alloc_gnt),
+    .o_buf_free_valid   (buf_free_valid),
+    .o_buf_free_ctx     (buf_free_ctx),
+    .o_buf_send_valid   (buf_send_valid),
+    .o_buf_send         (buf_send),
+    .i_buf_send_ready   (buf_send_ready),
+    .i_dat_evt_valid    (dat_evt_valid),
+    .i_dat_evt          (dat_evt),
+    .i_sent_evt_valid   (sent_evt_valid),
+    .i_sent_evt         (sent_evt),
+    .o_rsp_valid        (pocq_rsp_valid),
+    .o_rsp_flit         (pocq_rsp_flit),
+    .i_rsp_ready        (pocq_rsp_ready),
+    .i_rsp_valid        (rsp_valid),
+    .i_rsp_flit         (rsp_flit),
+    .o_busy             (pocq_busy),
+    .o_entry_cg_en      (cg_en_trk),
+    .o_err_valid        (err_valid[2]),
+    .o_err              (err[2])
+  );
+
+  // ---------------------------------------------------------------------------
+  // Snoop filter
+  // ---------------------------------------------------------------------------
+
+  kh_sf u_sf (
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .i_cfg           (cfg),
+    .i_connected     (connected),
+    .i_lkup_valid    (sf_lkup_valid),
+    .i_lkup          (sf_lkup),
+    .o_lkup_ready    (sf_lkup_ready),
+    .o_res_valid     (sf_res_valid),
+    .o_res           (sf_res),
+    .o_victim_valid  (sf_victim_valid),
+    .o_victim        (sf_victim),
+    .i_vb_busy       (vb_busy),
+    .i_vb_free_valid (vb_free_valid),
+    .i_vb_free       (vb_free),
+    .o_ready         (sf_ready),
+    .o_busy          (sf_busy),
+    .o_macro_ce      (sf_macro_ce),
+    .o_cg_en_bank    (sf_cg_en_bank),
+    .o_err_valid     (err_valid[3]),
+    .o_err           (err[3])
+  );
+
+  // ---------------------------------------------------------------------------
+  // Snoops
+  // ---------------------------------------------------------------------------
+
+  kh_snp u_snp (
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .i_connected     (connected),
+    .i_req_valid     (snp_req_valid),
+    .i_req           (snp_req),
+    .o_req_ready     (snp_req_ready),
+    .o_snp_valid     (snp_valid),
+    .o_snp_flit      (snp_flit),
+    .i_snp_ready     (snp_ready),
+    .i_rsp_valid     (rsp_valid),
+    .i_rsp_flit      (rsp_flit),
+    .i_dat_evt_valid (dat_evt_valid),
+    .i_dat_evt       (dat_evt),
+    .o_done_valid    (snp_done_valid),
+    .o_done          (snp_done),
+    .o_outstanding   (snp_outstanding),
+    .o_busy          (snp_busy),
+    .o_cg_en         (snp_cg_en),
+    .o_err_valid     (err_valid[4]),
+    .o_err           (err[4])
+  );
+
+  // ---------------------------------------------------------------------------
+  // Memory requester
+  // ---------------------------------------------------------------------------
+
+  kh_mem u_mem (
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .i_rd_valid      (mem_rd_valid),
+    .i_rd            (mem_rd),
+    .o_rd_ready      (mem_rd_ready),
+    .i_dec_valid     (mem_dec_valid),
+    .i_dec           (mem_dec),
+    .i_wr_valid      (mem_wr_valid),
+    .i_wr            (mem_wr),
+    .o_wr_ready      (mem_wr_ready),
+    .o_rd_evt_valid  (mem_rd_evt_valid),
+    .o_rd_evt        (mem_rd_evt),
+    .o_wr_evt_valid  (mem_wr_evt_valid),
+    .o_wr_evt        (mem_wr_evt),
+    .o_sn_req_valid  (sn_req_valid),
+    .o_sn_req_flit   (sn_req_flit),
+    .i_sn_req_ready  (sn_req_ready),
+    .i_sn_rsp_valid  (sn_rsp_valid),
+    .i_sn_rsp_flit   (sn_rsp_flit),
+    .i_sn_dat_valid  (sn_dat_in_valid),
+    .i_sn_dat_flit   (sn_dat_in_flit),
+    .o_sn_dat_ready  (sn_dat_in_ready),
+    .o_rn_dat_valid  (mem_dat_valid),
+    .o_rn_dat_flit   (mem_dat_flit),
+    .i_rn_dat_ready  (mem_dat_ready),
+    .o_buf_wr_valid  (mem_buf_wr_valid),
+    .o_buf_wr_flit   (mem_buf_wr_flit),
+    .i_buf_wr_ready  (mem_buf_wr_ready),
+    .o_buf_rd_valid  (mem_buf_rd_valid),
+    .o_buf_rd        (mem_buf_rd),
+    .i_buf_rd_ready  (mem_buf_rd_ready),
+    .o_busy          (mem_busy),
+    .o_cg_en         (mem_cg_en),
+    .o_err_valid     (err_valid[5]),
+    .o_err           (err[5])
+  );
+
+  // ---------------------------------------------------------------------------
+  // Line buffers
+  // ---------------------------------------------------------------------------
+
+  kh_dbuf u_dbuf (
+    .i_clk            (i_clk),
+    .i_rst_n          (i_rst_n),
+    .i_alloc_valid    (buf_alloc_valid),
+    .i_alloc          (buf_alloc),
+    .o_alloc_gnt      (buf_alloc_gnt),
+    .i_free_valid     (buf_free_valid),
+    .i_free_ctx       (buf_free_ctx),
+    .i_dat_valid      (dat_valid),
+    .i_dat_flit       (dat_flit),
+    .o_dat_ready      (dat_ready),
+    .i_mem_wr_valid   (mem_buf_wr_valid),
+    .i_mem_wr_flit    (mem_buf_wr_flit),
+    .o_mem_wr_ready   (mem_buf_wr_ready),
+    .o_dat_evt_valid  (dat_evt_valid),
+    .o_dat_evt        (dat_evt),
+    .i_send_valid     (buf_send_valid),
+    .i_send           (buf_send),
+    .o_send_ready     (buf_send_ready),
+    .o_rn_dat_valid   (buf_dat_valid),
+    .o_rn_dat_flit    (buf_dat_flit),
+    .i_rn_dat_ready   (buf_dat_ready),
+    .i_sn_rd_valid    (mem_buf_rd_valid),
+    .i_sn_rd          (mem_buf_rd),
+    .o_sn_rd_ready    (mem_buf_rd_ready),
+    .o_sn_dat_valid   (sn_dat_out_valid),
+    .o_sn_dat_flit    (sn_dat_out_flit),
+    .i_sn_dat_ready   (sn_dat_out_ready),
+    .o_sent_evt_valid (sent_evt_valid),
+    .o_sent_evt       (sent_evt),
+    .o_busy           (dbuf_busy),
+    .o_cg_en          (cg_en_buf),
+    .o_err_valid      (err_valid[6]),
+    .o_err            (err[6])
+  );
+
+  // ---------------------------------------------------------------------------
+  // Ports of blocks not yet built
+  // ---------------------------------------------------------------------------
+
+  // SYSCOACK follows SYSCOREQ once the snoop filter is initialized
+  logic [NUM_RNF-1:0] syscoack_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      syscoack_r <= '0;
+    end else begin
+      syscoack_r <= i_rnf_syscoreq & {NUM_RNF{sf_ready}};
+    end
+  end
+
+  assign o_rnf_syscoack = syscoack_r;
+
+  // Register block, interrupt and Q-Channel held inactive
+  assign o_pready   = 1'b0;
+  assign o_pslverr  = 1'b0;
+  assign o_prdata   = '0;
+  assign o_irq      = 1'b0;
+  assign o_qacceptn = 1'b1;
+  assign o_qdeny    = 1'b0;
+  assign o_qactive  = 1'b0;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  a_no_flit_in_reset : assert property (@(posedge i_clk)
+    !i_rst_n |-> (o_rn_txrsp_flitv == '0 && o_rn_txdat_flitv == '0 &&
+                  o_rnf_txsnp_flitv == '0 && o_sn_txreq_flitv == '0 &&
+                  o_sn_txdat_flitv == '0));
+  a_no_credit_in_reset : assert property (@(posedge i_clk)
+    !i_rst_n |-> (o_rn_rxreq_lcrdv == '0 && o_rn_rxrsp_lcrdv == '0 &&
+                  o_rn_rxdat_lcrdv == '0 && o_sn_rxrsp_lcrdv == '0 &&
+                  o_sn_rxdat_lcrdv == '0));
+  a_admit_waits_for_sf : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !sf_ready |-> (alloc_valid == '0));
+`endif
+
+endmodule
