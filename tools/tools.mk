@@ -5,6 +5,9 @@
 # Simulator: cocotb test module runner (one module a call)
 SIM_COCOTB := $(CURDIR)/tools/sim_cocotb.sh
 
+# Simulator: every register and memory starts from a random value
+SIM_RANDOM_INIT = -initreg random:$(1)
+
 # Simulator: plain SystemVerilog testbench with assertions
 SIM_SV      = poppy sim --timescale 1ns/1ps -f $(1) --top $(2) --seed $(3)
 
