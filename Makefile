@@ -11,6 +11,8 @@ TB_F       := dv/tb/kh_tb.f
 TB_TOP     := kh_tb
 SEED       ?= 1
 TESTS      ?= $(sort $(basename $(notdir $(wildcard dv/tests/test_*.py))))
+# Modules run from a random initial state instead of the simulator's default
+RANDOM_INIT_TESTS := test_random_init
 LINT_FLAGS := --lint-only -Wall -Wno-DECLFILENAME --top-module $(TOP)
 
 .PHONY: all lint test elab model tool-versions clean
@@ -37,7 +39,8 @@ test: $(TEST_RESULTS)
 	python3 dv/check_results.py --known dv/known_failures.txt $(TEST_RESULTS)
 
 $(BUILD)/test/%/results.xml: FORCE
-	-$(SIM_COCOTB) $(TB_F) $(TB_TOP) $* $(BUILD)/test/$* $(SEED)
+	-$(SIM_COCOTB) $(TB_F) $(TB_TOP) $* $(BUILD)/test/$* $(SEED) \
+	  $(if $(filter $*,$(RANDOM_INIT_TESTS)),$(call SIM_RANDOM_INIT,$(SEED)))
 
 FORCE:
 
