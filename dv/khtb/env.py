@@ -1,0 +1,598 @@
+# =============================================================================
+# env.py  Testbench environment around kh_tb
+# =============================================================================
+
+import logging
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge
+from pyuvm import uvm_env, uvm_test
+
+from .flits import (NUM_RN, NUM_RNF, NUM_SNF, DatFlit, Dat, ReqFlit, Req, RspFlit, Rsp,
+                    SnpFlit, CState)
+from .link import Backpressure, LinkPort
+from .memory import SnfModel
+from .nodes import RniModel, RnfModel
+from .refmodel import DataOracle, HomeModel
+
+IDLE_WINDOW = 32
+CLOCK_NS = 10
+
+# Order of tb_ctrl, least significant field first
+CTRL_FIELDS = (
+    ("o_rn_rxlinkactiveack", NUM_RN),
+    ("o_rn_txlinkactivereq", NUM_RN),
+    ("o_rn_rxreq_lcrdv", NUM_RN),
+    ("o_rn_rxrsp_lcrdv", NUM_RN),
+    ("o_rn_rxdat_lcrdv", NUM_RN),
+    ("o_rn_txrsp_flitv", NUM_RN),
+    ("o_rn_txdat_flitv", NUM_RN),
+    ("o_rnf_txsnp_flitv", NUM_RNF),
+    ("o_rnf_syscoack", NUM_RNF),
+    ("o_sn_txlinkactivereq", NUM_SNF),
+    ("o_sn_rxlinkactiveack", NUM_SNF),
+    ("o_sn_txreq_flitv", NUM_SNF),
+    ("o_sn_txdat_flitv", NUM_SNF),
+    ("o_sn_rxrsp_lcrdv", NUM_SNF),
+    ("o_sn_rxdat_lcrdv", NUM_SNF),
+)
+
+
+def _ctrl_layout():
+    layout = {}
+    lsb = 0
+    for name, width in CTRL_FIELDS:
+        layout[name] = (lsb, (1 << width) - 1)
+        lsb += width
+    return layout
+
+
+CTRL_LAYOUT = _ctrl_layout()
+
+
+def read_int(handle):
+    """Signal value as an int; X and Z read as zero, with a flag."""
+    value = handle.value
+    try:
+        if hasattr(value, "to_unsigned"):
+            return value.to_unsigned(), False
+        return int(value), False
+    except ValueError:
+        text = str(value).lower()
+        return int(text.replace("x", "0").replace("z", "0"), 2), True
+
+
+class Errors:
+    def __init__(self, log, limit=20):
+        self.log = log
+        self.messages = []
+        self.limit = limit
+        self.cycle = 0
+
+    def error(self, message):
+        if len(self.messages) < 200:
+            self.messages.append(f"[{self.cycle}] {message}")
+        if len(self.messages) <= self.limit:
+            self.log.error(f"[{self.cycle}] {message}")
+
+    def check(self):
+        if self.messages:
+            head = "\n".join(self.messages[:12])
+            raise AssertionError(f"{len(self.messages)} check(s) failed:\n{head}")
+
+
+class InputBus:
+    """One input of kh_tb written only when its value changes."""
+
+    def __init__(self, handle, value=0):
+        self.handle = handle
+        self.value = value
+        self.written = None
+
+    def set_bit(self, index, bit):
+        if bit:
+            self.value |= 1 << index
+        else:
+            self.value &= ~(1 << index)
+
+    def set_slice(self, index, width, word):
+        mask = ((1 << width) - 1) << (index * width)
+        self.value = (self.value & ~mask) | (word << (index * width))
+
+    def flush(self):
+        if self.value != self.written:
+            self.handle.value = self.value
+            self.written = self.value
+
+
+# -----------------------------------------------------------------------------
+# The environment
+# -----------------------------------------------------------------------------
+
+class KhBench:
+    """Partners on every port, scoreboards, model and the cycle loop."""
+
+    def __init__(self, dut, seed=1, log=None):
+        self.dut = dut
+        self.log = log or logging.getLogger("kh")
+        self.errors = Errors(self.log)
+        self.rng = random.Random(seed)
+        self.seed = seed
+        self.num_trk = int(dut.tb_num_trk.value.to_unsigned())
+        self.sf_sets = int(dut.tb_sf_sets.value.to_unsigned())
+        self.qos_high_min = 8
+        self.cycle = 0
+        self.in_reset = True
+        self.running = False
+        self.watchdog = 3000
+        self.last_progress = 0
+        self.last_completion = 0
+        self.completion_log = []
+        self.enables_any = 0
+        self.enable_high_cycles = 0
+        self.sf_macro_count = 0
+        self.count_sf = False
+        self.connect_all = True
+        self.disconnect = set()
+        self.inflight_writes = set()
+        self.hooks = []
+
+        self.oracle = DataOracle(self.errors)
+        self.model = HomeModel(self.errors, self.num_trk, self.sf_sets)
+        self.oracle_changed = self.line_changed
+
+        self.bp = [Backpressure(random.Random(seed * 100 + n)) for n in range(NUM_RN + NUM_SNF)]
+        self.rn_links = []
+        self.rn = []
+        for n in range(NUM_RN):
+            rx = ("rsp", "dat", "snp") if n < NUM_RNF else ("rsp", "dat")
+            link = LinkPort(f"RN{n}", {"req": ReqFlit, "rsp": RspFlit, "dat": DatFlit}, rx,
+                            self.errors, self.bp[n])
+            self.rn_links.append(link)
+            cls = RnfModel if n < NUM_RNF else RniModel
+            self.rn.append(cls(n, link, self, random.Random(seed * 1000 + n)))
+        self.rnf = self.rn[:NUM_RNF]
+        self.rni = self.rn[NUM_RNF:]
+        self.sn_links = []
+        self.sn = []
+        for k in range(NUM_SNF):
+            link = LinkPort(f"SN{k}", {"rsp": RspFlit, "dat": DatFlit}, ("req", "dat"),
+                            self.errors, self.bp[NUM_RN + k])
+            self.sn_links.append(link)
+            self.sn.append(SnfModel(k, link, self, random.Random(seed * 7 + k)))
+
+        self._bind_signals()
+
+    # -------------------------------------------------------------------------
+    # Signals
+    # -------------------------------------------------------------------------
+
+    def _bind_signals(self):
+        dut = self.dut
+        self.ctrl = dut.tb_ctrl
+        names = ("i_rn_rxlinkactivereq", "i_rn_txlinkactiveack", "i_rn_rxreq_flitv",
+                 "i_rn_rxrsp_flitv", "i_rn_rxdat_flitv", "i_rn_txrsp_lcrdv", "i_rn_txdat_lcrdv",
+                 "i_rnf_txsnp_lcrdv", "i_rnf_syscoreq", "i_sn_txlinkactiveack",
+                 "i_sn_rxlinkactivereq", "i_sn_txreq_lcrdv", "i_sn_txdat_lcrdv",
+                 "i_sn_rxrsp_flitv", "i_sn_rxdat_flitv", "i_rn_rxreq_flit", "i_rn_rxrsp_flit",
+                 "i_rn_rxdat_flit", "i_sn_rxrsp_flit", "i_sn_rxdat_flit")
+        self.inputs = {name: InputBus(getattr(dut, name)) for name in names}
+        self.out_flit = {
+            "rn_rsp": dut.tb_rn_txrsp_flit, "rn_dat": dut.tb_rn_txdat_flit,
+            "rnf_snp": dut.tb_rnf_txsnp_flit, "sn_req": dut.tb_sn_txreq_flit,
+            "sn_dat": dut.tb_sn_txdat_flit,
+        }
+        self.enables = dut.tb_enables_any
+        self.sf_macro_en = dut.tb_sf_macro_en
+
+    def _drive_idle(self):
+        dut = self.dut
+        for bus in self.inputs.values():
+            bus.value = 0
+            bus.written = None
+            bus.flush()
+        dut.i_psel.value = 0
+        dut.i_penable.value = 0
+        dut.i_pwrite.value = 0
+        dut.i_paddr.value = 0
+        dut.i_pwdata.value = 0
+        dut.i_pstrb.value = 0
+        dut.i_pprot.value = 0
+        dut.i_qreqn.value = 1
+        for name in ("i_tb_sf_flip", "i_tb_sf_flip_bits", "i_tb_sf_flip_addr"):
+            if hasattr(dut, name):
+                getattr(dut, name).value = 0
+
+    # -------------------------------------------------------------------------
+    # Start, reset and the cycle loop
+    # -------------------------------------------------------------------------
+
+    async def start(self, reset_cycles=5):
+        self.dut.i_rst_n.value = 0
+        self._drive_idle()
+        cocotb.start_soon(Clock(self.dut.i_clk, CLOCK_NS, unit="ns").start())
+        self.running = True
+        cocotb.start_soon(self._loop())
+        await self.reset(reset_cycles)
+
+    async def reset(self, cycles=5):
+        """Hold reset; every partner sees the link abort."""
+        self.dut.i_rst_n.value = 0
+        self.in_reset = True
+        self._abort_all()
+        for _ in range(cycles):
+            await FallingEdge(self.dut.i_clk)
+        self.dut.i_rst_n.value = 1
+        await FallingEdge(self.dut.i_clk)
+        self.in_reset = False
+
+    def _abort_all(self):
+        write_lines = set(self.inflight_writes)
+        for node in self.rn:
+            for txn in node.outstanding.values():
+                if txn.op in (Req.WRITE_BACK_FULL, Req.WRITE_CLEAN_FULL) or txn.write_data is not None \
+                        or txn.op in (Req.WRITE_NO_SNP_FULL, Req.WRITE_NO_SNP_PTL, Req.WRITE_UNIQUE_FULL,
+                                      Req.WRITE_UNIQUE_PTL, Req.CLEAN_SHARED, Req.CLEAN_INVALID,
+                                      Req.CLEAN_UNIQUE, Req.READ_UNIQUE, Req.READ_SHARED,
+                                      Req.READ_CLEAN, Req.READ_NOT_SHARED_DIRTY, Req.READ_ONCE):
+                    write_lines.add(txn.line)
+            node.abort()
+        for link in self.rn_links + self.sn_links:
+            link.abort()
+        for sn in self.sn:
+            for slot in sn.slots.values():
+                if slot[0] == "write":
+                    write_lines.add(slot[1].line)
+            sn.abort()
+        self.oracle.reset(write_lines)
+        self.model.reset()
+        self.inflight_writes.clear()
+
+    async def _loop(self):
+        while self.running:
+            await FallingEdge(self.dut.i_clk)
+            self.cycle += 1
+            self.errors.cycle = self.cycle
+            try:
+                self._step()
+            except Exception as err:  # keep the loop alive so the test reports
+                self.errors.error(f"testbench exception: {err!r}")
+                raise
+
+    def _step(self):
+        cycle = self.cycle
+        raw, has_x = read_int(self.ctrl)
+        ctrl = {name: (raw >> lsb) & mask for name, (lsb, mask) in CTRL_LAYOUT.items()}
+
+        if self.in_reset:
+            if raw & ~(CTRL_LAYOUT["o_rnf_syscoack"][1] << CTRL_LAYOUT["o_rnf_syscoack"][0]) or has_x:
+                if cycle > 2:
+                    self.errors.error(f"outputs not at their reset values in reset (tb_ctrl={raw:#x})")
+            for name, bus in self.inputs.items():
+                bus.value = 0
+                bus.flush()
+            return
+        if has_x:
+            self.errors.error("X on a valid, credit or link output")
+
+        moved = False
+        enables, enables_x = read_int(self.enables)
+        self.enables_any = enables or enables_x
+        if self.enables_any:
+            self.enable_high_cycles += 1
+        if self.count_sf:
+            macro, _ = read_int(self.sf_macro_en)
+            self.sf_macro_count += bin(macro).count("1")
+
+        # Home node to partners: flits
+        for n in range(NUM_RN):
+            link = self.rn_links[n]
+            node = self.rn[n]
+            link.rx_state_now = None
+            if (ctrl["o_rn_txrsp_flitv"] >> n) & 1:
+                flit = RspFlit.unpack(read_int(self.out_flit["rn_rsp"][n])[0])
+                link.rx["rsp"].flit_in(self._rx_state(link, ctrl["o_rn_txlinkactivereq"], n),
+                                       flit.opcode == 0)
+                if flit.opcode in (Rsp.COMP, Rsp.COMP_DBID_RESP, Rsp.RETRY_ACK):
+                    self.last_completion = cycle
+                node.on_rsp(flit, cycle)
+                moved = True
+            if (ctrl["o_rn_txdat_flitv"] >> n) & 1:
+                flit = DatFlit.unpack(read_int(self.out_flit["rn_dat"][n])[0])
+                link.rx["dat"].flit_in(self._rx_state(link, ctrl["o_rn_txlinkactivereq"], n),
+                                       flit.opcode == 0)
+                if flit.opcode == Dat.COMP_DATA:
+                    self.last_completion = cycle
+                node.on_dat(flit, cycle)
+                moved = True
+            if n < NUM_RNF and (ctrl["o_rnf_txsnp_flitv"] >> n) & 1:
+                flit = SnpFlit.unpack(read_int(self.out_flit["rnf_snp"][n])[0])
+                link.rx["snp"].flit_in(self._rx_state(link, ctrl["o_rn_txlinkactivereq"], n),
+                                       flit.opcode == 0)
+                node.on_snp(flit, cycle)
+                moved = True
+        for k in range(NUM_SNF):
+            link = self.sn_links[k]
+            sn = self.sn[k]
+            if (ctrl["o_sn_txreq_flitv"] >> k) & 1:
+                flit = ReqFlit.unpack(read_int(self.out_flit["sn_req"][k])[0])
+                link.rx["req"].flit_in(self._rx_state(link, ctrl["o_sn_txlinkactivereq"], k),
+                                       flit.opcode == 0)
+                sn.on_req(flit, cycle)
+                moved = True
+            if (ctrl["o_sn_txdat_flitv"] >> k) & 1:
+                flit = DatFlit.unpack(read_int(self.out_flit["sn_dat"][k])[0])
+                link.rx["dat"].flit_in(self._rx_state(link, ctrl["o_sn_txlinkactivereq"], k),
+                                       flit.opcode == 0)
+                sn.on_dat(flit, cycle)
+                moved = True
+
+        # Coherency connect
+        syscoack = ctrl["o_rnf_syscoack"]
+        connected = 0
+        for n in range(NUM_RNF):
+            self.rnf[n].update_sysco((syscoack >> n) & 1, cycle)
+            if self.rnf[n].connected:
+                connected |= 1 << n
+        self.model.connected = connected
+
+        # Partner work
+        for hook in self.hooks:
+            hook(cycle)
+        for node in self.rn:
+            node.step(cycle)
+        for sn in self.sn:
+            sn.step(cycle)
+
+        # Partners to home node: link handshakes, flits, credits
+        inp = self.inputs
+        for n in range(NUM_RN):
+            link = self.rn_links[n]
+            link.update_links((ctrl["o_rn_rxlinkactiveack"] >> n) & 1,
+                              (ctrl["o_rn_txlinkactivereq"] >> n) & 1)
+            for key, valid, bus, width in (("req", "i_rn_rxreq_flitv", "i_rn_rxreq_flit", 90),
+                                           ("rsp", "i_rn_rxrsp_flitv", "i_rn_rxrsp_flit", 37),
+                                           ("dat", "i_rn_rxdat_flitv", "i_rn_rxdat_flit", 329)):
+                flit = link.tx[key].pick(cycle, link.tx_state)
+                inp[valid].set_bit(n, flit is not None)
+                if flit is not None:
+                    inp[bus].set_slice(n, width, flit.pack())
+                    moved = True
+                    self._sent_to_hn(n, key, flit, cycle)
+            for key, credit in (("req", "o_rn_rxreq_lcrdv"), ("rsp", "o_rn_rxrsp_lcrdv"),
+                                ("dat", "o_rn_rxdat_lcrdv")):
+                if (ctrl[credit] >> n) & 1:
+                    link.tx[key].credit_in(link.tx_state)
+            for key, credit in (("rsp", "i_rn_txrsp_lcrdv"), ("dat", "i_rn_txdat_lcrdv")):
+                inp[credit].set_bit(n, link.rx[key].grant(link.rx_state))
+            if n < NUM_RNF:
+                inp["i_rnf_txsnp_lcrdv"].set_bit(n, link.rx["snp"].grant(link.rx_state))
+                inp["i_rnf_syscoreq"].set_bit(n, self.rnf[n].syscoreq)
+            inp["i_rn_rxlinkactivereq"].set_bit(n, link.tx_req)
+            inp["i_rn_txlinkactiveack"].set_bit(n, link.rx_ack)
+        for k in range(NUM_SNF):
+            link = self.sn_links[k]
+            link.update_links((ctrl["o_sn_rxlinkactiveack"] >> k) & 1,
+                              (ctrl["o_sn_txlinkactivereq"] >> k) & 1)
+            for key, valid, bus, width in (("rsp", "i_sn_rxrsp_flitv", "i_sn_rxrsp_flit", 37),
+                                           ("dat", "i_sn_rxdat_flitv", "i_sn_rxdat_flit", 329)):
+                flit = link.tx[key].pick(cycle, link.tx_state)
+                inp[valid].set_bit(k, flit is not None)
+                if flit is not None:
+                    inp[bus].set_slice(k, width, flit.pack())
+                    moved = True
+                    if key == "rsp" and flit.opcode in (Rsp.COMP, Rsp.COMP_DBID_RESP):
+                        self.last_completion = cycle
+            for key, credit in (("rsp", "o_sn_rxrsp_lcrdv"), ("dat", "o_sn_rxdat_lcrdv")):
+                if (ctrl[credit] >> k) & 1:
+                    link.tx[key].credit_in(link.tx_state)
+            for key, credit in (("req", "i_sn_txreq_lcrdv"), ("dat", "i_sn_txdat_lcrdv")):
+                inp[credit].set_bit(k, link.rx[key].grant(link.rx_state))
+            inp["i_sn_rxlinkactivereq"].set_bit(k, link.tx_req)
+            inp["i_sn_txlinkactiveack"].set_bit(k, link.rx_ack)
+        for bus in inp.values():
+            bus.flush()
+
+        # Watchdog
+        if moved or not self.busy():
+            self.last_progress = cycle
+        elif cycle - self.last_progress > self.watchdog:
+            self.errors.error(f"watchdog: no flit moved for {self.watchdog} cycles with work outstanding "
+                              f"({self.describe_busy()})")
+            self.last_progress = cycle
+
+    def _rx_state(self, link, reqs, index):
+        from .link import link_state
+        return link_state((reqs >> index) & 1, link.rx_ack)
+
+    def _sent_to_hn(self, port, key, flit, cycle):
+        if key == "rsp" and flit.opcode == Rsp.COMP_ACK:
+            self.last_completion = cycle
+
+    # -------------------------------------------------------------------------
+    # Scoreboard hooks called by the partner models
+    # -------------------------------------------------------------------------
+
+    def request_sent(self, node, txn):
+        self.model.request_sent((node.port, txn.uid), txn.op, txn.line, txn.sent_cycle)
+        if txn.write_data is not None or txn.op in (Req.WRITE_NO_SNP_FULL, Req.WRITE_NO_SNP_PTL,
+                                                    Req.WRITE_UNIQUE_FULL, Req.WRITE_UNIQUE_PTL):
+            self.inflight_writes.add(txn.line)
+
+    def txn_finished(self, node, txn):
+        self.inflight_writes.discard(txn.line)
+
+    def txn_aborted(self, node, txn):
+        pass
+
+    def snoop_seen(self, rnf, flit, outcome, cycle):
+        if not rnf.connected and flit.txn_id < self.num_trk:
+            self.errors.error(f"RN-F {rnf.port} snooped while not connected")
+        self.model.snoop_seen(rnf.port, flit, outcome, cycle)
+
+    def mem_read_seen(self, sn, line, cycle):
+        pass
+
+    def mem_written(self, sn, line, data, poison, cycle):
+        before = len(self.oracle.history(line).entries)
+        self.oracle.memory_written(line, data, poison, cycle, f"SN-F {sn}")
+        if len(self.oracle.history(line).entries) != before:
+            self.line_changed(line)
+
+    def want_connected(self, rnf):
+        return self.connect_all and rnf.port not in self.disconnect
+
+    def line_changed(self, line):
+        holders = []
+        unique = 0
+        for rnf in self.rnf:
+            entry = rnf.cache.get(line)
+            if entry is None:
+                continue
+            holders.append(rnf.port)
+            if entry.state in (CState.UC, CState.UD):
+                unique += 1
+            self.oracle.check_holder(line, entry.data, entry.poison, f"RN-F {rnf.port}")
+        if unique > 1 or (unique == 1 and len(holders) > 1):
+            states = {r.port: r.state_of(line).name for r in self.rnf if line in r.cache}
+            self.errors.error(f"line {line:#x} held unique alongside other copies: {states}")
+
+    # -------------------------------------------------------------------------
+    # Waiting and the end of a test
+    # -------------------------------------------------------------------------
+
+    def busy(self):
+        return any(node.busy() for node in self.rn) or any(not sn.idle() for sn in self.sn) or \
+            any(not link.tx_idle() for link in self.rn_links + self.sn_links)
+
+    def describe_busy(self):
+        parts = []
+        for node in self.rn:
+            if node.outstanding:
+                txns = list(node.outstanding.values())[:3]
+                parts.append(f"port {node.port}: {len(node.outstanding)} outstanding {txns}")
+            elif node.queue:
+                parts.append(f"port {node.port}: {len(node.queue)} queued")
+        for sn in self.sn:
+            if sn.slots:
+                parts.append(f"SN-F {sn.index}: {len(sn.slots)} slots busy")
+        return "; ".join(parts) or "links"
+
+    async def cycles(self, count):
+        for _ in range(count):
+            await FallingEdge(self.dut.i_clk)
+
+    async def wait_for(self, condition, limit, what):
+        start = self.cycle
+        while not condition():
+            if self.cycle - start > limit:
+                self.errors.error(f"timed out after {limit} cycles waiting for {what} ({self.describe_busy()})")
+                self.errors.check()
+            if self.errors.messages:
+                self.errors.check()
+            await FallingEdge(self.dut.i_clk)
+
+    async def drain(self, limit=20000):
+        await self.wait_for(lambda: not self.busy(), limit, "every transaction to finish")
+
+    async def finish(self, limit=20000, idle_check=True):
+        """Drain, then check idle gating, quiet ports, the model and memory."""
+        await self.drain(limit)
+        if idle_check:
+            await self.check_idle()
+        self.model.flush()
+        self.check_memory()
+        self.errors.check()
+
+    async def check_idle(self, quiet=64):
+        start = self.cycle
+        deadline = self.last_completion + IDLE_WINDOW
+        await self.wait_for(lambda: self.cycle >= deadline, IDLE_WINDOW + 4, "idle window")
+        late = self.cycle - self.last_completion
+        if self.enables_any:
+            self.errors.error(f"clock enables still high {late} cycles after the last completion")
+        flits_before = self._flit_count()
+        for _ in range(quiet):
+            await FallingEdge(self.dut.i_clk)
+            if self.enables_any:
+                self.errors.error(f"clock enable high while idle, {self.cycle - self.last_completion} "
+                                  "cycles after the last completion")
+                break
+        if self._flit_count() != flits_before or self.busy():
+            self.errors.error("home node sent a flit after every transaction had finished")
+        del start
+
+    def _flit_count(self):
+        total = 0
+        for link in self.rn_links + self.sn_links:
+            total += sum(ch.received for ch in link.rx.values())
+        return total
+
+    def check_memory(self):
+        for line, hist in self.oracle.lines.items():
+            if any(line in r.cache and r.cache[line].state == CState.UD for r in self.rnf):
+                continue
+            data, poison = self.sn[self.sn_of(line)].line_value(line)
+            self.oracle.check_memory_final(line, data, poison, f"SN-F {self.sn_of(line)}")
+
+    @staticmethod
+    def sn_of(line):
+        return (line ^ (line >> 8)) & 1
+
+    # -------------------------------------------------------------------------
+    # Conveniences for tests
+    # -------------------------------------------------------------------------
+
+    def set_backpressure(self, send=0.0, credit=0.0, credit_limit=15, ports=None):
+        for index, bp in enumerate(self.bp):
+            if ports is None or index in ports:
+                bp.send_stall = send
+                bp.credit_stall = credit
+                bp.credit_limit = credit_limit
+
+    async def wait_connected(self, limit=2000):
+        await self.wait_for(lambda: all(r.connected for r in self.rnf if self.want_connected(r)),
+                            limit, "every RN-F to connect")
+
+    async def run_txn(self, node, txn, limit=5000):
+        node.submit(txn)
+        await self.wait_for(lambda: txn.done, limit, f"{txn} on port {node.port}")
+        return txn
+
+
+# -----------------------------------------------------------------------------
+# pyuvm wrappers
+# -----------------------------------------------------------------------------
+
+class KhEnv(uvm_env):
+    def build_phase(self):
+        self.bench = None
+
+    def attach(self, dut, seed):
+        self.bench = KhBench(dut, seed, self.logger)
+        return self.bench
+
+
+class KhTest(uvm_test):
+    """Base test: start the bench, run the body, check at the end."""
+
+    seed = 1
+
+    def build_phase(self):
+        self.env = KhEnv("env", self)
+
+    async def run_phase(self):
+        self.raise_objection()
+        dut = cocotb.top
+        bench = self.env.attach(dut, self.seed)
+        self.bench = bench
+        await bench.start()
+        await bench.wait_connected()
+        await self.body(bench)
+        await bench.finish()
+        self.drop_objection()
+
+    async def body(self, bench):
+        raise NotImplementedError

@@ -1,0 +1,221 @@
+# =============================================================================
+# memory.py  SN-F memory model with latency, backpressure and errors
+# =============================================================================
+
+import random
+from collections import deque
+
+from .flits import (NODE_HN, NODE_SN_BASE, DatFlit, Dat, Err, Req, RspFlit, Rsp,
+                    beat_of, bytes_to_bits, sn_port)
+from .refmodel import initial_line
+
+SN_SLOTS = 32
+
+
+class SnWrite:
+    __slots__ = ("slot", "line", "full", "dbid", "beats", "be", "data", "poison",
+                 "comp_sent", "dbid_sent", "cycle")
+
+    def __init__(self, slot, line, full, dbid, cycle):
+        self.slot = slot
+        self.line = line
+        self.full = full
+        self.dbid = dbid
+        self.beats = 0
+        self.be = 0
+        self.data = 0
+        self.poison = 0
+        self.comp_sent = False
+        self.dbid_sent = False
+        self.cycle = cycle
+
+
+class SnfModel:
+    def __init__(self, index, link, env, rng=None):
+        self.index = index
+        self.node = NODE_SN_BASE + index
+        self.link = link
+        self.env = env
+        self.errors = env.errors
+        self.rng = rng or random.Random(100 + index)
+        self.mem = {}
+        self.latency = 10
+        self.latency_jitter = 0
+        self.beat_gap = 0
+        self.swap_beats = 0.0
+        self.write_resp = "random"
+        self.read_err = {}
+        self.read_poison = {}
+        self.write_err = {}
+        self.reset_state()
+        self.reads_total = 0
+        self.read_beats = []
+        self.writes_total = 0
+        self.read_req_cycles = []
+
+    def reset_state(self):
+        self.slots = {}
+        self.reads = deque()
+        self.writes_by_dbid = {}
+        self.next_dbid = 0
+        self.out = []
+
+    def abort(self):
+        self.reset_state()
+
+    def idle(self):
+        return not self.slots and not self.out
+
+    # -------------------------------------------------------------------------
+    # Memory contents
+    # -------------------------------------------------------------------------
+
+    def line_value(self, line):
+        entry = self.mem.get(line)
+        if entry is None:
+            return initial_line(line), 0
+        return entry
+
+    def set_line(self, line, data, poison=0):
+        self.mem[line] = (data, poison)
+
+    # -------------------------------------------------------------------------
+    # Requests from the home node
+    # -------------------------------------------------------------------------
+
+    def on_req(self, flit, cycle):
+        if flit.opcode == Req.LCRD_RETURN:
+            return
+        who = f"SN-F {self.index}"
+        if flit.src_id != NODE_HN:
+            self.errors.error(f"{who}: REQ src_id {flit.src_id}, expected {NODE_HN}")
+        if flit.txn_id >= SN_SLOTS or flit.txn_id in self.slots:
+            self.errors.error(f"{who}: REQ txn_id {flit.txn_id} is not a free slot")
+            return
+        line = flit.addr >> 6
+        if flit.addr & 63 or flit.size != 6 or flit.snoopable or flit.allow_retry:
+            self.errors.error(f"{who}: malformed request {flit}")
+        if sn_port(line) != self.index:
+            self.errors.error(f"{who}: line {line:#x} belongs to SN-F {sn_port(line)}")
+        if flit.opcode == Req.READ_NO_SNP:
+            delay = self.latency + (self.rng.randint(0, self.latency_jitter) if self.latency_jitter else 0)
+            self.slots[flit.txn_id] = ("read", line)
+            self.reads.append([cycle + delay, flit.txn_id, line])
+            self.reads_total += 1
+            self.read_req_cycles.append(cycle)
+            self.env.mem_read_seen(self.index, line, cycle)
+        elif flit.opcode in (Req.WRITE_NO_SNP_FULL, Req.WRITE_NO_SNP_PTL):
+            dbid = self._new_dbid()
+            write = SnWrite(flit.txn_id, line, flit.opcode == Req.WRITE_NO_SNP_FULL, dbid, cycle)
+            self.slots[flit.txn_id] = ("write", write)
+            self.writes_by_dbid[dbid] = write
+            self.writes_total += 1
+            mode = self.write_resp
+            if mode == "random":
+                mode = self.rng.choice(("combined", "split", "comp_first"))
+            if mode == "combined":
+                self._send_rsp(Rsp.COMP_DBID_RESP, write, cycle + 1, self.write_err.get(line, Err.OK))
+                write.comp_sent = write.dbid_sent = True
+            elif mode == "comp_first":
+                self._send_rsp(Rsp.COMP, write, cycle + 1, self.write_err.get(line, Err.OK))
+                self._send_rsp(Rsp.DBID_RESP, write, cycle + 3, Err.OK)
+                write.comp_sent = write.dbid_sent = True
+            else:
+                self._send_rsp(Rsp.DBID_RESP, write, cycle + 1, Err.OK)
+                write.dbid_sent = True
+        else:
+            self.errors.error(f"{who}: unexpected request {flit}")
+
+    def _new_dbid(self):
+        while self.next_dbid in self.writes_by_dbid:
+            self.next_dbid = (self.next_dbid + 1) & 0xFF
+        dbid = self.next_dbid
+        self.next_dbid = (self.next_dbid + 1) & 0xFF
+        return dbid
+
+    def _send_rsp(self, opcode, write, when, err):
+        flit = RspFlit(src_id=self.node, tgt_id=NODE_HN, txn_id=write.slot, opcode=opcode,
+                       dbid=write.dbid, resp_err=err)
+        self.out.append((when, "rsp", flit))
+
+    # -------------------------------------------------------------------------
+    # Write data from the home node
+    # -------------------------------------------------------------------------
+
+    def on_dat(self, flit, cycle):
+        if flit.opcode == Dat.LCRD_RETURN:
+            return
+        who = f"SN-F {self.index}"
+        write = self.writes_by_dbid.get(flit.txn_id)
+        if flit.opcode != Dat.NCB_WR_DATA or write is None:
+            self.errors.error(f"{who}: stray write data {flit}")
+            return
+        if flit.tgt_id != self.node or flit.src_id != NODE_HN:
+            self.errors.error(f"{who}: write data with tgt_id {flit.tgt_id} src_id {flit.src_id}")
+        if write.beats >> flit.data_id & 1:
+            self.errors.error(f"{who}: beat {flit.data_id} of a write sent twice")
+        if write.full and flit.be != 0xFFFFFFFF:
+            self.errors.error(f"{who}: WriteNoSnpFull beat with be {flit.be:#x}")
+        write.beats |= 1 << flit.data_id
+        write.be |= flit.be << (32 * flit.data_id)
+        write.data |= flit.data << (256 * flit.data_id)
+        write.poison |= flit.poison << (4 * flit.data_id)
+        if write.beats != 3:
+            return
+
+        old, old_poison = self.line_value(write.line)
+        mask = bytes_to_bits(write.be)
+        data = (old & ~mask) | (write.data & mask)
+        poison = old_poison
+        for chunk in range(8):
+            if (write.be >> (8 * chunk)) & 0xFF:
+                poison = (poison & ~(1 << chunk)) | (write.poison & (1 << chunk))
+        self.mem[write.line] = (data, poison)
+        self.env.mem_written(self.index, write.line, data, poison, cycle)
+        del self.writes_by_dbid[write.dbid]
+        if not write.comp_sent:
+            self._send_rsp(Rsp.COMP, write, cycle + 1, self.write_err.get(write.line, Err.OK))
+        del self.slots[write.slot]
+
+    def on_rsp(self, flit, cycle):
+        if flit.opcode != Rsp.LCRD_RETURN:
+            self.errors.error(f"SN-F {self.index}: unexpected RSP {flit}")
+
+    # -------------------------------------------------------------------------
+    # Per-cycle work
+    # -------------------------------------------------------------------------
+
+    def _write_pending(self, line):
+        return any(w.line == line for w in self.writes_by_dbid.values())
+
+    def step(self, cycle):
+        for entry in list(self.reads):
+            when, slot, line = entry
+            if when > cycle:
+                break
+            if self._write_pending(line):
+                continue
+            self.reads.remove(entry)
+            data, poison = self.line_value(line)
+            err = self.read_err.get(line, Err.OK)
+            poison |= self.read_poison.get(line, 0)
+            order = (1, 0) if self.rng.random() < self.swap_beats else (0, 1)
+            for number, beat in enumerate(order):
+                flit = DatFlit(src_id=self.node, tgt_id=NODE_HN, txn_id=slot, opcode=Dat.COMP_DATA,
+                               resp_err=err, data_id=beat, be=0xFFFFFFFF, data=beat_of(data, beat),
+                               poison=(poison >> (4 * beat)) & 0xF)
+                self.out.append((cycle + number * (1 + self.beat_gap), "dat", flit, slot if number else None))
+            break
+
+        keep = []
+        for item in self.out:
+            if item[0] <= cycle:
+                self.link.send(item[1], item[2], cycle - 1)
+                if item[1] == "dat" and item[3] is not None:
+                    self.slots.pop(item[3], None)
+                    self.read_beats.append(cycle)
+                elif item[1] == "dat":
+                    self.read_beats.append(cycle)
+            else:
+                keep.append(item)
+        self.out = keep

@@ -1,0 +1,683 @@
+# =============================================================================
+# nodes.py  RN-F cache models and RN-I masters
+# =============================================================================
+
+import random
+from collections import deque
+
+from .flits import (COMP_ACK_REQUIRED, COPYBACKS, FULL_BE, NCB_WRITES, NODE_HN, NON_SNOOPABLE,
+                    NUM_RNF, READS, CState, DatFlit, Dat, Err, Req, ReqFlit, RspFlit, Rsp,
+                    Snp, beat_of, ptl_be)
+from .refmodel import Completion
+
+I, SC, UC, UD = CState.I, CState.SC, CState.UC, CState.UD
+
+# Permitted snoop responses: (carries data, state after, pass_dirty)
+SNOOP_RESPONSES = {
+    Snp.ONCE: {I: [(0, I, 0)], SC: [(0, SC, 0)], UC: [(0, UC, 0), (1, UC, 0)],
+               UD: [(1, UD, 0), (1, SC, 1), (1, I, 1)]},
+    Snp.NOT_SHARED_DIRTY: {I: [(0, I, 0)], SC: [(0, SC, 0), (0, I, 0)],
+                           UC: [(0, SC, 0), (1, SC, 0), (0, I, 0)], UD: [(1, SC, 1), (1, I, 1)]},
+    Snp.UNIQUE: {I: [(0, I, 0)], SC: [(0, I, 0)], UC: [(0, I, 0), (1, I, 0)], UD: [(1, I, 1)]},
+    Snp.CLEAN_SHARED: {I: [(0, I, 0)], SC: [(0, SC, 0), (0, I, 0)], UC: [(0, UC, 0), (0, I, 0)],
+                       UD: [(1, UC, 1), (1, I, 1)]},
+    Snp.CLEAN_INVALID: {I: [(0, I, 0)], SC: [(0, I, 0)], UC: [(0, I, 0), (1, I, 0)], UD: [(1, I, 1)]},
+    Snp.MAKE_INVALID: {I: [(0, I, 0)], SC: [(0, I, 0)], UC: [(0, I, 0)], UD: [(0, I, 0)]},
+}
+SNOOP_RESPONSES[Snp.CLEAN] = SNOOP_RESPONSES[Snp.NOT_SHARED_DIRTY]
+SNOOP_RESPONSES[Snp.SHARED] = SNOOP_RESPONSES[Snp.NOT_SHARED_DIRTY]
+# Forwarding snoops are answered without a forward, which the specification permits
+SNOOP_RESPONSES[Snp.ONCE_FWD] = SNOOP_RESPONSES[Snp.ONCE]
+SNOOP_RESPONSES[Snp.NOT_SHARED_DIRTY_FWD] = SNOOP_RESPONSES[Snp.NOT_SHARED_DIRTY]
+SNOOP_RESPONSES[Snp.UNIQUE_FWD] = SNOOP_RESPONSES[Snp.UNIQUE]
+
+
+class Txn:
+    """One request of a requester, from first send to its last message."""
+
+    _uid = 0
+
+    def __init__(self, op, addr, size=6, **options):
+        Txn._uid += 1
+        self.uid = Txn._uid
+        self.op = Req(op)
+        self.addr = addr
+        self.line = addr >> 6
+        self.size = size
+        self.txn_id = None
+        self.qos = options.get("qos")
+        self.exp_comp_ack = options.get("exp_comp_ack", self.op in COMP_ACK_REQUIRED)
+        self.snoopable = options.get("snoopable", self.op not in NON_SNOOPABLE)
+        self.allow_retry = options.get("allow_retry", 1)
+        self.pcrd_type = options.get("pcrd_type", 0)
+        self.send_comp_ack = options.get("send_comp_ack", True)
+        self.expect_bad = options.get("expect_bad", False)
+        self.then = options.get("then")
+        self.fields = options.get("fields", {})
+        self.write_data = options.get("data")
+        self.write_be = options.get("be")
+        self.write_poison = options.get("poison", 0)
+        self.sent_cycle = None
+        self.first_cycle = None
+        self.done_cycle = None
+        self.retries = 0
+        self.beats = {}
+        self.resp_state = None
+        self.resp_err = Err.OK
+        self.dbid = None
+        self.comp = False
+        self.dbid_seen = False
+        self.data_sent = False
+        self.done = False
+        self.bad = False
+        self.waiting_credit = False
+        self.cb_state = None
+        self.result = None
+
+    def __repr__(self):
+        return f"Txn({self.op.name} addr={self.addr:#x} id={self.txn_id})"
+
+
+# -----------------------------------------------------------------------------
+# Requester common to RN-F and RN-I
+# -----------------------------------------------------------------------------
+
+class Requester:
+    is_rnf = False
+
+    def __init__(self, port, link, env, rng=None):
+        self.port = port
+        self.node = port
+        self.link = link
+        self.env = env
+        self.errors = env.errors
+        self.rng = rng or random.Random(1000 + port)
+        self.qos = 0
+        self.max_outstanding = 16
+        self.queue = deque()
+        self.workload = None
+        self.reset_state()
+        self.completed = 0
+        self.retry_count = 0
+        self.grant_count = 0
+        self.latencies = []
+
+    def reset_state(self):
+        self.outstanding = {}
+        self.waiting = {0: deque(), 1: deque()}
+        self.credits = {0: 0, 1: 0}
+        self.free_ids = deque(range(256))
+
+    def abort(self):
+        """Link abort: every outstanding transaction is lost."""
+        for txn in self.outstanding.values():
+            txn.done = True
+            txn.result = "aborted"
+            self.env.txn_aborted(self, txn)
+        self.reset_state()
+        self.queue.clear()
+
+    def busy(self):
+        return bool(self.outstanding or self.queue)
+
+    def name(self):
+        return f"RN-{'F' if self.is_rnf else 'I'} port {self.port}"
+
+    # -------------------------------------------------------------------------
+    # Sending requests
+    # -------------------------------------------------------------------------
+
+    def submit(self, txn):
+        self.queue.append(txn)
+        return txn
+
+    def can_issue(self, txn):
+        return len(self.outstanding) < self.max_outstanding and self.free_ids
+
+    def _send_req(self, txn, cycle, credited=None):
+        qos = self.qos if txn.qos is None else txn.qos
+        flit = ReqFlit(qos=qos, src_id=self.node, txn_id=txn.txn_id, opcode=txn.op,
+                       addr=txn.addr, size=txn.size, snoopable=int(txn.snoopable),
+                       exp_comp_ack=int(txn.exp_comp_ack), allow_retry=txn.allow_retry,
+                       pcrd_type=txn.pcrd_type)
+        if credited is not None:
+            flit.allow_retry = 0
+            flit.pcrd_type = credited
+        for name, value in txn.fields.items():
+            setattr(flit, name, value)
+        self.link.send("req", flit, cycle)
+        txn.sent_cycle = cycle
+        if txn.first_cycle is None:
+            txn.first_cycle = cycle
+            self.env.request_sent(self, txn)
+
+    def issue(self, txn, cycle):
+        txn.txn_id = self.free_ids.popleft()
+        self.outstanding[txn.txn_id] = txn
+        self._send_req(txn, cycle)
+        self.on_issue(txn, cycle)
+
+    def on_issue(self, txn, cycle):
+        pass
+
+    def step(self, cycle):
+        if self.workload is not None and not self.queue:
+            self.workload(self, cycle)
+        while self.queue and self.ready(self.queue[0]) and self.can_issue(self.queue[0]):
+            txn = self.queue.popleft()
+            if self.prepare(txn, cycle):
+                self.issue(txn, cycle)
+
+    def ready(self, txn):
+        return True
+
+    def prepare(self, txn, cycle):
+        return True
+
+    # -------------------------------------------------------------------------
+    # Responses
+    # -------------------------------------------------------------------------
+
+    def on_rsp(self, flit, cycle):
+        op = flit.opcode
+        if op == Rsp.LCRD_RETURN:
+            return
+        if flit.src_id != NODE_HN or flit.tgt_id != self.node:
+            self.errors.error(f"{self.name()}: RSP src_id {flit.src_id} tgt_id {flit.tgt_id} ({flit})")
+        if op == Rsp.PCRD_GRANT:
+            self._grant(flit, cycle)
+            return
+        txn = self.outstanding.get(flit.txn_id)
+        if txn is None or txn.done:
+            self.errors.error(f"{self.name()}: {flit.op_name()} with txn_id {flit.txn_id} matches no request")
+            return
+        if op == Rsp.RETRY_ACK:
+            self._retry(txn, flit, cycle)
+        elif op in (Rsp.COMP, Rsp.DBID_RESP, Rsp.COMP_DBID_RESP, Rsp.READ_RECEIPT):
+            if txn.waiting_credit:
+                self.errors.error(f"{self.name()}: {flit.op_name()} for {txn} after RetryAck")
+            if op == Rsp.COMP and flit.resp_err == Err.NDERR and self.is_bad_candidate(txn, flit):
+                self._bad_done(txn, flit, cycle)
+                return
+            self.on_response(txn, flit, cycle)
+        else:
+            self.errors.error(f"{self.name()}: unexpected {flit}")
+
+    def is_bad_candidate(self, txn, flit):
+        return txn.expect_bad or flit.dbid == 0 and not txn.dbid_seen and not txn.beats
+
+    def _bad_done(self, txn, flit, cycle):
+        if not txn.expect_bad:
+            self.errors.error(f"{self.name()}: {txn} completed as a bad request (Comp NDERR)")
+        txn.bad = True
+        txn.resp_err = flit.resp_err
+        self.finish(txn, cycle)
+
+    def _retry(self, txn, flit, cycle):
+        if txn.allow_retry == 0 or txn.sent_cycle is None:
+            self.errors.error(f"{self.name()}: RetryAck for {txn} sent without allow_retry")
+        klass = flit.pcrd_type
+        if klass not in (0, 1):
+            self.errors.error(f"{self.name()}: RetryAck with pcrd_type {klass}")
+            klass &= 1
+        expected = 1 if (self.qos if txn.qos is None else txn.qos) >= self.env.qos_high_min else 0
+        if klass != expected:
+            self.errors.error(f"{self.name()}: RetryAck class {klass}, request class is {expected}")
+        txn.retries += 1
+        self.retry_count += 1
+        txn.waiting_credit = True
+        self.waiting[klass].append(txn)
+        self._spend(klass, cycle)
+
+    def _grant(self, flit, cycle):
+        klass = flit.pcrd_type
+        if klass not in (0, 1) or flit.txn_id != 0:
+            self.errors.error(f"{self.name()}: malformed PCrdGrant {flit}")
+            klass &= 1
+        self.grant_count += 1
+        self.credits[klass] += 1
+        if self.credits[klass] > self.retry_count:
+            self.errors.error(f"{self.name()}: more PCrdGrants than RetryAcks")
+        self._spend(klass, cycle)
+
+    def _spend(self, klass, cycle):
+        while self.credits[klass] and self.waiting[klass]:
+            txn = self.waiting[klass].popleft()
+            self.credits[klass] -= 1
+            txn.waiting_credit = False
+            self._send_req(txn, cycle, credited=klass)
+
+    def on_dat(self, flit, cycle):
+        if flit.opcode == Dat.LCRD_RETURN:
+            return
+        txn = self.outstanding.get(flit.txn_id)
+        if flit.opcode != Dat.COMP_DATA or txn is None or txn.done:
+            self.errors.error(f"{self.name()}: DAT {flit} matches no request")
+            return
+        if txn.op not in READS and txn.op not in (Req.ATOMIC_LOAD, Req.ATOMIC_SWAP, Req.ATOMIC_COMPARE):
+            self.errors.error(f"{self.name()}: CompData for {txn}")
+            return
+        if flit.src_id != NODE_HN or flit.tgt_id != self.node or flit.home_nid != NODE_HN:
+            self.errors.error(f"{self.name()}: CompData src_id {flit.src_id} tgt_id {flit.tgt_id} home_nid {flit.home_nid}")
+        if flit.data_id in txn.beats:
+            self.errors.error(f"{self.name()}: beat {flit.data_id} of {txn} received twice")
+            return
+        if txn.beats:
+            other = next(iter(txn.beats.values()))
+            if (other.dbid, other.state, other.pass_dirty) != (flit.dbid, flit.state, flit.pass_dirty):
+                self.errors.error(f"{self.name()}: CompData beats of {txn} differ in dbid or resp")
+        txn.beats[flit.data_id] = flit
+        if len(txn.beats) == 2:
+            self.read_done(txn, cycle)
+
+    def read_done(self, txn, cycle):
+        beats = txn.beats
+        txn.dbid = beats[0].dbid
+        txn.resp_state = CState(beats[0].state)
+        txn.resp_err = Err(max(beats[0].resp_err, beats[1].resp_err))
+        data = beats[0].data | (beats[1].data << 256)
+        poison = beats[0].poison | (beats[1].poison << 4)
+        txn.data = data
+        txn.poison = poison
+        self.check_context(txn)
+        self.on_read_data(txn, data, poison, cycle)
+        if txn.exp_comp_ack and txn.send_comp_ack:
+            self.send_comp_ack(txn, cycle)
+        self.complete(txn, cycle)
+        self.finish(txn, cycle)
+
+    def check_context(self, txn):
+        if txn.dbid is not None and txn.dbid >= self.env.num_trk:
+            self.errors.error(f"{self.name()}: {txn} given dbid {txn.dbid}, not a tracker entry")
+
+    def send_comp_ack(self, txn, cycle):
+        flit = RspFlit(src_id=self.node, tgt_id=NODE_HN, txn_id=txn.dbid, opcode=Rsp.COMP_ACK)
+        self.link.send("rsp", flit, cycle)
+
+    def on_read_data(self, txn, data, poison, cycle):
+        if txn.resp_err == Err.OK:
+            self.env.oracle.check_read(txn.line, data, poison, txn.sent_cycle, cycle,
+                                       f"{self.name()} {txn.op.name}")
+
+    def complete(self, txn, cycle):
+        """The request's completion is seen: hand it to the model."""
+        self.env.model.request_done((self.port, txn.uid))
+        self.env.model.completion(Completion(self.port, txn.op, txn.line, txn.dbid, txn.resp_state,
+                                             txn.resp_err, cycle, txn.sent_cycle))
+
+    def finish(self, txn, cycle):
+        txn.done = True
+        txn.done_cycle = cycle
+        self.latencies.append(cycle - txn.first_cycle)
+        del self.outstanding[txn.txn_id]
+        self.free_ids.append(txn.txn_id)
+        self.completed += 1
+        if txn.bad:
+            self.env.model.request_done((self.port, txn.uid))
+        self.env.txn_finished(self, txn)
+        if txn.then:
+            txn.then(txn, cycle)
+
+    def on_response(self, txn, flit, cycle):
+        op = flit.opcode
+        if txn.op in NCB_WRITES:
+            self._write_response(txn, flit, cycle)
+            return
+        if op != Rsp.COMP:
+            self.errors.error(f"{self.name()}: {flit.op_name()} for {txn}")
+            return
+        self.dataless_comp(txn, flit, cycle)
+
+    def dataless_comp(self, txn, flit, cycle):
+        if txn.op in READS:
+            self.errors.error(f"{self.name()}: Comp without data for {txn}")
+            return
+        txn.dbid = flit.dbid
+        txn.resp_state = CState(flit.state)
+        txn.resp_err = Err(flit.resp_err)
+        self.check_context(txn)
+        if txn.exp_comp_ack and txn.send_comp_ack:
+            self.send_comp_ack(txn, cycle)
+        self.complete(txn, cycle)
+        self.finish(txn, cycle)
+
+    # -------------------------------------------------------------------------
+    # Writes with NCBWrData
+    # -------------------------------------------------------------------------
+
+    def _write_response(self, txn, flit, cycle):
+        op = flit.opcode
+        if op in (Rsp.DBID_RESP, Rsp.COMP_DBID_RESP):
+            if txn.dbid_seen:
+                self.errors.error(f"{self.name()}: second DBIDResp for {txn}")
+                return
+            txn.dbid_seen = True
+            txn.dbid = flit.dbid
+            self.check_context(txn)
+            self.send_write_data(txn, cycle)
+        if op in (Rsp.COMP, Rsp.COMP_DBID_RESP):
+            if txn.comp:
+                self.errors.error(f"{self.name()}: second Comp for {txn}")
+                return
+            if not txn.dbid_seen:
+                self.errors.error(f"{self.name()}: Comp before DBIDResp for {txn}")
+            if txn.dbid is not None and flit.dbid != txn.dbid:
+                self.errors.error(f"{self.name()}: Comp dbid {flit.dbid} differs from DBIDResp {txn.dbid}")
+            txn.comp = True
+            txn.resp_err = Err(flit.resp_err)
+            if txn.resp_err == Err.OK and self.env.oracle.pending_write_of(txn.line, (self.port, txn.uid)):
+                self.errors.error(f"{self.name()}: Comp for {txn} before its data reached memory")
+            self.complete(txn, cycle)
+        if txn.comp and txn.data_sent:
+            self.finish(txn, cycle)
+
+    def write_payload(self, txn):
+        if txn.write_be is None:
+            if txn.op in (Req.WRITE_NO_SNP_FULL, Req.WRITE_UNIQUE_FULL):
+                txn.write_be = FULL_BE
+            else:
+                txn.write_be = ptl_be(txn.addr, txn.size)
+        if txn.write_data is None:
+            txn.write_data = self.rng.getrandbits(512)
+        return txn.write_data, txn.write_be, txn.write_poison
+
+    def send_write_data(self, txn, cycle, opcode=Dat.NCB_WR_DATA, state=0, pass_dirty=0):
+        data, be, poison = self.write_payload(txn)
+        if opcode == Dat.NCB_WR_DATA:
+            self.env.oracle.add_pending_write(txn.line, data, be, poison, (self.port, txn.uid))
+        order = (0, 1) if self.rng.random() < 0.7 else (1, 0)
+        for beat in order:
+            flit = DatFlit(src_id=self.node, tgt_id=NODE_HN, txn_id=txn.dbid, opcode=opcode,
+                           state=state, pass_dirty=pass_dirty, data_id=beat,
+                           be=(be >> (32 * beat)) & 0xFFFFFFFF, data=beat_of(data, beat),
+                           poison=(poison >> (4 * beat)) & 0xF)
+            self.link.send("dat", flit, cycle)
+        txn.data_sent = True
+
+
+# -----------------------------------------------------------------------------
+# RN-I master
+# -----------------------------------------------------------------------------
+
+class RniModel(Requester):
+    is_rnf = False
+
+    def __init__(self, port, link, env, rng=None):
+        super().__init__(port, link, env, rng)
+        self.lines_busy = {}
+
+    def on_read_data(self, txn, data, poison, cycle):
+        if txn.resp_state != CState.I:
+            self.errors.error(f"{self.name()}: {txn} got CompData {txn.resp_state.name}, expected I")
+        super().on_read_data(txn, data, poison, cycle)
+
+
+# -----------------------------------------------------------------------------
+# RN-F cache model
+# -----------------------------------------------------------------------------
+
+class CacheLine:
+    __slots__ = ("state", "data", "poison")
+
+    def __init__(self, state, data, poison=0):
+        self.state = state
+        self.data = data
+        self.poison = poison
+
+
+class RnfModel(Requester):
+    is_rnf = True
+
+    def __init__(self, port, link, env, rng=None):
+        super().__init__(port, link, env, rng)
+        self.cache = {}
+        self.capacity = None
+        self.silent_evict = 0.3
+        self.snoop_choice = "random"
+        self.syscoreq = 1
+        self.syscoack = 0
+        self.connected = False
+        self.snoops_seen = 0
+        self.cache_lost_at_reset = 0
+
+    def reset_state(self):
+        super().reset_state()
+        self.busy_lines = {}
+
+    def abort(self):
+        super().abort()
+        self.busy_lines = {}
+
+    def state_of(self, line):
+        entry = self.cache.get(line)
+        return entry.state if entry else I
+
+    def set_state(self, line, state, data=None, poison=None):
+        entry = self.cache.get(line)
+        if state == I:
+            self.cache.pop(line, None)
+        elif entry is None:
+            self.cache[line] = CacheLine(state, data, poison or 0)
+        else:
+            entry.state = state
+            if data is not None:
+                entry.data = data
+            if poison is not None:
+                entry.poison = poison
+        self.env.line_changed(line)
+
+    def invalidate_all(self):
+        lines = list(self.cache)
+        self.cache.clear()
+        self.cache_lost_at_reset += len(lines)
+        for line in lines:
+            self.env.line_changed(line)
+
+    # -------------------------------------------------------------------------
+    # Coherency connect
+    # -------------------------------------------------------------------------
+
+    def update_sysco(self, ack, cycle):
+        if self.syscoack and not ack and self.syscoreq:
+            # The home node was reset under us: every line is gone
+            self.invalidate_all()
+            self.syscoreq = 0
+        if not self.syscoreq and not ack and self.env.want_connected(self):
+            self.syscoreq = 1
+        self.syscoack = ack
+        self.connected = bool(self.syscoreq and ack)
+
+    # -------------------------------------------------------------------------
+    # Requests
+    # -------------------------------------------------------------------------
+
+    def ready(self, txn):
+        if txn.snoopable and not self.connected:
+            return False
+        return txn.line not in self.busy_lines
+
+    def prepare(self, txn, cycle):
+        """Apply the state change the RN-F makes when it sends a request."""
+        state = self.state_of(txn.line)
+        op = txn.op
+        if op == Req.EVICT:
+            if state not in (SC, UC):
+                return self._drop(txn, cycle)
+            self.set_state(txn.line, I)
+        elif op in COPYBACKS:
+            if state not in ((UC, UD) if op == Req.WRITE_BACK_FULL else (UD,)):
+                return self._drop(txn, cycle)
+        elif op in (Req.READ_CLEAN, Req.READ_SHARED, Req.READ_NOT_SHARED_DIRTY, Req.READ_ONCE,
+                    Req.READ_NO_SNP):
+            if state != I and op not in (Req.READ_NO_SNP,):
+                return self._drop(txn, cycle)
+        elif op == Req.READ_UNIQUE:
+            if state not in (I, SC):
+                return self._drop(txn, cycle)
+        elif op == Req.CLEAN_UNIQUE:
+            if state != SC:
+                return self._drop(txn, cycle)
+        elif op == Req.MAKE_UNIQUE:
+            if state not in (I, SC):
+                return self._drop(txn, cycle)
+        elif op == Req.CLEAN_SHARED:
+            if state == UD:
+                return self._drop(txn, cycle)
+        elif op in (Req.CLEAN_INVALID, Req.MAKE_INVALID, Req.WRITE_UNIQUE_FULL, Req.WRITE_UNIQUE_PTL):
+            if state != I:
+                return self._drop(txn, cycle)
+        if txn.snoopable:
+            self.busy_lines[txn.line] = txn
+        return True
+
+    def _drop(self, txn, cycle):
+        """A queued operation no longer fits the line's state."""
+        txn.done = True
+        txn.result = "dropped"
+        if txn.then:
+            txn.then(txn, cycle)
+        return False
+
+    def finish(self, txn, cycle):
+        if self.busy_lines.get(txn.line) is txn:
+            del self.busy_lines[txn.line]
+        super().finish(txn, cycle)
+
+    def on_read_data(self, txn, data, poison, cycle):
+        super().on_read_data(txn, data, poison, cycle)
+        if txn.op in (Req.READ_ONCE, Req.READ_NO_SNP):
+            if txn.resp_state != I:
+                self.errors.error(f"{self.name()}: {txn} got CompData {txn.resp_state.name}, expected I")
+            return
+        state = txn.resp_state
+        if txn.resp_err == Err.DERR:
+            poison = 0xFF
+        if state == I:
+            self.errors.error(f"{self.name()}: {txn} got CompData I")
+        if (state == UD) != bool(txn.beats[0].pass_dirty):
+            self.errors.error(f"{self.name()}: {txn} got CompData {state.name} with pass_dirty {txn.beats[0].pass_dirty}")
+        if state == SC and txn.op == Req.READ_UNIQUE:
+            self.errors.error(f"{self.name()}: ReadUnique got CompData SC")
+        self.set_state(txn.line, state, data, poison)
+
+    def dataless_comp(self, txn, flit, cycle):
+        state = self.state_of(txn.line)
+        if txn.op == Req.CLEAN_UNIQUE:
+            if state == SC:
+                self.set_state(txn.line, UC if flit.state == UC else state)
+        elif txn.op == Req.MAKE_UNIQUE:
+            if flit.state == UC:
+                self.set_state(txn.line, UC, data=self.rng.getrandbits(512), poison=0)
+                self._store(txn.line, cycle, full=True)
+        super().dataless_comp(txn, flit, cycle)
+
+    def on_response(self, txn, flit, cycle):
+        if txn.op in COPYBACKS:
+            if flit.opcode != Rsp.COMP_DBID_RESP:
+                self.errors.error(f"{self.name()}: {flit.op_name()} for {txn}")
+                return
+            txn.dbid = flit.dbid
+            self.check_context(txn)
+            self.complete(txn, cycle)
+            self._copyback_data(txn, cycle)
+            self.finish(txn, cycle)
+            return
+        super().on_response(txn, flit, cycle)
+
+    def _copyback_data(self, txn, cycle):
+        entry = self.cache.get(txn.line)
+        state = entry.state if entry else I
+        data = entry.data if entry else 0
+        poison = entry.poison if entry else 0
+        pass_dirty = 1 if state == UD else 0
+        txn.cb_state = state
+        txn.write_data = data
+        txn.write_be = FULL_BE
+        txn.write_poison = poison
+        self.send_write_data(txn, cycle, opcode=Dat.CB_WR_DATA, state=state, pass_dirty=pass_dirty)
+        if txn.op == Req.WRITE_BACK_FULL:
+            self.set_state(txn.line, I)
+        elif state == UD:
+            self.set_state(txn.line, UC)
+
+    # -------------------------------------------------------------------------
+    # Local stores
+    # -------------------------------------------------------------------------
+
+    def _store(self, line, cycle, full=False):
+        entry = self.cache.get(line)
+        if entry is None or entry.state not in (UC, UD):
+            return False
+        if full:
+            data = self.rng.getrandbits(512)
+            poison = 0
+        else:
+            chunks = self.rng.randrange(1, 256)
+            mask = 0
+            for chunk in range(8):
+                if chunks >> chunk & 1:
+                    mask |= ((1 << 64) - 1) << (64 * chunk)
+            data = (entry.data & ~mask) | (self.rng.getrandbits(512) & mask)
+            poison = entry.poison & ~chunks
+        entry.data = data
+        entry.poison = poison
+        entry.state = UD
+        self.env.oracle.store(line, data, poison, cycle)
+        self.env.line_changed(line)
+        return True
+
+    def store(self, line, cycle):
+        """Store to a line held unique; False if it is not."""
+        if line in self.busy_lines:
+            return False
+        return self._store(line, cycle)
+
+    def silent_drop(self, line):
+        if line in self.busy_lines or self.state_of(line) not in (SC, UC):
+            return False
+        self.set_state(line, I)
+        return True
+
+    # -------------------------------------------------------------------------
+    # Snoops
+    # -------------------------------------------------------------------------
+
+    def on_snp(self, flit, cycle):
+        if flit.opcode == Snp.LCRD_RETURN:
+            return
+        self.snoops_seen += 1
+        if flit.src_id != NODE_HN:
+            self.errors.error(f"{self.name()}: snoop src_id {flit.src_id}")
+        try:
+            op = Snp(flit.opcode)
+        except ValueError:
+            self.errors.error(f"{self.name()}: snoop opcode {flit.opcode}")
+            return
+        if op not in SNOOP_RESPONSES:
+            self.errors.error(f"{self.name()}: snoop {op.name} is never sent")
+            return
+        line = flit.addr
+        entry = self.cache.get(line)
+        before = entry.state if entry else I
+        options = SNOOP_RESPONSES[op][before]
+        if self.snoop_choice == "first":
+            choice = options[0]
+        elif self.snoop_choice == "last":
+            choice = options[-1]
+        else:
+            choice = self.rng.choice(options)
+        with_data, after, pass_dirty = choice
+        outcome = {"before": before, "after": after, "data": with_data, "pass_dirty": pass_dirty}
+        if with_data:
+            for beat in (0, 1):
+                self.link.send("dat", DatFlit(src_id=self.node, tgt_id=NODE_HN, txn_id=flit.txn_id,
+                                              opcode=Dat.SNP_RESP_DATA, state=after,
+                                              pass_dirty=pass_dirty, data_id=beat, be=0xFFFFFFFF,
+                                              data=beat_of(entry.data, beat),
+                                              poison=(entry.poison >> (4 * beat)) & 0xF), cycle)
+        else:
+            self.link.send("rsp", RspFlit(src_id=self.node, tgt_id=NODE_HN, txn_id=flit.txn_id,
+                                          opcode=Rsp.SNP_RESP, state=after), cycle)
+        if after != before:
+            self.set_state(line, after)
+        self.env.snoop_seen(self, flit, outcome, cycle)

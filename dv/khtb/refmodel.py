@@ -1,0 +1,421 @@
+# =============================================================================
+# refmodel.py  Transaction-level model of the home node
+# =============================================================================
+
+import itertools
+import random
+
+from .flits import (ATOMICS, COMP_ACK_REQUIRED, NON_SNOOPABLE, NUM_RNF, SHARED_READS,
+                    CState, Err, Req, Snp, chunks_covered, chunks_touched, merge)
+
+# -----------------------------------------------------------------------------
+# Serial order of values per line
+# -----------------------------------------------------------------------------
+
+
+def initial_line(line):
+    """Memory contents before any write, unique per line."""
+    rng = random.Random(line * 7919 + 17)
+    return rng.getrandbits(512)
+
+
+class LineHistory:
+    def __init__(self, line, data, poison=0):
+        self.line = line
+        self.entries = [(0, data, poison)]
+        self.mem_index = 0
+        self.unknown = False
+
+    @property
+    def latest(self):
+        return self.entries[-1]
+
+    def add(self, cycle, data, poison):
+        self.entries.append((cycle, data, poison))
+
+    def index_of(self, data, poison, start=0, stop=None):
+        stop = len(self.entries) if stop is None else stop
+        for index in range(stop - 1, start - 1, -1):
+            _, value, bad = self.entries[index]
+            if value == data and bad == poison:
+                return index
+        return None
+
+    def index_in_window(self, data, poison, first_cycle, last_cycle):
+        """Index of a value that was current at some time in the window."""
+        for index, (start, value, bad) in enumerate(self.entries):
+            end = self.entries[index + 1][0] if index + 1 < len(self.entries) else None
+            if start > last_cycle:
+                break
+            if end is not None and end < first_cycle:
+                continue
+            if value == data and bad == poison:
+                return index
+        return None
+
+
+class DataOracle:
+    """Every observed value of a line must belong to one serial order of writes."""
+
+    def __init__(self, errors):
+        self.errors = errors
+        self.lines = {}
+        self.pending_writes = {}
+
+    def history(self, line):
+        hist = self.lines.get(line)
+        if hist is None:
+            hist = self.lines[line] = LineHistory(line, initial_line(line))
+        return hist
+
+    def reset(self, write_lines):
+        """A home-node reset makes lines with a write in flight unknown."""
+        for line in write_lines:
+            self.history(line).unknown = True
+        self.pending_writes.clear()
+
+    def latest(self, line):
+        _, data, poison = self.history(line).latest
+        return data, poison
+
+    def store(self, line, data, poison, cycle):
+        self.history(line).add(cycle, data, poison)
+
+    def check_holder(self, line, data, poison, who):
+        hist = self.history(line)
+        if hist.unknown:
+            return
+        _, value, bad = hist.latest
+        if value != data or bad != poison:
+            self.errors.error(f"{who}: copy of line {line:#x} is not the latest value in the serial order")
+
+    def check_read(self, line, data, poison, first_cycle, last_cycle, who, exact=False):
+        hist = self.history(line)
+        if hist.unknown:
+            return
+        if exact:
+            ok = hist.latest[1] == data and hist.latest[2] == poison
+        else:
+            ok = hist.index_in_window(data, poison, first_cycle, last_cycle) is not None
+        if not ok:
+            self.errors.error(
+                f"{who}: read of line {line:#x} returned a value outside the serial order "
+                f"(window {first_cycle}..{last_cycle}, {len(hist.entries)} versions)")
+
+    def add_pending_write(self, line, data, be, poison, key):
+        self.pending_writes.setdefault(line, []).append((key, data, be, poison))
+
+    def pending_write_of(self, line, key):
+        return any(w[0] == key for w in self.pending_writes.get(line, []))
+
+    def drop_pending_write(self, line, key):
+        writes = self.pending_writes.get(line, [])
+        self.pending_writes[line] = [w for w in writes if w[0] != key]
+
+    def memory_written(self, line, mem_data, mem_poison, cycle, who):
+        """Called with the SN-F memory contents after a write."""
+        hist = self.history(line)
+        if hist.unknown:
+            return
+        index = hist.index_of(mem_data, mem_poison, start=hist.mem_index)
+        if index is not None:
+            hist.mem_index = index
+            return
+        _, latest, latest_poison = hist.latest
+        for key, data, be, poison in self.pending_writes.get(line, []):
+            value = merge(latest, data, be)
+            touched = chunks_touched(be)
+            bad = (latest_poison & ~chunks_covered(be)) | (poison & touched)
+            if value == mem_data and bad == mem_poison:
+                hist.add(cycle, value, bad)
+                hist.mem_index = len(hist.entries) - 1
+                self.drop_pending_write(line, key)
+                return
+        stale = hist.index_of(mem_data, mem_poison)
+        what = "an older value" if stale is not None else "a value outside the serial order"
+        self.errors.error(f"{who}: memory of line {line:#x} written with {what}")
+
+    def check_memory_final(self, line, mem_data, mem_poison, who):
+        hist = self.history(line)
+        if hist.unknown:
+            return
+        _, value, bad = hist.latest
+        if value != mem_data or bad != mem_poison:
+            self.errors.error(f"{who}: memory of line {line:#x} does not hold the last value written")
+
+
+# -----------------------------------------------------------------------------
+# Snoop filter model and flow expectations
+# -----------------------------------------------------------------------------
+
+class Completion:
+    """What the testbench saw of one request, handed to the model."""
+
+    def __init__(self, port, op, line, ctx, resp_state, resp_err, cycle, sent_cycle,
+                 snoop_data_pd=False, bad=False):
+        self.port = port
+        self.op = op
+        self.line = line
+        self.ctx = ctx
+        self.resp_state = resp_state
+        self.resp_err = resp_err
+        self.cycle = cycle
+        self.sent_cycle = sent_cycle
+        self.bad = bad
+
+
+class SfEntry:
+    __slots__ = ("presence", "uniq")
+
+    def __init__(self, presence=0, uniq=False):
+        self.presence = presence
+        self.uniq = uniq
+
+
+def bits(vector):
+    return [n for n in range(NUM_RNF) if (vector >> n) & 1]
+
+
+def expected_flow(op, requester, presence, uniq, damaged, connected):
+    """Snoop opcode, target vector, allowed response states and SF after.
+
+    requester is the RN-F number or None for an RN-I. The SF after is a
+    function of the snoop outcome (whether dirty data was passed)."""
+    own = (1 << requester) if requester is not None else 0
+    presence &= connected
+    others = presence & ~own
+    u_other = uniq and others != 0
+    u_own = uniq and presence == own and own != 0
+    miss = presence == 0
+
+    if damaged and miss:
+        others = connected & ~own
+        if op == Req.READ_ONCE:
+            return Snp.CLEAN_INVALID, others, {CState.I}, None
+        if op in SHARED_READS:
+            return Snp.CLEAN_INVALID, others, {CState.UC}, (own, True)
+        if op == Req.READ_UNIQUE:
+            return Snp.UNIQUE, others, {CState.UC, CState.UD}, (own, True)
+        u_other = False
+
+    if op in NON_SNOOPABLE:
+        return None, 0, {CState.I}, None
+    if op == Req.READ_ONCE:
+        if u_other:
+            return Snp.ONCE, others, {CState.I}, None
+        return None, 0, {CState.I}, None
+    if op in SHARED_READS:
+        if miss or u_own:
+            return None, 0, {CState.UC}, (own, True)
+        if not uniq:
+            return None, 0, {CState.SC}, (presence | own, False)
+        return Snp.NOT_SHARED_DIRTY, others, {CState.SC}, (presence | own, False)
+    if op == Req.READ_UNIQUE:
+        if u_other:
+            return Snp.UNIQUE, others, {CState.UC, CState.UD}, (own, True)
+        if others:
+            return Snp.CLEAN_INVALID, others, {CState.UC}, (own, True)
+        return None, 0, {CState.UC}, (own, True)
+    if op == Req.CLEAN_UNIQUE:
+        return (Snp.CLEAN_INVALID if others else None), others, {CState.UC}, (own, True)
+    if op == Req.MAKE_UNIQUE:
+        return (Snp.MAKE_INVALID if others else None), others, {CState.UC}, (own, True)
+    if op in (Req.EVICT, Req.WRITE_BACK_FULL):
+        left = presence & ~own
+        return None, 0, {CState.I}, (left, uniq and left != 0)
+    if op == Req.WRITE_CLEAN_FULL:
+        return None, 0, {CState.I}, None
+    if op == Req.WRITE_UNIQUE_FULL:
+        return (Snp.MAKE_INVALID if others else None), others, {CState.I}, (0, False)
+    if op == Req.WRITE_UNIQUE_PTL:
+        return (Snp.CLEAN_INVALID if others else None), others, {CState.I}, (0, False)
+    if op == Req.CLEAN_SHARED:
+        return (Snp.CLEAN_SHARED if others else None), others, {CState.I}, None
+    if op == Req.CLEAN_INVALID:
+        return (Snp.CLEAN_INVALID if others else None), others, {CState.I}, (0, False)
+    if op == Req.MAKE_INVALID:
+        return (Snp.MAKE_INVALID if others else None), others, {CState.I}, (0, False)
+    if op in ATOMICS:
+        everyone = presence
+        return (Snp.UNIQUE if everyone else None), everyone, {CState.I}, (0, False)
+    raise ValueError(f"no flow for {op}")
+
+
+class HomeModel:
+    """Snoop filter of the home node as the specification defines it.
+
+    Completions of one line are applied in their order at the home node.
+    Requests that release without CompAck may have their completion seen at
+    the port after a later request's, so completions are held until no such
+    request is outstanding and then matched against every order."""
+
+    def __init__(self, errors, num_trk, sf_sets=2048):
+        self.errors = errors
+        self.num_trk = num_trk
+        self.sf_sets = sf_sets
+        self.sf = {}
+        self.snoops = {}
+        self.bi = {}
+        self.held = {}
+        self.damaged = set()
+        self.connected = (1 << NUM_RNF) - 1
+        self.outstanding = {}
+        self.strict = True
+        self.applied = 0
+
+    def reset(self):
+        self.sf.clear()
+        self.snoops.clear()
+        self.bi.clear()
+        self.held.clear()
+        self.damaged.clear()
+        self.outstanding.clear()
+
+    def set_of(self, line):
+        return line % self.sf_sets
+
+    def entry(self, line):
+        return self.sf.get(line, SfEntry())
+
+    # Requests seen at the ports
+    def request_sent(self, key, op, line, cycle):
+        self.outstanding[key] = (op, line, cycle)
+
+    def request_done(self, key):
+        self.outstanding.pop(key, None)
+
+    # Snoops seen at the RN-F ports
+    def snoop_seen(self, rnf, flit, outcome, cycle):
+        line = flit.addr
+        if flit.txn_id >= self.num_trk:
+            self._bi_snoop(rnf, flit, cycle)
+            return
+        self.snoops.setdefault((line, flit.txn_id), []).append((rnf, Snp(flit.opcode), outcome))
+
+    def _bi_snoop(self, rnf, flit, cycle):
+        line = flit.addr
+        if flit.opcode != Snp.CLEAN_INVALID:
+            self.errors.error(f"back-invalidation of line {line:#x} to RN-F {rnf} uses {flit.op_name()}")
+        record = self.bi.get(line)
+        if record is None or record[0] != flit.txn_id:
+            entry = self.entry(line)
+            expected = entry.presence & self.connected
+            if self.set_of(line) in self.damaged and not expected:
+                expected = self.connected
+            self.bi[line] = record = [flit.txn_id, expected, 0]
+            self.sf.pop(line, None)
+        if rnf in record[2:] or not (record[1] >> rnf) & 1:
+            if self.strict:
+                self.errors.error(f"back-invalidation of line {line:#x} snoops RN-F {rnf}, not in its presence")
+        record[2] |= 1 << rnf
+
+    def _bi_close(self, line):
+        record = self.bi.pop(line, None)
+        if record and record[1] & ~record[2] & self.connected:
+            self.errors.error(f"back-invalidation of line {line:#x} missed RN-F(s) {bits(record[1] & ~record[2])}")
+
+    def damage(self, line):
+        """An uncorrectable SF error dropped the entry of line."""
+        self.sf.pop(line, None)
+        self.damaged.add(self.set_of(line))
+
+    # Completions seen at the requester
+    def completion(self, comp):
+        if comp.bad:
+            return
+        self._bi_close(comp.line)
+        self.held.setdefault(comp.line, []).append(comp)
+        self._drain(comp.line)
+
+    def _blocking(self, line, comps):
+        """True while a request that may have released first is outstanding."""
+        last = comps[-1].cycle
+        for op, req_line, sent in self.outstanding.values():
+            if req_line == line and op not in COMP_ACK_REQUIRED and sent <= last:
+                return True
+        return False
+
+    def _drain(self, line, final=False):
+        comps = self.held.get(line)
+        if not comps:
+            return
+        if not final and self._blocking(line, comps):
+            return
+        del self.held[line]
+        start = self.entry(line)
+        orders = [comps]
+        if 1 < len(comps) <= 4:
+            orders = [list(p) for p in itertools.permutations(comps)]
+        first_errors = None
+        for order in orders:
+            errors, end = self._run(line, start, order)
+            if not errors:
+                self._commit(line, order, end)
+                return
+            if first_errors is None:
+                first_errors = errors
+        for message in first_errors:
+            self.errors.error(message)
+        _, end = self._run(line, start, comps)
+        self._commit(line, comps, end)
+
+    def _commit(self, line, order, end):
+        for comp in order:
+            self.snoops.pop((line, comp.ctx), None)
+            self.applied += 1
+        if end.presence:
+            self.sf[line] = end
+        else:
+            self.sf.pop(line, None)
+
+    def _run(self, line, start, order):
+        entry = SfEntry(start.presence, start.uniq)
+        errors = []
+        for comp in order:
+            entry = self._apply(line, entry, comp, errors)
+        return errors, entry
+
+    def _apply(self, line, entry, comp, errors):
+        requester = comp.port if comp.port < NUM_RNF else None
+        damaged = self.set_of(line) in self.damaged
+        snoop_op, targets, states, after = expected_flow(
+            comp.op, requester, entry.presence, entry.uniq, damaged, self.connected)
+        seen = self.snoops.get((line, comp.ctx), [])
+        seen_targets = 0
+        passed_dirty = False
+        for rnf, op, outcome in seen:
+            seen_targets |= 1 << rnf
+            if op != snoop_op:
+                errors.append(f"{comp.op.name} from port {comp.port} line {line:#x}: "
+                              f"snoop {op.name} to RN-F {rnf}, expected {snoop_op.name if snoop_op else 'none'}")
+            if outcome and outcome.get("pass_dirty"):
+                passed_dirty = True
+        if self.strict and seen_targets != targets:
+            errors.append(f"{comp.op.name} from port {comp.port} line {line:#x}: "
+                          f"snooped {bits(seen_targets)}, expected {bits(targets)}")
+        elif targets & ~seen_targets:
+            errors.append(f"{comp.op.name} from port {comp.port} line {line:#x}: "
+                          f"holders {bits(targets & ~seen_targets)} not snooped")
+        if comp.resp_state is not None and comp.resp_state not in states:
+            errors.append(f"{comp.op.name} from port {comp.port} line {line:#x}: "
+                          f"response state {CState(comp.resp_state).name}, "
+                          f"expected {'/'.join(s.name for s in sorted(states))}")
+        if comp.op == Req.READ_UNIQUE and comp.resp_state is not None:
+            want_ud = passed_dirty and snoop_op in (Snp.UNIQUE,)
+            if want_ud != (comp.resp_state == CState.UD) and comp.resp_state in (CState.UC, CState.UD):
+                errors.append(f"ReadUnique from port {comp.port} line {line:#x}: "
+                              f"state {CState(comp.resp_state).name} after passed_dirty={passed_dirty}")
+        if after is None:
+            return entry
+        presence, uniq = after
+        return SfEntry(presence, uniq)
+
+    def flush(self):
+        for line in list(self.held):
+            self._drain(line, final=True)
+        for line in list(self.bi):
+            self._bi_close(line)
+        leftover = [key for key, value in self.snoops.items() if value]
+        if leftover and self.strict:
+            lines = sorted({line for line, _ in leftover})[:4]
+            self.errors.error(f"snoops with no completed request, lines {[hex(x) for x in lines]}")

@@ -1,0 +1,2 @@
+-f ../../../rtl/kh_hnf.f
+../../../dv/tb/kh_tb.sv
