@@ -1,0 +1,202 @@
+// =============================================================================
+// kh_sf.sv  Inclusive snoop filter: four banks and victim buffer
+// =============================================================================
+
+module kh_sf
+  import kh_pkg::*;
+  import kh_sf_pkg::*;
+(
+    input logic        i_clk,
+    input logic        i_rst_n,
+    // Only the way count is read here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input kh_cfg_t     i_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input kh_rnf_vec_t i_connected,
+
+    input  logic        [SF_BANKS-1:0] i_lkup_valid,
+    input  kh_sf_lkup_t [SF_BANKS-1:0] i_lkup,
+    output logic        [SF_BANKS-1:0] o_lkup_ready,
+    output logic        [SF_BANKS-1:0] o_res_valid,
+    output kh_sf_res_t  [SF_BANKS-1:0] o_res,
+
+    output logic                       o_victim_valid,
+    output kh_sf_victim_t              o_victim,
+    input  logic          [NUM_VB-1:0] i_vb_busy,
+    input  logic                       i_vb_free_valid,
+    input  logic          [  VB_W-1:0] i_vb_free,
+
+    output logic                                 o_ready,
+    output logic                                 o_busy,
+    output logic        [SF_BANKS*SF_MACROS-1:0] o_macro_ce,
+    output logic        [          SF_BANKS-1:0] o_cg_en_bank,
+    output logic                                 o_err_valid,
+    output kh_err_evt_t                          o_err
+);
+
+  logic [SF_MACROS-1:0] macro_en;
+
+  assign macro_en = kh_sf_macro_en(i_cfg.sf_ways);
+
+  // ---------------------------------------------------------------------------
+  // Banks
+  // ---------------------------------------------------------------------------
+
+  logic          [SF_BANKS-1:0] vb_lkup_valid;
+  kh_line_t      [SF_BANKS-1:0] vb_lkup_line;
+  kh_sf_take_t   [SF_BANKS-1:0] vb_take;
+  logic          [SF_BANKS-1:0] victim_req;
+  kh_sf_victim_t [SF_BANKS-1:0] victim;
+  logic          [SF_BANKS-1:0] victim_gnt;
+  logic          [SF_BANKS-1:0] take_done;
+  logic          [SF_BANKS-1:0] err_valid;
+  kh_err_evt_t   [SF_BANKS-1:0] err;
+  logic          [SF_BANKS-1:0] err_gnt;
+  logic          [SF_BANKS-1:0] bank_ready;
+  logic          [SF_BANKS-1:0] bank_busy;
+
+  for (genvar b = 0; b < SF_BANKS; b++) begin : g_bank
+    kh_sf_bank #(
+        .BANK(b)
+    ) u_bank (
+        .i_clk          (i_clk),
+        .i_rst_n        (i_rst_n),
+        .i_macro_en     (macro_en),
+        .i_connected    (i_connected),
+        .i_lkup_valid   (i_lkup_valid[b]),
+        .i_lkup         (i_lkup[b]),
+        .o_lkup_ready   (o_lkup_ready[b]),
+        .o_res_valid    (o_res_valid[b]),
+        .o_res          (o_res[b]),
+        .o_vb_lkup_valid(vb_lkup_valid[b]),
+        .o_vb_lkup_line (vb_lkup_line[b]),
+        .i_vb_take      (vb_take[b]),
+        .o_victim_req   (victim_req[b]),
+        .o_victim       (victim[b]),
+        .i_victim_gnt   (victim_gnt[b]),
+        .o_take_done    (take_done[b]),
+        .o_err_valid    (err_valid[b]),
+        .o_err          (err[b]),
+        .i_err_ack      (err_gnt[b]),
+        .o_ready        (bank_ready[b]),
+        .o_busy         (bank_busy[b]),
+        .o_cg_en        (o_cg_en_bank[b]),
+        .o_macro_ce     (o_macro_ce[b*SF_MACROS+:SF_MACROS])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Victim buffer
+  // ---------------------------------------------------------------------------
+
+  logic                          vb_has_free;
+  logic          [     VB_W-1:0] vb_free_idx;
+  logic          [   NUM_VB-1:0] vb_valid;
+  logic          [ SF_BANKS-1:0] victim_eligible;
+  logic          [SF_BANK_W-1:0] victim_bank;
+  kh_sf_victim_t                 victim_wr;
+
+  kh_sf_vb u_vb (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_lkup_valid(vb_lkup_valid),
+      .i_lkup_line (vb_lkup_line),
+      .i_busy      (i_vb_busy),
+      .o_take      (vb_take),
+      .i_take_done (take_done),
+      .o_has_free  (vb_has_free),
+      .o_free_idx  (vb_free_idx),
+      .i_wr_valid  (victim_gnt != '0),
+      .i_wr        (victim_wr),
+      .i_free_valid(i_vb_free_valid),
+      .i_free      (i_vb_free),
+      .o_valid     (vb_valid)
+  );
+
+  // A bank that takes back an entry puts its own victim there and needs no
+  // free entry. This keeps a full buffer from blocking the owners of its lines.
+  always_comb begin
+    for (int b = 0; b < SF_BANKS; b++) begin
+      victim_eligible[b] = victim_req[b] && (vb_take[b].valid || vb_has_free);
+    end
+  end
+
+  kh_rr_arb #(
+      .N(SF_BANKS)
+  ) u_victim_arb (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_req    (victim_eligible),
+      .i_advance(1'b1),
+      .o_gnt    (victim_gnt),
+      .o_gnt_idx(victim_bank)
+  );
+
+  always_comb begin
+    victim_wr    = victim[victim_bank];
+    victim_wr.vb = vb_take[victim_bank].valid ? vb_take[victim_bank].idx : vb_free_idx;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) o_victim_valid <= 1'b0;
+    else o_victim_valid <= (victim_gnt != '0);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (victim_gnt != '0) o_victim <= victim_wr;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Error events
+  // ---------------------------------------------------------------------------
+
+  logic [SF_BANK_W-1:0] err_bank;
+
+  kh_rr_arb #(
+      .N(SF_BANKS)
+  ) u_err_arb (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_req    (err_valid),
+      .i_advance(1'b1),
+      .o_gnt    (err_gnt),
+      .o_gnt_idx(err_bank)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) o_err_valid <= 1'b0;
+    else o_err_valid <= (err_valid != '0);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (err_valid != '0) o_err <= err[err_bank];
+  end
+
+  // ---------------------------------------------------------------------------
+  // Status
+  // ---------------------------------------------------------------------------
+
+  assign o_ready = &bank_ready;
+  assign o_busy  = (bank_busy != '0) || (vb_valid != '0) || o_victim_valid || o_err_valid;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  a_one_victim :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(victim_gnt));
+  a_victim_granted_asked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (victim_gnt & ~victim_req) == '0);
+  a_victim_with_result :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_victim_valid |-> (o_res_valid[o_victim.line[SF_BANK_W-1:0]]
+                        && !o_res[o_victim.line[SF_BANK_W-1:0]].replay));
+  a_replay_reason :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (victim_req & ~victim_gnt) != '0 |-> (victim_gnt != '0) || !vb_has_free);
+  a_lookup_after_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_ready |-> o_lkup_ready == '0);
+`endif
+
+endmodule

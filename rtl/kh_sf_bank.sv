@@ -1,0 +1,580 @@
+// =============================================================================
+// kh_sf_bank.sv  One snoop-filter bank: queue, macros, lookup pipeline
+// =============================================================================
+
+module kh_sf_bank
+  import kh_pkg::*;
+  import kh_sf_pkg::*;
+#(
+    parameter int BANK = 0
+) (
+    input logic                        i_clk,
+    input logic                        i_rst_n,
+    input logic        [SF_MACROS-1:0] i_macro_en,
+    input kh_rnf_vec_t                 i_connected,
+
+    input  logic        i_lkup_valid,
+    input  kh_sf_lkup_t i_lkup,
+    output logic        o_lkup_ready,
+    output logic        o_res_valid,
+    output kh_sf_res_t  o_res,
+
+    output logic          o_vb_lkup_valid,
+    output kh_line_t      o_vb_lkup_line,
+    input  kh_sf_take_t   i_vb_take,
+    output logic          o_victim_req,
+    output kh_sf_victim_t o_victim,
+    input  logic          i_victim_gnt,
+    output logic          o_take_done,
+
+    output logic        o_err_valid,
+    output kh_err_evt_t o_err,
+    input  logic        i_err_ack,
+
+    output logic                 o_ready,
+    output logic                 o_busy,
+    output logic                 o_cg_en,
+    output logic [SF_MACROS-1:0] o_macro_ce
+);
+
+  localparam int WAYS_W = SF_WAYS_PER_MACRO;
+  localparam int DMG_W = $clog2(SF_DAMAGED_SETS);
+
+  typedef logic [SF_ROW_W-1:0] row_t;
+  typedef logic [SF_WAY_W-1:0] way_t;
+
+  // ---------------------------------------------------------------------------
+  // Input queue
+  // ---------------------------------------------------------------------------
+
+  kh_sf_lkup_t                                q_head;
+  logic                                       q_empty;
+  logic                                       q_full;
+  logic        [$clog2(SF_QUEUE_DEPTH+1)-1:0] q_count;
+  logic                                       ready_r;
+  logic                                       l1_go;
+
+  assign o_lkup_ready = ready_r && !q_full;
+
+  kh_fifo #(
+      .WIDTH($bits(kh_sf_lkup_t)),
+      .DEPTH(SF_QUEUE_DEPTH)
+  ) u_queue (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (i_lkup_valid && o_lkup_ready),
+      .i_data (i_lkup),
+      .i_pop  (l1_go),
+      .o_data (q_head),
+      .o_empty(q_empty),
+      .o_full (q_full),
+      .o_count(q_count)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Initialization sweep
+  // ---------------------------------------------------------------------------
+
+  row_t sweep_row_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ready_r     <= 1'b0;
+      sweep_row_r <= '0;
+    end else if (!ready_r) begin
+      sweep_row_r <= sweep_row_r + 1'b1;
+      if (sweep_row_r == row_t'(SF_ROWS - 1)) ready_r <= 1'b1;
+    end
+  end
+
+  assign o_ready = ready_r;
+
+  // ---------------------------------------------------------------------------
+  // Pipeline registers
+  // ---------------------------------------------------------------------------
+
+  logic                         s2_valid_r;
+  kh_sf_lkup_t                  s2_lkup_r;
+  logic         [SF_MACROS-1:0] s2_mask_r;
+
+  logic                         s3_valid_r;
+  row_t                         s3_row_r;
+  logic         [SF_MACROS-1:0] s3_mask_r;
+  logic         [SF_MACROS-1:0] s3_we_r;
+  kh_sf_row_t                   s3_rows_r      [SF_MACROS];
+  logic                         s3_chg_r;
+  way_t                         s3_chg_idx_r;
+  kh_sf_entry_t                 s3_chg_entry_r;
+  logic                         s3_touch_r;
+
+  // ---------------------------------------------------------------------------
+  // Macros
+  // ---------------------------------------------------------------------------
+
+  logic         [SF_MACROS-1:0] ram_ce;
+  logic         [SF_MACROS-1:0] ram_we;
+  row_t                         ram_addr;
+  kh_sf_row_t                   ram_wdata      [SF_MACROS];
+  kh_sf_row_t                   ram_rdata      [SF_MACROS];
+  kh_sf_row_t                   write_row      [SF_MACROS];
+  logic                         l2_hold;
+
+  // A pending write owns the bank for one cycle, so no read is issued beside it
+  assign l1_go = ready_r && !q_empty && !s3_valid_r && !l2_hold;
+
+  always_comb begin
+    ram_addr = kh_sf_row(q_head.line);
+    ram_ce   = l1_go ? i_macro_en : '0;
+    ram_we   = '0;
+    for (int m = 0; m < SF_MACROS; m++) ram_wdata[m] = write_row[m];
+    if (!ready_r) begin
+      ram_addr = sweep_row_r;
+      ram_ce   = '1;
+      ram_we   = '1;
+      for (int m = 0; m < SF_MACROS; m++) ram_wdata[m] = '0;
+    end else if (s3_valid_r) begin
+      ram_addr = s3_row_r;
+      ram_ce   = s3_we_r;
+      ram_we   = s3_we_r;
+    end
+  end
+
+  assign o_macro_ce = ram_ce;
+
+  for (genvar m = 0; m < SF_MACROS; m++) begin : g_macro
+    kh_ram_sp #(
+        .WIDTH(SF_ROW_BITS),
+        .DEPTH(SF_ROWS)
+    ) u_ram (
+        .i_clk   (i_clk),
+        .i_ce    (ram_ce[m]),
+        .i_we    (ram_we[m]),
+        .i_addr  (ram_addr),
+        .i_wdata (ram_wdata[m]),
+        .o_rdata (ram_rdata[m]),
+        .i_retain(1'b0),
+        .i_off   (1'b0)
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // L3: encode, merge and write
+  // ---------------------------------------------------------------------------
+
+  logic [ SF_ECC_W-1:0] chg_ecc;
+  logic [SF_PLRU_W-1:0] chg_plru;
+
+  assign chg_ecc = kh_sf_ecc_encode(s3_chg_entry_r);
+
+  always_comb begin
+    chg_plru = s3_rows_r[s3_chg_idx_r[SF_WAY_W-1-:SF_MACRO_W]].plru;
+    if (s3_touch_r) chg_plru = kh_sf_plru_touch(chg_plru, s3_chg_idx_r[SF_INROW_W-1:0]);
+  end
+
+  always_comb begin
+    for (int m = 0; m < SF_MACROS; m++) begin
+      write_row[m] = s3_rows_r[m];
+      if (s3_chg_r && (s3_chg_idx_r[SF_WAY_W-1-:SF_MACRO_W] == SF_MACRO_W'(m))) begin
+        write_row[m].way[s3_chg_idx_r[SF_INROW_W-1:0]] = '{ecc: chg_ecc, entry: s3_chg_entry_r};
+        write_row[m].plru                              = chg_plru;
+        write_row[m].plru_parity                       = ^chg_plru;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // L2: row view and error check
+  // ---------------------------------------------------------------------------
+
+  row_t                         s2_row;
+  logic         [ SF_TAG_W-1:0] s2_tag;
+  logic         [SF_MACROS-1:0] from_bypass;
+  kh_sf_row_t                   view_row    [SF_MACROS];
+  kh_sf_check_t                 check       [  SF_WAYS];
+  logic         [  SF_WAYS-1:0] sbe;
+  logic         [  SF_WAYS-1:0] dbe;
+  logic                         err_any;
+  logic         [SF_MACROS-1:0] err_macro;
+
+  assign s2_row = kh_sf_row(s2_lkup_r.line);
+  assign s2_tag = kh_sf_tag(s2_lkup_r.line);
+
+  // The row being written in L3 is newer than the one the macros returned
+  always_comb begin
+    for (int m = 0; m < SF_MACROS; m++) begin
+      from_bypass[m] = s3_valid_r && (s3_row_r == s2_row) && s3_mask_r[m];
+      view_row[m]    = from_bypass[m] ? write_row[m] : ram_rdata[m];
+    end
+  end
+
+  // Syndromes are taken on the raw macro output, beside the tag compare
+  always_comb begin
+    err_macro = '0;
+    for (int m = 0; m < SF_MACROS; m++) begin
+      for (int w = 0; w < WAYS_W; w++) begin
+        check[m*WAYS_W+w] = kh_sf_ecc_check(ram_rdata[m].way[w]);
+        sbe[m*WAYS_W+w]   = s2_mask_r[m] && !from_bypass[m] && check[m*WAYS_W+w].sbe;
+        dbe[m*WAYS_W+w]   = s2_mask_r[m] && !from_bypass[m] && check[m*WAYS_W+w].dbe;
+        if (sbe[m*WAYS_W+w] || dbe[m*WAYS_W+w]) err_macro[m] = 1'b1;
+      end
+    end
+  end
+
+  // A row with an error is repaired first. L3 writes it back corrected, or with
+  // the uncorrectable entry dropped, and the lookup holds L2 for one more cycle
+  // to run from the bypass copy. The macro is never read again, so a stuck bit
+  // cannot loop.
+  assign err_any = s2_valid_r && (err_macro != '0);
+  assign l2_hold = err_any;
+
+  // ---------------------------------------------------------------------------
+  // L2: compare, free way and victim
+  // ---------------------------------------------------------------------------
+
+  kh_sf_entry_t [   SF_WAYS-1:0] way_entry;
+  logic         [   SF_WAYS-1:0] live;
+  logic         [   SF_WAYS-1:0] match;
+  logic         [   SF_WAYS-1:0] way_enabled;
+  logic                          hit;
+  way_t                          hit_idx;
+  kh_sf_entry_t                  hit_entry;
+  logic                          free_any;
+  way_t                          free_idx;
+  logic         [ SF_PLRU_W-1:0] top_plru_r   [SF_ROWS];
+  logic         [ SF_PLRU_W-1:0] top_plru;
+  logic         [ SF_PLRU_W-1:0] inrow_plru;
+  logic         [SF_MACRO_W-1:0] victim_macro;
+  way_t                          victim_idx;
+  kh_sf_entry_t                  victim_entry;
+
+  always_comb begin
+    for (int m = 0; m < SF_MACROS; m++) begin
+      for (int w = 0; w < WAYS_W; w++) begin
+        way_entry[m*WAYS_W+w]   = view_row[m].way[w].entry;
+        way_enabled[m*WAYS_W+w] = s2_mask_r[m];
+      end
+    end
+    for (int i = 0; i < SF_WAYS; i++) begin
+      live[i]  = way_enabled[i] && ((way_entry[i].presence & i_connected) != '0);
+      match[i] = live[i] && (way_entry[i].tag == s2_tag);
+    end
+  end
+
+  always_comb begin
+    hit       = 1'b0;
+    hit_idx   = '0;
+    hit_entry = '0;
+    free_any  = 1'b0;
+    free_idx  = '0;
+    for (int i = SF_WAYS - 1; i >= 0; i--) begin
+      if (match[i]) begin
+        hit       = 1'b1;
+        hit_idx   = way_t'(i);
+        hit_entry = way_entry[i];
+      end
+      if (way_enabled[i] && !live[i]) begin
+        free_any = 1'b1;
+        free_idx = way_t'(i);
+      end
+    end
+  end
+
+  // Victim: the flop tree picks the macro, the in-row tree picks the way
+  assign top_plru     = top_plru_r[s2_row];
+  assign victim_macro = kh_sf_macro_victim(top_plru, s2_mask_r);
+
+  always_comb begin
+    inrow_plru = view_row[victim_macro].plru;
+    if (view_row[victim_macro].plru_parity != ^inrow_plru) inrow_plru = '0;
+  end
+
+  assign victim_idx   = {victim_macro, kh_sf_plru_victim(inrow_plru)};
+  assign victim_entry = way_entry[victim_idx];
+
+  // ---------------------------------------------------------------------------
+  // L2: new state and decision
+  // ---------------------------------------------------------------------------
+
+  logic                               damaged_set;
+  logic                               damaged;
+  logic                               take;
+  kh_rnf_vec_t                        own;
+  kh_sf_state_t                       old_state;
+  kh_sf_state_t                       new_state;
+  kh_sf_entry_t                       new_entry;
+  logic                               new_valid;
+  logic                               keep_op;
+  logic                               hit_change;
+  logic                               alloc;
+  logic                               need_victim;
+  logic                               l2_done;
+  logic                               replay;
+  logic                               commit;
+  logic                               do_write;
+  way_t                               target_idx;
+  logic                               touch;
+
+  logic         [SF_DAMAGED_SETS-1:0] dmg_valid_r;
+  row_t                               dmg_row_r   [SF_DAMAGED_SETS];
+  logic                               dmg_all_r;
+  logic         [SF_DAMAGED_SETS-1:0] dmg_match;
+
+  always_comb begin
+    for (int k = 0; k < SF_DAMAGED_SETS; k++) begin
+      dmg_match[k] = dmg_valid_r[k] && (dmg_row_r[k] == s2_row);
+    end
+  end
+
+  assign damaged_set = dmg_all_r || (dmg_match != '0);
+  assign take        = i_vb_take.valid;
+  assign own         = s2_lkup_r.req_is_rnf ? kh_rnf_vec_t'(1) << s2_lkup_r.rnf : '0;
+
+  always_comb begin
+    old_state = '0;
+    if (hit) old_state = '{presence: hit_entry.presence & i_connected, uniq: hit_entry.uniq};
+    else if (take)
+      old_state = '{presence: i_vb_take.presence & i_connected, uniq: i_vb_take.uniq};
+  end
+
+  assign damaged = !hit && !take && damaged_set;
+  assign new_state = kh_sf_next_state(s2_lkup_r.op, own, old_state);
+  assign new_valid = (new_state.presence != '0);
+  assign new_entry = new_valid ?
+      '{tag: s2_tag, presence: new_state.presence, uniq: new_state.uniq}
+      : '0;
+
+  assign keep_op = s2_lkup_r.op inside {SF_OP_READ_ONCE, SF_OP_KEEP};
+  assign hit_change = hit && !keep_op && (new_entry != hit_entry);
+  assign alloc = !hit && new_valid;
+  assign need_victim = alloc && !free_any;
+
+  assign l2_done = s2_valid_r && !err_any;
+  assign replay = need_victim && !i_victim_gnt;
+  assign commit = l2_done && !replay;
+  assign do_write = commit && (hit_change || alloc);
+  assign touch = commit && new_valid && (hit || alloc);
+
+  always_comb begin
+    target_idx = victim_idx;
+    if (hit) target_idx = hit_idx;
+    else if (free_any) target_idx = free_idx;
+  end
+
+  assign o_vb_lkup_valid = s2_valid_r;
+  assign o_vb_lkup_line = s2_lkup_r.line;
+  assign o_victim_req = l2_done && need_victim;
+  assign o_take_done = commit && take;
+
+  assign o_victim = '{
+          vb: '0,
+          line: {victim_entry.tag, s2_row, SF_BANK_W'(BANK)},
+          presence: victim_entry.presence & i_connected,
+          uniq: victim_entry.uniq
+      };
+
+  // ---------------------------------------------------------------------------
+  // L2 to L3
+  // ---------------------------------------------------------------------------
+
+  // Hits that change nothing leave the in-row tree alone to save a macro
+  // write. Only the flop tree sees them.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s2_valid_r <= 1'b0;
+      s3_valid_r <= 1'b0;
+    end else begin
+      if (l1_go) s2_valid_r <= 1'b1;
+      else if (!l2_hold) s2_valid_r <= 1'b0;
+      s3_valid_r <= err_any || do_write;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (l1_go) begin
+      s2_lkup_r <= q_head;
+      s2_mask_r <= i_macro_en;
+    end
+    s3_row_r  <= s2_row;
+    s3_mask_r <= s2_mask_r;
+    if (err_any) begin
+      s3_we_r  <= err_macro;
+      s3_chg_r <= 1'b0;
+      for (int m = 0; m < SF_MACROS; m++) begin
+        s3_rows_r[m] <= view_row[m];
+        for (int w = 0; w < WAYS_W; w++) begin
+          if (dbe[m*WAYS_W+w]) s3_rows_r[m].way[w] <= '0;
+          else if (sbe[m*WAYS_W+w]) s3_rows_r[m].way[w] <= check[m*WAYS_W+w].fixed;
+        end
+      end
+    end else begin
+      s3_we_r        <= SF_MACROS'(1) << target_idx[SF_WAY_W-1-:SF_MACRO_W];
+      s3_chg_r       <= 1'b1;
+      s3_chg_idx_r   <= target_idx;
+      s3_chg_entry_r <= new_entry;
+      s3_touch_r     <= new_valid;
+      for (int m = 0; m < SF_MACROS; m++) s3_rows_r[m] <= view_row[m];
+    end
+  end
+
+  // Flop tree of every set
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int r = 0; r < SF_ROWS; r++) top_plru_r[r] <= '0;
+    end else if (touch) begin
+      top_plru_r[s2_row] <= kh_sf_plru_touch(top_plru, target_idx[SF_WAY_W-1-:SF_MACRO_W]);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Damaged sets
+  // ---------------------------------------------------------------------------
+
+  logic             dbe_any;
+  logic             dmg_free_any;
+  logic [DMG_W-1:0] dmg_free_idx;
+
+  assign dbe_any = s2_valid_r && (dbe != '0);
+
+  always_comb begin
+    dmg_free_any = 1'b0;
+    dmg_free_idx = '0;
+    for (int k = SF_DAMAGED_SETS - 1; k >= 0; k--) begin
+      if (!dmg_valid_r[k]) begin
+        dmg_free_any = 1'b1;
+        dmg_free_idx = DMG_W'(k);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dmg_valid_r <= '0;
+      dmg_all_r   <= 1'b0;
+    end else if (dbe_any && !damaged_set) begin
+      if (dmg_free_any) dmg_valid_r[dmg_free_idx] <= 1'b1;
+      else dmg_all_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (dbe_any && !damaged_set && dmg_free_any) dmg_row_r[dmg_free_idx] <= s2_row;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Result
+  // ---------------------------------------------------------------------------
+
+  logic       res_valid_r;
+  kh_sf_res_t res_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) res_valid_r <= 1'b0;
+    else res_valid_r <= l2_done;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (l2_done) begin
+      res_r     <= '0;
+      res_r.ctx <= s2_lkup_r.ctx;
+      if (replay) begin
+        res_r.replay <= 1'b1;
+      end else begin
+        res_r.hit          <= hit || take || damaged;
+        res_r.presence     <= damaged ? i_connected : old_state.presence;
+        res_r.uniq         <= damaged || old_state.uniq;
+        res_r.damaged      <= damaged;
+        res_r.took_back    <= take;
+        res_r.took_back_vb <= take ? i_vb_take.idx : '0;
+      end
+    end
+  end
+
+  assign o_res_valid = res_valid_r;
+  assign o_res       = res_r;
+
+  // ---------------------------------------------------------------------------
+  // Error report
+  // ---------------------------------------------------------------------------
+
+  // One report is held per bank. A second error that meets a held report is
+  // dropped, unless it is uncorrectable and the held one is not.
+  logic        err_pend_r;
+  kh_err_evt_t err_r;
+  kh_err_evt_t err_new;
+  way_t        err_way;
+
+  always_comb begin
+    err_way = '0;
+    for (int i = SF_WAYS - 1; i >= 0; i--) begin
+      if (sbe[i] || dbe[i]) err_way = way_t'(i);
+    end
+    err_new.kind = dbe_any ? EVT_ERR_SF_UNCORRECTED : EVT_ERR_SF_CORRECTED;
+    err_new.port = (RN_W + 1)'(err_way);
+    err_new.addr = {s2_lkup_r.line, LINE_OFS_W'(0)};
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      err_pend_r <= 1'b0;
+    end else if (err_any) begin
+      err_pend_r <= 1'b1;
+    end else if (i_err_ack) begin
+      err_pend_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (err_any && (!err_pend_r || i_err_ack || (dbe_any && err_r.kind != EVT_ERR_SF_UNCORRECTED))) begin
+      err_r <= err_new;
+    end
+  end
+
+  assign o_err_valid = err_pend_r;
+  assign o_err = err_r;
+
+  // ---------------------------------------------------------------------------
+  // Status
+  // ---------------------------------------------------------------------------
+
+  assign o_busy = !ready_r || !q_empty || s2_valid_r || s3_valid_r || res_valid_r || err_pend_r;
+  assign o_cg_en = o_busy || i_lkup_valid;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  a_lkup_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_lkup_valid && !o_lkup_ready |=> i_lkup_valid && $stable(
+      i_lkup
+  ));
+  a_queue_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) q_count <= $bits(
+      q_count
+  )'(SF_QUEUE_DEPTH));
+  a_result_follows :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    l2_done |=> o_res_valid && (o_res.ctx == $past(
+      s2_lkup_r.ctx
+  )));
+  a_result_has_lookup :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_res_valid |-> $past(l2_done));
+  a_one_repair :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) err_any |=> s2_valid_r && !err_any);
+  a_unique_tag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) l2_done |-> $onehot0(match));
+  a_hit_or_take :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) l2_done |-> !(hit && take));
+  a_no_write_disabled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ready_r |-> (ram_we & ~i_macro_en) == '0);
+  a_read_or_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ready_r && (ram_we != '0) |-> (ram_ce == ram_we));
+  a_victim_when_full :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_victim_req |-> !free_any && !hit && (o_victim.presence != '0));
+`endif
+
+endmodule

@@ -1,0 +1,130 @@
+// =============================================================================
+// kh_sf_vb.sv  Snoop-filter victim buffer with take-back compare
+// =============================================================================
+
+module kh_sf_vb
+  import kh_pkg::*;
+  import kh_sf_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input  logic        [SF_BANKS-1:0] i_lkup_valid,
+    input  kh_line_t    [SF_BANKS-1:0] i_lkup_line,
+    input  logic        [  NUM_VB-1:0] i_busy,
+    output kh_sf_take_t [SF_BANKS-1:0] o_take,
+    input  logic        [SF_BANKS-1:0] i_take_done,
+
+    output logic                     o_has_free,
+    output logic          [VB_W-1:0] o_free_idx,
+    input  logic                     i_wr_valid,
+    input  kh_sf_victim_t            i_wr,
+
+    input logic            i_free_valid,
+    input logic [VB_W-1:0] i_free,
+
+    output logic [NUM_VB-1:0] o_valid
+);
+
+  logic        [  NUM_VB-1:0]             valid_r;
+  kh_line_t                               line_r    [NUM_VB];
+  kh_rnf_vec_t                            presence_r[NUM_VB];
+  logic        [  NUM_VB-1:0]             uniq_r;
+
+  // ---------------------------------------------------------------------------
+  // Take-back compare
+  // ---------------------------------------------------------------------------
+
+  // Entries whose back-invalidation has started are out of reach
+  logic        [SF_BANKS-1:0][NUM_VB-1:0] match;
+
+  always_comb begin
+    for (int b = 0; b < SF_BANKS; b++) begin
+      o_take[b] = '0;
+      for (int v = 0; v < NUM_VB; v++) begin
+        match[b][v] = i_lkup_valid[b] && valid_r[v] && !i_busy[v] && (line_r[v] == i_lkup_line[b]);
+        if (match[b][v]) begin
+          o_take[b].valid    = 1'b1;
+          o_take[b].idx      = VB_W'(v);
+          o_take[b].presence = presence_r[v];
+          o_take[b].uniq     = uniq_r[v];
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Allocation and release
+  // ---------------------------------------------------------------------------
+
+  logic [NUM_VB-1:0] take_free;
+  logic [NUM_VB-1:0] done_free;
+  logic [NUM_VB-1:0] write_mask;
+
+  always_comb begin
+    o_has_free = 1'b0;
+    o_free_idx = '0;
+    for (int v = NUM_VB - 1; v >= 0; v--) begin
+      if (!valid_r[v]) begin
+        o_has_free = 1'b1;
+        o_free_idx = VB_W'(v);
+      end
+    end
+  end
+
+  always_comb begin
+    take_free  = '0;
+    write_mask = i_wr_valid ? NUM_VB'(1) << i_wr.vb : '0;
+    done_free  = i_free_valid ? NUM_VB'(1) << i_free : '0;
+    for (int b = 0; b < SF_BANKS; b++) begin
+      if (i_take_done[b]) take_free[o_take[b].idx] = 1'b1;
+    end
+  end
+
+  // A swap rewrites the entry it takes back, so the write wins over the release
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) valid_r <= '0;
+    else valid_r <= (valid_r & ~take_free & ~done_free) | write_mask;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_wr_valid) begin
+      line_r[i_wr.vb]     <= i_wr.line;
+      presence_r[i_wr.vb] <= i_wr.presence;
+      uniq_r[i_wr.vb]     <= i_wr.uniq;
+    end
+  end
+
+  assign o_valid = valid_r;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  for (genvar b = 0; b < SF_BANKS; b++) begin : g_check
+    a_one_match :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(match[b]));
+  end
+
+  a_write_free_or_swap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_wr_valid |-> !valid_r[i_wr.vb] || take_free[i_wr.vb]);
+  a_release_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_free_valid |-> valid_r[i_free] && i_busy[i_free]);
+  a_release_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (take_free & done_free) == '0);
+  a_population :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ##1 $countones(
+      valid_r
+  ) == $past(
+      $countones(valid_r)
+  ) + $past(
+      $countones(write_mask & ~valid_r)
+  ) - $past(
+      $countones((take_free | done_free) & ~write_mask)
+  ));
+`endif
+
+endmodule
