@@ -441,6 +441,13 @@ class KhBench:
         if len(self.oracle.history(line).entries) != before:
             self.line_changed(line)
 
+    def dirty_discarded(self, line, cycle):
+        """A snoop dropped dirty data, so the line reverts to memory."""
+        data, poison = self.sn[self.sn_of(line)].line_value(line)
+        self.oracle.store(line, data, poison, cycle)
+        hist = self.oracle.history(line)
+        hist.mem_index = len(hist.entries) - 1
+
     def want_connected(self, rnf):
         return self.connect_all and rnf.port not in self.disconnect
 
@@ -497,12 +504,26 @@ class KhBench:
     async def drain(self, limit=20000):
         await self.wait_for(lambda: not self.busy(), limit, "every transaction to finish")
 
+    async def settle(self, limit=2000, quiet=40):
+        """Wait until memory writes have landed and the SN-F ports are quiet."""
+        state = {"since": self.cycle}
+
+        def quiet_enough():
+            if self.busy() or not all(sn.idle() for sn in self.sn):
+                state["since"] = self.cycle
+            return self.cycle - state["since"] >= quiet
+
+        await self.wait_for(quiet_enough, limit, "SN-F writes to land")
+
     async def finish(self, limit=20000, idle_check=True):
         """Drain, then check idle gating, quiet ports, the model and memory."""
         await self.drain(limit)
         if idle_check:
             await self.check_idle()
         self.model.flush()
+        for line, writes in self.oracle.pending_writes.items():
+            if writes and not self.oracle.history(line).unknown:
+                self.errors.error(f"write data to line {line:#x} never reached memory")
         self.check_memory()
         self.errors.check()
 
@@ -555,6 +576,30 @@ class KhBench:
     async def wait_connected(self, limit=2000):
         await self.wait_for(lambda: all(r.connected for r in self.rnf if self.want_connected(r)),
                             limit, "every RN-F to connect")
+
+    async def op(self, port, opcode, line, limit=5000, **options):
+        """Run one request from RN port to line and return it when done."""
+        from .nodes import Txn
+        offset = options.pop("offset", 0)
+        txn = Txn(opcode, (line << 6) | offset, **options)
+        return await self.run_txn(self.rn[port], txn, limit)
+
+    async def make_state(self, port, line, state):
+        """Bring RN-F port's copy of line to state through requests."""
+        rnf = self.rnf[port]
+        if state == CState.UD:
+            await self.op(port, Req.READ_UNIQUE, line)
+            assert rnf.store(line, self.cycle), f"RN-F {port} could not store to line {line:#x}"
+        elif state == CState.UC:
+            txn = await self.op(port, Req.READ_SHARED, line)
+            assert txn.resp_state == CState.UC, f"ReadShared of an uncached line got {txn.resp_state.name}"
+        elif state == CState.SC:
+            await self.op(port, Req.READ_SHARED, line)
+        assert rnf.state_of(line) == state, \
+            f"RN-F {port} holds line {line:#x} in {rnf.state_of(line).name}, wanted {state.name}"
+
+    def snoops_to(self, port, line, since=0):
+        return [entry[1] for entry in self.rnf[port].snoop_log if entry[2] == line and entry[0] >= since]
 
     async def run_txn(self, node, txn, limit=5000):
         node.submit(txn)

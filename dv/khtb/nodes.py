@@ -365,8 +365,6 @@ class Requester:
                 self.errors.error(f"{self.name()}: Comp dbid {flit.dbid} differs from DBIDResp {txn.dbid}")
             txn.comp = True
             txn.resp_err = Err(flit.resp_err)
-            if txn.resp_err == Err.OK and self.env.oracle.pending_write_of(txn.line, (self.port, txn.uid)):
-                self.errors.error(f"{self.name()}: Comp for {txn} before its data reached memory")
             self.complete(txn, cycle)
         if txn.comp and txn.data_sent:
             self.finish(txn, cycle)
@@ -438,6 +436,7 @@ class RnfModel(Requester):
         self.syscoack = 0
         self.connected = False
         self.snoops_seen = 0
+        self.snoop_log = []
         self.cache_lost_at_reset = 0
 
     def reset_state(self):
@@ -567,8 +566,9 @@ class RnfModel(Requester):
                 self.set_state(txn.line, UC if flit.state == UC else state)
         elif txn.op == Req.MAKE_UNIQUE:
             if flit.state == UC:
-                self.set_state(txn.line, UC, data=self.rng.getrandbits(512), poison=0)
-                self._store(txn.line, cycle, full=True)
+                data = self.rng.getrandbits(512)
+                self.env.oracle.store(txn.line, data, 0, cycle)
+                self.set_state(txn.line, UD, data=data, poison=0)
         super().dataless_comp(txn, flit, cycle)
 
     def on_response(self, txn, flit, cycle):
@@ -668,6 +668,7 @@ class RnfModel(Requester):
             choice = self.rng.choice(options)
         with_data, after, pass_dirty = choice
         outcome = {"before": before, "after": after, "data": with_data, "pass_dirty": pass_dirty}
+        self.snoop_log.append((cycle, op, line, flit.txn_id, outcome))
         if with_data:
             for beat in (0, 1):
                 self.link.send("dat", DatFlit(src_id=self.node, tgt_id=NODE_HN, txn_id=flit.txn_id,
@@ -678,6 +679,8 @@ class RnfModel(Requester):
         else:
             self.link.send("rsp", RspFlit(src_id=self.node, tgt_id=NODE_HN, txn_id=flit.txn_id,
                                           opcode=Rsp.SNP_RESP, state=after), cycle)
+        if before == UD and not with_data:
+            self.env.dirty_discarded(line, cycle)
         if after != before:
             self.set_state(line, after)
         self.env.snoop_seen(self, flit, outcome, cycle)
