@@ -27,7 +27,7 @@ GPI_USERS="$(cocotb-config --libpython);$(cocotb-config --pygpi-entry-point)"
 export PYTHONPATH="$root/dv:$root/dv/tests${PYTHONPATH:+:$PYTHONPATH}"
 
 rm -f "$outdir/results.xml"
-cd "$outdir"
+cd "$root"
 poppy sim --timescale 1ns/1ps -f "$filelist" --top "$toplevel" --seed "$seed" \
   -vpi "$(cocotb-config --lib-name-path vpi icarus)" "$@" > "$outdir/sim.log" 2>&1 || {
   echo "simulator exited with an error for $module (see $outdir/sim.log)"
