@@ -1,2 +1,2 @@
--f ../../../rtl/kh_hnf.f
-../../../dv/tb/kh_tb.sv
+-f rtl/kh_hnf.f
+dv/tb/kh_tb.sv
