@@ -1,0 +1,10 @@
+rtl/kh_pkg.sv
+rtl/kh_pocq_pkg.sv
+rtl/kh_rr_arb.sv
+rtl/kh_pocq_arb.sv
+rtl/kh_pocq_cam.sv
+rtl/kh_pocq_entry.sv
+rtl/kh_pocq_victim.sv
+rtl/kh_pocq.sv
++incdir+dv/unit/pocq
+dv/unit/pocq/tb_pocq.sv

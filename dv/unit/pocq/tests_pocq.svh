@@ -1,0 +1,660 @@
+// =============================================================================
+// tests_pocq.svh  Directed and random cases of the tracker testbench
+// =============================================================================
+
+int tests_run;
+int tests_failed;
+int test_fails_before;
+
+task automatic begin_test(input string name);
+  reset_all();
+  test_fails_before = fails;
+  $display("--- %s", name);
+endtask
+
+task automatic end_test(input string name);
+  wait_idle(name);
+  tests_run++;
+  if (fails != test_fails_before) begin
+    tests_failed++;
+    $display("    %s FAILED", name);
+  end
+endtask
+
+task automatic inject_victim(input int vb, input kh_line_t line, input kh_rnf_vec_t presence,
+                             input bit uniq);
+  ev_t ev;
+  ev = '{default: 0};
+  ev.kind            = EV_VICTIM;
+  ev.due             = cycle + 1;
+  ev.victim.vb       = VB_W'(vb);
+  ev.victim.line     = line;
+  ev.victim.presence = presence;
+  ev.victim.uniq     = uniq;
+  schedule(ev);
+  repeat (2) @(posedge i_clk);
+endtask
+
+task automatic send_ack(input int txn);
+  ev_t ev;
+  ev = '{default: 0};
+  ev.kind = EV_ACK;
+  ev.ctx  = txns[txn].ctx;
+  ev.port = txns[txn].port;
+  ev.due  = cycle + 1;
+  foreach (ctx_txn[c]) if (ctx_txn[c] == txn) ev.ctx = c;
+  schedule(ev);
+  repeat (2) @(posedge i_clk);
+endtask
+
+function automatic int ctx_of(input int txn);
+  foreach (ctx_txn[c]) if (ctx_txn[c] == txn) return c;
+  return -1;
+endfunction
+
+function automatic kh_rnf_vec_t bit_of(input int n);
+  return kh_rnf_vec_t'(1) << n;
+endfunction
+
+// -----------------------------------------------------------------------------
+// Reads
+// -----------------------------------------------------------------------------
+
+task automatic t_read_no_snp();
+  int a;
+  begin_test("read_no_snp");
+  issue(1, REQ_READ_NO_SNP, 8, line_of(16), 1'b0);
+  a = txns[1].alloc_cycle;
+  end_test("read_no_snp");
+  check(lkup_log.size() == 0, "ReadNoSnp looked up");
+  check(rd_log.size() == 1 && rd_log[0].mode == RD_DMT && rd_log[0].state == CS_I,
+        "ReadNoSnp read is not DMT I");
+  check(rd_log.size() == 1 && rd_log[0].cyc == a + 1,
+        $sformatf("ReadNoSnp read in cycle %0d after allocation in %0d", rd_log[0].cyc, a));
+  check(dec_log.size() == 0 && snp_log.size() == 0, "ReadNoSnp decision or snoop");
+endtask
+
+task automatic t_read_once_miss();
+  int a;
+  begin_test("read_once_miss");
+  issue(2, REQ_READ_ONCE, 9, line_of(17), 1'b0);
+  a = txns[2].alloc_cycle;
+  end_test("read_once_miss");
+  check(lkup_log.size() == 1 && lkup_log[0].op == SF_OP_READ_ONCE && lkup_log[0].cyc == a + 1,
+        "ReadOnce lookup");
+  check(rd_log.size() == 1 && rd_log[0].mode == RD_SPEC && rd_log[0].cyc == a + 1,
+        "ReadOnce speculative read");
+  check(dec_log.size() == 1 && dec_log[0].action == DEC_CONFIRM && dec_log[0].state == CS_I,
+        "ReadOnce not confirmed as I");
+  check(snp_log.size() == 0, "ReadOnce miss snooped");
+endtask
+
+task automatic t_read_shared(input string name, input kh_req_op_e op, input kh_rnf_vec_t pres,
+                             input bit uniq, input kh_cstate_e want);
+  kh_line_t l;
+  begin_test(name);
+  l = line_of(18);
+  if (pres != '0) begin
+    sf_presence[l] = pres;
+    sf_uniq[l]     = uniq;
+  end
+  issue(3, op, 1, l);
+  end_test(name);
+  check(lkup_log.size() == 1 && lkup_log[0].op == SF_OP_READ_SHARED, {name, ": lookup"});
+  check(dec_log.size() == 1 && dec_log[0].action == DEC_CONFIRM && dec_log[0].state == want,
+        {name, ": confirmed state"});
+  check(snp_log.size() == 0 && buf_log.size() == 0, {name, ": snoop or buffer"});
+  check(ack_log.size() == 1, {name, ": CompAck"});
+endtask
+
+task automatic t_read_shared_u_other(input bit got, input bit dirty);
+  kh_line_t l;
+  int       a;
+  string    name;
+  name = $sformatf("read_shared_u_other_data%0d_dirty%0d", got, dirty);
+  begin_test(name);
+  l = line_of(19);
+  sf_presence[l] = bit_of(3);
+  sf_uniq[l]     = 1'b1;
+  snp_got[l]     = got;
+  snp_dirty[l]   = dirty;
+  issue(4, REQ_READ_NOT_SHARED_DIRTY, 1, l);
+  a = txns[4].alloc_cycle;
+  end_test(name);
+  check(snp_log.size() == 1 && snp_log[0].op == SNP_NOT_SHARED_DIRTY &&
+        snp_log[0].targets == bit_of(3), {name, ": snoop"});
+  check(buf_log.size() == 1 && snp_log.size() == 1 && buf_log[0].cyc < snp_log[0].cyc,
+        {name, ": buffer before snoop"});
+  check(snp_log.size() == 1 && snp_log[0].cyc <= a + 5, {name, ": snoop later than cycle 7"});
+  check(dec_log.size() == 1 && dec_log[0].action == (got ? DEC_CANCEL : DEC_CONFIRM),
+        {name, ": decision"});
+  check(send_log.size() == (got ? 1 : 0), {name, ": buffer send"});
+  check(txns[4].state == CS_SC, {name, ": state given"});
+  check(wr_log.size() == ((got && dirty) ? 1 : 0), {name, ": memory write"});
+  check(free_log.size() == 1, {name, ": buffer freed"});
+endtask
+
+task automatic t_read_unique_s();
+  kh_line_t l;
+  begin_test("read_unique_s");
+  l = line_of(20);
+  sf_presence[l] = bit_of(0) | bit_of(2) | bit_of(5);
+  sf_uniq[l]     = 1'b0;
+  issue(5, REQ_READ_UNIQUE, 2, l);
+  end_test("read_unique_s");
+  check(lkup_log.size() == 1 && lkup_log[0].op == SF_OP_READ_UNIQUE, "lookup op");
+  check(snp_log.size() == 1 && snp_log[0].op == SNP_CLEAN_INVALID &&
+        snp_log[0].targets == (bit_of(0) | bit_of(5)), "SnpCleanInvalid to the others");
+  check(buf_log.size() == 0, "buffer for a clean snoop");
+  check(dec_log.size() == 1 && snp_log.size() == 1 && dec_log[0].cyc > snp_log[0].cyc + SNP_LAT - 1
+        && dec_log[0].action == DEC_CONFIRM && dec_log[0].state == CS_UC,
+        "confirmed UC after the responses");
+endtask
+
+task automatic t_read_unique_u(input bit dirty);
+  kh_line_t l;
+  string    name;
+  name = $sformatf("read_unique_u_other_dirty%0d", dirty);
+  begin_test(name);
+  l = line_of(21);
+  sf_presence[l] = bit_of(4);
+  sf_uniq[l]     = 1'b1;
+  snp_got[l]     = 1'b1;
+  snp_dirty[l]   = dirty;
+  issue(6, REQ_READ_UNIQUE, 1, l);
+  end_test(name);
+  check(snp_log.size() == 1 && snp_log[0].op == SNP_UNIQUE && snp_log[0].targets == bit_of(4),
+        {name, ": SnpUnique"});
+  check(dec_log.size() == 1 && dec_log[0].action == DEC_CANCEL, {name, ": cancel"});
+  check(send_log.size() == 1 && send_log[0].resp.state == (dirty ? CS_UD : CS_UC) &&
+        send_log[0].resp.pass_dirty == dirty, {name, ": data state"});
+  check(wr_log.size() == 0, {name, ": memory written"});
+endtask
+
+task automatic t_read_once_u_other();
+  kh_line_t l;
+  begin_test("read_once_u_other");
+  l = line_of(22);
+  sf_presence[l] = bit_of(3);
+  sf_uniq[l]     = 1'b1;
+  snp_got[l]     = 1'b1;
+  snp_dirty[l]   = 1'b1;
+  issue(7, REQ_READ_ONCE, 6, l);
+  end_test("read_once_u_other");
+  check(snp_log.size() == 1 && snp_log[0].op == SNP_ONCE && snp_log[0].targets == bit_of(3),
+        "SnpOnce");
+  check(send_log.size() == 1 && send_log[0].resp.state == CS_I, "CompData I from the buffer");
+  check(wr_log.size() == 1 && wr_log[0].full, "dirty data written");
+  check(dec_log.size() == 1 && dec_log[0].action == DEC_CANCEL, "speculative read cancelled");
+  check(sf_presence[l] == bit_of(3) && sf_uniq[l], "ReadOnce changed the filter");
+endtask
+
+task automatic t_damaged();
+  kh_line_t l;
+  begin_test("damaged_set_read");
+  l = line_of(23);
+  sf_damaged[l] = 1'b1;
+  issue(8, REQ_READ_SHARED, 1, l);
+  end_test("damaged_set_read");
+  check(snp_log.size() == 1 && snp_log[0].op == SNP_CLEAN_INVALID &&
+        snp_log[0].targets == ~bit_of(1), "SnpCleanInvalid to every other RN-F");
+  check(buf_log.size() == 1, "no buffer for a damaged-set snoop");
+  check(dec_log.size() == 1 && dec_log[0].action == DEC_CONFIRM && dec_log[0].state == CS_UC,
+        "damaged miss without data confirmed UC");
+endtask
+
+task automatic t_spec_drop();
+  kh_line_t l;
+  begin_test("speculative_read_dropped");
+  l = line_of(24);
+  mem_drop[l] = 1;
+  issue(9, REQ_READ_SHARED, 1, l);
+  end_test("speculative_read_dropped");
+  check(rd_log.size() == 2 && rd_log[0].mode == RD_SPEC && rd_log[1].mode == RD_DMT &&
+        rd_log[1].state == CS_UC, "no fresh decided read after the drop");
+endtask
+
+task automatic t_replay();
+  kh_line_t l;
+  begin_test("lookup_replay");
+  l = line_of(25);
+  sf_replay[l] = 2;
+  issue(10, REQ_READ_SHARED, 2, l);
+  end_test("lookup_replay");
+  check(lkup_log.size() == 3, "replayed lookup not re-sent twice");
+  check(dec_log.size() == 1 && dec_log[0].state == CS_UC, "replayed read not confirmed");
+endtask
+
+// -----------------------------------------------------------------------------
+// Dataless requests
+// -----------------------------------------------------------------------------
+
+task automatic t_clean_unique(input bit u_other);
+  kh_line_t l;
+  int       c;
+  string    name;
+  name = $sformatf("clean_unique_u_other%0d", u_other);
+  begin_test(name);
+  l = line_of(26);
+  if (u_other) begin
+    sf_presence[l] = bit_of(5);
+    sf_uniq[l]     = 1'b1;
+    snp_got[l]     = 1'b1;
+    snp_dirty[l]   = 1'b1;
+  end else begin
+    sf_presence[l] = bit_of(1) | bit_of(2);
+  end
+  issue(11, REQ_CLEAN_UNIQUE, 1, l, 1'b1, 1);
+  end_test(name);
+  check(lkup_log.size() == 1 && lkup_log[0].op == SF_OP_MAKE_UNIQUE, {name, ": lookup op"});
+  check(snp_log.size() == 1 && snp_log[0].op == SNP_CLEAN_INVALID &&
+        snp_log[0].targets == (u_other ? bit_of(5) : bit_of(2)), {name, ": snoop"});
+  check(buf_log.size() == (u_other ? 1 : 0), {name, ": buffer"});
+  check(wr_log.size() == (u_other ? 1 : 0), {name, ": dirty data write"});
+  c = find_rsp(11, RSP_COMP);
+  check(c >= 0 && rsp_log[c].flit.resp.state == CS_UC, {name, ": Comp UC"});
+  if (u_other && c >= 0 && wr_log.size() == 1)
+    check(rsp_log[c].cyc >= wr_log[0].cyc + WR_LAT, {name, ": Comp before the write Comp"});
+  check(ack_log.size() == 1, {name, ": CompAck"});
+endtask
+
+task automatic t_make_unique();
+  int c;
+  begin_test("make_unique");
+  sf_presence[line_of(27)] = bit_of(0) | bit_of(3);
+  issue(12, REQ_MAKE_UNIQUE, 0, line_of(27), 1'b1, 1);
+  end_test("make_unique");
+  check(snp_log.size() == 1 && snp_log[0].op == SNP_MAKE_INVALID && snp_log[0].targets == bit_of(3),
+        "SnpMakeInvalid");
+  c = find_rsp(12, RSP_COMP);
+  check(c >= 0 && rsp_log[c].flit.resp.state == CS_UC, "Comp UC");
+  check(buf_log.size() == 0, "buffer for SnpMakeInvalid");
+endtask
+
+task automatic t_evict();
+  int c;
+  begin_test("evict");
+  sf_presence[line_of(28)] = bit_of(4);
+  sf_uniq[line_of(28)]     = 1'b1;
+  issue(13, REQ_EVICT, 4, line_of(28), 1'b0, 1);
+  end_test("evict");
+  check(lkup_log.size() == 1 && lkup_log[0].op == SF_OP_CLEAR_OWN, "Evict lookup op");
+  c = find_rsp(13, RSP_COMP);
+  check(c >= 0 && rsp_log[c].flit.resp.state == CS_I && rsp_log[c].flit.dbid ==
+        kh_txn_id_t'(txns[13].ctx), "Comp I");
+  check(sf_presence[line_of(28)] == '0, "own bit not cleared");
+endtask
+
+task automatic t_maintenance(input kh_req_op_e op, input kh_snp_op_e want, input bit dirty);
+  kh_line_t l;
+  int       c;
+  string    name;
+  name = $sformatf("%s_dirty%0d", op.name(), dirty);
+  begin_test(name);
+  l = line_of(29);
+  sf_presence[l] = bit_of(2);
+  sf_uniq[l]     = 1'b1;
+  snp_got[l]     = dirty;
+  snp_dirty[l]   = dirty;
+  issue(14, op, 9, l, 1'b0);
+  end_test(name);
+  check(snp_log.size() == 1 && snp_log[0].op == want && snp_log[0].targets == bit_of(2),
+        {name, ": snoop"});
+  check(wr_log.size() == ((dirty && op != REQ_MAKE_INVALID) ? 1 : 0), {name, ": write"});
+  c = find_rsp(14, RSP_COMP);
+  check(c >= 0 && rsp_log[c].flit.resp.state == CS_I, {name, ": Comp I"});
+endtask
+
+// -----------------------------------------------------------------------------
+// Writes
+// -----------------------------------------------------------------------------
+
+task automatic t_copy_back(input kh_req_op_e op, input kh_cstate_e state, input bit pd,
+                           input bit want_write);
+  kh_line_t l;
+  int       c;
+  string    name;
+  name = $sformatf("%s_%s_pd%0d", op.name(), state.name(), pd);
+  begin_test(name);
+  l = line_of(30);
+  sf_presence[l] = bit_of(2);
+  sf_uniq[l]     = 1'b1;
+  cb_resp[l]     = '{pass_dirty: pd, state: state};
+  issue(15, op, 2, l, 1'b0, 1);
+  end_test(name);
+  check(lkup_log.size() == 1 && lkup_log[0].op ==
+        ((op == REQ_WRITE_BACK_FULL) ? SF_OP_CLEAR_OWN : SF_OP_KEEP), {name, ": lookup op"});
+  c = find_rsp(15, RSP_COMP_DBID_RESP);
+  check(c >= 0 && int'(rsp_log[c].flit.dbid) == txns[15].ctx, {name, ": CompDBIDResp"});
+  check(find_rsp(15, RSP_COMP) < 0 && find_rsp(15, RSP_DBID_RESP) < 0, {name, ": extra response"});
+  check(buf_log.size() == 1 && buf_log[0].reserve, {name, ": reserve buffer"});
+  check(wr_log.size() == (want_write ? 1 : 0), {name, ": memory write"});
+  if (want_write) check(wr_log.size() == 1 && wr_log[0].full, {name, ": full write"});
+endtask
+
+task automatic t_write_no_snp(input bit full, input kh_resp_err_e sn_err);
+  kh_line_t l;
+  int       d;
+  int       c;
+  string    name;
+  name = $sformatf("write_no_snp_full%0d_err%0d", full, sn_err);
+  begin_test(name);
+  l = line_of(31);
+  mem_wr_err[l] = sn_err;
+  issue(16, full ? REQ_WRITE_NO_SNP_FULL : REQ_WRITE_NO_SNP_PTL, 10, l, 1'b0);
+  end_test(name);
+  check(lkup_log.size() == 0, {name, ": looked up"});
+  d = find_rsp(16, RSP_DBID_RESP);
+  c = find_rsp(16, RSP_COMP);
+  check(d >= 0 && c > d, {name, ": DBIDResp then Comp"});
+  check(wr_log.size() == 1 && wr_log[0].full == full, {name, ": write size"});
+  if (c >= 0 && wr_log.size() == 1) begin
+    check(rsp_log[c].cyc >= wr_log[0].cyc + WR_LAT, {name, ": Comp before the SN-F Comp"});
+    check(rsp_log[c].flit.resp_err == sn_err, {name, ": SN-F error not passed on"});
+  end
+endtask
+
+task automatic t_write_unique(input bit full, input bit dirty);
+  kh_line_t l;
+  int       c;
+  string    name;
+  name = $sformatf("write_unique_full%0d_dirty%0d", full, dirty);
+  begin_test(name);
+  l = line_of(32);
+  if (dirty) begin
+    sf_presence[l] = bit_of(3);
+    sf_uniq[l]     = 1'b1;
+  end else begin
+    sf_presence[l] = bit_of(3) | bit_of(4);
+  end
+  snp_got[l]   = dirty && !full;
+  snp_dirty[l] = dirty && !full;
+  issue(17, full ? REQ_WRITE_UNIQUE_FULL : REQ_WRITE_UNIQUE_PTL, 8, l, 1'b0);
+  end_test(name);
+  check(lkup_log.size() == 1 && lkup_log[0].op == SF_OP_INVALIDATE, {name, ": lookup op"});
+  check(snp_log.size() == 1 && snp_log[0].op == (full ? SNP_MAKE_INVALID : SNP_CLEAN_INVALID) &&
+        snp_log[0].targets == sf_presence_before(dirty), {name, ": snoop"});
+  check(find_rsp(17, RSP_DBID_RESP) >= 0, {name, ": DBIDResp"});
+  c = find_rsp(17, RSP_COMP);
+  check(c > find_rsp(17, RSP_DBID_RESP), {name, ": Comp after DBIDResp"});
+  check(wr_log.size() == 1 && wr_log[0].full == (full || dirty), {name, ": write size"});
+  if (c >= 0 && wr_log.size() == 1)
+    check(rsp_log[c].cyc >= wr_log[0].cyc + WR_LAT, {name, ": Comp before the SN-F Comp"});
+  check(sf_presence[l] == '0, {name, ": filter not invalid"});
+endtask
+
+function automatic kh_rnf_vec_t sf_presence_before(input bit dirty);
+  return dirty ? bit_of(3) : (bit_of(3) | bit_of(4));
+endfunction
+
+// -----------------------------------------------------------------------------
+// Completion acknowledgement
+// -----------------------------------------------------------------------------
+
+task automatic t_no_comp_ack();
+  begin_test("missing_comp_ack");
+  issue(18, REQ_READ_SHARED, 5, line_of(33), 1'b0);
+  end_test("missing_comp_ack");
+  check(err_log.size() == 1 && err_log[0].evt.kind == EVT_ERR_NO_COMP_ACK &&
+        int'(err_log[0].evt.port) == 5, "EVT_ERR_NO_COMP_ACK not logged");
+  check(ack_log.size() == 0, "CompAck sent");
+endtask
+
+task automatic t_comp_ack_wait();
+  begin_test("comp_ack_wait");
+  hold_ack[19] = 1'b1;
+  issue(19, REQ_READ_UNIQUE, 3, line_of(34));
+  repeat (40) @(posedge i_clk);
+  check(txns[19].completions == 1, "read not completed");
+  check(free_cnt == (TRK_W + 1)'(NUM_TRK - 1), "entry released before CompAck");
+  send_ack(19);
+  end_test("comp_ack_wait");
+endtask
+
+// -----------------------------------------------------------------------------
+// Same-line ordering
+// -----------------------------------------------------------------------------
+
+task automatic t_collision_order();
+  kh_line_t l;
+  int       ca;
+  int       cb;
+  int       cc;
+  begin_test("collision_order");
+  l = line_of(35);
+  hold_ack[20] = 1'b1;
+  issue_pair(20, REQ_READ_SHARED, 1, l, 21, REQ_CLEAN_UNIQUE, 2, l);
+  issue(22, REQ_READ_UNIQUE, 3, l);
+  repeat (30) @(posedge i_clk);
+  check(lkup_log.size() == 1, "waiters looked up while the owner holds the line");
+  send_ack(20);
+  end_test("collision_order");
+  ca = ctx_of(20);
+  cb = ctx_of(21);
+  cc = ctx_of(22);
+  check(lkup_log.size() == 3 && lkup_log[0].ctx == ca && lkup_log[1].ctx == cb &&
+        lkup_log[2].ctx == cc, "lookups out of arrival order");
+  check(rd_log.size() >= 2 && rd_log[0].ctx == ca && rd_log[1].ctx == cc,
+        "waiting read issued its speculative read early");
+  check(ack_log.size() == 3 && lkup_log.size() == 3 && lkup_log[1].cyc > ack_log[0].cyc &&
+        lkup_log[2].cyc > ack_log[1].cyc, "line handed on before CompAck");
+endtask
+
+// -----------------------------------------------------------------------------
+// Victims
+// -----------------------------------------------------------------------------
+
+task automatic t_victim_owner();
+  kh_line_t l;
+  begin_test("victim_as_owner");
+  l = line_of(36);
+  snp_got[l]   = 1'b1;
+  snp_dirty[l] = 1'b1;
+  inject_victim(3, l, bit_of(2), 1'b1);
+  check(vb_busy[3], "back-invalidation not started");
+  end_test("victim_as_owner");
+  check(snp_log.size() == 1 && snp_log[0].ctx == NUM_TRK + 3 && snp_log[0].op == SNP_CLEAN_INVALID
+        && snp_log[0].targets == bit_of(2) && snp_log[0].line == l, "back-invalidation snoop");
+  check(buf_log.size() == 1 && buf_log[0].reserve && buf_log[0].ctx == NUM_TRK + 3,
+        "victim buffer");
+  check(wr_log.size() == 1 && wr_log[0].ctx == NUM_TRK + 3 && wr_log[0].full, "victim write");
+  check(vb_log.size() == 1 && vb_log[0].vb == 3 && wr_log.size() == 1 &&
+        vb_log[0].cyc > wr_log[0].cyc + WR_LAT, "victim freed before its write Comp");
+endtask
+
+task automatic t_victim_behind_owner();
+  kh_line_t l;
+  int       vs;
+  begin_test("victim_behind_owner");
+  l = line_of(37);
+  hold_ack[23] = 1'b1;
+  issue(23, REQ_READ_SHARED, 1, l);
+  issue(24, REQ_READ_SHARED, 2, l);
+  repeat (20) @(posedge i_clk);
+  inject_victim(5, l, bit_of(1), 1'b1);
+  repeat (20) @(posedge i_clk);
+  check(snp_log.size() == 0 && !vb_busy[5], "victim started while the owner holds the line");
+  send_ack(23);
+  end_test("victim_behind_owner");
+  vs = -1;
+  foreach (snp_log[i]) if (snp_log[i].ctx == NUM_TRK + 5) vs = i;
+  check(vs >= 0, "victim never back-invalidated");
+  check(lkup_log.size() == 2 && vb_log.size() == 1 && lkup_log[1].cyc > vb_log[0].cyc - 1,
+        "waiter looked up before the victim handed the line on");
+  check(vs >= 0 && snp_log[vs].cyc > ack_log[0].cyc, "victim snoop before the owner released");
+endtask
+
+task automatic t_take_back(input bit swap, input bit swap_owner);
+  kh_line_t l;
+  kh_line_t l2;
+  string    name;
+  int       vs;
+  name = $sformatf("take_back_swap%0d_owner%0d", swap, swap_owner);
+  begin_test(name);
+  l  = line_of(40);
+  l2 = line_of(44);
+  cb_resp[l]   = '{pass_dirty: 1'b1, state: CS_UD};
+  snp_got[l2]   = 1'b1;
+  snp_dirty[l2] = 1'b1;
+  if (swap_owner) begin
+    hold_ack[27] = 1'b1;
+    issue(27, REQ_READ_SHARED, 5, l2);
+    repeat (20) @(posedge i_clk);
+  end
+  sf_hold = 1'b1;
+  issue(25, REQ_WRITE_BACK_FULL, 1, l, 1'b0, 1);
+  issue(26, REQ_READ_SHARED, 2, l);
+  inject_victim(7, l, bit_of(1), 1'b1);
+  sf_take[l] = 7;
+  if (swap) begin
+    sf_swap_valid[l] = 1'b1;
+    sf_swap[l]       = '{vb: VB_W'(7), line: l2, presence: bit_of(4), uniq: 1'b1};
+  end
+  repeat (5) @(posedge i_clk);
+  sf_hold = 1'b0;
+  repeat (30) @(posedge i_clk);
+  if (swap_owner) begin
+    check(!vb_busy[7], "swapped victim started ahead of the owner of its line");
+    send_ack(27);
+  end
+  end_test(name);
+  vs = -1;
+  foreach (snp_log[i]) if (snp_log[i].ctx == NUM_TRK + 7) vs = i;
+  if (!swap) begin
+    check(vs < 0 && vb_log.size() == 0, {name, ": taken-back victim still ran"});
+  end else begin
+    check(vs >= 0 && snp_log[vs].line == l2 && snp_log[vs].targets == bit_of(4),
+          {name, ": swapped victim not back-invalidated on its new line"});
+    check(vb_log.size() == 1 && vb_log[0].vb == 7, {name, ": swapped victim not freed"});
+    if (swap_owner && vs >= 0)
+      check(snp_log[vs].cyc > ack_log[0].cyc, {name, ": victim ran before the owner released"});
+  end
+  check(lkup_log.size() == (swap_owner ? 3 : 2), {name, ": lookups"});
+  foreach (wr_log[i]) if (wr_log[i].line == l) check(wr_log[i].ctx == ctx_of(25),
+        {name, ": line written by the victim"});
+endtask
+
+// -----------------------------------------------------------------------------
+// Random traffic
+// -----------------------------------------------------------------------------
+
+task automatic t_random(input int count, input int pct);
+  kh_req_op_e rnf_ops [$] = '{REQ_READ_ONCE, REQ_READ_CLEAN, REQ_READ_SHARED,
+                              REQ_READ_NOT_SHARED_DIRTY, REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE,
+                              REQ_MAKE_UNIQUE, REQ_EVICT, REQ_WRITE_BACK_FULL,
+                              REQ_WRITE_CLEAN_FULL, REQ_WRITE_UNIQUE_PTL, REQ_CLEAN_SHARED};
+  kh_req_op_e rni_ops [$] = '{REQ_READ_NO_SNP, REQ_READ_ONCE, REQ_WRITE_NO_SNP_FULL,
+                              REQ_WRITE_NO_SNP_PTL, REQ_WRITE_UNIQUE_FULL,
+                              REQ_WRITE_UNIQUE_PTL, REQ_CLEAN_INVALID, REQ_MAKE_INVALID};
+  string name;
+  int    issued;
+  int    victims;
+  name = $sformatf("random_%0d_ready%0d", count, pct);
+  begin_test(name);
+  ready_pct = pct;
+  buf_limit = 6;
+  issued    = 0;
+  victims   = 0;
+  while (issued < count) begin
+    kh_alloc_t a [2];
+    bit        v [2];
+    v[0] = 1'b0;
+    v[1] = 1'b0;
+    if (int'(free_cnt) >= 4) begin
+      for (int k = 0; k < 2; k++) begin
+        if (issued < count && ($urandom % 100) < 40) begin
+          int         port;
+          kh_req_op_e op;
+          kh_line_t   l;
+          port = $urandom % NUM_RN;
+          op   = (port < NUM_RNF) ? rnf_ops[$urandom % rnf_ops.size()] :
+                                    rni_ops[$urandom % rni_ops.size()];
+          if (kh_is_lane1(op) != (k == 1)) continue;
+          l = line_of(64 + ($urandom % 6));
+          note_txn(issued + 1, op, port, l, port < NUM_RNF);
+          a[k] = make_req(issued + 1, op, port, l, port < NUM_RNF);
+          v[k] = 1'b1;
+          if (($urandom % 4) == 0) begin
+            snp_got[l]   = 1'b1;
+            snp_dirty[l] = $urandom % 2;
+          end else begin
+            snp_got[l]   = 1'b0;
+            snp_dirty[l] = 1'b0;
+          end
+          cb_resp[l] = '{pass_dirty: $urandom % 2, state: kh_cstate_e'($urandom % 4)};
+          if (($urandom % 20) == 0) sf_replay[l] = 1;
+          if (($urandom % 20) == 0) mem_drop[l] = 1;
+          issued++;
+        end
+      end
+    end
+    alloc[0]    <= a[0];
+    alloc[1]    <= a[1];
+    alloc_valid <= {v[1], v[0]};
+    if (($urandom % 40) == 0 && vb_busy == '0 && victims < NUM_VB) begin
+      ev_t ev;
+      ev = '{default: 0};
+      ev.kind            = EV_VICTIM;
+      ev.due             = cycle + 1;
+      ev.victim.vb       = VB_W'(victims);
+      ev.victim.line     = line_of(64 + ($urandom % 6));
+      ev.victim.presence = kh_rnf_vec_t'($urandom);
+      ev.victim.uniq     = $urandom % 2;
+      schedule(ev);
+      victims++;
+    end
+    @(posedge i_clk);
+    alloc_valid <= '0;
+  end
+  end_test(name);
+  check(vb_log.size() == victims, {name, ": victims not all freed"});
+endtask
+
+// -----------------------------------------------------------------------------
+// Test list
+// -----------------------------------------------------------------------------
+
+task automatic run_all();
+  t_read_no_snp();
+  t_read_once_miss();
+  t_read_shared("read_shared_miss", REQ_READ_SHARED, '0, 1'b0, CS_UC);
+  t_read_shared("read_clean_s", REQ_READ_CLEAN, bit_of(0) | bit_of(2), 1'b0, CS_SC);
+  t_read_shared("read_shared_u_own", REQ_READ_SHARED, bit_of(1), 1'b1, CS_UC);
+  t_read_shared_u_other(1'b1, 1'b1);
+  t_read_shared_u_other(1'b1, 1'b0);
+  t_read_shared_u_other(1'b0, 1'b0);
+  t_read_unique_s();
+  t_read_unique_u(1'b1);
+  t_read_unique_u(1'b0);
+  t_read_once_u_other();
+  t_damaged();
+  t_spec_drop();
+  t_replay();
+  t_clean_unique(1'b0);
+  t_clean_unique(1'b1);
+  t_make_unique();
+  t_evict();
+  t_maintenance(REQ_CLEAN_SHARED, SNP_CLEAN_SHARED, 1'b1);
+  t_maintenance(REQ_CLEAN_INVALID, SNP_CLEAN_INVALID, 1'b1);
+  t_maintenance(REQ_CLEAN_INVALID, SNP_CLEAN_INVALID, 1'b0);
+  t_maintenance(REQ_MAKE_INVALID, SNP_MAKE_INVALID, 1'b0);
+  t_copy_back(REQ_WRITE_BACK_FULL, CS_UD, 1'b1, 1'b1);
+  t_copy_back(REQ_WRITE_BACK_FULL, CS_UC, 1'b0, 1'b0);
+  t_copy_back(REQ_WRITE_BACK_FULL, CS_I, 1'b0, 1'b0);
+  t_copy_back(REQ_WRITE_CLEAN_FULL, CS_UC, 1'b1, 1'b1);
+  t_write_no_snp(1'b1, ERR_OK);
+  t_write_no_snp(1'b0, ERR_NDERR);
+  t_write_unique(1'b0, 1'b1);
+  t_write_unique(1'b0, 1'b0);
+  t_write_unique(1'b1, 1'b1);
+  t_no_comp_ack();
+  t_comp_ack_wait();
+  t_collision_order();
+  t_victim_owner();
+  t_victim_behind_owner();
+  t_take_back(1'b0, 1'b0);
+  t_take_back(1'b1, 1'b0);
+  t_take_back(1'b1, 1'b1);
+  t_random(250, 100);
+  t_random(250, 60);
+endtask

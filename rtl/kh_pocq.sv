@@ -1,0 +1,813 @@
+// =============================================================================
+// kh_pocq.sv  Point-of-coherence tracker
+// =============================================================================
+
+module kh_pocq
+  import kh_pkg::*;
+  import kh_pocq_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input  logic      [    1:0] i_alloc_valid,
+    input  kh_alloc_t [    1:0] i_alloc,
+    output logic      [TRK_W:0] o_free_cnt,
+    output logic      [TRK_W:0] o_low_cnt,
+
+    output logic          [SF_BANKS-1:0] o_sf_lkup_valid,
+    output kh_sf_lkup_t   [SF_BANKS-1:0] o_sf_lkup,
+    input  logic          [SF_BANKS-1:0] i_sf_lkup_ready,
+    input  logic          [SF_BANKS-1:0] i_sf_res_valid,
+    input  kh_sf_res_t    [SF_BANKS-1:0] i_sf_res,
+    input  logic                         i_sf_victim_valid,
+    input  kh_sf_victim_t                i_sf_victim,
+    output logic          [  NUM_VB-1:0] o_vb_busy,
+    output logic                         o_vb_free_valid,
+    output logic          [    VB_W-1:0] o_vb_free,
+
+    output logic                      o_mem_rd_valid,
+    output kh_mem_rd_t                o_mem_rd,
+    input  logic                      i_mem_rd_ready,
+    output logic                      o_mem_dec_valid,
+    output kh_mem_dec_t               o_mem_dec,
+    output logic                      o_mem_wr_valid,
+    output kh_mem_wr_t                o_mem_wr,
+    input  logic                      i_mem_wr_ready,
+    input  logic        [NUM_SNF-1:0] i_mem_rd_evt_valid,
+    input  kh_mem_evt_t [NUM_SNF-1:0] i_mem_rd_evt,
+    input  logic        [NUM_SNF-1:0] i_mem_wr_evt_valid,
+    input  kh_mem_evt_t [NUM_SNF-1:0] i_mem_wr_evt,
+
+    output logic         o_snp_req_valid,
+    output kh_snp_req_t  o_snp_req,
+    input  logic         i_snp_req_ready,
+    input  logic         i_snp_done_valid,
+    input  kh_snp_done_t i_snp_done,
+
+    output logic          o_buf_alloc_valid,
+    output kh_buf_alloc_t o_buf_alloc,
+    input  logic          i_buf_alloc_gnt,
+    output logic          o_buf_free_valid,
+    output kh_ctx_t       o_buf_free_ctx,
+    output logic          o_buf_send_valid,
+    output kh_buf_send_t  o_buf_send,
+    input  logic          i_buf_send_ready,
+    input  logic          i_dat_evt_valid,
+    input  kh_dat_evt_t   i_dat_evt,
+    input  logic          i_sent_evt_valid,
+    input  kh_sent_evt_t  i_sent_evt,
+
+    output logic         [NUM_RN-1:0] o_rsp_valid,
+    output kh_rsp_flit_t [NUM_RN-1:0] o_rsp_flit,
+    input  logic         [NUM_RN-1:0] i_rsp_ready,
+    input  logic         [NUM_RN-1:0] i_rsp_valid,
+    input  kh_rsp_flit_t [NUM_RN-1:0] i_rsp_flit,
+
+    output logic               o_busy,
+    output logic [NUM_TRK-1:0] o_entry_cg_en,
+
+    output logic        o_err_valid,
+    output kh_err_evt_t o_err
+);
+
+  localparam int REPLAY_TICK_W = 3;
+
+  // ---------------------------------------------------------------------------
+  // Free list
+  // ---------------------------------------------------------------------------
+
+  logic      [NUM_TRK-1:0] free_r;
+  logic      [NUM_TRK-1:0] free_nxt;
+  logic      [  TRK_W-1:0] first_free_r;
+  logic      [  TRK_W-1:0] last_free_r;
+  logic      [  TRK_W-1:0] first_free_nxt;
+  logic      [  TRK_W-1:0] last_free_nxt;
+  logic      [    TRK_W:0] free_cnt_r;
+  logic      [    TRK_W:0] low_cnt_r;
+  logic      [    TRK_W:0] free_cnt_nxt;
+  logic      [    TRK_W:0] low_cnt_nxt;
+  logic      [NUM_TRK-1:0] entry_alloc;
+  logic      [NUM_TRK-1:0] entry_release;
+  logic      [NUM_TRK-1:0] entry_valid;
+  logic      [NUM_TRK-1:0] entry_high;
+  logic      [NUM_TRK-1:0] entry_high_nxt;
+  kh_ctx_t   [        1:0] alloc_ctx;
+  kh_line_t  [        1:0] alloc_line;
+  kh_alloc_t               entry_alloc_data[NUM_TRK];
+
+  // Lane 0 takes the lowest free entry and lane 1 the highest, so two
+  // allocations in one cycle never collide while two entries are free
+  assign alloc_ctx[0]  = kh_ctx_t'(first_free_r);
+  assign alloc_ctx[1]  = kh_ctx_t'(last_free_r);
+  assign alloc_line[0] = i_alloc[0].req.addr[PA_W-1:LINE_OFS_W];
+  assign alloc_line[1] = i_alloc[1].req.addr[PA_W-1:LINE_OFS_W];
+
+  always_comb begin
+    for (int i = 0; i < NUM_TRK; i++) begin
+      entry_alloc[i]      = 1'b0;
+      entry_alloc_data[i] = i_alloc[0];
+      if (i_alloc_valid[0] && first_free_r == TRK_W'(i)) entry_alloc[i] = 1'b1;
+      if (i_alloc_valid[1] && last_free_r == TRK_W'(i)) begin
+        entry_alloc[i]      = 1'b1;
+        entry_alloc_data[i] = i_alloc[1];
+      end
+    end
+  end
+
+  always_comb begin
+    free_nxt       = (free_r & ~entry_alloc) | entry_release;
+    entry_high_nxt = entry_high;
+    for (int i = 0; i < NUM_TRK; i++) begin
+      if (entry_alloc[i]) entry_high_nxt[i] = entry_alloc_data[i].high;
+    end
+    first_free_nxt = '0;
+    last_free_nxt  = '0;
+    free_cnt_nxt   = '0;
+    low_cnt_nxt    = '0;
+    for (int i = NUM_TRK - 1; i >= 0; i--) begin
+      if (free_nxt[i]) first_free_nxt = TRK_W'(i);
+    end
+    for (int i = 0; i < NUM_TRK; i++) begin
+      if (free_nxt[i]) last_free_nxt = TRK_W'(i);
+      free_cnt_nxt = free_cnt_nxt + (TRK_W + 1)'(free_nxt[i]);
+      low_cnt_nxt  = low_cnt_nxt + (TRK_W + 1)'(!free_nxt[i] && !entry_high_nxt[i]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      free_r       <= '1;
+      first_free_r <= '0;
+      last_free_r  <= TRK_W'(NUM_TRK - 1);
+      free_cnt_r   <= (TRK_W + 1)'(NUM_TRK);
+      low_cnt_r    <= '0;
+    end else begin
+      free_r       <= free_nxt;
+      first_free_r <= first_free_nxt;
+      last_free_r  <= last_free_nxt;
+      free_cnt_r   <= free_cnt_nxt;
+      low_cnt_r    <= low_cnt_nxt;
+    end
+  end
+
+  assign o_free_cnt = free_cnt_r;
+  assign o_low_cnt  = low_cnt_r;
+
+  // ---------------------------------------------------------------------------
+  // Hazard CAM
+  // ---------------------------------------------------------------------------
+
+  logic     [ NUM_CTX-1:0] ctx_valid;
+  logic     [ NUM_CTX-1:0] ctx_active;
+  kh_line_t [ NUM_CTX-1:0] ctx_line;
+  logic     [ NUM_CTX-1:0] ctx_release;
+  logic     [  NUM_VB-1:0] victim_release;
+  logic     [SF_BANKS-1:0] take_valid;
+  kh_ctx_t  [SF_BANKS-1:0] take_owner;
+  kh_ctx_t  [SF_BANKS-1:0] take_victim;
+  kh_ctx_t                 victim_ctx;
+
+  assign victim_ctx  = kh_ctx_t'(NUM_TRK) + kh_ctx_t'(i_sf_victim.vb);
+  assign ctx_release = {victim_release, entry_release};
+
+  always_comb begin
+    for (int b = 0; b < SF_BANKS; b++) begin
+      take_valid[b]  = i_sf_res_valid[b] && i_sf_res[b].took_back && !i_sf_res[b].replay;
+      take_owner[b]  = i_sf_res[b].ctx;
+      take_victim[b] = kh_ctx_t'(NUM_TRK) + kh_ctx_t'(i_sf_res[b].took_back_vb);
+    end
+  end
+
+  kh_pocq_cam u_cam (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_alloc_valid (i_alloc_valid),
+      .i_alloc_ctx   (alloc_ctx),
+      .i_alloc_line  (alloc_line),
+      .i_victim_valid(i_sf_victim_valid),
+      .i_victim_ctx  (victim_ctx),
+      .i_victim_line (i_sf_victim.line),
+      .i_take_valid  (take_valid),
+      .i_take_owner  (take_owner),
+      .i_take_victim (take_victim),
+      .i_release     (ctx_release),
+      .o_valid       (ctx_valid),
+      .o_active      (ctx_active),
+      .o_line        (ctx_line)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Event decode
+  // ---------------------------------------------------------------------------
+
+  logic        [NUM_TRK-1:0] res_hit;
+  kh_sf_res_t                res_sel        [NUM_TRK];
+  logic        [NUM_TRK-1:0] rd_evt_hit;
+  kh_mem_evt_t               rd_evt_sel     [NUM_TRK];
+  logic        [NUM_CTX-1:0] wr_evt_hit;
+  kh_mem_evt_t               wr_evt_sel     [NUM_CTX];
+  logic        [NUM_CTX-1:0] snp_done_hit;
+  logic        [NUM_TRK-1:0] dat_evt_hit;
+  logic        [NUM_CTX-1:0] sent_evt_hit;
+  logic        [NUM_TRK-1:0] comp_ack_hit;
+  logic        [NUM_TRK-1:0] entry_ack_wait;
+  logic        [ NUM_RN-1:0] comp_ack_stray;
+
+  always_comb begin
+    for (int i = 0; i < NUM_TRK; i++) begin
+      res_hit[i]    = 1'b0;
+      res_sel[i]    = i_sf_res[0];
+      rd_evt_hit[i] = 1'b0;
+      rd_evt_sel[i] = i_mem_rd_evt[0];
+      for (int b = 0; b < SF_BANKS; b++) begin
+        if (i_sf_res_valid[b] && i_sf_res[b].ctx == kh_ctx_t'(i)) begin
+          res_hit[i] = 1'b1;
+          res_sel[i] = i_sf_res[b];
+        end
+      end
+      for (int s = 0; s < NUM_SNF; s++) begin
+        if (i_mem_rd_evt_valid[s] && i_mem_rd_evt[s].ctx == kh_ctx_t'(i)) begin
+          rd_evt_hit[i] = 1'b1;
+          rd_evt_sel[i] = i_mem_rd_evt[s];
+        end
+      end
+      dat_evt_hit[i] = i_dat_evt_valid && i_dat_evt.ctx == kh_ctx_t'(i);
+    end
+
+    for (int c = 0; c < NUM_CTX; c++) begin
+      wr_evt_hit[c] = 1'b0;
+      wr_evt_sel[c] = i_mem_wr_evt[0];
+      for (int s = 0; s < NUM_SNF; s++) begin
+        if (i_mem_wr_evt_valid[s] && i_mem_wr_evt[s].ctx == kh_ctx_t'(c)) begin
+          wr_evt_hit[c] = 1'b1;
+          wr_evt_sel[c] = i_mem_wr_evt[s];
+        end
+      end
+      snp_done_hit[c] = i_snp_done_valid && i_snp_done.ctx == kh_ctx_t'(c);
+      sent_evt_hit[c] = i_sent_evt_valid && i_sent_evt.ctx == kh_ctx_t'(c);
+    end
+  end
+
+  // CompAck carries the DBID, which is the entry index
+  always_comb begin
+    comp_ack_hit   = '0;
+    comp_ack_stray = '0;
+    for (int p = 0; p < NUM_RN; p++) begin
+      if (i_rsp_valid[p] && i_rsp_flit[p].opcode == RSP_COMP_ACK) begin
+        comp_ack_stray[p] = 1'b1;
+        for (int i = 0; i < NUM_TRK; i++) begin
+          if (i_rsp_flit[p].txn_id == kh_txn_id_t'(i) && entry_ack_wait[i]) begin
+            comp_ack_hit[i]   = 1'b1;
+            comp_ack_stray[p] = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // Replayed lookups go again when a victim entry frees, or after a few
+  // cycles in case the free was seen before the replay arrived
+  logic [      NUM_TRK-1:0] entry_replay_wait;
+  logic [REPLAY_TICK_W-1:0] replay_tick_r;
+  logic                     replay_wake;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      replay_tick_r <= '0;
+    end else if (entry_replay_wait != '0) begin
+      replay_tick_r <= replay_tick_r + 1'b1;
+    end
+  end
+
+  assign replay_wake = o_vb_free_valid || (replay_tick_r == '1);
+
+  // ---------------------------------------------------------------------------
+  // Context requests
+  // ---------------------------------------------------------------------------
+
+  logic          [NUM_TRK-1:0] lkup_req;
+  kh_sf_lkup_t                 lkup_pay           [NUM_TRK];
+  logic          [NUM_TRK-1:0] lkup_gnt;
+  logic          [NUM_TRK-1:0] rd_req;
+  kh_mem_rd_t                  rd_pay             [NUM_TRK];
+  logic          [NUM_TRK-1:0] rd_gnt;
+  logic          [NUM_TRK-1:0] dec_req;
+  kh_mem_dec_t                 dec_pay            [NUM_TRK];
+  logic          [NUM_TRK-1:0] dec_gnt;
+  logic          [NUM_TRK-1:0] send_req;
+  kh_buf_send_t                send_pay           [NUM_TRK];
+  logic          [NUM_TRK-1:0] send_gnt;
+  logic          [NUM_TRK-1:0] rsp_req;
+  logic          [   RN_W-1:0] rsp_port           [NUM_TRK];
+  kh_rsp_flit_t                rsp_pay            [NUM_TRK];
+  logic          [NUM_TRK-1:0] rsp_gnt;
+
+  logic          [NUM_CTX-1:0] wr_req;
+  kh_mem_wr_t                  wr_pay             [NUM_CTX];
+  logic          [NUM_CTX-1:0] wr_gnt;
+  logic          [NUM_CTX-1:0] snp_req;
+  kh_snp_req_t                 snp_pay            [NUM_CTX];
+  logic          [NUM_CTX-1:0] snp_gnt;
+  logic          [NUM_CTX-1:0] buf_req;
+  kh_buf_alloc_t               buf_pay            [NUM_CTX];
+  logic          [NUM_CTX-1:0] buf_gnt;
+  logic          [NUM_CTX-1:0] free_req;
+  logic          [NUM_CTX-1:0] free_gnt;
+  logic          [NUM_CTX-1:0] err_req;
+  kh_err_evt_t                 err_pay            [NUM_CTX];
+  logic          [NUM_CTX-1:0] err_gnt;
+
+  logic          [ NUM_VB-1:0] victim_release_req;
+
+  // ---------------------------------------------------------------------------
+  // Tracker entries
+  // ---------------------------------------------------------------------------
+
+  for (genvar i = 0; i < NUM_TRK; i++) begin : g_entry
+    kh_pocq_entry #(
+        .IDX(i)
+    ) u_entry (
+        .i_clk           (i_clk),
+        .i_rst_n         (i_rst_n),
+        .i_alloc         (entry_alloc[i]),
+        .i_alloc_data    (entry_alloc_data[i]),
+        .i_active        (ctx_active[i]),
+        .i_line          (ctx_line[i]),
+        .o_valid         (entry_valid[i]),
+        .o_high          (entry_high[i]),
+        .o_ack_wait      (entry_ack_wait[i]),
+        .o_replay_wait   (entry_replay_wait[i]),
+        .o_release       (entry_release[i]),
+        .o_lkup_req      (lkup_req[i]),
+        .o_lkup          (lkup_pay[i]),
+        .i_lkup_gnt      (lkup_gnt[i]),
+        .i_res_valid     (res_hit[i]),
+        .i_res           (res_sel[i]),
+        .i_wake          (replay_wake),
+        .o_rd_req        (rd_req[i]),
+        .o_rd            (rd_pay[i]),
+        .i_rd_gnt        (rd_gnt[i]),
+        .o_dec_req       (dec_req[i]),
+        .o_dec           (dec_pay[i]),
+        .i_dec_gnt       (dec_gnt[i]),
+        .o_wr_req        (wr_req[i]),
+        .o_wr            (wr_pay[i]),
+        .i_wr_gnt        (wr_gnt[i]),
+        .i_rd_evt_valid  (rd_evt_hit[i]),
+        .i_rd_evt        (rd_evt_sel[i]),
+        .i_wr_evt_valid  (wr_evt_hit[i]),
+        .i_wr_evt        (wr_evt_sel[i]),
+        .o_snp_req       (snp_req[i]),
+        .o_snp           (snp_pay[i]),
+        .i_snp_gnt       (snp_gnt[i]),
+        .i_snp_done_valid(snp_done_hit[i]),
+        .i_snp_done      (i_snp_done),
+        .o_buf_req       (buf_req[i]),
+        .o_buf           (buf_pay[i]),
+        .i_buf_gnt       (buf_gnt[i]),
+        .o_free_req      (free_req[i]),
+        .i_free_gnt      (free_gnt[i]),
+        .o_send_req      (send_req[i]),
+        .o_send          (send_pay[i]),
+        .i_send_gnt      (send_gnt[i]),
+        .i_dat_evt_valid (dat_evt_hit[i]),
+        .i_dat_evt       (i_dat_evt),
+        .i_sent_evt_valid(sent_evt_hit[i]),
+        .i_sent_evt      (i_sent_evt),
+        .o_rsp_req       (rsp_req[i]),
+        .o_rsp_port      (rsp_port[i]),
+        .o_rsp           (rsp_pay[i]),
+        .i_rsp_gnt       (rsp_gnt[i]),
+        .i_comp_ack      (comp_ack_hit[i]),
+        .o_err_req       (err_req[i]),
+        .o_err           (err_pay[i]),
+        .i_err_gnt       (err_gnt[i]),
+        .o_cg_en         (o_entry_cg_en[i])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Victim contexts
+  // ---------------------------------------------------------------------------
+
+  logic [NUM_VB-1:0] victim_load;
+  logic [NUM_VB-1:0] victim_remove;
+
+  always_comb begin
+    for (int v = 0; v < NUM_VB; v++) begin
+      victim_load[v]   = i_sf_victim_valid && i_sf_victim.vb == VB_W'(v);
+      victim_remove[v] = 1'b0;
+      for (int b = 0; b < SF_BANKS; b++) begin
+        if (take_valid[b] && i_sf_res[b].took_back_vb == VB_W'(v)) victim_remove[v] = 1'b1;
+      end
+    end
+  end
+
+  for (genvar v = 0; v < NUM_VB; v++) begin : g_victim
+    localparam int C = NUM_TRK + v;
+
+    kh_pocq_victim #(
+        .VB(v)
+    ) u_victim (
+        .i_clk           (i_clk),
+        .i_rst_n         (i_rst_n),
+        .i_load          (victim_load[v]),
+        .i_victim        (i_sf_victim),
+        .i_remove        (victim_remove[v]),
+        .i_active        (ctx_active[C]),
+        .i_line          (ctx_line[C]),
+        .o_release_req   (victim_release_req[v]),
+        .i_release_gnt   (victim_release[v]),
+        .o_snp_req       (snp_req[C]),
+        .o_snp           (snp_pay[C]),
+        .i_snp_gnt       (snp_gnt[C]),
+        .i_snp_done_valid(snp_done_hit[C]),
+        .i_snp_done      (i_snp_done),
+        .o_buf_req       (buf_req[C]),
+        .o_buf           (buf_pay[C]),
+        .i_buf_gnt       (buf_gnt[C]),
+        .o_free_req      (free_req[C]),
+        .i_free_gnt      (free_gnt[C]),
+        .o_wr_req        (wr_req[C]),
+        .o_wr            (wr_pay[C]),
+        .i_wr_gnt        (wr_gnt[C]),
+        .i_wr_evt_valid  (wr_evt_hit[C]),
+        .i_wr_evt        (wr_evt_sel[C]),
+        .i_sent_evt_valid(sent_evt_hit[C]),
+        .i_sent_evt      (i_sent_evt),
+        .o_err_req       (err_req[C]),
+        .o_err           (err_pay[C]),
+        .i_err_gnt       (err_gnt[C])
+    );
+
+    assign o_vb_busy[v] = ctx_valid[C] && ctx_active[C];
+  end
+
+  // ---------------------------------------------------------------------------
+  // Victim release
+  // ---------------------------------------------------------------------------
+
+  // One victim frees per cycle, and the free is reported the cycle after the
+  // line has been handed on
+  logic [VB_W-1:0] victim_release_idx;
+  logic            victim_release_any;
+  logic            vb_free_valid_r;
+  logic [VB_W-1:0] vb_free_r;
+
+  kh_pocq_arb #(
+      .N   (NUM_VB),
+      .HOLD(1'b0)
+  ) u_victim_release_arb (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_req    (victim_release_req),
+      .i_ready  (1'b1),
+      .o_valid  (victim_release_any),
+      .o_gnt    (victim_release),
+      .o_gnt_idx(victim_release_idx)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      vb_free_valid_r <= 1'b0;
+      vb_free_r       <= '0;
+    end else begin
+      vb_free_valid_r <= victim_release_any;
+      vb_free_r       <= victim_release_idx;
+    end
+  end
+
+  assign o_vb_free_valid = vb_free_valid_r;
+  assign o_vb_free       = vb_free_r;
+
+  // ---------------------------------------------------------------------------
+  // Snoop filter lookups
+  // ---------------------------------------------------------------------------
+
+  logic [SF_BANKS-1:0][NUM_TRK-1:0] lkup_bank_gnt;
+
+  for (genvar b = 0; b < SF_BANKS; b++) begin : g_lkup
+    logic [NUM_TRK-1:0] bank_req;
+    logic [  TRK_W-1:0] bank_idx;
+
+    always_comb begin
+      for (int i = 0; i < NUM_TRK; i++) begin
+        bank_req[i] = lkup_req[i] && kh_sf_bank(ctx_line[i]) == SF_BANK_W'(b);
+      end
+    end
+
+    kh_pocq_arb #(
+        .N(NUM_TRK)
+    ) u_arb (
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
+        .i_req    (bank_req),
+        .i_ready  (i_sf_lkup_ready[b]),
+        .o_valid  (o_sf_lkup_valid[b]),
+        .o_gnt    (lkup_bank_gnt[b]),
+        .o_gnt_idx(bank_idx)
+    );
+
+    assign o_sf_lkup[b] = lkup_pay[bank_idx];
+  end
+
+  always_comb begin
+    lkup_gnt = '0;
+    for (int b = 0; b < SF_BANKS; b++) begin
+      if (i_sf_lkup_ready[b]) lkup_gnt = lkup_gnt | lkup_bank_gnt[b];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Memory requests
+  // ---------------------------------------------------------------------------
+
+  logic [NUM_TRK-1:0] rd_arb_gnt;
+  logic [  TRK_W-1:0] rd_idx;
+  logic [NUM_TRK-1:0] dec_arb_gnt;
+  logic [  TRK_W-1:0] dec_idx;
+  logic [NUM_CTX-1:0] wr_arb_gnt;
+  logic [  CTX_W-1:0] wr_idx;
+
+  kh_pocq_arb #(
+      .N(NUM_TRK)
+  ) u_rd_arb (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_req    (rd_req),
+      .i_ready  (i_mem_rd_ready),
+      .o_valid  (o_mem_rd_valid),
+      .o_gnt    (rd_arb_gnt),
+      .o_gnt_idx(rd_idx)
+  );
+
+  assign o_mem_rd = rd_pay[rd_idx];
+  assign rd_gnt   = i_mem_rd_ready ? rd_arb_gnt : '0;
+
+  kh_pocq_arb #(
+      .N   (NUM_TRK),
+      .HOLD(1'b0)
+  ) u_dec_arb (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_req    (dec_req),
+      .i_ready  (1'b1),
+      .o_valid  (o_mem_dec_valid),
+      .o_gnt    (dec_arb_gnt),
+      .o_gnt_idx(dec_idx)
+  );
+
+  assign o_mem_dec = dec_pay[dec_idx];
+  assign dec_gnt   = dec_arb_gnt;
+
+  kh_pocq_arb #(
+      .N(NUM_CTX)
+  ) u_wr_arb (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_req    (wr_req),
+      .i_ready  (i_mem_wr_ready),
+      .o_valid  (o_mem_wr_valid),
+      .o_gnt    (wr_arb_gnt),
+      .o_gnt_idx(wr_idx)
+  );
+
+  assign o_mem_wr = wr_pay[wr_idx];
+  assign wr_gnt   = i_mem_wr_ready ? wr_arb_gnt : '0;
+
+  // ---------------------------------------------------------------------------
+  // Snoop requests
+  // ---------------------------------------------------------------------------
+
+  logic [NUM_CTX-1:0] snp_arb_gnt;
+  logic [  CTX_W-1:0] snp_idx;
+
+  kh_pocq_arb #(
+      .N(NUM_CTX)
+  ) u_snp_arb (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_req    (snp_req),
+      .i_ready  (i_snp_req_ready),
+      .o_valid  (o_snp_req_valid),
+      .o_gnt    (snp_arb_gnt),
+      .o_gnt_idx(snp_idx)
+  );
+
+  assign o_snp_req = snp_pay[snp_idx];
+  assign snp_gnt   = i_snp_req_ready ? snp_arb_gnt : '0;
+
+  // ---------------------------------------------------------------------------
+  // Line buffers
+  // ---------------------------------------------------------------------------
+
+  // A refused allocation still moves the pointer, so a request that may use
+  // the reserve is never stuck behind one that may not
+  logic [NUM_CTX-1:0] buf_arb_gnt;
+  logic [  CTX_W-1:0] buf_idx;
+  logic [NUM_CTX-1:0] free_arb_gnt;
+  logic [  CTX_W-1:0] free_idx;
+  logic [NUM_TRK-1:0] send_arb_gnt;
+  logic [  TRK_W-1:0] send_idx;
+
+  kh_pocq_arb #(
+      .N   (NUM_CTX),
+      .HOLD(1'b0)
+  ) u_buf_arb (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_req    (buf_req),
+      .i_ready  (1'b1),
+      .o_valid  (o_buf_alloc_valid),
+      .o_gnt    (buf_arb_gnt),
+      .o_gnt_idx(buf_idx)
+  );
+
+  assign o_buf_alloc = buf_pay[buf_idx];
+  assign buf_gnt     = i_buf_alloc_gnt ? buf_arb_gnt : '0;
+
+  kh_pocq_arb #(
+      .N   (NUM_CTX),
+      .HOLD(1'b0)
+  ) u_free_arb (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_req    (free_req),
+      .i_ready  (1'b1),
+      .o_valid  (o_buf_free_valid),
+      .o_gnt    (free_arb_gnt),
+      .o_gnt_idx(free_idx)
+  );
+
+  assign o_buf_free_ctx = kh_ctx_t'(free_idx);
+  assign free_gnt       = free_arb_gnt;
+
+  kh_pocq_arb #(
+      .N(NUM_TRK)
+  ) u_send_arb (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_req    (send_req),
+      .i_ready  (i_buf_send_ready),
+      .o_valid  (o_buf_send_valid),
+      .o_gnt    (send_arb_gnt),
+      .o_gnt_idx(send_idx)
+  );
+
+  assign o_buf_send = send_pay[send_idx];
+  assign send_gnt   = i_buf_send_ready ? send_arb_gnt : '0;
+
+  // ---------------------------------------------------------------------------
+  // Responses
+  // ---------------------------------------------------------------------------
+
+  logic [NUM_RN-1:0][NUM_TRK-1:0] rsp_port_gnt;
+
+  for (genvar p = 0; p < NUM_RN; p++) begin : g_rsp
+    logic [NUM_TRK-1:0] port_req;
+    logic [  TRK_W-1:0] port_idx;
+
+    always_comb begin
+      for (int i = 0; i < NUM_TRK; i++) begin
+        port_req[i] = rsp_req[i] && rsp_port[i] == RN_W'(p);
+      end
+    end
+
+    kh_pocq_arb #(
+        .N(NUM_TRK)
+    ) u_arb (
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
+        .i_req    (port_req),
+        .i_ready  (i_rsp_ready[p]),
+        .o_valid  (o_rsp_valid[p]),
+        .o_gnt    (rsp_port_gnt[p]),
+        .o_gnt_idx(port_idx)
+    );
+
+    assign o_rsp_flit[p] = rsp_pay[port_idx];
+  end
+
+  always_comb begin
+    rsp_gnt = '0;
+    for (int p = 0; p < NUM_RN; p++) begin
+      if (i_rsp_ready[p]) rsp_gnt = rsp_gnt | rsp_port_gnt[p];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Error log
+  // ---------------------------------------------------------------------------
+
+  // A stray CompAck is logged only in a cycle with no flow error, and the
+  // lowest such port wins
+  logic [NUM_CTX-1:0] err_arb_gnt;
+  logic [  CTX_W-1:0] err_idx;
+  logic               err_any;
+
+  kh_pocq_arb #(
+      .N   (NUM_CTX),
+      .HOLD(1'b0)
+  ) u_err_arb (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_req    (err_req),
+      .i_ready  (1'b1),
+      .o_valid  (err_any),
+      .o_gnt    (err_arb_gnt),
+      .o_gnt_idx(err_idx)
+  );
+
+  assign err_gnt = err_arb_gnt;
+
+  always_comb begin
+    o_err_valid = err_any || (comp_ack_stray != '0);
+    o_err       = err_pay[err_idx];
+    if (!err_any) begin
+      o_err = '0;
+      for (int p = NUM_RN - 1; p >= 0; p--) begin
+        if (comp_ack_stray[p]) begin
+          o_err.kind = EVT_ERR_STRAY_RSP;
+          o_err.port = (RN_W + 1)'(p);
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Status
+  // ---------------------------------------------------------------------------
+
+  assign o_busy = (ctx_valid != '0) || vb_free_valid_r;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  localparam int RELEASE_BOUND = 4096;
+
+  logic [15:0] age_r[NUM_TRK];
+
+  always_ff @(posedge i_clk) begin
+    for (int i = 0; i < NUM_TRK; i++) begin
+      if (!i_rst_n || !entry_valid[i]) age_r[i] <= '0;
+      else if (age_r[i] != '1) age_r[i] <= age_r[i] + 1'b1;
+    end
+  end
+
+  for (genvar i = 0; i < NUM_TRK; i++) begin : g_entry_assert
+    a_entry_releases :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(age_r[i]) < RELEASE_BOUND);
+  end
+
+  a_alloc_has_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    int'(free_cnt_r) >= int'(i_alloc_valid[0]) + int'(i_alloc_valid[1]));
+  a_alloc_entries_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (entry_alloc & ~free_r) == '0);
+  a_no_double_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (entry_release & free_r) == '0);
+  a_free_list_matches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) free_r == ~entry_valid);
+  a_one_victim_per_cycle_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(victim_release));
+  for (genvar b = 0; b < SF_BANKS; b++) begin : g_hold_assert
+    a_lkup_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_sf_lkup_valid[b] && !i_sf_lkup_ready[b]) |=> (o_sf_lkup_valid[b] && $stable(
+        o_sf_lkup[b]
+    )));
+  end
+  a_rd_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_mem_rd_valid && !i_mem_rd_ready) |=> (o_mem_rd_valid && $stable(
+      o_mem_rd
+  )));
+  a_wr_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_mem_wr_valid && !i_mem_wr_ready) |=> (o_mem_wr_valid && $stable(
+      o_mem_wr
+  )));
+  a_snp_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_snp_req_valid && !i_snp_req_ready) |=> (o_snp_req_valid && $stable(
+      o_snp_req
+  )));
+  a_send_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_buf_send_valid && !i_buf_send_ready) |=> (o_buf_send_valid && $stable(
+      o_buf_send
+  )));
+  for (genvar p = 0; p < NUM_RN; p++) begin : g_rsp_assert
+    a_rsp_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_rsp_valid[p] && !i_rsp_ready[p]) |=> (o_rsp_valid[p] && $stable(
+        o_rsp_flit[p]
+    )));
+  end
+  c_entry_reused :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) entry_release[0] ##1 entry_alloc[0]);
+`endif
+
+endmodule

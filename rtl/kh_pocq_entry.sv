@@ -1,0 +1,505 @@
+// =============================================================================
+// kh_pocq_entry.sv  Flow engine of one tracker entry
+// =============================================================================
+
+module kh_pocq_entry
+  import kh_pkg::*;
+  import kh_pocq_pkg::*;
+#(
+    parameter int IDX = 0
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input  logic      i_alloc,
+    // Event buses are shared, so their context fields are decoded outside
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  kh_alloc_t i_alloc_data,
+    input  logic      i_active,
+    input  kh_line_t  i_line,
+    output logic      o_valid,
+    output logic      o_high,
+    output logic      o_ack_wait,
+    output logic      o_replay_wait,
+    output logic      o_release,
+
+    output logic        o_lkup_req,
+    output kh_sf_lkup_t o_lkup,
+    input  logic        i_lkup_gnt,
+    input  logic        i_res_valid,
+    input  kh_sf_res_t  i_res,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic        i_wake,
+
+    output logic        o_rd_req,
+    output kh_mem_rd_t  o_rd,
+    input  logic        i_rd_gnt,
+    output logic        o_dec_req,
+    output kh_mem_dec_t o_dec,
+    input  logic        i_dec_gnt,
+    output logic        o_wr_req,
+    output kh_mem_wr_t  o_wr,
+    input  logic        i_wr_gnt,
+    input  logic        i_rd_evt_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  kh_mem_evt_t i_rd_evt,
+    input  logic        i_wr_evt_valid,
+    input  kh_mem_evt_t i_wr_evt,
+
+    output logic         o_snp_req,
+    output kh_snp_req_t  o_snp,
+    input  logic         i_snp_gnt,
+    input  logic         i_snp_done_valid,
+    input  kh_snp_done_t i_snp_done,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    output logic          o_buf_req,
+    output kh_buf_alloc_t o_buf,
+    input  logic          i_buf_gnt,
+    output logic          o_free_req,
+    input  logic          i_free_gnt,
+    output logic          o_send_req,
+    output kh_buf_send_t  o_send,
+    input  logic          i_send_gnt,
+    input  logic          i_dat_evt_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  kh_dat_evt_t   i_dat_evt,
+    input  logic          i_sent_evt_valid,
+    input  kh_sent_evt_t  i_sent_evt,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    output logic                    o_rsp_req,
+    output logic         [RN_W-1:0] o_rsp_port,
+    output kh_rsp_flit_t            o_rsp,
+    input  logic                    i_rsp_gnt,
+    input  logic                    i_comp_ack,
+
+    output logic        o_err_req,
+    output kh_err_evt_t o_err,
+    input  logic        i_err_gnt,
+
+    output logic o_cg_en
+);
+
+  localparam kh_ctx_t CTX = kh_ctx_t'(IDX);
+
+  kh_pocq_entry_t st_r;
+  kh_pocq_entry_t st_nxt;
+
+  // ---------------------------------------------------------------------------
+  // Progress conditions
+  // ---------------------------------------------------------------------------
+
+  logic lkup_done;
+  logic snoop_quiet;
+  logic data_in;
+  logic buffer_idle;
+  logic work_done;
+
+  assign lkup_done = !st_r.lkup_todo && !st_r.lkup_wait && !st_r.replay_wait;
+  assign snoop_quiet = lkup_done && !st_r.snp_todo && !st_r.snp_wait;
+  assign data_in = st_r.beats_left == '0;
+  assign buffer_idle = snoop_quiet && data_in && !st_r.send_todo && !st_r.send_wait &&
+                       !st_r.wr_todo && !st_r.wr_sent_wait && !st_r.dbid_todo;
+  assign work_done   = snoop_quiet && data_in && !st_r.wr_todo && !st_r.wr_comp_wait &&
+                       !st_r.dbid_todo;
+
+  // ---------------------------------------------------------------------------
+  // Requests
+  // ---------------------------------------------------------------------------
+
+  logic dbid_ready;
+  logic comp_ready;
+
+  assign dbid_ready = st_r.dbid_todo && st_r.buf_held;
+  assign comp_ready = st_r.comp_todo && work_done;
+
+  assign o_lkup_req = st_r.valid && i_active && st_r.lkup_todo;
+  assign o_rd_req = st_r.valid && i_active && st_r.rd_todo;
+  assign o_dec_req = st_r.valid && st_r.dec_todo && st_r.rd_spec_out;
+  assign o_snp_req = st_r.valid && i_active && st_r.snp_todo && !st_r.buf_todo;
+  assign o_buf_req = st_r.valid && i_active && st_r.buf_todo;
+  assign o_free_req = st_r.valid && st_r.buf_held && buffer_idle;
+  assign o_send_req = st_r.valid && st_r.send_todo;
+  assign o_wr_req = st_r.valid && st_r.wr_todo && st_r.buf_held && data_in && snoop_quiet;
+  assign o_rsp_req = st_r.valid && i_active && (dbid_ready || comp_ready);
+  assign o_err_req = st_r.valid && st_r.err_todo;
+
+  assign o_release = st_r.valid && i_active && lkup_done && !st_r.rd_todo && !st_r.rd_spec_out &&
+                     !st_r.dec_todo && !st_r.rd_done_wait && !st_r.snp_todo && !st_r.snp_wait &&
+                     !st_r.buf_todo && !st_r.buf_held && !st_r.send_todo && !st_r.send_wait &&
+                     !st_r.wr_todo && !st_r.wr_sent_wait && !st_r.wr_comp_wait && data_in &&
+                     !st_r.dbid_todo && !st_r.comp_todo && !st_r.ack_wait && !st_r.err_todo;
+
+  assign o_valid = st_r.valid;
+  assign o_high = st_r.high;
+  assign o_ack_wait = st_r.valid && st_r.ack_wait;
+  assign o_replay_wait = st_r.valid && st_r.replay_wait;
+
+  // ---------------------------------------------------------------------------
+  // Payloads
+  // ---------------------------------------------------------------------------
+
+  logic wr_full;
+
+  always_comb begin
+    unique case (st_r.flow)
+      FLOW_WRITE_NO_SNP: wr_full = st_r.opcode == REQ_WRITE_NO_SNP_FULL;
+      FLOW_WRITE_UNIQUE: wr_full = st_r.opcode == REQ_WRITE_UNIQUE_FULL || st_r.snp_dirty;
+      default:           wr_full = 1'b1;
+    endcase
+  end
+
+  always_comb begin
+    o_lkup            = '0;
+    o_lkup.ctx        = CTX;
+    o_lkup.line       = i_line;
+    o_lkup.op         = kh_sf_op(st_r.opcode);
+    o_lkup.req_is_rnf = int'(st_r.port) < NUM_RNF;
+    o_lkup.rnf        = st_r.port[RNF_W-1:0];
+
+    o_rd              = '0;
+    o_rd.ctx          = CTX;
+    o_rd.line         = i_line;
+    o_rd.mode         = st_r.rd_mode;
+    o_rd.port         = st_r.port;
+    o_rd.txn_id       = st_r.txn_id;
+    // The state is only meaningful on a decided read, and a speculative read
+    // must hold its payload while the lookup result changes the state
+    o_rd.resp.state   = (st_r.rd_mode == RD_SPEC) ? CS_I : st_r.rd_state;
+
+    o_dec             = '0;
+    o_dec.ctx         = CTX;
+    o_dec.action      = st_r.dec_action;
+    o_dec.resp.state  = st_r.rd_state;
+
+    o_wr              = '0;
+    o_wr.ctx          = CTX;
+    o_wr.line         = i_line;
+    o_wr.full         = wr_full;
+
+    o_snp             = '0;
+    o_snp.ctx         = CTX;
+    o_snp.line        = i_line;
+    o_snp.opcode      = st_r.snp_opcode;
+    o_snp.targets     = st_r.snp_targets;
+
+    o_buf             = '0;
+    o_buf.ctx         = CTX;
+    o_buf.count       = 2'd1;
+    o_buf.use_reserve = st_r.buf_reserve;
+
+    o_send            = '0;
+    o_send.ctx        = CTX;
+    o_send.port       = st_r.port;
+    o_send.txn_id     = st_r.txn_id;
+    o_send.resp       = st_r.send_resp;
+    o_send.resp_err   = st_r.snp_err;
+
+    o_rsp_port        = st_r.port;
+    o_rsp             = '0;
+    o_rsp.src_id      = NODE_HN;
+    o_rsp.tgt_id      = kh_node_id_t'(st_r.port);
+    o_rsp.txn_id      = st_r.txn_id;
+    o_rsp.dbid        = kh_txn_id_t'(IDX);
+    if (st_r.dbid_todo) begin
+      o_rsp.opcode = (st_r.flow == FLOW_COPY_BACK) ? RSP_COMP_DBID_RESP : RSP_DBID_RESP;
+    end else begin
+      o_rsp.opcode     = RSP_COMP;
+      o_rsp.resp.state = st_r.comp_state;
+      o_rsp.resp_err   = st_r.wr_err;
+    end
+
+    o_err      = '0;
+    o_err.kind = st_r.err_kind;
+    o_err.addr = {i_line, st_r.offset};
+    if (st_r.err_kind == EVT_ERR_SN_RESP) begin
+      o_err.port = (RN_W + 1)'(NUM_RN) + (RN_W + 1)'(kh_sn_port(i_line));
+    end else begin
+      o_err.port = {1'b0, st_r.port};
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Lookup result
+  // ---------------------------------------------------------------------------
+
+  kh_rnf_vec_t self_bit;
+  kh_rnf_vec_t others;
+  logic        any_other;
+  logic        u_other;
+  logic        s_other;
+
+  always_comb begin
+    self_bit = '0;
+    if (int'(st_r.port) < NUM_RNF) self_bit[st_r.port[RNF_W-1:0]] = 1'b1;
+    others    = i_res.presence & ~self_bit;
+    any_other = others != '0;
+    u_other   = i_res.damaged || (i_res.hit && i_res.uniq && any_other);
+    s_other   = !i_res.damaged && i_res.hit && !i_res.uniq && any_other;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Next state
+  // ---------------------------------------------------------------------------
+
+  logic snp_got;
+  logic snp_dirty;
+  logic last_beat;
+
+  assign snp_got   = i_snp_done.got_data && st_r.buf_held;
+  assign snp_dirty = snp_got && i_snp_done.pass_dirty;
+  assign last_beat = (st_r.beats_left & ~(BEATS'(1) << i_dat_evt.data_id)) == '0;
+
+  always_comb begin
+    st_nxt = st_r;
+
+    // Grants
+    if (i_lkup_gnt) begin
+      st_nxt.lkup_todo = 1'b0;
+      st_nxt.lkup_wait = 1'b1;
+    end
+    if (i_rd_gnt) begin
+      st_nxt.rd_todo = 1'b0;
+      if (st_r.rd_mode == RD_SPEC) st_nxt.rd_spec_out = 1'b1;
+      else st_nxt.rd_done_wait = 1'b1;
+    end
+    if (i_dec_gnt) begin
+      st_nxt.dec_todo    = 1'b0;
+      st_nxt.rd_spec_out = 1'b0;
+      if (st_r.dec_action == DEC_CONFIRM) st_nxt.rd_done_wait = 1'b1;
+    end
+    if (i_snp_gnt) begin
+      st_nxt.snp_todo = 1'b0;
+      st_nxt.snp_wait = 1'b1;
+    end
+    if (i_buf_gnt) begin
+      st_nxt.buf_todo = 1'b0;
+      st_nxt.buf_held = 1'b1;
+    end
+    if (i_free_gnt) st_nxt.buf_held = 1'b0;
+    if (i_send_gnt) begin
+      st_nxt.send_todo = 1'b0;
+      st_nxt.send_wait = 1'b1;
+    end
+    if (i_wr_gnt) begin
+      st_nxt.wr_todo      = 1'b0;
+      st_nxt.wr_sent_wait = 1'b1;
+      st_nxt.wr_comp_wait = 1'b1;
+    end
+    if (i_rsp_gnt) begin
+      if (st_r.dbid_todo) st_nxt.dbid_todo = 1'b0;
+      else st_nxt.comp_todo = 1'b0;
+    end
+    if (i_err_gnt) st_nxt.err_todo = 1'b0;
+    if (i_comp_ack) st_nxt.ack_wait = 1'b0;
+
+    // Lookup replay
+    if (st_r.replay_wait && i_wake) begin
+      st_nxt.replay_wait = 1'b0;
+      st_nxt.lkup_todo   = 1'b1;
+    end
+
+    // Memory events
+    if (i_rd_evt_valid && i_rd_evt.kind == MEM_EVT_RD_DONE) st_nxt.rd_done_wait = 1'b0;
+    if (i_rd_evt_valid && i_rd_evt.kind == MEM_EVT_RD_DROPPED && st_r.rd_done_wait) begin
+      st_nxt.rd_todo = 1'b1;
+      st_nxt.rd_mode = RD_DMT;
+    end
+    if (i_wr_evt_valid && i_wr_evt.kind == MEM_EVT_WR_COMP) begin
+      st_nxt.wr_comp_wait = 1'b0;
+      st_nxt.wr_err       = i_wr_evt.resp_err;
+      // The requester already has its completion, so the error is only logged
+      if (i_wr_evt.resp_err != ERR_OK && st_r.flow != FLOW_WRITE_NO_SNP &&
+          st_r.flow != FLOW_WRITE_UNIQUE && !st_r.comp_todo) begin
+        st_nxt.err_todo = 1'b1;
+        st_nxt.err_kind = EVT_ERR_SN_RESP;
+      end
+    end
+
+    // Buffer events
+    if (i_sent_evt_valid) begin
+      if (i_sent_evt.dest == SENT_TO_RN) st_nxt.send_wait = 1'b0;
+      else st_nxt.wr_sent_wait = 1'b0;
+    end
+    if (i_dat_evt_valid && i_dat_evt.opcode inside {DAT_CB_WR_DATA, DAT_NCB_WR_DATA}) begin
+      st_nxt.beats_left[i_dat_evt.data_id] = 1'b0;
+      // CopyBack data is written only when it carries dirty ownership
+      if (st_r.flow == FLOW_COPY_BACK && last_beat && st_r.beats_left != '0 &&
+          i_dat_evt.resp.pass_dirty && i_dat_evt.resp.state != CS_I) begin
+        st_nxt.wr_todo = 1'b1;
+      end
+    end
+
+    // Lookup result
+    if (i_res_valid) begin
+      st_nxt.lkup_wait = 1'b0;
+      if (i_res.replay) begin
+        st_nxt.replay_wait = 1'b1;
+      end else begin
+        st_nxt.snp_targets = others;
+        unique case (st_r.flow)
+          FLOW_READ_ONCE: begin
+            if (u_other) begin
+              st_nxt.snp_todo   = 1'b1;
+              st_nxt.snp_opcode = i_res.damaged ? SNP_CLEAN_INVALID : SNP_ONCE;
+              st_nxt.buf_todo   = 1'b1;
+            end else begin
+              st_nxt.dec_todo   = 1'b1;
+              st_nxt.dec_action = DEC_CONFIRM;
+              st_nxt.rd_state   = CS_I;
+            end
+          end
+          FLOW_READ_SHARED: begin
+            if (u_other) begin
+              st_nxt.snp_todo   = 1'b1;
+              st_nxt.snp_opcode = i_res.damaged ? SNP_CLEAN_INVALID : SNP_NOT_SHARED_DIRTY;
+              st_nxt.buf_todo   = 1'b1;
+              st_nxt.rd_state   = i_res.damaged ? CS_UC : CS_SC;
+            end else begin
+              st_nxt.dec_todo   = 1'b1;
+              st_nxt.dec_action = DEC_CONFIRM;
+              st_nxt.rd_state   = (i_res.hit && !i_res.uniq) ? CS_SC : CS_UC;
+            end
+          end
+          FLOW_READ_UNIQUE: begin
+            st_nxt.rd_state = CS_UC;
+            if (u_other || s_other) begin
+              st_nxt.snp_todo   = 1'b1;
+              st_nxt.snp_opcode = u_other ? SNP_UNIQUE : SNP_CLEAN_INVALID;
+              st_nxt.buf_todo   = u_other;
+            end else begin
+              st_nxt.dec_todo   = 1'b1;
+              st_nxt.dec_action = DEC_CONFIRM;
+            end
+          end
+          FLOW_CLEAN_UNIQUE: begin
+            st_nxt.snp_todo   = u_other || s_other;
+            st_nxt.snp_opcode = SNP_CLEAN_INVALID;
+            st_nxt.buf_todo   = u_other;
+          end
+          FLOW_MAKE_UNIQUE: begin
+            st_nxt.snp_todo   = any_other || i_res.damaged;
+            st_nxt.snp_opcode = SNP_MAKE_INVALID;
+          end
+          FLOW_WRITE_UNIQUE: begin
+            st_nxt.snp_todo = any_other || i_res.damaged;
+            st_nxt.snp_opcode = (st_r.opcode == REQ_WRITE_UNIQUE_FULL) ? SNP_MAKE_INVALID :
+                                                                          SNP_CLEAN_INVALID;
+          end
+          FLOW_MAINTENANCE: begin
+            st_nxt.snp_todo = any_other || i_res.damaged;
+            unique case (st_r.opcode)
+              REQ_CLEAN_SHARED:  st_nxt.snp_opcode = SNP_CLEAN_SHARED;
+              REQ_CLEAN_INVALID: st_nxt.snp_opcode = SNP_CLEAN_INVALID;
+              default:           st_nxt.snp_opcode = SNP_MAKE_INVALID;
+            endcase
+            st_nxt.buf_todo = u_other && st_r.opcode != REQ_MAKE_INVALID;
+          end
+          default: ;
+        endcase
+      end
+    end
+
+    // Snoop outcome
+    if (i_snp_done_valid) begin
+      st_nxt.snp_wait  = 1'b0;
+      st_nxt.snp_dirty = snp_dirty;
+      st_nxt.snp_err   = i_snp_done.resp_err;
+      unique case (st_r.flow)
+        FLOW_READ_ONCE, FLOW_READ_SHARED, FLOW_READ_UNIQUE: begin
+          st_nxt.dec_todo   = 1'b1;
+          st_nxt.dec_action = snp_got ? DEC_CANCEL : DEC_CONFIRM;
+          if (snp_got) begin
+            st_nxt.send_todo       = 1'b1;
+            st_nxt.send_resp       = '0;
+            st_nxt.send_resp.state = st_r.rd_state;
+            if (st_r.flow == FLOW_READ_ONCE) st_nxt.send_resp.state = CS_I;
+            // Dirty data goes to the ReadUnique requester as UD instead of memory
+            if (st_r.flow == FLOW_READ_UNIQUE && snp_dirty) begin
+              st_nxt.send_resp.state      = CS_UD;
+              st_nxt.send_resp.pass_dirty = 1'b1;
+            end else begin
+              st_nxt.wr_todo = snp_dirty;
+            end
+          end
+        end
+        FLOW_CLEAN_UNIQUE, FLOW_MAKE_UNIQUE, FLOW_MAINTENANCE: st_nxt.wr_todo = snp_dirty;
+        default: ;
+      endcase
+    end
+
+    // Release and allocation
+    if (o_release) st_nxt = '0;
+
+    if (i_alloc) begin
+      st_nxt = '0;
+      st_nxt.valid = 1'b1;
+      st_nxt.flow = kh_pocq_flow(i_alloc_data.req.opcode);
+      st_nxt.opcode = i_alloc_data.req.opcode;
+      st_nxt.port = i_alloc_data.port;
+      st_nxt.txn_id = i_alloc_data.req.txn_id;
+      st_nxt.offset = i_alloc_data.req.addr[LINE_OFS_W-1:0];
+      st_nxt.high = i_alloc_data.high;
+      st_nxt.lkup_todo = !(st_nxt.flow inside {FLOW_READ_NO_SNP, FLOW_WRITE_NO_SNP});
+      st_nxt.rd_todo     = st_nxt.flow inside {FLOW_READ_NO_SNP, FLOW_READ_ONCE,
+                                               FLOW_READ_SHARED, FLOW_READ_UNIQUE};
+      st_nxt.rd_mode = (st_nxt.flow == FLOW_READ_NO_SNP) ? RD_DMT : RD_SPEC;
+      st_nxt.buf_todo = st_nxt.flow inside {FLOW_COPY_BACK, FLOW_WRITE_NO_SNP, FLOW_WRITE_UNIQUE};
+      st_nxt.buf_reserve = st_nxt.flow == FLOW_COPY_BACK;
+      st_nxt.dbid_todo = st_nxt.buf_todo;
+      st_nxt.beats_left = st_nxt.buf_todo ? '1 : '0;
+      st_nxt.wr_todo = st_nxt.flow inside {FLOW_WRITE_NO_SNP, FLOW_WRITE_UNIQUE};
+      st_nxt.comp_todo   = st_nxt.flow inside {FLOW_CLEAN_UNIQUE, FLOW_MAKE_UNIQUE, FLOW_EVICT,
+                                               FLOW_WRITE_NO_SNP, FLOW_WRITE_UNIQUE,
+                                               FLOW_MAINTENANCE};
+      st_nxt.comp_state = (st_nxt.flow inside {FLOW_CLEAN_UNIQUE, FLOW_MAKE_UNIQUE}) ? CS_UC : CS_I;
+      st_nxt.ack_wait = i_alloc_data.req.exp_comp_ack &&
+          (kh_needs_comp_ack(st_nxt.opcode) || kh_pocq_is_read(st_nxt.opcode));
+      st_nxt.err_todo = kh_needs_comp_ack(st_nxt.opcode) && !i_alloc_data.req.exp_comp_ack;
+      st_nxt.err_kind = EVT_ERR_NO_COMP_ACK;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Registers
+  // ---------------------------------------------------------------------------
+
+  // The enable covers every cause of a state change, and the register takes
+  // its next value only when enabled, as it will once the clock is gated
+  assign o_cg_en = i_alloc || o_release || i_res_valid || (st_r.replay_wait && i_wake) ||
+                   i_rd_evt_valid || i_wr_evt_valid || i_snp_done_valid || i_dat_evt_valid ||
+                   i_sent_evt_valid || i_comp_ack || i_lkup_gnt || i_rd_gnt || i_dec_gnt ||
+                   i_wr_gnt || i_snp_gnt || i_buf_gnt || i_free_gnt || i_send_gnt || i_rsp_gnt ||
+                   i_err_gnt;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      st_r <= '0;
+    end else if (o_cg_en) begin
+      st_r <= st_nxt;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  a_enable_covers_change :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (st_nxt != st_r) |-> o_cg_en);
+  a_alloc_when_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc |-> !st_r.valid);
+  a_no_double_buffer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_buf_gnt |-> !st_r.buf_held);
+  a_free_only_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_free_gnt |-> st_r.buf_held);
+  a_result_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_res_valid |-> st_r.lkup_wait);
+  a_snoop_done_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_snp_done_valid |-> st_r.snp_wait);
+  a_release_when_active :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_release |-> !i_alloc);
+`endif
+
+endmodule
