@@ -15,7 +15,9 @@ TESTS      ?= $(sort $(basename $(notdir $(wildcard dv/tests/test_*.py))))
 RANDOM_INIT_TESTS := test_random_init
 LINT_FLAGS := --lint-only -Wall -Wno-DECLFILENAME --top-module $(TOP)
 
-.PHONY: all lint test elab model tool-versions clean
+.PHONY: all lint lint-quick test test-units elab mutants model tool-versions clean
+
+include dv/unit/sf/sf.mk
 
 all: lint test elab
 
@@ -29,14 +31,21 @@ lint:
 	slang --top $(TOP) -f $(RTL_F)
 	slang --top $(TOP) -DKH_CFG_REDUCED -f $(RTL_F)
 
+# Compile check only, used before a mutant is simulated
+lint-quick:
+	verilator --lint-only -Wno-fatal --top-module $(TOP) -f $(RTL_F)
+
 # -----------------------------------------------------------------------------
 # Tests: every cocotb module under dv/tests, then one verdict
 # -----------------------------------------------------------------------------
 
 TEST_RESULTS := $(addprefix $(BUILD)/test/,$(addsuffix /results.xml,$(TESTS)))
 
-test: $(TEST_RESULTS)
+test: test-units $(TEST_RESULTS)
 	python3 dv/check_results.py --known dv/known_failures.txt $(TEST_RESULTS)
+
+# Unit testbenches of the snoop filter and the tracker
+test-units: test-sf
 
 $(BUILD)/test/%/results.xml: FORCE
 	-$(SIM_COCOTB) $(TB_F) $(TB_TOP) $* $(BUILD)/test/$* $(SEED) \
@@ -50,6 +59,13 @@ FORCE:
 
 elab:
 	$(call ELAB_CHECK,$(RTL_F),$(TOP))
+
+# -----------------------------------------------------------------------------
+# Mutants of the units whose own tests pass (deliberate test bugs)
+# -----------------------------------------------------------------------------
+
+mutants:
+	python3 dv/mutants/run.py
 
 # -----------------------------------------------------------------------------
 # Protocol models, outside CI

@@ -9,6 +9,7 @@ and each line takes the first operator of the fixed list that applies to it.
 """
 
 import argparse
+import random
 import re
 import subprocess
 import sys
@@ -66,8 +67,9 @@ def candidates(path):
 
 
 def shuffled(items, seed):
+    # shuf reads its randomness from a fixed byte stream, so a draw repeats
     source = f"/tmp/kh_mutant_seed_{seed}"
-    Path(source).write_bytes((str(seed) * 4096).encode())
+    Path(source).write_bytes(random.Random(seed).randbytes(1 << 16))
     text = "\n".join(str(i) for i in range(len(items)))
     order = subprocess.run(["shuf", f"--random-source={source}"], input=text,
                            capture_output=True, text=True, check=True).stdout.split()

@@ -1,0 +1,139 @@
+#!/usr/bin/env python3
+# =============================================================================
+# run.py  Apply each listed mutant to a copy and run its test
+# =============================================================================
+"""Run the mutants of the units listed in units_in_ci.txt, or of the named units.
+
+Each mutant is applied to its own copy of the tree. A mutant is killed when its
+test fails (an assertion, a check or the testbench's cycle watchdog). A copy
+that does not build, or a simulator crash, is not a kill.
+"""
+
+import argparse
+import os
+import shutil
+import subprocess
+import sys
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+HERE = Path(__file__).resolve().parent
+ROOT = HERE.parents[1]
+TABLE = HERE / "mutants.tsv"
+UNITS = HERE / "units_in_ci.txt"
+WAIVED = HERE / "waived.txt"
+
+
+def read_rows():
+    lines = TABLE.read_text().splitlines()
+    keys = lines[0].split("\t")
+    return [dict(zip(keys, line.split("\t"))) for line in lines[1:] if line.strip()]
+
+
+def listed(path):
+    if not path.exists():
+        return {}
+    out = {}
+    for line in path.read_text().splitlines():
+        line = line.strip()
+        if line and not line.startswith("#"):
+            name, _, reason = line.partition(" ")
+            out[name] = reason.strip()
+    return out
+
+
+def locate(lines, row):
+    """Line index holding the drawn text, nearest to where it was drawn."""
+    want = int(row["line"]) - 1
+    hits = [i for i, text in enumerate(lines) if text.split("//")[0].strip() == row["old"]]
+    if not hits:
+        return None
+    return min(hits, key=lambda i: abs(i - want))
+
+
+def make_copy(work):
+    if work.exists():
+        shutil.rmtree(work)
+    files = subprocess.run(["git", "ls-files", "-co", "--exclude-standard"], cwd=ROOT,
+                           capture_output=True, text=True, check=True).stdout.split()
+    for name in files:
+        if name.startswith("build/"):
+            continue
+        source = ROOT / name
+        if source.is_file():
+            target = work / name
+            target.parent.mkdir(parents=True, exist_ok=True)
+            shutil.copy2(source, target)
+
+
+def command_for(test):
+    if test.startswith("test_"):
+        return ["make", "-s", "test", f"TESTS={test.split('.')[0]}"]
+    return ["make", "-s", test]
+
+
+def run_one(row):
+    work = ROOT / "build" / "mutants" / row["id"]
+    make_copy(work)
+    path = work / row["file"]
+    lines = path.read_text().split("\n")
+    index = locate(lines, row)
+    if index is None:
+        return row, "gone", "drawn text no longer in the file"
+    lines[index] = lines[index].replace(row["old"], row["new"], 1)
+    path.write_text("\n".join(lines))
+
+    # A mutant that does not compile is no kill
+    build = subprocess.run(["make", "-s", "lint-quick"], cwd=work, capture_output=True, text=True)
+    if build.returncode != 0:
+        return row, "no-build", build.stdout[-400:] + build.stderr[-400:]
+
+    env = dict(os.environ)
+    result = subprocess.run(command_for(row["test"]), cwd=work, capture_output=True, text=True,
+                            env=env, timeout=900)
+    log = result.stdout + result.stderr
+    (work / "mutant.log").write_text(log)
+    if result.returncode == 0:
+        return row, "survived", ""
+    if "no results file" in log and "watchdog" not in log:
+        return row, "no-result", "simulation did not finish"
+    return row, "killed", ""
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("units", nargs="*")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    args = parser.parse_args()
+
+    units = set(args.units) or set(listed(UNITS))
+    waived = listed(WAIVED)
+    rows = [row for row in read_rows() if row["unit"] in units]
+    if not rows:
+        print("no mutants selected")
+        return 1
+
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        results = list(pool.map(run_one, rows))
+
+    killed = survived = broken = 0
+    for row, verdict, note in sorted(results, key=lambda item: item[0]["id"]):
+        label = f"{row['id']} {row['unit']} {row['file']}:{row['line']} {row['operator']}"
+        if verdict == "killed":
+            killed += 1
+            print(f"KILLED    {label} by {row['test']}")
+        elif verdict == "survived" and row["id"] in waived:
+            print(f"WAIVED    {label}: {waived[row['id']]}")
+        elif verdict == "survived":
+            survived += 1
+            print(f"SURVIVED  {label} under {row['test']}")
+        else:
+            broken += 1
+            print(f"NOT RUN   {label}: {verdict} {note.strip()[:200]}")
+
+    print(f"mutants: {killed} killed, {survived} survived, {broken} not run")
+    return 0 if survived == 0 and broken == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
