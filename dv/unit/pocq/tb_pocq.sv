@@ -187,6 +187,7 @@ module tb_pocq;
   typedef struct {int cyc; int vb;} vb_log_t;
   typedef struct {int cyc; int ctx;} ack_log_t;
   ack_log_t  ack_log [$];
+  int        victim_cycles [$];
   bit        hold_ack [int];
 
   lkup_log_t lkup_log [$];
@@ -649,6 +650,7 @@ module tb_pocq;
       end
       if (err_valid) err_log.push_back('{cycle, err});
       if (vb_free_valid) vb_log.push_back('{cycle, int'(vb_free)});
+      if (sf_victim_valid) victim_cycles.push_back(cycle);
     end
   end
 
@@ -689,6 +691,7 @@ module tb_pocq;
     err_log.delete();
     vb_log.delete();
     ack_log.delete();
+    victim_cycles.delete();
     hold_ack.delete();
     ctx_txn.delete();
     ctx_line.delete();
@@ -760,6 +763,7 @@ module tb_pocq;
       else quiet++;
     end
     check(n < TIMEOUT, {name, ": tracker did not drain"});
+    check(entry_cg_en == '0, {name, ": entry clock enable high while idle"});
     check(held_bufs == 0, {name, ": buffers still held"});
     foreach (txns[t]) begin
       check(txns[t].completions == 1,

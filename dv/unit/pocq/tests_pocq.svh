@@ -2,23 +2,34 @@
 // tests_pocq.svh  Directed and random cases of the tracker testbench
 // =============================================================================
 
-int tests_run;
-int tests_failed;
-int test_fails_before;
+int    tests_run;
+int    tests_failed;
+int    test_fails_before;
+string test_name;
+
+// A test is counted when the next one starts, so that the checks made after
+// the tracker drained count towards it
+task automatic close_test();
+  if (test_name != "") begin
+    tests_run++;
+    if (fails != test_fails_before) begin
+      tests_failed++;
+      $display("    %s FAILED", test_name);
+    end
+  end
+  test_name = "";
+endtask
 
 task automatic begin_test(input string name);
+  close_test();
   reset_all();
   test_fails_before = fails;
+  test_name         = name;
   $display("--- %s", name);
 endtask
 
 task automatic end_test(input string name);
   wait_idle(name);
-  tests_run++;
-  if (fails != test_fails_before) begin
-    tests_failed++;
-    $display("    %s FAILED", name);
-  end
 endtask
 
 task automatic inject_victim(input int vb, input kh_line_t line, input kh_rnf_vec_t presence,
@@ -484,6 +495,37 @@ task automatic t_victim_behind_owner();
   check(vs >= 0 && snp_log[vs].cyc > ack_log[0].cyc, "victim snoop before the owner released");
 endtask
 
+task automatic t_victim_same_cycle();
+  kh_line_t l;
+  int       vs;
+  begin_test("victim_same_cycle_as_waiter");
+  l = line_of(38);
+  hold_ack[28] = 1'b1;
+  issue(28, REQ_READ_SHARED, 1, l);
+  repeat (20) @(posedge i_clk);
+  begin
+    ev_t ev;
+    ev = '{default: 0};
+    ev.kind            = EV_VICTIM;
+    ev.due             = cycle + 1;
+    ev.victim.vb       = VB_W'(2);
+    ev.victim.line     = l;
+    ev.victim.presence = bit_of(1);
+    ev.victim.uniq     = 1'b1;
+    schedule(ev);
+  end
+  issue(29, REQ_READ_SHARED, 2, l);
+  repeat (20) @(posedge i_clk);
+  check(victim_cycles.size() == 1 && victim_cycles[0] == txns[29].alloc_cycle,
+        "victim and request not presented in one cycle");
+  send_ack(28);
+  end_test("victim_same_cycle_as_waiter");
+  vs = -1;
+  foreach (snp_log[i]) if (snp_log[i].ctx == NUM_TRK + 2) vs = i;
+  check(vs >= 0 && lkup_log.size() == 2 && lkup_log[1].cyc > snp_log[vs].cyc,
+        "same-cycle waiter went ahead of the victim");
+endtask
+
 task automatic t_take_back(input bit swap, input bit swap_owner);
   kh_line_t l;
   kh_line_t l2;
@@ -652,9 +694,11 @@ task automatic run_all();
   t_collision_order();
   t_victim_owner();
   t_victim_behind_owner();
+  t_victim_same_cycle();
   t_take_back(1'b0, 1'b0);
   t_take_back(1'b1, 1'b0);
   t_take_back(1'b1, 1'b1);
   t_random(250, 100);
   t_random(250, 60);
+  close_test();
 endtask
