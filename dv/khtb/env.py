@@ -3,6 +3,7 @@
 # =============================================================================
 
 import logging
+import os
 import random
 
 import cocotb
@@ -163,7 +164,16 @@ class KhBench:
             self.sn_links.append(link)
             self.sn.append(SnfModel(k, link, self, random.Random(seed * 7 + k)))
 
+        self.trace = None
+        trace_path = os.environ.get("KH_TRACE")
+        if trace_path:
+            self.trace = open(trace_path, "w")
+
         self._bind_signals()
+
+    def note(self, where, flit):
+        if self.trace:
+            self.trace.write(f"{self.cycle} {where} {flit}\n")
 
     # -------------------------------------------------------------------------
     # Signals
@@ -293,6 +303,7 @@ class KhBench:
             link.rx_state_now = None
             if (ctrl["o_rn_txrsp_flitv"] >> n) & 1:
                 flit = RspFlit.unpack(read_int(self.out_flit["rn_rsp"][n])[0])
+                self.note(f"HN>RN{n}", flit)
                 link.rx["rsp"].flit_in(self._rx_state(link, ctrl["o_rn_txlinkactivereq"], n),
                                        flit.opcode == 0)
                 if flit.opcode in (Rsp.COMP, Rsp.COMP_DBID_RESP, Rsp.RETRY_ACK):
@@ -301,6 +312,7 @@ class KhBench:
                 moved = True
             if (ctrl["o_rn_txdat_flitv"] >> n) & 1:
                 flit = DatFlit.unpack(read_int(self.out_flit["rn_dat"][n])[0])
+                self.note(f"HN>RN{n}", flit)
                 link.rx["dat"].flit_in(self._rx_state(link, ctrl["o_rn_txlinkactivereq"], n),
                                        flit.opcode == 0)
                 if flit.opcode == Dat.COMP_DATA:
@@ -309,6 +321,7 @@ class KhBench:
                 moved = True
             if n < NUM_RNF and (ctrl["o_rnf_txsnp_flitv"] >> n) & 1:
                 flit = SnpFlit.unpack(read_int(self.out_flit["rnf_snp"][n])[0])
+                self.note(f"HN>RN{n}", flit)
                 link.rx["snp"].flit_in(self._rx_state(link, ctrl["o_rn_txlinkactivereq"], n),
                                        flit.opcode == 0)
                 node.on_snp(flit, cycle)
@@ -318,12 +331,14 @@ class KhBench:
             sn = self.sn[k]
             if (ctrl["o_sn_txreq_flitv"] >> k) & 1:
                 flit = ReqFlit.unpack(read_int(self.out_flit["sn_req"][k])[0])
+                self.note(f"HN>SN{k}", flit)
                 link.rx["req"].flit_in(self._rx_state(link, ctrl["o_sn_txlinkactivereq"], k),
                                        flit.opcode == 0)
                 sn.on_req(flit, cycle)
                 moved = True
             if (ctrl["o_sn_txdat_flitv"] >> k) & 1:
                 flit = DatFlit.unpack(read_int(self.out_flit["sn_dat"][k])[0])
+                self.note(f"HN>SN{k}", flit)
                 link.rx["dat"].flit_in(self._rx_state(link, ctrl["o_sn_txlinkactivereq"], k),
                                        flit.opcode == 0)
                 sn.on_dat(flit, cycle)
@@ -360,6 +375,7 @@ class KhBench:
                 if flit is not None:
                     inp[bus].set_slice(n, width, flit.pack())
                     moved = True
+                    self.note(f"RN{n}>HN", flit)
                     self._sent_to_hn(n, key, flit, cycle)
             for key, credit in (("req", "o_rn_rxreq_lcrdv"), ("rsp", "o_rn_rxrsp_lcrdv"),
                                 ("dat", "o_rn_rxdat_lcrdv")):
@@ -383,6 +399,7 @@ class KhBench:
                 if flit is not None:
                     inp[bus].set_slice(k, width, flit.pack())
                     moved = True
+                    self.note(f"SN{k}>HN", flit)
                     if key == "rsp" and flit.opcode in (Rsp.COMP, Rsp.COMP_DBID_RESP):
                         self.last_completion = cycle
             for key, credit in (("rsp", "o_sn_rxrsp_lcrdv"), ("dat", "o_sn_rxdat_lcrdv")):

@@ -47,6 +47,8 @@ class SnfModel:
         self.read_err = {}
         self.read_poison = {}
         self.write_err = {}
+        self.strict_slot_reuse = True
+        self.slot_reuse_early = 0
         self.reset_state()
         self.reads_total = 0
         self.read_beats = []
@@ -64,7 +66,7 @@ class SnfModel:
         self.reset_state()
 
     def idle(self):
-        return not self.slots and not self.out
+        return not self.slots and not self.out and not self.writes_by_dbid
 
     # -------------------------------------------------------------------------
     # Memory contents
@@ -89,8 +91,18 @@ class SnfModel:
         who = f"SN-F {self.index}"
         if flit.src_id != NODE_HN:
             self.errors.error(f"{who}: REQ src_id {flit.src_id}, expected {NODE_HN}")
-        if flit.txn_id >= SN_SLOTS or flit.txn_id in self.slots:
-            self.errors.error(f"{who}: REQ txn_id {flit.txn_id} is not a free slot")
+        held = self.slots.get(flit.txn_id)
+        early = (held and held[0] == "write" and held[1].comp_sent and held[1].dbid_sent
+                 and not self.strict_slot_reuse)
+        if early:
+            self.slot_reuse_early += 1
+        elif flit.txn_id >= SN_SLOTS or flit.txn_id in self.slots:
+            if held and held[0] == "write":
+                held = ("write", f"line {held[1].line:#x} beats {held[1].beats} issued {held[1].cycle}")
+            elif held:
+                held = ("read", f"line {held[1]:#x}")
+            self.errors.error(f"{who}: {flit.op_name()} line {flit.addr >> 6:#x} uses txn_id {flit.txn_id}, "
+                              f"a slot still in use ({held})")
             return
         line = flit.addr >> 6
         if flit.addr & 63 or flit.size != 6 or flit.snoopable or flit.allow_retry:
@@ -175,7 +187,8 @@ class SnfModel:
         del self.writes_by_dbid[write.dbid]
         if not write.comp_sent:
             self._send_rsp(Rsp.COMP, write, cycle + 1, self.write_err.get(write.line, Err.OK))
-        del self.slots[write.slot]
+        if self.slots.get(write.slot, (None, None))[1] is write:
+            del self.slots[write.slot]
 
     def on_rsp(self, flit, cycle):
         if flit.opcode != Rsp.LCRD_RETURN:

@@ -73,6 +73,7 @@ class Txn:
         self.waiting_credit = False
         self.cb_state = None
         self.result = None
+        self.node_ref = None
 
     def __repr__(self):
         return f"Txn({self.op.name} addr={self.addr:#x} id={self.txn_id})"
@@ -128,6 +129,7 @@ class Requester:
     # -------------------------------------------------------------------------
 
     def submit(self, txn):
+        txn.node_ref = self
         self.queue.append(txn)
         return txn
 

@@ -324,6 +324,8 @@ class HomeModel:
         if comp.bad:
             return
         self._bi_close(comp.line)
+        # Take the snoops now, because the context can be reused on this line
+        comp.snoops = self.snoops.pop((comp.line, comp.ctx), [])
         self.held.setdefault(comp.line, []).append(comp)
         self._drain(comp.line)
 
@@ -361,7 +363,6 @@ class HomeModel:
 
     def _commit(self, line, order, end):
         for comp in order:
-            self.snoops.pop((line, comp.ctx), None)
             self.applied += 1
         if end.presence:
             self.sf[line] = end
@@ -380,7 +381,7 @@ class HomeModel:
         damaged = self.set_of(line) in self.damaged
         snoop_op, targets, states, after = expected_flow(
             comp.op, requester, entry.presence, entry.uniq, damaged, self.connected)
-        seen = self.snoops.get((line, comp.ctx), [])
+        seen = comp.snoops
         seen_targets = 0
         passed_dirty = False
         for rnf, op, outcome in seen:
