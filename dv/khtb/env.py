@@ -127,7 +127,7 @@ class KhBench:
         self.cycle = 0
         self.in_reset = True
         self.running = False
-        self.watchdog = 3000
+        self.watchdog = 1500
         self.last_progress = 0
         self.last_completion = 0
         self.completion_log = []
@@ -348,6 +348,9 @@ class KhBench:
         syscoack = ctrl["o_rnf_syscoack"]
         connected = 0
         for n in range(NUM_RNF):
+            if (syscoack >> n) & 1 and not self.rnf[n].syscoack:
+                # SYSCOACK follows the SF sweep, whose last row is a completion
+                self.last_completion = max(self.last_completion, cycle)
             self.rnf[n].update_sysco((syscoack >> n) & 1, cycle)
             if self.rnf[n].connected:
                 connected |= 1 << n
@@ -488,6 +491,8 @@ class KhBench:
     # -------------------------------------------------------------------------
 
     def busy(self):
+        if any(node.workload is not None and getattr(node.workload, "remaining", 0) > 0 for node in self.rn):
+            return True
         return any(node.busy() for node in self.rn) or any(not sn.idle() for sn in self.sn) or \
             any(not link.tx_idle() for link in self.rn_links + self.sn_links)
 

@@ -142,3 +142,38 @@ class IoWorkload:
         else:
             CpuWorkload._submit_write(self, rni, rng.choice((Req.WRITE_NO_SNP_FULL, Req.WRITE_NO_SNP_PTL)),
                                       NON_SNOOPABLE_BASE_LINE + (line & 0xFF))
+
+
+class StreamReads:
+    """ReadShared to fresh lines, each used once, with an Evict per read once full."""
+
+    def __init__(self, first_line, stride, count, capacity=256, qos=None, rate=1.0):
+        self.next_line = first_line
+        self.stride = stride
+        self.remaining = count
+        self.capacity = capacity
+        self.qos = qos
+        self.rate = rate
+        self.resident = []
+        self.issued = 0
+
+    def __call__(self, rnf, cycle):
+        if self.remaining <= 0 or not rnf.connected:
+            return
+        if self.rate < 1.0 and rnf.rng.random() >= self.rate:
+            return
+        while len(rnf.outstanding) + len(rnf.queue) < rnf.max_outstanding and self.remaining > 0:
+            self.resident = [ln for ln in self.resident if rnf.state_of(ln) != I or ln in rnf.busy_lines]
+            if len(self.resident) >= self.capacity:
+                victim = next((ln for ln in self.resident if ln not in rnf.busy_lines), None)
+                if victim is None:
+                    return
+                self.resident.remove(victim)
+                rnf.submit(Txn(Req.EVICT, victim << 6, qos=self.qos))
+                continue
+            line = self.next_line
+            self.next_line += self.stride
+            self.remaining -= 1
+            self.issued += 1
+            self.resident.append(line)
+            rnf.submit(Txn(Req.READ_SHARED, line << 6, qos=self.qos))
