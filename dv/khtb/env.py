@@ -139,6 +139,7 @@ class KhBench:
         self.disconnect = set()
         self.inflight_writes = set()
         self.hooks = []
+        self.reset_cycles_seen = 0
 
         self.oracle = DataOracle(self.errors)
         self.model = HomeModel(self.errors, self.num_trk, self.sf_sets)
@@ -257,6 +258,9 @@ class KhBench:
                     write_lines.add(slot[1].line)
             sn.abort()
         self.oracle.reset(write_lines)
+        for line in list(self.oracle.lines):
+            if not self.oracle.history(line).unknown:
+                self.dirty_discarded(line, self.cycle)
         self.model.reset()
         self.inflight_writes.clear()
 
@@ -277,13 +281,19 @@ class KhBench:
         ctrl = {name: (raw >> lsb) & mask for name, (lsb, mask) in CTRL_LAYOUT.items()}
 
         if self.in_reset:
-            if raw & ~(CTRL_LAYOUT["o_rnf_syscoack"][1] << CTRL_LAYOUT["o_rnf_syscoack"][0]) or has_x:
-                if cycle > 2:
-                    self.errors.error(f"outputs not at their reset values in reset (tb_ctrl={raw:#x})")
+            if (raw or has_x) and self.reset_cycles_seen > 0:
+                self.errors.error(f"outputs not at their reset values in reset (tb_ctrl={raw:#x})")
+            self.reset_cycles_seen += 1
+            for n in range(NUM_RNF):
+                self.rnf[n].update_sysco(0, cycle)
             for name, bus in self.inputs.items():
                 bus.value = 0
+            for n in range(NUM_RNF):
+                self.inputs["i_rnf_syscoreq"].set_bit(n, self.rnf[n].syscoreq)
+            for bus in self.inputs.values():
                 bus.flush()
             return
+        self.reset_cycles_seen = 0
         if has_x:
             self.errors.error("X on a valid, credit or link output")
 

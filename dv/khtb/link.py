@@ -72,7 +72,7 @@ class TxChannel:
                 self.credits -= 1
                 return self.flit_cls(opcode=0)
             return None
-        if self.force_no_credit and self.queue and self.queue[0][0] <= cycle:
+        if self.force_no_credit and state == RUN and not self.credits and self.queue and self.queue[0][0] <= cycle:
             # Send one flit with no credit held, to check it is dropped
             self.force_no_credit -= 1
             return self.queue.popleft()[1]
@@ -139,8 +139,14 @@ class LinkPort:
         self.rx_state = STOP
         self.ack_delay = 0
         self.ack_wait = 0
+        self.activate_cycles = 0
+        self.returned_cycles = 0
+        self.deactivations = 0
+        self.activations = 0
 
     def abort(self):
+        self.activate_cycles = 0
+        self.returned_cycles = 0
         for channel in self.tx.values():
             channel.reset()
         for channel in self.rx.values():
@@ -161,7 +167,23 @@ class LinkPort:
 
     def update_links(self, hn_ack, hn_req):
         """Advance both handshakes from the home node's outputs of this cycle."""
+        before = self.tx_state
         self.tx_state = link_state(self.tx_req, hn_ack)
+        if self.tx_state == ACTIVATE:
+            self.activate_cycles += 1
+            if self.activate_cycles == 6:
+                self.errors.error(f"{self.name}: receive link not acknowledged within 4 cycles of its request")
+        elif self.tx_state == RUN and before != RUN:
+            self.activate_cycles = 0
+            self.activations += 1
+        if self.tx_state == DEACTIVATE:
+            if not any(ch.credits for ch in self.tx.values()):
+                self.returned_cycles += 1
+                if self.returned_cycles == 12:
+                    self.errors.error(f"{self.name}: acknowledge still high 12 cycles after every credit came back")
+        elif before == DEACTIVATE and self.tx_state == STOP:
+            self.returned_cycles = 0
+            self.deactivations += 1
         if self.tx_state == STOP and self.want_active:
             self.tx_req = 1
         elif self.tx_state == RUN and not self.want_active:

@@ -1,0 +1,105 @@
+# =============================================================================
+# test_links.py  Link deactivation, reactivation and credit rules
+# =============================================================================
+
+import pyuvm
+
+from khtb.env import KhTest
+from khtb.flits import NUM_RN, NUM_SNF, Req, ReqFlit
+from khtb.link import RUN, STOP
+from khtb.nodes import Txn
+from khtb.workload import CpuWorkload, IoWorkload
+
+LINES = [0x3000 + n for n in range(24)]
+
+
+class LinkToggler:
+    """Takes one partner transmit link down and up again, port after port."""
+
+    def __init__(self, bench, period=50, down_for=20):
+        self.bench = bench
+        self.period = period
+        self.down_for = down_for
+        self.port = 0
+        self.down_at = None
+        self.links = bench.rn_links + bench.sn_links
+
+    def __call__(self, cycle):
+        link = self.links[self.port]
+        if self.down_at is None:
+            if cycle % self.period == 0 and link.tx_state == RUN:
+                link.want_active = False
+                self.down_at = cycle
+        elif cycle - self.down_at >= self.down_for and link.tx_state == STOP:
+            link.want_active = True
+            self.down_at = None
+            self.port = (self.port + 1) % len(self.links)
+
+
+@pyuvm.test()
+class DeactivateUnderTraffic(KhTest):
+    seed = 11
+
+    async def body(self, bench):
+        for sn in bench.sn:
+            sn.strict_slot_reuse = False
+        toggler = LinkToggler(bench)
+        bench.hooks.append(toggler)
+        for rnf in bench.rnf:
+            rnf.workload = CpuWorkload(LINES, 0.25, 80)
+        for rni in bench.rni:
+            rni.workload = IoWorkload(LINES, 0.2, 40)
+        await bench.wait_for(lambda: all(n.workload.remaining <= 0 for n in bench.rn), 40000, "traffic")
+        await bench.drain(20000)
+        bench.hooks.remove(toggler)
+        for link in toggler.links:
+            link.want_active = True
+        await bench.wait_for(lambda: all(l.tx_state == RUN for l in toggler.links), 200, "links back in RUN")
+        cycled = sum(1 for link in toggler.links if link.deactivations)
+        self.bench.log.info(f"links_cycled={cycled}")
+        assert cycled >= 6, f"only {cycled} links went through DEACTIVATE and STOP"
+
+
+@pyuvm.test()
+class ReactivateThenRequest(KhTest):
+    """Every RN link goes down and up, then carries a request at once."""
+
+    async def body(self, bench):
+        for port in range(NUM_RN):
+            link = bench.rn_links[port]
+            link.want_active = False
+            await bench.wait_for(lambda: link.tx_state == STOP, 100, f"RN {port} link to reach STOP")
+            assert all(ch.credits == 0 for ch in link.tx.values())
+            link.want_active = True
+            await bench.wait_for(lambda: link.tx_state == RUN, 20, f"RN {port} link to reach RUN")
+            txn = await bench.op(port, Req.READ_NO_SNP, 0x100_0100 + port)
+            assert txn.resp_err == 0
+        for k in range(NUM_SNF):
+            link = bench.sn_links[k]
+            link.want_active = False
+            await bench.wait_for(lambda: link.tx_state == STOP, 100, f"SN-F {k} link to reach STOP")
+            link.want_active = True
+        await bench.op(0, Req.READ_SHARED, 0x3100)
+        await bench.op(1, Req.READ_SHARED, 0x3101)
+
+
+@pyuvm.test()
+class FlitWithoutCredit(KhTest):
+    """A REQ flit sent with no credit is dropped and answered by nothing."""
+
+    async def body(self, bench):
+        rni = bench.rni[1]
+        link = bench.rn_links[rni.port]
+        link.want_active = False
+        await bench.wait_for(lambda: link.tx_state == STOP, 100, "the link to stop")
+        dropped = Txn(Req.READ_NO_SNP, 0x4000_0000)
+        rni.submit(dropped)
+        link.tx["req"].force_no_credit = 1
+        link.want_active = True
+        await bench.wait_for(lambda: link.tx["req"].force_no_credit == 0, 100, "the flit without credit")
+        await bench.cycles(300)
+        assert not dropped.done, "a flit sent without a credit was served"
+        del rni.outstanding[dropped.txn_id]
+        bench.model.request_done((rni.port, dropped.uid))
+        txn = await bench.op(rni.port, Req.READ_NO_SNP, 0x100_0200)
+        assert txn.resp_err == 0
