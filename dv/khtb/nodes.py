@@ -440,6 +440,7 @@ class RnfModel(Requester):
         self.snoops_seen = 0
         self.snoop_log = []
         self.cache_lost_at_reset = 0
+        self.sysco_drops = 0
 
     def reset_state(self):
         super().reset_state()
@@ -483,7 +484,8 @@ class RnfModel(Requester):
             # The home node was reset under us: every line is gone
             self.invalidate_all()
             self.syscoreq = 0
-        if not self.syscoreq and not ack and self.env.want_connected(self):
+            self.sysco_drops += 1
+        elif not self.syscoreq and not ack and self.env.want_connected(self):
             self.syscoreq = 1
         self.syscoack = ack
         self.connected = bool(self.syscoreq and ack)
