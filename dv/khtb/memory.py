@@ -180,8 +180,12 @@ class SnfModel:
         data = (old & ~mask) | (write.data & mask)
         poison = old_poison
         for chunk in range(8):
-            if (write.be >> (8 * chunk)) & 0xFF:
-                poison = (poison & ~(1 << chunk)) | (write.poison & (1 << chunk))
+            bit = 1 << chunk
+            enables = (write.be >> (8 * chunk)) & 0xFF
+            if enables == 0xFF:
+                poison = (poison & ~bit) | (write.poison & bit)
+            elif enables:
+                poison |= write.poison & bit
         self.mem[write.line] = (data, poison)
         self.env.mem_written(self.index, write.line, data, poison, cycle)
         del self.writes_by_dbid[write.dbid]

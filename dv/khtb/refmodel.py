@@ -133,7 +133,11 @@ class DataOracle:
                 return
         stale = hist.index_of(mem_data, mem_poison)
         what = "an older value" if stale is not None else "a value outside the serial order"
-        self.errors.error(f"{who}: memory of line {line:#x} written with {what}")
+        detail = ""
+        if hist.index_of(mem_data, hist.latest[2]) is not None or any(
+                merge(latest, w[1], w[2]) == mem_data for w in self.pending_writes.get(line, [])):
+            detail = f" (data matches, poison {mem_poison:#04x})"
+        self.errors.error(f"{who}: memory of line {line:#x} written with {what}{detail}")
 
     def check_memory_final(self, line, mem_data, mem_poison, who):
         hist = self.history(line)

@@ -1,0 +1,80 @@
+# =============================================================================
+# test_data_errors.py  Poison, DERR and SN-F response errors
+# =============================================================================
+
+import pyuvm
+
+from khtb.env import KhTest
+from khtb.flits import FULL_BE, CState, Err, Req
+
+NS_LINE = 0x100_0600
+LINE = 0x7800
+
+
+def poison_memory(bench, line, poison):
+    sn = bench.sn[bench.sn_of(line)]
+    data, _ = sn.line_value(line)
+    sn.set_line(line, data, poison)
+    hist = bench.oracle.history(line)
+    hist.entries[0] = (0, data, poison)
+
+
+@pyuvm.test()
+class PoisonCarried(KhTest):
+    async def body(self, bench):
+        poison_memory(bench, NS_LINE, 0x5A)
+        txn = await bench.op(8, Req.READ_NO_SNP, NS_LINE)
+        assert txn.poison == 0x5A, f"ReadNoSnp poison {txn.poison:#x}, memory holds 0x5a"
+
+        poison_memory(bench, LINE, 0x81)
+        txn = await bench.op(0, Req.READ_SHARED, LINE)
+        assert txn.poison == 0x81 and bench.rnf[0].cache[LINE].poison == 0x81
+
+        # Poisoned write data reaches memory per chunk
+        txn = await bench.op(9, Req.WRITE_NO_SNP_FULL, NS_LINE + 1, poison=0x24)
+        await bench.settle()
+        assert bench.sn[bench.sn_of(NS_LINE + 1)].line_value(NS_LINE + 1)[1] == 0x24
+
+        # A merge that overwrites a whole poisoned chunk clears it, a partial one keeps it
+        line = LINE + 1
+        poison_memory(bench, line, 0x03)
+        await bench.op(10, Req.WRITE_UNIQUE_PTL, line, size=3, offset=0)
+        await bench.op(10, Req.WRITE_UNIQUE_PTL, line, size=2, offset=8)
+        await bench.settle()
+        assert bench.sn[bench.sn_of(line)].line_value(line)[1] == 0x02
+
+        # Dirty snoop data with poison merged under a partial write
+        line = LINE + 2
+        await bench.make_state(1, line, CState.UD)
+        entry = bench.rnf[1].cache[line]
+        entry.poison = 0x10
+        bench.oracle.store(line, entry.data, 0x10, bench.cycle)
+        await bench.op(11, Req.WRITE_UNIQUE_PTL, line, size=3, offset=0x30)
+        await bench.settle()
+        assert bench.sn[bench.sn_of(line)].line_value(line)[1] == 0x10
+
+
+@pyuvm.test()
+class DerrAndRespErr(KhTest):
+    async def body(self, bench):
+        sn = bench.sn[bench.sn_of(NS_LINE + 4)]
+        sn.read_err[NS_LINE + 4] = Err.DERR
+        txn = await bench.op(8, Req.READ_NO_SNP, NS_LINE + 4)
+        assert txn.resp_err == Err.DERR, f"DERR from the SN-F returned as {txn.resp_err.name}"
+
+        line = LINE + 8
+        bench.sn[bench.sn_of(line)].read_err[line] = Err.DERR
+        txn = await bench.op(8, Req.READ_ONCE, line)
+        assert txn.resp_err == Err.DERR
+
+        sn = bench.sn[bench.sn_of(NS_LINE + 5)]
+        sn.write_err[NS_LINE + 5] = Err.NDERR
+        txn = await bench.op(9, Req.WRITE_NO_SNP_FULL, NS_LINE + 5)
+        assert txn.resp_err == Err.NDERR, f"SN-F write NDERR returned as {txn.resp_err.name}"
+
+        # A CopyBack write error is logged, the requester already has its completion
+        line = LINE + 9
+        bench.sn[bench.sn_of(line)].write_err[line] = Err.NDERR
+        await bench.make_state(2, line, CState.UD)
+        txn = await bench.op(2, Req.WRITE_BACK_FULL, line)
+        assert txn.resp_err == Err.OK
