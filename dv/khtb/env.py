@@ -212,9 +212,9 @@ class KhBench:
         dut.i_pstrb.value = 0
         dut.i_pprot.value = 0
         dut.i_qreqn.value = 1
-        for name in ("i_tb_sf_flip", "i_tb_sf_flip_bits", "i_tb_sf_flip_addr"):
-            if hasattr(dut, name):
-                getattr(dut, name).value = 0
+        for name in ("i_tb_sf_inject", "i_tb_sf_kind", "i_tb_sf_bank", "i_tb_sf_macro",
+                     "i_tb_sf_row", "i_tb_sf_bit"):
+            getattr(dut, name).value = 0
 
     # -------------------------------------------------------------------------
     # Start, reset and the cycle loop
@@ -632,6 +632,33 @@ class KhBench:
 
     def snoops_to(self, port, line, since=0):
         return [entry[1] for entry in self.rnf[port].snoop_log if entry[2] == line and entry[0] >= since]
+
+    # SF RAM injection: kind 0 flips, 1 sticks at 0, 2 sticks at 1, 3 releases
+    FLIP, STUCK0, STUCK1, RELEASE = range(4)
+
+    def sf_place(self, line):
+        """Bank, row and way width of a line's SF row."""
+        rows = self.sf_sets // 4
+        return line & 3, (line >> 2) % rows, 43 if self.sf_sets == 2048 else 46
+
+    async def sf_inject(self, kind, bank, macro, row, bit):
+        dut = self.dut
+        dut.i_tb_sf_kind.value = kind
+        dut.i_tb_sf_bank.value = bank
+        dut.i_tb_sf_macro.value = macro
+        dut.i_tb_sf_row.value = row
+        dut.i_tb_sf_bit.value = bit
+        dut.i_tb_sf_inject.value = 1
+        await FallingEdge(dut.i_clk)
+        dut.i_tb_sf_inject.value = 0
+
+    async def sf_inject_entry_bits(self, kind, line, entry_bits):
+        """Apply kind to the given entry bits of every way in the line's set."""
+        bank, row, width = self.sf_place(line)
+        for macro in range(4):
+            for position in range(4):
+                for bit in entry_bits:
+                    await self.sf_inject(kind, bank, macro, row, position * width + bit)
 
     async def run_txn(self, node, txn, limit=5000):
         node.submit(txn)

@@ -1,0 +1,64 @@
+# =============================================================================
+# test_sf_errors.py  Single, stuck and double bit errors in the SF RAMs
+# =============================================================================
+
+import pyuvm
+
+from khtb.env import KhTest
+from khtb.flits import CState, Req, Snp
+
+PRESENCE_0 = 1
+TAG_0 = 9
+LINE = 0x8000
+
+
+@pyuvm.test()
+class SingleBitCorrected(KhTest):
+    async def body(self, bench):
+        line = LINE
+        await bench.make_state(0, line, CState.UD)
+        data = bench.rnf[0].cache[line].data
+        await bench.sf_inject_entry_bits(bench.FLIP, line, [TAG_0])
+        txn = await bench.op(1, Req.READ_SHARED, line)
+        assert bench.snoops_to(0, line) == [Snp.NOT_SHARED_DIRTY], "corrected entry lost its owner"
+        assert txn.resp_state == CState.SC and txn.data == data
+
+
+@pyuvm.test()
+class StuckBitCorrected(KhTest):
+    async def body(self, bench):
+        line = LINE + 1
+        await bench.make_state(0, line, CState.UD)
+        await bench.sf_inject_entry_bits(bench.STUCK0, line, [PRESENCE_0])
+        txn = await bench.op(1, Req.READ_SHARED, line)
+        assert bench.snoops_to(0, line) == [Snp.NOT_SHARED_DIRTY], "stuck presence bit hid the owner"
+        assert txn.resp_state == CState.SC
+        txn = await bench.op(2, Req.READ_SHARED, line)
+        assert txn.resp_state == CState.SC
+        await bench.sf_inject_entry_bits(bench.RELEASE, line, [PRESENCE_0])
+
+
+@pyuvm.test()
+class DoubleBitDamagedSet(KhTest):
+    """RN-F 0 holds X in UD, two bits of X's entry flip, RN-F 1 reads X."""
+
+    async def body(self, bench):
+        line = LINE + 2
+        await bench.make_state(0, line, CState.UD)
+        data = bench.rnf[0].cache[line].data
+        await bench.sf_inject_entry_bits(bench.FLIP, line, [PRESENCE_0, TAG_0])
+        bench.model.damage(line)
+        txn = await bench.op(1, Req.READ_SHARED, line)
+        snoops = bench.snoops_to(0, line)
+        assert snoops == [Snp.CLEAN_INVALID], f"RN-F 0 got {snoops} for the damaged-set miss"
+        assert txn.data == data, "the requester did not receive the dirty data of RN-F 0"
+        assert txn.resp_state == CState.UC
+        for port in range(2, 8):
+            assert bench.snoops_to(port, line) == [Snp.CLEAN_INVALID], f"RN-F {port} not snooped"
+
+        # A later miss in the damaged set snoops every connected RN-F again
+        other = line + bench.sf_sets
+        txn = await bench.op(2, Req.READ_SHARED, other)
+        for port in (0, 1, 3):
+            assert bench.snoops_to(port, other) == [Snp.CLEAN_INVALID]
+
