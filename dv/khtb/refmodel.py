@@ -300,6 +300,9 @@ class HomeModel:
         line = flit.addr
         if flit.opcode != Snp.CLEAN_INVALID:
             self.errors.error(f"back-invalidation of line {line:#x} to RN-F {rnf} uses {flit.op_name()}")
+        if line in self.held:
+            # The victim is ordered after every completion already seen on its line
+            self._drain(line, final=True)
         record = self.bi.get(line)
         if record is None or record[0] != flit.txn_id:
             entry = self.entry(line)
@@ -308,9 +311,10 @@ class HomeModel:
                 expected = self.connected
             self.bi[line] = record = [flit.txn_id, expected, 0]
             self.sf.pop(line, None)
-        if rnf in record[2:] or not (record[1] >> rnf) & 1:
-            if self.strict:
-                self.errors.error(f"back-invalidation of line {line:#x} snoops RN-F {rnf}, not in its presence")
+        if (record[2] >> rnf) & 1:
+            self.errors.error(f"back-invalidation of line {line:#x} snoops RN-F {rnf} twice")
+        elif not (record[1] >> rnf) & 1 and self.strict:
+            self.errors.error(f"back-invalidation of line {line:#x} snoops RN-F {rnf}, not in its presence")
         record[2] |= 1 << rnf
 
     def _bi_close(self, line):
