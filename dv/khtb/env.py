@@ -140,6 +140,7 @@ class KhBench:
         self.inflight_writes = set()
         self.hooks = []
         self.reset_cycles_seen = 0
+        self.req_sent_cycle = {}
 
         self.oracle = DataOracle(self.errors)
         self.model = HomeModel(self.errors, self.num_trk, self.sf_sets)
@@ -440,6 +441,8 @@ class KhBench:
     def _sent_to_hn(self, port, key, flit, cycle):
         if key == "rsp" and flit.opcode == Rsp.COMP_ACK:
             self.last_completion = cycle
+        elif key == "req" and flit.opcode:
+            self.req_sent_cycle[port] = cycle
 
     # -------------------------------------------------------------------------
     # Scoreboard hooks called by the partner models

@@ -1,0 +1,42 @@
+# =============================================================================
+# test_bandwidth.py  Read bandwidth of the two SN-F ports
+# =============================================================================
+
+import pyuvm
+
+from khtb.env import KhTest
+from khtb.workload import StreamReads
+
+TARGET = 0.85
+SN_LATENCY = 40
+CACHE_LINES = 256
+SETTLE = 2000
+WINDOW = 20000
+
+
+@pyuvm.test()
+class ReadBandwidth(KhTest):
+    async def body(self, bench):
+        for sn in bench.sn:
+            sn.latency = SN_LATENCY
+            sn.write_resp = "combined"
+            sn.strict_slot_reuse = False
+        for port, rnf in enumerate(bench.rnf):
+            rnf.max_outstanding = 16
+            rnf.silent_evict = 0.0
+            rnf.workload = StreamReads(0x40_0000 + port, 8, 10 ** 6, capacity=CACHE_LINES)
+        await bench.wait_for(lambda: all(len(r.cache) >= CACHE_LINES for r in bench.rnf), 40000,
+                             "every cache to fill")
+        await bench.cycles(SETTLE)
+        start = sum(link.tx["dat"].sent for link in bench.sn_links)
+        first = bench.cycle
+        await bench.cycles(WINDOW)
+        beats = sum(link.tx["dat"].sent for link in bench.sn_links) - start
+        cycles = bench.cycle - first
+        for rnf in bench.rnf:
+            rnf.workload.remaining = 0
+        bandwidth = beats / (2 * cycles)
+        print(f"read_bandwidth_fraction={bandwidth:.3f}")
+        bench.log.info(f"read_bandwidth_fraction={bandwidth:.3f} beats={beats} cycles={cycles}")
+        await bench.drain(20000)
+        assert bandwidth >= TARGET, f"read bandwidth {bandwidth:.3f} of the SN-F ports, target {TARGET}"

@@ -1,0 +1,53 @@
+# =============================================================================
+# test_sf_activity.py  SF macro enables per request on the mixed trace
+# =============================================================================
+
+import pyuvm
+
+from khtb.env import KhTest
+from khtb.trace import MixedTrace
+
+ENABLES_16_WAYS = 4.5
+ENABLES_4_WAYS = 1.3
+
+
+class SfActivity(KhTest):
+    ways = 16
+    limit = ENABLES_16_WAYS
+    warmup = 2000
+    measured = 20000
+
+    async def body(self, bench):
+        if self.ways != 16:
+            raise AssertionError(f"{self.ways}-way operation needs way shutdown and the register block, "
+                                 "which are not built")
+        for sn in bench.sn:
+            sn.strict_slot_reuse = False
+        footprint = bench.sf_sets * 16 * self.ways // 16 // 4
+        trace = MixedTrace(bench, footprint)
+        bench.hooks.append(trace)
+        await bench.wait_for(lambda: trace.created >= self.warmup, 40000, "the warm-up")
+        start_count = len(trace.requests)
+        bench.sf_macro_count = 0
+        bench.count_sf = True
+        await bench.wait_for(lambda: trace.created >= self.warmup + self.measured, 200000, "the trace")
+        bench.count_sf = False
+        bench.hooks.remove(trace)
+        window = trace.requests[start_count:]
+        await bench.drain(40000)
+        allocated = sum(1 for t in window if t.done and not t.bad and t.result is None)
+        enables = bench.sf_macro_count / max(allocated, 1)
+        print(f"sf_enables_per_request_{self.ways}_ways={enables:.2f}")
+        bench.log.info(f"sf_enables_per_request_{self.ways}_ways={enables:.2f} over {allocated} requests")
+        assert enables <= self.limit, f"{enables:.2f} SF macro enables per request, limit {self.limit}"
+
+
+@pyuvm.test()
+class SfActivity16Ways(SfActivity):
+    pass
+
+
+@pyuvm.test()
+class SfActivity4Ways(SfActivity):
+    ways = 4
+    limit = ENABLES_4_WAYS
