@@ -15,9 +15,10 @@ TESTS      ?= $(sort $(basename $(notdir $(wildcard dv/tests/test_*.py))))
 RANDOM_INIT_TESTS := test_random_init
 LINT_FLAGS := --lint-only -Wall -Wno-DECLFILENAME --top-module $(TOP)
 
-.PHONY: all lint lint-quick test test-units elab mutants model tool-versions clean
+.PHONY: all lint lint-quick test test-top test-units elab mutants model tool-versions clean
 
 include dv/unit/sf/sf.mk
+include dv/unit/pocq/pocq.mk
 
 all: lint test elab
 
@@ -33,7 +34,7 @@ lint:
 
 # Compile check only, used before a mutant is simulated
 lint-quick:
-	verilator --lint-only -Wno-fatal --top-module $(TOP) -f $(RTL_F)
+	slang -q --top $(TOP) -f $(RTL_F)
 
 # -----------------------------------------------------------------------------
 # Tests: every cocotb module under dv/tests, then one verdict
@@ -41,11 +42,13 @@ lint-quick:
 
 TEST_RESULTS := $(addprefix $(BUILD)/test/,$(addsuffix /results.xml,$(TESTS)))
 
-test: test-units $(TEST_RESULTS)
+test: test-units test-top
+
+test-top: $(TEST_RESULTS)
 	python3 dv/check_results.py --known dv/known_failures.txt $(TEST_RESULTS)
 
 # Unit testbenches of the snoop filter and the tracker
-test-units: test-sf
+test-units: test-sf test-pocq
 
 $(BUILD)/test/%/results.xml: FORCE
 	-$(SIM_COCOTB) $(TB_F) $(TB_TOP) $* $(BUILD)/test/$* $(SEED) \

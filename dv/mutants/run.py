@@ -68,8 +68,8 @@ def make_copy(work):
 
 def command_for(test):
     if test.startswith("test_"):
-        return ["make", "-s", "test", f"TESTS={test.split('.')[0]}"]
-    return ["make", "-s", test]
+        return ["make", "-s", "test-top", f"TESTS={test.split('.')[0]}"]
+    return ["make", "-s", test, "SF_SEEDS=1", "POCQ_SEEDS=1"]
 
 
 def run_one(row):
