@@ -22,6 +22,16 @@ def read_known(path):
     return known
 
 
+def read_assertions(path):
+    """Tests charged with a simulator-reported assertion failure or error."""
+    charged = {}
+    if path.exists():
+        for line in path.read_text().splitlines():
+            name, _, message = line.partition("\t")
+            charged.setdefault(name, message)
+    return charged
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--known", default=None)
@@ -48,9 +58,21 @@ def main():
         if not cases:
             failed += 1
             problems.append(f"{module}: ran no test")
+        charged = read_assertions(path.parent / "assertions.tsv")
+        for name, message in charged.items():
+            if not name.startswith(f"{module}.") or name.endswith((".(start)", ".(run)")):
+                if name in known:
+                    known_failed += 1
+                    print(f"KNOWN  {name}: {known[name]}")
+                else:
+                    failed += 1
+                    problems.append(f"{name}: {message}")
         for case in cases:
             name = f"{module}.{case.get('name')}"
             bad = case.find("failure") is not None or case.find("error") is not None
+            if name in charged:
+                bad = True
+                print(f"ASSERT {name}: {charged[name]}")
             if case.find("skipped") is not None:
                 failed += 1
                 problems.append(f"{name}: skipped")
