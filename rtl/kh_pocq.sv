@@ -440,7 +440,6 @@ module kh_pocq
         .i_err_gnt       (err_gnt[C])
     );
 
-    assign o_vb_busy[v] = ctx_valid[C] && ctx_active[C];
   end
 
   // ---------------------------------------------------------------------------
@@ -479,6 +478,15 @@ module kh_pocq
 
   assign o_vb_free_valid = vb_free_valid_r;
   assign o_vb_free       = vb_free_r;
+
+  // A victim stays busy until its free reaches the filter. Otherwise, in the
+  // cycle between hand-over and free, a lookup of the line could take back
+  // an entry whose holders were already invalidated.
+  for (genvar v = 0; v < NUM_VB; v++) begin : g_vb_busy
+    localparam int C = NUM_TRK + v;
+    assign o_vb_busy[v] = (ctx_valid[C] && ctx_active[C])
+                        || (vb_free_valid_r && (vb_free_r == VB_W'(v)));
+  end
 
   // ---------------------------------------------------------------------------
   // Snoop filter lookups
