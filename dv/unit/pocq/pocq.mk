@@ -9,7 +9,7 @@ endif
 POCQ_TB_F   := dv/unit/pocq/pocq.f
 POCQ_TB_TOP := tb_pocq
 POCQ_SEEDS  ?= 1 2
-POCQ_OUT    := build/unit/pocq
+POCQ_OUT    := $(or $(BUILD),build)/unit/pocq
 
 POCQ_RUNS := $(foreach s,$(POCQ_SEEDS),full_$(s) reduced_$(s))
 

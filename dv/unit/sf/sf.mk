@@ -9,7 +9,7 @@ endif
 SF_TB_F   := dv/unit/sf/tb_kh_sf.f
 SF_TB_TOP := tb_kh_sf
 SF_SEEDS  ?= 1 2 3
-SF_OUT    := build/unit/sf
+SF_OUT    := $(or $(BUILD),build)/unit/sf
 
 SF_RUNS := $(foreach s,$(SF_SEEDS),full_$(s) reduced_$(s))
 
