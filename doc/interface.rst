@@ -2206,6 +2206,12 @@ specification and are kept under these names.
    * - ``sf_macro_ce[SF_BANKS*SF_MACROS-1:0]``
      - Bit ``4*b + m`` is high in each cycle in which macro ``m`` of bank
        ``b`` is enabled
+   * - ``err_valid[6:0]``, ``err[6:0]``
+     - Error events (``kh_err_evt_t``) raised by the units, each valid for
+       one cycle: 0 links, 1 admission, 2 tracker, 3 snoop filter, 4 snoop
+       unit, 5 memory requester, 6 line buffers. The kind, port and address
+       follow section 11.1. Until the register block is built these events
+       are the only record of an error.
 
 The SF RAM model of macro ``m`` in bank ``b`` is
 ``u_sf.g_bank[b].u_bank.g_macro[m].u_ram``. It provides two tasks:
