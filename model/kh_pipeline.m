@@ -9,7 +9,7 @@ const
   NUM_TRACKER  : 2;
   NUM_VICTIM   : 1;
 
-  -- Fixes of the review cases, and the bypass of pending row writes
+  -- Protective rules, each switched off in a run that must fail
   VICTIM_SWAP  : true;
   DAMAGE_RETRY : true;
   ROW_BYPASS   : true;
