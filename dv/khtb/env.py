@@ -11,8 +11,9 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
 from pyuvm import uvm_env, uvm_test
 
-from .flits import (NUM_RN, NUM_RNF, NUM_SNF, DatFlit, Dat, ReqFlit, Req, RspFlit, Rsp,
-                    SnpFlit, CState)
+from .flits import (NUM_RN, NUM_RNF, NUM_SNF, DatFlit, Dat, ErrEvent, ReqFlit, Req, RspFlit,
+                    Rsp, SnpFlit, CState)
+from .errlog import ErrorLog
 from .link import Backpressure, LinkPort
 from .memory import SnfModel
 from .nodes import RniModel, RnfModel
@@ -20,6 +21,8 @@ from .refmodel import DataOracle, HomeModel
 
 IDLE_WINDOW = 32
 CLOCK_NS = 10
+ERR_UNITS = 7
+ERR_W = 53
 
 # Order of tb_ctrl, least significant field first
 CTRL_FIELDS = (
@@ -38,6 +41,7 @@ CTRL_FIELDS = (
     ("o_sn_txdat_flitv", NUM_SNF),
     ("o_sn_rxrsp_lcrdv", NUM_SNF),
     ("o_sn_rxdat_lcrdv", NUM_SNF),
+    ("o_tb_err_valid", ERR_UNITS),
 )
 
 
@@ -141,8 +145,10 @@ class KhBench:
         self.hooks = []
         self.reset_cycles_seen = 0
         self.req_sent_cycle = {}
+        self.ctrl_now = {}
 
         self.oracle = DataOracle(self.errors)
+        self.errlog = ErrorLog(self.errors)
         self.model = HomeModel(self.errors, self.num_trk, self.sf_sets)
         self.oracle_changed = self.line_changed
 
@@ -197,6 +203,7 @@ class KhBench:
             "sn_dat": dut.tb_sn_txdat_flit,
         }
         self.enables = dut.tb_enables_any
+        self.err_bus = dut.o_tb_err
         self.sf_macro_en = dut.tb_sf_macro_en
 
     def _drive_idle(self):
@@ -280,9 +287,13 @@ class KhBench:
         cycle = self.cycle
         raw, has_x = read_int(self.ctrl)
         ctrl = {name: (raw >> lsb) & mask for name, (lsb, mask) in CTRL_LAYOUT.items()}
+        self.ctrl_now = ctrl
+        if ctrl["o_tb_err_valid"]:
+            self._error_events(ctrl["o_tb_err_valid"], cycle)
 
         if self.in_reset:
-            if (raw or has_x) and self.reset_cycles_seen > 0:
+            err_lsb = CTRL_LAYOUT["o_tb_err_valid"][0]
+            if (raw & ((1 << err_lsb) - 1) or has_x) and self.reset_cycles_seen > 0:
                 self.errors.error(f"outputs not at their reset values in reset (tb_ctrl={raw:#x})")
             self.reset_cycles_seen += 1
             for n in range(NUM_RNF):
@@ -434,6 +445,20 @@ class KhBench:
                               f"({self.describe_busy()})")
             self.last_progress = cycle
 
+    def _error_events(self, valid, cycle):
+        # Payloads of units without a valid event may hold X, so each is read on its own
+        text = str(self.err_bus.value).lower()
+        for unit in range(ERR_UNITS):
+            if not (valid >> unit) & 1:
+                continue
+            bits = text[len(text) - (unit + 1) * ERR_W:len(text) - unit * ERR_W]
+            if "x" in bits or "z" in bits:
+                self.errors.error(f"X on the error event of unit {unit}: {bits}")
+                bits = bits.replace("x", "0").replace("z", "0")
+            event = int(bits, 2)
+            self.note(f"ERR{unit}", ErrEvent.unpack(event))
+            self.errlog.observe(unit, event, cycle)
+
     def _rx_state(self, link, reqs, index):
         from .link import link_state
         return link_state((reqs >> index) & 1, link.rx_ack)
@@ -560,6 +585,7 @@ class KhBench:
             if writes and not self.oracle.history(line).unknown:
                 self.errors.error(f"write data to line {line:#x} never reached memory")
         self.check_memory()
+        self.errlog.check()
         self.errors.check()
 
     async def check_idle(self, quiet=64):
@@ -662,6 +688,12 @@ class KhBench:
             for position in range(4):
                 for bit in entry_bits:
                     await self.sf_inject(kind, bank, macro, row, position * width + bit)
+
+    async def wait_events(self, entries, limit=300):
+        """Wait until every given error expectation is met."""
+        entries = [entries] if not isinstance(entries, (list, tuple)) else entries
+        await self.wait_for(lambda: all(entry.met for entry in entries), limit,
+                            f"error events {entries}")
 
     async def run_txn(self, node, txn, limit=5000):
         node.submit(txn)

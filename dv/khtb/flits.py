@@ -112,6 +112,19 @@ class Err(IntEnum):
     NDERR = 3
 
 
+class ErrKind(IntEnum):
+    SF_CORRECTED = 0
+    SF_UNCORRECTED = 1
+    NO_CREDIT = 2
+    SRC_ID = 3
+    BAD_REQ = 4
+    NO_PCRD = 5
+    NO_COMP_ACK = 6
+    STRAY_RSP = 7
+    STRAY_DAT = 8
+    SN_RESP = 9
+
+
 READS = {Req.READ_NO_SNP, Req.READ_ONCE, Req.READ_CLEAN, Req.READ_SHARED,
          Req.READ_NOT_SHARED_DIRTY, Req.READ_UNIQUE}
 SHARED_READS = {Req.READ_CLEAN, Req.READ_SHARED, Req.READ_NOT_SHARED_DIRTY}
@@ -158,6 +171,8 @@ DAT_FIELDS = (
     ("dbid", 8), ("pass_dirty", 1), ("state", 2), ("resp_err", 2), ("data_id", 1),
     ("be", 32), ("data", 256), ("poison", 4),
 )
+
+ERR_FIELDS = (("kind", 4), ("port", 5), ("addr", 44))
 
 
 def _layout(fields):
@@ -215,7 +230,7 @@ class Flit:
     def __repr__(self):
         parts = [self.op_name()]
         for name, _, _ in self.LAYOUT:
-            if name in ("opcode", "data"):
+            if name in ("opcode", "kind", "data"):
                 continue
             value = getattr(self, name)
             if value:
@@ -251,8 +266,22 @@ class DatFlit(Flit):
     OPS = Dat
 
 
+class ErrEvent(Flit):
+    """Error event of a unit (kh_err_evt_t), laid out like a flit."""
+
+    LAYOUT = _layout(ERR_FIELDS)
+    WIDTH = 53
+    OPS = ErrKind
+
+    def op_name(self):
+        try:
+            return ErrKind(self.kind).name
+        except ValueError:
+            return f"kind{self.kind}"
+
+
 for _cls, _fields in ((ReqFlit, REQ_FIELDS), (RspFlit, RSP_FIELDS),
-                      (SnpFlit, SNP_FIELDS), (DatFlit, DAT_FIELDS)):
+                      (SnpFlit, SNP_FIELDS), (DatFlit, DAT_FIELDS), (ErrEvent, ERR_FIELDS)):
     assert sum(width for _, width in _fields) == _cls.WIDTH
 
 

@@ -96,6 +96,7 @@ class RxChannel:
         self.bp = bp
         self.granted = 0
         self.received = 0
+        self.hold = False
 
     def reset(self):
         self.granted = 0
@@ -111,7 +112,7 @@ class RxChannel:
             self.received += 1
 
     def grant(self, state):
-        if state != RUN or self.granted >= self.bp.credit_limit:
+        if state != RUN or self.hold or self.granted >= self.bp.credit_limit:
             return 0
         if self.bp.stall_credit():
             return 0
@@ -184,6 +185,9 @@ class LinkPort:
         elif before == DEACTIVATE and self.tx_state == STOP:
             self.returned_cycles = 0
             self.deactivations += 1
+            held = {key: ch.credits for key, ch in self.tx.items() if ch.credits}
+            if held:
+                self.errors.error(f"{self.name}: acknowledge lowered while credits {held} were not returned")
         if self.tx_state == STOP and self.want_active:
             self.tx_req = 1
         elif self.tx_state == RUN and not self.want_active:

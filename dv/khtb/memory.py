@@ -49,6 +49,8 @@ class SnfModel:
         self.write_err = {}
         self.strict_slot_reuse = True
         self.slot_reuse_early = 0
+        self.fields = {}
+        self.last_read_slot = None
         self.reset_state()
         self.reads_total = 0
         self.read_beats = []
@@ -112,6 +114,7 @@ class SnfModel:
         if flit.opcode == Req.READ_NO_SNP:
             delay = self.latency + (self.rng.randint(0, self.latency_jitter) if self.latency_jitter else 0)
             self.slots[flit.txn_id] = ("read", line)
+            self.last_read_slot = flit.txn_id
             self.reads.append([cycle + delay, flit.txn_id, line])
             self.reads_total += 1
             self.read_req_cycles.append(cycle)
@@ -148,7 +151,7 @@ class SnfModel:
     def _send_rsp(self, opcode, write, when, err):
         flit = RspFlit(src_id=self.node, tgt_id=NODE_HN, txn_id=write.slot, opcode=opcode,
                        dbid=write.dbid, resp_err=err)
-        self.out.append((when, "rsp", flit))
+        self.out.append((when, "rsp", flit.copy(**self.fields) if self.fields else flit))
 
     # -------------------------------------------------------------------------
     # Write data from the home node
@@ -221,6 +224,8 @@ class SnfModel:
                 flit = DatFlit(src_id=self.node, tgt_id=NODE_HN, txn_id=slot, opcode=Dat.COMP_DATA,
                                resp_err=err, data_id=beat, be=0xFFFFFFFF, data=beat_of(data, beat),
                                poison=(poison >> (4 * beat)) & 0xF)
+                if self.fields:
+                    flit = flit.copy(**self.fields)
                 self.out.append((cycle + number * (1 + self.beat_gap), "dat", flit, slot if number else None))
             break
 

@@ -52,8 +52,10 @@ class Txn:
         self.pcrd_type = options.get("pcrd_type", 0)
         self.send_comp_ack = options.get("send_comp_ack", True)
         self.expect_bad = options.get("expect_bad", False)
+        self.comp_err_ok = options.get("comp_err_ok", False)
         self.then = options.get("then")
         self.fields = options.get("fields", {})
+        self.dat_fields = options.get("dat_fields", {})
         self.write_data = options.get("data")
         self.write_be = options.get("be")
         self.write_poison = options.get("poison", 0)
@@ -206,7 +208,11 @@ class Requester:
             self.errors.error(f"{self.name()}: unexpected {flit}")
 
     def is_bad_candidate(self, txn, flit):
-        return txn.expect_bad or flit.dbid == 0 and not txn.dbid_seen and not txn.beats
+        if txn.expect_bad:
+            return True
+        if txn.comp_err_ok:
+            return False
+        return flit.dbid == 0 and not txn.dbid_seen and not txn.beats
 
     def _bad_done(self, txn, flit, cycle):
         if not txn.expect_bad:
@@ -391,6 +397,8 @@ class Requester:
                            state=state, pass_dirty=pass_dirty, data_id=beat,
                            be=(be >> (32 * beat)) & 0xFFFFFFFF, data=beat_of(data, beat),
                            poison=(poison >> (4 * beat)) & 0xF)
+            for name, value in txn.dat_fields.items():
+                setattr(flit, name, value)
             self.link.send("dat", flit, cycle)
         txn.data_sent = True
 
@@ -441,6 +449,7 @@ class RnfModel(Requester):
         self.snoop_log = []
         self.cache_lost_at_reset = 0
         self.sysco_drops = 0
+        self.snoop_plan = {}
 
     def reset_state(self):
         super().reset_state()
@@ -664,25 +673,39 @@ class RnfModel(Requester):
         entry = self.cache.get(line)
         before = entry.state if entry else I
         options = SNOOP_RESPONSES[op][before]
-        if self.snoop_choice == "first":
+        plan = self.snoop_plan.pop(line, {})
+        if "choice" in plan:
+            choice = plan["choice"]
+            if choice not in options:
+                self.errors.error(f"{self.name()}: planned answer {choice} to {op.name} in "
+                                  f"{before.name} is not permitted")
+        elif self.snoop_choice == "first":
             choice = options[0]
         elif self.snoop_choice == "last":
             choice = options[-1]
         else:
             choice = self.rng.choice(options)
         with_data, after, pass_dirty = choice
-        outcome = {"before": before, "after": after, "data": with_data, "pass_dirty": pass_dirty}
+        resp_err = plan.get("resp_err", Err.OK)
+        fields = plan.get("fields", {})
+        outcome = {"before": before, "after": after, "data": with_data, "pass_dirty": pass_dirty,
+                   "resp_err": resp_err}
         self.snoop_log.append((cycle, op, line, flit.txn_id, outcome))
         if with_data:
             for beat in (0, 1):
-                self.link.send("dat", DatFlit(src_id=self.node, tgt_id=NODE_HN, txn_id=flit.txn_id,
-                                              opcode=Dat.SNP_RESP_DATA, state=after,
-                                              pass_dirty=pass_dirty, data_id=beat, be=0xFFFFFFFF,
-                                              data=beat_of(entry.data, beat),
-                                              poison=(entry.poison >> (4 * beat)) & 0xF), cycle)
+                answer = DatFlit(src_id=self.node, tgt_id=NODE_HN, txn_id=flit.txn_id,
+                                 opcode=Dat.SNP_RESP_DATA, state=after, pass_dirty=pass_dirty,
+                                 data_id=beat, be=0xFFFFFFFF, resp_err=resp_err,
+                                 data=beat_of(entry.data, beat),
+                                 poison=(entry.poison >> (4 * beat)) & 0xF)
+                self.link.send("dat", answer.copy(**fields), cycle)
+            if resp_err == Err.DERR and pass_dirty:
+                # The passed line now exists only as the data sent, poisoned by its DERR
+                self.env.oracle.store(line, entry.data, 0xFF, cycle)
         else:
-            self.link.send("rsp", RspFlit(src_id=self.node, tgt_id=NODE_HN, txn_id=flit.txn_id,
-                                          opcode=Rsp.SNP_RESP, state=after), cycle)
+            answer = RspFlit(src_id=self.node, tgt_id=NODE_HN, txn_id=flit.txn_id,
+                             opcode=Rsp.SNP_RESP, state=after, resp_err=resp_err)
+            self.link.send("rsp", answer.copy(**fields), cycle)
         if before == UD and not with_data:
             self.env.dirty_discarded(line, cycle)
         if after != before:

@@ -4,7 +4,7 @@
 
 import random
 
-from .flits import CState, Req
+from .flits import CState, ErrKind, Req
 from .nodes import Txn
 
 I, SC, UC, UD = CState.I, CState.SC, CState.UC, CState.UD
@@ -89,7 +89,9 @@ class MixedTrace:
                 return
             op = Req.READ_SHARED
         if op in ATOMICS:
+            # Rejected until the atomic unit is built, and whether that is logged is left open
             txn = Txn(op, (line << 6), size=3, expect_bad=True)
+            self.bench.errlog.expect(ErrKind.BAD_REQ, rnf.port, line << 6, (0, 1), "atomic")
         else:
             txn = Txn(op, line << 6)
         self._add(rnf, txn)

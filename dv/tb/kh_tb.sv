@@ -4,7 +4,9 @@
 
 module kh_tb
   import kh_pkg::*;
-(
+#(
+  parameter int ERR_UNITS = 7
+) (
   input  logic                                  i_clk,
   input  logic                                  i_rst_n,
 
@@ -87,7 +89,13 @@ module kh_tb
   input  logic [SF_BANK_W-1:0]                  i_tb_sf_bank,
   input  logic [SF_MACRO_W-1:0]                 i_tb_sf_macro,
   input  logic [SF_ROW_W-1:0]                   i_tb_sf_row,
-  input  logic [7:0]                            i_tb_sf_bit
+  input  logic [7:0]                            i_tb_sf_bit,
+
+  // ---------------------------------------------------------------------------
+  // Error events of the units
+  // ---------------------------------------------------------------------------
+  output logic [ERR_UNITS-1:0]                  o_tb_err_valid,
+  output logic [ERR_UNITS*$bits(kh_err_evt_t)-1:0] o_tb_err
 );
 
   localparam int REQ_W = $bits(kh_req_flit_t);
@@ -173,9 +181,10 @@ module kh_tb
   // Narrow outputs in one word, so one read per cycle covers them
   // ---------------------------------------------------------------------------
 
-  logic [7*NUM_RN+2*NUM_RNF+6*NUM_SNF-1:0] tb_ctrl;
+  logic [ERR_UNITS+7*NUM_RN+2*NUM_RNF+6*NUM_SNF-1:0] tb_ctrl;
 
   assign tb_ctrl = {
+    o_tb_err_valid,
     o_sn_rxdat_lcrdv,
     o_sn_rxrsp_lcrdv,
     o_sn_txdat_flitv,
@@ -226,6 +235,14 @@ module kh_tb
 
   assign tb_enables_any = |u_dut.cg_en_trk | |u_dut.cg_en_buf | |u_dut.cg_en_pipe;
   assign tb_sf_macro_en = u_dut.sf_macro_ce;
+
+  // Taken net by net, so the bus reads the same whether err is packed or not
+  localparam int ERR_W = $bits(kh_err_evt_t);
+
+  for (genvar u = 0; u < ERR_UNITS; u++) begin : g_err
+    assign o_tb_err_valid[u]         = u_dut.err_valid[u];
+    assign o_tb_err[u*ERR_W+:ERR_W] = u_dut.err[u];
+  end
 
   // ---------------------------------------------------------------------------
   // SF RAM error injection

@@ -5,7 +5,8 @@
 import pyuvm
 
 from khtb.env import KhTest
-from khtb.flits import FULL_BE, CState, Err, Req
+from khtb.errlog import sn_node
+from khtb.flits import CState, Err, ErrKind, Req, Snp
 
 NS_LINE = 0x100_0600
 LINE = 0x7800
@@ -76,5 +77,42 @@ class DerrAndRespErr(KhTest):
         line = LINE + 9
         bench.sn[bench.sn_of(line)].write_err[line] = Err.NDERR
         await bench.make_state(2, line, CState.UD)
+        event = bench.errlog.expect(ErrKind.SN_RESP, sn_node(bench.sn_of(line)), line << 6,
+                                    what="WriteBackFull memory write")
         txn = await bench.op(2, Req.WRITE_BACK_FULL, line)
         assert txn.resp_err == Err.OK
+        await bench.wait_events(event)
+
+        # The same for WriteCleanFull, which also completes before its memory write
+        line = LINE + 10
+        bench.sn[bench.sn_of(line)].write_err[line] = Err.DERR
+        await bench.make_state(3, line, CState.UD)
+        event = bench.errlog.expect(ErrKind.SN_RESP, sn_node(bench.sn_of(line)), line << 6,
+                                    what="WriteCleanFull memory write")
+        txn = await bench.op(3, Req.WRITE_CLEAN_FULL, line)
+        assert txn.resp_err == Err.OK
+        await bench.wait_events(event)
+
+
+@pyuvm.test()
+class BackInvalidationWriteError(KhTest):
+    """A full set of dirty lines, one more allocation, and an SN-F error on the victim's write."""
+
+    async def body(self, bench):
+        for sn in bench.sn:
+            sn.strict_slot_reuse = False
+        lines = [LINE + 0x20 + k * bench.sf_sets for k in range(17)]
+        sn = bench.sn[bench.sn_of(lines[0])]
+        for line in lines[:16]:
+            await bench.make_state(0, line, CState.UD)
+            sn.write_err[line] = Err.NDERR
+        event = bench.errlog.expect(ErrKind.SN_RESP, sn_node(sn.index), [ln << 6 for ln in lines[:16]],
+                                    what="back-invalidation write")
+        txn = await bench.op(1, Req.READ_SHARED, lines[16])
+        assert txn.resp_state == CState.UC and txn.resp_err == Err.OK
+        await bench.wait_events(event, 2000)
+        victims = [ln for ln in lines[:16] if ln not in bench.rnf[0].cache]
+        assert len(victims) == 1, f"{len(victims)} lines of RN-F 0 were back-invalidated"
+        assert bench.snoops_to(0, victims[0])[-1] == Snp.CLEAN_INVALID
+        logged = [e.addr >> 6 for _, _, e in bench.errlog.events if e.kind == ErrKind.SN_RESP]
+        assert logged == victims, f"SN-F error logged for lines {logged}, victim {victims}"

@@ -5,7 +5,7 @@
 import pyuvm
 
 from khtb.env import KhTest
-from khtb.flits import NUM_RN, NUM_SNF, Req, ReqFlit
+from khtb.flits import NUM_RN, NUM_SNF, ErrKind, Req
 from khtb.link import RUN, STOP
 from khtb.nodes import Txn
 from khtb.workload import CpuWorkload, IoWorkload
@@ -90,6 +90,7 @@ class FlitWithoutCredit(KhTest):
     async def body(self, bench):
         rni = bench.rni[1]
         link = bench.rn_links[rni.port]
+        event = bench.errlog.expect(ErrKind.NO_CREDIT, rni.port, what="REQ flit without credit")
         link.want_active = False
         await bench.wait_for(lambda: link.tx_state == STOP, 100, "the link to stop")
         dropped = Txn(Req.READ_NO_SNP, 0x4000_0000)
@@ -99,7 +100,54 @@ class FlitWithoutCredit(KhTest):
         await bench.wait_for(lambda: link.tx["req"].force_no_credit == 0, 100, "the flit without credit")
         await bench.cycles(300)
         assert not dropped.done, "a flit sent without a credit was served"
+        assert event.met, "the dropped flit was not logged"
         del rni.outstanding[dropped.txn_id]
         bench.model.request_done((rni.port, dropped.uid))
         txn = await bench.op(rni.port, Req.READ_NO_SNP, 0x100_0200)
         assert txn.resp_err == 0
+
+
+class DropOnCredit:
+    """Lowers a partner's link request in the cycle a credit of the channel arrives."""
+
+    def __init__(self, bench, port, signal):
+        self.bench = bench
+        self.port = port
+        self.signal = signal
+        self.armed = True
+        self.cycle = None
+
+    def __call__(self, cycle):
+        if self.armed and (self.bench.ctrl_now.get(self.signal, 0) >> self.port) & 1:
+            self.bench.rn_links[self.port].want_active = False
+            self.armed = False
+            self.cycle = cycle
+
+
+@pyuvm.test()
+class DeactivateAsCreditArrives(KhTest):
+    """The request falls in the cycle a credit arrives, and that credit is then returned."""
+
+    async def body(self, bench):
+        cases = (
+            (9, "o_rn_rxreq_lcrdv", Req.READ_NO_SNP),
+            (2, "o_rn_rxreq_lcrdv", Req.READ_SHARED),
+            (3, "o_rn_rxrsp_lcrdv", Req.READ_SHARED),
+            (10, "o_rn_rxdat_lcrdv", Req.WRITE_NO_SNP_FULL),
+        )
+        for number, (port, signal, opcode) in enumerate(cases):
+            link = bench.rn_links[port]
+            line = (0x100_0700 if opcode in (Req.READ_NO_SNP, Req.WRITE_NO_SNP_FULL) else 0x3200) + number
+            hook = DropOnCredit(bench, port, signal)
+            bench.hooks.append(hook)
+            txn = await bench.op(port, opcode, line)
+            await bench.wait_for(lambda: link.tx_state == STOP and link.deactivations, 200,
+                                 f"port {port} link to stop after a credit on {signal}")
+            bench.hooks.remove(hook)
+            assert hook.cycle is not None, f"no credit on {signal} was seen"
+            bench.log.info(f"port {port}: request lowered with a credit on {signal} in cycle {hook.cycle}")
+            link.want_active = True
+            await bench.wait_for(lambda: link.tx_state == RUN, 50, f"port {port} link to run")
+            link.deactivations = 0
+            txn = await bench.op(port, opcode, line)
+            assert txn.resp_err == 0
