@@ -1,0 +1,111 @@
+# =============================================================================
+# test_slow_consumer.py  RN-I holding its DAT credits ahead of RN-F reads
+# =============================================================================
+
+import pyuvm
+
+from khtb.env import KhTest
+from khtb.flits import Req, sn_port
+from khtb.nodes import Txn
+
+HOLD_CYCLES = 1000
+RNI_READS = 12
+NS_BASE = 0x100_0800
+LINE_BASE = 0xC000
+
+
+def lines_on(port, base, count):
+    out = []
+    line = base
+    while len(out) < count:
+        if sn_port(line) == port:
+            out.append(line)
+        line += 1
+    return out
+
+
+def latency(txn):
+    return txn.done_cycle - txn.first_cycle
+
+
+@pyuvm.test()
+class SlowRniHoldsDatCredits(KhTest):
+    """One RN-I stops granting DAT credits while every RN-F reads lines of both SN-F ports."""
+
+    async def body(self, bench):
+        rni = bench.rni[0]
+        dat = bench.rn_links[rni.port].rx["dat"]
+
+        # Unloaded reference
+        unloaded = []
+        for number, line in enumerate(lines_on(0, LINE_BASE, 4)):
+            txn = await bench.op(number, Req.READ_SHARED, line)
+            unloaded.append(latency(txn))
+
+        # RN-I reads fill its egress FIFO and stall SN-F 0 data
+        dat.hold = True
+        held = [Txn(Req.READ_NO_SNP, line << 6) for line in lines_on(0, NS_BASE, RNI_READS)]
+        rni.max_outstanding = RNI_READS
+        for txn in held:
+            rni.submit(txn)
+        await bench.wait_for(lambda: dat.granted == 0 and any(t.sent_cycle for t in held[-4:]), 500,
+                             "the RN-I to spend its DAT credits")
+        await bench.cycles(40)
+        blocked = sum(1 for t in held if not t.done)
+        assert blocked > 0, "every RN-I read finished with the DAT credits held"
+
+        # RN-F reads to both ports while the RN-I holds its credits
+        start = bench.cycle
+        reads = {0: [], 1: []}
+        for port in (0, 1):
+            for number, line in enumerate(lines_on(port, LINE_BASE + 0x100, 16)):
+                txn = Txn(Req.READ_SHARED, line << 6)
+                bench.rnf[number % 8].submit(txn)
+                reads[port].append(txn)
+        await bench.wait_for(lambda: bench.cycle - start >= HOLD_CYCLES, HOLD_CYCLES + 10, "the hold")
+        done_in_hold = {port: sum(1 for t in reads[port] if t.done) for port in (0, 1)}
+        release = bench.cycle
+        dat.hold = False
+
+        await bench.wait_for(lambda: all(t.done for t in held + reads[0] + reads[1]), 2000,
+                             "every read after the release")
+        sn0 = [latency(t) for t in reads[0]]
+        sn1 = [latency(t) for t in reads[1]]
+        after = max(t.done_cycle for t in reads[0]) - release
+        summary = (f"o5_rnf_read_latency_unloaded={max(unloaded)} "
+                   f"o5_rnf_read_latency_sn1_max={max(sn1)} o5_rnf_read_latency_sn0_max={max(sn0)} "
+                   f"o5_sn0_done_during_hold={done_in_hold[0]}/{len(sn0)} "
+                   f"o5_sn0_last_done_after_release={after}")
+        print(summary)
+        bench.log.info(summary)
+        assert done_in_hold[1] == len(sn1), "reads on the other SN-F port waited for the slow RN-I"
+        assert after <= 500, f"SN-F 0 reads finished {after} cycles after the RN-I released its credits"
+
+
+@pyuvm.test()
+class SlowRniDatCredits(KhTest):
+    """One RN-I returns a credit about every 20 cycles while RN-F reads share its SN-F port."""
+
+    async def body(self, bench):
+        rni = bench.rni[1]
+        bench.set_backpressure(credit=0.95, credit_limit=1, ports=[rni.port])
+
+        # Twice the reads of the held case, because the first 15 beats use credits granted earlier
+        rni.max_outstanding = 2 * RNI_READS
+        slow = [Txn(Req.READ_NO_SNP, line << 6) for line in lines_on(0, NS_BASE + 0x80, 2 * RNI_READS)]
+        for txn in slow:
+            rni.submit(txn)
+        await bench.cycles(60)
+
+        reads = []
+        for number, line in enumerate(lines_on(0, LINE_BASE + 0x200, 16)):
+            txn = Txn(Req.READ_SHARED, line << 6)
+            bench.rnf[number % 8].submit(txn)
+            reads.append(txn)
+        await bench.wait_for(lambda: all(t.done for t in slow + reads), 20000, "every read")
+        rnf_max = max(latency(t) for t in reads)
+        rni_last = max(t.done_cycle for t in slow) - min(t.first_cycle for t in slow)
+        summary = f"o5_slow_rnf_read_latency_max={rnf_max} o5_slow_rni_reads_cycles={rni_last}"
+        print(summary)
+        bench.log.info(summary)
+        bench.set_backpressure(ports=[rni.port])
