@@ -492,6 +492,9 @@ models for error injection.
   context), ``i_buf_wr_ready[NUM_SNF]``
 * ``o_buf_rd_valid[NUM_SNF]``, ``o_buf_rd[NUM_SNF]`` (``kh_buf_sn_rd_t``),
   ``i_buf_rd_ready[NUM_SNF]``
+* ``i_sent_evt_valid``, ``i_sent_evt`` (``kh_sent_evt_t``, event): the last
+  write data beat has left for the SN-F. A write slot is freed only after
+  this event and the SN-F's Comp.
 * ``o_busy``, ``o_cg_en[NUM_SNF]``
 
 9.8 kh_dbuf

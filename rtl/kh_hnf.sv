@@ -499,6 +499,8 @@ module kh_hnf
     .o_buf_rd_valid  (mem_buf_rd_valid),
     .o_buf_rd        (mem_buf_rd),
     .i_buf_rd_ready  (mem_buf_rd_ready),
+    .i_sent_evt_valid(sent_evt_valid),
+    .i_sent_evt      (sent_evt),
     .o_busy          (mem_busy),
     .o_cg_en         (mem_cg_en),
     .o_err_valid     (err_valid[5]),

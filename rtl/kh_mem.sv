@@ -46,6 +46,8 @@ module kh_mem
     output logic          [NUM_SNF-1:0] o_buf_rd_valid,
     output kh_buf_sn_rd_t [NUM_SNF-1:0] o_buf_rd,
     input  logic          [NUM_SNF-1:0] i_buf_rd_ready,
+    input  logic                        i_sent_evt_valid,
+    input  kh_sent_evt_t                i_sent_evt,
 
     output logic                      o_busy,
     output logic        [NUM_SNF-1:0] o_cg_en,
@@ -69,7 +71,13 @@ module kh_mem
   logic [NUM_SNF-1:0] rd_take;
   logic [NUM_SNF-1:0] wr_take;
   logic [NUM_SNF-1:0] dec_hit;
+  logic [NUM_SNF-1:0] sent_hit;
   logic [NUM_SNF-1:0] busy;
+  logic               sent_to_sn;
+
+  // The sent event names no SN-F port. A context writes a single line, so
+  // exactly one port holds a write waiting on it.
+  assign sent_to_sn = i_sent_evt_valid && (i_sent_evt.dest == SENT_TO_SN);
 
   assign rd_port = kh_sn_port(i_rd.line);
   assign wr_port = kh_sn_port(i_wr.line);
@@ -128,6 +136,9 @@ module kh_mem
         .o_buf_rd_valid (o_buf_rd_valid[p]),
         .o_buf_rd       (o_buf_rd[p]),
         .i_buf_rd_ready (i_buf_rd_ready[p]),
+        .i_sent_valid   (sent_to_sn),
+        .i_sent_ctx     (i_sent_evt.ctx),
+        .o_sent_hit     (sent_hit[p]),
         .o_rsp_err_valid(err_valid[2*p]),
         .o_rsp_err      (err[2*p]),
         .i_rsp_err_taken(err_taken[2*p]),
@@ -181,6 +192,8 @@ module kh_mem
     i_rd_valid |-> i_rd.mode inside {RD_SPEC, RD_DMT, RD_BUF});
   a_dec_match :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_dec_valid |-> $onehot(dec_hit));
+  a_sent_match :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sent_to_sn |-> $onehot(sent_hit));
   a_take_one_port :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(rd_take) && $onehot0(wr_take));
 `endif

@@ -49,6 +49,9 @@ module kh_mem_port
     output logic          o_buf_rd_valid,
     output kh_buf_sn_rd_t o_buf_rd,
     input  logic          i_buf_rd_ready,
+    input  logic          i_sent_valid,
+    input  kh_ctx_t       i_sent_ctx,
+    output logic          o_sent_hit,
 
     // Errors, held until taken
     output logic        o_rsp_err_valid,
@@ -105,6 +108,7 @@ module kh_mem_port
   logic         [SN_SLOTS-1:0] have_dbid_r;
   logic         [SN_SLOTS-1:0] have_comp_r;
   logic         [SN_SLOTS-1:0] buf_rd_pend_r;
+  logic         [SN_SLOTS-1:0] sending_r;
 
   // Payload; txn_r holds the requester TxnID of a read or the SN-F DBID of a write
   kh_ctx_t                     ctx_r         [SN_SLOTS];
@@ -374,6 +378,20 @@ module kh_mem_port
   assign o_buf_rd       = buf_rd_r;
 
   // ---------------------------------------------------------------------------
+  // Write data sent
+  // ---------------------------------------------------------------------------
+
+  logic [SN_SLOTS-1:0] sent_hit;
+
+  always_comb begin
+    for (int s = 0; s < SN_SLOTS; s++) begin
+      sent_hit[s] = i_sent_valid && sending_r[s] && (ctx_r[s] == i_sent_ctx);
+    end
+  end
+
+  assign o_sent_hit = |sent_hit;
+
+  // ---------------------------------------------------------------------------
   // Slot update
   // ---------------------------------------------------------------------------
 
@@ -385,10 +403,12 @@ module kh_mem_port
   assign drop_pick = lowest_index(drop_evt_r);
   assign drop_emit = (|drop_evt_r) && !done_valid_r;
 
+  // The SN-F holds a write's TxnID until every data beat has arrived, so a
+  // write slot stays busy until its last beat has left the line buffers.
   always_comb begin
     for (int s = 0; s < SN_SLOTS; s++) begin
       retire[s] = busy_r[s] && (write_r[s]
-          ? (have_comp_r[s] && have_dbid_r[s] && !buf_rd_pend_r[s])
+          ? (have_comp_r[s] && have_dbid_r[s] && !buf_rd_pend_r[s] && !sending_r[s])
           : (dropped_r[s] && (&got_r[s]) && decided_r[s] && !drop_evt_r[s]));
     end
   end
@@ -403,6 +423,7 @@ module kh_mem_port
       have_dbid_r   <= '0;
       have_comp_r   <= '0;
       buf_rd_pend_r <= '0;
+      sending_r     <= '0;
     end else begin
       busy_r <= busy_r & ~retire;
 
@@ -443,6 +464,10 @@ module kh_mem_port
         buf_rd_pend_r[rsp_slot] <= 1'b1;
       end
       if (buf_rd_load) buf_rd_pend_r[buf_rd_pick] <= 1'b0;
+
+      // Write data leaving
+      sending_r <= sending_r & ~sent_hit;
+      if (buf_rd_load) sending_r[buf_rd_pick] <= 1'b1;
     end
   end
 
@@ -597,7 +622,8 @@ module kh_mem_port
                      || rsp_err_valid_r || dat_err_valid_r || presenting_r;
 
   assign o_busy = (|busy_r) || pending_work;
-  assign o_cg_en = pending_work || alloc || i_dec_valid || i_sn_rsp_valid || i_sn_dat_valid;
+  assign o_cg_en = pending_work || alloc || i_dec_valid || i_sn_rsp_valid || i_sn_dat_valid
+                || o_sent_hit;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -623,6 +649,10 @@ module kh_mem_port
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (queued_r & ~busy_r) == '0);
   a_dec_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(dec_hit));
+  a_sent_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(sent_hit));
+  a_sending_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (sending_r & ~(busy_r & write_r)) == '0);
   a_req_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_sn_req_valid && !i_sn_req_ready |=> o_sn_req_valid && $stable(
