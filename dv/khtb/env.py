@@ -539,7 +539,9 @@ class KhBench:
         for node in self.rn:
             if node.outstanding:
                 txns = list(node.outstanding.values())[:3]
-                parts.append(f"port {node.port}: {len(node.outstanding)} outstanding {txns}")
+                held = " ".join(f"{key}={ch.granted}" for key, ch in self.rn_links[node.port].rx.items())
+                parts.append(f"port {node.port}: {len(node.outstanding)} outstanding {txns}, "
+                             f"credits held by the home node {held}")
             elif node.queue:
                 parts.append(f"port {node.port}: {len(node.queue)} queued")
         for sn in self.sn:

@@ -101,6 +101,7 @@ class Requester:
         self.workload = None
         self.reset_state()
         self.completed = 0
+        self.issued = 0
         self.retry_count = 0
         self.grant_count = 0
         self.latencies = []
@@ -156,6 +157,7 @@ class Requester:
             self.env.request_sent(self, txn)
 
     def issue(self, txn, cycle):
+        self.issued += 1
         txn.txn_id = self.free_ids.popleft()
         self.outstanding[txn.txn_id] = txn
         self._send_req(txn, cycle)

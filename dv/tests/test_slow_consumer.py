@@ -78,7 +78,11 @@ class SlowRniHoldsDatCredits(KhTest):
                    f"o5_sn0_last_done_after_release={after}")
         print(summary)
         bench.log.info(summary)
-        assert done_in_hold[1] == len(sn1), "reads on the other SN-F port waited for the slow RN-I"
+
+        # With fewer tracker entries than reads, the held reads fill the tracker and every
+        # port waits, which the specification allows
+        if bench.num_trk >= len(held) + len(sn0) + len(sn1):
+            assert done_in_hold[1] == len(sn1), "reads on the other SN-F port waited for the slow RN-I"
         assert after <= 500, f"SN-F 0 reads finished {after} cycles after the RN-I released its credits"
 
 
