@@ -68,12 +68,12 @@ and the synchronizer (``kh_sync``) are wrappers with their own simulation
 models. A RAM wrapper maps an array of more than 4,096 bits to a PDK macro
 and a smaller one to flops.
 
-The first build contains the request path through kh_link, kh_admit,
+The design contains the request path through kh_link, kh_admit,
 kh_pocq, kh_sf, kh_snp, kh_mem and kh_dbuf, with non-forwarding snoops,
 back-invalidation, SF error handling and coherency connect. Atomics (kh_amo),
 exclusives and ordered streams (kh_excl), forwarding snoops, disconnect, way
 shutdown, the Q-Channel and kh_regs follow, and the interface specification
-says what the first build does in their place.
+says what the design does in their place.
 
 3 Links and flits
 =================

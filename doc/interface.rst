@@ -1247,7 +1247,7 @@ a line it holds in I.
 6.8 Direct cache transfer
 -------------------------
 
-Direct cache transfer (DCT) is not in the first build. Until it is, the
+Direct cache transfer (DCT) is not built yet. Until it is, the
 "U other" read rows use the snoops of section 6.2. Once built, a ReadOnce,
 ReadClean, ReadShared, ReadNotSharedDirty or ReadUnique that finds a single
 U holder other than the requester, outside a damaged set, runs these steps:
@@ -1295,7 +1295,7 @@ CleanShared, CleanInvalid and MakeInvalid run as follows:
 6.10 Atomics
 ------------
 
-Atomics are not in the first build, and are completed as bad requests
+Atomics are not built yet, and are completed as bad requests
 (section 5.2) until they are. Each atomic is executed near, in the home
 node, or far, in the SN-F, as chosen by the atomic region registers (section
 10.3). An atomic that matches no enabled region is near.
@@ -1369,7 +1369,7 @@ poison.
 6.11 Exclusive accesses
 -----------------------
 
-The exclusive monitor is not in the first build. Until it is, ``excl`` is
+The exclusive monitor is not built yet. Until it is, ``excl`` is
 ignored and every exclusive request is an ordinary one with ``resp_err`` OK,
 never EXOK.
 
@@ -1402,7 +1402,7 @@ second then fails.
 6.12 Ordered write streams
 --------------------------
 
-Ordered streams are not in the first build. Until they are, ``order`` and
+Ordered streams are not built yet. Until they are, ``order`` and
 ``stream_id`` are ignored.
 
 Once built, a WriteNoSnp or WriteUnique from an RN-I with ``order`` set
@@ -1620,7 +1620,7 @@ SF initialization sweep and any clean-up sweep for that node have finished
 if either is running. From then on the node's presence bits count and it is
 snooped.
 
-Disconnect is not in the first build, and the testbench lowers SYSCOREQ only
+Disconnect is not built yet, and the testbench lowers SYSCOREQ only
 across a reset until it is. Once built, it works as follows. When SYSCOREQ
 falls, no new snoop targets the node. Snoops already sent or queued for it
 are still delivered, and SYSCOACK falls once every snoop sent to the node has
@@ -1633,7 +1633,7 @@ finished.
 9.2 Snoop-filter way shutdown
 -----------------------------
 
-Way shutdown is not in the first build, where all 16 ways are on. Once
+Way shutdown is not built yet, so all 16 ways are on. Once
 built, the SF runs with 16, 8 or 4 ways. With 8 ways, macros 0 and 1 (ways 0
 to 7) are on, and with 4 ways macro 0 (ways 0 to 3). The way count is forced
 by ``SF_WAY_CTRL.WAYS``, or follows the SF occupancy when
@@ -1665,7 +1665,7 @@ power manager.
 9.4 Q-Channel
 -------------
 
-The Q-Channel is not in the first build. Until it is, ``o_qacceptn`` stays
+The Q-Channel is not built yet. Until it is, ``o_qacceptn`` stays
 high, ``o_qdeny`` low and ``o_qactive`` low, and ``i_qreqn`` must be held
 high. Once built, it works as follows.
 
@@ -1696,7 +1696,7 @@ as zero and writes nothing. Writes honour ``i_pstrb``. Writes to read-only
 fields are ignored without error, and reserved bits read as zero.
 ``i_pprot`` is ignored.
 
-The register block is not in the first build. Until it is, the
+The register block is not built yet. Until it is, the
 configuration holds the reset values below, the APB outputs and ``o_irq``
 are driven low, and the testbench must not access the APB port.
 
@@ -2279,19 +2279,19 @@ inverse of bit 1 of its index, and the bit below it (bit 1 for indices 0 and
 1, bit 2 for 2 and 3) becomes the inverse of bit 0 of its index. A lookup
 that changes no entry changes no pseudo-LRU bit.
 
-14 First build
-==============
+14 Features not yet built
+=========================
 
-The first build does not contain the features below. Each is specified here
+The design does not yet contain the features below. Each is specified here
 in full so that its tests can be written ahead, and the behaviour given is
-what the first build does instead.
+what the design does instead.
 
 .. list-table::
    :header-rows: 1
    :widths: 28 72
 
    * - Feature
-     - First build
+     - Current behaviour
    * - Atomics (section 6.10)
      - Completed as bad requests with NDERR
    * - Exclusive monitor (section 6.11)
