@@ -86,7 +86,7 @@ def main():
 
     rows = TABLE.read_text().splitlines() if TABLE.exists() else [HEADER]
     taken = {(r.split("\t")[2], r.split("\t")[3]) for r in rows[1:]}
-    next_id = len(rows)
+    next_id = 1 + max((int(r.split("\t")[0][1:]) for r in rows[1:]), default=0)
 
     files = sorted((ROOT / "rtl").glob(f"{args.unit}*.sv"))
     pool = []

@@ -104,11 +104,18 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("units", nargs="*")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--ids", nargs="*", default=None, help="only these mutant IDs")
+    parser.add_argument("--test", default=None, help="run this test instead of the listed one")
     args = parser.parse_args()
 
     units = set(args.units) or set(listed(UNITS))
     waived = listed(WAIVED)
     rows = [row for row in read_rows() if row["unit"] in units]
+    if args.ids:
+        rows = [row for row in read_rows() if row["id"] in args.ids]
+    if args.test:
+        for row in rows:
+            row["test"] = args.test
     if not rows:
         print("no mutants selected")
         return 1
