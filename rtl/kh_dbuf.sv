@@ -646,7 +646,9 @@ module kh_dbuf
 
   always_ff @(posedge i_clk) begin
     for (int d = 0; d < NUM_RD; d++) begin
-      if (out_pop[d]) sent_ctx_r[d] <= out_ctx[d];
+      // Only the last beat names the line, since a first beat of the next
+      // line may leave while this event still waits for the arbiter
+      if (out_pop[d] && out_flit[d].data_id == BEAT_W'(BEATS - 1)) sent_ctx_r[d] <= out_ctx[d];
     end
   end
 
