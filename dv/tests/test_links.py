@@ -5,7 +5,8 @@
 import pyuvm
 
 from khtb.env import KhTest
-from khtb.flits import NUM_RN, NUM_SNF, ErrKind, Req
+from khtb.errlog import sn_node
+from khtb.flits import NODE_HN, NUM_RN, NUM_SNF, Dat, DatFlit, ErrKind, Req, Rsp, RspFlit
 from khtb.link import RUN, STOP
 from khtb.nodes import Txn
 from khtb.workload import CpuWorkload, IoWorkload
@@ -85,7 +86,7 @@ class ReactivateThenRequest(KhTest):
 
 @pyuvm.test()
 class FlitWithoutCredit(KhTest):
-    """A REQ flit sent with no credit is dropped and answered by nothing."""
+    """Flits sent with no credit are dropped, logged and answered by nothing."""
 
     async def body(self, bench):
         rni = bench.rni[1]
@@ -105,6 +106,33 @@ class FlitWithoutCredit(KhTest):
         bench.model.request_done((rni.port, dropped.uid))
         txn = await bench.op(rni.port, Req.READ_NO_SNP, 0x100_0200)
         assert txn.resp_err == 0
+
+        # RSP and DAT flits that would be stray are dropped for the missing credit alone
+        cases = (
+            (bench.rn_links[2], 2, "dat", DatFlit(src_id=2, tgt_id=NODE_HN, opcode=Dat.NCB_WR_DATA,
+                                                  txn_id=9, be=0xFFFFFFFF)),
+            (bench.rn_links[4], 4, "rsp", RspFlit(src_id=4, tgt_id=NODE_HN, opcode=Rsp.COMP_ACK, txn_id=3)),
+            (bench.sn_links[0], sn_node(0), "rsp", RspFlit(src_id=sn_node(0), tgt_id=NODE_HN,
+                                                            opcode=Rsp.COMP, txn_id=12)),
+            (bench.sn_links[1], sn_node(1), "dat", DatFlit(src_id=sn_node(1), tgt_id=NODE_HN,
+                                                            opcode=Dat.COMP_DATA, txn_id=7, be=0xFFFFFFFF)),
+        )
+        for link, node, channel, flit in cases:
+            link.want_active = False
+            await bench.wait_for(lambda: link.tx_state == STOP, 100, f"{link.name} to stop")
+            event = bench.errlog.expect(ErrKind.NO_CREDIT, node, what=f"{link.name} {flit.op_name()}")
+            link.tx[channel].force_no_credit = 1
+            link.send(channel, flit, bench.cycle)
+            link.want_active = True
+            await bench.wait_for(lambda: link.tx[channel].force_no_credit == 0, 100, "the flit without credit")
+            await bench.wait_events(event)
+        await bench.cycles(50)
+        txn = await bench.op(2, Req.READ_SHARED, 0x3300)
+        txn = await bench.op(4, Req.READ_SHARED, 0x3300)
+        for line in (0x100_0210, 0x100_0211):
+            await bench.op(9, Req.WRITE_NO_SNP_FULL, line)
+            txn = await bench.op(9, Req.READ_NO_SNP, line)
+            assert txn.resp_err == 0
 
 
 class DropOnCredit:
