@@ -13,11 +13,13 @@ The plan was reviewed before design work by working concrete cases through
 it, recomputing its budgets, and reporting only faults that could be shown.
 Each finding below was fixed in the plan before the RTL was written. IDs
 beginning with L concern limits, errors and mode changes, O ordinary
-operation and B budgets.
+operation and B budgets. The last column names the top-level tests
+(module and test) and the runs that cover each case, and the parts that are
+not built.
 
 .. list-table::
    :header-rows: 1
-   :widths: 8 36 7 35 14
+   :widths: 7 30 7 28 28
 
    * - ID
      - Failing case
@@ -33,7 +35,10 @@ operation and B budgets.
        connected RN-F with an invalidating snoop and no forward, sweeps
        included. Correctable errors replay from the corrected row in the
        bypass, because re-reading a stuck bit loops.
-     - no test yet
+     - ``make test-sf``. ``test_model_cases.DoubleBitOnOwnEntry``,
+       ``test_sf_errors.DoubleBitDamagedSet`` and ``StuckBitCorrected``
+       fail, listed as a known issue, because their error event carries
+       port 0, not 12. Sweeps not built.
    * - L2, O1
      - A speculative read returns while its flow is undecided or has no
        buffer. The beat sits in the SN-F port, blocks every later beat, and
@@ -43,7 +48,9 @@ operation and B budgets.
      - kh_mem never holds data without a destination and drops it for a
        fresh read. Atomics allocate buffers before their speculative read.
        Four slots per SN-F port are kept for writes.
-     - no test yet
+     - ``test_review_cases.ReadConfirmedBetweenBeats`` and
+       ``BackInvalidationWritesUnderReads``,
+       ``test_crossings.SpeculativeReadRace``. Atomics not built.
    * - L3, O4
      - The start of a back-invalidation and a line hand-over are decided in
        different units in one cycle. A waiter becomes active on the victim
@@ -53,7 +60,10 @@ operation and B budgets.
        or is placed directly behind the owner. One hand-over arbiter in
        kh_pocq. Only that owner, before its lookup, may take the victim
        back.
-     - no test yet
+     - ``test_review_cases.VictimMeetsWaiter``,
+       ``test_model_cases.VictimBufferFullTakeBack``,
+       ``test_crossings.CopyBackCrossedByBackInvalidation``,
+       ``make test-pocq``, ``make model``
    * - L4
      - A near AtomicStore with CompDBIDResp reads InitialData with DERR and
        no poison and writes NewData as clean. Errors on CopyBack and
@@ -62,7 +72,10 @@ operation and B budgets.
      - DERR data poisons every chunk it contributes to. SN-F errors after
        the requester's completion are logged with the address and raise
        the interrupt.
-     - no test yet
+     - ``test_snoop_errors.SnoopDataDerr``.
+       ``test_data_errors.DerrAndRespErr`` and
+       ``BackInvalidationWriteError`` fail on the logged SN-F errors,
+       listed as a known issue. Atomics and the interrupt not built.
    * - L5
      - A reset in mid-traffic leaves RN-F 0 with stale REQ credits, waiting
        for SNP credits that never return. After reset it overflows an
@@ -72,7 +85,8 @@ operation and B budgets.
        and abandon their transactions. The Q-Channel accepts only with every
        link stopped and its credits returned, and acknowledges no
        activation while quiesced.
-     - no test yet
+     - ``test_reset.ResetMidTraffic`` and ``ResetDropsSyscoack``.
+       Q-Channel not built.
    * - O2
      - RN-F 0 holds a line dirty after its CleanUnique. RN-F 1's
        CleanUnique snoops it, receives the dirty data and drops it. A
@@ -81,7 +95,9 @@ operation and B budgets.
      - A flow that snoops a U holder owns a buffer first. Passed-dirty data
        goes to memory and the entry waits for its Comp, unless the data is
        handed to the requester as UD.
-     - no test yet
+     - ``test_review_cases.CleanUniqueTakesDirtyData``,
+       ``test_flows.ReadOnceMissSharedOwned`` and ``CacheMaintenance``.
+       DCT not built.
    * - O3
      - A CleanUnique releases without CompAck, and the next ReadShared's
        snoop overtakes the Comp still in RN-F 0's egress. RN-F 0 upgrades
@@ -91,7 +107,10 @@ operation and B budgets.
      - CompAck is expected from ExpCompAck and required on the six reads
        and upgrades. Its absence is a logged protocol error. The line is
        held until CompAck.
-     - no test yet
+     - ``test_review_cases.CleanUniqueCompHeld`` and
+       ``ReadsWithoutCompAckRelease``,
+       ``test_model_cases.CompDataHeldBeforeCompAck``,
+       ``test_protocol.MissingCompAck``, ``make test-pocq``
    * - O5
      - A slow RN-I with no DAT credit at the head of an SN-F port stalls
        every later beat of that port.
@@ -99,7 +118,9 @@ operation and B budgets.
      - Two-beat egress FIFO per RN DAT port, and RN ports must accept data
        independently of other channels. The residual delay behind a slow
        consumer is accepted as a known limitation.
-     - no test yet
+     - ``test_review_cases.SlowReaderNoDatCredit``,
+       ``test_slow_consumer.SlowRniHoldsDatCredits`` and
+       ``SlowRniDatCredits``
    * - B1
      - With the tracker saturated every fresh request is retried and comes
        back credited, so each line costs two admission slots and bandwidth
@@ -107,7 +128,8 @@ operation and B budgets.
      - high
      - RetryAck has its own picker and takes no allocation slot. High
        reserve of 4 by default.
-     - no test yet
+     - ``test_retry.RetryFairnessFullTracker``,
+       ``test_bandwidth.ReadBandwidth``
    * - B2
      - In steady state every read brings an Evict or CopyBack, about 1.7
        requests per cycle against one admission per cycle, so bandwidth
@@ -115,14 +137,15 @@ operation and B budgets.
      - high
      - Two admission lanes with two CAM search ports. Lane 1 takes
        CopyBacks and dataless upgrades.
-     - no test yet
+     - ``test_bandwidth.ReadBandwidth``
    * - B3
      - A single-owner hit reaches its snoop in 9 cycles through the entry
        state, the buffer grant and the kh_snp grant.
      - high
      - The lookup result drives kh_snp directly with priority, and the
        buffer is bound in the same cycle.
-     - no test yet
+     - ``test_latency.LatencySingleOwnerHit``, fails, listed as a known
+       issue
    * - B4
      - Disconnect and way-shutdown sweeps and a final WriteBackFull's
        memory write keep enables high long after the last Comp.
@@ -130,14 +153,16 @@ operation and B budgets.
      - A completion is the last message of any transaction at any port,
        the SN-F Comp of a write included, and a sweep's end counts. Entry
        enables are high only when state can change.
-     - no test yet
+     - ``test_review_cases.IdleAfterFinalWriteBack`` and the idle check
+       that ends every top-level test. Disconnect and way-shutdown sweeps
+       not built.
    * - B5
      - The SF L2 stage (bypass, compare, select, new state, encode, merge)
        takes about 2.7 ns against a 2.78 ns cycle.
      - medium
      - Encode and merge moved to L3. Free-way and victim choice run in
        parallel with the compare.
-     - no test yet
+     - No run yet, because synthesis with timing is not yet scripted
 
 2 Further cases
 ===============
@@ -147,7 +172,7 @@ and the rule that settles it is part of the specification.
 
 .. list-table::
    :header-rows: 1
-   :widths: 8 36 7 35 14
+   :widths: 7 30 7 28 28
 
    * - ID
      - Failing case
@@ -164,7 +189,8 @@ and the rule that settles it is part of the specification.
      - A lookup that takes back a victim places its own eviction in that
        same victim-buffer entry in the same cycle, so it never needs a free
        entry.
-     - no test yet
+     - ``test_model_cases.VictimBufferFullTakeBack``,
+       ``make test-sf``, ``make model``
    * - C2
      - Sustained high-class load keeps the free count near zero, and a
        low-class read is retried. Its credit needs more free entries than
@@ -173,7 +199,7 @@ and the rule that settles it is part of the specification.
      - high
      - The reserve caps the entries the low class may hold. Every N-th
        freed entry goes to a waiting or owed low-class request.
-     - no test yet
+     - ``test_retry.LowClassNotStarved``
    * - C3
      - Only the home node is reset while RN-F 0 holds a line UD. The filter
        is cleared, RN-F 0 reconnects with the line, and RN-F 1 later reads
@@ -182,7 +208,7 @@ and the rule that settles it is part of the specification.
      - SYSCOACK is low in reset. An RN-F that sees it fall while SYSCOREQ
        is high invalidates its cache, losing dirty data, and lowers
        SYSCOREQ before reconnecting.
-     - no test yet
+     - ``test_reset.ResetDropsSyscoack``, ``make model``
    * - C4
      - RN-F 0 holds a line UD with value 5, memory holds 1, and RN-F 0 sends
        AtomicLoad add 1. With the requester left out of the targets nothing
@@ -191,7 +217,7 @@ and the rule that settles it is part of the specification.
      - high
      - Atomics snoop every holder, the requester included, and an RN-F
        answers a snoop while its own atomic to the line is outstanding.
-     - no test yet
+     - Not built (atomics)
    * - C5
      - A lookup detects a double-bit error in the entry of its own line,
        held UD by RN-F 0. Treated as a plain miss, it gives RN-F 1 stale
@@ -199,7 +225,10 @@ and the rule that settles it is part of the specification.
      - high
      - The detecting lookup is itself a damaged-set miss unless it hits a
        correct entry.
-     - no test yet
+     - ``test_model_cases.DoubleBitOnOwnEntry`` and
+       ``test_sf_errors.DoubleBitDamagedSet`` fail on the port of their
+       error event, listed as a known issue. ``make test-sf``,
+       ``make model``
    * - C6
      - A read's first memory beat is dropped while its flow is undecided,
        and the flow confirms it before the second beat. A fresh read then
@@ -208,4 +237,5 @@ and the rule that settles it is part of the specification.
      - kh_mem decides once per read at its first beat. A confirmation that
        arrives after a dropped first beat is answered "dropped", and the
        flow issues a fresh, decided read.
-     - no test yet
+     - ``test_review_cases.ReadConfirmedBetweenBeats``,
+       ``test_crossings.SpeculativeReadRace``
