@@ -319,6 +319,10 @@ module kh_pocq
 
   logic          [ NUM_VB-1:0] victim_release_req;
 
+  logic          [NUM_TRK-1:0] direct_req;
+  logic          [NUM_TRK-1:0] direct_buf;
+  kh_snp_req_t                 direct_pay         [NUM_TRK];
+
   // ---------------------------------------------------------------------------
   // Tracker entries
   // ---------------------------------------------------------------------------
@@ -360,6 +364,9 @@ module kh_pocq
         .o_snp_req       (snp_req[i]),
         .o_snp           (snp_pay[i]),
         .i_snp_gnt       (snp_gnt[i]),
+        .o_direct_req    (direct_req[i]),
+        .o_direct_buf    (direct_buf[i]),
+        .o_direct_snp    (direct_pay[i]),
         .i_snp_done_valid(snp_done_hit[i]),
         .i_snp_done      (i_snp_done),
         .o_buf_req       (buf_req[i]),
@@ -460,6 +467,7 @@ module kh_pocq
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
       .i_req    (victim_release_req),
+      .i_first  ('0),
       .i_ready  (1'b1),
       .o_valid  (victim_release_any),
       .o_gnt    (victim_release),
@@ -510,6 +518,7 @@ module kh_pocq
         .i_clk    (i_clk),
         .i_rst_n  (i_rst_n),
         .i_req    (bank_req),
+        .i_first  ('0),
         .i_ready  (i_sf_lkup_ready[b]),
         .o_valid  (o_sf_lkup_valid[b]),
         .o_gnt    (lkup_bank_gnt[b]),
@@ -543,6 +552,7 @@ module kh_pocq
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
       .i_req    (rd_req),
+      .i_first  ('0),
       .i_ready  (i_mem_rd_ready),
       .o_valid  (o_mem_rd_valid),
       .o_gnt    (rd_arb_gnt),
@@ -559,6 +569,7 @@ module kh_pocq
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
       .i_req    (dec_req),
+      .i_first  ('0),
       .i_ready  (1'b1),
       .o_valid  (o_mem_dec_valid),
       .o_gnt    (dec_arb_gnt),
@@ -574,6 +585,7 @@ module kh_pocq
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
       .i_req    (wr_req),
+      .i_first  ('0),
       .i_ready  (i_mem_wr_ready),
       .o_valid  (o_mem_wr_valid),
       .o_gnt    (wr_arb_gnt),
@@ -584,11 +596,57 @@ module kh_pocq
   assign wr_gnt   = i_mem_wr_ready ? wr_arb_gnt : '0;
 
   // ---------------------------------------------------------------------------
+  // Direct snoop path
+  // ---------------------------------------------------------------------------
+
+  // One lookup result a cycle may send its first snoop and bind its buffer at
+  // once, ahead of the engine requests. After a cycle in which it passed over
+  // waiting engine requests it stands aside for one cycle, so a stream of
+  // results cannot starve a back-invalidation.
+  logic [NUM_TRK-1:0] direct_pick;
+  logic [  TRK_W-1:0] direct_idx;
+  logic               direct_any;
+  logic               direct_needs_buf;
+  logic               direct_buf_on;
+  logic               direct_snp_on;
+  logic               snp_direct;
+  logic               snp_yield_r;
+  logic               buf_yield_r;
+
+  assign direct_pick      = direct_req & (~direct_req + 1'b1);
+  assign direct_any       = direct_req != '0;
+  assign direct_needs_buf = (direct_pick & direct_buf) != '0;
+
+  always_comb begin
+    direct_idx = '0;
+    for (int i = 0; i < NUM_TRK; i++) begin
+      if (direct_pick[i]) direct_idx = TRK_W'(i);
+    end
+  end
+
+  assign direct_buf_on = direct_any && direct_needs_buf && !buf_yield_r;
+  assign direct_snp_on = direct_any && !snp_yield_r &&
+                         (!direct_needs_buf || (direct_buf_on && i_buf_alloc_gnt));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      snp_yield_r <= 1'b0;
+      buf_yield_r <= 1'b0;
+    end else begin
+      snp_yield_r <= snp_direct && (snp_req != '0);
+      buf_yield_r <= direct_buf_on && (buf_req != '0);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Snoop requests
   // ---------------------------------------------------------------------------
 
   logic [NUM_CTX-1:0] snp_arb_gnt;
   logic [  CTX_W-1:0] snp_idx;
+  logic [NUM_CTX-1:0] snp_first;
+
+  assign snp_first = direct_snp_on ? NUM_CTX'(direct_pick) : '0;
 
   kh_pocq_arb #(
       .N(NUM_CTX)
@@ -596,14 +654,17 @@ module kh_pocq
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
       .i_req    (snp_req),
+      .i_first  (snp_first),
       .i_ready  (i_snp_req_ready),
       .o_valid  (o_snp_req_valid),
       .o_gnt    (snp_arb_gnt),
       .o_gnt_idx(snp_idx)
   );
 
-  assign o_snp_req = snp_pay[snp_idx];
-  assign snp_gnt   = i_snp_req_ready ? snp_arb_gnt : '0;
+  // A held grant beats the direct snoop, which then goes through the engine
+  assign snp_direct = (snp_arb_gnt & snp_first) != '0;
+  assign o_snp_req  = snp_direct ? direct_pay[direct_idx] : snp_pay[snp_idx];
+  assign snp_gnt    = i_snp_req_ready ? snp_arb_gnt : '0;
 
   // ---------------------------------------------------------------------------
   // Line buffers
@@ -618,6 +679,10 @@ module kh_pocq
   logic [NUM_TRK-1:0] send_arb_gnt;
   logic [  TRK_W-1:0] send_idx;
 
+  logic [NUM_CTX-1:0] buf_first;
+
+  assign buf_first = direct_buf_on ? NUM_CTX'(direct_pick) : '0;
+
   kh_pocq_arb #(
       .N   (NUM_CTX),
       .HOLD(1'b0)
@@ -625,6 +690,7 @@ module kh_pocq
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
       .i_req    (buf_req),
+      .i_first  (buf_first),
       .i_ready  (1'b1),
       .o_valid  (o_buf_alloc_valid),
       .o_gnt    (buf_arb_gnt),
@@ -641,6 +707,7 @@ module kh_pocq
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
       .i_req    (free_req),
+      .i_first  ('0),
       .i_ready  (1'b1),
       .o_valid  (o_buf_free_valid),
       .o_gnt    (free_arb_gnt),
@@ -656,6 +723,7 @@ module kh_pocq
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
       .i_req    (send_req),
+      .i_first  ('0),
       .i_ready  (i_buf_send_ready),
       .o_valid  (o_buf_send_valid),
       .o_gnt    (send_arb_gnt),
@@ -687,6 +755,7 @@ module kh_pocq
         .i_clk    (i_clk),
         .i_rst_n  (i_rst_n),
         .i_req    (port_req),
+        .i_first  ('0),
         .i_ready  (i_rsp_ready[p]),
         .o_valid  (o_rsp_valid[p]),
         .o_gnt    (rsp_port_gnt[p]),
@@ -720,6 +789,7 @@ module kh_pocq
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
       .i_req    (err_req),
+      .i_first  ('0),
       .i_ready  (1'b1),
       .o_valid  (err_any),
       .o_gnt    (err_arb_gnt),

@@ -10,6 +10,7 @@ module kh_pocq_arb #(
     input  logic             i_clk,
     input  logic             i_rst_n,
     input  logic [    N-1:0] i_req,
+    input  logic [    N-1:0] i_first,
     input  logic             i_ready,
     output logic             o_valid,
     output logic [    N-1:0] o_gnt,
@@ -21,23 +22,50 @@ module kh_pocq_arb #(
   logic             hold_r;
   logic [    N-1:0] hold_gnt_r;
   logic [IDX_W-1:0] hold_idx_r;
+  logic [IDX_W-1:0] first_idx;
+  logic             first_any;
 
-  // A held grant is not advanced on acceptance, so the pointer stays where
-  // the round-robin order last left it
+  // A held or first grant is not advanced on acceptance, so the pointer stays
+  // where the round-robin order last left it
   kh_rr_arb #(
       .N(N)
   ) u_rr (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
       .i_req    (i_req),
-      .i_advance(o_valid && i_ready && !hold_r),
+      .i_advance(o_valid && i_ready && !hold_r && !first_any),
       .o_gnt    (rr_gnt),
       .o_gnt_idx(rr_idx)
   );
 
-  assign o_valid   = |i_req;
-  assign o_gnt     = hold_r ? hold_gnt_r : rr_gnt;
-  assign o_gnt_idx = hold_r ? hold_idx_r : rr_idx;
+  // ---------------------------------------------------------------------------
+  // Grant
+  // ---------------------------------------------------------------------------
+
+  // A first request wins over the round-robin order, but never over a held grant
+  assign first_any = i_first != '0;
+
+  always_comb begin
+    first_idx = '0;
+    for (int i = 0; i < N; i++) begin
+      if (i_first[i]) first_idx = IDX_W'(i);
+    end
+  end
+
+  assign o_valid = (i_req | i_first) != '0;
+
+  always_comb begin
+    if (hold_r) begin
+      o_gnt     = hold_gnt_r;
+      o_gnt_idx = hold_idx_r;
+    end else if (first_any) begin
+      o_gnt     = i_first;
+      o_gnt_idx = first_idx;
+    end else begin
+      o_gnt     = rr_gnt;
+      o_gnt_idx = rr_idx;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Grant hold
@@ -71,7 +99,9 @@ module kh_pocq_arb #(
   a_grant_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> $onehot(o_gnt));
   a_grant_requested :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_gnt & ~i_req) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_gnt & ~(i_req | i_first)) == '0);
+  a_first_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(i_first));
 `endif
 
 endmodule

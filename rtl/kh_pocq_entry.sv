@@ -49,6 +49,9 @@ module kh_pocq_entry
     output logic         o_snp_req,
     output kh_snp_req_t  o_snp,
     input  logic         i_snp_gnt,
+    output logic         o_direct_req,
+    output logic         o_direct_buf,
+    output kh_snp_req_t  o_direct_snp,
     input  logic         i_snp_done_valid,
     input  kh_snp_done_t i_snp_done,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -239,6 +242,85 @@ module kh_pocq_entry
     s_other   = !i_res.damaged && i_res.hit && !i_res.uniq && any_other;
   end
 
+  // Flow decision
+  logic       res_snoop;
+  kh_snp_op_e res_snp_op;
+  logic       res_buffer;
+  logic       res_confirm;
+  kh_cstate_e res_state;
+
+  always_comb begin
+    res_snoop   = 1'b0;
+    res_snp_op  = SNP_MAKE_INVALID;
+    res_buffer  = 1'b0;
+    res_confirm = 1'b0;
+    res_state   = CS_I;
+    unique case (st_r.flow)
+      FLOW_READ_ONCE: begin
+        res_snoop   = u_other;
+        res_snp_op  = i_res.damaged ? SNP_CLEAN_INVALID : SNP_ONCE;
+        res_buffer  = u_other;
+        res_confirm = !u_other;
+      end
+      FLOW_READ_SHARED: begin
+        res_snoop   = u_other;
+        res_snp_op  = i_res.damaged ? SNP_CLEAN_INVALID : SNP_NOT_SHARED_DIRTY;
+        res_buffer  = u_other;
+        res_confirm = !u_other;
+        if (u_other) res_state = i_res.damaged ? CS_UC : CS_SC;
+        else res_state = (i_res.hit && !i_res.uniq) ? CS_SC : CS_UC;
+      end
+      FLOW_READ_UNIQUE: begin
+        res_snoop   = u_other || s_other;
+        res_snp_op  = u_other ? SNP_UNIQUE : SNP_CLEAN_INVALID;
+        res_buffer  = u_other;
+        res_confirm = !(u_other || s_other);
+        res_state   = CS_UC;
+      end
+      FLOW_CLEAN_UNIQUE: begin
+        res_snoop  = u_other || s_other;
+        res_snp_op = SNP_CLEAN_INVALID;
+        res_buffer = u_other;
+      end
+      FLOW_MAKE_UNIQUE: begin
+        res_snoop  = any_other || i_res.damaged;
+        res_snp_op = SNP_MAKE_INVALID;
+      end
+      FLOW_WRITE_UNIQUE: begin
+        res_snoop  = any_other || i_res.damaged;
+        res_snp_op = (st_r.opcode == REQ_WRITE_UNIQUE_FULL) ? SNP_MAKE_INVALID : SNP_CLEAN_INVALID;
+      end
+      FLOW_MAINTENANCE: begin
+        res_snoop = any_other || i_res.damaged;
+        unique case (st_r.opcode)
+          REQ_CLEAN_SHARED:  res_snp_op = SNP_CLEAN_SHARED;
+          REQ_CLEAN_INVALID: res_snp_op = SNP_CLEAN_INVALID;
+          default:           res_snp_op = SNP_MAKE_INVALID;
+        endcase
+        res_buffer = u_other && st_r.opcode != REQ_MAKE_INVALID;
+      end
+      default: ;
+    endcase
+  end
+
+  // ---------------------------------------------------------------------------
+  // Direct snoop
+  // ---------------------------------------------------------------------------
+
+  // The first snoop may leave with the lookup result, binding its buffer in
+  // the same cycle. A write that still waits for its own buffer takes the
+  // engine path instead.
+  assign o_direct_req = st_r.valid && i_res_valid && !i_res.replay && res_snoop && !st_r.buf_todo;
+  assign o_direct_buf = res_buffer;
+
+  always_comb begin
+    o_direct_snp         = '0;
+    o_direct_snp.ctx     = CTX;
+    o_direct_snp.line    = i_line;
+    o_direct_snp.opcode  = res_snp_op;
+    o_direct_snp.targets = others;
+  end
+
   // ---------------------------------------------------------------------------
   // Next state
   // ---------------------------------------------------------------------------
@@ -268,14 +350,6 @@ module kh_pocq_entry
       st_nxt.dec_todo    = 1'b0;
       st_nxt.rd_spec_out = 1'b0;
       if (st_r.dec_action == DEC_CONFIRM) st_nxt.rd_done_wait = 1'b1;
-    end
-    if (i_snp_gnt) begin
-      st_nxt.snp_todo = 1'b0;
-      st_nxt.snp_wait = 1'b1;
-    end
-    if (i_buf_gnt) begin
-      st_nxt.buf_todo = 1'b0;
-      st_nxt.buf_held = 1'b1;
     end
     if (i_free_gnt) st_nxt.buf_held = 1'b0;
     if (i_send_gnt) begin
@@ -338,67 +412,27 @@ module kh_pocq_entry
         st_nxt.replay_wait = 1'b1;
       end else begin
         st_nxt.snp_targets = others;
-        unique case (st_r.flow)
-          FLOW_READ_ONCE: begin
-            if (u_other) begin
-              st_nxt.snp_todo   = 1'b1;
-              st_nxt.snp_opcode = i_res.damaged ? SNP_CLEAN_INVALID : SNP_ONCE;
-              st_nxt.buf_todo   = 1'b1;
-            end else begin
-              st_nxt.dec_todo   = 1'b1;
-              st_nxt.dec_action = DEC_CONFIRM;
-              st_nxt.rd_state   = CS_I;
-            end
-          end
-          FLOW_READ_SHARED: begin
-            if (u_other) begin
-              st_nxt.snp_todo   = 1'b1;
-              st_nxt.snp_opcode = i_res.damaged ? SNP_CLEAN_INVALID : SNP_NOT_SHARED_DIRTY;
-              st_nxt.buf_todo   = 1'b1;
-              st_nxt.rd_state   = i_res.damaged ? CS_UC : CS_SC;
-            end else begin
-              st_nxt.dec_todo   = 1'b1;
-              st_nxt.dec_action = DEC_CONFIRM;
-              st_nxt.rd_state   = (i_res.hit && !i_res.uniq) ? CS_SC : CS_UC;
-            end
-          end
-          FLOW_READ_UNIQUE: begin
-            st_nxt.rd_state = CS_UC;
-            if (u_other || s_other) begin
-              st_nxt.snp_todo   = 1'b1;
-              st_nxt.snp_opcode = u_other ? SNP_UNIQUE : SNP_CLEAN_INVALID;
-              st_nxt.buf_todo   = u_other;
-            end else begin
-              st_nxt.dec_todo   = 1'b1;
-              st_nxt.dec_action = DEC_CONFIRM;
-            end
-          end
-          FLOW_CLEAN_UNIQUE: begin
-            st_nxt.snp_todo   = u_other || s_other;
-            st_nxt.snp_opcode = SNP_CLEAN_INVALID;
-            st_nxt.buf_todo   = u_other;
-          end
-          FLOW_MAKE_UNIQUE: begin
-            st_nxt.snp_todo   = any_other || i_res.damaged;
-            st_nxt.snp_opcode = SNP_MAKE_INVALID;
-          end
-          FLOW_WRITE_UNIQUE: begin
-            st_nxt.snp_todo = any_other || i_res.damaged;
-            st_nxt.snp_opcode = (st_r.opcode == REQ_WRITE_UNIQUE_FULL) ? SNP_MAKE_INVALID :
-                                                                          SNP_CLEAN_INVALID;
-          end
-          FLOW_MAINTENANCE: begin
-            st_nxt.snp_todo = any_other || i_res.damaged;
-            unique case (st_r.opcode)
-              REQ_CLEAN_SHARED:  st_nxt.snp_opcode = SNP_CLEAN_SHARED;
-              REQ_CLEAN_INVALID: st_nxt.snp_opcode = SNP_CLEAN_INVALID;
-              default:           st_nxt.snp_opcode = SNP_MAKE_INVALID;
-            endcase
-            st_nxt.buf_todo = u_other && st_r.opcode != REQ_MAKE_INVALID;
-          end
-          default: ;
-        endcase
+        st_nxt.snp_todo    = res_snoop;
+        st_nxt.snp_opcode  = res_snp_op;
+        if (res_buffer) st_nxt.buf_todo = 1'b1;
+        if (res_confirm) begin
+          st_nxt.dec_todo   = 1'b1;
+          st_nxt.dec_action = DEC_CONFIRM;
+        end
+        if (st_r.flow inside {FLOW_READ_ONCE, FLOW_READ_SHARED, FLOW_READ_UNIQUE}) begin
+          st_nxt.rd_state = res_state;
+        end
       end
+    end
+
+    // Snoop and buffer grants, which the direct path gives with the result
+    if (i_snp_gnt) begin
+      st_nxt.snp_todo = 1'b0;
+      st_nxt.snp_wait = 1'b1;
+    end
+    if (i_buf_gnt) begin
+      st_nxt.buf_todo = 1'b0;
+      st_nxt.buf_held = 1'b1;
     end
 
     // Snoop outcome
@@ -500,6 +534,18 @@ module kh_pocq_entry
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_snp_done_valid |-> st_r.snp_wait);
   a_release_when_active :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_release |-> !i_alloc);
+  a_sent_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_sent_evt_valid |-> ((i_sent_evt.dest == SENT_TO_RN) ? st_r.send_wait : st_r.wr_sent_wait));
+  a_write_comp_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_evt_valid |-> st_r.wr_comp_wait);
+  a_read_event_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_evt_valid |-> st_r.rd_done_wait);
+  a_snoop_granted_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_snp_gnt |-> (o_snp_req || o_direct_req));
+  a_buffer_granted_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_buf_gnt |-> (o_buf_req || (o_direct_req && o_direct_buf)));
 `endif
 
 endmodule

@@ -174,6 +174,11 @@ module kh_pocq_victim
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_buf_gnt |-> !st_r.buf_held);
   a_snoop_done_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_snp_done_valid |-> st_r.snp_wait);
+  a_sent_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_sent_evt_valid |-> (i_sent_evt.dest == SENT_TO_SN && st_r.wr_sent_wait));
+  a_write_comp_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_evt_valid |-> st_r.wr_comp_wait);
 `endif
 
 endmodule

@@ -146,6 +146,10 @@ module tb_pocq;
   bit  auto_ack;
   int  buf_limit;
   bit  sf_hold;
+  bit  snp_stall;
+  bit  send_stall;
+  int  wr_comp_lat;
+  int  wr_sent_lat;
 
   typedef struct {
     kh_req_op_e op;
@@ -185,6 +189,7 @@ module tb_pocq;
   typedef struct {int cyc; int port; kh_rsp_flit_t flit;} rsp_log_t;
   typedef struct {int cyc; kh_err_evt_t evt;} err_log_t;
   typedef struct {int cyc; int vb;} vb_log_t;
+  typedef struct {int cyc; int ctx; bit replay;} res_log_t;
   typedef struct {int cyc; int ctx;} ack_log_t;
   ack_log_t  ack_log [$];
   int        victim_cycles [$];
@@ -201,6 +206,7 @@ module tb_pocq;
   rsp_log_t  rsp_log [$];
   err_log_t  err_log [$];
   vb_log_t   vb_log [$];
+  res_log_t  res_log [$];
 
   task automatic check(input bit cond, input string msg);
     checks++;
@@ -451,8 +457,8 @@ module tb_pocq;
     sf_lkup_ready  <= sf_hold ? '0 : {SF_BANKS{($urandom % 100) < ready_pct}};
     mem_rd_ready   <= ($urandom % 100) < ready_pct;
     mem_wr_ready   <= ($urandom % 100) < ready_pct;
-    snp_req_ready  <= ($urandom % 100) < ready_pct;
-    buf_send_ready <= ($urandom % 100) < ready_pct;
+    snp_req_ready  <= !snp_stall && (($urandom % 100) < ready_pct);
+    buf_send_ready <= !send_stall && (($urandom % 100) < ready_pct);
     for (int p = 0; p < NUM_RN; p++) rsp_out_ready[p] <= ($urandom % 100) < ready_pct;
   end
 
@@ -469,6 +475,7 @@ module tb_pocq;
     if (i_rst_n) begin
       ev_t ev;
       for (int b = 0; b < SF_BANKS; b++) begin
+        if (sf_res_valid[b]) res_log.push_back('{cycle, int'(sf_res[b].ctx), sf_res[b].replay});
         if (sf_lkup_valid[b] && sf_lkup_ready[b]) begin
           lkup_log.push_back('{cycle, int'(sf_lkup[b].ctx), sf_lkup[b].line, sf_lkup[b].op, b});
           check(kh_sf_bank(sf_lkup[b].line) == SF_BANK_W'(b), "lookup on the wrong bank");
@@ -548,12 +555,21 @@ module tb_pocq;
         ev.line = mem_wr.line;
         ev.kind = EV_SENT;
         ev.flag = 1'b1;
-        ev.due  = cycle + 3;
+        ev.due  = cycle + wr_sent_lat;
         schedule(ev);
         ev.kind = EV_WR_EVT;
-        ev.due  = cycle + WR_LAT;
+        ev.due  = cycle + wr_comp_lat;
         ev.err  = mem_wr_err.exists(mem_wr.line) ? mem_wr_err[mem_wr.line] : ERR_OK;
         schedule(ev);
+      end
+      // A buffer bound with a direct snoop is seen before the snoop
+      if (buf_alloc_valid && buf_alloc_gnt) begin
+        int c;
+        c = int'(buf_alloc.ctx);
+        buf_log.push_back('{cycle, c, buf_alloc.use_reserve});
+        check(!(buf_held.exists(c) && buf_held[c]), "second buffer for one context");
+        buf_held[c] = 1'b1;
+        held_bufs++;
       end
       if (snp_req_valid && snp_req_ready) begin
         snp_log.push_back('{cycle, int'(snp_req.ctx), snp_req.line, snp_req.opcode,
@@ -568,14 +584,6 @@ module tb_pocq;
                   buf_held.exists(int'(snp_req.ctx)) && buf_held[int'(snp_req.ctx)];
         ev.resp.pass_dirty = snp_dirty.exists(snp_req.line) && snp_dirty[snp_req.line];
         schedule(ev);
-      end
-      if (buf_alloc_valid && buf_alloc_gnt) begin
-        int c;
-        c = int'(buf_alloc.ctx);
-        buf_log.push_back('{cycle, c, buf_alloc.use_reserve});
-        check(!(buf_held.exists(c) && buf_held[c]), "second buffer for one context");
-        buf_held[c] = 1'b1;
-        held_bufs++;
       end
       if (buf_free_valid) begin
         int c;
@@ -666,6 +674,10 @@ module tb_pocq;
     auto_ack    = 1'b1;
     buf_limit   = NUM_DBUF;
     sf_hold     = 1'b0;
+    snp_stall   = 1'b0;
+    send_stall  = 1'b0;
+    wr_comp_lat = WR_LAT;
+    wr_sent_lat = 3;
     txns.delete();
     sf_presence.delete();
     sf_uniq.delete();
@@ -690,6 +702,7 @@ module tb_pocq;
     rsp_log.delete();
     err_log.delete();
     vb_log.delete();
+    res_log.delete();
     ack_log.delete();
     victim_cycles.delete();
     hold_ack.delete();

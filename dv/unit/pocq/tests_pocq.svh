@@ -120,7 +120,6 @@ endtask
 
 task automatic t_read_shared_u_other(input bit got, input bit dirty);
   kh_line_t l;
-  int       a;
   string    name;
   name = $sformatf("read_shared_u_other_data%0d_dirty%0d", got, dirty);
   begin_test(name);
@@ -130,13 +129,13 @@ task automatic t_read_shared_u_other(input bit got, input bit dirty);
   snp_got[l]     = got;
   snp_dirty[l]   = dirty;
   issue(4, REQ_READ_NOT_SHARED_DIRTY, 1, l);
-  a = txns[4].alloc_cycle;
   end_test(name);
   check(snp_log.size() == 1 && snp_log[0].op == SNP_NOT_SHARED_DIRTY &&
         snp_log[0].targets == bit_of(3), {name, ": snoop"});
-  check(buf_log.size() == 1 && snp_log.size() == 1 && buf_log[0].cyc < snp_log[0].cyc,
-        {name, ": buffer before snoop"});
-  check(snp_log.size() == 1 && snp_log[0].cyc <= a + 5, {name, ": snoop later than cycle 7"});
+  check(buf_log.size() == 1 && snp_log.size() == 1 && buf_log[0].cyc == snp_log[0].cyc,
+        {name, ": buffer not bound with the snoop"});
+  check(res_log.size() == 1 && snp_log.size() == 1 && snp_log[0].cyc == res_log[0].cyc,
+        {name, ": snoop not sent with the lookup result"});
   check(dec_log.size() == 1 && dec_log[0].action == (got ? DEC_CANCEL : DEC_CONFIRM),
         {name, ": decision"});
   check(send_log.size() == (got ? 1 : 0), {name, ": buffer send"});
@@ -237,6 +236,142 @@ task automatic t_replay();
 endtask
 
 // -----------------------------------------------------------------------------
+// Direct snoop path
+// -----------------------------------------------------------------------------
+
+// The first snoop leaves with the lookup result only when its buffer can be
+// bound in that cycle and the snoop unit takes it. Otherwise the engine sends
+// it later, still after the buffer and exactly once.
+task automatic t_direct_fallback(input bit no_buffer);
+  kh_line_t l;
+  string    name;
+  name = no_buffer ? "direct_snoop_without_buffer" : "direct_snoop_not_taken";
+  begin_test(name);
+  l = line_of(19);
+  sf_presence[l] = bit_of(3);
+  sf_uniq[l]     = 1'b1;
+  snp_got[l]     = 1'b1;
+  snp_dirty[l]   = 1'b0;
+  if (no_buffer) buf_limit = 0;
+  else snp_stall = 1'b1;
+  issue(40, REQ_READ_SHARED, 1, l);
+  repeat (12) @(posedge i_clk);
+  check(snp_log.size() == 0, {name, ": snoop sent while it could not be"});
+  check(buf_log.size() == (no_buffer ? 0 : 1), {name, ": buffer binding"});
+  buf_limit = NUM_DBUF;
+  snp_stall = 1'b0;
+  end_test(name);
+  check(res_log.size() == 1 && buf_log.size() == 1 && snp_log.size() == 1 &&
+        snp_log[0].cyc > res_log[0].cyc && buf_log[0].cyc <= snp_log[0].cyc,
+        {name, ": snoop order"});
+  if (!no_buffer && res_log.size() == 1 && buf_log.size() == 1)
+    check(buf_log[0].cyc == res_log[0].cyc, {name, ": buffer not bound with the result"});
+  check(send_log.size() == 1 && send_log[0].resp.state == CS_SC, {name, ": CompData SC"});
+endtask
+
+// Two results in one cycle that both need a snoop and a buffer: one takes the
+// direct path and the other the engine
+task automatic t_direct_two_results();
+  kh_line_t la;
+  kh_line_t lb;
+  begin_test("direct_two_results");
+  la = line_of(48);
+  lb = line_of(49);
+  sf_presence[la] = bit_of(3);
+  sf_uniq[la]     = 1'b1;
+  sf_presence[lb] = bit_of(5);
+  sf_uniq[lb]     = 1'b1;
+  snp_got[la]     = 1'b1;
+  snp_got[lb]     = 1'b1;
+  snp_dirty[lb]   = 1'b1;
+  issue_pair(41, REQ_READ_UNIQUE, 1, la, 42, REQ_CLEAN_UNIQUE, 2, lb);
+  end_test("direct_two_results");
+  check(res_log.size() == 2 && res_log[0].cyc == res_log[1].cyc, "results not in one cycle");
+  check(snp_log.size() == 2 && buf_log.size() == 2, "two snoops and two buffers");
+  if (snp_log.size() == 2 && res_log.size() == 2) begin
+    check(snp_log[0].cyc == res_log[0].cyc && snp_log[1].cyc > snp_log[0].cyc,
+          "one direct snoop, then the engine one");
+    foreach (snp_log[i]) begin
+      foreach (buf_log[j]) begin
+        if (buf_log[j].ctx == snp_log[i].ctx)
+          check(buf_log[j].cyc <= snp_log[i].cyc, "snoop before its buffer");
+      end
+    end
+  end
+  check(wr_log.size() == 1 && wr_log[0].line == lb, "CleanUnique dirty data not written");
+endtask
+
+// -----------------------------------------------------------------------------
+// Memory write response order
+// -----------------------------------------------------------------------------
+
+// The SN-F Comp reaches the tracker before the write data has left, and the
+// CompData from the same buffer finishes after the write. The entry must
+// still release and hand the line to its waiters.
+task automatic t_comp_before_data();
+  kh_line_t l;
+  int       c;
+  begin_test("write_comp_before_data");
+  l = line_of(22);
+  sf_presence[l] = bit_of(3);
+  sf_uniq[l]     = 1'b1;
+  snp_got[l]     = 1'b1;
+  snp_dirty[l]   = 1'b1;
+  wr_comp_lat    = 1;
+  wr_sent_lat    = 8;
+  send_stall     = 1'b1;
+  issue(43, REQ_READ_ONCE, 11, l, 1'b0);
+  issue(44, REQ_READ_NOT_SHARED_DIRTY, 0, l);
+  issue(45, REQ_CLEAN_INVALID, 1, l, 1'b0);
+  issue(46, REQ_READ_UNIQUE, 5, l);
+  repeat (40) @(posedge i_clk);
+  check(wr_log.size() == 1 && send_log.size() == 0, "write not issued ahead of the CompData");
+  send_stall = 1'b0;
+  end_test("write_comp_before_data");
+  check(lkup_log.size() == 4, "waiters did not get the line");
+  c = ctx_of(43);
+  foreach (send_log[i]) begin
+    if (send_log[i].ctx == c && wr_log.size() >= 1)
+      check(send_log[i].cyc > wr_log[0].cyc + wr_sent_lat, "CompData not after the write");
+  end
+endtask
+
+task automatic t_write_comp_first(input bit victim);
+  kh_line_t l;
+  string    name;
+  int       c;
+  int       d;
+  name = victim ? "victim_comp_before_data" : "write_no_snp_comp_before_data";
+  begin_test(name);
+  l = line_of(50);
+  wr_comp_lat = 1;
+  wr_sent_lat = 6;
+  snp_got[l]   = 1'b1;
+  snp_dirty[l] = 1'b1;
+  if (victim) begin
+    inject_victim(4, l, bit_of(6), 1'b1);
+    issue(47, REQ_READ_SHARED, 2, l);
+  end else begin
+    issue(47, REQ_WRITE_NO_SNP_FULL, 9, l, 1'b0);
+    issue(48, REQ_READ_NO_SNP, 10, l, 1'b0);
+  end
+  end_test(name);
+  check(wr_log.size() == 1, {name, ": one write"});
+  if (victim) begin
+    check(vb_log.size() == 1 && wr_log.size() == 1 &&
+          vb_log[0].cyc > wr_log[0].cyc + wr_sent_lat, {name, ": victim freed before its data left"});
+    check(lkup_log.size() == 1 && vb_log.size() == 1 && lkup_log[0].cyc >= vb_log[0].cyc - 1,
+          {name, ": waiter looked up before the victim handed on"});
+  end else begin
+    d = find_rsp(47, RSP_DBID_RESP);
+    c = find_rsp(47, RSP_COMP);
+    check(d >= 0 && c > d, {name, ": DBIDResp then Comp"});
+    check(rd_log.size() == 1 && wr_log.size() == 1 &&
+          rd_log[0].cyc > wr_log[0].cyc + wr_sent_lat, {name, ": read passed the write data"});
+  end
+endtask
+
+// -----------------------------------------------------------------------------
 // Dataless requests
 // -----------------------------------------------------------------------------
 
@@ -265,7 +400,7 @@ task automatic t_clean_unique(input bit u_other);
   c = find_rsp(11, RSP_COMP);
   check(c >= 0 && rsp_log[c].flit.resp.state == CS_UC, {name, ": Comp UC"});
   if (u_other && c >= 0 && wr_log.size() == 1)
-    check(rsp_log[c].cyc >= wr_log[0].cyc + WR_LAT, {name, ": Comp before the write Comp"});
+    check(rsp_log[c].cyc >= wr_log[0].cyc + wr_comp_lat, {name, ": Comp before the write Comp"});
   check(ack_log.size() == 1, {name, ": CompAck"});
 endtask
 
@@ -360,7 +495,7 @@ task automatic t_write_no_snp(input bit full, input kh_resp_err_e sn_err);
   check(d >= 0 && c > d, {name, ": DBIDResp then Comp"});
   check(wr_log.size() == 1 && wr_log[0].full == full, {name, ": write size"});
   if (c >= 0 && wr_log.size() == 1) begin
-    check(rsp_log[c].cyc >= wr_log[0].cyc + WR_LAT, {name, ": Comp before the SN-F Comp"});
+    check(rsp_log[c].cyc >= wr_log[0].cyc + wr_comp_lat, {name, ": Comp before the SN-F Comp"});
     check(rsp_log[c].flit.resp_err == sn_err, {name, ": SN-F error not passed on"});
   end
 endtask
@@ -390,7 +525,7 @@ task automatic t_write_unique(input bit full, input bit dirty);
   check(c > find_rsp(17, RSP_DBID_RESP), {name, ": Comp after DBIDResp"});
   check(wr_log.size() == 1 && wr_log[0].full == (full || dirty), {name, ": write size"});
   if (c >= 0 && wr_log.size() == 1)
-    check(rsp_log[c].cyc >= wr_log[0].cyc + WR_LAT, {name, ": Comp before the SN-F Comp"});
+    check(rsp_log[c].cyc >= wr_log[0].cyc + wr_comp_lat, {name, ": Comp before the SN-F Comp"});
   check(sf_presence[l] == '0, {name, ": filter not invalid"});
 endtask
 
@@ -470,7 +605,7 @@ task automatic t_victim_owner();
         "victim buffer");
   check(wr_log.size() == 1 && wr_log[0].ctx == NUM_TRK + 3 && wr_log[0].full, "victim write");
   check(vb_log.size() == 1 && vb_log[0].vb == 3 && wr_log.size() == 1 &&
-        vb_log[0].cyc > wr_log[0].cyc + WR_LAT, "victim freed before its write Comp");
+        vb_log[0].cyc > wr_log[0].cyc + wr_comp_lat, "victim freed before its write Comp");
 endtask
 
 task automatic t_victim_behind_owner();
@@ -669,6 +804,12 @@ task automatic run_all();
   t_read_unique_u(1'b1);
   t_read_unique_u(1'b0);
   t_read_once_u_other();
+  t_direct_fallback(1'b1);
+  t_direct_fallback(1'b0);
+  t_direct_two_results();
+  t_comp_before_data();
+  t_write_comp_first(1'b0);
+  t_write_comp_first(1'b1);
   t_damaged();
   t_spec_drop();
   t_replay();
