@@ -566,7 +566,9 @@ module kh_mem_port
 
   // A stray beat waits at the ingress while the last one is unreported. A
   // response cannot wait, so one that finds the register full is not logged.
-  assign rsp_err_new  = i_sn_rsp_valid && (!rsp_known || (rsp_is_comp && rsp.resp_err != ERR_OK));
+  // A write error is logged by the tracker, which knows whether the requester
+  // already has its completion, so only strays are reported here
+  assign rsp_err_new  = i_sn_rsp_valid && !rsp_known;
   assign rsp_err_load = rsp_err_new && (!rsp_err_valid_r || i_rsp_err_taken);
   assign dat_err_new  = dat_take && !dat_known;
 
@@ -591,13 +593,8 @@ module kh_mem_port
   always_ff @(posedge i_clk) begin
     if (rsp_err_load) begin
       rsp_err_r.port <= (RN_W + 1)'(SN_NODE);
-      if (rsp_known) begin
-        rsp_err_r.kind <= EVT_ERR_SN_RESP;
-        rsp_err_r.addr <= {line_r[rsp_slot], LINE_OFS_W'(0)};
-      end else begin
-        rsp_err_r.kind <= EVT_ERR_STRAY_RSP;
-        rsp_err_r.addr <= '0;
-      end
+      rsp_err_r.kind <= EVT_ERR_STRAY_RSP;
+      rsp_err_r.addr <= '0;
     end
     if (dat_err_new) begin
       dat_err_r.kind <= EVT_ERR_STRAY_DAT;

@@ -501,15 +501,10 @@ module kh_sf_bank
   logic        err_pend_r;
   kh_err_evt_t err_r;
   kh_err_evt_t err_new;
-  way_t        err_way;
 
   always_comb begin
-    err_way = '0;
-    for (int i = SF_WAYS - 1; i >= 0; i--) begin
-      if (sbe[i] || dbe[i]) err_way = way_t'(i);
-    end
     err_new.kind = dbe_any ? EVT_ERR_SF_UNCORRECTED : EVT_ERR_SF_CORRECTED;
-    err_new.port = (RN_W + 1)'(err_way);
+    err_new.port = (RN_W + 1)'(NODE_HN);
     err_new.addr = {s2_lkup_r.line, LINE_OFS_W'(0)};
   end
 
