@@ -301,6 +301,33 @@ task automatic t_direct_two_results();
   check(wr_log.size() == 1 && wr_log[0].line == lb, "CleanUnique dirty data not written");
 endtask
 
+// A snoop held at the snoop unit keeps its grant. The result that arrives
+// meanwhile binds its buffer at once and sends its snoop after the held one.
+task automatic t_direct_behind_held();
+  kh_line_t la;
+  kh_line_t lb;
+  int       c;
+  begin_test("direct_behind_held_snoop");
+  la = line_of(51);
+  lb = line_of(52);
+  sf_presence[lb] = bit_of(3);
+  sf_uniq[lb]     = 1'b1;
+  snp_got[lb]     = 1'b1;
+  snp_stall       = 1'b1;
+  inject_victim(1, la, bit_of(2), 1'b0);
+  issue(49, REQ_READ_SHARED, 1, lb);
+  repeat (12) @(posedge i_clk);
+  check(snp_log.size() == 0, "snoop sent while the snoop unit is stalled");
+  snp_stall = 1'b0;
+  end_test("direct_behind_held_snoop");
+  c = ctx_of(49);
+  check(snp_log.size() == 2 && snp_log[0].ctx == NUM_TRK + 1 && snp_log[1].ctx == c &&
+        snp_log[1].cyc > snp_log[0].cyc, "held snoop did not go first");
+  check(buf_log.size() == 1 && res_log.size() == 1 && buf_log[0].cyc == res_log[0].cyc,
+        "buffer not bound with the result");
+  check(send_log.size() == 1 && send_log[0].resp.state == CS_SC, "CompData SC");
+endtask
+
 // -----------------------------------------------------------------------------
 // Memory write response order
 // -----------------------------------------------------------------------------
@@ -807,6 +834,7 @@ task automatic run_all();
   t_direct_fallback(1'b1);
   t_direct_fallback(1'b0);
   t_direct_two_results();
+  t_direct_behind_held();
   t_comp_before_data();
   t_write_comp_first(1'b0);
   t_write_comp_first(1'b1);
