@@ -8,6 +8,9 @@ SIM_COCOTB := $(CURDIR)/tools/sim_cocotb.sh
 # Simulator: every register and memory starts from a random value
 SIM_RANDOM_INIT = -initreg random:$(1)
 
+# Simulator: a preprocessor define
+SIM_DEFINE = -D$(1)
+
 # Simulator: plain SystemVerilog testbench with assertions
 SIM_SV      = poppy sim --timescale 1ns/1ps -f $(1) --top $(2) --seed $(3)
 
