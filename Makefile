@@ -13,6 +13,8 @@ SEED       ?= 1
 TESTS      ?= $(sort $(basename $(notdir $(wildcard dv/tests/test_*.py))))
 # Modules run from a random initial state instead of the simulator's default
 RANDOM_INIT_TESTS := test_random_init
+# Modules run on the reduced build
+REDUCED_TESTS     := test_reduced
 LINT_FLAGS := --lint-only -Wall -Wno-DECLFILENAME --top-module $(TOP)
 
 .PHONY: all lint lint-quick test test-top test-units elab mutants model tool-versions clean
@@ -52,7 +54,8 @@ test-units: test-sf test-pocq
 
 $(BUILD)/test/%/results.xml: FORCE
 	-$(SIM_COCOTB) $(TB_F) $(TB_TOP) $* $(BUILD)/test/$* $(SEED) \
-	  $(if $(filter $*,$(RANDOM_INIT_TESTS)),$(call SIM_RANDOM_INIT,$(SEED)))
+	  $(if $(filter $*,$(RANDOM_INIT_TESTS)),$(call SIM_RANDOM_INIT,$(SEED))) \
+	  $(if $(filter $*,$(REDUCED_TESTS)),$(call SIM_DEFINE,KH_CFG_REDUCED))
 
 FORCE:
 
