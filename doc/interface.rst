@@ -2206,6 +2206,10 @@ specification and are kept under these names.
    * - ``sf_macro_ce[SF_BANKS*SF_MACROS-1:0]``
      - Bit ``4*b + m`` is high in each cycle in which macro ``m`` of bank
        ``b`` is enabled
+   * - ``cfg.sf_ways``
+     - Way count read by the snoop filter (0: 16, 1: 8, 2: 4 ways). Until
+       the register block is built, the testbench forces it while reset is
+       asserted to run the trace at 8 or 4 ways
    * - ``err_valid[6:0]``, ``err[6:0]``
      - Error events (``kh_err_evt_t``) raised by the units, each valid for
        one cycle: 0 links, 1 admission, 2 tracker, 3 snoop filter, 4 snoop

@@ -223,6 +223,7 @@ class KhBench:
         for name in ("i_tb_sf_inject", "i_tb_sf_kind", "i_tb_sf_bank", "i_tb_sf_macro",
                      "i_tb_sf_row", "i_tb_sf_bit"):
             getattr(dut, name).value = 0
+        dut.i_tb_sf_ways.value = getattr(self, "sf_ways_code", 0)
 
     # -------------------------------------------------------------------------
     # Start, reset and the cycle loop
@@ -246,6 +247,14 @@ class KhBench:
         self.dut.i_rst_n.value = 1
         await FallingEdge(self.dut.i_clk)
         self.in_reset = False
+
+    async def set_sf_ways(self, ways, reset_cycles=5):
+        """Reset the node with 16, 8 or 4 SF ways on, before any traffic."""
+        self.sf_ways_code = {16: 0, 8: 1, 4: 2}[ways]
+        self.dut.i_rst_n.value = 0
+        self.dut.i_tb_sf_ways.value = self.sf_ways_code
+        await self.reset(reset_cycles)
+        await self.wait_connected()
 
     def _abort_all(self):
         write_lines = set(self.inflight_writes)

@@ -92,6 +92,11 @@ module kh_tb
   input  logic [7:0]                            i_tb_sf_bit,
 
   // ---------------------------------------------------------------------------
+  // Snoop-filter way count, held from reset
+  // ---------------------------------------------------------------------------
+  input  logic [1:0]                            i_tb_sf_ways,
+
+  // ---------------------------------------------------------------------------
   // Error events of the units
   // ---------------------------------------------------------------------------
   output logic [ERR_UNITS-1:0]                  o_tb_err_valid,
@@ -243,6 +248,14 @@ module kh_tb
     assign o_tb_err_valid[u]         = u_dut.err_valid[u];
     assign o_tb_err[u*ERR_W+:ERR_W] = u_dut.err[u];
   end
+
+  // ---------------------------------------------------------------------------
+  // Way count
+  // ---------------------------------------------------------------------------
+
+  // Stands in for the way-count register until the register block is built.
+  // A test changes it only while reset is asserted, so no entry is lost.
+  initial force u_dut.cfg.sf_ways = i_tb_sf_ways;
 
   // ---------------------------------------------------------------------------
   // SF RAM error injection

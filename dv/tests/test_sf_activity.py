@@ -19,8 +19,7 @@ class SfActivity(KhTest):
 
     async def body(self, bench):
         if self.ways != 16:
-            raise AssertionError(f"{self.ways}-way operation needs way shutdown and the register block, "
-                                 "which are not built")
+            await bench.set_sf_ways(self.ways)
         for sn in bench.sn:
             sn.strict_slot_reuse = False
         footprint = bench.sf_sets * 16 * self.ways // 16 // 4
