@@ -666,7 +666,7 @@ module kh_dbuf
   // Events, errors and status
   // ---------------------------------------------------------------------------
 
-  assign o_dat_evt_valid = wr_valid_r && wr_from_rn_r;
+  assign o_dat_evt_valid = wr_valid_r && wr_from_rn_r && !wr_stray_r;
   assign o_dat_evt = wr_evt_r;
 
   // Source port as a node ID: RN ports first, then the SN-F ports

@@ -389,16 +389,22 @@ module kh_snp
   // One pending bit per port holds strays until the error bus takes them. Two
   // strays on a port before its report are logged once.
   logic        [NUM_RN-1:0] stray_pend_r;
+  logic        [NUM_RN-1:0] stray_dat_r;
   logic        [NUM_RN-1:0] stray_new;
+  logic        [NUM_RN-1:0] stray_new_dat;
   logic        [NUM_RN-1:0] err_gnt;
   logic        [  RN_W-1:0] err_idx;
   logic                     err_valid_r;
   kh_err_evt_t              err_r;
 
   always_comb begin
-    stray_new = rsp_stray;
+    stray_new     = rsp_stray;
+    stray_new_dat = '0;
     for (int n = 0; n < NUM_RN; n++) begin
-      if (dat_stray && (i_dat_evt.port == RN_W'(n))) stray_new[n] = 1'b1;
+      if (dat_stray && (i_dat_evt.port == RN_W'(n))) begin
+        stray_new[n]     = 1'b1;
+        stray_new_dat[n] = !rsp_stray[n];
+      end
     end
   end
 
@@ -416,17 +422,21 @@ module kh_snp
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       stray_pend_r <= '0;
+      stray_dat_r  <= '0;
       err_valid_r  <= 1'b0;
     end else begin
       stray_pend_r <= (stray_pend_r & ~err_gnt) | stray_new;
-      err_valid_r  <= (stray_pend_r != '0);
+      for (int n = 0; n < NUM_RN; n++) begin
+        if (stray_new[n] && !(stray_pend_r[n] && !err_gnt[n])) stray_dat_r[n] <= stray_new_dat[n];
+      end
+      err_valid_r <= (stray_pend_r != '0);
     end
   end
 
   // The context's line is not kept, so the address field is left at zero
   always_ff @(posedge i_clk) begin
     if (stray_pend_r != '0) begin
-      err_r.kind <= EVT_ERR_STRAY_RSP;
+      err_r.kind <= stray_dat_r[err_idx] ? EVT_ERR_STRAY_DAT : EVT_ERR_STRAY_RSP;
       err_r.port <= {1'b0, err_idx};
       err_r.addr <= '0;
     end
