@@ -2001,11 +2001,11 @@ Every error is logged with its kind, port and address, and counted in
    * - 2
      - ``EVT_ERR_NO_CREDIT``, flit without a credit
      - Flit dropped
-     - Port, 0
+     - Port, the request address for a REQ flit, else 0
    * - 3
      - ``EVT_ERR_SRC_ID``, ``src_id`` not the port's node ID
      - Flit used as if from the port
-     - Port, 0
+     - Port, the request address for a REQ flit, else 0
    * - 4
      - ``EVT_ERR_BAD_REQ``, bad opcode, port, snoopable, size or alignment
      - Comp with NDERR (section 5.2)

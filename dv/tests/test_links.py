@@ -91,10 +91,11 @@ class FlitWithoutCredit(KhTest):
     async def body(self, bench):
         rni = bench.rni[1]
         link = bench.rn_links[rni.port]
-        event = bench.errlog.expect(ErrKind.NO_CREDIT, rni.port, what="REQ flit without credit")
+        dropped = Txn(Req.READ_NO_SNP, 0x4000_0000)
+        event = bench.errlog.expect(ErrKind.NO_CREDIT, rni.port, addr=dropped.addr,
+                                    what="REQ flit without credit")
         link.want_active = False
         await bench.wait_for(lambda: link.tx_state == STOP, 100, "the link to stop")
-        dropped = Txn(Req.READ_NO_SNP, 0x4000_0000)
         rni.submit(dropped)
         link.tx["req"].force_no_credit = 1
         link.want_active = True

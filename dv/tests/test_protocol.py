@@ -133,11 +133,11 @@ class SrcIdMismatch(KhTest):
         log = bench.errlog
 
         # REQ from an RN-I and an RN-F
-        event = log.expect(ErrKind.SRC_ID, 8, what="ReadNoSnp REQ")
+        event = log.expect(ErrKind.SRC_ID, 8, addr=(NS_LINE + 0x20) << 6, what="ReadNoSnp REQ")
         txn = await bench.op(8, Req.READ_NO_SNP, NS_LINE + 0x20, fields={"src_id": 3})
         assert txn.resp_err == Err.OK
         await bench.wait_events(event)
-        event = log.expect(ErrKind.SRC_ID, 2, what="ReadShared REQ")
+        event = log.expect(ErrKind.SRC_ID, 2, addr=(LINE + 0x20) << 6, what="ReadShared REQ")
         txn = await bench.op(2, Req.READ_SHARED, LINE + 0x20, fields={"src_id": 5})
         assert txn.resp_state == CState.UC
         await bench.wait_events(event)
