@@ -36,9 +36,8 @@ module kh_link_rx_chan #(
   // Credit grant
   // ---------------------------------------------------------------------------
 
-  // The credit is offered from a register but masked by the live link state,
-  // so that no lcrdv is seen once the partner has lowered its request.
-  assign o_lcrdv     = offer_r && i_run;
+  // Gated by reset itself, so that no credit leaves in the first reset cycle
+  assign o_lcrdv     = offer_r && i_run && i_rst_n;
   assign take        = i_flitv && (crd_out_r != '0);
   assign o_push      = take && !i_lcrd_return;
   assign o_no_credit = i_flitv && (crd_out_r == '0);

@@ -20,6 +20,7 @@ module kh_link_rx_ctl #(
 
   logic ack_r;
   logic ack_nxt;
+  logic run_r;
   logic all_clear;
 
   assign all_clear = &i_crd_clear;
@@ -36,16 +37,21 @@ module kh_link_rx_ctl #(
     endcase
   end
 
+  // Credits follow the registered RUN state, so no port input reaches lcrdv
+  // through logic. A credit given in the first DEACTIVATE cycle is returned
+  // by the partner like any other unused credit.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ack_r <= 1'b0;
+      run_r <= 1'b0;
     end else begin
       ack_r <= ack_nxt;
+      run_r <= i_req && ack_r;
     end
   end
 
   assign o_ack  = ack_r;
-  assign o_run  = i_req && ack_r;
+  assign o_run  = run_r;
   assign o_busy = i_req != ack_r;
   always_comb begin
     unique case ({
