@@ -2043,8 +2043,8 @@ A snoop response may carry ``resp_err`` DERR or NDERR, with or without data.
 The worst ``resp_err`` of a flow's snoop responses (NDERR over DERR over OK)
 is carried on the requester's completion, Comp or CompData, even where the
 snoop data itself only reaches memory. A back-invalidation has no requester,
-and an error in its snoop responses is logged as ``EVT_ERR_SN_RESP`` with the
-snooped RN-F as port and the line address. Error events carry the byte
+and an error in its snoop responses is logged as ``EVT_ERR_SN_RESP`` with
+port 12 and the line address. Error events carry the byte
 address with bits [5:0] zero wherever this section says line address, and
 a lookup that finds several damaged entries logs one event.
 
