@@ -319,9 +319,8 @@ module kh_pocq
 
   logic          [ NUM_VB-1:0] victim_release_req;
 
-  logic          [NUM_TRK-1:0] direct_req;
-  logic          [NUM_TRK-1:0] direct_buf;
-  kh_snp_req_t                 direct_pay         [NUM_TRK];
+  kh_pocq_plan_t               entry_plan         [NUM_TRK];
+  logic          [NUM_TRK-1:0] entry_direct_ok;
 
   // ---------------------------------------------------------------------------
   // Tracker entries
@@ -364,9 +363,8 @@ module kh_pocq
         .o_snp_req       (snp_req[i]),
         .o_snp           (snp_pay[i]),
         .i_snp_gnt       (snp_gnt[i]),
-        .o_direct_req    (direct_req[i]),
-        .o_direct_buf    (direct_buf[i]),
-        .o_direct_snp    (direct_pay[i]),
+        .o_plan          (entry_plan[i]),
+        .o_direct_ok     (entry_direct_ok[i]),
         .i_snp_done_valid(snp_done_hit[i]),
         .i_snp_done      (i_snp_done),
         .o_buf_req       (buf_req[i]),
@@ -600,39 +598,67 @@ module kh_pocq
   // ---------------------------------------------------------------------------
 
   // One lookup result a cycle may send its first snoop and bind its buffer at
-  // once, ahead of the engine requests. After a cycle in which it passed over
-  // waiting engine requests it stands aside for one cycle, so a stream of
-  // results cannot starve a back-invalidation.
-  logic [NUM_TRK-1:0] direct_pick;
-  logic [  TRK_W-1:0] direct_idx;
-  logic               direct_any;
-  logic               direct_needs_buf;
-  logic               direct_buf_on;
-  logic               direct_snp_on;
-  logic               snp_direct;
-  logic               snp_yield_r;
-  logic               buf_yield_r;
-
-  assign direct_pick      = direct_req & (~direct_req + 1'b1);
-  assign direct_any       = direct_req != '0;
-  assign direct_needs_buf = (direct_pick & direct_buf) != '0;
+  // once, ahead of the engine requests. The bank is chosen from the result
+  // alone, so the entry state is read through one mux.
+  logic           [SF_BANKS-1:0] direct_cand;
+  logic           [SF_BANKS-1:0] direct_bank;
+  kh_sf_res_t                    direct_res;
+  logic           [   TRK_W-1:0] direct_idx;
+  kh_pocq_snoop_t                direct_snp;
+  kh_snp_req_t                   direct_pay;
+  logic           [ NUM_CTX-1:0] direct_onehot;
+  logic                          direct_any;
+  logic                          direct_buf_on;
+  logic                          direct_snp_on;
+  logic                          snp_direct;
 
   always_comb begin
-    direct_idx = '0;
-    for (int i = 0; i < NUM_TRK; i++) begin
-      if (direct_pick[i]) direct_idx = TRK_W'(i);
+    for (int b = 0; b < SF_BANKS; b++) begin
+      direct_cand[b] = i_sf_res_valid[b] && !i_sf_res[b].replay &&
+                       (i_sf_res[b].damaged || i_sf_res[b].presence != '0);
+    end
+    direct_bank = direct_cand & (~direct_cand + 1'b1);
+    direct_res  = i_sf_res[0];
+    for (int b = 0; b < SF_BANKS; b++) begin
+      if (direct_bank[b]) direct_res = i_sf_res[b];
     end
   end
 
-  assign direct_buf_on = direct_any && direct_needs_buf && !buf_yield_r;
-  assign direct_snp_on = direct_any && !snp_yield_r &&
-                         (!direct_needs_buf || (direct_buf_on && i_buf_alloc_gnt));
+  assign direct_idx = direct_res.ctx[TRK_W-1:0];
+  assign direct_snp = kh_pocq_snoop(entry_plan[direct_idx], direct_res);
+  assign direct_any = (direct_cand != '0) && entry_direct_ok[direct_idx] && direct_snp.snoop;
+
+  always_comb begin
+    direct_pay                           = '0;
+    direct_pay.ctx                       = kh_ctx_t'(direct_idx);
+    direct_pay.line                      = ctx_line[direct_idx];
+    direct_pay.opcode                    = direct_snp.opcode;
+    direct_pay.targets                   = direct_snp.targets;
+    direct_onehot                        = '0;
+    direct_onehot[kh_ctx_t'(direct_idx)] = 1'b1;
+  end
+
+  // The snoop goes with its buffer without waiting for the buffer grant. The
+  // tracker is the only allocator, so it counts the buffers in use itself and
+  // asks only when the grant is certain. After a cycle in which the direct
+  // path passed over waiting engine requests it stands aside for one cycle, so
+  // a stream of results cannot starve a back-invalidation.
+  logic snp_hold_r;
+  logic snp_yield_r;
+  logic buf_yield_r;
+  logic buf_room_r;
+
+  assign direct_buf_on = direct_any && direct_snp.buffer && buf_room_r && !buf_yield_r;
+  assign direct_snp_on = direct_any && !snp_yield_r && (!direct_snp.buffer || direct_buf_on);
+  assign snp_direct    = direct_snp_on && !snp_hold_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      snp_hold_r  <= 1'b0;
       snp_yield_r <= 1'b0;
       buf_yield_r <= 1'b0;
     end else begin
+      snp_hold_r  <= o_snp_req_valid && !i_snp_req_ready;
       snp_yield_r <= snp_direct && (snp_req != '0);
       buf_yield_r <= direct_buf_on && (buf_req != '0);
     end
@@ -646,7 +672,7 @@ module kh_pocq
   logic [  CTX_W-1:0] snp_idx;
   logic [NUM_CTX-1:0] snp_first;
 
-  assign snp_first = direct_snp_on ? NUM_CTX'(direct_pick) : '0;
+  assign snp_first = snp_direct ? direct_onehot : '0;
 
   kh_pocq_arb #(
       .N(NUM_CTX)
@@ -662,9 +688,8 @@ module kh_pocq
   );
 
   // A held grant beats the direct snoop, which then goes through the engine
-  assign snp_direct = (snp_arb_gnt & snp_first) != '0;
-  assign o_snp_req  = snp_direct ? direct_pay[direct_idx] : snp_pay[snp_idx];
-  assign snp_gnt    = i_snp_req_ready ? snp_arb_gnt : '0;
+  assign o_snp_req = snp_direct ? direct_pay : snp_pay[snp_idx];
+  assign snp_gnt   = i_snp_req_ready ? snp_arb_gnt : '0;
 
   // ---------------------------------------------------------------------------
   // Line buffers
@@ -681,7 +706,7 @@ module kh_pocq
 
   logic [NUM_CTX-1:0] buf_first;
 
-  assign buf_first = direct_buf_on ? NUM_CTX'(direct_pick) : '0;
+  assign buf_first = direct_buf_on ? direct_onehot : '0;
 
   kh_pocq_arb #(
       .N   (NUM_CTX),
@@ -697,8 +722,57 @@ module kh_pocq
       .o_gnt_idx(buf_idx)
   );
 
-  assign o_buf_alloc = buf_pay[buf_idx];
-  assign buf_gnt     = i_buf_alloc_gnt ? buf_arb_gnt : '0;
+  always_comb begin
+    o_buf_alloc = buf_pay[buf_idx];
+    if (direct_buf_on) begin
+      o_buf_alloc       = '0;
+      o_buf_alloc.ctx   = kh_ctx_t'(direct_idx);
+      o_buf_alloc.count = 2'd1;
+    end
+  end
+
+  assign buf_gnt = i_buf_alloc_gnt ? buf_arb_gnt : '0;
+
+  // Buffers in use, counted as the line buffers count them. Every context
+  // holds one buffer at most, and a free returns it in the next cycle.
+  logic [DBUF_W:0] buf_used_r;
+  logic [DBUF_W:0] buf_used_nxt;
+  logic            buf_taken;
+
+  always_comb begin
+    buf_used_nxt = buf_used_r;
+    if (buf_taken) buf_used_nxt = buf_used_nxt + 1'b1;
+    if (o_buf_free_valid) buf_used_nxt = buf_used_nxt - 1'b1;
+  end
+
+  // The room after this cycle is chosen among three compares of the count,
+  // so the late grant only drives a mux
+  localparam int ROOM_MAX = NUM_DBUF - 1 - DBUF_RESERVE;
+
+  logic room_same;
+  logic room_up;
+  logic room_down;
+
+  assign buf_taken = o_buf_alloc_valid && i_buf_alloc_gnt;
+  assign room_same = int'(buf_used_r) <= ROOM_MAX;
+  assign room_up   = int'(buf_used_r) + 1 <= ROOM_MAX;
+  assign room_down = int'(buf_used_r) - 1 <= ROOM_MAX;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      buf_used_r <= '0;
+      buf_room_r <= 1'b1;
+    end else begin
+      buf_used_r <= buf_used_nxt;
+      unique case ({
+        buf_taken, o_buf_free_valid
+      })
+        2'b10:   buf_room_r <= room_up;
+        2'b01:   buf_room_r <= room_down;
+        default: buf_room_r <= room_same;
+      endcase
+    end
+  end
 
   kh_pocq_arb #(
       .N   (NUM_CTX),
@@ -848,6 +922,10 @@ module kh_pocq
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (entry_release & free_r) == '0);
   a_free_list_matches :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) free_r == ~entry_valid);
+  a_direct_buffer_granted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) direct_buf_on |-> i_buf_alloc_gnt);
+  a_one_buffer_per_context :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_buf_alloc_valid |-> o_buf_alloc.count == 2'd1);
   a_one_victim_per_cycle_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(victim_release));
   for (genvar b = 0; b < SF_BANKS; b++) begin : g_hold_assert

@@ -11,32 +11,60 @@ module kh_pocq_arb #(
     input  logic             i_rst_n,
     input  logic [    N-1:0] i_req,
     input  logic [    N-1:0] i_first,
+    // Only a held grant looks at the ready
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic             i_ready,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic             o_valid,
     output logic [    N-1:0] o_gnt,
     output logic [IDX_W-1:0] o_gnt_idx
 );
 
+  logic [    N-1:0] mask_r;
   logic [    N-1:0] rr_gnt;
   logic [IDX_W-1:0] rr_idx;
+  logic [IDX_W-1:0] first_idx;
+  logic             first_any;
   logic             hold_r;
   logic [    N-1:0] hold_gnt_r;
   logic [IDX_W-1:0] hold_idx_r;
-  logic [IDX_W-1:0] first_idx;
-  logic             first_any;
 
-  // A held or first grant is not advanced on acceptance, so the pointer stays
-  // where the round-robin order last left it
-  kh_rr_arb #(
-      .N(N)
-  ) u_rr (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_req    (i_req),
-      .i_advance(o_valid && i_ready && !hold_r && !first_any),
-      .o_gnt    (rr_gnt),
-      .o_gnt_idx(rr_idx)
-  );
+  // Lowest set bit through a prefix OR, so the depth grows with log N
+  function automatic logic [N-1:0] lowest(input logic [N-1:0] vec);
+    logic [N-1:0] below;
+    below = vec << 1;
+    for (int s = 1; s < N; s = s * 2) below = below | (below << s);
+    return vec & ~below;
+  endfunction
+
+  function automatic logic [IDX_W-1:0] index_of(input logic [N-1:0] onehot);
+    logic [IDX_W-1:0] idx;
+    idx = '0;
+    for (int i = 0; i < N; i++) idx = idx | (onehot[i] ? IDX_W'(i) : '0);
+    return idx;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Round robin
+  // ---------------------------------------------------------------------------
+
+  // Requests at or above the pointer win over those below it
+  logic [N-1:0] masked_req;
+
+  assign masked_req = i_req & mask_r;
+  assign rr_gnt     = (masked_req != '0) ? lowest(masked_req) : lowest(i_req);
+  assign rr_idx     = index_of(rr_gnt);
+
+  // The pointer moves when a round-robin grant is first presented, not when it
+  // is accepted. A grant that waits is held below, so the order is the same,
+  // and the ready stays off the pointer path.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mask_r <= '1;
+    end else if ((i_req != '0) && !hold_r && !first_any) begin
+      for (int i = 0; i < N; i++) mask_r[i] <= i > int'(rr_idx);
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Grant
@@ -44,15 +72,8 @@ module kh_pocq_arb #(
 
   // A first request wins over the round-robin order, but never over a held grant
   assign first_any = i_first != '0;
-
-  always_comb begin
-    first_idx = '0;
-    for (int i = 0; i < N; i++) begin
-      if (i_first[i]) first_idx = IDX_W'(i);
-    end
-  end
-
-  assign o_valid = (i_req | i_first) != '0;
+  assign first_idx = index_of(i_first);
+  assign o_valid   = (i_req | i_first) != '0;
 
   always_comb begin
     if (hold_r) begin
@@ -102,6 +123,8 @@ module kh_pocq_arb #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_gnt & ~(i_req | i_first)) == '0);
   a_first_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(i_first));
+  a_first_not_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) first_any |-> !hold_r);
 `endif
 
 endmodule

@@ -46,14 +46,13 @@ module kh_pocq_entry
     input  logic        i_wr_evt_valid,
     input  kh_mem_evt_t i_wr_evt,
 
-    output logic         o_snp_req,
-    output kh_snp_req_t  o_snp,
-    input  logic         i_snp_gnt,
-    output logic         o_direct_req,
-    output logic         o_direct_buf,
-    output kh_snp_req_t  o_direct_snp,
-    input  logic         i_snp_done_valid,
-    input  kh_snp_done_t i_snp_done,
+    output logic          o_snp_req,
+    output kh_snp_req_t   o_snp,
+    input  logic          i_snp_gnt,
+    output kh_pocq_plan_t o_plan,
+    output logic          o_direct_ok,
+    input  logic          i_snp_done_valid,
+    input  kh_snp_done_t  i_snp_done,
     /* verilator lint_on UNUSEDSIGNAL */
 
     output logic          o_buf_req,
@@ -227,77 +226,28 @@ module kh_pocq_entry
   // Lookup result
   // ---------------------------------------------------------------------------
 
-  kh_rnf_vec_t self_bit;
-  kh_rnf_vec_t others;
-  logic        any_other;
-  logic        u_other;
-  logic        s_other;
+  kh_pocq_plan_t  plan;
+  kh_pocq_snoop_t res_snp;
+  logic           res_confirm;
+  kh_cstate_e     res_state;
 
+  assign plan    = kh_pocq_plan(st_r.flow, st_r.opcode, st_r.port);
+  assign res_snp = kh_pocq_snoop(plan, i_res);
+
+  // A read without a snoop confirms its speculative read
   always_comb begin
-    self_bit = '0;
-    if (int'(st_r.port) < NUM_RNF) self_bit[st_r.port[RNF_W-1:0]] = 1'b1;
-    others    = i_res.presence & ~self_bit;
-    any_other = others != '0;
-    u_other   = i_res.damaged || (i_res.hit && i_res.uniq && any_other);
-    s_other   = !i_res.damaged && i_res.hit && !i_res.uniq && any_other;
-  end
-
-  // Flow decision
-  logic       res_snoop;
-  kh_snp_op_e res_snp_op;
-  logic       res_buffer;
-  logic       res_confirm;
-  kh_cstate_e res_state;
-
-  always_comb begin
-    res_snoop   = 1'b0;
-    res_snp_op  = SNP_MAKE_INVALID;
-    res_buffer  = 1'b0;
     res_confirm = 1'b0;
     res_state   = CS_I;
     unique case (st_r.flow)
-      FLOW_READ_ONCE: begin
-        res_snoop   = u_other;
-        res_snp_op  = i_res.damaged ? SNP_CLEAN_INVALID : SNP_ONCE;
-        res_buffer  = u_other;
-        res_confirm = !u_other;
-      end
+      FLOW_READ_ONCE: res_confirm = !res_snp.snoop;
       FLOW_READ_SHARED: begin
-        res_snoop   = u_other;
-        res_snp_op  = i_res.damaged ? SNP_CLEAN_INVALID : SNP_NOT_SHARED_DIRTY;
-        res_buffer  = u_other;
-        res_confirm = !u_other;
-        if (u_other) res_state = i_res.damaged ? CS_UC : CS_SC;
+        res_confirm = !res_snp.snoop;
+        if (res_snp.snoop) res_state = i_res.damaged ? CS_UC : CS_SC;
         else res_state = (i_res.hit && !i_res.uniq) ? CS_SC : CS_UC;
       end
       FLOW_READ_UNIQUE: begin
-        res_snoop   = u_other || s_other;
-        res_snp_op  = u_other ? SNP_UNIQUE : SNP_CLEAN_INVALID;
-        res_buffer  = u_other;
-        res_confirm = !(u_other || s_other);
+        res_confirm = !res_snp.snoop;
         res_state   = CS_UC;
-      end
-      FLOW_CLEAN_UNIQUE: begin
-        res_snoop  = u_other || s_other;
-        res_snp_op = SNP_CLEAN_INVALID;
-        res_buffer = u_other;
-      end
-      FLOW_MAKE_UNIQUE: begin
-        res_snoop  = any_other || i_res.damaged;
-        res_snp_op = SNP_MAKE_INVALID;
-      end
-      FLOW_WRITE_UNIQUE: begin
-        res_snoop  = any_other || i_res.damaged;
-        res_snp_op = (st_r.opcode == REQ_WRITE_UNIQUE_FULL) ? SNP_MAKE_INVALID : SNP_CLEAN_INVALID;
-      end
-      FLOW_MAINTENANCE: begin
-        res_snoop = any_other || i_res.damaged;
-        unique case (st_r.opcode)
-          REQ_CLEAN_SHARED:  res_snp_op = SNP_CLEAN_SHARED;
-          REQ_CLEAN_INVALID: res_snp_op = SNP_CLEAN_INVALID;
-          default:           res_snp_op = SNP_MAKE_INVALID;
-        endcase
-        res_buffer = u_other && st_r.opcode != REQ_MAKE_INVALID;
       end
       default: ;
     endcase
@@ -307,19 +257,11 @@ module kh_pocq_entry
   // Direct snoop
   // ---------------------------------------------------------------------------
 
-  // The first snoop may leave with the lookup result, binding its buffer in
-  // the same cycle. A write that still waits for its own buffer takes the
-  // engine path instead.
-  assign o_direct_req = st_r.valid && i_res_valid && !i_res.replay && res_snoop && !st_r.buf_todo;
-  assign o_direct_buf = res_buffer;
-
-  always_comb begin
-    o_direct_snp         = '0;
-    o_direct_snp.ctx     = CTX;
-    o_direct_snp.line    = i_line;
-    o_direct_snp.opcode  = res_snp_op;
-    o_direct_snp.targets = others;
-  end
+  // The tracker may send the first snoop with the lookup result and bind its
+  // buffer in the same cycle. A write that still waits for its own buffer
+  // takes the engine path instead.
+  assign o_plan      = plan;
+  assign o_direct_ok = st_r.valid && st_r.lkup_wait && !st_r.buf_todo;
 
   // ---------------------------------------------------------------------------
   // Next state
@@ -411,10 +353,10 @@ module kh_pocq_entry
       if (i_res.replay) begin
         st_nxt.replay_wait = 1'b1;
       end else begin
-        st_nxt.snp_targets = others;
-        st_nxt.snp_todo    = res_snoop;
-        st_nxt.snp_opcode  = res_snp_op;
-        if (res_buffer) st_nxt.buf_todo = 1'b1;
+        st_nxt.snp_targets = res_snp.targets;
+        st_nxt.snp_todo    = res_snp.snoop;
+        st_nxt.snp_opcode  = res_snp.opcode;
+        if (res_snp.buffer) st_nxt.buf_todo = 1'b1;
         if (res_confirm) begin
           st_nxt.dec_todo   = 1'b1;
           st_nxt.dec_action = DEC_CONFIRM;
@@ -542,10 +484,11 @@ module kh_pocq_entry
   a_read_event_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_evt_valid |-> st_r.rd_done_wait);
   a_snoop_granted_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_snp_gnt |-> (o_snp_req || o_direct_req));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_snp_gnt |-> (o_snp_req || (i_res_valid && !i_res.replay && res_snp.snoop && o_direct_ok)));
   a_buffer_granted_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_buf_gnt |-> (o_buf_req || (o_direct_req && o_direct_buf)));
+    i_buf_gnt |-> (o_buf_req || (i_res_valid && !i_res.replay && res_snp.buffer && o_direct_ok)));
 `endif
 
 endmodule

@@ -40,6 +40,95 @@ package kh_pocq_pkg;
     endcase
   endfunction
 
+  // ---------------------------------------------------------------------------
+  // Snoop plan
+  // ---------------------------------------------------------------------------
+
+  // What a flow snoops, fixed by the request alone. The lookup result then
+  // picks the case.
+  typedef struct packed {
+    logic        on_u;
+    logic        on_s;
+    logic        on_any;
+    kh_snp_op_e  op_u;
+    kh_snp_op_e  op_s;
+    kh_snp_op_e  op_damaged;
+    logic        buf_u;
+    kh_rnf_vec_t others;
+  } kh_pocq_plan_t;
+
+  typedef struct packed {
+    logic        snoop;
+    kh_snp_op_e  opcode;
+    kh_rnf_vec_t targets;
+    logic        buffer;
+  } kh_pocq_snoop_t;
+
+  function automatic kh_pocq_plan_t kh_pocq_plan(
+      input kh_pocq_flow_e flow, input kh_req_op_e opcode, input logic [RN_W-1:0] port);
+    kh_pocq_plan_t plan;
+    kh_snp_op_e    op;
+    plan        = '0;
+    plan.others = '1;
+    if (int'(port) < NUM_RNF) plan.others[port[RNF_W-1:0]] = 1'b0;
+    unique case (opcode)
+      REQ_CLEAN_SHARED:                        op = SNP_CLEAN_SHARED;
+      REQ_CLEAN_INVALID, REQ_WRITE_UNIQUE_PTL: op = SNP_CLEAN_INVALID;
+      default:                                 op = SNP_MAKE_INVALID;
+    endcase
+    unique case (flow)
+      FLOW_READ_ONCE, FLOW_READ_SHARED: begin
+        plan.on_u       = 1'b1;
+        plan.op_u       = (flow == FLOW_READ_ONCE) ? SNP_ONCE : SNP_NOT_SHARED_DIRTY;
+        plan.op_damaged = SNP_CLEAN_INVALID;
+        plan.buf_u      = 1'b1;
+      end
+      FLOW_READ_UNIQUE, FLOW_CLEAN_UNIQUE: begin
+        plan.on_u       = 1'b1;
+        plan.on_s       = 1'b1;
+        plan.op_u       = (flow == FLOW_READ_UNIQUE) ? SNP_UNIQUE : SNP_CLEAN_INVALID;
+        plan.op_s       = SNP_CLEAN_INVALID;
+        plan.op_damaged = plan.op_u;
+        plan.buf_u      = 1'b1;
+      end
+      FLOW_MAKE_UNIQUE, FLOW_WRITE_UNIQUE, FLOW_MAINTENANCE: begin
+        plan.on_any     = 1'b1;
+        plan.op_u       = op;
+        plan.op_s       = op;
+        plan.op_damaged = op;
+        plan.buf_u      = (flow == FLOW_MAINTENANCE) && (op != SNP_MAKE_INVALID);
+      end
+      default: ;
+    endcase
+    return plan;
+  endfunction
+
+  // Targets are the holders other than the requester. A damaged set counts as
+  // a U hit held by every connected RN-F. Only the state fields of the result
+  // are read.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic kh_pocq_snoop_t kh_pocq_snoop(input kh_pocq_plan_t plan,
+                                                   input kh_sf_res_t res);
+    kh_pocq_snoop_t snoop;
+    kh_rnf_vec_t    others;
+    logic           any_other;
+    logic           u_other;
+    logic           s_other;
+
+    others = res.presence & plan.others;
+    any_other = others != '0;
+    u_other = res.damaged || (res.hit && res.uniq && any_other);
+    s_other = !res.damaged && res.hit && !res.uniq && any_other;
+
+    snoop.snoop = (plan.on_u && u_other) || (plan.on_s && s_other) ||
+        (plan.on_any && (any_other || res.damaged));
+    snoop.opcode = res.damaged ? plan.op_damaged : u_other ? plan.op_u : plan.op_s;
+    snoop.targets = others;
+    snoop.buffer = plan.buf_u && u_other;
+    return snoop;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   function automatic logic kh_pocq_is_read(input kh_req_op_e op);
     return op inside {REQ_READ_NO_SNP, REQ_READ_ONCE, REQ_READ_CLEAN, REQ_READ_SHARED,
                       REQ_READ_NOT_SHARED_DIRTY, REQ_READ_UNIQUE};

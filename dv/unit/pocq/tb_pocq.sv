@@ -144,7 +144,8 @@ module tb_pocq;
 
   int  ready_pct;
   bit  auto_ack;
-  int  buf_limit;
+  bit  dat_stall;
+  bit  done_stall;
   bit  sf_hold;
   bit  snp_stall;
   bit  send_stall;
@@ -373,7 +374,7 @@ module tb_pocq;
                 done = 1'b1;
               end
             end
-            EV_SNP_DONE: if (!snp_used) begin
+            EV_SNP_DONE: if (!snp_used && !done_stall) begin
               snp_used = 1'b1;
               snp_done_valid      <= 1'b1;
               snp_done            <= '0;
@@ -417,7 +418,7 @@ module tb_pocq;
               done = 1'b1;
               if (!ev.flag && ctx_txn.exists(ev.ctx)) txns[ctx_txn[ev.ctx]].completions++;
             end
-            EV_DAT: if (!dat_used) begin
+            EV_DAT: if (!dat_used && !dat_stall) begin
               dat_used = 1'b1;
               dat_evt_valid   <= 1'b1;
               dat_evt         <= '0;
@@ -462,7 +463,10 @@ module tb_pocq;
     for (int p = 0; p < NUM_RN; p++) rsp_out_ready[p] <= ($urandom % 100) < ready_pct;
   end
 
-  assign buf_alloc_gnt = buf_alloc_valid && held_bufs < buf_limit;
+  // Line buffers as the real unit grants them: all or nothing, keeping the
+  // reserve for the requests that may use it
+  assign buf_alloc_gnt = buf_alloc_valid && (NUM_DBUF - held_bufs >= int'(buf_alloc.count) +
+                                             (buf_alloc.use_reserve ? 0 : DBUF_RESERVE));
 
   function automatic bit wants_ack(input int t);
     return !hold_ack.exists(t) && txns[t].ack && (kh_needs_comp_ack(txns[t].op) ||
@@ -474,6 +478,11 @@ module tb_pocq;
   always @(posedge i_clk) begin
     if (i_rst_n) begin
       ev_t ev;
+      // The context of a request is known from the allocation, before any of
+      // its messages shows it
+      for (int k = 0; k < 2; k++) begin
+        if (alloc_valid[k]) ctx_txn[int'(u_dut.alloc_ctx[k])] = int'(alloc[k].req.txn_id);
+      end
       for (int b = 0; b < SF_BANKS; b++) begin
         if (sf_res_valid[b]) res_log.push_back('{cycle, int'(sf_res[b].ctx), sf_res[b].replay});
         if (sf_lkup_valid[b] && sf_lkup_ready[b]) begin
@@ -672,7 +681,8 @@ module tb_pocq;
     alloc       = '0;
     ready_pct   = 100;
     auto_ack    = 1'b1;
-    buf_limit   = NUM_DBUF;
+    dat_stall   = 1'b0;
+    done_stall  = 1'b0;
     sf_hold     = 1'b0;
     snp_stall   = 1'b0;
     send_stall  = 1'b0;

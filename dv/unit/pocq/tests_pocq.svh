@@ -245,6 +245,7 @@ endtask
 task automatic t_direct_fallback(input bit no_buffer);
   kh_line_t l;
   string    name;
+  int       held;
   name = no_buffer ? "direct_snoop_without_buffer" : "direct_snoop_not_taken";
   begin_test(name);
   l = line_of(19);
@@ -252,21 +253,51 @@ task automatic t_direct_fallback(input bit no_buffer);
   sf_uniq[l]     = 1'b1;
   snp_got[l]     = 1'b1;
   snp_dirty[l]   = 1'b0;
-  if (no_buffer) buf_limit = 0;
-  else snp_stall = 1'b1;
+  if (no_buffer) begin
+    // Victims waiting on their snoops and writes waiting for data hold every
+    // buffer but the reserve
+    dat_stall  = 1'b1;
+    done_stall = 1'b1;
+    held       = 0;
+    for (int v = 0; v < NUM_VB && held < NUM_DBUF - DBUF_RESERVE; v++) begin
+      inject_victim(v, line_of(200 + v), bit_of(6), 1'b1);
+      held++;
+    end
+    for (int w = 0; held < NUM_DBUF - DBUF_RESERVE; w++) begin
+      issue(60 + w, REQ_WRITE_NO_SNP_FULL, 9, line_of(300 + w), 1'b0);
+      held++;
+    end
+    repeat (8) @(posedge i_clk);
+    check(held_bufs == NUM_DBUF - DBUF_RESERVE, {name, ": buffers not all held"});
+  end else begin
+    snp_stall = 1'b1;
+  end
   issue(40, REQ_READ_SHARED, 1, l);
   repeat (12) @(posedge i_clk);
-  check(snp_log.size() == 0, {name, ": snoop sent while it could not be"});
-  check(buf_log.size() == (no_buffer ? 0 : 1), {name, ": buffer binding"});
-  buf_limit = NUM_DBUF;
-  snp_stall = 1'b0;
+  check(res_log.size() >= 1 && res_log[res_log.size() - 1].ctx == ctx_of(40),
+        {name, ": no lookup result"});
+  foreach (snp_log[i]) check(snp_log[i].line != l, {name, ": snoop sent while it could not be"});
+  foreach (buf_log[i]) if (buf_log[i].ctx == ctx_of(40)) check(!no_buffer,
+        {name, ": buffer bound while none is free"});
+  dat_stall  = 1'b0;
+  done_stall = 1'b0;
+  snp_stall  = 1'b0;
   end_test(name);
-  check(res_log.size() == 1 && buf_log.size() == 1 && snp_log.size() == 1 &&
-        snp_log[0].cyc > res_log[0].cyc && buf_log[0].cyc <= snp_log[0].cyc,
-        {name, ": snoop order"});
-  if (!no_buffer && res_log.size() == 1 && buf_log.size() == 1)
-    check(buf_log[0].cyc == res_log[0].cyc, {name, ": buffer not bound with the result"});
-  check(send_log.size() == 1 && send_log[0].resp.state == CS_SC, {name, ": CompData SC"});
+  begin
+    int s;
+    int b;
+    int r;
+    s = -1;
+    b = -1;
+    r = -1;
+    foreach (snp_log[i]) if (snp_log[i].line == l) s = snp_log[i].cyc;
+    foreach (buf_log[i]) if (buf_log[i].ctx == ctx_of(40)) b = buf_log[i].cyc;
+    foreach (res_log[i]) if (res_log[i].ctx == ctx_of(40)) r = res_log[i].cyc;
+    check(s > r && b >= 0 && b <= s, {name, ": snoop order"});
+    if (!no_buffer) check(b == r, {name, ": buffer not bound with the result"});
+  end
+  check(send_log.size() >= 1 && send_log[send_log.size() - 1].resp.state == CS_SC,
+        {name, ": CompData SC"});
 endtask
 
 // Two results in one cycle that both need a snoop and a buffer: one takes the
@@ -756,7 +787,6 @@ task automatic t_random(input int count, input int pct);
   name = $sformatf("random_%0d_ready%0d", count, pct);
   begin_test(name);
   ready_pct = pct;
-  buf_limit = 6;
   issued    = 0;
   victims   = 0;
   while (issued < count) begin
