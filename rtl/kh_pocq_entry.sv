@@ -215,10 +215,10 @@ module kh_pocq_entry
     o_err      = '0;
     o_err.kind = st_r.err_kind;
     o_err.addr = {i_line, st_r.offset};
+    o_err.port = {1'b0, st_r.port};
     if (st_r.err_kind == EVT_ERR_SN_RESP) begin
-      o_err.port = (RN_W + 1)'(NUM_RN) + (RN_W + 1)'(kh_sn_port(i_line));
-    end else begin
-      o_err.port = {1'b0, st_r.port};
+      o_err.addr = {i_line, LINE_OFS_W'(0)};
+      o_err.port = (RN_W + 1)'(kh_sn_node(kh_sn_port(i_line)));
     end
   end
 

@@ -591,6 +591,32 @@ function automatic kh_rnf_vec_t sf_presence_before(input bit dirty);
   return dirty ? bit_of(3) : (bit_of(3) | bit_of(4));
 endfunction
 
+// An SN-F write error after the requester has its completion is logged with
+// the SN-F node as port and the line address
+task automatic t_sn_write_error(input bit victim);
+  kh_line_t l;
+  string    name;
+  name = victim ? "victim_write_error_logged" : "copy_back_write_error_logged";
+  begin_test(name);
+  l = line_of(45);
+  mem_wr_err[l] = ERR_DERR;
+  cb_resp[l]    = '{pass_dirty: 1'b1, state: CS_UD};
+  snp_got[l]    = 1'b1;
+  snp_dirty[l]  = 1'b1;
+  if (victim) begin
+    inject_victim(2, l, bit_of(4), 1'b1);
+  end else begin
+    sf_presence[l] = bit_of(2);
+    sf_uniq[l]     = 1'b1;
+    issue(70, REQ_WRITE_BACK_FULL, 2, l, 1'b0, 1);
+  end
+  end_test(name);
+  check(wr_log.size() == 1, {name, ": no memory write"});
+  check(err_log.size() == 1 && err_log[0].evt.kind == EVT_ERR_SN_RESP &&
+        int'(err_log[0].evt.port) == int'(NODE_SN_BASE) + int'(kh_sn_port(l)) &&
+        err_log[0].evt.addr == {l, 6'd0}, {name, ": error event"});
+endtask
+
 // -----------------------------------------------------------------------------
 // Completion acknowledgement
 // -----------------------------------------------------------------------------
@@ -888,6 +914,8 @@ task automatic run_all();
   t_write_unique(1'b0, 1'b1);
   t_write_unique(1'b0, 1'b0);
   t_write_unique(1'b1, 1'b1);
+  t_sn_write_error(1'b0);
+  t_sn_write_error(1'b1);
   t_no_comp_ack();
   t_comp_ack_wait();
   t_collision_order();
