@@ -922,6 +922,11 @@ module kh_pocq
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (entry_release & free_r) == '0);
   a_free_list_matches :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) free_r == ~entry_valid);
+  for (genvar b = 0; b < SF_BANKS; b++) begin : g_res_assert
+    a_result_for_entry :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_sf_res_valid[b] |-> int'(i_sf_res[b].ctx) < NUM_TRK);
+  end
   a_direct_buffer_granted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) direct_buf_on |-> i_buf_alloc_gnt);
   a_one_buffer_per_context :
