@@ -69,11 +69,11 @@ module kh_pocq_victim
   assign o_wr_req = st_r.valid && st_r.wr_todo && snoop_quiet;
   assign o_free_req = st_r.valid && st_r.buf_held && snoop_quiet && !st_r.wr_todo &&
                       !st_r.wr_sent_wait;
-  assign o_err_req = st_r.valid && st_r.err_todo;
+  assign o_err_req = st_r.valid && (st_r.err_todo || st_r.snp_err_todo);
 
   assign o_release_req = st_r.valid && i_active && snoop_quiet && !st_r.buf_todo &&
                          !st_r.buf_held && !st_r.wr_todo && !st_r.wr_sent_wait &&
-                         !st_r.wr_comp_wait && !st_r.err_todo;
+                         !st_r.wr_comp_wait && !st_r.err_todo && !st_r.snp_err_todo;
 
   always_comb begin
     o_snp             = '0;
@@ -96,6 +96,9 @@ module kh_pocq_victim
     o_err.kind        = EVT_ERR_SN_RESP;
     o_err.port        = (RN_W + 1)'(kh_sn_node(kh_sn_port(i_line)));
     o_err.addr        = {i_line, LINE_OFS_W'(0)};
+
+    // A snoop error has no requester to reach, so the home node is the port
+    if (st_r.snp_err_todo) o_err.port = (RN_W + 1)'(NODE_HN);
   end
 
   // ---------------------------------------------------------------------------
@@ -119,11 +122,15 @@ module kh_pocq_victim
       st_nxt.wr_sent_wait = 1'b1;
       st_nxt.wr_comp_wait = 1'b1;
     end
-    if (i_err_gnt) st_nxt.err_todo = 1'b0;
+    if (i_err_gnt) begin
+      if (st_r.snp_err_todo) st_nxt.snp_err_todo = 1'b0;
+      else st_nxt.err_todo = 1'b0;
+    end
 
     if (i_snp_done_valid) begin
-      st_nxt.snp_wait = 1'b0;
-      st_nxt.wr_todo  = st_r.buf_held && i_snp_done.got_data && i_snp_done.pass_dirty;
+      st_nxt.snp_wait     = 1'b0;
+      st_nxt.wr_todo      = st_r.buf_held && i_snp_done.got_data && i_snp_done.pass_dirty;
+      st_nxt.snp_err_todo = i_snp_done.resp_err != ERR_OK;
     end
     if (i_sent_evt_valid && i_sent_evt.dest == SENT_TO_SN) st_nxt.wr_sent_wait = 1'b0;
     if (i_wr_evt_valid && i_wr_evt.kind == MEM_EVT_WR_COMP) begin

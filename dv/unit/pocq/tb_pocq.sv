@@ -176,6 +176,7 @@ module tb_pocq;
   kh_sf_victim_t sf_swap [kh_line_t];
   bit          snp_got [kh_line_t];
   bit          snp_dirty [kh_line_t];
+  kh_resp_err_e snp_err [kh_line_t];
   int          mem_drop [kh_line_t];
   kh_resp_err_e mem_wr_err [kh_line_t];
   kh_resp_t    cb_resp [kh_line_t];
@@ -381,6 +382,7 @@ module tb_pocq;
               snp_done.ctx        <= kh_ctx_t'(ev.ctx);
               snp_done.got_data   <= ev.flag;
               snp_done.pass_dirty <= ev.resp.pass_dirty;
+              snp_done.resp_err   <= ev.err;
               done = 1'b1;
             end
             EV_RD_EVT: begin
@@ -592,6 +594,7 @@ module tb_pocq;
         ev.flag = snp_got.exists(snp_req.line) && snp_got[snp_req.line] &&
                   buf_held.exists(int'(snp_req.ctx)) && buf_held[int'(snp_req.ctx)];
         ev.resp.pass_dirty = snp_dirty.exists(snp_req.line) && snp_dirty[snp_req.line];
+        ev.err = snp_err.exists(snp_req.line) ? snp_err[snp_req.line] : ERR_OK;
         schedule(ev);
       end
       if (buf_free_valid) begin
@@ -698,6 +701,7 @@ module tb_pocq;
     sf_swap.delete();
     snp_got.delete();
     snp_dirty.delete();
+    snp_err.delete();
     mem_drop.delete();
     mem_wr_err.delete();
     cb_resp.delete();

@@ -617,6 +617,41 @@ task automatic t_sn_write_error(input bit victim);
         err_log[0].evt.addr == {l, 6'd0}, {name, ": error event"});
 endtask
 
+// The worst snoop RespErr reaches the requester's Comp, and a back-invalidation
+// logs it with the home node as port
+task automatic t_snoop_error(input kh_req_op_e op, input bit dirty, input kh_resp_err_e e);
+  kh_line_t l;
+  string    name;
+  int       c;
+  name = $sformatf("snoop_error_%s_dirty%0d", op.name(), dirty);
+  begin_test(name);
+  l = line_of(46);
+  sf_presence[l] = bit_of(2);
+  sf_uniq[l]     = 1'b1;
+  snp_got[l]     = dirty;
+  snp_dirty[l]   = dirty;
+  snp_err[l]     = e;
+  issue(71, op, 9, l, 1'b0);
+  end_test(name);
+  c = find_rsp(71, RSP_COMP);
+  check(c >= 0 && rsp_log[c].flit.resp_err == e, {name, ": Comp RespErr"});
+  check(wr_log.size() == (dirty ? 1 : 0), {name, ": memory write"});
+  check(err_log.size() == 0, {name, ": error logged"});
+endtask
+
+task automatic t_victim_snoop_error();
+  kh_line_t l;
+  begin_test("victim_snoop_error_logged");
+  l = line_of(47);
+  snp_err[l] = ERR_NDERR;
+  inject_victim(6, l, bit_of(3) | bit_of(5), 1'b0);
+  end_test("victim_snoop_error_logged");
+  check(err_log.size() == 1 && err_log[0].evt.kind == EVT_ERR_SN_RESP &&
+        err_log[0].evt.port == (RN_W + 1)'(NODE_HN) && err_log[0].evt.addr == {l, 6'd0},
+        "back-invalidation snoop error event");
+  check(vb_log.size() == 1, "victim not freed");
+endtask
+
 // -----------------------------------------------------------------------------
 // Completion acknowledgement
 // -----------------------------------------------------------------------------
@@ -916,6 +951,10 @@ task automatic run_all();
   t_write_unique(1'b1, 1'b1);
   t_sn_write_error(1'b0);
   t_sn_write_error(1'b1);
+  t_snoop_error(REQ_CLEAN_INVALID, 1'b1, ERR_DERR);
+  t_snoop_error(REQ_MAKE_INVALID, 1'b0, ERR_NDERR);
+  t_snoop_error(REQ_CLEAN_SHARED, 1'b1, ERR_NDERR);
+  t_victim_snoop_error();
   t_no_comp_ack();
   t_comp_ack_wait();
   t_collision_order();
