@@ -116,6 +116,7 @@ module kh_mem_port
   logic         [    RN_W-1:0] rn_port_r     [SN_SLOTS];
   kh_txn_id_t                  txn_r         [SN_SLOTS];
   kh_resp_t                    resp_r        [SN_SLOTS];
+  kh_resp_err_e                snp_err_r     [SN_SLOTS];
   kh_resp_err_e                err_r         [SN_SLOTS];
 
   // ---------------------------------------------------------------------------
@@ -287,6 +288,8 @@ module kh_mem_port
       out_flit_nxt.txn_id = txn_r[dat_slot];
       out_flit_nxt.dbid   = kh_txn_id_t'(ctx_r[dat_slot]);
       out_flit_nxt.resp   = resp_r[dat_slot];
+      // A snoop error of the flow outranks a clean memory response
+      if (snp_err_r[dat_slot] > dat.resp_err) out_flit_nxt.resp_err = snp_err_r[dat_slot];
     end
   end
 
@@ -487,6 +490,7 @@ module kh_mem_port
         rn_port_r[alloc_slot] <= i_rd.port;
         txn_r[alloc_slot]     <= i_rd.txn_id;
         resp_r[alloc_slot]    <= i_rd.resp;
+        snp_err_r[alloc_slot] <= i_rd.resp_err;
         action_r[alloc_slot]  <= (i_rd.mode == RD_BUF) ? DEC_TO_BUF : DEC_CONFIRM;
       end
     end
@@ -494,7 +498,10 @@ module kh_mem_port
     for (int s = 0; s < SN_SLOTS; s++) begin
       if (dec_hit[s]) begin
         action_r[s] <= i_dec.action;
-        if (i_dec.action == DEC_CONFIRM) resp_r[s] <= i_dec.resp;
+        if (i_dec.action == DEC_CONFIRM) begin
+          resp_r[s]    <= i_dec.resp;
+          snp_err_r[s] <= i_dec.resp_err;
+        end
       end
     end
 

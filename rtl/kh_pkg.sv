@@ -373,6 +373,7 @@ package kh_pkg;
     logic [RN_W-1:0] port;
     kh_txn_id_t      txn_id;
     kh_resp_t        resp;
+    kh_resp_err_e    resp_err;
   } kh_mem_rd_t;
 
   typedef enum logic [1:0] {
@@ -381,10 +382,12 @@ package kh_pkg;
     DEC_CANCEL  = 2'd2
   } kh_rd_dec_e;
 
+  // resp_err is the worst snoop RespErr of the flow, carried on CompData
   typedef struct packed {
-    kh_ctx_t    ctx;
-    kh_rd_dec_e action;
-    kh_resp_t   resp;
+    kh_ctx_t      ctx;
+    kh_rd_dec_e   action;
+    kh_resp_t     resp;
+    kh_resp_err_e resp_err;
   } kh_mem_dec_t;
 
   typedef struct packed {

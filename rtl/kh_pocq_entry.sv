@@ -169,11 +169,13 @@ module kh_pocq_entry
     // The state is only meaningful on a decided read, and a speculative read
     // must hold its payload while the lookup result changes the state
     o_rd.resp.state   = (st_r.rd_mode == RD_SPEC) ? CS_I : st_r.rd_state;
+    o_rd.resp_err     = (st_r.rd_mode == RD_SPEC) ? ERR_OK : st_r.snp_err;
 
     o_dec             = '0;
     o_dec.ctx         = CTX;
     o_dec.action      = st_r.dec_action;
     o_dec.resp.state  = st_r.rd_state;
+    o_dec.resp_err    = st_r.snp_err;
 
     o_wr              = '0;
     o_wr.ctx          = CTX;
