@@ -1,0 +1,76 @@
+#!/usr/bin/env python3
+# =============================================================================
+# prove.py  Equivalence proof of a surviving mutant against the design
+# =============================================================================
+"""Prove with eqy that a mutant leaves its module's behaviour unchanged.
+
+The module holding the mutated line (one module per file) is read twice, once
+as drawn in the design and once with the mutant applied, and eqy compares the
+two partition by partition.
+"""
+
+import argparse
+import os
+import subprocess
+import sys
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+import run  # noqa: E402
+
+FILE_LIST = run.ROOT / "rtl" / "kh_hnf.f"
+
+
+def prove(row, jobs):
+    work = run.ROOT / "build" / "proofs" / row["id"]
+    work.mkdir(parents=True, exist_ok=True)
+    sources = [line.strip() for line in FILE_LIST.read_text().splitlines() if line.strip()]
+    lines = (run.ROOT / row["file"]).read_text().split("\n")
+    index = run.locate(lines, row)
+    if index is None:
+        print(f"{row['id']}: drawn line not found")
+        return False
+    lines[index] = lines[index].replace(row["old"], row["new"], 1)
+    mutated = work / Path(row["file"]).name
+    mutated.write_text("\n".join(lines))
+
+    top = Path(row["file"]).stem
+    gold = " ".join(str(run.ROOT / name) for name in sources)
+    gate = " ".join(str(mutated) if name == row["file"] else str(run.ROOT / name) for name in sources)
+    config = work / "proof.eqy"
+    config.write_text(
+        "[gold]\n"
+        f"read_slang -DSYNTHESIS {gold} --top {top}\n"
+        f"prep -top {top}\n\n"
+        "[gate]\n"
+        f"read_slang -DSYNTHESIS {gate} --top {top}\n"
+        f"prep -top {top}\n\n"
+        "[strategy sat]\n"
+        "use sat\n"
+        "depth 5\n")
+    result = subprocess.run(["eqy", "-f", "proof.eqy", "-j", str(jobs), "-d", "run"], cwd=work,
+                            capture_output=True, text=True)
+    log = result.stdout + result.stderr
+    (work / "proof.log").write_text(log)
+    passed = result.returncode == 0 and "DONE (PASS" in log
+    print(f"{row['id']}: {'proved equivalent' if passed else 'not proved'} ({top})")
+    return passed
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("ids", nargs="*", help="mutant IDs; default every row whose test is 'equivalent'")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    args = parser.parse_args()
+    rows = {row["id"]: row for row in run.read_rows()}
+    wanted = args.ids or [key for key, row in rows.items() if row["test"] == "equivalent"]
+    if not wanted:
+        print("no mutant to prove")
+        return 1
+    results = [prove(rows[key], args.jobs) for key in wanted]
+    print(f"proofs: {sum(results)} proved, {len(results) - sum(results)} not proved")
+    return 0 if all(results) else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
