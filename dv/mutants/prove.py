@@ -21,7 +21,7 @@ import run  # noqa: E402
 FILE_LIST = run.ROOT / "rtl" / "kh_hnf.f"
 
 
-def prove(row, jobs):
+def prove(row, jobs, top=None):
     work = run.ROOT / "build" / "proofs" / row["id"]
     work.mkdir(parents=True, exist_ok=True)
     sources = [line.strip() for line in FILE_LIST.read_text().splitlines() if line.strip()]
@@ -34,7 +34,7 @@ def prove(row, jobs):
     mutated = work / Path(row["file"]).name
     mutated.write_text("\n".join(lines))
 
-    top = Path(row["file"]).stem
+    top = top or Path(row["file"]).stem
     gold = " ".join(str(run.ROOT / name) for name in sources)
     gate = " ".join(str(mutated) if name == row["file"] else str(run.ROOT / name) for name in sources)
     config = work / "proof.eqy"
@@ -61,13 +61,14 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("ids", nargs="*", help="mutant IDs; default every row whose test is 'equivalent'")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--top", default=None, help="module compared, when not the mutated file's own")
     args = parser.parse_args()
     rows = {row["id"]: row for row in run.read_rows()}
     wanted = args.ids or [key for key, row in rows.items() if row["test"] == "equivalent"]
     if not wanted:
         print("no mutant to prove")
         return 1
-    results = [prove(rows[key], args.jobs) for key in wanted]
+    results = [prove(rows[key], args.jobs, args.top) for key in wanted]
     print(f"proofs: {sum(results)} proved, {len(results) - sum(results)} not proved")
     return 0 if all(results) else 1
 

@@ -10,6 +10,7 @@ that does not build, or a simulator crash, is not a kill.
 """
 
 import argparse
+import difflib
 import os
 import shutil
 import subprocess
@@ -42,9 +43,31 @@ def listed(path):
     return out
 
 
+def drawn_version(row):
+    """The file as it was when the row was drawn, from the commit adding the row."""
+    key = row["id"] + "\t" + row["unit"]
+    commits = subprocess.run(["git", "log", "--format=%H", "-S", key, "--", str(TABLE.relative_to(ROOT))],
+                             cwd=ROOT, capture_output=True, text=True).stdout.split()
+    if not commits:
+        return None
+    shown = subprocess.run(["git", "show", f"{commits[-1]}:{row['file']}"], cwd=ROOT,
+                           capture_output=True, text=True)
+    return shown.stdout.split("\n") if shown.returncode == 0 else None
+
+
 def locate(lines, row):
-    """Line index holding the drawn text, nearest to where it was drawn."""
+    """Line index now holding the drawn line, followed through later edits."""
     want = int(row["line"]) - 1
+    old_lines = drawn_version(row)
+    if old_lines is not None and want < len(old_lines):
+        matcher = difflib.SequenceMatcher(None, old_lines, lines, autojunk=False)
+        for tag, a0, a1, b0, _ in matcher.get_opcodes():
+            if tag == "equal" and a0 <= want < a1:
+                index = b0 + (want - a0)
+                if lines[index].split("//")[0].strip() == row["old"]:
+                    return index
+        return None
+    # Not yet committed: the nearest line holding the drawn text
     hits = [i for i, text in enumerate(lines) if text.split("//")[0].strip() == row["old"]]
     if not hits:
         return None
