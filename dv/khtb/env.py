@@ -11,7 +11,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
 from pyuvm import uvm_env, uvm_test
 
-from .flits import (NUM_RN, NUM_RNF, NUM_SNF, DatFlit, Dat, ErrEvent, ReqFlit, Req, RspFlit,
+from .flits import (NUM_RN, NUM_RNF, NUM_SNF, DatFlit, Dat, Err, ErrEvent, ReqFlit, Req, RspFlit,
                     Rsp, SnpFlit, CState)
 from .errlog import ErrorLog
 from .link import Backpressure, LinkPort
@@ -149,7 +149,7 @@ class KhBench:
 
         self.oracle = DataOracle(self.errors)
         self.errlog = ErrorLog(self.errors)
-        self.model = HomeModel(self.errors, self.num_trk, self.sf_sets)
+        self.model = HomeModel(self.errors, self.num_trk, self.sf_sets, self.memory_errors)
         self.oracle_changed = self.line_changed
 
         self.bp = [Backpressure(random.Random(seed * 100 + n)) for n in range(NUM_RN + NUM_SNF)]
@@ -514,6 +514,11 @@ class KhBench:
         self.oracle.store(line, data, poison, cycle)
         hist = self.oracle.history(line)
         hist.mem_index = len(hist.entries) - 1
+
+    def memory_errors(self, line):
+        """RespErr the SN-F gives on a read and on a write of line."""
+        sn = self.sn[self.sn_of(line)]
+        return sn.read_err.get(line, Err.OK), sn.write_err.get(line, Err.OK)
 
     def want_connected(self, rnf):
         return self.connect_all and rnf.port not in self.disconnect

@@ -11,6 +11,8 @@ from .flits import (COMP_ACK_REQUIRED, COPYBACKS, FULL_BE, NCB_WRITES, NODE_HN, 
 from .refmodel import Completion
 
 I, SC, UC, UD = CState.I, CState.SC, CState.UC, CState.UD
+RSP_NAMES = {Rsp.COMP: "Comp", Rsp.DBID_RESP: "DBIDResp", Rsp.COMP_DBID_RESP: "CompDBIDResp",
+             Rsp.READ_RECEIPT: "ReadReceipt"}
 
 # Permitted snoop responses: (carries data, state after, pass_dirty)
 SNOOP_RESPONSES = {
@@ -74,6 +76,7 @@ class Txn:
         self.bad = False
         self.waiting_credit = False
         self.cb_state = None
+        self.flit_errs = []
         self.result = None
         self.node_ref = None
 
@@ -221,6 +224,10 @@ class Requester:
             self.errors.error(f"{self.name()}: {txn} completed as a bad request (Comp NDERR)")
         txn.bad = True
         txn.resp_err = flit.resp_err
+        txn.flit_errs.append(("Comp", flit.resp_err))
+        self.env.model.completion(Completion(self.port, txn.op, txn.line, flit.dbid, None,
+                                             txn.resp_err, cycle, txn.sent_cycle, bad=True,
+                                             flit_errs=txn.flit_errs))
         self.finish(txn, cycle)
 
     def _retry(self, txn, flit, cycle):
@@ -277,6 +284,7 @@ class Requester:
             if (other.dbid, other.state, other.pass_dirty) != (flit.dbid, flit.state, flit.pass_dirty):
                 self.errors.error(f"{self.name()}: CompData beats of {txn} differ in dbid or resp")
         txn.beats[flit.data_id] = flit
+        txn.flit_errs.append(("CompData", flit.resp_err))
         if len(txn.beats) == 2:
             self.read_done(txn, cycle)
 
@@ -313,7 +321,8 @@ class Requester:
         """The request's completion is seen: hand it to the model."""
         self.env.model.request_done((self.port, txn.uid))
         self.env.model.completion(Completion(self.port, txn.op, txn.line, txn.dbid, txn.resp_state,
-                                             txn.resp_err, cycle, txn.sent_cycle))
+                                             txn.resp_err, cycle, txn.sent_cycle,
+                                             expect_bad=txn.expect_bad, flit_errs=txn.flit_errs))
 
     def finish(self, txn, cycle):
         txn.done = True
@@ -345,6 +354,7 @@ class Requester:
         txn.dbid = flit.dbid
         txn.resp_state = CState(flit.state)
         txn.resp_err = Err(flit.resp_err)
+        txn.flit_errs.append(("Comp", flit.resp_err))
         self.check_context(txn)
         if txn.exp_comp_ack and txn.send_comp_ack:
             self.send_comp_ack(txn, cycle)
@@ -363,6 +373,8 @@ class Requester:
                 return
             txn.dbid_seen = True
             txn.dbid = flit.dbid
+            if op == Rsp.DBID_RESP:
+                txn.flit_errs.append(("DBIDResp", flit.resp_err))
             self.check_context(txn)
             self.send_write_data(txn, cycle)
         if op in (Rsp.COMP, Rsp.COMP_DBID_RESP):
@@ -375,6 +387,7 @@ class Requester:
                 self.errors.error(f"{self.name()}: Comp dbid {flit.dbid} differs from DBIDResp {txn.dbid}")
             txn.comp = True
             txn.resp_err = Err(flit.resp_err)
+            txn.flit_errs.append((RSP_NAMES[flit.opcode], flit.resp_err))
             self.complete(txn, cycle)
         if txn.comp and txn.data_sent:
             self.finish(txn, cycle)
@@ -592,6 +605,8 @@ class RnfModel(Requester):
                 self.errors.error(f"{self.name()}: {flit.op_name()} for {txn}")
                 return
             txn.dbid = flit.dbid
+            txn.resp_err = Err(flit.resp_err)
+            txn.flit_errs.append((RSP_NAMES[flit.opcode], flit.resp_err))
             self.check_context(txn)
             self.complete(txn, cycle)
             self._copyback_data(txn, cycle)

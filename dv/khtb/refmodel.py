@@ -5,8 +5,8 @@
 import itertools
 import random
 
-from .flits import (ATOMICS, COMP_ACK_REQUIRED, NON_SNOOPABLE, NUM_RNF, SHARED_READS,
-                    CState, Err, Req, Snp, chunks_covered, chunks_touched, merge)
+from .flits import (ATOMICS, COMP_ACK_REQUIRED, COPYBACKS, NON_SNOOPABLE, NUM_RNF, READS,
+                    SHARED_READS, CState, Err, Req, Snp, chunks_covered, chunks_touched, merge)
 
 # -----------------------------------------------------------------------------
 # Serial order of values per line
@@ -153,10 +153,13 @@ class DataOracle:
 # -----------------------------------------------------------------------------
 
 class Completion:
-    """What the testbench saw of one request, handed to the model."""
+    """What the testbench saw of one request, handed to the model.
+
+    flit_errs lists (message, resp_err) for every response and data flit of
+    the request other than RetryAck, in arrival order."""
 
     def __init__(self, port, op, line, ctx, resp_state, resp_err, cycle, sent_cycle,
-                 snoop_data_pd=False, bad=False):
+                 bad=False, expect_bad=False, flit_errs=()):
         self.port = port
         self.op = op
         self.line = line
@@ -166,6 +169,86 @@ class Completion:
         self.cycle = cycle
         self.sent_cycle = sent_cycle
         self.bad = bad
+        self.expect_bad = expect_bad
+        self.flit_errs = list(flit_errs)
+
+
+# -----------------------------------------------------------------------------
+# Expected RespErr of a completion
+# -----------------------------------------------------------------------------
+
+ERR_RANK = {Err.OK: 0, Err.DERR: 1, Err.NDERR: 2}
+CLEANING = {Req.CLEAN_UNIQUE, Req.CLEAN_SHARED, Req.CLEAN_INVALID}
+
+
+def worst(*errs):
+    return max(errs, key=lambda err: ERR_RANK[err])
+
+
+def expected_resp_err(op, snoops, read_err, write_err, bad=False):
+    """RespErr values a request's completion may carry.
+
+    snoops holds the outcomes of the request's snoops, read_err and write_err
+    the SN-F's answers for the line. More than one value is returned where the
+    timing decides."""
+    if bad or op in ATOMICS:
+        return {Err.NDERR}
+    if op in COPYBACKS or op == Req.EVICT:
+        return {Err.OK}
+    snoop_err = Err.OK
+    with_data = passed_dirty = False
+    for _, _, outcome in snoops:
+        if not outcome:
+            continue
+        snoop_err = worst(snoop_err, Err(outcome.get("resp_err", Err.OK)))
+        if outcome.get("data"):
+            with_data = True
+            passed_dirty = passed_dirty or bool(outcome.get("pass_dirty"))
+    if op == Req.READ_NO_SNP:
+        return {read_err}
+    if op in READS:
+        if not with_data:
+            return {worst(snoop_err, read_err)}
+        # The discarded speculative read may or may not pass its error on
+        allowed = {snoop_err, worst(snoop_err, read_err)}
+        if passed_dirty and op != Req.READ_UNIQUE:
+            # The memory write's Comp can arrive before or after the CompData
+            allowed |= {worst(err, write_err) for err in allowed}
+        return allowed
+    if op in CLEANING:
+        return {worst(snoop_err, write_err) if passed_dirty else snoop_err}
+    if op in (Req.MAKE_UNIQUE, Req.MAKE_INVALID):
+        return {snoop_err}
+    if op in (Req.WRITE_NO_SNP_FULL, Req.WRITE_NO_SNP_PTL):
+        return {write_err}
+    if op in (Req.WRITE_UNIQUE_FULL, Req.WRITE_UNIQUE_PTL):
+        return {worst(snoop_err, write_err)}
+    raise ValueError(f"no RespErr rule for {op}")
+
+
+def resp_err_faults(comp, allowed):
+    """Messages for every flit of comp whose RespErr breaks the expectation."""
+    names = "/".join(err.name for err in sorted(allowed))
+    where = f"{comp.op.name} from port {comp.port} line {comp.line:#x}"
+    faults = []
+    beats = []
+    for message, err in comp.flit_errs:
+        err = Err(err)
+        if message == "DBIDResp":
+            if err != Err.OK:
+                faults.append(f"{where}: DBIDResp carries {err.name}, expected OK")
+        elif message == "CompData":
+            beats.append(err)
+        elif err not in allowed:
+            faults.append(f"{where}: {message} carries {err.name}, expected {names}")
+    if beats:
+        # The beats may differ, and the worse of the two is the transfer's RespErr
+        ceiling = max(ERR_RANK[err] for err in allowed)
+        odd = any(err not in ERR_RANK or ERR_RANK[err] > ceiling for err in beats)
+        if odd or worst(*beats) not in allowed:
+            faults.append(f"{where}: CompData beats carry {'/'.join(err.name for err in beats)}, "
+                          f"expected {names}")
+    return faults
 
 
 class SfEntry:
@@ -253,8 +336,9 @@ class HomeModel:
     the port after a later request's, so completions are held until no such
     request is outstanding and then matched against every order."""
 
-    def __init__(self, errors, num_trk, sf_sets=2048):
+    def __init__(self, errors, num_trk, sf_sets=2048, memory_errors=None):
         self.errors = errors
+        self.memory_errors = memory_errors or (lambda line: (Err.OK, Err.OK))
         self.num_trk = num_trk
         self.sf_sets = sf_sets
         self.sf = {}
@@ -330,12 +414,21 @@ class HomeModel:
     # Completions seen at the requester
     def completion(self, comp):
         if comp.bad:
+            self._check_resp_err(comp, [])
             return
         self._bi_close(comp.line)
         # Take the snoops now, because the context can be reused on this line
         comp.snoops = self.snoops.pop((comp.line, comp.ctx), [])
+        self._check_resp_err(comp, comp.snoops)
         self.held.setdefault(comp.line, []).append(comp)
         self._drain(comp.line)
+
+    def _check_resp_err(self, comp, snoops):
+        read_err, write_err = self.memory_errors(comp.line)
+        allowed = expected_resp_err(comp.op, snoops, read_err, write_err,
+                                    bad=comp.bad or comp.expect_bad)
+        for message in resp_err_faults(comp, allowed):
+            self.errors.error(message)
 
     def _blocking(self, line, comps):
         """True while a request that may have released first is outstanding."""
