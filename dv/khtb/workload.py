@@ -147,9 +147,12 @@ class IoWorkload:
 class StreamReads:
     """ReadShared to fresh lines, each used once, with an Evict per read once full."""
 
-    def __init__(self, first_line, stride, count, capacity=256, qos=None, rate=1.0):
+    def __init__(self, first_line, stride, count, capacity=256, qos=None, rate=1.0, spread=0):
         self.next_line = first_line
         self.stride = stride
+        # A spread draws each line at random from that many lines, never twice
+        self.spread = spread
+        self.used = set()
         self.remaining = count
         self.capacity = capacity
         self.qos = qos
@@ -171,8 +174,14 @@ class StreamReads:
                 self.resident.remove(victim)
                 rnf.submit(Txn(Req.EVICT, victim << 6, qos=self.qos))
                 continue
-            line = self.next_line
-            self.next_line += self.stride
+            if self.spread:
+                line = self.next_line + self.stride * rnf.rng.randrange(self.spread)
+                while line in self.used:
+                    line = self.next_line + self.stride * rnf.rng.randrange(self.spread)
+                self.used.add(line)
+            else:
+                line = self.next_line
+                self.next_line += self.stride
             self.remaining -= 1
             self.issued += 1
             self.resident.append(line)

@@ -24,7 +24,9 @@ class ReadBandwidth(KhTest):
         for port, rnf in enumerate(bench.rnf):
             rnf.max_outstanding = 16
             rnf.silent_evict = 0.0
-            rnf.workload = StreamReads(0x40_0000 + port, 8, 10 ** 6, capacity=CACHE_LINES)
+            # Random lines of the RN-F's own region, each read once, so every read misses
+            rnf.workload = StreamReads(0x40_0000 + (port << 20), 1, 10 ** 6, capacity=CACHE_LINES,
+                                       spread=1 << 20)
         await bench.wait_for(lambda: all(len(r.cache) >= CACHE_LINES for r in bench.rnf), 40000,
                              "every cache to fill")
         await bench.cycles(SETTLE)
