@@ -502,9 +502,9 @@ class KhBench:
     def mem_read_seen(self, sn, line, cycle):
         pass
 
-    def mem_written(self, sn, line, data, poison, cycle):
+    def mem_written(self, sn, line, data, poison, cycle, be):
         before = len(self.oracle.history(line).entries)
-        self.oracle.memory_written(line, data, poison, cycle, f"SN-F {sn}")
+        self.oracle.memory_written(line, data, poison, cycle, f"SN-F {sn}", be)
         if len(self.oracle.history(line).entries) != before:
             self.line_changed(line)
 
@@ -597,8 +597,8 @@ class KhBench:
         if idle_check:
             await self.check_idle()
         self.model.flush()
-        for line, writes in self.oracle.pending_writes.items():
-            if writes and not self.oracle.history(line).unknown:
+        for line in self.oracle.pending_writes:
+            if self.oracle.unwritten(line) and not self.oracle.history(line).unknown:
                 self.errors.error(f"write data to line {line:#x} never reached memory")
         self.check_memory()
         self.errlog.check()

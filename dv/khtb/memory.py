@@ -190,7 +190,7 @@ class SnfModel:
             elif enables:
                 poison |= write.poison & bit
         self.mem[write.line] = (data, poison)
-        self.env.mem_written(self.index, write.line, data, poison, cycle)
+        self.env.mem_written(self.index, write.line, data, poison, cycle, write.be)
         del self.writes_by_dbid[write.dbid]
         if not write.comp_sent:
             self._send_rsp(Rsp.COMP, write, cycle + 1, self.write_err.get(write.line, Err.OK))

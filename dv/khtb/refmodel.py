@@ -6,7 +6,8 @@ import itertools
 import random
 
 from .flits import (ATOMICS, COMP_ACK_REQUIRED, COPYBACKS, NON_SNOOPABLE, NUM_RNF, READS,
-                    SHARED_READS, CState, Err, Req, Snp, chunks_covered, chunks_touched, merge)
+                    SHARED_READS, FULL_BE, CState, Err, Req, Snp, chunks_covered, chunks_touched,
+                    merge)
 
 # -----------------------------------------------------------------------------
 # Serial order of values per line
@@ -61,6 +62,7 @@ class DataOracle:
         self.errors = errors
         self.lines = {}
         self.pending_writes = {}
+        self.covered = set()
 
     def history(self, line):
         hist = self.lines.get(line)
@@ -73,6 +75,7 @@ class DataOracle:
         for line in write_lines:
             self.history(line).unknown = True
         self.pending_writes.clear()
+        self.covered.clear()
 
     def latest(self, line):
         _, data, poison = self.history(line).latest
@@ -111,28 +114,48 @@ class DataOracle:
     def drop_pending_write(self, line, key):
         writes = self.pending_writes.get(line, [])
         self.pending_writes[line] = [w for w in writes if w[0] != key]
+        self.covered.discard(key)
 
-    def memory_written(self, line, mem_data, mem_poison, cycle, who):
-        """Called with the SN-F memory contents after a write."""
+    def unwritten(self, line):
+        """Requesters' writes to line that no memory write has carried out."""
+        return [w for w in self.pending_writes.get(line, []) if w[0] not in self.covered]
+
+    def memory_written(self, line, mem_data, mem_poison, cycle, who, be=FULL_BE):
+        """Called with the SN-F memory contents after each write, in write order.
+
+        A partial write can only be a requester's write. A full write is a
+        requester's write when it makes a value the order does not yet hold,
+        and otherwise writes back a value already in the order."""
         hist = self.history(line)
         if hist.unknown:
             return
-        index = hist.index_of(mem_data, mem_poison, start=hist.mem_index)
-        if index is not None:
-            hist.mem_index = index
-            return
         _, latest, latest_poison = hist.latest
-        for key, data, be, poison in self.pending_writes.get(line, []):
-            value = merge(latest, data, be)
-            touched = chunks_touched(be)
-            bad = (latest_poison & ~chunks_covered(be)) | (poison & touched)
+        applied = []
+        for key, data, write_be, poison in self.pending_writes.get(line, []):
+            if be != FULL_BE and write_be != be:
+                continue
+            value = merge(latest, data, write_be)
+            bad = (latest_poison & ~chunks_covered(write_be)) | (poison & chunks_touched(write_be))
             if value == mem_data and bad == mem_poison:
-                hist.add(cycle, value, bad)
-                hist.mem_index = len(hist.entries) - 1
-                self.drop_pending_write(line, key)
-                return
+                applied.append(key)
+
+        index = hist.index_of(mem_data, mem_poison, start=hist.mem_index)
+        if applied and (be != FULL_BE or index is None):
+            hist.add(cycle, mem_data, mem_poison)
+            hist.mem_index = len(hist.entries) - 1
+            self.drop_pending_write(line, applied[0])
+            return
+        if index is not None and be == FULL_BE:
+            # A write whose bytes leave the line unchanged cannot be told from a
+            # write-back, so it stays pending but no longer counts as lost
+            hist.mem_index = index
+            self.covered.update(applied)
+            return
+
         stale = hist.index_of(mem_data, mem_poison)
         what = "an older value" if stale is not None else "a value outside the serial order"
+        if be != FULL_BE:
+            what = "partial data of no requester's write"
         detail = ""
         if hist.index_of(mem_data, hist.latest[2]) is not None or any(
                 merge(latest, w[1], w[2]) == mem_data for w in self.pending_writes.get(line, [])):

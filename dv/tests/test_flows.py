@@ -257,6 +257,36 @@ class WriteUniqueFlows(KhTest):
         assert await settled_memory(bench, line) == txn.write_data
 
 
+@pyuvm.test()
+class WritesLeavingLineUnchanged(KhTest):
+    """Writes whose bytes already equal the line still make exactly one memory write."""
+
+    async def body(self, bench):
+        def writes():
+            return sum(sn.writes_total for sn in bench.sn)
+
+        # WriteNoSnpPtl of the bytes memory holds
+        line = NON_SNOOPABLE_LINE + 0x20
+        before, count = memory_of(bench, line), writes()
+        await bench.op(RNI, Req.WRITE_NO_SNP_PTL, line, size=3, offset=16, data=before)
+        assert await settled_memory(bench, line) == before and writes() == count + 1
+
+        # WriteUniquePtl with no dirty copy, sent on as WriteNoSnpPtl
+        line = LINE + 0x580
+        before, count = memory_of(bench, line), writes()
+        await bench.op(RNI + 1, Req.WRITE_UNIQUE_PTL, line, size=2, offset=4, data=before)
+        assert await settled_memory(bench, line) == before and writes() == count + 1
+
+        # WriteUniquePtl merged over dirty data that already holds its bytes
+        line += 1
+        await bench.make_state(5, line, UD)
+        dirty = bench.rnf[5].cache[line].data
+        count = writes()
+        await bench.op(RNI + 2, Req.WRITE_UNIQUE_PTL, line, size=0, offset=9, data=dirty)
+        assert bench.snoops_to(5, line) == [Snp.CLEAN_INVALID]
+        assert await settled_memory(bench, line) == dirty and writes() == count + 1
+
+
 # -----------------------------------------------------------------------------
 # Cache maintenance
 # -----------------------------------------------------------------------------
