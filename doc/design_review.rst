@@ -36,9 +36,8 @@ not built.
        included. Correctable errors replay from the corrected row in the
        bypass, because re-reading a stuck bit loops.
      - ``make test-sf``. ``test_model_cases.DoubleBitOnOwnEntry``,
-       ``test_sf_errors.DoubleBitDamagedSet`` and ``StuckBitCorrected``
-       fail, listed as a known issue, because their error event carries
-       port 0, not 12. Sweeps not built.
+       ``test_sf_errors.DoubleBitDamagedSet`` and ``StuckBitCorrected``.
+       Sweeps not built.
    * - L2, O1
      - A speculative read returns while its flow is undecided or has no
        buffer. The beat sits in the SN-F port, blocks every later beat, and
@@ -72,10 +71,9 @@ not built.
      - DERR data poisons every chunk it contributes to. SN-F errors after
        the requester's completion are logged with the address and raise
        the interrupt.
-     - ``test_snoop_errors.SnoopDataDerr``.
+     - ``test_snoop_errors.SnoopDataDerr``,
        ``test_data_errors.DerrAndRespErr`` and
-       ``BackInvalidationWriteError`` fail on the logged SN-F errors,
-       listed as a known issue. Atomics and the interrupt not built.
+       ``BackInvalidationWriteError``. Atomics and the interrupt not built.
    * - L5
      - A reset in mid-traffic leaves RN-F 0 with stale REQ credits, waiting
        for SNP credits that never return. After reset it overflows an
@@ -129,7 +127,8 @@ not built.
      - RetryAck has its own picker and takes no allocation slot. High
        reserve of 4 by default.
      - ``test_retry.RetryFairnessFullTracker``,
-       ``test_bandwidth.ReadBandwidth``
+       ``test_bandwidth.ReadBandwidth`` (83.3% against the 85% target,
+       listed as a known issue)
    * - B2
      - In steady state every read brings an Evict or CopyBack, about 1.7
        requests per cycle against one admission per cycle, so bandwidth
@@ -137,15 +136,15 @@ not built.
      - high
      - Two admission lanes with two CAM search ports. Lane 1 takes
        CopyBacks and dataless upgrades.
-     - ``test_bandwidth.ReadBandwidth``
+     - ``test_bandwidth.ReadBandwidth`` (83.3% against the 85% target,
+       listed as a known issue)
    * - B3
      - A single-owner hit reaches its snoop in 9 cycles through the entry
        state, the buffer grant and the kh_snp grant.
      - high
      - The lookup result drives kh_snp directly with priority, and the
        buffer is bound in the same cycle.
-     - ``test_latency.LatencySingleOwnerHit``, fails, listed as a known
-       issue
+     - ``test_latency.LatencySingleOwnerHit`` (7 cycles)
    * - B4
      - Disconnect and way-shutdown sweeps and a final WriteBackFull's
        memory write keep enables high long after the last Comp.
@@ -225,9 +224,8 @@ and the rule that settles it is part of the specification.
      - high
      - The detecting lookup is itself a damaged-set miss unless it hits a
        correct entry.
-     - ``test_model_cases.DoubleBitOnOwnEntry`` and
-       ``test_sf_errors.DoubleBitDamagedSet`` fail on the port of their
-       error event, listed as a known issue. ``make test-sf``,
+     - ``test_model_cases.DoubleBitOnOwnEntry``,
+       ``test_sf_errors.DoubleBitDamagedSet``, ``make test-sf``,
        ``make model``
    * - C6
      - A read's first memory beat is dropped while its flow is undecided,

@@ -96,6 +96,10 @@ def command_for(test):
 
 
 def run_one(row):
+    if row["test"] == "equivalent":
+        import prove
+        proved = prove.prove(row, jobs=max(1, (os.cpu_count() or 2) // 2))
+        return row, "proved" if proved else "not proved", ""
     work = ROOT / "build" / "mutants" / row["id"]
     make_copy(work)
     path = work / row["file"]
@@ -146,12 +150,18 @@ def main():
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         results = list(pool.map(run_one, rows))
 
-    killed = survived = broken = 0
+    killed = survived = broken = proved = 0
     for row, verdict, note in sorted(results, key=lambda item: item[0]["id"]):
         label = f"{row['id']} {row['unit']} {row['file']}:{row['line']} {row['operator']}"
         if verdict == "killed":
             killed += 1
             print(f"KILLED    {label} by {row['test']}")
+        elif verdict == "proved":
+            proved += 1
+            print(f"PROVED    {label} equivalent to the design")
+        elif verdict == "not proved":
+            survived += 1
+            print(f"SURVIVED  {label}: equivalence not proved")
         elif verdict == "survived" and row["id"] in waived:
             print(f"WAIVED    {label}: {waived[row['id']]}")
         elif verdict == "survived":
@@ -161,7 +171,7 @@ def main():
             broken += 1
             print(f"NOT RUN   {label}: {verdict} {note.strip()[:200]}")
 
-    print(f"mutants: {killed} killed, {survived} survived, {broken} not run")
+    print(f"mutants: {killed} killed, {proved} proved equivalent, {survived} survived, {broken} not run")
     return 0 if survived == 0 and broken == 0 else 1
 
 
