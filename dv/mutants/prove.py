@@ -21,7 +21,7 @@ import run  # noqa: E402
 FILE_LIST = run.ROOT / "rtl" / "kh_hnf.f"
 
 
-def prove(row, jobs, top=None):
+def prove(row, jobs, top=None, defines=()):
     work = run.ROOT / "build" / "proofs" / row["id"]
     work.mkdir(parents=True, exist_ok=True)
     sources = [line.strip() for line in FILE_LIST.read_text().splitlines() if line.strip()]
@@ -35,15 +35,16 @@ def prove(row, jobs, top=None):
     mutated.write_text("\n".join(lines))
 
     top = top or Path(row["file"]).stem
+    flags = " ".join(["-DSYNTHESIS", "--unroll-limit=200000"] + [f"-D{name}" for name in defines])
     gold = " ".join(str(run.ROOT / name) for name in sources)
     gate = " ".join(str(mutated) if name == row["file"] else str(run.ROOT / name) for name in sources)
     config = work / "proof.eqy"
     config.write_text(
         "[gold]\n"
-        f"read_slang -DSYNTHESIS {gold} --top {top}\n"
+        f"read_slang {flags} {gold} --top {top}\n"
         f"prep -top {top}\n\n"
         "[gate]\n"
-        f"read_slang -DSYNTHESIS {gate} --top {top}\n"
+        f"read_slang {flags} {gate} --top {top}\n"
         f"prep -top {top}\n\n"
         "[strategy sat]\n"
         "use sat\n"
@@ -62,13 +63,14 @@ def main():
     parser.add_argument("ids", nargs="*", help="mutant IDs; default every row whose test is 'equivalent'")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--top", default=None, help="module compared, when not the mutated file's own")
+    parser.add_argument("--define", action="append", default=[], help="build define, for example KH_CFG_REDUCED")
     args = parser.parse_args()
     rows = {row["id"]: row for row in run.read_rows()}
     wanted = args.ids or [key for key, row in rows.items() if row["test"] == "equivalent"]
     if not wanted:
         print("no mutant to prove")
         return 1
-    results = [prove(rows[key], args.jobs, args.top) for key in wanted]
+    results = [prove(rows[key], args.jobs, args.top, args.define) for key in wanted]
     print(f"proofs: {sum(results)} proved, {len(results) - sum(results)} not proved")
     return 0 if all(results) else 1
 
