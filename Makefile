@@ -15,7 +15,7 @@ TESTS      ?= $(sort $(basename $(notdir $(wildcard dv/tests/test_*.py))))
 RANDOM_INIT_TESTS := test_random_init
 # Modules run on the reduced build
 REDUCED_TESTS     := test_reduced
-LINT_FLAGS := --lint-only -Wall -Wno-DECLFILENAME --top-module $(TOP)
+LINT_FLAGS := --lint-only -Wall --top-module $(TOP)
 
 .PHONY: all lint lint-quick test test-top test-units elab mutants model tool-versions clean
 
