@@ -427,8 +427,9 @@ The counterexamples are listed in the following table.
      - RN-F1 ReadShared A and ReadShared B on consecutive cycles into an empty set. RN-F0 ReadUnique A.
      - A and B occupy different ways. RN-F0's ReadUnique of A snoops RN-F1, which ends in I for A.
 
-The model found C3 at two ways with lines A, B and C. The test needs the victim
-buffer parameter at one entry in a test build. At the full size the same
-deadlock needs every victim-buffer entry held by a victim that sits behind an
-owner whose lookup must evict. The model with the rule of D11 in place finds no
+The model found C3 at two ways with lines A, B and C. At the full size the
+same deadlock needs every victim-buffer entry held by a victim that sits
+behind an owner whose lookup must evict, and the top-level test
+``test_model_cases.VictimBufferFullTakeBack`` builds exactly that with 16
+victims and 16 take-backs. The model with the rule of D11 in place finds no
 deadlock.
