@@ -18,6 +18,8 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = Path(__file__).resolve().parent / "mutants.tsv"
 HEADER = "id\tunit\tfile\tline\tkind\toperator\told\tnew\ttest"
+NOTE = ("# Deliberate test bugs: each row is a one-line RTL fault that the runner applies "
+        "to a copy of the tree, never to the design itself")
 
 # Fixed operator list, tried in this order on a drawn line
 OPERATORS = [
@@ -84,7 +86,9 @@ def main():
     parser.add_argument("--seed", type=int, default=20261220)
     args = parser.parse_args()
 
-    rows = TABLE.read_text().splitlines() if TABLE.exists() else [HEADER]
+    text = TABLE.read_text().splitlines() if TABLE.exists() else [NOTE, HEADER]
+    notes = [line for line in text if line.startswith("#")]
+    rows = [line for line in text if not line.startswith("#")]
     taken = {(r.split("\t")[2], r.split("\t")[3]) for r in rows[1:]}
     next_id = 1 + max((int(r.split("\t")[0][1:]) for r in rows[1:]), default=0)
 
@@ -117,7 +121,7 @@ def main():
         rows.append("\t".join([f"M{next_id:02d}", args.unit, rel, str(number), kind, name,
                                old.strip(), new.strip(), args.test]))
         next_id += 1
-    TABLE.write_text("\n".join(rows) + "\n")
+    TABLE.write_text("\n".join(notes + rows) + "\n")
     print(f"drew {len(picked)} mutants for {args.unit}")
     return 0
 

@@ -26,7 +26,7 @@ WAIVED = HERE / "waived.txt"
 
 
 def read_rows():
-    lines = TABLE.read_text().splitlines()
+    lines = [line for line in TABLE.read_text().splitlines() if not line.startswith("#")]
     keys = lines[0].split("\t")
     return [dict(zip(keys, line.split("\t"))) for line in lines[1:] if line.strip()]
 
