@@ -1,0 +1,176 @@
+# Kashan-HNF
+
+Kashan-HNF is a fully coherent home node in SystemVerilog, in the style of an
+AMBA CHI HN-F. It serves eight RN-F and four RN-I ports, drives two 256-bit
+SN-F ports, and keeps coherence with an inclusive snoop filter of 32,768
+entries and a 64-entry point-of-coherence tracker. The port behaviour and the
+flows are specified in `doc/interface.rst`, the microarchitecture in
+`doc/architecture.rst`.
+
+## Block diagram
+
+```
+   RN-F 0..7   RN-I 8..11                                    SN-F 0, 1
+   REQ RSP DAT REQ RSP DAT                                   REQ DAT / RSP DAT
+       |   ^ SNP   |   ^                                         ^      |
+       v   |       v   |                                         |      v
+ +-----------------------------------------------------------------------------+
+ | kh_link   credited channels, link activation, ingress FIFOs, egress merge   |
+ +-----------------------------------------------------------------------------+
+       | REQ          | CompAck, SnpResp      | data             ^ REQ   | RSP, DAT
+       v              v                       v                  |       v
+ +-----------+  +--------------------+  +-------------+   +-----------------+
+ | kh_admit  |->| kh_pocq            |->| kh_dbuf     |<->| kh_mem          |
+ | QoS,      |  | 64 entries, hazard |  | 32 line     |   | 2 x 32 slots,   |
+ | retry,    |  | CAM, wait lists,   |  | buffers,    |   | speculative     |
+ | PCrdGrant |  | flow engines,      |  | byte merge, |   | reads, DMT      |
+ +-----------+  | victim contexts    |  | poison      |   +-----------------+
+                +--------------------+  +-------------+
+                   |            ^   |
+                   v            |   v
+        +---------------------+  +----------------------+
+        | kh_sf               |  | kh_snp               |
+        | 4 banks x 4 macros, |  | multicast snoops,    |
+        | SECDED, pseudo-LRU, |  | response collection  |
+        | 16-entry victim buf |  +----------------------+
+        +---------------------+
+```
+
+## Features
+
+The features below are built and tested at the top level.
+
+- Credited REQ, RSP, SNP and DAT channels on every port, with the link
+  activation and deactivation handshake, credit return, and reset as a link
+  abort.
+- Admission over twelve request ports in two lanes, two QoS classes, a cap
+  on the low class, RetryAck and fair PCrdGrant, and NDERR completion of bad
+  requests.
+- A 64-entry tracker with a two-port hazard CAM, same-line wait lists in
+  arrival order, and one flow engine per entry for ReadNoSnp, ReadOnce,
+  ReadClean, ReadShared, ReadNotSharedDirty, ReadUnique, CleanUnique,
+  MakeUnique, Evict, WriteBackFull, WriteCleanFull, WriteNoSnpFull and Ptl,
+  WriteUniqueFull and Ptl, CleanShared, CleanInvalid and MakeInvalid.
+- A 32,768-entry, 16-way inclusive snoop filter in four banks of four
+  single-port macros, with a three-stage lookup pipeline, a bypass of pending
+  row writes, SECDED per entry, a damaged-set table for uncorrectable
+  errors, pseudo-LRU victims and a 16-entry victim buffer with
+  back-invalidation and take-back.
+- Snoop multicast to the presence vector and response collection, with dirty
+  data written to memory or handed to the requester.
+- Speculative ReadNoSnp at allocation, direct memory transfer to the
+  requester, and WriteNoSnp with DBID handling on both SN-F ports.
+- 32 line buffers with byte masks, merge priority (requester over snoop
+  over memory data) and poison per 64 bits.
+- Clock-enable outputs per tracker entry, per line buffer and per pipeline.
+
+## Measured results
+
+Each figure below was measured by the named test, which `make test` runs.
+The targets are those of the requirements and apply to the full build.
+
+| Target | Requirement | Measured | Test |
+|---|---|---|---|
+| Read bandwidth, all RN-F random ReadShared to uncached lines, SN-F latency 40 | at least 85% of the two ports | 83.3% (missed, see known issues) | `test_bandwidth.ReadBandwidth` |
+| SF miss to ReadNoSnp at the SN-F port, unloaded | within 6 cycles | 4 cycles | `test_latency.LatencySfMiss` |
+| Single-owner hit to its snoop at the RN-F port, unloaded | within 8 cycles | 7 cycles | `test_latency.LatencySingleOwnerHit` |
+| SF macro enables per request, mixed trace at quarter load, 16 ways | at most 4.5 | 3.04 | `test_sf_activity.SfActivity16Ways` |
+| SF macro enables per request, mixed trace at quarter load, 4 ways | at most 1.3 | 1.13 | `test_sf_activity.SfActivity4Ways` |
+| Tracker, buffer and pipeline clock enables low after the last completion | within 32 cycles | met in every test | checked at the end of every test |
+
+The 4-way figure is taken with the way count held at 4 from reset through
+the configuration net, because the register block that sets it is not built.
+
+## Running
+
+The test command, used by CI, is
+
+```
+make lint test elab mutants
+```
+
+`make lint` runs Verilator (`-Wall`) and slang on both builds, `make test`
+runs the snoop-filter and tracker unit testbenches and every top-level
+module under `dv/tests`, `make elab` checks the elaborated design for
+latches, loops and undriven or multiply driven nets, and `make mutants`
+runs the deliberate test bugs of `dv/mutants/mutants.tsv` against their
+tests. `make test TESTS=test_flows` runs one module. `make model` runs the
+two protocol models, outside CI.
+
+The tools needed are Verilator, slang, Yosys with eqy, the team's simulator
+and synthesis tools (see `tools/README.rst`), and the Python packages of
+`dv/requirements.txt`, which `.ci/run` installs in a private environment.
+
+## Layout
+
+| Folder | Contents |
+|---|---|
+| `rtl/` | RTL, one module per file, and the file list `kh_hnf.f` |
+| `dv/` | cocotb and pyuvm testbench, reference model, tests, unit testbenches, mutants |
+| `model/` | Murphi models of the protocol and of the snoop-filter pipeline |
+| `doc/` | Interface specification, microarchitecture, design review, protocol models |
+| `sw/` | Register header |
+| `tools/` | Commands of the team's tools |
+
+## Not yet built
+
+These features are specified in `doc/interface.rst` and not built. The ports
+that belong to them are driven to the inactive values given there.
+
+- Atomics (the atomic ALU and the near and far atomic flows). Atomic requests
+  are completed with NDERR.
+- The exclusive monitor and RN-I ordered write streams. `excl`, `order` and
+  `stream_id` are ignored.
+- Forwarding snoops (direct cache transfer). Snoop data passes through the
+  home node.
+- Coherency disconnect. SYSCOACK follows SYSCOREQ once the snoop filter is
+  initialized, and every RN-F is snooped whether connected or not.
+- Way shutdown and macro retention and off states. All 16 ways are on.
+- Clock-gate cells. The units drive their clock enables, which the testbench
+  checks, but no clock is gated yet.
+- The APB register block, error syndrome log, event counters and interrupt.
+  The APB outputs and `o_irq` are held low.
+- The Q-Channel. `o_qacceptn` is held high and `o_qdeny` and `o_qactive` low.
+- The mapping of the RAM wrappers onto ASAP7 macros, synthesis and layout
+  scripts (`make synth`, `make pnr`), equivalence of a routed netlist, line
+  and branch coverage and formal proofs.
+
+## Known issues
+
+Each line gives the issue and its reason or the figure measured. Failing
+tests listed here are also in `dv/known_failures.txt`, so CI reports them
+without failing.
+
+- Read bandwidth misses its target: 83.3% of the two SN-F ports' read data
+  bandwidth against 85%, with random ReadShared to uncached lines at SN-F
+  latency 40 (`test_bandwidth.ReadBandwidth`). Each read holds a tracker
+  entry from allocation to its CompAck, across the SN-F latency, so the 64
+  entries bound the rate when the random addresses load one port more than
+  the other.
+- No timing figure is claimed. Synthesis and timing are not scripted yet,
+  the snoop-filter L2 stage (design-review B5) has no timing run, and an
+  unscripted trial synthesis of the reduced tracker suggested that its
+  critical path may not meet 2.78 ns at every optimization goal.
+- Lookups of one snoop-filter bank are granted to the lowest tracker entry
+  first. Under sustained traffic to one bank a high entry waited about 120
+  cycles in `test_model_cases.VictimBufferFullTakeBack`. The specification
+  does not order lookups across lines, but a high entry could be starved.
+- A slow RN-I that withholds its DAT credits delays RN-F reads on the same
+  SN-F port (up to 1,041 cycles while the credits were held, in
+  `test_slow_consumer`). This is accepted by the design.
+- When two error events of one kind arrive at a unit's error port before the
+  first is reported, the second is not logged. The snoop unit logs a stray
+  snoop response with address 0, because it does not keep the line of a
+  context.
+- kh_mem's request-hold assertion fired once in an early random run and has
+  not been reproduced since.
+- The protocol models leave out speculative reads, far atomics, correctable
+  errors, sweeps and the two admission lanes (`doc/protocol_model.rst`).
+- Four of the 30 mutants are not killed by a test. M20 and M24 extend a
+  loop one step past an array and are proved equivalent to the design by
+  eqy, a proof that `make mutants` repeats. M27 (when a replayed lookup is
+  woken) and M28 (another loop one step past an array) are waived in
+  `dv/mutants/waived.txt` with their reasons.
+- Tests of the full build assume 64 tracker entries, and the bandwidth target
+  cannot be met by the reduced build's 16 entries. Only `test_reduced` runs
+  on the reduced build in CI.
