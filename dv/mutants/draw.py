@@ -12,6 +12,7 @@ import argparse
 import random
 import re
 import subprocess
+import tempfile
 import sys
 from pathlib import Path
 
@@ -70,11 +71,12 @@ def candidates(path):
 
 def shuffled(items, seed):
     # shuf reads its randomness from a fixed byte stream, so a draw repeats
-    source = f"/tmp/kh_mutant_seed_{seed}"
-    Path(source).write_bytes(random.Random(seed).randbytes(1 << 16))
-    text = "\n".join(str(i) for i in range(len(items)))
-    order = subprocess.run(["shuf", f"--random-source={source}"], input=text,
-                           capture_output=True, text=True, check=True).stdout.split()
+    with tempfile.NamedTemporaryFile() as source:
+        source.write(random.Random(seed).randbytes(1 << 16))
+        source.flush()
+        text = "\n".join(str(i) for i in range(len(items)))
+        order = subprocess.run(["shuf", f"--random-source={source.name}"], input=text,
+                               capture_output=True, text=True, check=True).stdout.split()
     return [items[int(i)] for i in order]
 
 
