@@ -289,7 +289,7 @@ module kh_mem_port
       out_flit_nxt.dbid   = kh_txn_id_t'(ctx_r[dat_slot]);
       out_flit_nxt.resp   = resp_r[dat_slot];
       // A snoop error of the flow outranks a clean memory response
-      if (snp_err_r[dat_slot] > dat.resp_err) out_flit_nxt.resp_err = snp_err_r[dat_slot];
+      out_flit_nxt.resp_err = kh_worst_err(dat.resp_err, snp_err_r[dat_slot]);
     end
   end
 

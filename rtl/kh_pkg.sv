@@ -558,6 +558,11 @@ package kh_pkg;
 
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Worse of two RespErr values (NDERR over DERR over EXOK over OK)
+  function automatic kh_resp_err_e kh_worst_err(input kh_resp_err_e a, input kh_resp_err_e b);
+    return (a > b) ? a : b;
+  endfunction
+
   function automatic kh_node_id_t kh_sn_node(input logic [SNF_W-1:0] sn);
     return NODE_SN_BASE + kh_node_id_t'(sn);
   endfunction

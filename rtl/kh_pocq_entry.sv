@@ -211,7 +211,7 @@ module kh_pocq_entry
     end else begin
       o_rsp.opcode     = RSP_COMP;
       o_rsp.resp.state = st_r.comp_state;
-      o_rsp.resp_err   = kh_pocq_worst(st_r.wr_err, st_r.snp_err);
+      o_rsp.resp_err   = kh_worst_err(st_r.wr_err, st_r.snp_err);
     end
 
     o_err      = '0;

@@ -130,10 +130,6 @@ package kh_pocq_pkg;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // NDERR over DERR over OK, which is the order of the codes
-  function automatic kh_resp_err_e kh_pocq_worst(input kh_resp_err_e a, input kh_resp_err_e b);
-    return (a > b) ? a : b;
-  endfunction
-
   function automatic logic kh_pocq_is_read(input kh_req_op_e op);
     return op inside {REQ_READ_NO_SNP, REQ_READ_ONCE, REQ_READ_CLEAN, REQ_READ_SHARED,
                       REQ_READ_NOT_SHARED_DIRTY, REQ_READ_UNIQUE};
