@@ -526,6 +526,88 @@ models for error injection.
 * ``kh_clkgate``: ``i_clk``, ``i_en``, ``i_test_en``, ``o_gclk``.
 * ``kh_sync #(STAGES)``: ``i_clk``, ``i_rst_n``, ``i_d``, ``o_q``.
 
+9.10 Ports added with the remaining units
+-----------------------------------------
+
+The units below are connected through the ports listed here. Ports that
+an existing unit gains are listed under that unit. Every payload type is in
+``kh_pkg``.
+
+**Line buffer selectors.** A context owns up to three buffers, named by
+``kh_buf_sel_e``. Every flow but an atomic owns one buffer, selector 0. A
+context with three buffers takes requester write data (``DAT_NCB_WR_DATA``)
+into ``BUF_SEL_TXN``, snoop and memory data into ``BUF_SEL_INITIAL``, and
+NewData from kh_amo into ``BUF_SEL_NEW``. ``kh_buf_send_t``,
+``kh_buf_sn_rd_t`` and ``kh_mem_wr_t`` name the buffer they read.
+
+**kh_amo** (atomic ALU):
+
+* ``i_req_valid``, ``i_req`` (``kh_amo_req_t``), ``o_req_ready``: from
+  kh_pocq once InitialData and TxnData are complete
+* ``o_rd_valid``, ``o_rd`` (``kh_buf_ref_t``), ``i_rd_ready``: beat reads
+  from kh_dbuf
+* ``i_rd_data_valid``, ``i_rd_data`` (``kh_buf_beat_t``, event): read data,
+  in request order
+* ``o_wr_valid``, ``o_wr`` (``kh_buf_ref_t``), ``o_wr_data``
+  (``kh_buf_beat_t``), ``i_wr_ready``: NewData beats into kh_dbuf, written
+  with every byte enabled
+* ``o_done_valid``, ``o_done_ctx`` (event): both NewData beats written
+* ``o_busy``, ``o_cg_en``
+
+kh_dbuf gains the matching ``i_amo_rd_*``, ``o_amo_rd_data_*`` and
+``i_amo_wr_*`` ports. kh_pocq gains ``o_amo_req_*`` and ``i_amo_done_*``.
+kh_admit sets ``kh_alloc_t.far_exec`` from ``kh_amo_is_far`` and the atomic
+region fields of ``kh_cfg_t``. A far atomic reaches kh_mem as a
+``kh_mem_wr_t`` with ``atomic`` set, carrying the request fields and the
+requester's port and TxnID. kh_mem sends the SN-F's CompData to the
+requester as CompData I and reports ``MEM_EVT_AMO_DATA``, and reports the
+SN-F's Comp of a far AtomicStore as ``MEM_EVT_WR_COMP``.
+
+**kh_pwr** (power manager):
+
+* ``i_cfg`` (``kh_cfg_t``): way control, thresholds and off select
+* ``i_syscoreq[NUM_RNF]``, ``o_syscoack[NUM_RNF]``
+* ``o_connected[NUM_RNF]``: nodes whose presence bits count and which are
+  snooped, to kh_sf, kh_snp and kh_pocq
+* ``i_snp_outstanding[NUM_RNF]``: from kh_snp
+* ``o_sweep_valid``, ``o_sweep`` (``kh_sweep_req_t``), ``i_sweep_ready``,
+  ``i_sweep_done`` (event): background sweeps in kh_sf
+* ``o_macro_alloc[SF_MACROS]``: macros that new entries may be allocated in
+* ``o_macro_read[SF_MACROS]``: macros read by lookups
+* ``o_macro_pwr[SF_MACROS]`` (``kh_macro_pwr_e``): power state of the
+  macros, the same in every bank
+* ``i_sf_occupancy``, ``i_sf_ready``: from kh_sf
+* ``i_qreqn`` (asynchronous, synchronized inside), ``o_qacceptn``,
+  ``o_qdeny``, ``o_qactive``
+* ``o_quiesce``: to kh_link, lower the transmit link requests and
+  acknowledge no receive link activation
+* ``i_rn_rx_link``, ``i_sn_rx_link``, ``i_rn_tx_link``, ``i_sn_tx_link``
+  (``kh_link_state_e`` per port): from kh_link
+* ``i_busy_*``: busy of kh_pocq (tracker and victim buffer), kh_snp,
+  kh_mem and kh_sf sweeps, and the activity inputs named by the
+  interface specification for ``o_qactive``
+* ``o_way_change`` (event), ``o_ways``, ``o_way_busy``, ``o_disconnecting``,
+  ``o_qstate``: status and counters
+
+kh_sf gains ``i_macro_alloc``, ``i_macro_read``, ``i_macro_pwr``, the sweep
+ports and ``o_occupancy``, ``o_damaged_used``, ``o_damaged_bank`` and
+``o_sweep_busy``. kh_link gains ``i_quiesce`` and the link state outputs.
+
+**kh_regs** (register block):
+
+* APB: ``i_psel``, ``i_penable``, ``i_pwrite``, ``i_paddr``, ``i_pwdata``,
+  ``i_pstrb``, ``i_pprot``, ``o_prdata``, ``o_pready``, ``o_pslverr``
+* ``o_cfg`` (``kh_cfg_t``): configuration fields, to every unit that
+  reads one
+* ``i_status`` (``kh_status_t``): status fields, assembled in kh_hnf
+* ``i_err_valid[NUM_ERR_SRC]``, ``i_err[NUM_ERR_SRC]`` (events)
+* Counter events, each a vector of bits that are added every cycle:
+  ``i_evt_req[2]`` (allocations), ``i_evt_retry[NUM_RN]`` (RetryAck sent),
+  ``i_evt_snp[NUM_RNF]`` (snoop flit sent), ``i_evt_sf_ce[SF_BANKS*SF_MACROS]``,
+  ``i_evt_way_change``, ``i_evt_cg_trk[NUM_TRK]``, ``i_evt_cg_buf[NUM_DBUF]``,
+  ``i_evt_cg_pipe[NUM_PIPE_CG]``
+* ``o_irq``
+
 10 Power
 ========
 

@@ -393,7 +393,10 @@ module kh_dbuf
   // Read commands
   // ---------------------------------------------------------------------------
 
+  // Only the first buffer of a context is sent until atomics are built
+  /* verilator lint_off UNUSEDSIGNAL */
   kh_buf_send_t                send_head;
+  /* verilator lint_on UNUSEDSIGNAL */
   kh_buf_sn_rd_t [NUM_SNF-1:0] sn_head;
   logic          [ NUM_RD-1:0] cmd_empty;
   logic          [ NUM_RD-1:0] cmd_full;

@@ -89,8 +89,6 @@ module kh_hnf
   output logic                        o_qactive
 );
 
-  localparam int NUM_PIPE_CG = 1 + SF_BANKS + 1 + NUM_SNF + 1 + 2;
-  localparam int NUM_ERR_SRC = 7;
 
   // ---------------------------------------------------------------------------
   // Interconnect

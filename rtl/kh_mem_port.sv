@@ -16,7 +16,10 @@ module kh_mem_port
     input  logic        i_rd_take,
     input  kh_mem_rd_t  i_rd,
     input  logic        i_wr_take,
+    // Far atomic fields are read once far atomics are built
+    /* verilator lint_off UNUSEDSIGNAL */
     input  kh_mem_wr_t  i_wr,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic        i_dec_valid,
     input  kh_mem_dec_t i_dec,
     output logic        o_dec_hit,
@@ -96,6 +99,7 @@ module kh_mem_port
   logic         [SN_SLOTS-1:0] write_r;
   logic         [SN_SLOTS-1:0] queued_r;
   logic         [SN_SLOTS-1:0] full_r;
+  kh_buf_sel_e                 sel_r      [SN_SLOTS];
 
   // Read progress
   logic         [SN_SLOTS-1:0] decided_r;
@@ -373,6 +377,7 @@ module kh_mem_port
   always_ff @(posedge i_clk) begin
     if (buf_rd_load) begin
       buf_rd_r.ctx  <= ctx_r[buf_rd_pick];
+      buf_rd_r.sel  <= sel_r[buf_rd_pick];
       buf_rd_r.dbid <= txn_r[buf_rd_pick];
     end
   end
@@ -483,6 +488,7 @@ module kh_mem_port
         ctx_r[alloc_slot]  <= i_wr.ctx;
         line_r[alloc_slot] <= i_wr.line;
         full_r[alloc_slot] <= i_wr.full;
+        sel_r[alloc_slot]  <= i_wr.sel;
       end else begin
         ctx_r[alloc_slot]     <= i_rd.ctx;
         line_r[alloc_slot]    <= i_rd.line;

@@ -38,6 +38,17 @@ package kh_pkg;
   localparam int SF_ROWS           = SF_SETS / SF_BANKS;
   localparam int SF_DAMAGED_SETS   = 4;
 
+  localparam int NUM_AMO_REGIONS = 4;
+  localparam int SF_OCC_W        = 16;
+
+  // Pipeline clock enables: admission, SF banks, snoop unit, SN-F requesters,
+  // atomic unit, link ingress, link egress
+  localparam int NUM_PIPE_CG = 1 + SF_BANKS + 1 + NUM_SNF + 1 + 2;
+
+  // Error sources: links, admission, tracker, SF, snoop unit, memory
+  // requester, line buffers
+  localparam int NUM_ERR_SRC = 7;
+
   // Link credits the home node grants per receive channel
   localparam int LINK_CREDITS     = 4;
   localparam int LINK_CREDITS_MAX = 15;
@@ -55,6 +66,7 @@ package kh_pkg;
   localparam int LPID_W      = 3;
   localparam int STREAM_W    = 4;
   localparam int PCRD_W      = 2;
+  localparam int AMO_GRAN_W  = 12;
 
   localparam int DATA_W   = 256;
   localparam int BE_W     = DATA_W / 8;
@@ -270,19 +282,85 @@ package kh_pkg;
   // ---------------------------------------------------------------------------
 
   typedef struct packed {
-    logic [QOS_W-1:0] qos_high_min;
-    logic [TRK_W:0]   high_reserve;
-    logic [3:0]       low_grant_period;
-    logic [1:0]       sf_ways;
+    logic                    enable;
+    logic                    far_exec;
+    logic [PA_W-1:AMO_GRAN_W] base;
+    logic [PA_W-1:AMO_GRAN_W] mask;
+  } kh_amo_region_t;
+
+  // sf_ways: 0 is 16 ways, 1 is 8 ways, 2 is 4 ways, 3 acts as 0
+  typedef struct packed {
+    logic [QOS_W-1:0]                     qos_high_min;
+    logic [TRK_W:0]                       high_reserve;
+    logic [3:0]                           low_grant_period;
+    logic [1:0]                           sf_ways;
+    logic                                 sf_auto;
+    logic                                 sf_off_select;
+    logic [SF_OCC_W-1:0]                  sf_shrink8;
+    logic [SF_OCC_W-1:0]                  sf_grow16;
+    logic [SF_OCC_W-1:0]                  sf_shrink4;
+    logic [SF_OCC_W-1:0]                  sf_grow8;
+    kh_amo_region_t [NUM_AMO_REGIONS-1:0] amo_region;
   } kh_cfg_t;
 
-  // sf_ways: 0 is 16 ways, 1 is 8 ways, 2 is 4 ways
+  // Way thresholds at reset, scaled with the SF size
+  localparam logic [SF_OCC_W-1:0] SF_SHRINK8_RESET = SF_OCC_W'(SF_ENTRIES / 4);
+  localparam logic [SF_OCC_W-1:0] SF_GROW16_RESET  = SF_OCC_W'(SF_ENTRIES * 3 / 8);
+  localparam logic [SF_OCC_W-1:0] SF_SHRINK4_RESET = SF_OCC_W'(SF_ENTRIES / 8);
+  localparam logic [SF_OCC_W-1:0] SF_GROW8_RESET   = SF_OCC_W'(SF_ENTRIES * 3 / 16);
+
   localparam kh_cfg_t CFG_RESET = '{
     qos_high_min:     4'd8,
     high_reserve:     (TRK_W + 1)'(4),
     low_grant_period: 4'd4,
-    sf_ways:          2'd0
+    sf_ways:          2'd0,
+    sf_auto:          1'b0,
+    sf_off_select:    1'b0,
+    sf_shrink8:       SF_SHRINK8_RESET,
+    sf_grow16:        SF_GROW16_RESET,
+    sf_shrink4:       SF_SHRINK4_RESET,
+    sf_grow8:         SF_GROW8_RESET,
+    amo_region:       '0
   };
+
+  // ---------------------------------------------------------------------------
+  // Status seen by the register block
+  // ---------------------------------------------------------------------------
+
+  typedef enum logic [1:0] {
+    MACRO_ON        = 2'd0,
+    MACRO_RETENTION = 2'd1,
+    MACRO_OFF       = 2'd2
+  } kh_macro_pwr_e;
+
+  typedef enum logic [1:0] {
+    QSTATE_RUN      = 2'd0,
+    QSTATE_STOPPING = 2'd1,
+    QSTATE_QUIESCED = 2'd2,
+    QSTATE_DENIED   = 2'd3
+  } kh_qstate_e;
+
+  typedef struct packed {
+    logic [TRK_W:0]                       trk_used;
+    logic [VB_W:0]                        vb_used;
+    logic [DBUF_W:0]                      dbuf_used;
+    logic [SF_OCC_W-1:0]                  sf_occupancy;
+    logic [1:0]                           sf_ways;
+    logic                                 sf_way_busy;
+    logic                                 sf_ready;
+    logic                                 sf_sweep_busy;
+    kh_link_state_e [NUM_RN-1:0]          rn_rx_link;
+    kh_link_state_e [NUM_RN-1:0]          rn_tx_link;
+    kh_link_state_e [NUM_SNF-1:0]         sn_rx_link;
+    kh_link_state_e [NUM_SNF-1:0]         sn_tx_link;
+    kh_rnf_vec_t                          syscoack;
+    kh_rnf_vec_t                          disconnecting;
+    kh_rnf_vec_t                          snp_pending;
+    kh_macro_pwr_e [SF_MACROS-1:0]        macro_pwr;
+    kh_qstate_e                           qstate;
+    logic [SF_BANKS-1:0][2:0]             damaged_used;
+    logic [SF_BANKS-1:0]                  damaged_bank;
+  } kh_status_t;
 
   // ---------------------------------------------------------------------------
   // Admission to tracker
@@ -293,6 +371,7 @@ package kh_pkg;
     logic [RN_W-1:0] port;
     logic            high;
     logic            credited;
+    logic            far_exec;
   } kh_alloc_t;
 
   // ---------------------------------------------------------------------------
@@ -357,6 +436,18 @@ package kh_pkg;
   localparam int SF_ROW_BITS = $bits(kh_sf_row_t);
 
   // ---------------------------------------------------------------------------
+  // Line buffer selectors
+  // ---------------------------------------------------------------------------
+
+  // A context owns up to three buffers. Every flow but an atomic uses only
+  // the first. An atomic keeps InitialData, TxnData and NewData apart.
+  typedef enum logic [1:0] {
+    BUF_SEL_INITIAL = 2'd0,
+    BUF_SEL_TXN     = 2'd1,
+    BUF_SEL_NEW     = 2'd2
+  } kh_buf_sel_e;
+
+  // ---------------------------------------------------------------------------
   // Memory requester
   // ---------------------------------------------------------------------------
 
@@ -390,16 +481,28 @@ package kh_pkg;
     kh_resp_err_e resp_err;
   } kh_mem_dec_t;
 
+  // A far atomic is sent as the request it arrived as, with its TxnData
   typedef struct packed {
-    kh_ctx_t         ctx;
-    kh_line_t        line;
-    logic            full;
+    kh_ctx_t               ctx;
+    kh_line_t              line;
+    logic                  full;
+    kh_buf_sel_e           sel;
+    logic                  atomic;
+    kh_req_op_e            opcode;
+    kh_amo_op_e            amo_op;
+    logic [2:0]            size;
+    logic [LINE_OFS_W-1:0] offset;
+    logic                  endian;
+    logic [RN_W-1:0]       port;
+    kh_txn_id_t            txn_id;
   } kh_mem_wr_t;
 
+  // MEM_EVT_AMO_DATA: a far atomic's CompData has been sent to its requester
   typedef enum logic [1:0] {
     MEM_EVT_RD_DONE    = 2'd0,
     MEM_EVT_RD_DROPPED = 2'd1,
-    MEM_EVT_WR_COMP    = 2'd2
+    MEM_EVT_WR_COMP    = 2'd2,
+    MEM_EVT_AMO_DATA   = 2'd3
   } kh_mem_evt_e;
 
   typedef struct packed {
@@ -420,6 +523,7 @@ package kh_pkg;
 
   typedef struct packed {
     kh_ctx_t         ctx;
+    kh_buf_sel_e     sel;
     logic [RN_W-1:0] port;
     kh_txn_id_t      txn_id;
     kh_resp_t        resp;
@@ -427,9 +531,22 @@ package kh_pkg;
   } kh_buf_send_t;
 
   typedef struct packed {
-    kh_ctx_t    ctx;
-    kh_txn_id_t dbid;
+    kh_ctx_t     ctx;
+    kh_buf_sel_e sel;
+    kh_txn_id_t  dbid;
   } kh_buf_sn_rd_t;
+
+  // One beat of a buffer, as read or written by the atomic unit
+  typedef struct packed {
+    kh_ctx_t           ctx;
+    kh_buf_sel_e       sel;
+    logic [BEAT_W-1:0] beat;
+  } kh_buf_ref_t;
+
+  typedef struct packed {
+    logic [DATA_W-1:0]   data;
+    logic [POISON_W-1:0] poison;
+  } kh_buf_beat_t;
 
   typedef enum logic {
     SENT_TO_RN = 1'b0,
@@ -471,6 +588,39 @@ package kh_pkg;
     logic         fwded;
     kh_resp_err_e resp_err;
   } kh_snp_done_t;
+
+  // ---------------------------------------------------------------------------
+  // Atomics
+  // ---------------------------------------------------------------------------
+
+  // Sent once InitialData and TxnData are both in their buffers
+  typedef struct packed {
+    kh_ctx_t               ctx;
+    kh_req_op_e            opcode;
+    kh_amo_op_e            amo_op;
+    logic [2:0]            size;
+    logic [LINE_OFS_W-1:0] offset;
+    logic                  endian;
+  } kh_amo_req_t;
+
+  // ---------------------------------------------------------------------------
+  // Power: sweeps and way control
+  // ---------------------------------------------------------------------------
+
+  // SWEEP_NODES clears the presence bits of nodes. SWEEP_EVICT pushes every
+  // valid entry of the macros through the victim buffer. SWEEP_CLEAR writes
+  // the macros' rows to zero.
+  typedef enum logic [1:0] {
+    SWEEP_NODES = 2'd0,
+    SWEEP_EVICT = 2'd1,
+    SWEEP_CLEAR = 2'd2
+  } kh_sweep_kind_e;
+
+  typedef struct packed {
+    kh_sweep_kind_e       kind;
+    kh_rnf_vec_t          nodes;
+    logic [SF_MACROS-1:0] macros;
+  } kh_sweep_req_t;
 
   // ---------------------------------------------------------------------------
   // Error events
@@ -554,6 +704,18 @@ package kh_pkg;
 
   function automatic logic [SF_TAG_W-1:0] kh_sf_tag(input kh_line_t line);
     return line[LINE_ADDR_W-1-:SF_TAG_W];
+  endfunction
+
+  // Far when the lowest enabled region that matches says so
+  function automatic logic kh_amo_is_far(input kh_amo_region_t [NUM_AMO_REGIONS-1:0] region,
+                                         input kh_addr_t addr);
+    for (int r = 0; r < NUM_AMO_REGIONS; r++) begin
+      if (region[r].enable &&
+          (((addr[PA_W-1:AMO_GRAN_W] ^ region[r].base) & region[r].mask) == '0)) begin
+        return region[r].far_exec;
+      end
+    end
+    return 1'b0;
   endfunction
 
   /* verilator lint_on UNUSEDSIGNAL */
