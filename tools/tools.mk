@@ -18,3 +18,9 @@ SIM_SV      = poppy sim --timescale 1ns/1ps -f $(1) --top $(2) --seed $(3)
 ELAB_CHECK  = gatesyn lint --top $(2) --rules chip --no-latches --blackbox kh_clkgate -f $(1)
 
 TOOL_VERSIONS := poppy --version; gatesyn --version
+
+# Synthesis: one run of the core, settings from the environment (syn/syn.mk)
+SYNTH := gatesyn $(CURDIR)/tools/synth.tcl
+
+# Synthesis timing report: worst slack and the ten worst paths
+TIMING_REPORT := python3 $(CURDIR)/tools/timing_report.py

@@ -1,0 +1,65 @@
+# =============================================================================
+# synth.tcl  Synthesis of the core with gatesyn
+# =============================================================================
+
+# Inputs come from the environment, set by the synth target:
+#   SYN_TOP, SYN_FILES, SYN_DEFINES, SYN_LIBS (standard cells first, macros
+#   last), SYN_DONT_USE, SYN_SDC, SYN_OUT, SYN_THREADS, SYN_EFFORT
+
+proc env_or {name default} {
+  if {[info exists ::env($name)] && $::env($name) ne ""} {
+    return $::env($name)
+  }
+  return $default
+}
+
+foreach name {SYN_TOP SYN_FILES SYN_LIBS SYN_SDC SYN_OUT} {
+  if {![info exists ::env($name)] || $::env($name) eq ""} {
+    puts stderr "synth.tcl: $name is not set"
+    exit 1
+  }
+}
+
+set out $::env(SYN_OUT)
+file mkdir $out
+
+set_thread_count [env_or SYN_THREADS 4]
+
+# -----------------------------------------------------------------------------
+# Libraries and sources
+# -----------------------------------------------------------------------------
+
+set_design_rules -same_polarity
+
+read_liberty -dont_use [env_or SYN_DONT_USE ""] $::env(SYN_LIBS)
+
+set rtl_args [list -top $::env(SYN_TOP)]
+foreach define [env_or SYN_DEFINES ""] {
+  lappend rtl_args -define $define
+}
+read_rtl {*}$rtl_args $::env(SYN_FILES)
+link_design $::env(SYN_TOP)
+
+read_sdc $::env(SYN_SDC)
+
+# -----------------------------------------------------------------------------
+# Build
+# -----------------------------------------------------------------------------
+
+synthesize -effort [env_or SYN_EFFORT medium]
+
+# -----------------------------------------------------------------------------
+# Results
+# -----------------------------------------------------------------------------
+
+write_netlist $out/$::env(SYN_TOP).v
+
+report_worst_slack -max -as_given > $out/timing.rpt
+report_tns -max -as_given >> $out/timing.rpt
+report_checks -path_count 20000 -format end -as_given >> $out/timing.rpt
+report_checks -path_count 10 -as_given > $out/paths.rpt
+report_estimate -path_count 10 > $out/estimate.rpt
+
+report_design_area > $out/area.rpt
+report_cell_usage >> $out/area.rpt
+report_memories > $out/memories.rpt
