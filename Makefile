@@ -17,10 +17,13 @@ RANDOM_INIT_TESTS := test_random_init
 REDUCED_TESTS     := test_reduced
 LINT_FLAGS := --lint-only -Wall --top-module $(TOP)
 
-.PHONY: all lint lint-quick test test-top test-units elab mutants model tool-versions clean
+.PHONY: all lint lint-quick test test-top test-units elab synth mutants model tool-versions clean
+
+CFG        ?= full
 
 include dv/unit/sf/sf.mk
 include dv/unit/pocq/pocq.mk
+include syn/syn.mk
 
 all: lint test elab
 
@@ -65,6 +68,23 @@ FORCE:
 
 elab:
 	$(call ELAB_CHECK,$(RTL_F),$(TOP))
+
+# -----------------------------------------------------------------------------
+# Synthesis and timing at the slow corner (CFG=full or CFG=reduced)
+# -----------------------------------------------------------------------------
+
+SYN_FILES := $(shell grep -v '^ *\(#\|$$\)' $(RTL_F))
+
+synth:
+	@case "$(CFG)" in full|reduced) ;; *) echo "CFG must be full or reduced"; exit 1;; esac
+	@mkdir -p $(SYN_OUT)
+	@rm -f $(SYN_OUT)/timing.rpt $(SYN_OUT)/paths.rpt
+	SYN_TOP="$(SYN_TOP)" SYN_FILES="$(SYN_FILES)" SYN_DEFINES="$(SYN_DEFINES)" \
+	  SYN_LIBS="$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS)" SYN_DONT_USE="$(SYN_DONT_USE)" \
+	  SYN_SDC="$(SYN_SDC)" SYN_OUT="$(SYN_OUT)" SYN_THREADS="$(SYN_THREADS)" \
+	  SYN_EFFORT="$(SYN_EFFORT)" $(SYNTH) > $(SYN_OUT)/synth.log 2>&1 \
+	  || { tail -30 $(SYN_OUT)/synth.log; exit 1; }
+	$(TIMING_REPORT) $(SYN_OUT)/timing.rpt $(SYN_OUT)/synth.log
 
 # -----------------------------------------------------------------------------
 # Mutants of the units whose own tests pass (deliberate test bugs)

@@ -1,0 +1,50 @@
+# =============================================================================
+# kh_hnf.sdc  Clock and port constraints, both builds
+# =============================================================================
+
+# Times in picoseconds (ASAP7 libraries)
+
+# -----------------------------------------------------------------------------
+# Clock
+# -----------------------------------------------------------------------------
+
+set clk_port        i_clk
+set clk_period      2780
+set clk_uncertainty 100
+set clk_transition  20
+
+create_clock -name core_clk -period $clk_period [get_ports $clk_port]
+set_clock_uncertainty $clk_uncertainty [get_clocks core_clk]
+set_clock_transition  $clk_transition  [get_clocks core_clk]
+
+# -----------------------------------------------------------------------------
+# Ports
+# -----------------------------------------------------------------------------
+
+# The neighbours launch and capture from flops on the same clock, with their
+# own logic and wire on each side of the port.
+set in_delay_max  [expr {0.30 * $clk_period}]
+set in_delay_min  [expr {0.05 * $clk_period}]
+set out_delay_max [expr {0.30 * $clk_period}]
+set out_delay_min [expr {0.02 * $clk_period}]
+
+set data_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports $clk_port]]
+set data_inputs [lsearch -inline -all -not -exact $data_inputs [get_ports i_rst_n]]
+
+set_input_delay  -max $in_delay_max  -clock core_clk $data_inputs
+set_input_delay  -min $in_delay_min  -clock core_clk $data_inputs
+set_output_delay -max $out_delay_max -clock core_clk [all_outputs]
+set_output_delay -min $out_delay_min -clock core_clk [all_outputs]
+
+set_load 5.0 [all_outputs]
+
+# -----------------------------------------------------------------------------
+# Reset
+# -----------------------------------------------------------------------------
+
+# The reset reaches every flop through an unbuffered net until placement builds
+# its tree, so its timing before then means nothing. It is held a false path
+# here and timed by the layout build once the tree is in.
+set_input_delay -max $in_delay_max -clock core_clk [get_ports i_rst_n]
+set_input_delay -min $in_delay_min -clock core_clk [get_ports i_rst_n]
+set_false_path -from [get_ports i_rst_n]
