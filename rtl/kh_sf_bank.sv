@@ -102,8 +102,10 @@ module kh_sf_bank
   logic         [SF_MACROS-1:0] s3_mask_r;
   logic         [SF_MACROS-1:0] s3_we_r;
   kh_sf_row_t                   s3_rows_r      [SF_MACROS];
+  logic         [SF_MACROS-1:0] bypass_r;
   logic                         s3_chg_r;
-  way_t                         s3_chg_idx_r;
+  logic         [SF_INROW_W-1:0] s3_chg_inrow_r;
+  logic         [  SF_WAYS-1:0] s3_chg_way_r;
   kh_sf_entry_t                 s3_chg_entry_r;
   logic                         s3_touch_r;
 
@@ -162,22 +164,23 @@ module kh_sf_bank
   // ---------------------------------------------------------------------------
 
   logic [ SF_ECC_W-1:0] chg_ecc;
-  logic [SF_PLRU_W-1:0] chg_plru;
+  logic [SF_PLRU_W-1:0] chg_plru [SF_MACROS];
 
   assign chg_ecc = kh_sf_ecc_encode(s3_chg_entry_r);
 
-  always_comb begin
-    chg_plru = s3_rows_r[s3_chg_idx_r[SF_WAY_W-1-:SF_MACRO_W]].plru;
-    if (s3_touch_r) chg_plru = kh_sf_plru_touch(chg_plru, s3_chg_idx_r[SF_INROW_W-1:0]);
-  end
-
+  // The changed way is held one-hot, so the merge and the L2 bypass that reads
+  // it start from flops rather than from a decoder
   always_comb begin
     for (int m = 0; m < SF_MACROS; m++) begin
+      chg_plru[m] = s3_rows_r[m].plru;
+      if (s3_touch_r) chg_plru[m] = kh_sf_plru_touch(chg_plru[m], s3_chg_inrow_r);
       write_row[m] = s3_rows_r[m];
-      if (s3_chg_r && (s3_chg_idx_r[SF_WAY_W-1-:SF_MACRO_W] == SF_MACRO_W'(m))) begin
-        write_row[m].way[s3_chg_idx_r[SF_INROW_W-1:0]] = '{ecc: chg_ecc, entry: s3_chg_entry_r};
-        write_row[m].plru                              = chg_plru;
-        write_row[m].plru_parity                       = ^chg_plru;
+      for (int w = 0; w < WAYS_W; w++) begin
+        if (s3_chg_r && s3_chg_way_r[m*WAYS_W+w]) begin
+          write_row[m].way[w]       = '{ecc: chg_ecc, entry: s3_chg_entry_r};
+          write_row[m].plru         = chg_plru[m];
+          write_row[m].plru_parity  = ^chg_plru[m];
+        end
       end
     end
   end
@@ -199,10 +202,12 @@ module kh_sf_bank
   assign s2_row = kh_sf_row(s2_lkup_r.line);
   assign s2_tag = kh_sf_tag(s2_lkup_r.line);
 
-  // The row being written in L3 is newer than the one the macros returned
+  // The row being written in L3 is newer than the one the macros returned.
+  // The choice is made a cycle ahead (bypass_r), because the row compare
+  // would otherwise sit in front of the tag compare.
   always_comb begin
     for (int m = 0; m < SF_MACROS; m++) begin
-      from_bypass[m] = s3_valid_r && (s3_row_r == s2_row) && s3_mask_r[m];
+      from_bypass[m] = bypass_r[m];
       view_row[m]    = from_bypass[m] ? write_row[m] : ram_rdata[m];
     end
   end
@@ -242,6 +247,9 @@ module kh_sf_bank
   way_t                          free_idx;
   logic         [ SF_PLRU_W-1:0] top_plru_r   [SF_ROWS];
   logic         [ SF_PLRU_W-1:0] top_plru;
+  logic                          plru_wr_r;
+  row_t                          plru_wr_row_r;
+  logic         [ SF_PLRU_W-1:0] plru_wr_value_r;
   logic         [ SF_PLRU_W-1:0] inrow_plru;
   logic         [SF_MACRO_W-1:0] victim_macro;
   way_t                          victim_idx;
@@ -280,7 +288,8 @@ module kh_sf_bank
   end
 
   // Victim: the flop tree picks the macro, the in-row tree picks the way
-  assign top_plru     = top_plru_r[s2_row];
+  assign top_plru     = (plru_wr_r && (plru_wr_row_r == s2_row)) ? plru_wr_value_r
+                                                                  : top_plru_r[s2_row];
   assign victim_macro = kh_sf_macro_victim(top_plru, s2_mask_r);
 
   always_comb begin
@@ -409,19 +418,47 @@ module kh_sf_bank
     end else begin
       s3_we_r        <= SF_MACROS'(1) << target_idx[SF_WAY_W-1-:SF_MACRO_W];
       s3_chg_r       <= 1'b1;
-      s3_chg_idx_r   <= target_idx;
+      s3_chg_inrow_r <= target_idx[SF_INROW_W-1:0];
+      s3_chg_way_r   <= SF_WAYS'(1) << target_idx;
       s3_chg_entry_r <= new_entry;
       s3_touch_r     <= new_valid;
       for (int m = 0; m < SF_MACROS; m++) s3_rows_r[m] <= view_row[m];
     end
   end
 
-  // Flop tree of every set
+  // A repair is read back by the same lookup. A new lookup reads the row
+  // written by the one ahead of it only if their rows match.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bypass_r <= '0;
+    end else if (err_any) begin
+      bypass_r <= s2_mask_r;
+    end else begin
+      bypass_r <= (l1_go && do_write && (kh_sf_row(q_head.line) == s2_row)) ? s2_mask_r : '0;
+    end
+  end
+
+  // Flop tree of every set. The update is written a cycle late to keep the
+  // row decode off the L2 path, and the next lookup reads it from the
+  // pending copy.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      plru_wr_r <= 1'b0;
+    end else begin
+      plru_wr_r <= touch;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    plru_wr_row_r   <= s2_row;
+    plru_wr_value_r <= kh_sf_plru_touch(top_plru, target_idx[SF_WAY_W-1-:SF_MACRO_W]);
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int r = 0; r < SF_ROWS; r++) top_plru_r[r] <= '0;
-    end else if (touch) begin
-      top_plru_r[s2_row] <= kh_sf_plru_touch(top_plru, target_idx[SF_WAY_W-1-:SF_MACRO_W]);
+    end else if (plru_wr_r) begin
+      top_plru_r[plru_wr_row_r] <= plru_wr_value_r;
     end
   end
 
@@ -561,6 +598,9 @@ module kh_sf_bank
   assert property (@(posedge i_clk) disable iff (!i_rst_n) l2_done |-> $onehot0(match));
   a_hit_or_take :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) l2_done |-> !(hit && take));
+  a_bypass_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s2_valid_r |-> bypass_r == ({SF_MACROS{s3_valid_r && (s3_row_r == s2_row)}} & s3_mask_r));
   a_no_write_disabled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ready_r |-> (ram_we & ~i_macro_en) == '0);
