@@ -22,18 +22,28 @@ module kh_rr_arb #(
 
   assign masked_req = i_req & mask_r;
 
+  // Bit i is set when any bit below i is set. The doubling spans give a
+  // prefix OR of log2(N) levels, where a subtract would ripple through N bits.
+  function automatic logic [N-1:0] below_any(input logic [N-1:0] vec);
+    logic [N-1:0] acc;
+    acc = vec << 1;
+    for (int span = 1; span < N; span = span * 2) acc = acc | (acc << span);
+    return acc;
+  endfunction
+
   function automatic logic [N-1:0] lowest(input logic [N-1:0] vec);
-    return vec & (~vec + 1'b1);
+    return vec & ~below_any(vec);
   endfunction
 
   assign pick_masked = lowest(masked_req);
   assign pick_all    = lowest(i_req);
   assign o_gnt       = (masked_req != '0) ? pick_masked : pick_all;
 
+  // The grant is one-hot, so its index is an OR of the granted positions
   always_comb begin
     o_gnt_idx = '0;
     for (int i = 0; i < N; i++) begin
-      if (o_gnt[i]) o_gnt_idx = IDX_W'(i);
+      o_gnt_idx = o_gnt_idx | (IDX_W'(i) & {IDX_W{o_gnt[i]}});
     end
   end
 
@@ -42,7 +52,7 @@ module kh_rr_arb #(
     if (!i_rst_n) begin
       mask_r <= '1;
     end else if (i_advance && (i_req != '0)) begin
-      mask_r <= ~((o_gnt << 1) - 1'b1);
+      mask_r <= below_any(o_gnt);
     end
   end
 
