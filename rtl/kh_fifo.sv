@@ -5,6 +5,7 @@
 module kh_fifo #(
   parameter int WIDTH = 8,
   parameter int DEPTH = 4,
+  parameter bit REG_OUT = 1'b0,
   localparam int PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1,
   localparam int CNT_W = $clog2(DEPTH + 1)
 ) (
@@ -50,7 +51,28 @@ module kh_fifo #(
     if (i_push) mem_r[wr_ptr_r] <= i_data;
   end
 
-  assign o_data  = mem_r[rd_ptr_r];
+  // ---------------------------------------------------------------------------
+  // Output
+  // ---------------------------------------------------------------------------
+
+  // With REG_OUT the head is also held in its own register, so the reader
+  // sees a flop instead of the pointer decode and read mux
+  if (REG_OUT) begin : g_reg_out
+    logic [WIDTH-1:0] head_r;
+
+    always_ff @(posedge i_clk) begin
+      if (i_pop && (count_r > CNT_W'(1))) begin
+        head_r <= mem_r[next_ptr(rd_ptr_r)];
+      end else if (i_push && ((count_r == '0) || i_pop)) begin
+        head_r <= i_data;
+      end
+    end
+
+    assign o_data = head_r;
+  end else begin : g_mux_out
+    assign o_data = mem_r[rd_ptr_r];
+  end
+
   assign o_empty = (count_r == '0);
   assign o_full  = (count_r == CNT_W'(DEPTH));
   assign o_count = count_r;
@@ -64,6 +86,12 @@ module kh_fifo #(
     i_push |-> (!o_full || i_pop));
   a_no_underflow : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_pop |-> !o_empty);
+
+  // Case equality, because a payload may carry unknown bits it never reads
+  if (REG_OUT) begin : g_head_check
+    a_head_matches : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !o_empty |-> (o_data === mem_r[rd_ptr_r]));
+  end
 `endif
 
 endmodule

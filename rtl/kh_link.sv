@@ -184,8 +184,11 @@ module kh_link
         .o_busy     (rx_ctl_busy)
     );
 
+    // Requests go straight into the admission arbiter, so their head is
+    // registered
     kh_link_rx_chan #(
-        .WIDTH($bits(kh_req_flit_t))
+        .WIDTH  ($bits(kh_req_flit_t)),
+        .REG_OUT(1'b1)
     ) u_rx_req (
         .i_clk        (i_clk),
         .i_rst_n      (i_rst_n),

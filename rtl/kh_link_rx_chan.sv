@@ -6,6 +6,7 @@ module kh_link_rx_chan #(
     parameter  int WIDTH = 8,
     parameter  int DEPTH = kh_pkg::LINK_CREDITS,
     parameter  bit EVENT = 1'b0,
+    parameter  bit REG_OUT = 1'b0,
     localparam int CNT_W = $clog2(DEPTH + 1)
 ) (
     input  logic             i_clk,
@@ -98,8 +99,9 @@ module kh_link_rx_chan #(
       logic pop;
 
       kh_fifo #(
-          .WIDTH(WIDTH),
-          .DEPTH(DEPTH)
+          .WIDTH  (WIDTH),
+          .DEPTH  (DEPTH),
+          .REG_OUT(REG_OUT)
       ) u_fifo (
           .i_clk  (i_clk),
           .i_rst_n(i_rst_n),
