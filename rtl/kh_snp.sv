@@ -85,8 +85,11 @@ module kh_snp
   logic                                    req_accept;
   logic         [NUM_CTX-1:0]              req_hit;
 
+  // Ready looks at the queues alone, not at the request's targets, so the
+  // tracker's grant never waits on its own payload. A full queue of one node
+  // then holds back snoops to the others as well.
   assign req_targets = i_req.targets & i_connected;
-  assign o_req_ready = i_rst_n && ((req_targets & queue_full) == '0);
+  assign o_req_ready = i_rst_n && ((i_connected & queue_full) == '0);
   assign req_accept  = i_req_valid && o_req_ready;
 
   always_comb begin
