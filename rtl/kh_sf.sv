@@ -132,9 +132,16 @@ module kh_sf
       .o_gnt_idx(victim_bank)
   );
 
+  // The victim is picked by AND-OR on the one-hot grant, which arrives late,
+  // rather than through its encoded index
   always_comb begin
-    victim_wr    = victim[victim_bank];
-    victim_wr.vb = vb_take[victim_bank].valid ? vb_take[victim_bank].idx : vb_free_idx;
+    victim_wr = '0;
+    for (int b = 0; b < SF_BANKS; b++) begin
+      if (victim_gnt[b]) begin
+        victim_wr    = victim_wr | victim[b];
+        victim_wr.vb = victim_wr.vb | (vb_take[b].valid ? vb_take[b].idx : vb_free_idx);
+      end
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -186,6 +193,9 @@ module kh_sf
 `ifndef SYNTHESIS
   a_one_victim :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(victim_gnt));
+  a_victim_bank_index :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (victim_gnt != '0) |-> victim_gnt[victim_bank]);
   a_victim_granted_asked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (victim_gnt & ~victim_req) == '0);
   a_victim_with_result :
