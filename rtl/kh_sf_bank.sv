@@ -103,6 +103,7 @@ module kh_sf_bank
   logic         [SF_MACROS-1:0] s3_we_r;
   kh_sf_row_t                   s3_rows_r      [SF_MACROS];
   logic         [SF_MACROS-1:0] bypass_r;
+  logic         [  SF_WAYS-1:0] bypass_chg_r;
   logic                         s3_chg_r;
   logic         [SF_INROW_W-1:0] s3_chg_inrow_r;
   logic         [  SF_WAYS-1:0] s3_chg_way_r;
@@ -255,10 +256,14 @@ module kh_sf_bank
   way_t                          victim_idx;
   kh_sf_entry_t                  victim_entry;
 
+  // Entries for the compare take the changed way straight from its own
+  // select flop, to keep the merge off the compare path
   always_comb begin
     for (int m = 0; m < SF_MACROS; m++) begin
       for (int w = 0; w < WAYS_W; w++) begin
-        way_entry[m*WAYS_W+w]   = view_row[m].way[w].entry;
+        if (bypass_chg_r[m*WAYS_W+w]) way_entry[m*WAYS_W+w] = s3_chg_entry_r;
+        else if (bypass_r[m]) way_entry[m*WAYS_W+w] = s3_rows_r[m].way[w].entry;
+        else way_entry[m*WAYS_W+w] = ram_rdata[m].way[w].entry;
         way_enabled[m*WAYS_W+w] = s2_mask_r[m];
       end
     end
@@ -321,6 +326,7 @@ module kh_sf_bank
   logic                               commit;
   logic                               do_write;
   way_t                               target_idx;
+  logic         [        SF_WAYS-1:0] target_way;
   logic                               touch;
 
   logic         [SF_DAMAGED_SETS-1:0] dmg_valid_r;
@@ -368,6 +374,8 @@ module kh_sf_bank
     if (hit) target_idx = hit_idx;
     else if (free_any) target_idx = free_idx;
   end
+
+  assign target_way = SF_WAYS'(1) << target_idx;
 
   assign o_vb_lkup_valid = s2_valid_r;
   assign o_vb_lkup_line = s2_lkup_r.line;
@@ -419,7 +427,7 @@ module kh_sf_bank
       s3_we_r        <= SF_MACROS'(1) << target_idx[SF_WAY_W-1-:SF_MACRO_W];
       s3_chg_r       <= 1'b1;
       s3_chg_inrow_r <= target_idx[SF_INROW_W-1:0];
-      s3_chg_way_r   <= SF_WAYS'(1) << target_idx;
+      s3_chg_way_r   <= target_way;
       s3_chg_entry_r <= new_entry;
       s3_touch_r     <= new_valid;
       for (int m = 0; m < SF_MACROS; m++) s3_rows_r[m] <= view_row[m];
@@ -428,13 +436,25 @@ module kh_sf_bank
 
   // A repair is read back by the same lookup. A new lookup reads the row
   // written by the one ahead of it only if their rows match.
+  logic [SF_MACROS-1:0] bypass_nxt;
+
+  always_comb begin
+    if (err_any) bypass_nxt = s2_mask_r;
+    else if (l1_go && do_write && (kh_sf_row(q_head.line) == s2_row)) bypass_nxt = s2_mask_r;
+    else bypass_nxt = '0;
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      bypass_r <= '0;
-    end else if (err_any) begin
-      bypass_r <= s2_mask_r;
+      bypass_r     <= '0;
+      bypass_chg_r <= '0;
     end else begin
-      bypass_r <= (l1_go && do_write && (kh_sf_row(q_head.line) == s2_row)) ? s2_mask_r : '0;
+      bypass_r <= bypass_nxt;
+      for (int m = 0; m < SF_MACROS; m++) begin
+        for (int w = 0; w < WAYS_W; w++) begin
+          bypass_chg_r[m*WAYS_W+w] <= !err_any && bypass_nxt[m] && target_way[m*WAYS_W+w];
+        end
+      end
     end
   end
 
@@ -601,6 +621,15 @@ module kh_sf_bank
   a_bypass_ahead :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     s2_valid_r |-> bypass_r == ({SF_MACROS{s3_valid_r && (s3_row_r == s2_row)}} & s3_mask_r));
+  logic [SF_WAYS-1:0] bypass_by_way;
+
+  always_comb begin
+    for (int i = 0; i < SF_WAYS; i++) bypass_by_way[i] = bypass_r[i/WAYS_W];
+  end
+
+  a_bypass_way_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s2_valid_r |-> bypass_chg_r == (s3_chg_way_r & {SF_WAYS{s3_chg_r}} & bypass_by_way));
   a_no_write_disabled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ready_r |-> (ram_we & ~i_macro_en) == '0);
