@@ -31,23 +31,38 @@ module kh_sf_vb
   kh_rnf_vec_t                            presence_r[NUM_VB];
   logic        [  NUM_VB-1:0]             uniq_r;
 
+  // The victim's line, presence and state are written a cycle after its grant,
+  // which arrives late from the banks' L2 stages. Until then the compare and
+  // the take-back read the pending copy.
+  logic                                   pend_r;
+  logic        [  NUM_VB-1:0]             pend_entry_r;
+  kh_sf_victim_t                          pend_wr_r;
+
   // ---------------------------------------------------------------------------
   // Take-back compare
   // ---------------------------------------------------------------------------
 
   // Entries whose back-invalidation has started are out of reach
   logic        [SF_BANKS-1:0][NUM_VB-1:0] match;
+  logic        [SF_BANKS-1:0]             pend_match;
+  logic                                   line_equal;
+  kh_rnf_vec_t                            entry_presence;
+  logic                                   entry_uniq;
 
   always_comb begin
     for (int b = 0; b < SF_BANKS; b++) begin
-      o_take[b] = '0;
+      pend_match[b] = pend_r && (pend_wr_r.line == i_lkup_line[b]);
+      o_take[b]     = '0;
       for (int v = 0; v < NUM_VB; v++) begin
-        match[b][v] = i_lkup_valid[b] && valid_r[v] && !i_busy[v] && (line_r[v] == i_lkup_line[b]);
+        line_equal     = pend_entry_r[v] ? pend_match[b] : (line_r[v] == i_lkup_line[b]);
+        entry_presence = pend_entry_r[v] ? pend_wr_r.presence : presence_r[v];
+        entry_uniq     = pend_entry_r[v] ? pend_wr_r.uniq : uniq_r[v];
+        match[b][v]    = i_lkup_valid[b] && valid_r[v] && !i_busy[v] && line_equal;
         if (match[b][v]) begin
           o_take[b].valid    = 1'b1;
           o_take[b].idx      = VB_W'(v);
-          o_take[b].presence = presence_r[v];
-          o_take[b].uniq     = uniq_r[v];
+          o_take[b].presence = entry_presence;
+          o_take[b].uniq     = entry_uniq;
         end
       end
     end
@@ -88,10 +103,24 @@ module kh_sf_vb
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_wr_valid) begin
-      line_r[i_wr.vb]     <= i_wr.line;
-      presence_r[i_wr.vb] <= i_wr.presence;
-      uniq_r[i_wr.vb]     <= i_wr.uniq;
+    if (!i_rst_n) begin
+      pend_r       <= 1'b0;
+      pend_entry_r <= '0;
+    end else begin
+      pend_r       <= i_wr_valid;
+      pend_entry_r <= write_mask;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_wr_valid) pend_wr_r <= i_wr;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (pend_r) begin
+      line_r[pend_wr_r.vb]     <= pend_wr_r.line;
+      presence_r[pend_wr_r.vb] <= pend_wr_r.presence;
+      uniq_r[pend_wr_r.vb]     <= pend_wr_r.uniq;
     end
   end
 
@@ -110,6 +139,9 @@ module kh_sf_vb
   a_write_free_or_swap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_wr_valid |-> !valid_r[i_wr.vb] || take_free[i_wr.vb]);
+  a_pending_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    pend_r |-> valid_r[pend_wr_r.vb] && (pend_entry_r == (NUM_VB'(1) << pend_wr_r.vb)));
   a_release_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_free_valid |-> valid_r[i_free] && i_busy[i_free]);
