@@ -151,6 +151,16 @@ missing required CompAck is logged and not awaited. The line stays locked
 until CompAck, so no snoop reaches a requester before its data or Comp. An
 entry's clock enable is high only in cycles in which its state can change.
 
+Each SF bank has its own round-robin arbiter over the entries. Its pointer
+moves past a grant in the cycle the grant is first presented, and a grant
+that the bank does not accept is held until it is, so a waiting lookup sees
+every other entry accepted at most once before its own. The arbiter adds no
+register to the lookup path. The resulting bound on the wait, and the nets
+that show it, are given in interface section 13.1. Two assertions check it:
+``a_lkup_fair`` in kh_pocq counts the other grants and holds whatever the
+bank does, and ``a_lkup_wait_bound`` in kh_hnf counts the cycles against
+the real banks.
+
 6 Admission, QoS and retry
 ==========================
 
@@ -445,7 +455,8 @@ Responses:
 * ``o_rsp_valid[NUM_RN]``, ``o_rsp_flit[NUM_RN]``, ``i_rsp_ready[NUM_RN]``
 * ``i_rsp_valid[NUM_RN]``, ``i_rsp_flit[NUM_RN]`` (event): CompAck is taken here
 
-Status: ``o_busy``, ``o_entry_cg_en[NUM_TRK]``
+Status: ``o_busy``, ``o_entry_cg_en[NUM_TRK]``, ``o_entry_valid[NUM_TRK]``
+(entry allocated), ``o_lkup_req[NUM_TRK]`` (lookup waiting for its bank)
 
 9.5 kh_sf
 ---------

@@ -2219,12 +2219,35 @@ specification and are kept under these names.
      - Way count read by the snoop filter (0: 16, 1: 8, 2: 4 ways). Until
        the register block is built, the testbench forces it while reset is
        asserted to run the trace at 8 or 4 ways
+   * - ``trk_valid[NUM_TRK-1:0]``
+     - Bit ``i`` is high while tracker entry ``i`` is allocated, from the
+       cycle after its allocation up to and including its release cycle
+   * - ``trk_lkup_req[NUM_TRK-1:0]``
+     - Bit ``i`` is high in each cycle in which entry ``i`` asks for an SF
+       lookup that its bank has not yet accepted
+   * - ``sf_lkup_valid[SF_BANKS-1:0]``, ``sf_lkup[SF_BANKS-1:0]``,
+       ``sf_lkup_ready[SF_BANKS-1:0]``
+     - Lookup handshake of each SF bank. A lookup is accepted in a cycle in
+       which valid and ready are both high, and ``sf_lkup[b].ctx`` names
+       the entry
    * - ``err_valid[6:0]``, ``err[6:0]``
      - Error events (``kh_err_evt_t``) raised by the units, each valid for
        one cycle: 0 links, 1 admission, 2 tracker, 3 snoop filter, 4 snoop
        unit, 5 memory requester, 6 line buffers. The kind, port and address
        follow section 11.1. Until the register block is built these events
        are the only record of an error.
+
+Lookups of one SF bank are granted round-robin over the tracker entries, so
+while a lookup waits each other entry is accepted by that bank at most once.
+A lookup is accepted at most 272 cycles after the first cycle in which its
+bit of ``trk_lkup_req`` is high, under any traffic (80 in the reduced
+build). The figure is four times the number of entries plus the bank queue
+depth of 4, four cycles being the longest a bank spends on one lookup, when
+it repairs a row. Without row repairs a bank takes two cycles per lookup and
+the wait stays within 136 cycles (40 reduced). The count starts in the
+cycle the bit rises and ends in the cycle of the accepting handshake, whose
+``ctx`` is the entry. A replayed lookup raises its bit again and starts a
+new count.
 
 The SF RAM model of macro ``m`` in bank ``b`` is
 ``u_sf.g_bank[b].u_bank.g_macro[m].u_ram``. It provides two tasks:

@@ -199,6 +199,8 @@ module kh_hnf
   // these, and the testbench reads the enables today.
   /* verilator lint_off UNUSEDSIGNAL */
   logic [NUM_TRK-1:0]              cg_en_trk;
+  logic [NUM_TRK-1:0]              trk_valid;
+  logic [NUM_TRK-1:0]              trk_lkup_req;
   logic [NUM_DBUF-1:0]             cg_en_buf;
   logic [NUM_PIPE_CG-1:0]          cg_en_pipe;
   logic [SF_BANKS*SF_MACROS-1:0]   sf_macro_ce;
@@ -403,6 +405,8 @@ module kh_hnf
     .i_rsp_flit         (rsp_flit),
     .o_busy             (pocq_busy),
     .o_entry_cg_en      (cg_en_trk),
+    .o_entry_valid      (trk_valid),
+    .o_lkup_req         (trk_lkup_req),
     .o_err_valid        (err_valid[2]),
     .o_err              (err[2])
   );
@@ -586,6 +590,35 @@ module kh_hnf
                   o_sn_rxdat_lcrdv == '0));
   a_admit_waits_for_sf : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !sf_ready |-> (alloc_valid == '0));
+
+  // Lookup wait. Round robin puts at most NUM_TRK - 1 other lookups ahead of an
+  // entry, behind a full bank queue, and a bank takes at most four cycles per
+  // lookup when it repairs a row.
+  localparam int LKUP_WAIT_MAX = 4 * (NUM_TRK + kh_sf_pkg::SF_QUEUE_DEPTH);
+
+  logic [$clog2(LKUP_WAIT_MAX+1)-1:0] lkup_wait_r [NUM_TRK];
+  logic [NUM_TRK-1:0]                 lkup_taken;
+
+  always_comb begin
+    lkup_taken = '0;
+    for (int b = 0; b < SF_BANKS; b++) begin
+      if (sf_lkup_valid[b] && sf_lkup_ready[b]) begin
+        lkup_taken[sf_lkup[b].ctx[TRK_W-1:0]] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int i = 0; i < NUM_TRK; i++) begin
+      if (!i_rst_n || !trk_lkup_req[i] || lkup_taken[i]) lkup_wait_r[i] <= '0;
+      else lkup_wait_r[i] <= lkup_wait_r[i] + 1'b1;
+    end
+  end
+
+  for (genvar i = 0; i < NUM_TRK; i++) begin : g_lkup_wait
+    a_lkup_wait_bound : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      trk_lkup_req[i] |-> (int'(lkup_wait_r[i]) <= LKUP_WAIT_MAX));
+  end
 `endif
 
 endmodule

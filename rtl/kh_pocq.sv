@@ -65,6 +65,8 @@ module kh_pocq
 
     output logic               o_busy,
     output logic [NUM_TRK-1:0] o_entry_cg_en,
+    output logic [NUM_TRK-1:0] o_entry_valid,
+    output logic [NUM_TRK-1:0] o_lkup_req,
 
     output logic        o_err_valid,
     output kh_err_evt_t o_err
@@ -890,7 +892,9 @@ module kh_pocq
   // Status
   // ---------------------------------------------------------------------------
 
-  assign o_busy = (ctx_valid != '0) || vb_free_valid_r;
+  assign o_busy        = (ctx_valid != '0) || vb_free_valid_r;
+  assign o_entry_valid = entry_valid;
+  assign o_lkup_req    = lkup_req;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -966,6 +970,26 @@ module kh_pocq
       (o_rsp_valid[p] && !i_rsp_ready[p]) |=> (o_rsp_valid[p] && $stable(
         o_rsp_flit[p]
     )));
+  end
+  // Round robin per bank: while a lookup waits, every other entry of its bank
+  // is granted at most once
+  logic [TRK_W-1:0] lkup_passed_r[NUM_TRK];
+
+  always_ff @(posedge i_clk) begin
+    for (int i = 0; i < NUM_TRK; i++) begin
+      if (!i_rst_n || !lkup_req[i] || lkup_gnt[i]) begin
+        lkup_passed_r[i] <= '0;
+      end else if (i_sf_lkup_ready[kh_sf_bank(ctx_line[i])]) begin
+        lkup_passed_r[i] <= lkup_passed_r[i] + 1'b1;
+      end
+    end
+  end
+
+  for (genvar i = 0; i < NUM_TRK; i++) begin : g_lkup_assert
+    a_lkup_fair :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (lkup_req[i] && !lkup_gnt[i] && i_sf_lkup_ready[kh_sf_bank(ctx_line[i])]) |->
+        (lkup_passed_r[i] != TRK_W'(NUM_TRK - 1)));
   end
   c_entry_reused :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) entry_release[0] ##1 entry_alloc[0]);

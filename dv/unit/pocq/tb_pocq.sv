@@ -74,6 +74,8 @@ module tb_pocq;
   kh_rsp_flit_t [NUM_RN-1:0]   rsp_in;
   logic                        busy;
   logic [NUM_TRK-1:0]          entry_cg_en;
+  logic [NUM_TRK-1:0]          entry_valid;
+  logic [NUM_TRK-1:0]          lkup_req;
   logic                        err_valid;
   kh_err_evt_t                 err;
 
@@ -130,6 +132,8 @@ module tb_pocq;
     .i_rsp_flit         (rsp_in),
     .o_busy             (busy),
     .o_entry_cg_en      (entry_cg_en),
+    .o_entry_valid      (entry_valid),
+    .o_lkup_req         (lkup_req),
     .o_err_valid        (err_valid),
     .o_err              (err)
   );

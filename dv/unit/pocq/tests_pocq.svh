@@ -831,6 +831,69 @@ task automatic t_take_back(input bit swap, input bit swap_owner);
 endtask
 
 // -----------------------------------------------------------------------------
+// Lookup fairness
+// -----------------------------------------------------------------------------
+
+// Per waiting lookup: cycles waited and grants of its bank to other entries
+int lkup_waited [NUM_TRK];
+int lkup_passed [NUM_TRK];
+int lkup_waited_max;
+int lkup_passed_max;
+
+always @(posedge i_clk) begin
+  if (!i_rst_n) begin
+    foreach (lkup_waited[i]) begin
+      lkup_waited[i] = 0;
+      lkup_passed[i] = 0;
+    end
+    lkup_waited_max = 0;
+    lkup_passed_max = 0;
+  end else begin
+    for (int i = 0; i < NUM_TRK; i++) begin
+      bit taken;
+      taken = 1'b0;
+      for (int b = 0; b < SF_BANKS; b++) begin
+        if (sf_lkup_valid[b] && sf_lkup_ready[b] && int'(sf_lkup[b].ctx) == i) taken = 1'b1;
+      end
+      if (lkup_req[i] && !taken) begin
+        lkup_waited[i]++;
+        if (sf_lkup_ready[kh_sf_bank(u_dut.ctx_line[i])]) lkup_passed[i]++;
+      end else begin
+        if (lkup_waited[i] > lkup_waited_max) lkup_waited_max = lkup_waited[i];
+        if (lkup_passed[i] > lkup_passed_max) lkup_passed_max = lkup_passed[i];
+        lkup_waited[i] = 0;
+        lkup_passed[i] = 0;
+      end
+    end
+  end
+end
+
+// Every entry asks the same bank at once while the bank is slow, and each
+// lookup is replayed a few times so that served entries ask again. No lookup
+// may see another entry granted twice while it waits.
+task automatic t_lookup_fairness();
+  localparam int REPLAYS = 3;
+  string name;
+  name = "lookup_fairness";
+  begin_test(name);
+  sf_hold = 1'b1;
+  for (int k = 0; k < NUM_TRK; k++) begin
+    sf_replay[line_of(4 * (k + 8))] = REPLAYS;
+    issue(100 + k, REQ_EVICT, k % NUM_RNF, line_of(4 * (k + 8)), 1'b0, 1);
+  end
+  repeat (2) @(posedge i_clk);
+  check(lkup_req == '1, {name, ": not every entry waits for a lookup"});
+  ready_pct = 30;
+  sf_hold   = 1'b0;
+  end_test(name);
+  $display("    lookup wait: at most %0d cycles, %0d other grants ahead", lkup_waited_max,
+           lkup_passed_max);
+  check(lkup_passed_max <= NUM_TRK - 1, {name, ": a lookup was passed over more than once"});
+  check(lkup_passed_max >= NUM_TRK / 2, {name, ": lookups did not compete"});
+  check(lkup_log.size() == NUM_TRK * (REPLAYS + 1), {name, ": lookups"});
+endtask
+
+// -----------------------------------------------------------------------------
 // Random traffic
 // -----------------------------------------------------------------------------
 
@@ -964,6 +1027,7 @@ task automatic run_all();
   t_take_back(1'b0, 1'b0);
   t_take_back(1'b1, 1'b0);
   t_take_back(1'b1, 1'b1);
+  t_lookup_fairness();
   t_random(250, 100);
   t_random(250, 60);
   close_test();
