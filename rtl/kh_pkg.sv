@@ -511,6 +511,12 @@ package kh_pkg;
     kh_resp_err_e resp_err;
   } kh_mem_evt_t;
 
+  // Beats in each RN port's egress FIFO of one SN-F port's memory data
+  localparam int DMT_DEPTH = BEATS;
+  localparam int DMT_CNT_W = $clog2(DMT_DEPTH + 1);
+
+  typedef logic [NUM_RN-1:0][DMT_CNT_W-1:0] kh_dmt_count_t;
+
   // ---------------------------------------------------------------------------
   // Line buffers
   // ---------------------------------------------------------------------------
