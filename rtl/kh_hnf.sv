@@ -121,7 +121,7 @@ module kh_hnf
   logic         [NUM_RN-1:0]  pocq_rsp_ready;
   logic         [NUM_SNF-1:0] mem_dat_valid;
   kh_dat_flit_t [NUM_SNF-1:0] mem_dat_flit;
-  logic         [NUM_SNF-1:0] mem_dat_ready;
+  kh_dmt_count_t [NUM_SNF-1:0] mem_dat_count;
   logic                       buf_dat_valid;
   kh_dat_flit_t               buf_dat_flit;
   logic                       buf_dat_ready;
@@ -299,7 +299,7 @@ module kh_hnf
     .o_pocq_rsp_ready     (pocq_rsp_ready),
     .i_mem_dat_valid      (mem_dat_valid),
     .i_mem_dat_flit       (mem_dat_flit),
-    .o_mem_dat_ready      (mem_dat_ready),
+    .o_mem_dat_count      (mem_dat_count),
     .i_buf_dat_valid      (buf_dat_valid),
     .i_buf_dat_flit       (buf_dat_flit),
     .o_buf_dat_ready      (buf_dat_ready),
@@ -490,7 +490,7 @@ module kh_hnf
     .o_sn_dat_ready  (sn_dat_in_ready),
     .o_rn_dat_valid  (mem_dat_valid),
     .o_rn_dat_flit   (mem_dat_flit),
-    .i_rn_dat_ready  (mem_dat_ready),
+    .i_rn_dat_count  (mem_dat_count),
     .o_buf_wr_valid  (mem_buf_wr_valid),
     .o_buf_wr_flit   (mem_buf_wr_flit),
     .i_buf_wr_ready  (mem_buf_wr_ready),

@@ -90,7 +90,7 @@ module kh_link
     output logic         [ NUM_RN-1:0] o_pocq_rsp_ready,
     input  logic         [NUM_SNF-1:0] i_mem_dat_valid,
     input  kh_dat_flit_t [NUM_SNF-1:0] i_mem_dat_flit,
-    output logic         [NUM_SNF-1:0] o_mem_dat_ready,
+    output kh_dmt_count_t [NUM_SNF-1:0] o_mem_dat_count,
     input  logic                       i_buf_dat_valid,
     input  kh_dat_flit_t               i_buf_dat_flit,
     output logic                       o_buf_dat_ready,
@@ -120,8 +120,6 @@ module kh_link
   localparam int RN_CHANNELS = 3;
   localparam int SN_CHANNELS = 2;
   localparam int NUM_ERR = NUM_RN * RN_CHANNELS + NUM_SNF * SN_CHANNELS;
-  localparam int DAT_SOURCES = NUM_SNF + 1;
-  localparam int SRC_BUF = NUM_SNF;
 
   // ---------------------------------------------------------------------------
   // Shared nets
@@ -144,9 +142,6 @@ module kh_link
   logic         [     NUM_RN-1:0]         rn_rx_held;
   logic         [    NUM_SNF-1:0]         sn_rx_held;
 
-  logic         [DAT_SOURCES-1:0]         merge_in_valid;
-  kh_dat_flit_t [DAT_SOURCES-1:0]         merge_in_flit;
-  logic         [DAT_SOURCES-1:0]         merge_in_ready;
   logic         [     NUM_RN-1:0]         merge_out_valid;
   kh_dat_flit_t [     NUM_RN-1:0]         merge_out_flit;
   logic         [     NUM_RN-1:0]         merge_out_pop;
@@ -426,25 +421,25 @@ module kh_link
   // RN data egress merge
   // ---------------------------------------------------------------------------
 
-  assign merge_in_valid             = {i_buf_dat_valid, i_mem_dat_valid};
-  assign merge_in_flit[NUM_SNF-1:0] = i_mem_dat_flit;
-  assign merge_in_flit[SRC_BUF]     = i_buf_dat_flit;
-  assign o_mem_dat_ready            = merge_in_ready[NUM_SNF-1:0];
-  assign o_buf_dat_ready            = merge_in_ready[SRC_BUF];
-
+  // Memory data has FIFOs of its own, counted by the memory requester
   kh_link_dat_merge #(
-      .SOURCES(DAT_SOURCES),
-      .PORTS  (NUM_RN)
+      .SOURCES(1),
+      .DIRECT (NUM_SNF),
+      .PORTS  (NUM_RN),
+      .DEPTH  (DMT_DEPTH)
   ) u_dat_merge (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(merge_in_valid),
-      .i_flit (merge_in_flit),
-      .o_ready(merge_in_ready),
-      .o_valid(merge_out_valid),
-      .o_flit (merge_out_flit),
-      .i_pop  (merge_out_pop),
-      .o_busy (merge_busy)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_valid    (i_buf_dat_valid),
+      .i_flit     (i_buf_dat_flit),
+      .o_ready    (o_buf_dat_ready),
+      .i_dir_valid(i_mem_dat_valid),
+      .i_dir_flit (i_mem_dat_flit),
+      .o_dir_count(o_mem_dat_count),
+      .o_valid    (merge_out_valid),
+      .o_flit     (merge_out_flit),
+      .i_pop      (merge_out_pop),
+      .o_busy     (merge_busy)
   );
 
   // ---------------------------------------------------------------------------
@@ -658,7 +653,8 @@ module kh_link
   assign o_idle = (rn_rx_held == '0) && (sn_rx_held == '0) && !merge_busy;
   assign o_cg_en_ingress = (rn_rx_active != '0) || (sn_rx_active != '0) || err_busy;
   assign o_cg_en_egress  = (rn_tx_active != '0) || (sn_tx_active != '0) || merge_busy ||
-                           (merge_in_valid != '0);
+                           i_buf_dat_valid ||
+                           (i_mem_dat_valid != '0);
 
   // ---------------------------------------------------------------------------
   // Assertions

@@ -3,26 +3,35 @@
 // =============================================================================
 
 module kh_link_dat_merge #(
-    parameter int SOURCES = 3,
-    parameter int PORTS   = kh_pkg::NUM_RN,
-    parameter int DEPTH   = kh_pkg::BEATS
+    parameter  int SOURCES = 1,
+    parameter  int DIRECT  = kh_pkg::NUM_SNF,
+    parameter  int PORTS   = kh_pkg::NUM_RN,
+    parameter  int DEPTH   = kh_pkg::BEATS,
+    localparam int CNT_W   = $clog2(DEPTH + 1)
 ) (
-    input  logic                               i_clk,
-    input  logic                               i_rst_n,
-    input  logic                 [SOURCES-1:0] i_valid,
-    input  kh_pkg::kh_dat_flit_t [SOURCES-1:0] i_flit,
-    output logic                 [SOURCES-1:0] o_ready,
-    output logic                 [  PORTS-1:0] o_valid,
-    output kh_pkg::kh_dat_flit_t [  PORTS-1:0] o_flit,
-    input  logic                 [  PORTS-1:0] i_pop,
-    output logic                               o_busy
+    input  logic                                          i_clk,
+    input  logic                                          i_rst_n,
+    input  logic                 [SOURCES-1:0]            i_valid,
+    input  kh_pkg::kh_dat_flit_t [SOURCES-1:0]            i_flit,
+    output logic                 [SOURCES-1:0]            o_ready,
+    input  logic                 [ DIRECT-1:0]            i_dir_valid,
+    input  kh_pkg::kh_dat_flit_t [ DIRECT-1:0]            i_dir_flit,
+    output logic                 [ DIRECT-1:0][PORTS-1:0][CNT_W-1:0] o_dir_count,
+    output logic                 [  PORTS-1:0]            o_valid,
+    output kh_pkg::kh_dat_flit_t [  PORTS-1:0]            o_flit,
+    input  logic                 [  PORTS-1:0]            i_pop,
+    output logic                                          o_busy
 );
 
   import kh_pkg::*;
 
   localparam int FLIT_W = $bits(kh_dat_flit_t);
   localparam int SRC_W = (SOURCES > 1) ? $clog2(SOURCES) : 1;
-  localparam int CNT_W = $clog2(DEPTH + 1);
+  localparam int QUEUES = 1 + DIRECT;
+  localparam int QUEUE_W = $clog2(QUEUES);
+
+  // A direct source pushes only into a FIFO of its own that it has counted
+  // room in, so it is never stalled by another source or by a slow port.
 
   // ---------------------------------------------------------------------------
   // Routing by target
@@ -32,7 +41,7 @@ module kh_link_dat_merge #(
   logic [PORTS-1:0][SOURCES-1:0] port_gnt;
   logic [PORTS-1:0]              port_push;
   logic [PORTS-1:0]              port_full;
-  logic [PORTS-1:0]              port_empty;
+  logic [PORTS-1:0][ QUEUES-1:0] queue_valid;
 
   always_comb begin
     for (int p = 0; p < PORTS; p++) begin
@@ -52,25 +61,36 @@ module kh_link_dat_merge #(
   end
 
   // ---------------------------------------------------------------------------
-  // Per-port arbitration and FIFO
+  // Per-port FIFOs and output arbitration
   // ---------------------------------------------------------------------------
 
   for (genvar p = 0; p < PORTS; p++) begin : g_port
-    logic [SRC_W-1:0] gnt_idx;
-    logic [CNT_W-1:0] count;
+    logic         [  SRC_W-1:0] gnt_idx;
+    logic         [  CNT_W-1:0] count;
+    logic         [ QUEUES-1:0] queue_empty;
+    logic         [ QUEUES-1:0] queue_gnt;
+    logic         [QUEUE_W-1:0] queue_pick;
+    logic         [ QUEUES-1:0] queue_pop;
+    kh_dat_flit_t [ QUEUES-1:0] queue_head;
 
+    // Shared FIFO of the stalling sources
     assign port_push[p] = (port_req[p] != '0) && !port_full[p];
 
-    kh_rr_arb #(
-        .N(SOURCES)
-    ) u_arb (
-        .i_clk    (i_clk),
-        .i_rst_n  (i_rst_n),
-        .i_req    (port_req[p]),
-        .i_advance(port_push[p]),
-        .o_gnt    (port_gnt[p]),
-        .o_gnt_idx(gnt_idx)
-    );
+    if (SOURCES > 1) begin : g_arb
+      kh_rr_arb #(
+          .N(SOURCES)
+      ) u_arb (
+          .i_clk    (i_clk),
+          .i_rst_n  (i_rst_n),
+          .i_req    (port_req[p]),
+          .i_advance(port_push[p]),
+          .o_gnt    (port_gnt[p]),
+          .o_gnt_idx(gnt_idx)
+      );
+    end else begin : g_one
+      assign port_gnt[p] = port_req[p];
+      assign gnt_idx     = '0;
+    end
 
     kh_fifo #(
         .WIDTH(FLIT_W),
@@ -80,20 +100,69 @@ module kh_link_dat_merge #(
         .i_rst_n(i_rst_n),
         .i_push (port_push[p]),
         .i_data (i_flit[gnt_idx]),
-        .i_pop  (i_pop[p]),
-        .o_data (o_flit[p]),
-        .o_empty(port_empty[p]),
+        .i_pop  (queue_pop[0]),
+        .o_data (queue_head[0]),
+        .o_empty(queue_empty[0]),
         .o_full (port_full[p]),
         .o_count(count)
     );
 
-    assign o_valid[p] = !port_empty[p];
-
     logic unused_count;
     assign unused_count = ^count;
+
+    // Direct FIFOs
+    for (genvar d = 0; d < DIRECT; d++) begin : g_direct
+      logic push;
+
+      assign push = i_dir_valid[d] && (i_dir_flit[d].tgt_id == NODE_ID_W'(p));
+
+      kh_fifo #(
+          .WIDTH(FLIT_W),
+          .DEPTH(DEPTH)
+      ) u_dir_fifo (
+          .i_clk  (i_clk),
+          .i_rst_n(i_rst_n),
+          .i_push (push),
+          .i_data (i_dir_flit[d]),
+          .i_pop  (queue_pop[1+d]),
+          .o_data (queue_head[1+d]),
+          .o_empty(queue_empty[1+d]),
+          /* verilator lint_off PINCONNECTEMPTY */
+          .o_full (),  // the source counts its own room
+          /* verilator lint_on PINCONNECTEMPTY */
+          .o_count(o_dir_count[d][p])
+      );
+
+`ifndef SYNTHESIS
+      a_dir_room :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        push |-> o_dir_count[d][p] < CNT_W'(DEPTH));
+`endif
+    end
+
+    // Output
+    assign queue_valid[p] = ~queue_empty;
+
+    kh_rr_arb #(
+        .N(QUEUES)
+    ) u_out_arb (
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
+        .i_req    (queue_valid[p]),
+        .i_advance(i_pop[p]),
+        .o_gnt    (queue_gnt),
+        .o_gnt_idx(queue_pick)
+    );
+
+    assign queue_pop  = i_pop[p] ? queue_gnt : '0;
+    assign o_valid[p] = (queue_valid[p] != '0);
+    assign o_flit[p]  = queue_head[queue_pick];
   end
 
-  assign o_busy = (port_empty != '1);
+  always_comb begin
+    o_busy = 1'b0;
+    for (int p = 0; p < PORTS; p++) o_busy = o_busy || (queue_valid[p] != '0);
+  end
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -109,6 +178,11 @@ module kh_link_dat_merge #(
       (i_valid[s] && !o_ready[s]) |=> (i_valid[s] && $stable(
         i_flit[s]
     )));
+  end
+  for (genvar d = 0; d < DIRECT; d++) begin : g_dir_check
+    a_dir_target_is_rn :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_dir_valid[d] |-> (i_dir_flit[d].tgt_id < NODE_ID_W'(PORTS)));
   end
   for (genvar p = 0; p < PORTS; p++) begin : g_port_check
     a_pop_valid :

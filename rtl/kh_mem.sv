@@ -35,9 +35,9 @@ module kh_mem
     output logic         [NUM_SNF-1:0] o_sn_dat_ready,
 
     // Direct memory transfer
-    output logic         [NUM_SNF-1:0] o_rn_dat_valid,
-    output kh_dat_flit_t [NUM_SNF-1:0] o_rn_dat_flit,
-    input  logic         [NUM_SNF-1:0] i_rn_dat_ready,
+    output logic          [NUM_SNF-1:0] o_rn_dat_valid,
+    output kh_dat_flit_t  [NUM_SNF-1:0] o_rn_dat_flit,
+    input  kh_dmt_count_t [NUM_SNF-1:0] i_rn_dat_count,
 
     // Line buffers
     output logic          [NUM_SNF-1:0] o_buf_wr_valid,
@@ -129,7 +129,7 @@ module kh_mem
         .o_sn_dat_ready (o_sn_dat_ready[p]),
         .o_rn_dat_valid (o_rn_dat_valid[p]),
         .o_rn_dat_flit  (o_rn_dat_flit[p]),
-        .i_rn_dat_ready (i_rn_dat_ready[p]),
+        .i_rn_dat_count (i_rn_dat_count[p]),
         .o_buf_wr_valid (o_buf_wr_valid[p]),
         .o_buf_wr_flit  (o_buf_wr_flit[p]),
         .i_buf_wr_ready (i_buf_wr_ready[p]),

@@ -16,10 +16,7 @@ module kh_mem_port
     input  logic        i_rd_take,
     input  kh_mem_rd_t  i_rd,
     input  logic        i_wr_take,
-    // Far atomic fields are read once far atomics are built
-    /* verilator lint_off UNUSEDSIGNAL */
     input  kh_mem_wr_t  i_wr,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic        i_dec_valid,
     input  kh_mem_dec_t i_dec,
     output logic        o_dec_hit,
@@ -41,9 +38,9 @@ module kh_mem_port
     output logic         o_sn_dat_ready,
 
     // Read data out
-    output logic         o_rn_dat_valid,
-    output kh_dat_flit_t o_rn_dat_flit,
-    input  logic         i_rn_dat_ready,
+    output logic          o_rn_dat_valid,
+    output kh_dat_flit_t  o_rn_dat_flit,
+    input  kh_dmt_count_t i_rn_dat_count,
     output logic         o_buf_wr_valid,
     output kh_dat_flit_t o_buf_wr_flit,
     input  logic         i_buf_wr_ready,
@@ -114,11 +111,26 @@ module kh_mem_port
   logic         [SN_SLOTS-1:0] buf_rd_pend_r;
   logic         [SN_SLOTS-1:0] sending_r;
 
-  // Payload; txn_r holds the requester TxnID of a read or the SN-F DBID of a write
+  // Parked read beats
+  logic         [   BEATS-1:0] parked_r      [SN_SLOTS];
+  logic         [  BEAT_W-1:0] first_id_r    [SN_SLOTS];
+  kh_resp_err_e                beat_err_r    [SN_SLOTS]     [BEATS];
+
+  // Far atomics; amo_data_r marks one that returns CompData
+  logic         [SN_SLOTS-1:0] amo_r;
+  logic         [SN_SLOTS-1:0] amo_data_r;
+  kh_req_op_e                  opcode_r      [SN_SLOTS];
+  kh_amo_op_e                  amo_op_r      [SN_SLOTS];
+  logic         [         2:0] size_r        [SN_SLOTS];
+  logic         [LINE_OFS_W-1:0] offset_r    [SN_SLOTS];
+  logic         [SN_SLOTS-1:0] endian_r;
+
+  // Payload
   kh_ctx_t                     ctx_r         [SN_SLOTS];
   kh_line_t                    line_r        [SN_SLOTS];
   logic         [    RN_W-1:0] rn_port_r     [SN_SLOTS];
-  kh_txn_id_t                  txn_r         [SN_SLOTS];
+  kh_txn_id_t                  rn_txn_r      [SN_SLOTS];
+  kh_txn_id_t                  dbid_r        [SN_SLOTS];
   kh_resp_t                    resp_r        [SN_SLOTS];
   kh_resp_err_e                snp_err_r     [SN_SLOTS];
   kh_resp_err_e                err_r         [SN_SLOTS];
@@ -190,6 +202,12 @@ module kh_mem_port
     o_sn_req_flit.size   = 3'd6;
     if (!write_r[head]) begin
       o_sn_req_flit.opcode = REQ_READ_NO_SNP;
+    end else if (amo_r[head]) begin
+      o_sn_req_flit.opcode = opcode_r[head];
+      o_sn_req_flit.amo_op = amo_op_r[head];
+      o_sn_req_flit.addr   = {line_r[head], offset_r[head]};
+      o_sn_req_flit.size   = size_r[head];
+      o_sn_req_flit.endian = endian_r[head];
     end else if (full_r[head]) begin
       o_sn_req_flit.opcode = REQ_WRITE_NO_SNP_FULL;
     end else begin
@@ -216,6 +234,10 @@ module kh_mem_port
   // Read data ingress
   // ---------------------------------------------------------------------------
 
+  // Every known beat is taken as it arrives. A beat whose destination has no
+  // room is parked in the slot's rows, so a requester that holds its DAT
+  // credits never stalls the SN-F or the reads of other requesters.
+
   // Routing fields of the SN-F beat are not used
   /* verilator lint_off UNUSEDSIGNAL */
   kh_dat_flit_t dat;
@@ -225,29 +247,20 @@ module kh_mem_port
   logic         dat_first;
   logic         dat_deliver;
   logic         dat_to_buf;
-  logic         dat_derr;
   logic         dat_take;
+  logic         dat_in;
   logic         dat_drop_first;
-
-  logic         out_valid_r;
-  logic         out_to_buf_r;
-  logic         out_last_r;
-  kh_ctx_t      out_ctx_r;
-  kh_resp_err_e out_err_r;
-  kh_dat_flit_t out_flit_r;
-  logic         out_taken;
-  logic         out_free;
 
   logic         dat_err_valid_r;
   kh_err_evt_t  dat_err_r;
 
   assign dat = i_sn_dat_flit;
   assign dat_slot = dat.txn_id[SLOT_W-1:0];
-  assign dat_derr = (dat.resp_err == ERR_DERR);
 
   assign dat_known = (dat.txn_id[TXN_ID_W-1:SLOT_W] == '0)
-                  && busy_r[dat_slot] && !write_r[dat_slot] && !queued_r[dat_slot]
-                  && (dat.opcode == DAT_COMP_DATA) && !got_r[dat_slot][dat.data_id];
+                  && busy_r[dat_slot] && (!write_r[dat_slot] || amo_data_r[dat_slot])
+                  && !queued_r[dat_slot] && (dat.opcode == DAT_COMP_DATA)
+                  && !got_r[dat_slot][dat.data_id];
 
   // The route is fixed by the first beat and the second beat follows it
   assign dat_first = (got_r[dat_slot] == '0);
@@ -255,52 +268,193 @@ module kh_mem_port
                                  : !dropped_r[dat_slot];
   assign dat_to_buf = (action_r[dat_slot] == DEC_TO_BUF);
 
-  assign out_taken = out_valid_r && (out_to_buf_r ? i_buf_wr_ready : i_rn_dat_ready);
-  assign out_free = !out_valid_r || out_taken;
+  assign o_sn_dat_ready = dat_known || !dat_err_valid_r;
 
+  assign dat_take       = i_sn_dat_valid && o_sn_dat_ready;
+  assign dat_in         = dat_take && dat_known && dat_deliver;
+  assign dat_drop_first = dat_take && dat_known && dat_first && !dat_deliver;
+
+  // ---------------------------------------------------------------------------
+  // Requester room
+  // ---------------------------------------------------------------------------
+
+  logic              out_valid_r;
+  logic              out_to_buf_r;
+  logic [RN_W-1:0]   out_rn_r;
+  logic              drain_valid_r;
+  logic              drain_to_buf_r;
+  logic [RN_W-1:0]   drain_rn_r;
+  logic [NUM_RN-1:0] rn_room;
+
+  // Beats already picked for a port count against its FIFO until pushed
   always_comb begin
-    if (!dat_known) begin
-      o_sn_dat_ready = !dat_err_valid_r;
-    end else if (dat_deliver) begin
-      o_sn_dat_ready = out_free;
-    end else begin
-      o_sn_dat_ready = 1'b1;
+    for (int n = 0; n < NUM_RN; n++) begin
+      rn_room[n] = (32'(i_rn_dat_count[n])
+                  + 32'(out_valid_r && !out_to_buf_r && (out_rn_r == RN_W'(n)))
+                  + 32'(drain_valid_r && !drain_to_buf_r && (drain_rn_r == RN_W'(n))))
+                 < DMT_DEPTH;
     end
   end
 
-  assign dat_take       = i_sn_dat_valid && o_sn_dat_ready;
-  assign dat_drop_first = dat_take && dat_known && dat_first && !dat_deliver;
+  // ---------------------------------------------------------------------------
+  // Parking and drain
+  // ---------------------------------------------------------------------------
 
+  localparam int PARK_W = DATA_W + POISON_W;
+  localparam int ROW_W = SLOT_W + BEAT_W;
+
+  logic [SN_SLOTS-1:0] slot_parked;
+  logic [SN_SLOTS-1:0] slot_ready;
+  logic                drain_want;
+  logic                drain_free;
+  logic                drain_load;
+  logic                drain_pick;
+  slot_t               drain_slot;
+  logic [  BEAT_W-1:0] drain_beat;
+  logic                drain_last;
+  logic                prefer_drain_r;
+  logic                out_free;
+  logic                out_taken;
+  logic                cut;
+  logic                park;
+
+  slot_t               drain_slot_r;
+  logic [  BEAT_W-1:0] drain_beat_r;
+  logic                drain_last_r;
+  logic [  PARK_W-1:0] park_rdata;
+
+  always_comb begin
+    for (int s = 0; s < SN_SLOTS; s++) begin
+      slot_parked[s] = (parked_r[s] != '0);
+      slot_ready[s]  = slot_parked[s] && ((action_r[s] == DEC_TO_BUF) || rn_room[rn_port_r[s]]);
+    end
+  end
+
+  // Parked beats and new beats take turns while both can go
+  assign drain_want = (slot_ready != '0);
+  assign drain_free = !drain_valid_r || drain_load;
+  assign drain_pick = drain_want && drain_free && (!dat_in || prefer_drain_r);
+  assign drain_slot = lowest_index(slot_ready);
+  assign drain_beat = parked_r[drain_slot][first_id_r[drain_slot]] ? first_id_r[drain_slot]
+                                                                   : ~first_id_r[drain_slot];
+  assign drain_last = (&got_r[drain_slot]) && !parked_r[drain_slot][~drain_beat];
+
+  assign out_taken  = out_valid_r && (!out_to_buf_r || i_buf_wr_ready);
+  assign out_free   = !out_valid_r || out_taken;
+  assign drain_load = drain_valid_r && out_free;
+
+  // A beat passes straight through only behind every parked beat of its slot
+  assign cut = dat_in && !(prefer_drain_r && drain_want) && out_free && !drain_valid_r
+            && !slot_parked[dat_slot] && (dat_to_buf || rn_room[rn_port_r[dat_slot]]);
+  assign park = dat_in && !cut;
+
+  kh_ram_1r1w #(
+      .WIDTH(PARK_W),
+      .DEPTH(SN_SLOTS * BEATS)
+  ) u_park (
+      .i_clk  (i_clk),
+      .i_re   (drain_pick),
+      .i_raddr(ROW_W'({drain_slot, drain_beat})),
+      .o_rdata(park_rdata),
+      .i_we   (park),
+      .i_waddr(ROW_W'({dat_slot, dat.data_id})),
+      .i_wdata({dat.poison, dat.data})
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drain_valid_r  <= 1'b0;
+      prefer_drain_r <= 1'b0;
+    end else begin
+      if (drain_pick) begin
+        drain_valid_r <= 1'b1;
+      end else if (drain_load) begin
+        drain_valid_r <= 1'b0;
+      end
+      prefer_drain_r <= drain_want && !prefer_drain_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (drain_pick) begin
+      drain_slot_r   <= drain_slot;
+      drain_beat_r   <= drain_beat;
+      drain_last_r   <= drain_last;
+      drain_to_buf_r <= (action_r[drain_slot] == DEC_TO_BUF);
+      drain_rn_r     <= rn_port_r[drain_slot];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Outgoing beat
-  kh_dat_flit_t out_flit_nxt;
+  // ---------------------------------------------------------------------------
+
+  logic                  out_load;
+  slot_t                 out_slot;
+  logic                  out_last;
+  logic [    BEAT_W-1:0] out_beat;
+  kh_resp_err_e          out_beat_err;
+  logic [    DATA_W-1:0] out_data;
+  logic [  POISON_W-1:0] out_poison;
+  kh_resp_err_e          out_done_err;
+  kh_dat_flit_t          out_flit_nxt;
+
+  logic                  out_last_r;
+  logic                  out_amo_r;
+  kh_ctx_t               out_ctx_r;
+  kh_resp_err_e          out_err_r;
+  kh_dat_flit_t          out_flit_r;
+
+  assign out_load = drain_load || cut;
+
+  always_comb begin
+    if (drain_load) begin
+      out_slot     = drain_slot_r;
+      out_last     = drain_last_r;
+      out_beat     = drain_beat_r;
+      out_beat_err = beat_err_r[drain_slot_r][drain_beat_r];
+      {out_poison, out_data} = park_rdata;
+    end else begin
+      out_slot     = dat_slot;
+      out_last     = !dat_first;
+      out_beat     = dat.data_id;
+      out_beat_err = dat.resp_err;
+      out_poison   = dat.poison;
+      out_data     = dat.data;
+    end
+  end
+
+  // The first beat to arrive with an error names the error of the read
+  assign out_done_err = (out_last && (err_r[out_slot] != ERR_OK)) ? err_r[out_slot]
+                                                                 : out_beat_err;
 
   always_comb begin
     out_flit_nxt          = '0;
     out_flit_nxt.src_id   = NODE_HN;
     out_flit_nxt.opcode   = DAT_COMP_DATA;
     out_flit_nxt.home_nid = NODE_HN;
-    out_flit_nxt.resp_err = dat.resp_err;
-    out_flit_nxt.data_id  = dat.data_id;
+    out_flit_nxt.resp_err = out_beat_err;
+    out_flit_nxt.data_id  = out_beat;
     out_flit_nxt.be       = '1;
-    out_flit_nxt.data     = dat.data;
-    out_flit_nxt.poison   = dat.poison | {POISON_W{dat_derr}};
-    if (dat_to_buf) begin
+    out_flit_nxt.data     = out_data;
+    out_flit_nxt.poison   = out_poison | {POISON_W{out_beat_err == ERR_DERR}};
+    if (action_r[out_slot] == DEC_TO_BUF) begin
       out_flit_nxt.tgt_id = NODE_HN;
-      out_flit_nxt.txn_id = kh_txn_id_t'(ctx_r[dat_slot]);
+      out_flit_nxt.txn_id = kh_txn_id_t'(ctx_r[out_slot]);
     end else begin
-      out_flit_nxt.tgt_id = kh_node_id_t'(rn_port_r[dat_slot]);
-      out_flit_nxt.txn_id = txn_r[dat_slot];
-      out_flit_nxt.dbid   = kh_txn_id_t'(ctx_r[dat_slot]);
-      out_flit_nxt.resp   = resp_r[dat_slot];
+      out_flit_nxt.tgt_id = kh_node_id_t'(rn_port_r[out_slot]);
+      out_flit_nxt.txn_id = rn_txn_r[out_slot];
+      out_flit_nxt.dbid   = kh_txn_id_t'(ctx_r[out_slot]);
+      out_flit_nxt.resp   = resp_r[out_slot];
       // A snoop error of the flow outranks a clean memory response
-      out_flit_nxt.resp_err = kh_worst_err(dat.resp_err, snp_err_r[dat_slot]);
+      out_flit_nxt.resp_err = kh_worst_err(out_beat_err, snp_err_r[out_slot]);
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       out_valid_r <= 1'b0;
-    end else if (dat_take && dat_known && dat_deliver) begin
+    end else if (out_load) begin
       out_valid_r <= 1'b1;
     end else if (out_taken) begin
       out_valid_r <= 1'b0;
@@ -308,12 +462,13 @@ module kh_mem_port
   end
 
   always_ff @(posedge i_clk) begin
-    if (dat_take && dat_known && dat_deliver) begin
-      out_to_buf_r <= dat_to_buf;
-      out_last_r   <= !dat_first;
-      out_ctx_r    <= ctx_r[dat_slot];
-      out_err_r    <= (dat_first || (err_r[dat_slot] == ERR_OK)) ? dat.resp_err
-                                                                   : err_r[dat_slot];
+    if (out_load) begin
+      out_to_buf_r <= (action_r[out_slot] == DEC_TO_BUF);
+      out_rn_r     <= rn_port_r[out_slot];
+      out_last_r   <= out_last;
+      out_amo_r    <= amo_r[out_slot];
+      out_ctx_r    <= ctx_r[out_slot];
+      out_err_r    <= out_done_err;
       out_flit_r   <= out_flit_nxt;
     end
   end
@@ -346,7 +501,7 @@ module kh_mem_port
   assign rsp_known = (rsp.txn_id[TXN_ID_W-1:SLOT_W] == '0)
                   && busy_r[rsp_slot] && write_r[rsp_slot] && !queued_r[rsp_slot]
                   && (rsp_is_comp || rsp_is_dbid)
-                  && !(rsp_is_comp && have_comp_r[rsp_slot])
+                  && !(rsp_is_comp && (have_comp_r[rsp_slot] || amo_data_r[rsp_slot]))
                   && !(rsp_is_dbid && have_dbid_r[rsp_slot]);
 
   assign rsp_comp = i_sn_rsp_valid && rsp_known && rsp_is_comp;
@@ -378,7 +533,7 @@ module kh_mem_port
     if (buf_rd_load) begin
       buf_rd_r.ctx  <= ctx_r[buf_rd_pick];
       buf_rd_r.sel  <= sel_r[buf_rd_pick];
-      buf_rd_r.dbid <= txn_r[buf_rd_pick];
+      buf_rd_r.dbid <= dbid_r[buf_rd_pick];
     end
   end
 
@@ -412,7 +567,8 @@ module kh_mem_port
   assign drop_emit = (|drop_evt_r) && !done_valid_r;
 
   // The SN-F holds a write's TxnID until every data beat has arrived, so a
-  // write slot stays busy until its last beat has left the line buffers.
+  // write slot stays busy until its last beat has left the line buffers. A far
+  // atomic that returns data counts its delivered CompData as its Comp.
   always_comb begin
     for (int s = 0; s < SN_SLOTS; s++) begin
       retire[s] = busy_r[s] && (write_r[s]
@@ -432,6 +588,7 @@ module kh_mem_port
       have_comp_r   <= '0;
       buf_rd_pend_r <= '0;
       sending_r     <= '0;
+      parked_r      <= '{default: '0};
     end else begin
       busy_r <= busy_r & ~retire;
 
@@ -439,7 +596,7 @@ module kh_mem_port
       if (alloc) begin
         busy_r[alloc_slot]      <= 1'b1;
         queued_r[alloc_slot]    <= 1'b1;
-        decided_r[alloc_slot]   <= i_rd_take && (i_rd.mode != RD_SPEC);
+        decided_r[alloc_slot]   <= i_wr_take || (i_rd.mode != RD_SPEC);
         dropped_r[alloc_slot]   <= 1'b0;
         have_dbid_r[alloc_slot] <= 1'b0;
         have_comp_r[alloc_slot] <= 1'b0;
@@ -463,7 +620,15 @@ module kh_mem_port
 
       // Read beats
       if (dat_drop_first) dropped_r[dat_slot] <= 1'b1;
-      if (dat_take && dat_known && dat_deliver && !dat_first) busy_r[dat_slot] <= 1'b0;
+      if (park) parked_r[dat_slot][dat.data_id] <= 1'b1;
+      if (drain_pick) parked_r[drain_slot][drain_beat] <= 1'b0;
+      if (out_load && out_last) begin
+        if (write_r[out_slot]) begin
+          have_comp_r[out_slot] <= 1'b1;
+        end else begin
+          busy_r[out_slot] <= 1'b0;
+        end
+      end
 
       // Write responses
       if (rsp_comp) have_comp_r[rsp_slot] <= 1'b1;
@@ -485,19 +650,34 @@ module kh_mem_port
       write_r[alloc_slot] <= i_wr_take;
       got_r[alloc_slot]   <= '0;
       if (i_wr_take) begin
-        ctx_r[alloc_slot]  <= i_wr.ctx;
-        line_r[alloc_slot] <= i_wr.line;
-        full_r[alloc_slot] <= i_wr.full;
-        sel_r[alloc_slot]  <= i_wr.sel;
+        ctx_r[alloc_slot]      <= i_wr.ctx;
+        line_r[alloc_slot]     <= i_wr.line;
+        full_r[alloc_slot]     <= i_wr.full;
+        sel_r[alloc_slot]      <= i_wr.sel;
+        amo_r[alloc_slot]      <= i_wr.atomic;
+        amo_data_r[alloc_slot] <= i_wr.atomic && (i_wr.opcode != REQ_ATOMIC_STORE);
+        opcode_r[alloc_slot]   <= i_wr.opcode;
+        amo_op_r[alloc_slot]   <= i_wr.amo_op;
+        size_r[alloc_slot]     <= i_wr.size;
+        offset_r[alloc_slot]   <= i_wr.offset;
+        endian_r[alloc_slot]   <= i_wr.endian;
+        rn_port_r[alloc_slot]  <= i_wr.port;
+        rn_txn_r[alloc_slot]   <= i_wr.txn_id;
+        // A far atomic's CompData is I with the SN-F's RespErr only
+        resp_r[alloc_slot]     <= '0;
+        snp_err_r[alloc_slot]  <= ERR_OK;
+        action_r[alloc_slot]   <= DEC_CONFIRM;
       end else begin
-        ctx_r[alloc_slot]     <= i_rd.ctx;
-        line_r[alloc_slot]    <= i_rd.line;
-        full_r[alloc_slot]    <= 1'b1;
-        rn_port_r[alloc_slot] <= i_rd.port;
-        txn_r[alloc_slot]     <= i_rd.txn_id;
-        resp_r[alloc_slot]    <= i_rd.resp;
-        snp_err_r[alloc_slot] <= i_rd.resp_err;
-        action_r[alloc_slot]  <= (i_rd.mode == RD_BUF) ? DEC_TO_BUF : DEC_CONFIRM;
+        ctx_r[alloc_slot]      <= i_rd.ctx;
+        line_r[alloc_slot]     <= i_rd.line;
+        full_r[alloc_slot]     <= 1'b1;
+        amo_r[alloc_slot]      <= 1'b0;
+        amo_data_r[alloc_slot] <= 1'b0;
+        rn_port_r[alloc_slot]  <= i_rd.port;
+        rn_txn_r[alloc_slot]   <= i_rd.txn_id;
+        resp_r[alloc_slot]     <= i_rd.resp;
+        snp_err_r[alloc_slot]  <= i_rd.resp_err;
+        action_r[alloc_slot]   <= (i_rd.mode == RD_BUF) ? DEC_TO_BUF : DEC_CONFIRM;
       end
     end
 
@@ -513,10 +693,14 @@ module kh_mem_port
 
     if (dat_take && dat_known) begin
       got_r[dat_slot][dat.data_id] <= 1'b1;
-      if (dat_first) err_r[dat_slot] <= dat.resp_err;
+      if (dat_first) begin
+        err_r[dat_slot]      <= dat.resp_err;
+        first_id_r[dat_slot] <= dat.data_id;
+      end
     end
+    if (park) beat_err_r[dat_slot][dat.data_id] <= dat.resp_err;
 
-    if (rsp_dbid) txn_r[rsp_slot] <= rsp.dbid;
+    if (rsp_dbid) dbid_r[rsp_slot] <= rsp.dbid;
   end
 
   // ---------------------------------------------------------------------------
@@ -527,7 +711,8 @@ module kh_mem_port
   logic        wr_evt_valid_r;
   kh_mem_evt_t wr_evt_r;
 
-  // RD_DONE goes out the cycle after delivery and RD_DROPPED takes the gaps.
+  // RD_DONE or AMO_DATA goes out the cycle after delivery and RD_DROPPED
+  // takes the gaps.
   // A dropped read keeps its slot until its event has gone out.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -542,7 +727,7 @@ module kh_mem_port
   always_ff @(posedge i_clk) begin
     if (out_taken && out_last_r) begin
       done_r.ctx      <= out_ctx_r;
-      done_r.kind     <= MEM_EVT_RD_DONE;
+      done_r.kind     <= out_amo_r ? MEM_EVT_AMO_DATA : MEM_EVT_RD_DONE;
       done_r.resp_err <= out_err_r;
     end
     if (rsp_comp) begin
@@ -629,7 +814,8 @@ module kh_mem_port
 
   assign pending_work = !queue_empty || out_valid_r || done_valid_r || wr_evt_valid_r
                      || (|drop_evt_r) || (|buf_rd_pend_r) || buf_rd_valid_r || (|retire)
-                     || rsp_err_valid_r || dat_err_valid_r || presenting_r;
+                     || rsp_err_valid_r || dat_err_valid_r || presenting_r
+                     || (slot_parked != '0) || drain_valid_r;
 
   assign o_busy = (|busy_r) || pending_work;
   assign o_cg_en = pending_work || alloc || i_dec_valid || i_sn_rsp_valid || i_sn_dat_valid
@@ -668,11 +854,22 @@ module kh_mem_port
     o_sn_req_valid && !i_sn_req_ready |=> o_sn_req_valid && $stable(
       o_sn_req_flit
   ));
-  a_rn_hold :
+  a_rn_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_rn_dat_valid && !i_rn_dat_ready |=> o_rn_dat_valid && $stable(
-      o_rn_dat_flit
-  ));
+    o_rn_dat_valid |-> i_rn_dat_count[out_rn_r] < DMT_CNT_W'(DMT_DEPTH));
+  a_sn_dat_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_sn_dat_valid && dat_known |-> o_sn_dat_ready);
+  a_park_free_row :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    park |-> !parked_r[dat_slot][dat.data_id]);
+  a_park_read_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (slot_parked & ~(busy_r & (~write_r | amo_data_r))) == '0);
+  a_drain_one_stage :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(drain_load && cut));
+  a_atomic_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (amo_r & ~write_r & busy_r) == '0);
   a_buf_wr_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_buf_wr_valid && !i_buf_wr_ready |=> o_buf_wr_valid && $stable(
