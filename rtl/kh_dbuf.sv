@@ -43,6 +43,17 @@ module kh_dbuf
     output logic                        o_sent_evt_valid,
     output kh_sent_evt_t                o_sent_evt,
 
+    // Atomic unit: beat reads, data one cycle after the request is taken
+    input  logic         i_amo_rd_valid,
+    input  kh_buf_ref_t  i_amo_rd,
+    output logic         o_amo_rd_ready,
+    output logic         o_amo_rd_data_valid,
+    output kh_buf_beat_t o_amo_rd_data,
+    input  logic         i_amo_wr_valid,
+    input  kh_buf_ref_t  i_amo_wr,
+    input  kh_buf_beat_t i_amo_wr_data,
+    output logic         o_amo_wr_ready,
+
     output logic                       o_busy,
     output logic        [NUM_DBUF-1:0] o_cg_en,
     output logic                       o_err_valid,
@@ -53,7 +64,8 @@ module kh_dbuf
   localparam int ROW_W = $clog2(ROWS);
   localparam int MAX_BUFS = 3;
   localparam int CNT_W = $clog2(NUM_DBUF + 1);
-  localparam int NUM_SRC = NUM_RN + NUM_SNF;
+  localparam int NUM_SRC = NUM_RN + NUM_SNF + 1;
+  localparam int SRC_AMO = NUM_SRC - 1;
   localparam int SRC_W = $clog2(NUM_SRC);
   localparam int NUM_RD = 1 + NUM_SNF;
   localparam int RD_W = $clog2(NUM_RD);
@@ -168,8 +180,20 @@ module kh_dbuf
   logic         [NUM_SRC-1:0] src_gnt;
   logic         [  SRC_W-1:0] src_pick;
   kh_dat_flit_t               src_flit;
+  kh_dat_flit_t               amo_flit;
 
-  assign src_valid = {i_mem_wr_valid, i_dat_valid};
+  assign src_valid = {i_amo_wr_valid, i_mem_wr_valid, i_dat_valid};
+
+  // NewData is written whole, with the poison the atomic unit gives
+  always_comb begin
+    amo_flit         = '0;
+    amo_flit.opcode  = DAT_NCB_WR_DATA;
+    amo_flit.txn_id  = kh_txn_id_t'(i_amo_wr.ctx);
+    amo_flit.data_id = i_amo_wr.beat;
+    amo_flit.be      = '1;
+    amo_flit.data    = i_amo_wr_data.data;
+    amo_flit.poison  = i_amo_wr_data.poison;
+  end
 
   kh_rr_arb #(
       .N(NUM_SRC)
@@ -184,7 +208,8 @@ module kh_dbuf
 
   // The write pipeline never stalls, so a grant is a transfer
   assign o_dat_ready    = src_gnt[NUM_RN-1:0];
-  assign o_mem_wr_ready = src_gnt[NUM_SRC-1:NUM_RN];
+  assign o_mem_wr_ready = src_gnt[SRC_AMO-1:NUM_RN];
+  assign o_amo_wr_ready = src_gnt[SRC_AMO];
 
   always_comb begin
     src_flit = '0;
@@ -194,6 +219,7 @@ module kh_dbuf
     for (int p = 0; p < NUM_SNF; p++) begin
       if (src_gnt[NUM_RN+p]) src_flit = i_mem_wr_flit[p];
     end
+    if (src_gnt[SRC_AMO]) src_flit = amo_flit;
   end
 
   // ---------------------------------------------------------------------------
@@ -205,13 +231,16 @@ module kh_dbuf
 
   logic                            in_valid_r;
   logic         [       SRC_W-1:0] in_src_r;
+  kh_buf_sel_e                     in_amo_sel_r;
   // Node IDs and DBID of an incoming beat are not used
   /* verilator lint_off UNUSEDSIGNAL */
   kh_dat_flit_t                    in_flit_r;
   /* verilator lint_on UNUSEDSIGNAL */
 
   kh_ctx_t                         in_ctx;
+  logic                            in_is_amo;
   logic                            in_is_mem;
+  kh_buf_sel_e                     in_sel;
   logic         [     LEVEL_W-1:0] in_level;
   logic                            in_stray;
   logic         [      DBUF_W-1:0] in_buf;
@@ -235,17 +264,33 @@ module kh_dbuf
 
   always_ff @(posedge i_clk) begin
     if (|src_gnt) begin
-      in_src_r  <= src_pick;
-      in_flit_r <= src_flit;
+      in_src_r     <= src_pick;
+      in_flit_r    <= src_flit;
+      in_amo_sel_r <= i_amo_wr.sel;
     end
   end
 
   assign in_ctx    = in_flit_r.txn_id[CTX_W-1:0];
-  assign in_is_mem = (in_src_r >= SRC_W'(NUM_RN));
+  assign in_is_amo = (in_src_r == SRC_W'(SRC_AMO));
+  assign in_is_mem = (in_src_r >= SRC_W'(NUM_RN)) && !in_is_amo;
   assign in_derr   = (in_flit_r.resp_err == ERR_DERR);
 
+  // A context with three buffers keeps requester write data apart
   always_comb begin
-    if (in_is_mem) begin
+    if (in_is_amo) begin
+      in_sel = in_amo_sel_r;
+    end else if (!in_is_mem && (in_flit_r.opcode == DAT_NCB_WR_DATA)
+                 && (ctx_count_r[in_ctx] == 2'(MAX_BUFS))) begin
+      in_sel = BUF_SEL_TXN;
+    end else begin
+      in_sel = BUF_SEL_INITIAL;
+    end
+  end
+
+  always_comb begin
+    if (in_is_amo) begin
+      in_level = LEVEL_REQUESTER;
+    end else if (in_is_mem) begin
       in_level = LEVEL_MEMORY;
     end else begin
       unique case (in_flit_r.opcode)
@@ -258,8 +303,8 @@ module kh_dbuf
 
   assign in_stray = !ctx_in_range(
       in_flit_r.txn_id
-  ) || (ctx_count_r[in_ctx] == '0) || (in_level == LEVEL_EMPTY);
-  assign in_buf = ctx_buf_r[in_ctx][0];
+  ) || (ctx_count_r[in_ctx] <= 2'(in_sel)) || (in_level == LEVEL_EMPTY);
+  assign in_buf = ctx_buf_r[in_ctx][in_sel];
   assign in_row = {in_buf, in_flit_r.data_id};
 
   assign in_old_level = level_r[in_row];
@@ -317,6 +362,7 @@ module kh_dbuf
   logic        [DATA_W-1:0] wr_data_r;
   logic                     wr_stray_r;
   logic                     wr_from_rn_r;
+  logic                     wr_from_amo_r;
   logic        [ SRC_W-1:0] wr_src_r;
   kh_dat_evt_t              wr_evt_r;
 
@@ -349,7 +395,8 @@ module kh_dbuf
       wr_win_r          <= in_win;
       wr_data_r         <= in_flit_r.data;
       wr_stray_r        <= in_stray;
-      wr_from_rn_r      <= !in_is_mem;
+      wr_from_rn_r      <= !in_is_mem && !in_is_amo;
+      wr_from_amo_r     <= in_is_amo;
       wr_src_r          <= in_src_r;
       wr_evt_r.ctx      <= in_ctx;
       wr_evt_r.port     <= in_src_r[RN_W-1:0];
@@ -393,10 +440,7 @@ module kh_dbuf
   // Read commands
   // ---------------------------------------------------------------------------
 
-  // Only the first buffer of a context is sent until atomics are built
-  /* verilator lint_off UNUSEDSIGNAL */
   kh_buf_send_t                send_head;
-  /* verilator lint_on UNUSEDSIGNAL */
   kh_buf_sn_rd_t [NUM_SNF-1:0] sn_head;
   logic          [ NUM_RD-1:0] cmd_empty;
   logic          [ NUM_RD-1:0] cmd_full;
@@ -444,10 +488,45 @@ module kh_dbuf
   end
 
   // ---------------------------------------------------------------------------
+  // Atomic unit reads
+  // ---------------------------------------------------------------------------
+
+  logic             amo_rd_go;
+  logic [ROW_W-1:0] amo_rd_row;
+  logic             amo_rd_valid_r;
+  logic             amo_rd_bypass_r;
+  logic [POISON_W-1:0] amo_rd_poison_r;
+
+  assign amo_rd_row = {ctx_buf_r[i_amo_rd.ctx][i_amo_rd.sel], i_amo_rd.beat};
+  assign amo_rd_go  = i_amo_rd_valid && !(in_valid_r && in_read)
+                   && !(in_valid_r && (in_ctx == i_amo_rd.ctx));
+  assign o_amo_rd_ready = amo_rd_go;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      amo_rd_valid_r <= 1'b0;
+    end else begin
+      amo_rd_valid_r <= amo_rd_go;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (amo_rd_go) begin
+      amo_rd_bypass_r <= ram_we && (wr_row_r == amo_rd_row);
+      amo_rd_poison_r <= poison_r[amo_rd_row];
+    end
+  end
+
+  assign o_amo_rd_data_valid  = amo_rd_valid_r;
+  assign o_amo_rd_data.data   = amo_rd_bypass_r ? last_data_r : ram_rdata;
+  assign o_amo_rd_data.poison = amo_rd_poison_r;
+
+  // ---------------------------------------------------------------------------
   // Read issue
   // ---------------------------------------------------------------------------
 
   kh_ctx_t                      rd_ctx      [NUM_RD];
+  kh_buf_sel_e                  rd_sel      [NUM_RD];
   logic         [    ROW_W-1:0] rd_row      [NUM_RD];
   kh_dat_flit_t                 rd_hdr      [NUM_RD];
   logic         [   NUM_RD-1:0] rd_room;
@@ -469,18 +548,23 @@ module kh_dbuf
 
   always_comb begin
     rd_ctx[0] = send_head.ctx;
-    for (int p = 0; p < NUM_SNF; p++) rd_ctx[1+p] = sn_head[p].ctx;
+    rd_sel[0] = send_head.sel;
+    for (int p = 0; p < NUM_SNF; p++) begin
+      rd_ctx[1+p] = sn_head[p].ctx;
+      rd_sel[1+p] = sn_head[p].sel;
+    end
   end
 
   // A read waits while a beat of its context is in the merge stage, and a
   // write in the same cycle is bypassed, so it always sees the merged line.
   always_comb begin
     for (int d = 0; d < NUM_RD; d++) begin
-      rd_row[d]    = {ctx_buf_r[rd_ctx[d]][0], cmd_beat_r[d]};
+      rd_row[d]    = {ctx_buf_r[rd_ctx[d]][rd_sel[d]], cmd_beat_r[d]};
       rd_room[d]   = (32'(out_count[d]) + 32'(rd_valid_r && (rd_dest_r == RD_W'(d))))
                    < OUT_DEPTH;
       rd_hazard[d] = in_valid_r && (in_ctx == rd_ctx[d]);
-      rd_req[d]    = !cmd_empty[d] && rd_room[d] && !rd_hazard[d] && !(in_valid_r && in_read);
+      rd_req[d]    = !cmd_empty[d] && rd_room[d] && !rd_hazard[d] && !(in_valid_r && in_read)
+                  && !amo_rd_go;
     end
   end
 
@@ -511,9 +595,18 @@ module kh_dbuf
   assign rd_go   = |rd_gnt;
   assign cmd_pop = rd_gnt & cmd_beat_r;
 
-  // The merge stage has the read port first
-  assign ram_re    = (in_valid_r && in_read) || rd_go;
-  assign ram_raddr = (in_valid_r && in_read) ? in_row : rd_sel_row;
+  // The merge stage has the read port first, then the atomic unit
+  assign ram_re = (in_valid_r && in_read) || amo_rd_go || rd_go;
+
+  always_comb begin
+    if (in_valid_r && in_read) begin
+      ram_raddr = in_row;
+    end else if (amo_rd_go) begin
+      ram_raddr = amo_rd_row;
+    end else begin
+      ram_raddr = rd_sel_row;
+    end
+  end
 
   // Beat headers
   always_comb begin
@@ -675,9 +768,15 @@ module kh_dbuf
   // Source port as a node ID: RN ports first, then the SN-F ports
   assign o_err_valid = wr_valid_r && wr_stray_r;
   assign o_err.kind = EVT_ERR_STRAY_DAT;
-  assign o_err.port  = wr_from_rn_r ? (RN_W + 1)'(wr_src_r)
-                                    : (RN_W + 1)'(NODE_SN_BASE) + (RN_W + 1)'(wr_src_r)
-                                      - (RN_W + 1)'(NUM_RN);
+  always_comb begin
+    if (wr_from_rn_r) begin
+      o_err.port = (RN_W + 1)'(wr_src_r);
+    end else if (wr_from_amo_r) begin
+      o_err.port = (RN_W + 1)'(NODE_HN);
+    end else begin
+      o_err.port = (RN_W + 1)'(NODE_SN_BASE) + (RN_W + 1)'(wr_src_r) - (RN_W + 1)'(NUM_RN);
+    end
+  end
   assign o_err.addr = '0;
 
   always_comb begin
@@ -689,7 +788,7 @@ module kh_dbuf
   end
 
   assign o_busy = (|used_r) || in_valid_r || wr_valid_r || !(&cmd_empty) || rd_valid_r
-               || !(&out_empty) || (|sent_pend_r);
+               || !(&out_empty) || (|sent_pend_r) || amo_rd_valid_r;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -732,8 +831,27 @@ module kh_dbuf
   a_read_owned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     rd_go |-> (ctx_count_r[rd_sel_ctx] != '0) && used_r[rd_sel_row[ROW_W-1:BEAT_W]]);
+  a_read_sel_owned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rd_go |-> (ctx_count_r[rd_sel_ctx] > 2'(rd_sel[rd_pick])));
   a_one_read :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(in_valid_r && in_read && rd_go));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $onehot0({in_valid_r && in_read, amo_rd_go, rd_go}));
+  a_amo_read_owned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    amo_rd_go |-> (ctx_count_r[i_amo_rd.ctx] > 2'(i_amo_rd.sel)));
+  a_amo_rd_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_amo_rd_valid && !o_amo_rd_ready |=> i_amo_rd_valid && $stable(
+      i_amo_rd
+  ));
+  a_amo_wr_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_amo_wr_valid && !o_amo_wr_ready |=> i_amo_wr_valid && $stable(
+      i_amo_wr
+  ) && $stable(
+      i_amo_wr_data
+  ));
   a_send_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_send_valid && !o_send_ready |=> i_send_valid && $stable(

@@ -195,6 +195,17 @@ module kh_hnf
   logic          sent_evt_valid;
   kh_sent_evt_t  sent_evt;
 
+  // Atomic unit and line buffers
+  logic          amo_rd_valid;
+  kh_buf_ref_t   amo_rd;
+  logic          amo_rd_ready;
+  logic          amo_rd_data_valid;
+  kh_buf_beat_t  amo_rd_data;
+  logic          amo_wr_valid;
+  kh_buf_ref_t   amo_wr;
+  kh_buf_beat_t  amo_wr_data;
+  logic          amo_wr_ready;
+
   // Status and observation. The power manager and register block will read
   // these, and the testbench reads the enables today.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -539,6 +550,15 @@ module kh_hnf
     .i_sn_dat_ready   (sn_dat_out_ready),
     .o_sent_evt_valid (sent_evt_valid),
     .o_sent_evt       (sent_evt),
+    .i_amo_rd_valid     (amo_rd_valid),
+    .i_amo_rd           (amo_rd),
+    .o_amo_rd_ready     (amo_rd_ready),
+    .o_amo_rd_data_valid(amo_rd_data_valid),
+    .o_amo_rd_data      (amo_rd_data),
+    .i_amo_wr_valid     (amo_wr_valid),
+    .i_amo_wr           (amo_wr),
+    .i_amo_wr_data      (amo_wr_data),
+    .o_amo_wr_ready     (amo_wr_ready),
     .o_busy           (dbuf_busy),
     .o_cg_en          (cg_en_buf),
     .o_err_valid      (err_valid[6]),
@@ -561,6 +581,16 @@ module kh_hnf
   end
 
   assign o_rnf_syscoack = syscoack_r;
+
+  // Atomic unit: line buffer ports held inactive
+  assign amo_rd_valid = 1'b0;
+  assign amo_rd       = '0;
+  assign amo_wr_valid = 1'b0;
+  assign amo_wr       = '0;
+  assign amo_wr_data  = '0;
+
+  logic unused_amo;
+  assign unused_amo = ^{amo_rd_ready, amo_rd_data_valid, amo_rd_data, amo_wr_ready};
 
   // Register block, interrupt and Q-Channel held inactive
   assign o_pready   = 1'b0;
