@@ -85,11 +85,13 @@ per ingress slot, and only in RUN. It holds up to 15 credits per transmit
 channel. A transmitter in DEACTIVATE returns its credits as flits with
 opcode 0, and the receiver lowers its acknowledge once all have come back.
 
-Each outgoing RSP channel merges kh_admit and kh_pocq. Each outgoing RN DAT
-channel merges the two SN-F read returns (DMT), DCT forwards and kh_dbuf
-through a two-beat egress FIFO, round-robin. RN ports must accept read data
-and return DAT credits independently of other channels, so a beat waiting
-for a slow port's FIFO is delayed and never deadlocked.
+Each outgoing RN DAT channel has three two-beat egress FIFOs, one for each
+SN-F port's read returns (DMT) and one shared by kh_dbuf and DCT forwards,
+drained round-robin. kh_mem counts the room in its own FIFOs and sends a
+beat only where it has room, so its beats never wait at the egress. A beat
+from kh_dbuf waits while its port's shared FIFO is full. RN ports must
+accept read data and return DAT credits independently of other channels, so
+such a beat is delayed and never deadlocked.
 
 4 Request pipeline and latency
 ==============================
@@ -260,9 +262,31 @@ decision that arrives after a dropped first beat is answered with
 ``MEM_EVT_RD_DROPPED``, and the flow issues a fresh, decided read. A
 cancelled read still queued is removed. kh_mem never holds data without a
 destination, so SN-F data can never block behind a flow that waits for it.
+
+kh_mem takes every SN-F read beat in the cycle it arrives, whatever the state
+of its requester. A beat goes straight to the output register when its
+destination has room and no earlier beat of its slot is waiting. Otherwise
+it is parked in a RAM of two rows per slot (64 rows of 260 bits, data and
+poison) and drained later, oldest beat of a slot first, in the order the
+SN-F returned them. The room of an RN port is the count of its DMT egress
+FIFO, reported by kh_link, plus the beats already picked for it, so a beat
+sent to the egress is always accepted. When parked beats can go and a new
+beat arrives in the same cycle, the two take turns, so neither starves. A
+requester that withholds its DAT credits therefore keeps only its own beats
+parked, and the SN-F port and the reads of every other requester go on at
+their unloaded pace. The cost is the parking RAM of each port and a second
+and third egress FIFO per RN port.
+
 Writes are WriteNoSnpFull or WriteNoSnpPtl of a whole line with byte
 enables. On the SN-F's DBIDResp or CompDBIDResp, kh_mem streams the line
-buffer with that DBID.
+buffer with that DBID. A far atomic takes a write slot and is sent as the
+requester's atomic with its own address, size, ``amo_op`` and ``endian``.
+On the DBIDResp kh_mem streams the TxnData buffer named in the request. The
+CompData of an AtomicLoad, AtomicSwap or AtomicCompare takes the read data
+path to the requester as CompData I and raises ``MEM_EVT_AMO_DATA`` once
+its second beat has been sent. The Comp of an AtomicStore raises
+``MEM_EVT_WR_COMP``. The slot is freed once the TxnData has left and the
+Comp or both CompData beats have arrived.
 
 **kh_dbuf.** 32 lines of 64 bytes are held in a 1R1W RAM of 64 rows of 256
 bits, with byte masks and poison in flops. Beats are written by DataID in
@@ -371,8 +395,9 @@ Egress from the core, each a handshake:
 
 * ``i_admit_rsp_valid[NUM_RN]``, ``i_admit_rsp_flit[NUM_RN]``, ``o_admit_rsp_ready[NUM_RN]``
 * ``i_pocq_rsp_valid[NUM_RN]``, ``i_pocq_rsp_flit[NUM_RN]``, ``o_pocq_rsp_ready[NUM_RN]``
-* ``i_mem_dat_valid[NUM_SNF]``, ``i_mem_dat_flit[NUM_SNF]``, ``o_mem_dat_ready[NUM_SNF]``
-  (routed to the RN port given by ``tgt_id``)
+* ``i_mem_dat_valid[NUM_SNF]``, ``i_mem_dat_flit[NUM_SNF]`` (routed to the RN
+  port given by ``tgt_id``, no ready), ``o_mem_dat_count[NUM_SNF]``
+  (``kh_dmt_count_t``, beats in each RN port's FIFO of that SN-F port)
 * ``i_buf_dat_valid``, ``i_buf_dat_flit``, ``o_buf_dat_ready`` (routed by ``tgt_id``)
 * ``i_snp_valid[NUM_RNF]``, ``i_snp_flit[NUM_RNF]``, ``o_snp_ready[NUM_RNF]``
 * ``i_sn_req_valid[NUM_SNF]``, ``i_sn_req_flit[NUM_SNF]``, ``o_sn_req_ready[NUM_SNF]``
@@ -486,8 +511,10 @@ models for error injection.
 * ``o_sn_req_valid[NUM_SNF]``, ``o_sn_req_flit[NUM_SNF]``, ``i_sn_req_ready[NUM_SNF]``
 * ``i_sn_rsp_valid[NUM_SNF]``, ``i_sn_rsp_flit[NUM_SNF]`` (event)
 * ``i_sn_dat_valid[NUM_SNF]``, ``i_sn_dat_flit[NUM_SNF]``, ``o_sn_dat_ready[NUM_SNF]``
-* ``o_rn_dat_valid[NUM_SNF]``, ``o_rn_dat_flit[NUM_SNF]``, ``i_rn_dat_ready[NUM_SNF]``:
-  CompData for direct memory transfer
+* ``o_rn_dat_valid[NUM_SNF]``, ``o_rn_dat_flit[NUM_SNF]``: CompData for direct
+  memory transfer, always accepted, and ``i_rn_dat_count[NUM_SNF]``
+  (``kh_dmt_count_t``) from kh_link. A beat is sent only when the count of
+  its RN port plus the beats already picked for it is below ``DMT_DEPTH``.
 * ``o_buf_wr_valid[NUM_SNF]``, ``o_buf_wr_flit[NUM_SNF]`` (TxnID is the
   context), ``i_buf_wr_ready[NUM_SNF]``
 * ``o_buf_rd_valid[NUM_SNF]``, ``o_buf_rd[NUM_SNF]`` (``kh_buf_sn_rd_t``),
@@ -554,8 +581,12 @@ NewData from kh_amo into ``BUF_SEL_NEW``. ``kh_buf_send_t``,
 * ``o_done_valid``, ``o_done_ctx`` (event): both NewData beats written
 * ``o_busy``, ``o_cg_en``
 
-kh_dbuf gains the matching ``i_amo_rd_*``, ``o_amo_rd_data_*`` and
-``i_amo_wr_*`` ports. kh_pocq gains ``o_amo_req_*`` and ``i_amo_done_*``.
+kh_dbuf gains the matching ports ``i_amo_rd_valid``, ``i_amo_rd``,
+``o_amo_rd_ready``, ``o_amo_rd_data_valid``, ``o_amo_rd_data``,
+``i_amo_wr_valid``, ``i_amo_wr``, ``i_amo_wr_data`` and ``o_amo_wr_ready``.
+Read data is valid exactly one cycle after the read is accepted. A read
+waits while a beat of its context is in the merge stage. NewData takes a
+turn at the write ingress like any other source. kh_pocq gains ``o_amo_req_*`` and ``i_amo_done_*``.
 kh_admit sets ``kh_alloc_t.far_exec`` from ``kh_amo_is_far`` and the atomic
 region fields of ``kh_cfg_t``. A far atomic reaches kh_mem as a
 ``kh_mem_wr_t`` with ``atomic`` set, carrying the request fields and the

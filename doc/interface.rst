@@ -940,6 +940,14 @@ for one request (section 8). DMT beats reach the requester in the order the
 SN-F returned them, as CompData from the home node with the SN-F's
 ``resp_err`` and ``poison``.
 
+The home node accepts SN-F read data whatever the DAT credits of the RN
+ports. A requester that withholds its DAT credits delays only the data sent
+to itself. While it does so, an RN-F read that is the only request in flight
+apart from that requester's, to a line on the same SN-F port, completes
+within twice its unloaded latency (from the REQ flit to the second CompData
+beat, under the conditions of section 12.3). Reads served from a line buffer
+are excluded from this bound (section 14).
+
 A flow needs at most one data-carrying snoop response, because at most one
 RN-F can hold a line in UC or UD. When a snoop response carries data, the
 line is taken from it and any memory data for the line is discarded. Dirty
@@ -2321,3 +2329,7 @@ what the design does instead.
      - Reset configuration, APB outputs and ``o_irq`` low
    * - Q-Channel (section 9.4)
      - ``o_qacceptn`` high, ``o_qdeny`` and ``o_qactive`` low
+   * - Requester isolation of data sent from line buffers (section 6.1)
+     - Line-buffer data leaves in the order it was sent, so data for a
+       requester that withholds its DAT credits delays line-buffer data for
+       every other requester until the credits return

@@ -155,9 +155,10 @@ without failing.
   first. Under sustained traffic to one bank a high entry waited about 120
   cycles in `test_model_cases.VictimBufferFullTakeBack`. The specification
   does not order lookups across lines, but a high entry could be starved.
-- A slow RN-I that withholds its DAT credits delays RN-F reads on the same
-  SN-F port (up to 1,041 cycles while the credits were held, in
-  `test_slow_consumer`). This is accepted by the design.
+- Data sent from a line buffer leaves in the order it was sent, so a
+  requester that withholds its DAT credits delays line-buffer data for every
+  other requester until the credits return. Memory data sent directly is not
+  affected.
 - When two error events of one kind arrive at a unit's error port before the
   first is reported, the second is not logged. The snoop unit logs a stray
   snoop response with address 0, because it does not keep the line of a
