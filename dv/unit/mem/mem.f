@@ -1,0 +1,8 @@
+rtl/kh_pkg.sv
+rtl/kh_rr_arb.sv
+rtl/kh_fifo.sv
+rtl/kh_ram_1r1w.sv
+rtl/kh_mem_port.sv
+rtl/kh_mem.sv
+rtl/kh_dbuf.sv
+dv/unit/mem/tb_mem.sv

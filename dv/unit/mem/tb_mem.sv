@@ -1,0 +1,890 @@
+// =============================================================================
+// tb_mem.sv  Memory requester and line buffers with SN-F and egress models
+// =============================================================================
+
+module tb_mem;
+
+  import kh_pkg::*;
+
+  localparam int SN_LAT  = 12;
+  localparam int TIMEOUT = 3000;
+  localparam kh_txn_id_t SN_DBID_BASE = 8'h40;
+
+  logic i_clk = 1'b0;
+  logic i_rst_n;
+  int   cycle;
+
+  always #1 i_clk = ~i_clk;
+
+  always @(posedge i_clk) cycle <= cycle + 1;
+
+  // ---------------------------------------------------------------------------
+  // Units under test
+  // ---------------------------------------------------------------------------
+
+  logic                          rd_valid;
+  kh_mem_rd_t                    rd;
+  logic                          rd_ready;
+  logic                          dec_valid;
+  kh_mem_dec_t                   dec;
+  logic                          wr_valid;
+  kh_mem_wr_t                    wr;
+  logic                          wr_ready;
+  logic          [NUM_SNF-1:0]   rd_evt_valid;
+  kh_mem_evt_t   [NUM_SNF-1:0]   rd_evt;
+  logic          [NUM_SNF-1:0]   wr_evt_valid;
+  kh_mem_evt_t   [NUM_SNF-1:0]   wr_evt;
+  logic          [NUM_SNF-1:0]   sn_req_valid;
+  kh_req_flit_t  [NUM_SNF-1:0]   sn_req_flit;
+  logic          [NUM_SNF-1:0]   sn_req_ready;
+  logic          [NUM_SNF-1:0]   sn_rsp_valid;
+  kh_rsp_flit_t  [NUM_SNF-1:0]   sn_rsp_flit;
+  logic          [NUM_SNF-1:0]   sn_dat_valid;
+  kh_dat_flit_t  [NUM_SNF-1:0]   sn_dat_flit;
+  logic          [NUM_SNF-1:0]   sn_dat_ready;
+  logic          [NUM_SNF-1:0]   mem_dat_valid;
+  kh_dat_flit_t  [NUM_SNF-1:0]   mem_dat_flit;
+  kh_dmt_count_t [NUM_SNF-1:0]   mem_dat_count;
+  logic          [NUM_SNF-1:0]   buf_wr_valid;
+  kh_dat_flit_t  [NUM_SNF-1:0]   buf_wr_flit;
+  logic          [NUM_SNF-1:0]   buf_wr_ready;
+  logic          [NUM_SNF-1:0]   buf_rd_valid;
+  kh_buf_sn_rd_t [NUM_SNF-1:0]   buf_rd;
+  logic          [NUM_SNF-1:0]   buf_rd_ready;
+  logic                          sent_evt_valid;
+  kh_sent_evt_t                  sent_evt;
+  logic                          mem_busy;
+  logic          [NUM_SNF-1:0]   mem_cg_en;
+  logic                          mem_err_valid;
+  kh_err_evt_t                   mem_err;
+
+  logic                          alloc_valid;
+  kh_buf_alloc_t                 alloc;
+  logic                          alloc_gnt;
+  logic                          free_valid;
+  kh_ctx_t                       free_ctx;
+  logic          [ NUM_RN-1:0]   dat_valid;
+  kh_dat_flit_t  [ NUM_RN-1:0]   dat_flit;
+  logic          [ NUM_RN-1:0]   dat_ready;
+  logic                          dat_evt_valid;
+  kh_dat_evt_t                   dat_evt;
+  logic                          send_valid;
+  kh_buf_send_t                  send;
+  logic                          send_ready;
+  logic                          buf_rn_valid;
+  kh_dat_flit_t                  buf_rn_flit;
+  logic          [NUM_SNF-1:0]   sn_out_valid;
+  kh_dat_flit_t  [NUM_SNF-1:0]   sn_out_flit;
+  logic                          amo_rd_valid;
+  kh_buf_ref_t                   amo_rd;
+  logic                          amo_rd_ready;
+  logic                          amo_rd_data_valid;
+  kh_buf_beat_t                  amo_rd_data;
+  logic                          amo_wr_valid;
+  kh_buf_ref_t                   amo_wr;
+  kh_buf_beat_t                  amo_wr_data;
+  logic                          amo_wr_ready;
+  logic                          dbuf_busy;
+  logic          [NUM_DBUF-1:0]  dbuf_cg_en;
+  logic                          dbuf_err_valid;
+  kh_err_evt_t                   dbuf_err;
+
+  kh_mem u_mem (
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .i_rd_valid      (rd_valid),
+    .i_rd            (rd),
+    .o_rd_ready      (rd_ready),
+    .i_dec_valid     (dec_valid),
+    .i_dec           (dec),
+    .i_wr_valid      (wr_valid),
+    .i_wr            (wr),
+    .o_wr_ready      (wr_ready),
+    .o_rd_evt_valid  (rd_evt_valid),
+    .o_rd_evt        (rd_evt),
+    .o_wr_evt_valid  (wr_evt_valid),
+    .o_wr_evt        (wr_evt),
+    .o_sn_req_valid  (sn_req_valid),
+    .o_sn_req_flit   (sn_req_flit),
+    .i_sn_req_ready  (sn_req_ready),
+    .i_sn_rsp_valid  (sn_rsp_valid),
+    .i_sn_rsp_flit   (sn_rsp_flit),
+    .i_sn_dat_valid  (sn_dat_valid),
+    .i_sn_dat_flit   (sn_dat_flit),
+    .o_sn_dat_ready  (sn_dat_ready),
+    .o_rn_dat_valid  (mem_dat_valid),
+    .o_rn_dat_flit   (mem_dat_flit),
+    .i_rn_dat_count  (mem_dat_count),
+    .o_buf_wr_valid  (buf_wr_valid),
+    .o_buf_wr_flit   (buf_wr_flit),
+    .i_buf_wr_ready  (buf_wr_ready),
+    .o_buf_rd_valid  (buf_rd_valid),
+    .o_buf_rd        (buf_rd),
+    .i_buf_rd_ready  (buf_rd_ready),
+    .i_sent_evt_valid(sent_evt_valid),
+    .i_sent_evt      (sent_evt),
+    .o_busy          (mem_busy),
+    .o_cg_en         (mem_cg_en),
+    .o_err_valid     (mem_err_valid),
+    .o_err           (mem_err)
+  );
+
+  kh_dbuf u_dbuf (
+    .i_clk              (i_clk),
+    .i_rst_n            (i_rst_n),
+    .i_alloc_valid      (alloc_valid),
+    .i_alloc            (alloc),
+    .o_alloc_gnt        (alloc_gnt),
+    .i_free_valid       (free_valid),
+    .i_free_ctx         (free_ctx),
+    .i_dat_valid        (dat_valid),
+    .i_dat_flit         (dat_flit),
+    .o_dat_ready        (dat_ready),
+    .i_mem_wr_valid     (buf_wr_valid),
+    .i_mem_wr_flit      (buf_wr_flit),
+    .o_mem_wr_ready     (buf_wr_ready),
+    .o_dat_evt_valid    (dat_evt_valid),
+    .o_dat_evt          (dat_evt),
+    .i_send_valid       (send_valid),
+    .i_send             (send),
+    .o_send_ready       (send_ready),
+    .o_rn_dat_valid     (buf_rn_valid),
+    .o_rn_dat_flit      (buf_rn_flit),
+    .i_rn_dat_ready     (1'b1),
+    .i_sn_rd_valid      (buf_rd_valid),
+    .i_sn_rd            (buf_rd),
+    .o_sn_rd_ready      (buf_rd_ready),
+    .o_sn_dat_valid     (sn_out_valid),
+    .o_sn_dat_flit      (sn_out_flit),
+    .i_sn_dat_ready     ('1),
+    .o_sent_evt_valid   (sent_evt_valid),
+    .o_sent_evt         (sent_evt),
+    .i_amo_rd_valid     (amo_rd_valid),
+    .i_amo_rd           (amo_rd),
+    .o_amo_rd_ready     (amo_rd_ready),
+    .o_amo_rd_data_valid(amo_rd_data_valid),
+    .o_amo_rd_data      (amo_rd_data),
+    .i_amo_wr_valid     (amo_wr_valid),
+    .i_amo_wr           (amo_wr),
+    .i_amo_wr_data      (amo_wr_data),
+    .o_amo_wr_ready     (amo_wr_ready),
+    .o_busy             (dbuf_busy),
+    .o_cg_en            (dbuf_cg_en),
+    .o_err_valid        (dbuf_err_valid),
+    .o_err              (dbuf_err)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Checks
+  // ---------------------------------------------------------------------------
+
+  int    checks;
+  int    fails;
+  int    tests_run;
+  int    tests_failed;
+  int    fails_before;
+  string test_name;
+
+  task automatic check(input bit cond, input string msg);
+    checks++;
+    if (!cond) begin
+      fails++;
+      $display("FAIL [cycle %0d] %s: %s", cycle, test_name, msg);
+    end
+  endtask
+
+  function automatic logic [DATA_W-1:0] pattern(input int seed, input int beat);
+    logic [DATA_W-1:0] data;
+    for (int w = 0; w < DATA_W / 32; w++) begin
+      data[w*32+:32] = 32'(seed) * 32'h9E37_79B9 + 32'(w) * 32'h0101_0101 + 32'(beat) * 32'h5A5A_0000;
+    end
+    return data;
+  endfunction
+
+  function automatic bit same_bytes(input logic [DATA_W-1:0] a, input logic [DATA_W-1:0] b,
+                                    input logic [BE_W-1:0] be);
+    for (int k = 0; k < BE_W; k++) if (be[k] && a[k*8+:8] !== b[k*8+:8]) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // Lines of SN-F port 0
+  function automatic kh_line_t line_on_port0(input int n);
+    return kh_line_t'(32'h1000 + 2 * n);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // RN egress model
+  // ---------------------------------------------------------------------------
+
+  // One FIFO per SN-F port and RN port, as in the link, each RN port taking
+  // one beat a cycle when its drain is on
+  typedef struct {
+    kh_dat_flit_t flit;
+    int           cycle;
+  } beat_log_t;
+
+  kh_dat_flit_t      egress_q [NUM_SNF][NUM_RN][$];
+  beat_log_t         rn_log   [NUM_RN][$];
+  bit   [NUM_RN-1:0] drain_on;
+  int                egress_turn [NUM_RN];
+  int                egress_overflow;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int p = 0; p < NUM_SNF; p++) for (int n = 0; n < NUM_RN; n++) egress_q[p][n].delete();
+    end else begin
+      for (int n = 0; n < NUM_RN; n++) begin
+        if (drain_on[n]) begin
+          for (int k = 0; k < NUM_SNF; k++) begin
+            int p;
+            p = (egress_turn[n] + k) % NUM_SNF;
+            if (egress_q[p][n].size() != 0) begin
+              rn_log[n].push_back('{egress_q[p][n].pop_front(), cycle});
+              egress_turn[n] = p + 1;
+              break;
+            end
+          end
+        end
+      end
+      for (int p = 0; p < NUM_SNF; p++) begin
+        if (mem_dat_valid[p]) begin
+          int n;
+          n = int'(mem_dat_flit[p].tgt_id);
+          if (egress_q[p][n].size() >= DMT_DEPTH) egress_overflow++;
+          egress_q[p][n].push_back(mem_dat_flit[p]);
+        end
+      end
+    end
+    for (int p = 0; p < NUM_SNF; p++) begin
+      for (int n = 0; n < NUM_RN; n++) mem_dat_count[p][n] <= DMT_CNT_W'(egress_q[p][n].size());
+    end
+  end
+
+  // Line-buffer data to requesters
+  beat_log_t buf_log [$];
+
+  always @(posedge i_clk) begin
+    if (i_rst_n && buf_rn_valid) buf_log.push_back('{buf_rn_flit, cycle});
+  end
+
+  // ---------------------------------------------------------------------------
+  // SN-F model
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    int           due;
+    kh_rsp_flit_t flit;
+  } sn_rsp_t;
+
+  typedef struct {
+    int           due;
+    kh_dat_flit_t flit;
+  } sn_dat_t;
+
+  typedef struct {
+    kh_req_flit_t flit;
+    int           cycle;
+  } sn_req_log_t;
+
+  sn_req_log_t  req_log     [NUM_SNF][$];
+  sn_rsp_t      rsp_q       [NUM_SNF][$];
+  sn_dat_t      dat_q       [NUM_SNF][$];
+  kh_dat_flit_t wdata_log   [NUM_SNF][$];
+  kh_req_flit_t dbid_req    [NUM_SNF][int];
+  int           dbid_beats  [NUM_SNF][int];
+  int           dat_stall   [NUM_SNF];
+  int           dat_sent    [NUM_SNF];
+  bit           swap_beats  [kh_line_t];
+  kh_resp_err_e beat_err    [kh_line_t][BEATS];
+  int           next_dbid   [NUM_SNF];
+
+  function automatic void sn_send_data(input int p, input kh_txn_id_t txn, input kh_line_t line,
+                                       input int seed, input int due);
+    for (int k = 0; k < BEATS; k++) begin
+      sn_dat_t item;
+      int      beat;
+      beat               = (swap_beats.exists(line) && swap_beats[line]) ? BEATS - 1 - k : k;
+      item.due           = due + k;
+      item.flit          = '0;
+      item.flit.src_id   = kh_sn_node(SNF_W'(p));
+      item.flit.tgt_id   = NODE_HN;
+      item.flit.txn_id   = txn;
+      item.flit.opcode   = DAT_COMP_DATA;
+      item.flit.data_id  = BEAT_W'(beat);
+      item.flit.be       = '1;
+      item.flit.data     = pattern(seed, beat);
+      item.flit.poison   = POISON_W'(beat == 1 ? 4'b0010 : 4'b0000);
+      item.flit.resp_err = beat_err.exists(line) ? beat_err[line][beat] : ERR_OK;
+      dat_q[p].push_back(item);
+    end
+  endfunction
+
+  function automatic void sn_send_rsp(input int p, input kh_rsp_op_e op, input kh_txn_id_t txn,
+                                      input kh_txn_id_t dbid, input int due);
+    sn_rsp_t item;
+    item.due           = due;
+    item.flit          = '0;
+    item.flit.src_id   = kh_sn_node(SNF_W'(p));
+    item.flit.tgt_id   = NODE_HN;
+    item.flit.txn_id   = txn;
+    item.flit.opcode   = op;
+    item.flit.dbid     = dbid;
+    rsp_q[p].push_back(item);
+  endfunction
+
+  // Sample at the edge
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int p = 0; p < NUM_SNF; p++) begin
+        rsp_q[p].delete();
+        dat_q[p].delete();
+        dbid_req[p].delete();
+        dbid_beats[p].delete();
+        next_dbid[p] = 0;
+      end
+    end else begin
+      for (int p = 0; p < NUM_SNF; p++) begin
+        // Requests
+        if (sn_req_valid[p] && sn_req_ready[p]) begin
+          kh_req_flit_t req;
+          kh_line_t     line;
+          kh_txn_id_t   dbid;
+          req  = sn_req_flit[p];
+          line = req.addr[PA_W-1:LINE_OFS_W];
+          req_log[p].push_back('{req, cycle});
+          if (req.opcode == REQ_READ_NO_SNP) begin
+            sn_send_data(p, req.txn_id, line, int'(line), cycle + SN_LAT);
+          end else begin
+            dbid = SN_DBID_BASE + kh_txn_id_t'(next_dbid[p]);
+            next_dbid[p] = (next_dbid[p] + 1) % 64;
+            dbid_req[p][int'(dbid)]   = req;
+            dbid_beats[p][int'(dbid)] = 0;
+            sn_send_rsp(p, RSP_DBID_RESP, req.txn_id, dbid, cycle + 3);
+          end
+        end
+
+        // Write data
+        if (sn_out_valid[p]) begin
+          int dbid;
+          wdata_log[p].push_back(sn_out_flit[p]);
+          dbid = int'(sn_out_flit[p].txn_id);
+          if (dbid_req[p].exists(dbid)) begin
+            kh_req_flit_t req;
+            kh_line_t     line;
+            req  = dbid_req[p][dbid];
+            line = req.addr[PA_W-1:LINE_OFS_W];
+            dbid_beats[p][dbid]++;
+            if (dbid_beats[p][dbid] == BEATS) begin
+              if (req.opcode inside {REQ_ATOMIC_LOAD, REQ_ATOMIC_SWAP, REQ_ATOMIC_COMPARE}) begin
+                sn_send_data(p, req.txn_id, line, int'(line) + 7, cycle + 4);
+              end else begin
+                sn_send_rsp(p, RSP_COMP, req.txn_id, kh_txn_id_t'(dbid), cycle + 4);
+              end
+            end
+          end
+        end
+
+        // Data handshake
+        if (sn_dat_valid[p]) begin
+          if (sn_dat_ready[p]) begin
+            void'(dat_q[p].pop_front());
+            dat_sent[p]++;
+          end else begin
+            dat_stall[p]++;
+          end
+        end
+        if (sn_rsp_valid[p]) void'(rsp_q[p].pop_front());
+      end
+    end
+  end
+
+  // Drive between edges
+  always @(negedge i_clk) begin
+    for (int p = 0; p < NUM_SNF; p++) begin
+      sn_req_ready[p] = 1'b1;
+      sn_rsp_valid[p] = i_rst_n && (rsp_q[p].size() != 0) && (rsp_q[p][0].due <= cycle);
+      sn_rsp_flit[p]  = (rsp_q[p].size() != 0) ? rsp_q[p][0].flit : '0;
+      sn_dat_valid[p] = i_rst_n && (dat_q[p].size() != 0) && (dat_q[p][0].due <= cycle);
+      sn_dat_flit[p]  = (dat_q[p].size() != 0) ? dat_q[p][0].flit : '0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Event logs
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    kh_mem_evt_t evt;
+    int          cycle;
+  } evt_log_t;
+
+  evt_log_t rd_evt_log [$];
+  evt_log_t wr_evt_log [$];
+  evt_log_t sent_log   [$];
+  int       amo_rd_accept [$];
+  typedef struct {
+    kh_buf_beat_t beat;
+    int           cycle;
+  } amo_data_log_t;
+  amo_data_log_t amo_data_log [$];
+
+  always @(posedge i_clk) begin
+    if (i_rst_n) begin
+      for (int p = 0; p < NUM_SNF; p++) begin
+        if (rd_evt_valid[p]) rd_evt_log.push_back('{rd_evt[p], cycle});
+        if (wr_evt_valid[p]) wr_evt_log.push_back('{wr_evt[p], cycle});
+      end
+      if (amo_rd_valid && amo_rd_ready) amo_rd_accept.push_back(cycle);
+      if (amo_rd_data_valid) amo_data_log.push_back('{amo_rd_data, cycle});
+      check(!mem_err_valid, $sformatf("memory requester error kind %0d", mem_err.kind));
+      check(!dbuf_err_valid, $sformatf("line buffer error kind %0d", dbuf_err.kind));
+    end
+  end
+
+  function automatic int find_evt(input evt_log_t log [$], input int ctx, input kh_mem_evt_e kind);
+    foreach (log[i]) if (int'(log[i].evt.ctx) == ctx && log[i].evt.kind == kind) return i;
+    return -1;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Drivers
+  // ---------------------------------------------------------------------------
+
+  task automatic reset_all();
+    @(negedge i_clk);
+    i_rst_n      = 1'b0;
+    rd_valid     = 1'b0;
+    rd           = '0;
+    dec_valid    = 1'b0;
+    dec          = '0;
+    wr_valid     = 1'b0;
+    wr           = '0;
+    alloc_valid  = 1'b0;
+    alloc        = '0;
+    free_valid   = 1'b0;
+    free_ctx     = '0;
+    dat_valid    = '0;
+    dat_flit     = '0;
+    send_valid   = 1'b0;
+    send         = '0;
+    amo_rd_valid = 1'b0;
+    amo_rd       = '0;
+    amo_wr_valid = 1'b0;
+    amo_wr       = '0;
+    amo_wr_data  = '0;
+    drain_on     = '1;
+    swap_beats.delete();
+    beat_err.delete();
+    for (int n = 0; n < NUM_RN; n++) begin
+      rn_log[n].delete();
+      egress_turn[n] = 0;
+    end
+    for (int p = 0; p < NUM_SNF; p++) begin
+      req_log[p].delete();
+      wdata_log[p].delete();
+      dat_stall[p] = 0;
+      dat_sent[p]  = 0;
+    end
+    buf_log.delete();
+    rd_evt_log.delete();
+    wr_evt_log.delete();
+    amo_rd_accept.delete();
+    amo_data_log.delete();
+    egress_overflow = 0;
+    repeat (3) @(negedge i_clk);
+    i_rst_n = 1'b1;
+    repeat (2) @(negedge i_clk);
+  endtask
+
+  task automatic begin_test(input string name);
+    if (test_name != "") begin
+      tests_run++;
+      if (fails != fails_before) tests_failed++;
+    end
+    test_name = name;
+    reset_all();
+    fails_before = fails;
+    $display("--- %s", name);
+  endtask
+
+  task automatic issue_rd(input int ctx, input kh_line_t line, input int rn, input int txn);
+    @(negedge i_clk);
+    rd_valid    = 1'b1;
+    rd          = '0;
+    rd.ctx      = kh_ctx_t'(ctx);
+    rd.line     = line;
+    rd.mode     = RD_DMT;
+    rd.port     = RN_W'(rn);
+    rd.txn_id   = kh_txn_id_t'(txn);
+    rd.resp     = '{pass_dirty: 1'b0, state: CS_UC};
+    rd.resp_err = ERR_OK;
+    forever begin
+      @(posedge i_clk);
+      if (rd_ready) break;
+    end
+    @(negedge i_clk);
+    rd_valid = 1'b0;
+  endtask
+
+  task automatic issue_wr(input kh_mem_wr_t req);
+    @(negedge i_clk);
+    wr_valid = 1'b1;
+    wr       = req;
+    forever begin
+      @(posedge i_clk);
+      if (wr_ready) break;
+    end
+    @(negedge i_clk);
+    wr_valid = 1'b0;
+  endtask
+
+  task automatic alloc_bufs(input int ctx, input int count);
+    @(negedge i_clk);
+    alloc_valid       = 1'b1;
+    alloc             = '0;
+    alloc.ctx         = kh_ctx_t'(ctx);
+    alloc.count       = 2'(count);
+    alloc.use_reserve = 1'b1;
+    #0.5;
+    check(alloc_gnt === 1'b1, $sformatf("buffers for context %0d not granted", ctx));
+    @(negedge i_clk);
+    alloc_valid = 1'b0;
+  endtask
+
+  task automatic rn_data(input int port, input int ctx, input kh_dat_op_e op, input int beat,
+                         input logic [DATA_W-1:0] data, input logic [BE_W-1:0] be,
+                         input logic [POISON_W-1:0] poison);
+    @(negedge i_clk);
+    dat_valid[port]         = 1'b1;
+    dat_flit[port]          = '0;
+    dat_flit[port].src_id   = kh_node_id_t'(port);
+    dat_flit[port].tgt_id   = NODE_HN;
+    dat_flit[port].txn_id   = kh_txn_id_t'(ctx);
+    dat_flit[port].opcode   = op;
+    dat_flit[port].data_id  = BEAT_W'(beat);
+    dat_flit[port].be       = be;
+    dat_flit[port].data     = data;
+    dat_flit[port].poison   = poison;
+    forever begin
+      @(posedge i_clk);
+      if (dat_ready[port]) break;
+    end
+    @(negedge i_clk);
+    dat_valid[port] = 1'b0;
+  endtask
+
+  task automatic amo_write(input int ctx, input kh_buf_sel_e sel, input int beat,
+                           input logic [DATA_W-1:0] data, input logic [POISON_W-1:0] poison);
+    @(negedge i_clk);
+    amo_wr_valid       = 1'b1;
+    amo_wr.ctx         = kh_ctx_t'(ctx);
+    amo_wr.sel         = sel;
+    amo_wr.beat        = BEAT_W'(beat);
+    amo_wr_data.data   = data;
+    amo_wr_data.poison = poison;
+    forever begin
+      @(posedge i_clk);
+      if (amo_wr_ready) break;
+    end
+    @(negedge i_clk);
+    amo_wr_valid = 1'b0;
+  endtask
+
+  task automatic wait_idle(input int limit);
+    int waited;
+    waited = 0;
+    while ((mem_busy || dat_q[0].size() != 0 || rsp_q[0].size() != 0) && waited < limit) begin
+      @(negedge i_clk);
+      waited++;
+    end
+    check(waited < limit, "memory requester still busy");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Cases
+  // ---------------------------------------------------------------------------
+
+  // A requester whose egress is stopped keeps its beats parked, and a read of
+  // another requester on the same SN-F port passes it at the unloaded pace
+  task automatic case_slow_requester();
+    int         unloaded;
+    int         start;
+    int         fast_done;
+    int         order [$];
+    kh_line_t   line;
+
+    begin_test("slow_requester");
+
+    // Unloaded reference
+    start = cycle;
+    issue_rd(40, line_on_port0(0), 0, 1);
+    while (rn_log[0].size() < BEATS && cycle - start < 200) @(negedge i_clk);
+    unloaded = rn_log[0][BEATS-1].cycle - start;
+    wait_idle(200);
+
+    // RN-I 8 stops draining and six reads fill its FIFO and the parking rows
+    drain_on[8] = 1'b0;
+    swap_beats[line_on_port0(3)] = 1'b1;
+    beat_err[line_on_port0(4)] = '{ERR_OK, ERR_DERR};
+    for (int k = 0; k < 6; k++) issue_rd(k, line_on_port0(1 + k), 8, 16 + k);
+    rn_log[0].delete();
+    start = cycle;
+    issue_rd(20, line_on_port0(10), 0, 2);
+    while (rn_log[0].size() < BEATS && cycle - start < 500) @(negedge i_clk);
+    check(rn_log[0].size() == BEATS, "read of RN-F 0 did not complete while RN-I 8 was stalled");
+    fast_done = rn_log[0][BEATS-1].cycle - start;
+    $display("    unloaded %0d cycles, behind a stalled requester %0d cycles", unloaded, fast_done);
+    check(fast_done <= 2 * unloaded,
+          $sformatf("read took %0d cycles behind 12 parked beats, unloaded %0d", fast_done, unloaded));
+    check(find_evt(rd_evt_log, 20, MEM_EVT_RD_DONE) >= 0, "no RD_DONE for the fast read");
+    check(rn_log[8].size() == 0, "stalled requester received beats");
+    check(dat_stall[0] == 0, $sformatf("SN-F data stalled %0d cycles", dat_stall[0]));
+
+    // Release: every parked beat arrives, in SN-F order per read, with its data
+    repeat (20) @(negedge i_clk);
+    drain_on[8] = 1'b1;
+    wait_idle(500);
+    check(rn_log[8].size() == 6 * BEATS, $sformatf("%0d beats of 12 reached RN-I 8", rn_log[8].size()));
+    for (int i = 0; i < rn_log[8].size(); i++) begin
+      kh_dat_flit_t f;
+      int           k;
+      f = rn_log[8][i].flit;
+      k = int'(f.txn_id) - 16;
+      line = line_on_port0(1 + k);
+      check(k >= 0 && k < 6, $sformatf("beat with TxnID %0d", f.txn_id));
+      check(f.opcode == DAT_COMP_DATA && f.tgt_id == 4'd8 && f.dbid == kh_txn_id_t'(k)
+            && f.resp.state == CS_UC, $sformatf("header of beat %0d", i));
+      check(f.data == pattern(int'(line), int'(f.data_id)), $sformatf("data of read %0d beat %0d", k, f.data_id));
+      if (k == 3 && f.data_id == 1) begin
+        check(f.resp_err == ERR_DERR && f.poison == '1, "DERR beat not carried with full poison");
+      end else begin
+        check(f.resp_err == ERR_OK, $sformatf("read %0d beat %0d RespErr %0d", k, f.data_id, f.resp_err));
+        check(f.poison == POISON_W'(f.data_id == 1 ? 4'b0010 : 4'b0000), "poison not carried");
+      end
+      order.push_back(k * 2 + int'(f.data_id));
+    end
+    for (int k = 0; k < 6; k++) begin
+      int first;
+      int second;
+      first  = -1;
+      second = -1;
+      foreach (order[i]) begin
+        if (order[i] / 2 == k) begin
+          if (first < 0) first = order[i] % 2;
+          else second = order[i] % 2;
+        end
+      end
+      check(first == ((k == 2) ? 1 : 0) && second == 1 - first,
+            $sformatf("read %0d beats left in order %0d, %0d", k, first, second));
+      check(find_evt(rd_evt_log, k, MEM_EVT_RD_DONE) >= 0, $sformatf("no RD_DONE for read %0d", k));
+    end
+    begin
+      int i;
+      i = find_evt(rd_evt_log, 3, MEM_EVT_RD_DONE);
+      if (i >= 0) check(rd_evt_log[i].evt.resp_err == ERR_DERR, "RD_DONE of the DERR read not DERR");
+    end
+    check(egress_overflow == 0, "a beat was sent to a full egress FIFO");
+  endtask
+
+  // Far AtomicLoad: request fields, TxnData from the TxnData buffer, CompData I
+  task automatic case_far_atomic_load();
+    kh_mem_wr_t             req;
+    kh_line_t               line;
+    logic [BE_W-1:0]        be;
+    int                     i;
+    kh_req_flit_t           f;
+
+    begin_test("far_atomic_load");
+    line = line_on_port0(5);
+    be   = BE_W'(32'h0000_FF00);
+    alloc_bufs(9, 3);
+    for (int b = 0; b < BEATS; b++) rn_data(1, 9, DAT_NCB_WR_DATA, b, pattern(900, b), b == 0 ? be : '0, '0);
+    beat_err[line] = '{ERR_OK, ERR_DERR};
+
+    req        = '0;
+    req.ctx    = 9;
+    req.line   = line;
+    req.full   = 1'b0;
+    req.sel    = BUF_SEL_TXN;
+    req.atomic = 1'b1;
+    req.opcode = REQ_ATOMIC_LOAD;
+    req.amo_op = AMO_SMAX;
+    req.size   = 3'd3;
+    req.offset = 6'd8;
+    req.endian = 1'b1;
+    req.port   = 1;
+    req.txn_id = 8'h55;
+    issue_wr(req);
+    wait_idle(400);
+
+    check(req_log[0].size() == 1, "atomic not sent to SN-F 0");
+    if (req_log[0].size() == 1) begin
+      f = req_log[0][0].flit;
+      check(f.opcode == REQ_ATOMIC_LOAD && f.amo_op == AMO_SMAX && f.size == 3'd3 && f.endian
+            && f.addr == {line, 6'd8} && !f.snoopable && !f.allow_retry && f.src_id == NODE_HN,
+            "atomic request fields");
+    end
+    check(wdata_log[0].size() == BEATS, $sformatf("%0d TxnData beats sent", wdata_log[0].size()));
+    for (int k = 0; k < wdata_log[0].size(); k++) begin
+      kh_dat_flit_t w;
+      w = wdata_log[0][k];
+      check(w.opcode == DAT_NCB_WR_DATA && w.tgt_id == kh_sn_node(1'b0) && w.txn_id == SN_DBID_BASE,
+            "TxnData header");
+      check(w.be == (w.data_id == 0 ? be : '0), $sformatf("TxnData beat %0d byte enables", w.data_id));
+      if (w.data_id == 0) check(same_bytes(w.data, pattern(900, 0), be), "TxnData beat 0 data");
+    end
+    check(rn_log[1].size() == BEATS, $sformatf("%0d CompData beats to the requester", rn_log[1].size()));
+    for (int k = 0; k < rn_log[1].size(); k++) begin
+      kh_dat_flit_t d;
+      d = rn_log[1][k].flit;
+      check(d.opcode == DAT_COMP_DATA && d.txn_id == 8'h55 && d.dbid == 8'd9 && d.resp == '0
+            && d.home_nid == NODE_HN, "CompData header");
+      check(d.data == pattern(int'(line) + 7, int'(d.data_id)), "CompData carries the SN-F data");
+      check(d.resp_err == (d.data_id == 1 ? ERR_DERR : ERR_OK), "CompData RespErr");
+    end
+    i = find_evt(rd_evt_log, 9, MEM_EVT_AMO_DATA);
+    check(i >= 0, "no AMO_DATA event");
+    if (i >= 0) check(rd_evt_log[i].evt.resp_err == ERR_DERR, "AMO_DATA RespErr");
+    check(wr_evt_log.size() == 0, "an atomic with data raised a write event");
+    check(find_evt(rd_evt_log, 9, MEM_EVT_RD_DONE) < 0, "atomic reported as a read");
+  endtask
+
+  // Far AtomicStore: the SN-F's Comp is a write completion, no data returns
+  task automatic case_far_atomic_store();
+    kh_mem_wr_t req;
+
+    begin_test("far_atomic_store");
+    alloc_bufs(11, 3);
+    for (int b = 0; b < BEATS; b++) rn_data(2, 11, DAT_NCB_WR_DATA, b, pattern(1100, b), b == 1 ? 32'hF : '0, '0);
+    req        = '0;
+    req.ctx    = 11;
+    req.line   = line_on_port0(6);
+    req.sel    = BUF_SEL_TXN;
+    req.atomic = 1'b1;
+    req.opcode = REQ_ATOMIC_STORE;
+    req.amo_op = AMO_ADD;
+    req.size   = 3'd2;
+    req.offset = 6'd32;
+    req.port   = 2;
+    req.txn_id = 8'h21;
+    issue_wr(req);
+    wait_idle(400);
+    check(req_log[0].size() == 1 && req_log[0][0].flit.opcode == REQ_ATOMIC_STORE
+          && req_log[0][0].flit.addr[LINE_OFS_W-1:0] == 6'd32 && req_log[0][0].flit.size == 3'd2,
+          "AtomicStore request");
+    check(wdata_log[0].size() == BEATS, "TxnData of the AtomicStore not sent");
+    check(find_evt(wr_evt_log, 11, MEM_EVT_WR_COMP) >= 0, "no WR_COMP for the AtomicStore");
+    check(rn_log[2].size() == 0, "data sent for an AtomicStore");
+    check(rd_evt_log.size() == 0, "read event for an AtomicStore");
+  endtask
+
+  // Three buffers: requester write data, snoop data, atomic unit reads and writes
+  task automatic case_atomic_buffers();
+    kh_mem_wr_t wreq;
+    int         accepted;
+
+    begin_test("atomic_buffers");
+    alloc_bufs(13, 3);
+    for (int b = 0; b < BEATS; b++) rn_data(0, 13, DAT_SNP_RESP_DATA, b, pattern(1300, b), '1, '0);
+    for (int b = 0; b < BEATS; b++) rn_data(3, 13, DAT_NCB_WR_DATA, b, pattern(1301, b), '1, b == 1 ? 4'b1000 : '0);
+    repeat (4) @(negedge i_clk);
+
+    // Reads back to back, data one cycle after each is taken
+    @(negedge i_clk);
+    amo_rd_valid = 1'b1;
+    amo_rd       = '{ctx: 13, sel: BUF_SEL_INITIAL, beat: 1'b1};
+    forever begin
+      @(posedge i_clk);
+      if (amo_rd_ready) break;
+    end
+    @(negedge i_clk);
+    amo_rd = '{ctx: 13, sel: BUF_SEL_TXN, beat: 1'b1};
+    forever begin
+      @(posedge i_clk);
+      if (amo_rd_ready) break;
+    end
+    @(negedge i_clk);
+    amo_rd_valid = 1'b0;
+    repeat (3) @(negedge i_clk);
+    check(amo_rd_accept.size() == 2 && amo_data_log.size() == 2, "atomic reads not answered once each");
+    if (amo_data_log.size() == 2 && amo_rd_accept.size() == 2) begin
+      check(amo_data_log[0].cycle == amo_rd_accept[0] + 1 && amo_data_log[1].cycle == amo_rd_accept[1] + 1,
+            "read data not one cycle after the request");
+      check(amo_data_log[0].beat.data == pattern(1300, 1) && amo_data_log[0].beat.poison == '0,
+            "InitialData beat 1");
+      check(amo_data_log[1].beat.data == pattern(1301, 1) && amo_data_log[1].beat.poison == 4'b1000,
+            "TxnData beat 1");
+    end
+
+    // NewData, then sent to a requester and to memory
+    for (int b = 0; b < BEATS; b++) amo_write(13, BUF_SEL_NEW, b, pattern(1302, b), b == 0 ? 4'b0001 : '0);
+    repeat (4) @(negedge i_clk);
+    @(negedge i_clk);
+    send_valid  = 1'b1;
+    send        = '0;
+    send.ctx    = 13;
+    send.sel    = BUF_SEL_NEW;
+    send.port   = 4;
+    send.txn_id = 8'h33;
+    forever begin
+      @(posedge i_clk);
+      if (send_ready) break;
+    end
+    @(negedge i_clk);
+    send_valid = 1'b0;
+    repeat (10) @(negedge i_clk);
+    check(buf_log.size() == BEATS, $sformatf("%0d NewData beats sent", buf_log.size()));
+    foreach (buf_log[k]) begin
+      kh_dat_flit_t d;
+      d = buf_log[k].flit;
+      check(d.data == pattern(1302, int'(d.data_id)) && d.tgt_id == 4'd4 && d.txn_id == 8'h33,
+            "NewData to the requester");
+      check(d.poison == (d.data_id == 0 ? 4'b0001 : 4'b0000), "NewData poison");
+    end
+
+    wreq      = '0;
+    wreq.ctx  = 13;
+    wreq.line = line_on_port0(7);
+    wreq.full = 1'b1;
+    wreq.sel  = BUF_SEL_NEW;
+    issue_wr(wreq);
+    wait_idle(400);
+    accepted = 0;
+    for (int k = 0; k < wdata_log[0].size(); k++) begin
+      kh_dat_flit_t w;
+      w = wdata_log[0][k];
+      check(w.be == '1 && w.data == pattern(1302, int'(w.data_id)), "NewData written to memory");
+      accepted++;
+    end
+    check(accepted == BEATS, "NewData not written to memory");
+    check(req_log[0].size() == 1 && req_log[0][0].flit.opcode == REQ_WRITE_NO_SNP_FULL, "write request");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Run
+  // ---------------------------------------------------------------------------
+
+  initial begin
+    test_name = "";
+    i_rst_n   = 1'b0;
+    fork
+      begin
+        case_slow_requester();
+        case_far_atomic_load();
+        case_far_atomic_store();
+        case_atomic_buffers();
+        begin_test("");
+      end
+      begin
+        repeat (TIMEOUT * 10) @(posedge i_clk);
+        fails++;
+        $display("FAIL: time-out");
+      end
+    join_any
+    $display("memory unit testbench: %0d checks, %0d failed", checks, fails);
+    if (fails == 0) $display("%0d passed, 0 failed", tests_run);
+    else $display("%0d passed, %0d failed", tests_run - tests_failed, tests_failed);
+    $finish;
+  end
+
+endmodule
