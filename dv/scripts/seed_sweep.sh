@@ -1,0 +1,50 @@
+#!/usr/bin/env bash
+# =============================================================================
+# seed_sweep.sh  Random modules over many seeds, outside CI
+# =============================================================================
+# Usage: seed_sweep.sh FIRST_SEED LAST_SEED [JOBS] [MODULES...]
+# Runs from a snapshot of HEAD so that edits in the working tree do not reach
+# a run half way. One line per run goes to build/sweep/summary.tsv.
+set -euo pipefail
+
+first=$1
+last=$2
+jobs=${3:-2}
+shift $(( $# > 3 ? 3 : $# ))
+modules=${*:-test_random test_random_seeds test_random_init}
+
+root=$(git rev-parse --show-toplevel)
+sweep=$root/build/sweep
+src=$sweep/src
+mkdir -p "$sweep"
+if [ ! -d "$src" ]; then
+  mkdir -p "$src"
+  git -C "$root" archive HEAD | tar -x -C "$src"
+  git -C "$root" rev-parse HEAD > "$sweep/commit"
+fi
+
+run_one() {
+  local seed=$1 module=$2 dir verdict
+  dir=build/seed_${seed}_${module}
+  mkdir -p "$src/build"
+  if make -C "$src" BUILD="$dir" test-top TESTS="$module" SEED="$seed" \
+       > "$src/$dir.log" 2>&1; then
+    verdict=pass
+  else
+    verdict=fail
+  fi
+  printf '%s\t%s\t%s\t%s\n' "$module" "$seed" "$verdict" \
+    "$(grep -h -v '^$' "$src/$dir/test/$module/assertions.tsv" 2>/dev/null | head -1)" \
+    >> "$sweep/summary.tsv"
+  # Keep the log of a failing run only
+  [ "$verdict" = pass ] && rm -rf "${src:?}/$dir"
+  return 0
+}
+export -f run_one
+export src sweep
+
+for seed in $(seq "$first" "$last"); do
+  for module in $modules; do
+    echo "$seed $module"
+  done
+done | nice -n 10 xargs -P "$jobs" -n 2 bash -c 'run_one "$0" "$1"'
