@@ -24,6 +24,7 @@ CFG        ?= full
 include dv/unit/sf/sf.mk
 include dv/unit/pocq/pocq.mk
 include syn/syn.mk
+include dv/unit/mem/mem.mk
 
 all: lint test elab
 
@@ -52,8 +53,9 @@ test: test-units test-top
 test-top: $(TEST_RESULTS)
 	python3 dv/check_results.py --known dv/known_failures.txt $(TEST_RESULTS)
 
-# Unit testbenches of the snoop filter and the tracker
-test-units: test-sf test-pocq
+# Unit testbenches of the snoop filter, the tracker, and the memory requester
+# with the line buffers
+test-units: test-sf test-pocq test-mem
 
 $(BUILD)/test/%/results.xml: FORCE
 	-$(SIM_COCOTB) $(TB_F) $(TB_TOP) $* $(BUILD)/test/$* $(SEED) \

@@ -121,7 +121,7 @@ module kh_hnf
   logic         [NUM_RN-1:0]  pocq_rsp_ready;
   logic         [NUM_SNF-1:0] mem_dat_valid;
   kh_dat_flit_t [NUM_SNF-1:0] mem_dat_flit;
-  logic         [NUM_SNF-1:0] mem_dat_ready;
+  kh_dmt_count_t [NUM_SNF-1:0] mem_dat_count;
   logic                       buf_dat_valid;
   kh_dat_flit_t               buf_dat_flit;
   logic                       buf_dat_ready;
@@ -194,6 +194,17 @@ module kh_hnf
   kh_dat_evt_t   dat_evt;
   logic          sent_evt_valid;
   kh_sent_evt_t  sent_evt;
+
+  // Atomic unit and line buffers
+  logic          amo_rd_valid;
+  kh_buf_ref_t   amo_rd;
+  logic          amo_rd_ready;
+  logic          amo_rd_data_valid;
+  kh_buf_beat_t  amo_rd_data;
+  logic          amo_wr_valid;
+  kh_buf_ref_t   amo_wr;
+  kh_buf_beat_t  amo_wr_data;
+  logic          amo_wr_ready;
 
   // Status and observation. The power manager and register block will read
   // these, and the testbench reads the enables today.
@@ -301,7 +312,7 @@ module kh_hnf
     .o_pocq_rsp_ready     (pocq_rsp_ready),
     .i_mem_dat_valid      (mem_dat_valid),
     .i_mem_dat_flit       (mem_dat_flit),
-    .o_mem_dat_ready      (mem_dat_ready),
+    .o_mem_dat_count      (mem_dat_count),
     .i_buf_dat_valid      (buf_dat_valid),
     .i_buf_dat_flit       (buf_dat_flit),
     .o_buf_dat_ready      (buf_dat_ready),
@@ -494,7 +505,7 @@ module kh_hnf
     .o_sn_dat_ready  (sn_dat_in_ready),
     .o_rn_dat_valid  (mem_dat_valid),
     .o_rn_dat_flit   (mem_dat_flit),
-    .i_rn_dat_ready  (mem_dat_ready),
+    .i_rn_dat_count  (mem_dat_count),
     .o_buf_wr_valid  (mem_buf_wr_valid),
     .o_buf_wr_flit   (mem_buf_wr_flit),
     .i_buf_wr_ready  (mem_buf_wr_ready),
@@ -543,6 +554,15 @@ module kh_hnf
     .i_sn_dat_ready   (sn_dat_out_ready),
     .o_sent_evt_valid (sent_evt_valid),
     .o_sent_evt       (sent_evt),
+    .i_amo_rd_valid     (amo_rd_valid),
+    .i_amo_rd           (amo_rd),
+    .o_amo_rd_ready     (amo_rd_ready),
+    .o_amo_rd_data_valid(amo_rd_data_valid),
+    .o_amo_rd_data      (amo_rd_data),
+    .i_amo_wr_valid     (amo_wr_valid),
+    .i_amo_wr           (amo_wr),
+    .i_amo_wr_data      (amo_wr_data),
+    .o_amo_wr_ready     (amo_wr_ready),
     .o_busy           (dbuf_busy),
     .o_cg_en          (cg_en_buf),
     .o_err_valid      (err_valid[6]),
@@ -565,6 +585,16 @@ module kh_hnf
   end
 
   assign o_rnf_syscoack = syscoack_r;
+
+  // Atomic unit: line buffer ports held inactive
+  assign amo_rd_valid = 1'b0;
+  assign amo_rd       = '0;
+  assign amo_wr_valid = 1'b0;
+  assign amo_wr       = '0;
+  assign amo_wr_data  = '0;
+
+  logic unused_amo;
+  assign unused_amo = ^{amo_rd_ready, amo_rd_data_valid, amo_rd_data, amo_wr_ready};
 
   // Register block, interrupt and Q-Channel held inactive
   assign o_pready   = 1'b0;
