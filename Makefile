@@ -21,10 +21,8 @@ LINT_FLAGS := --lint-only -Wall --top-module $(TOP)
 
 CFG        ?= full
 
-include dv/unit/sf/sf.mk
-include dv/unit/pocq/pocq.mk
 include syn/syn.mk
-include dv/unit/mem/mem.mk
+include $(sort $(wildcard dv/unit/*/*.mk))
 
 all: lint test elab
 
@@ -53,9 +51,8 @@ test: test-units test-top
 test-top: $(TEST_RESULTS)
 	python3 dv/check_results.py --known dv/known_failures.txt $(TEST_RESULTS)
 
-# Unit testbenches of the snoop filter, the tracker, and the memory requester
-# with the line buffers
-test-units: test-sf test-pocq test-mem
+# Unit testbenches, each named by its own make include
+test-units: $(UNIT_TESTS)
 
 $(BUILD)/test/%/results.xml: FORCE
 	-$(SIM_COCOTB) $(TB_F) $(TB_TOP) $* $(BUILD)/test/$* $(SEED) \
