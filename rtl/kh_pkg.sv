@@ -639,10 +639,16 @@ package kh_pkg;
     EVT_ERR_SN_RESP        = 4'd9
   } kh_err_kind_e;
 
+  localparam int ERR_KINDS = 10;
+  localparam int ERR_CNT_W = 8;
+
+  // One event stands for count errors of its kind, merged in the unit while
+  // the report waited. Port and address are those of the earliest.
   typedef struct packed {
-    kh_err_kind_e   kind;
-    logic [RN_W:0]  port;
-    kh_addr_t       addr;
+    logic [ERR_CNT_W-1:0] count;
+    kh_err_kind_e         kind;
+    logic [RN_W:0]        port;
+    kh_addr_t             addr;
   } kh_err_evt_t;
 
   // ---------------------------------------------------------------------------
