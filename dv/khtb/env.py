@@ -22,7 +22,7 @@ from .refmodel import DataOracle, HomeModel
 IDLE_WINDOW = 32
 CLOCK_NS = 10
 ERR_UNITS = 7
-ERR_W = 53
+ERR_W = 61
 
 # Order of tb_ctrl, least significant field first
 CTRL_FIELDS = (

@@ -172,7 +172,7 @@ DAT_FIELDS = (
     ("be", 32), ("data", 256), ("poison", 4),
 )
 
-ERR_FIELDS = (("kind", 4), ("port", 5), ("addr", 44))
+ERR_FIELDS = (("count", 8), ("kind", 4), ("port", 5), ("addr", 44))
 
 
 def _layout(fields):
@@ -270,7 +270,7 @@ class ErrEvent(Flit):
     """Error event of a unit (kh_err_evt_t), laid out like a flit."""
 
     LAYOUT = _layout(ERR_FIELDS)
-    WIDTH = 53
+    WIDTH = 61
     OPS = ErrKind
 
     def op_name(self):
