@@ -498,6 +498,7 @@ module kh_admit
       end
     end
     if (reject_fire) begin
+      o_err.count <= ERR_CNT_W'(1);
       o_err.kind <= legal[reject_idx] ? EVT_ERR_NO_PCRD : EVT_ERR_BAD_REQ;
       o_err.port <= (RN_W + 1)'(reject_idx);
       o_err.addr <= i_req_flit[reject_idx].addr;

@@ -674,6 +674,7 @@ module kh_dbuf
 
   // Source port as a node ID: RN ports first, then the SN-F ports
   assign o_err_valid = wr_valid_r && wr_stray_r;
+  assign o_err.count = ERR_CNT_W'(1);
   assign o_err.kind = EVT_ERR_STRAY_DAT;
   assign o_err.port  = wr_from_rn_r ? (RN_W + 1)'(wr_src_r)
                                     : (RN_W + 1)'(NODE_SN_BASE) + (RN_W + 1)'(wr_src_r)

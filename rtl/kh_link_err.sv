@@ -4,7 +4,8 @@
 
 module kh_link_err #(
     parameter int N = 2,
-    localparam int IDX_W = (N > 1) ? $clog2(N) : 1
+    localparam int SLOTS = 2 * N,
+    localparam int IDX_W = $clog2(SLOTS)
 ) (
     input  logic                                        i_clk,
     input  logic                                        i_rst_n,
@@ -19,17 +20,22 @@ module kh_link_err #(
 
   import kh_pkg::*;
 
-  logic     [    N-1:0] pending_r;
-  logic     [    N-1:0] src_id_r;
-  kh_addr_t [    N-1:0] addr_r;
-  logic     [    N-1:0] gnt;
-  logic     [IDX_W-1:0] gnt_idx;
-  logic                 report;
+  // Slot i holds credit errors of input i, slot N + i its source ID errors.
+  // A later error on a held slot only adds to its count, so every error is
+  // counted and the report keeps the address of the first.
+  logic     [    SLOTS-1:0] slot_evt;
+  logic     [    SLOTS-1:0] pending_r;
+  logic     [ERR_CNT_W-1:0] count_r   [SLOTS];
+  kh_addr_t [    SLOTS-1:0] addr_r;
+  logic     [    SLOTS-1:0] gnt;
+  logic     [    IDX_W-1:0] gnt_idx;
+  logic                     report;
 
-  assign report = (pending_r != '0);
+  assign slot_evt = {i_evt & i_src_id, i_evt & ~i_src_id};
+  assign report   = (pending_r != '0);
 
   kh_rr_arb #(
-      .N(N)
+      .N(SLOTS)
   ) u_arb (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
@@ -40,25 +46,25 @@ module kh_link_err #(
   );
 
   // ---------------------------------------------------------------------------
-  // Pending events
+  // Held errors
   // ---------------------------------------------------------------------------
 
-  // A second event on an input whose first is still pending is not reported.
-  // Only the first syndrome of a burst reaches the log.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pending_r <= '0;
+      for (int s = 0; s < SLOTS; s++) count_r[s] <= '0;
     end else begin
-      pending_r <= (pending_r & ~gnt) | i_evt;
+      pending_r <= (pending_r & ~gnt) | slot_evt;
+      for (int s = 0; s < SLOTS; s++) begin
+        if (gnt[s]) count_r[s] <= ERR_CNT_W'(slot_evt[s]);
+        else if (slot_evt[s]) count_r[s] <= count_r[s] + 1'b1;
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    for (int i = 0; i < N; i++) begin
-      if (i_evt[i] && !(pending_r[i] && !gnt[i])) begin
-        src_id_r[i] <= i_src_id[i];
-        addr_r[i]   <= i_addr[i];
-      end
+    for (int s = 0; s < SLOTS; s++) begin
+      if (slot_evt[s] && !(pending_r[s] && !gnt[s])) addr_r[s] <= i_addr[s%N];
     end
   end
 
@@ -76,12 +82,26 @@ module kh_link_err #(
 
   always_ff @(posedge i_clk) begin
     if (report) begin
-      o_err.kind <= src_id_r[gnt_idx] ? EVT_ERR_SRC_ID : EVT_ERR_NO_CREDIT;
-      o_err.port <= i_port[gnt_idx];
-      o_err.addr <= addr_r[gnt_idx];
+      o_err.count <= count_r[gnt_idx];
+      o_err.kind  <= (int'(gnt_idx) >= N) ? EVT_ERR_SRC_ID : EVT_ERR_NO_CREDIT;
+      o_err.port  <= i_port[int'(gnt_idx)%N];
+      o_err.addr  <= addr_r[gnt_idx];
     end
   end
 
   assign o_busy = report;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  // Round robin serves a held slot within SLOTS cycles, one error a cycle each
+  for (genvar s = 0; s < SLOTS; s++) begin : g_check
+    a_count_no_wrap :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pending_r[s] |-> (count_r[s] <= ERR_CNT_W'(SLOTS)));
+  end
+`endif
 
 endmodule

@@ -578,7 +578,8 @@ module kh_mem_port
   logic        dat_err_new;
 
   // A stray beat waits at the ingress while the last one is unreported. A
-  // response cannot wait, so one that finds the register full is not logged.
+  // response cannot wait, so one that finds the register full adds to its
+  // count.
   // A write error is logged by the tracker, which knows whether the requester
   // already has its completion, so only strays are reported here
   assign rsp_err_new  = i_sn_rsp_valid && !rsp_known;
@@ -605,11 +606,15 @@ module kh_mem_port
 
   always_ff @(posedge i_clk) begin
     if (rsp_err_load) begin
+      rsp_err_r.count <= ERR_CNT_W'(1);
       rsp_err_r.port <= (RN_W + 1)'(SN_NODE);
       rsp_err_r.kind <= EVT_ERR_STRAY_RSP;
       rsp_err_r.addr <= '0;
+    end else if (rsp_err_new) begin
+      rsp_err_r.count <= rsp_err_r.count + 1'b1;
     end
     if (dat_err_new) begin
+      dat_err_r.count <= ERR_CNT_W'(1);
       dat_err_r.kind <= EVT_ERR_STRAY_DAT;
       dat_err_r.port <= (RN_W + 1)'(SN_NODE);
       dat_err_r.addr <= '0;
@@ -640,6 +645,10 @@ module kh_mem_port
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
+  a_rsp_err_count_no_wrap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rsp_err_valid_r |-> (rsp_err_r.count <= ERR_CNT_W'(2 * NUM_SNF * 2)));
+
   logic [CNT_W-1:0] busy_count;
   assign busy_count = count_ones(busy_r);
 

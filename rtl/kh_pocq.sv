@@ -850,39 +850,74 @@ module kh_pocq
   // Error log
   // ---------------------------------------------------------------------------
 
-  // A stray CompAck is logged only in a cycle with no flow error, and the
-  // lowest such port wins
+  // Stray CompAcks are merged into one held report with a count, so none is
+  // lost when several ports send one at once or a flow error is reported.
+  // When both wait, the two take turns.
   logic [NUM_CTX-1:0] err_arb_gnt;
   logic [  CTX_W-1:0] err_idx;
   logic               err_any;
+  logic               stray_take;
+  logic               stray_turn_r;
+  logic               stray_pend_r;
+  logic [ RN_W-1:0]   stray_port_r;
+  logic [ERR_CNT_W-1:0] stray_cnt_r;
+  logic [ERR_CNT_W-1:0] stray_new_cnt;
+  logic [ RN_W-1:0]   stray_new_port;
+
+  assign stray_take = stray_pend_r && (!err_any || stray_turn_r);
 
   kh_pocq_arb #(
       .N   (NUM_CTX),
-      .HOLD(1'b0)
+      .HOLD(1'b1)
   ) u_err_arb (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
       .i_req    (err_req),
       .i_first  ('0),
-      .i_ready  (1'b1),
+      .i_ready  (!stray_take),
       .o_valid  (err_any),
       .o_gnt    (err_arb_gnt),
       .o_gnt_idx(err_idx)
   );
 
-  assign err_gnt = err_arb_gnt;
+  assign err_gnt = stray_take ? '0 : err_arb_gnt;
 
   always_comb begin
-    o_err_valid = err_any || (comp_ack_stray != '0);
-    o_err       = err_pay[err_idx];
-    if (!err_any) begin
-      o_err = '0;
-      for (int p = NUM_RN - 1; p >= 0; p--) begin
-        if (comp_ack_stray[p]) begin
-          o_err.kind = EVT_ERR_STRAY_RSP;
-          o_err.port = (RN_W + 1)'(p);
-        end
+    stray_new_cnt  = '0;
+    stray_new_port = '0;
+    for (int p = NUM_RN - 1; p >= 0; p--) begin
+      if (comp_ack_stray[p]) begin
+        stray_new_cnt  = stray_new_cnt + 1'b1;
+        stray_new_port = RN_W'(p);
       end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stray_pend_r <= 1'b0;
+      stray_turn_r <= 1'b0;
+      stray_cnt_r  <= '0;
+    end else begin
+      stray_pend_r <= (stray_pend_r && !stray_take) || (comp_ack_stray != '0);
+      stray_cnt_r  <= (stray_take ? '0 : stray_cnt_r) + stray_new_cnt;
+      if (stray_pend_r && err_any) stray_turn_r <= !stray_turn_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if ((comp_ack_stray != '0) && (!stray_pend_r || stray_take)) stray_port_r <= stray_new_port;
+  end
+
+  always_comb begin
+    o_err_valid = err_any || stray_pend_r;
+    o_err       = err_pay[err_idx];
+    o_err.count = ERR_CNT_W'(1);
+    if (stray_take) begin
+      o_err       = '0;
+      o_err.count = stray_cnt_r;
+      o_err.kind  = EVT_ERR_STRAY_RSP;
+      o_err.port  = {1'b0, stray_port_r};
     end
   end
 
@@ -897,6 +932,10 @@ module kh_pocq
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
+  a_stray_count_no_wrap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    stray_pend_r |-> (stray_cnt_r <= ERR_CNT_W'(3 * NUM_RN)));
+
   localparam int RELEASE_BOUND = 4096;
 
   logic [15:0] age_r[NUM_TRK];

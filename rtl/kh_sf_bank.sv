@@ -496,42 +496,59 @@ module kh_sf_bank
   // Error report
   // ---------------------------------------------------------------------------
 
-  // One report is held per bank. A second error that meets a held report is
-  // dropped, unless it is uncorrectable and the held one is not.
-  logic        err_pend_r;
-  kh_err_evt_t err_r;
-  kh_err_evt_t err_new;
+  // Corrected and uncorrectable errors are held apart, each with a count that
+  // later errors of its kind add to. When both wait they are offered in turn.
+  localparam int KIND_CORR = 0;
+  localparam int KIND_UNCORR = 1;
 
-  always_comb begin
-    err_new.kind = dbe_any ? EVT_ERR_SF_UNCORRECTED : EVT_ERR_SF_CORRECTED;
-    err_new.port = (RN_W + 1)'(NODE_HN);
-    err_new.addr = {s2_lkup_r.line, LINE_OFS_W'(0)};
-  end
+  logic        [1:0]          err_pend_r;
+  kh_err_evt_t [1:0]          err_r;
+  logic        [1:0]          err_new;
+  logic        [1:0]          err_taken;
+  logic                       err_offer_r;
+  logic                       err_offer;
+  kh_addr_t                   err_addr;
+
+  assign err_new[KIND_CORR]   = err_any && !dbe_any;
+  assign err_new[KIND_UNCORR] = dbe_any;
+  assign err_addr             = {s2_lkup_r.line, LINE_OFS_W'(0)};
+
+  // Offer the slot not offered last, when both wait
+  assign err_offer = (err_pend_r == 2'b11) ? !err_offer_r : err_pend_r[KIND_UNCORR];
+  assign err_taken = i_err_ack ? (err_offer ? 2'b10 : 2'b01) : 2'b00;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      err_pend_r <= 1'b0;
-    end else if (err_any) begin
-      err_pend_r <= 1'b1;
-    end else if (i_err_ack) begin
-      err_pend_r <= 1'b0;
+      err_pend_r  <= '0;
+      err_offer_r <= 1'b0;
+    end else begin
+      err_pend_r <= (err_pend_r & ~err_taken) | err_new;
+      if (i_err_ack) err_offer_r <= err_offer;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (err_any && (!err_pend_r || i_err_ack || (dbe_any && err_r.kind != EVT_ERR_SF_UNCORRECTED))) begin
-      err_r <= err_new;
+    for (int k = 0; k < 2; k++) begin
+      if (err_new[k] && (!err_pend_r[k] || err_taken[k])) begin
+        err_r[k].count <= ERR_CNT_W'(1);
+        err_r[k].kind  <= (k == KIND_UNCORR) ? EVT_ERR_SF_UNCORRECTED : EVT_ERR_SF_CORRECTED;
+        err_r[k].port  <= (RN_W + 1)'(NODE_HN);
+        err_r[k].addr  <= err_addr;
+      end else if (err_new[k]) begin
+        err_r[k].count <= err_r[k].count + 1'b1;
+      end
     end
   end
 
-  assign o_err_valid = err_pend_r;
-  assign o_err = err_r;
+  assign o_err_valid = (err_pend_r != '0);
+  assign o_err = err_r[err_offer];
 
   // ---------------------------------------------------------------------------
   // Status
   // ---------------------------------------------------------------------------
 
-  assign o_busy = !ready_r || !q_empty || s2_valid_r || s3_valid_r || res_valid_r || err_pend_r;
+  assign o_busy = !ready_r || !q_empty || s2_valid_r || s3_valid_r || res_valid_r ||
+                  (err_pend_r != '0);
   assign o_cg_en = o_busy || i_lkup_valid;
 
   // ---------------------------------------------------------------------------
@@ -567,6 +584,11 @@ module kh_sf_bank
   a_read_or_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ready_r && (ram_we != '0) |-> (ram_ce == ram_we));
+  for (genvar k = 0; k < 2; k++) begin : g_err_check
+    a_err_count_no_wrap :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      err_pend_r[k] |-> (err_r[k].count < ERR_CNT_W'(4 * SF_BANKS)));
+  end
   a_victim_when_full :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_victim_req |-> !free_any && !hit && (o_victim.presence != '0));

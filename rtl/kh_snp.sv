@@ -386,30 +386,28 @@ module kh_snp
   // Stray responses
   // ---------------------------------------------------------------------------
 
-  // One pending bit per port holds strays until the error bus takes them. Two
-  // strays on a port before its report are logged once.
-  logic        [NUM_RN-1:0] stray_pend_r;
-  logic        [NUM_RN-1:0] stray_dat_r;
-  logic        [NUM_RN-1:0] stray_new;
-  logic        [NUM_RN-1:0] stray_new_dat;
-  logic        [NUM_RN-1:0] err_gnt;
-  logic        [  RN_W-1:0] err_idx;
-  logic                     err_valid_r;
-  kh_err_evt_t              err_r;
+  // Slot n holds stray responses of port n, slot NUM_RN + n its stray data.
+  // A stray that finds its slot held adds to the slot's count.
+  localparam int SLOTS = 2 * NUM_RN;
+  localparam int STRAY_W = $clog2(SLOTS);
+
+  logic        [    SLOTS-1:0] stray_new;
+  logic        [    SLOTS-1:0] stray_pend_r;
+  logic        [ERR_CNT_W-1:0] stray_cnt_r  [SLOTS];
+  logic        [    SLOTS-1:0] err_gnt;
+  logic        [  STRAY_W-1:0] err_idx;
+  logic                        err_valid_r;
+  kh_err_evt_t                 err_r;
 
   always_comb begin
-    stray_new     = rsp_stray;
-    stray_new_dat = '0;
+    stray_new = {NUM_RN'(0), rsp_stray};
     for (int n = 0; n < NUM_RN; n++) begin
-      if (dat_stray && (i_dat_evt.port == RN_W'(n))) begin
-        stray_new[n]     = 1'b1;
-        stray_new_dat[n] = !rsp_stray[n];
-      end
+      if (dat_stray && (i_dat_evt.port == RN_W'(n))) stray_new[NUM_RN+n] = 1'b1;
     end
   end
 
   kh_rr_arb #(
-      .N(NUM_RN)
+      .N(SLOTS)
   ) u_err_arb (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
@@ -422,23 +420,25 @@ module kh_snp
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       stray_pend_r <= '0;
-      stray_dat_r  <= '0;
       err_valid_r  <= 1'b0;
+      for (int s = 0; s < SLOTS; s++) stray_cnt_r[s] <= '0;
     end else begin
       stray_pend_r <= (stray_pend_r & ~err_gnt) | stray_new;
-      for (int n = 0; n < NUM_RN; n++) begin
-        if (stray_new[n] && !(stray_pend_r[n] && !err_gnt[n])) stray_dat_r[n] <= stray_new_dat[n];
+      for (int s = 0; s < SLOTS; s++) begin
+        if (err_gnt[s]) stray_cnt_r[s] <= ERR_CNT_W'(stray_new[s]);
+        else if (stray_new[s]) stray_cnt_r[s] <= stray_cnt_r[s] + 1'b1;
       end
       err_valid_r <= (stray_pend_r != '0);
     end
   end
 
-  // The context's line is not kept, so the address field is left at zero
+  // A stray carries no line, so its address is zero by definition
   always_ff @(posedge i_clk) begin
     if (stray_pend_r != '0) begin
-      err_r.kind <= stray_dat_r[err_idx] ? EVT_ERR_STRAY_DAT : EVT_ERR_STRAY_RSP;
-      err_r.port <= {1'b0, err_idx};
-      err_r.addr <= '0;
+      err_r.count <= stray_cnt_r[err_idx];
+      err_r.kind  <= (int'(err_idx) >= NUM_RN) ? EVT_ERR_STRAY_DAT : EVT_ERR_STRAY_RSP;
+      err_r.port  <= (RN_W + 1)'(int'(err_idx) % NUM_RN);
+      err_r.addr  <= '0;
     end
   end
 
@@ -457,6 +457,12 @@ module kh_snp
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
+  for (genvar s = 0; s < SLOTS; s++) begin : g_stray_check
+    a_stray_count_no_wrap :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      stray_pend_r[s] |-> (stray_cnt_r[s] <= ERR_CNT_W'(SLOTS)));
+  end
+
   // Groups opened at the request port and closed at the done port
   logic [NUM_CTX-1:0] open_r;
   logic [NUM_CTX-1:0] done_hit;
