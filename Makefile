@@ -21,6 +21,7 @@ LINT_FLAGS := --lint-only -Wall --top-module $(TOP)
 
 include dv/unit/sf/sf.mk
 include dv/unit/pocq/pocq.mk
+include dv/unit/regs/regs.mk
 
 all: lint test elab
 
@@ -49,8 +50,8 @@ test: test-units test-top
 test-top: $(TEST_RESULTS)
 	python3 dv/check_results.py --known dv/known_failures.txt $(TEST_RESULTS)
 
-# Unit testbenches of the snoop filter and the tracker
-test-units: test-sf test-pocq
+# Unit testbenches of the snoop filter, the tracker and the register block
+test-units: test-sf test-pocq test-regs
 
 $(BUILD)/test/%/results.xml: FORCE
 	-$(SIM_COCOTB) $(TB_F) $(TB_TOP) $* $(BUILD)/test/$* $(SEED) \

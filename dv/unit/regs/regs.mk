@@ -1,0 +1,37 @@
+# =============================================================================
+# regs.mk  Register block unit testbench, both builds
+# =============================================================================
+
+ifndef SIM_SV
+include tools/tools.mk
+endif
+
+REGS_TB_F   := dv/unit/regs/regs.f
+REGS_TB_TOP := tb_regs
+REGS_SEEDS  ?= 1
+REGS_OUT    := $(or $(BUILD),build)/unit/regs
+
+REGS_RUNS := $(foreach s,$(REGS_SEEDS),full_$(s) reduced_$(s))
+
+.PHONY: test-regs
+
+# A run passes only if the simulator exits cleanly and the closing line counts
+# no failure
+test-regs: $(addprefix $(REGS_OUT)/,$(addsuffix .ok,$(REGS_RUNS)))
+	@echo "register unit: $(words $(REGS_RUNS)) runs passed"
+
+$(REGS_OUT)/full_%.ok: FORCE
+	@mkdir -p $(REGS_OUT)
+	@rm -f $@
+	$(call SIM_SV,$(REGS_TB_F),$(REGS_TB_TOP),$*) > $(REGS_OUT)/full_$*.log 2>&1 \
+	  || { tail -20 $(REGS_OUT)/full_$*.log; exit 1; }
+	@grep -Eq "^[0-9]+ passed, 0 failed" $(REGS_OUT)/full_$*.log || { tail -20 $(REGS_OUT)/full_$*.log; exit 1; }
+	@touch $@
+
+$(REGS_OUT)/reduced_%.ok: FORCE
+	@mkdir -p $(REGS_OUT)
+	@rm -f $@
+	$(call SIM_SV,$(REGS_TB_F),$(REGS_TB_TOP),$*) -DKH_CFG_REDUCED > $(REGS_OUT)/reduced_$*.log 2>&1 \
+	  || { tail -20 $(REGS_OUT)/reduced_$*.log; exit 1; }
+	@grep -Eq "^[0-9]+ passed, 0 failed" $(REGS_OUT)/reduced_$*.log || { tail -20 $(REGS_OUT)/reduced_$*.log; exit 1; }
+	@touch $@

@@ -1,0 +1,157 @@
+// =============================================================================
+// kh_regs_errlog.sv  First-error capture and per-kind error counts
+// =============================================================================
+
+module kh_regs_errlog
+  import kh_pkg::*;
+#(
+    parameter int COUNT_W = 32
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input logic        [NUM_ERR_SRC-1:0] i_err_valid,
+    input kh_err_evt_t [NUM_ERR_SRC-1:0] i_err,
+
+    input logic                 i_first_clear,
+    input logic [ERR_KINDS-1:0] i_count_clear,
+
+    output logic                                o_first_valid,
+    output kh_err_kind_e                        o_first_kind,
+    output logic         [RN_W:0]               o_first_port,
+    output kh_addr_t                            o_first_addr,
+    output logic         [ERR_KINDS-1:0][COUNT_W-1:0] o_count,
+    output logic         [ERR_KINDS-1:0]        o_seen
+);
+
+  // Seven sources of up to ERR_CNT_W bits each
+  localparam int SUM_W = ERR_CNT_W + $clog2(NUM_ERR_SRC);
+  localparam int SRC_W = $clog2(NUM_ERR_SRC);
+
+  // ---------------------------------------------------------------------------
+  // Sampled events
+  // ---------------------------------------------------------------------------
+
+  logic        [NUM_ERR_SRC-1:0] in_valid_r;
+  kh_err_evt_t [NUM_ERR_SRC-1:0] in_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_valid_r <= '0;
+    end else begin
+      in_valid_r <= i_err_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int s = 0; s < NUM_ERR_SRC; s++) begin
+      if (i_err_valid[s]) in_r[s] <= i_err[s];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Sum per kind
+  // ---------------------------------------------------------------------------
+
+  logic [ERR_KINDS-1:0][SUM_W-1:0] sum;
+  logic [ERR_KINDS-1:0][SUM_W-1:0] sum_r;
+
+  always_comb begin
+    for (int k = 0; k < ERR_KINDS; k++) begin
+      sum[k] = '0;
+      for (int s = 0; s < NUM_ERR_SRC; s++) begin
+        if (in_valid_r[s] && (in_r[s].kind == kh_err_kind_e'(k))) begin
+          sum[k] = sum[k] + SUM_W'(in_r[s].count);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sum_r  <= '0;
+      o_seen <= '0;
+    end else begin
+      sum_r <= sum;
+      for (int k = 0; k < ERR_KINDS; k++) o_seen[k] <= (sum[k] != '0);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // First error
+  // ---------------------------------------------------------------------------
+
+  // Of errors reported in the same cycle, the lowest-numbered source is first
+  logic             first_take;
+  logic [SRC_W-1:0] first_src;
+
+  always_comb begin
+    first_src = '0;
+    for (int s = NUM_ERR_SRC - 1; s >= 0; s--) begin
+      if (in_valid_r[s]) first_src = SRC_W'(s);
+    end
+  end
+
+  assign first_take = (in_valid_r != '0) && (!o_first_valid || i_first_clear);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_first_valid <= 1'b0;
+      o_first_kind  <= EVT_ERR_SF_CORRECTED;
+      o_first_port  <= '0;
+      o_first_addr  <= '0;
+    end else if (first_take) begin
+      o_first_valid <= 1'b1;
+      o_first_kind  <= in_r[first_src].kind;
+      o_first_port  <= in_r[first_src].port;
+      o_first_addr  <= in_r[first_src].addr;
+    end else if (i_first_clear) begin
+      o_first_valid <= 1'b0;
+      o_first_kind  <= EVT_ERR_SF_CORRECTED;
+      o_first_port  <= '0;
+      o_first_addr  <= '0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Saturating counts
+  // ---------------------------------------------------------------------------
+
+  function automatic logic [COUNT_W-1:0] add_saturate(input logic [COUNT_W-1:0] count,
+                                                      input logic [SUM_W-1:0] add);
+    logic [COUNT_W:0] total;
+    total = {1'b0, count} + (COUNT_W + 1)'(add);
+    return total[COUNT_W] ? '1 : total[COUNT_W-1:0];
+  endfunction
+
+  // Errors that reach this stage in the cycle of a clearing write are kept
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_count <= '0;
+    end else begin
+      for (int k = 0; k < ERR_KINDS; k++) begin
+        if (i_count_clear[k]) begin
+          o_count[k] <= COUNT_W'(sum_r[k]);
+        end else begin
+          o_count[k] <= add_saturate(o_count[k], sum_r[k]);
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  for (genvar s = 0; s < NUM_ERR_SRC; s++) begin : g_check
+    a_event_counts :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_err_valid[s] |-> (i_err[s].count != '0));
+    a_event_kind :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_err_valid[s] |-> (int'(i_err[s].kind) < ERR_KINDS));
+  end
+`endif
+
+endmodule
