@@ -44,6 +44,7 @@ module kh_dbuf
     output kh_sent_evt_t                o_sent_evt,
 
     output logic                       o_busy,
+    output logic        [  DBUF_W:0]   o_used,
     output logic        [NUM_DBUF-1:0] o_cg_en,
     output logic                       o_err_valid,
     output kh_err_evt_t                o_err
@@ -689,6 +690,7 @@ module kh_dbuf
     end
   end
 
+  assign o_used = (DBUF_W + 1)'(NUM_DBUF) - (DBUF_W + 1)'(free_count);
   assign o_busy = (|used_r) || in_valid_r || wr_valid_r || !(&cmd_empty) || rd_valid_r
                || !(&out_empty) || (|sent_pend_r);
 

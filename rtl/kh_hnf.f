@@ -27,4 +27,8 @@ rtl/kh_snp.sv
 rtl/kh_mem_port.sv
 rtl/kh_mem.sv
 rtl/kh_dbuf.sv
+rtl/kh_regs_evt_sum.sv
+rtl/kh_regs_cnt.sv
+rtl/kh_regs_errlog.sv
+rtl/kh_regs.sv
 rtl/kh_hnf.sv

@@ -67,8 +67,6 @@ module kh_hnf
   // APB, interrupt, Q-Channel
   // ---------------------------------------------------------------------------
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  // APB and Q-Channel inputs are read once the register block is built
   input  logic                        i_psel,
   input  logic                        i_penable,
   input  logic                        i_pwrite,
@@ -82,6 +80,7 @@ module kh_hnf
 
   output logic                        o_irq,
 
+  /* verilator lint_off UNUSEDSIGNAL */  // read once the Q-Channel is built
   input  logic                        i_qreqn,
   /* verilator lint_on UNUSEDSIGNAL */
   output logic                        o_qacceptn,
@@ -194,6 +193,13 @@ module kh_hnf
   kh_dat_evt_t   dat_evt;
   logic          sent_evt_valid;
   kh_sent_evt_t  sent_evt;
+  logic [DBUF_W:0] dbuf_used;
+
+  // Register block
+  kh_status_t        status;
+  logic [VB_W:0]     vb_used;
+  logic [NUM_RN-1:0] evt_retry;
+  logic              evt_way_change;
 
   // Status and observation. The power manager and register block will read
   // these, and the testbench reads the enables today.
@@ -223,10 +229,9 @@ module kh_hnf
   kh_rnf_vec_t                   snp_outstanding;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Configuration registers and coherency connect come with the register
-  // block and the power manager. Until then every RN-F counts as connected,
-  // so snoops still reach a node that has lowered SYSCOREQ.
-  assign cfg       = CFG_RESET;
+  // Coherency connect comes with the power manager. Until then every RN-F
+  // counts as connected, so snoops still reach a node that has lowered
+  // SYSCOREQ.
   assign connected = '1;
 
   // The atomic unit's enable is held low until that unit is built
@@ -540,9 +545,86 @@ module kh_hnf
     .o_sent_evt_valid (sent_evt_valid),
     .o_sent_evt       (sent_evt),
     .o_busy           (dbuf_busy),
+    .o_used           (dbuf_used),
     .o_cg_en          (cg_en_buf),
     .o_err_valid      (err_valid[6]),
     .o_err            (err[6])
+  );
+
+  // ---------------------------------------------------------------------------
+  // Status and counter events
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
+    vb_used = '0;
+    for (int v = 0; v < NUM_VB; v++) vb_used = vb_used + (VB_W + 1)'(vb_busy[v]);
+  end
+
+  always_comb begin
+    for (int n = 0; n < NUM_RN; n++) begin
+      evt_retry[n] = o_rn_txrsp_flitv[n] && (o_rn_txrsp_flit[n].opcode == RSP_RETRY_ACK);
+    end
+  end
+
+  // Way changes come with the power manager
+  assign evt_way_change = 1'b0;
+
+  // Fields of units not yet built hold their reset values: SF occupancy,
+  // way change, sweeps and damaged sets (power manager and SF status ports),
+  // link states (link state ports), disconnects, macro power and Q-Channel.
+  always_comb begin
+    status               = '0;
+    status.trk_used      = (TRK_W + 1)'(NUM_TRK) - free_cnt;
+    status.vb_used       = vb_used;
+    status.dbuf_used     = dbuf_used;
+    status.sf_occupancy  = '0;
+    status.sf_ways       = cfg.sf_ways;
+    status.sf_way_busy   = 1'b0;
+    status.sf_ready      = sf_ready;
+    status.sf_sweep_busy = !sf_ready;
+    status.rn_rx_link    = {NUM_RN{LINK_STOP}};
+    status.rn_tx_link    = {NUM_RN{LINK_STOP}};
+    status.sn_rx_link    = {NUM_SNF{LINK_STOP}};
+    status.sn_tx_link    = {NUM_SNF{LINK_STOP}};
+    status.syscoack      = o_rnf_syscoack;
+    status.disconnecting = '0;
+    status.snp_pending   = snp_outstanding;
+    status.macro_pwr     = {SF_MACROS{MACRO_ON}};
+    status.qstate        = QSTATE_RUN;
+    status.damaged_used  = '0;
+    status.damaged_bank  = '0;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Register block
+  // ---------------------------------------------------------------------------
+
+  kh_regs u_regs (
+    .i_clk            (i_clk),
+    .i_rst_n          (i_rst_n),
+    .i_psel           (i_psel),
+    .i_penable        (i_penable),
+    .i_pwrite         (i_pwrite),
+    .i_paddr          (i_paddr),
+    .i_pwdata         (i_pwdata),
+    .i_pstrb          (i_pstrb),
+    .i_pprot          (i_pprot),
+    .o_prdata         (o_prdata),
+    .o_pready         (o_pready),
+    .o_pslverr        (o_pslverr),
+    .o_cfg            (cfg),
+    .i_status         (status),
+    .i_err_valid      (err_valid),
+    .i_err            (err),
+    .i_evt_req        (alloc_valid),
+    .i_evt_retry      (evt_retry),
+    .i_evt_snp        (o_rnf_txsnp_flitv),
+    .i_evt_sf_ce      (sf_macro_ce),
+    .i_evt_way_change (evt_way_change),
+    .i_evt_cg_trk     (cg_en_trk),
+    .i_evt_cg_buf     (cg_en_buf),
+    .i_evt_cg_pipe    (cg_en_pipe),
+    .o_irq            (o_irq)
   );
 
   // ---------------------------------------------------------------------------
@@ -562,11 +644,7 @@ module kh_hnf
 
   assign o_rnf_syscoack = syscoack_r;
 
-  // Register block, interrupt and Q-Channel held inactive
-  assign o_pready   = 1'b0;
-  assign o_pslverr  = 1'b0;
-  assign o_prdata   = '0;
-  assign o_irq      = 1'b0;
+  // Q-Channel held inactive
   assign o_qacceptn = 1'b1;
   assign o_qdeny    = 1'b0;
   assign o_qactive  = 1'b0;
