@@ -8,48 +8,53 @@
 #include <stdint.h>
 
 /* -----------------------------------------------------------------------------
- * Offsets
+ * Offsets and access types
  * ----------------------------------------------------------------------------- */
 
-#define KH_ID                   0x000u
-#define KH_QOS_CTRL             0x004u
-#define KH_SF_WAY_CTRL          0x008u
-#define KH_SF_WAY_THR8          0x00Cu
-#define KH_SF_WAY_THR4          0x010u
-#define KH_AMO_BASE_LO(r)       (0x040u + 16u * (r))
-#define KH_AMO_BASE_HI(r)       (0x044u + 16u * (r))
-#define KH_AMO_MASK_LO(r)       (0x048u + 16u * (r))
-#define KH_AMO_MASK_HI(r)       (0x04Cu + 16u * (r))
+/* An unmapped or misaligned offset completes with PSLVERR, reads 0 and writes
+ * nothing. W1C bits clear when written 1 in a lane whose strobe is set. A WC
+ * register clears on any write with a strobe set. */
+
+#define KH_ID                   0x000u          /* RO */
+#define KH_QOS_CTRL             0x004u          /* RW */
+#define KH_SF_WAY_CTRL          0x008u          /* RW */
+#define KH_SF_WAY_THR8          0x00Cu          /* RW */
+#define KH_SF_WAY_THR4          0x010u          /* RW */
+#define KH_AMO_BASE_LO(r)       (0x040u + 16u * (r))  /* RW */
+#define KH_AMO_BASE_HI(r)       (0x044u + 16u * (r))  /* RW */
+#define KH_AMO_MASK_LO(r)       (0x048u + 16u * (r))  /* RW */
+#define KH_AMO_MASK_HI(r)       (0x04Cu + 16u * (r))  /* RW */
 #define KH_AMO_REGIONS          4u
 
-#define KH_OCC_STATUS           0x100u
-#define KH_SF_STATUS            0x104u
-#define KH_RN_RX_LINK           0x108u
-#define KH_RN_TX_LINK           0x10Cu
-#define KH_SN_LINK              0x110u
-#define KH_COH_STATUS           0x114u
-#define KH_PWR_STATUS           0x118u
-#define KH_SF_DAMAGED           0x11Cu
+#define KH_OCC_STATUS           0x100u          /* RO */
+#define KH_SF_STATUS            0x104u          /* RO */
+#define KH_RN_RX_LINK           0x108u          /* RO */
+#define KH_RN_TX_LINK           0x10Cu          /* RO */
+#define KH_SN_LINK              0x110u          /* RO */
+#define KH_COH_STATUS           0x114u          /* RO */
+#define KH_PWR_STATUS           0x118u          /* RO */
+#define KH_SF_DAMAGED           0x11Cu          /* RO */
 
-#define KH_ERR_FIRST            0x200u
-#define KH_ERR_ADDR_LO          0x204u
-#define KH_ERR_ADDR_HI          0x208u
-#define KH_ERR_COUNT(k)         (0x240u + 4u * (k))
+#define KH_ERR_FIRST            0x200u          /* W1C */
+#define KH_ERR_ADDR_LO          0x204u          /* RO */
+#define KH_ERR_ADDR_HI          0x208u          /* RO */
+#define KH_ERR_COUNT(k)         (0x240u + 4u * (k))  /* WC */
 #define KH_ERR_KINDS            10u
 
-#define KH_CNT_CTRL             0x300u
-#define KH_CNT_CYCLES           0x304u
-#define KH_CNT_REQ              0x308u
-#define KH_CNT_RETRY            0x30Cu
-#define KH_CNT_SNP              0x310u
-#define KH_CNT_SF_CE            0x314u
-#define KH_CNT_WAY_CHANGE       0x318u
-#define KH_CNT_CG_TRK           0x31Cu
-#define KH_CNT_CG_BUF           0x320u
-#define KH_CNT_CG_PIPE          0x324u
+#define KH_CNT_CTRL             0x300u          /* RW */
+#define KH_CNT_CYCLES           0x304u          /* RO */
+#define KH_CNT_REQ              0x308u          /* RO */
+#define KH_CNT_RETRY            0x30Cu          /* RO */
+#define KH_CNT_SNP              0x310u          /* RO */
+#define KH_CNT_SF_CE            0x314u          /* RO */
+#define KH_CNT_WAY_CHANGE       0x318u          /* RO */
+#define KH_CNT_CG_TRK           0x31Cu          /* RO */
+#define KH_CNT_CG_BUF           0x320u          /* RO */
+#define KH_CNT_CG_PIPE          0x324u          /* RO */
+#define KH_CNT_COUNTERS         9u
 
-#define KH_IRQ_STATUS           0x400u
-#define KH_IRQ_ENABLE           0x404u
+#define KH_IRQ_STATUS           0x400u          /* W1C */
+#define KH_IRQ_ENABLE           0x404u          /* RW */
 
 /* -----------------------------------------------------------------------------
  * Reset values
@@ -68,6 +73,18 @@
 #define KH_SF_WAY_CTRL_RESET    0x00000000u
 #define KH_CNT_CTRL_RESET       0x00000001u
 #define KH_IRQ_ENABLE_RESET     0x0000000Au
+
+/* -----------------------------------------------------------------------------
+ * Writable bits of the RW registers; every other bit reads 0
+ * ----------------------------------------------------------------------------- */
+
+#define KH_QOS_CTRL_WMASK       0x000F7F0Fu
+#define KH_SF_WAY_CTRL_WMASK    0x00000113u
+#define KH_SF_WAY_THR_WMASK     0xFFFFFFFFu
+#define KH_AMO_BASE_HI_WMASK    0xC0000FFFu
+#define KH_AMO_MASK_HI_WMASK    0x00000FFFu
+#define KH_CNT_CTRL_WMASK       0x00000001u
+#define KH_IRQ_ENABLE_WMASK     0x0000001Fu
 
 /* -----------------------------------------------------------------------------
  * Fields
@@ -168,7 +185,7 @@
 #define KH_SF_DAMAGED_USED_MASK     0x7u
 #define KH_SF_DAMAGED_BANK(b)       (1u << (4u * (b) + 3u))
 
-/* ERR_FIRST */
+/* ERR_FIRST, ERR_ADDR_HI; ERR_COUNT saturates at 0xFFFFFFFF */
 #define KH_ERR_KIND_SHIFT           0
 #define KH_ERR_KIND_MASK            0xFu
 #define KH_ERR_PORT_SHIFT           4
@@ -190,9 +207,10 @@
 
 /* CNT_CTRL */
 #define KH_CNT_ENABLE               (1u << 0)
-#define KH_CNT_CLEAR                (1u << 1)
+#define KH_CNT_CLEAR                (1u << 1)   /* write only, reads 0 */
 
 /* IRQ_STATUS and IRQ_ENABLE */
+#define KH_IRQ_MASK                 0x1Fu
 #define KH_IRQ_SF_CORR              (1u << 0)
 #define KH_IRQ_SF_UNCORR            (1u << 1)
 #define KH_IRQ_PROTOCOL             (1u << 2)
