@@ -70,10 +70,10 @@ and a smaller one to flops.
 
 The design contains the request path through kh_link, kh_admit,
 kh_pocq, kh_sf, kh_snp, kh_mem and kh_dbuf, with non-forwarding snoops,
-back-invalidation, SF error handling and coherency connect. Atomics (kh_amo),
-exclusives and ordered streams (kh_excl), forwarding snoops, disconnect, way
-shutdown, the Q-Channel and kh_regs follow, and the interface specification
-says what the design does in their place.
+back-invalidation, SF error handling, coherency connect and the register
+block (kh_regs). Atomics (kh_amo), exclusives and ordered streams (kh_excl),
+forwarding snoops, disconnect, way shutdown and the Q-Channel follow, and the
+interface specification says what the design does in their place.
 
 3 Links and flits
 =================
@@ -608,6 +608,9 @@ ports and ``o_occupancy``, ``o_damaged_used``, ``o_damaged_bank`` and
   ``i_evt_cg_pipe[NUM_PIPE_CG]``
 * ``o_irq``
 
+kh_dbuf gains ``o_used``, the number of line buffers allocated, for
+``OCC_STATUS``.
+
 10 Power
 ========
 
@@ -673,6 +676,29 @@ kh_regs with its kind, port, address and a count per kind.
      - Logged, completed normally without waiting
    * - Response or data with no transaction, flit without credit
      - Dropped and logged
+
+Each unit reports at most one error event a cycle on its ``o_err`` port.
+Errors that a unit cannot report at once wait in report slots, one slot per
+source and kind (per link channel and kind, per port and kind of stray, per
+bank and kind of SF error). An error that finds its slot already held adds
+one to the slot's ``count`` and keeps the first error's port and address,
+so every error is counted and none is dropped. Slots are served in round
+robin, which bounds the wait of a held slot by the number of slots and keeps
+``count`` well below its limit of 255 (each unit asserts its own bound). The
+stray CompAck detected by kh_pocq has one slot, which takes turns with the
+entries' flow errors.
+
+kh_regs samples the seven error ports, adds their counts per kind in the
+next cycle and updates the saturating ``ERR_COUNT`` registers in the cycle
+after that. The first error is captured from the sampled events. The event
+counters take the same approach in three stages: the event vectors are
+sampled, counted in groups of eight, and the group counts are added, before
+the 32-bit counter adds the sum. No stage has more than an eight-input count
+or one adder, so the 64 tracker enables fit 2.78 ns. The APB decode and read
+multiplexer work in the setup phase and register the read data, so the
+access phase needs no wait state and ``o_prdata`` comes from a flop. Clamped
+configuration values are computed at the write and kept in their own flops,
+so every ``o_cfg`` field is driven from a flop.
 
 The block has one reset domain. A home-node reset is a link abort. While
 ``i_rst_n`` is low every link request and acknowledge, credit, flit valid,

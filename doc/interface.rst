@@ -1633,8 +1633,9 @@ finished.
 9.2 Snoop-filter way shutdown
 -----------------------------
 
-Way shutdown is not built yet, so all 16 ways are on. Once
-built, the SF runs with 16, 8 or 4 ways. With 8 ways, macros 0 and 1 (ways 0
+Way shutdown is not built yet. Until it is, ``SF_WAY_CTRL.WAYS`` sets the
+enabled ways directly, with no sweep, and the rest of this section does not
+apply (section 10.3). Once built, the SF runs with 16, 8 or 4 ways. With 8 ways, macros 0 and 1 (ways 0
 to 7) are on, and with 4 ways macro 0 (ways 0 to 3). The way count is forced
 by ``SF_WAY_CTRL.WAYS``, or follows the SF occupancy when
 ``SF_WAY_CTRL.AUTO`` is set. In automatic mode the SF drops from 16 to 8
@@ -1689,16 +1690,20 @@ controller must hold ``i_qreqn`` high across a home-node reset.
 ---------------
 
 The registers are reached through an APB port with a 12-bit byte address and
-32-bit registers. Every access completes with no wait state, ``o_pready``
-being high in the access phase. An offset that is not in the map, or an
-address with bits [1:0] not zero, completes with ``o_pslverr`` high, reads
-as zero and writes nothing. Writes honour ``i_pstrb``. Writes to read-only
-fields are ignored without error, and reserved bits read as zero.
-``i_pprot`` is ignored.
+32-bit registers. Every access completes with no wait state. ``o_pready`` is
+high whenever the block is out of reset, except in the first cycle after
+``i_rst_n`` rises, so an access phase in that cycle is extended by one cycle.
+It is low while ``i_rst_n`` is low, and no transfer completes in reset.
+``o_prdata`` and ``o_pslverr`` are valid in the access phase. A read returns
+the register as it was at the end of the setup phase.
 
-The register block is not built yet. Until it is, the
-configuration holds the reset values below, the APB outputs and ``o_irq``
-are driven low, and the testbench must not access the APB port.
+An offset that is not in the map, or an address with bits [1:0] not zero,
+completes with ``o_pslverr`` high, reads as zero and writes nothing. Writes
+honour ``i_pstrb``: only byte lanes whose strobe is set are written, and a
+W1C bit is cleared only when its lane's strobe is set. A WC register is
+cleared by any write with at least one strobe set, whatever the data. Writes
+to read-only fields are ignored without error, and reserved bits read as
+zero. ``i_pprot`` is ignored.
 
 10.2 Register map
 -----------------
@@ -1748,8 +1753,9 @@ Offset      Name                  Access  Reset                       Contents
 10.3 Configuration fields
 -------------------------
 
-The configuration fields are given below. A change takes effect from the
-cycle after the write and may be made under traffic.
+The configuration fields are given below. A field reads back as written,
+and the clamped value given in the table is the one the design uses. A
+change takes effect from the cycle after the write.
 
 .. list-table::
    :header-rows: 1
@@ -1820,11 +1826,46 @@ An atomic is in region ``r`` when the region is enabled and its address
 agrees with the base on every address bit [43:12] set in the mask. When
 several regions match, the lowest-numbered decides.
 
+Every field may be changed under traffic, except ``WAYS`` as noted below.
+The effect of a change on requests in flight is given in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Field
+     - Change under traffic
+   * - ``QOS_HIGH_MIN``
+     - Classifies requests chosen for allocation or retry from the next
+       cycle. A request resent with a credit keeps the class of its credit.
+   * - ``HIGH_RESERVE``
+     - The room of the low class is recomputed every cycle. Lowering the
+       reserve lets the low class allocate at once. Raising it takes no entry
+       back: the low class allocates no entry until enough of its entries
+       are freed.
+   * - ``LOW_GRANT_PERIOD``
+     - The count of freed entries carries over. When it is already at or
+       above the new period, the next low-class credit is due at once.
+   * - ``WAYS``
+     - Until way shutdown is built (section 14), the SF applies the way
+       count directly, without sweeping the ways it leaves. ``WAYS`` may then
+       be changed only while no RN-F caches a line, for example before the
+       first request after reset. Once built, the power manager carries out
+       every change as section 9.2 describes.
+   * - ``AUTO``, ``OFF_SELECT``, thresholds
+     - Read by the power manager every cycle. They have no effect until way
+       shutdown is built.
+   * - Atomic regions
+     - Decide near or far for atomics allocated from the next cycle. An
+       atomic already allocated keeps its choice.
+
 10.4 Status fields
 ------------------
 
 The status fields are given below. Link states use the ``kh_link_state_e``
-codes.
+codes. Every field is sampled every cycle, and a read returns the state of
+the cycle before its setup phase. Fields whose units are not built yet read
+as section 14 gives.
 
 .. list-table::
    :header-rows: 1
@@ -1899,7 +1940,7 @@ codes.
    * - ``SF_DAMAGED``
      - 
      - [4b+2:4b], [4b+3]
-     - Damaged-set records used in bank b (0 to 4), whole bank damaged
+     - Damaged-set records used in bank b (0 to 3), whole bank damaged
 
 10.5 Error log, counters and interrupt
 --------------------------------------
@@ -1964,13 +2005,43 @@ The log and counter fields are given below.
      - [4]
      - A way change finished
 
-Event counters are 32 bits and wrap. ``CNT_REQ`` counts tracker allocations,
-``CNT_SNP`` counts snoop flits sent (one per target), and ``CNT_SF_CE`` adds
-the number of SF macro enables high in each cycle. ``CNT_CG_TRK``,
-``CNT_CG_BUF`` and ``CNT_CG_PIPE`` add the number of tracker, buffer and
-pipeline enables high in each cycle. A status bit is set by its event
-whatever its enable, and ``o_irq`` is high while any bit is set in both
-``IRQ_STATUS`` and ``IRQ_ENABLE``.
+Each error event carries the number of errors it stands for (section 11.1),
+and ``ERR_COUNT`` k adds the counts of every event of kind k. An event is
+counted, and sets its ``IRQ_STATUS`` bit, within three cycles of the cycle
+in which it is valid at its unit's port. The first event to arrive while
+``ERR_FIRST.VALID`` is clear is captured. Of events that arrive in the same
+cycle, the one of the lowest-numbered source (section 13.1) is captured.
+Clearing ``VALID`` also zeroes ``KIND``, ``PORT`` and the address. An event
+that arrives in the cycle of the clearing write is captured, and an event
+that reaches ``ERR_COUNT`` in the cycle of its clearing write is counted
+after the clear.
+
+Event counters are 32 bits and wrap. They count the events of every cycle
+from the cycle after the write that sets ``ENABLE`` to the cycle of the
+write that clears it. Writing ``CLEAR`` zeroes every counter and drops the
+events of the cycle of the write and earlier, so counting restarts in the
+next cycle. A read returns the counts of the events up to four cycles before
+its setup phase. The events are given below, each as the nets of section
+13.1 or the ports.
+
+==================  ==========================================================
+Counter             Adds in each cycle
+==================  ==========================================================
+``CNT_CYCLES``      1
+``CNT_REQ``         Tracker allocations, up to two
+``CNT_RETRY``       RetryAck flits valid on ``o_rn_txrsp_flitv``
+``CNT_SNP``         Snoop flits valid on ``o_rnf_txsnp_flitv``, one per target
+``CNT_SF_CE``       Bits of ``sf_macro_ce`` set
+``CNT_WAY_CHANGE``  Way changes finished
+``CNT_CG_TRK``      Bits of ``cg_en_trk`` set
+``CNT_CG_BUF``      Bits of ``cg_en_buf`` set
+``CNT_CG_PIPE``     Bits of ``cg_en_pipe`` set
+==================  ==========================================================
+
+An ``IRQ_STATUS`` bit is set by its cause whatever its enable, and a cause
+in the cycle of a clearing write leaves the bit set. ``o_irq`` is registered
+and is high from the cycle after a bit is set in both ``IRQ_STATUS`` and
+``IRQ_ENABLE``.
 
 11 Errors
 =========
@@ -1978,8 +2049,13 @@ whatever its enable, and ``o_irq`` is high while any bit is set in both
 11.1 Error cases
 ----------------
 
-Every error is logged with its kind, port and address, and counted in
-``ERR_COUNT``. The cases and the home node's response are given below.
+Every error is counted in ``ERR_COUNT``, and the first is logged with its
+kind, port and address. Each unit reports at most one error event a cycle.
+An error that finds a report of its kind already waiting in its unit is
+merged into that report. The event's ``count`` field then gives the number
+of errors it stands for (1 to 255), and its port and address are those of
+the earliest. Errors of different kinds are never merged, and no error is
+dropped. The cases and the home node's response are given below.
 
 .. list-table::
    :header-rows: 1
@@ -2032,6 +2108,10 @@ Every error is logged with its kind, port and address, and counted in
        requester already has its completion (CopyBack, merged-Comp
        AtomicStore, back-invalidation).
      - SN-F port, line address
+
+A stray response or data beat carries a TxnID that matches no transaction,
+so no line is known, and the address logged for kinds 7 and 8 is 0 by
+definition.
 
 Poisoned data is not an error. It is carried per 64-bit chunk to memory and
 to requesters, and an atomic over poisoned bytes writes poisoned NewData and
@@ -2141,8 +2221,8 @@ that snoop is SnpNotSharedDirty and the same limit applies to it.
 SF activity is the total number of SF macro enables (section 13.1) in the
 measured window divided by the number of tracker allocations in it. Every
 macro enable counts once per cycle, whether it reads, writes or sweeps. The
-way count is forced with ``SF_WAY_CTRL.WAYS`` before the trace starts, so the
-4-way figure needs way shutdown and the register block.
+way count is set with ``SF_WAY_CTRL.WAYS`` before the trace starts, while no
+line is cached.
 
 The mixed trace is fixed as follows, before any result. At quarter load the
 request ports together offer one request every four cycles on average: in
@@ -2216,15 +2296,15 @@ specification and are kept under these names.
      - Bit ``4*b + m`` is high in each cycle in which macro ``m`` of bank
        ``b`` is enabled
    * - ``cfg.sf_ways``
-     - Way count read by the snoop filter (0: 16, 1: 8, 2: 4 ways). Until
-       the register block is built, the testbench forces it while reset is
-       asserted to run the trace at 8 or 4 ways
+     - Way count read by the snoop filter (0: 16, 1: 8, 2: 4 ways), driven
+       from ``SF_WAY_CTRL.WAYS``. The testbench may also force it while
+       reset is asserted to run the trace at 8 or 4 ways.
    * - ``err_valid[6:0]``, ``err[6:0]``
      - Error events (``kh_err_evt_t``) raised by the units, each valid for
        one cycle: 0 links, 1 admission, 2 tracker, 3 snoop filter, 4 snoop
        unit, 5 memory requester, 6 line buffers. The kind, port and address
-       follow section 11.1. Until the register block is built these events
-       are the only record of an error.
+       follow section 11.1, and ``count`` is the number of errors the event
+       stands for.
 
 The SF RAM model of macro ``m`` in bank ``b`` is
 ``u_sf.g_bank[b].u_bank.g_macro[m].u_ram``. It provides two tasks:
@@ -2317,7 +2397,11 @@ what the design does instead.
      - SYSCOREQ is lowered only across a reset
    * - Way shutdown and macro power states (section 9.2)
      - 16 ways always on
-   * - Registers, error log, counters, interrupt (section 10)
-     - Reset configuration, APB outputs and ``o_irq`` low
+   * - Status of unbuilt units (section 10.4)
+     - ``OCCUPANCY``, ``WAY_BUSY``, the link states, ``DISCONNECTING``,
+       ``MACRO_PWR``, ``QSTATE`` and ``SF_DAMAGED`` read as 0.
+       ``SF_STATUS.WAYS`` reads the clamped ``SF_WAY_CTRL.WAYS``, and
+       ``SWEEP_BUSY`` is high only during the initialization sweep.
+       ``CNT_WAY_CHANGE`` and ``IRQ_STATUS.WAY_DONE`` stay 0.
    * - Q-Channel (section 9.4)
      - ``o_qacceptn`` high, ``o_qdeny`` and ``o_qactive`` low

@@ -64,6 +64,12 @@ The features below are built and tested at the top level.
   over memory data) and poison per 64 bits.
 - Clock-enable outputs per tracker entry, per line buffer and per pipeline.
 
+The APB register block is built and tested by its own unit testbench
+(`make test-regs`), which has no top-level test yet. It holds the
+configuration fields, live status, a first-error log with a saturating count
+per error kind in which no error is lost, event counters for requests,
+retries, snoops, SF macro enables and clock enables, and the interrupt.
+
 ## Measured results
 
 Each figure below was measured by the named test, which `make test` runs.
@@ -79,7 +85,8 @@ The targets are those of the requirements and apply to the full build.
 | Tracker, buffer and pipeline clock enables low after the last completion | within 32 cycles | met in every test | checked at the end of every test |
 
 The 4-way figure is taken with the way count held at 4 from reset through
-the configuration net, because the register block that sets it is not built.
+the configuration net, because way shutdown, which changes it under traffic,
+is not built.
 
 ## Running
 
@@ -90,8 +97,8 @@ make lint test elab mutants
 ```
 
 `make lint` runs Verilator (`-Wall`) and slang on both builds, `make test`
-runs the snoop-filter and tracker unit testbenches and every top-level
-module under `dv/tests`, `make elab` checks the elaborated design for
+runs the snoop-filter, tracker and register unit testbenches and every
+top-level module under `dv/tests`, `make elab` checks the elaborated design for
 latches, loops and undriven or multiply driven nets, and `make mutants`
 runs the deliberate test bugs of `dv/mutants/mutants.tsv` against their
 tests. `make test TESTS=test_flows` runs one module. `make model` runs the
@@ -128,8 +135,9 @@ that belong to them are driven to the inactive values given there.
 - Way shutdown and macro retention and off states. All 16 ways are on.
 - Clock-gate cells. The units drive their clock enables, which the testbench
   checks, but no clock is gated yet.
-- The APB register block, error syndrome log, event counters and interrupt.
-  The APB outputs and `o_irq` are held low.
+- Status fields of the unbuilt units. SF occupancy, way change, link
+  states, disconnects, macro power, the Q-Channel state and damaged sets
+  read as 0.
 - The Q-Channel. `o_qacceptn` is held high and `o_qdeny` and `o_qactive` low.
 - The mapping of the RAM wrappers onto ASAP7 macros, synthesis and layout
   scripts (`make synth`, `make pnr`), equivalence of a routed netlist, line
@@ -158,10 +166,8 @@ without failing.
 - A slow RN-I that withholds its DAT credits delays RN-F reads on the same
   SN-F port (up to 1,041 cycles while the credits were held, in
   `test_slow_consumer`). This is accepted by the design.
-- When two error events of one kind arrive at a unit's error port before the
-  first is reported, the second is not logged. The snoop unit logs a stray
-  snoop response with address 0, because it does not keep the line of a
-  context.
+- `SF_WAY_CTRL.WAYS` is applied to the snoop filter directly, without the
+  sweep of way shutdown, so it may be changed only while no line is cached.
 - kh_mem's request-hold assertion fired once in an early random run and has
   not been reproduced since.
 - The protocol models leave out speculative reads, far atomics, correctable
