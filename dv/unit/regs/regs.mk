@@ -1,5 +1,5 @@
 # =============================================================================
-# regs.mk  Register block unit testbench, both builds
+# regs.mk  Register block and error merging unit testbenches
 # =============================================================================
 
 ifndef SIM_SV
@@ -8,10 +8,12 @@ endif
 
 REGS_TB_F   := dv/unit/regs/regs.f
 REGS_TB_TOP := tb_regs
+ERR_TB_F    := dv/unit/regs/link_err.f
+ERR_TB_TOP  := tb_link_err
 REGS_SEEDS  ?= 1
 REGS_OUT    := $(or $(BUILD),build)/unit/regs
 
-REGS_RUNS := $(foreach s,$(REGS_SEEDS),full_$(s) reduced_$(s))
+REGS_RUNS := $(foreach s,$(REGS_SEEDS),full_$(s) reduced_$(s) link_err_$(s))
 
 .PHONY: test-regs
 
@@ -34,4 +36,12 @@ $(REGS_OUT)/reduced_%.ok: FORCE
 	$(call SIM_SV,$(REGS_TB_F),$(REGS_TB_TOP),$*) -DKH_CFG_REDUCED > $(REGS_OUT)/reduced_$*.log 2>&1 \
 	  || { tail -20 $(REGS_OUT)/reduced_$*.log; exit 1; }
 	@grep -Eq "^[0-9]+ passed, 0 failed" $(REGS_OUT)/reduced_$*.log || { tail -20 $(REGS_OUT)/reduced_$*.log; exit 1; }
+	@touch $@
+
+$(REGS_OUT)/link_err_%.ok: FORCE
+	@mkdir -p $(REGS_OUT)
+	@rm -f $@
+	$(call SIM_SV,$(ERR_TB_F),$(ERR_TB_TOP),$*) > $(REGS_OUT)/link_err_$*.log 2>&1 \
+	  || { tail -20 $(REGS_OUT)/link_err_$*.log; exit 1; }
+	@grep -Eq "^[0-9]+ passed, 0 failed" $(REGS_OUT)/link_err_$*.log || { tail -20 $(REGS_OUT)/link_err_$*.log; exit 1; }
 	@touch $@

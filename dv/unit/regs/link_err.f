@@ -1,0 +1,4 @@
+rtl/kh_pkg.sv
+rtl/kh_rr_arb.sv
+rtl/kh_link_err.sv
+dv/unit/regs/tb_link_err.sv

@@ -1,0 +1,142 @@
+// =============================================================================
+// tb_link_err.sv  Error merging of the link error collector
+// =============================================================================
+
+module tb_link_err;
+
+  import kh_pkg::*;
+
+  localparam int N = 40;
+  localparam int CYCLES = 400;
+
+  logic i_clk = 1'b0;
+  logic i_rst_n;
+
+  always #1 i_clk = ~i_clk;
+
+  logic        [N-1:0]         evt;
+  logic        [N-1:0]         src_id;
+  logic        [N-1:0][RN_W:0] port;
+  kh_addr_t    [N-1:0]         addr;
+  logic                        err_valid;
+  kh_err_evt_t                 err;
+  logic                        busy;
+
+  kh_link_err #(
+      .N(N)
+  ) u_dut (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_evt      (evt),
+      .i_src_id   (src_id),
+      .i_port     (port),
+      .i_addr     (addr),
+      .o_err_valid(err_valid),
+      .o_err      (err),
+      .o_busy     (busy)
+  );
+
+  // Errors raised and not yet reported, oldest first, per input and kind. A
+  // report of count c must carry the address of the oldest and covers the c
+  // oldest, whatever order the collector serves its inputs in.
+  kh_addr_t waiting[N][2][$];
+  int       raised;
+  int       reported;
+  int       fails;
+  int       checks;
+  int       seed;
+
+  always_comb begin
+    for (int i = 0; i < N; i++) port[i] = (RN_W + 1)'(i % 16);
+  end
+
+  // The low address byte names the input
+  always @(posedge i_clk) begin
+    if (i_rst_n && err_valid) begin
+      int input_index;
+      int kind;
+      input_index = int'(err.addr[7:0]);
+      kind        = (err.kind == EVT_ERR_SRC_ID) ? 1 : 0;
+      checks++;
+      if (input_index >= N || !(err.kind inside {EVT_ERR_SRC_ID, EVT_ERR_NO_CREDIT}) ||
+          err.count == '0 || int'(err.count) > waiting[input_index][kind].size()) begin
+        fails++;
+        $display("FAIL: report %p matches no held errors", err);
+      end else begin
+        if (err.port != port[input_index]) begin
+          fails++;
+          $display("FAIL: input %0d reported with port %0d", input_index, err.port);
+        end
+        if (err.addr != waiting[input_index][kind][0]) begin
+          fails++;
+          $display("FAIL: input %0d kind %0d report is not the oldest held error", input_index,
+                   kind);
+        end
+        repeat (int'(err.count)) void'(waiting[input_index][kind].pop_front());
+        reported += int'(err.count);
+      end
+    end
+  end
+
+  task automatic drive(input int cycles, input int percent);
+    for (int c = 0; c < cycles; c++) begin
+      @(negedge i_clk);
+      for (int i = 0; i < N; i++) begin
+        evt[i]    = ($urandom_range(99) < percent);
+        src_id[i] = 1'($urandom_range(1));
+        addr[i]   = {20'(c), 16'($urandom), 8'(i)};
+      end
+      @(posedge i_clk);
+      for (int i = 0; i < N; i++) begin
+        if (evt[i]) begin
+          waiting[i][src_id[i] ? 1 : 0].push_back(addr[i]);
+          raised++;
+        end
+      end
+    end
+    @(negedge i_clk);
+    evt = '0;
+  endtask
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    fails    = 0;
+    checks   = 0;
+    raised   = 0;
+    reported = 0;
+    evt     = '0;
+    src_id  = '0;
+    addr    = '0;
+    i_rst_n = 1'b0;
+    repeat (4) @(negedge i_clk);
+    i_rst_n = 1'b1;
+
+    // A flood on every input, then a sparse stream, then a drain
+    drive(CYCLES, 90);
+    drive(CYCLES, 5);
+    repeat (4 * N) @(negedge i_clk);
+
+    for (int i = 0; i < N; i++) begin
+      for (int k = 0; k < 2; k++) begin
+        checks++;
+        if (waiting[i][k].size() != 0) begin
+          fails++;
+          $display("FAIL: input %0d kind %0d has %0d errors never reported", i, k,
+                   waiting[i][k].size());
+        end
+      end
+    end
+    checks++;
+    if (raised != reported || raised < CYCLES * N / 2) begin
+      fails++;
+      $display("FAIL: %0d errors raised, %0d reported", raised, reported);
+    end
+    $display("link error unit testbench: %0d checks, %0d failed", checks, fails);
+    if (fails == 0) $display("1 passed, 0 failed");
+    else $display("0 passed, 1 failed");
+    if (fails != 0) $error("link error unit testbench failed");
+    $finish;
+  end
+
+endmodule
