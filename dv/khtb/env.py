@@ -143,6 +143,7 @@ class KhBench:
         self.disconnect = set()
         self.inflight_writes = set()
         self.hooks = []
+        self.watchers = []
         self.reset_cycles_seen = 0
         self.req_sent_cycle = {}
         self.ctrl_now = {}
@@ -182,6 +183,19 @@ class KhBench:
     def note(self, where, flit):
         if self.trace:
             self.trace.write(f"{self.cycle} {where} {flit}\n")
+        for watcher in self.watchers:
+            watcher(self.cycle, where, flit)
+
+    def probe(self, path):
+        """Handle of a net inside kh_hnf by its dotted path, or None when it is absent."""
+        handle = self.dut.u_dut
+        try:
+            for name in path.split("."):
+                handle = getattr(handle, name)
+            handle.value
+        except (AttributeError, ValueError, TypeError):
+            return None
+        return handle
 
     # -------------------------------------------------------------------------
     # Signals

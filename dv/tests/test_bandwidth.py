@@ -5,6 +5,7 @@
 import pyuvm
 
 from khtb.env import KhTest
+from khtb.timeline import ReadTimeline
 from khtb.workload import StreamReads
 
 TARGET = 0.85
@@ -30,15 +31,22 @@ class ReadBandwidth(KhTest):
         await bench.wait_for(lambda: all(len(r.cache) >= CACHE_LINES for r in bench.rnf), 40000,
                              "every cache to fill")
         await bench.cycles(SETTLE)
+        timeline = ReadTimeline(bench)
         start = sum(link.tx["dat"].sent for link in bench.sn_links)
         first = bench.cycle
         await bench.cycles(WINDOW)
         beats = sum(link.tx["dat"].sent for link in bench.sn_links) - start
         cycles = bench.cycle - first
+        timeline.start(first, bench.cycle)
         for rnf in bench.rnf:
             rnf.workload.remaining = 0
         bandwidth = beats / (2 * cycles)
         print(f"read_bandwidth_fraction={bandwidth:.3f}")
         bench.log.info(f"read_bandwidth_fraction={bandwidth:.3f} beats={beats} cycles={cycles}")
         await bench.drain(20000)
+        timeline.stop()
+        self.breakdown = timeline.figures()
+        for line in timeline.report(self.breakdown):
+            print(line)
+            bench.log.info(line)
         assert bandwidth >= TARGET, f"read bandwidth {bandwidth:.3f} of the SN-F ports, target {TARGET}"
