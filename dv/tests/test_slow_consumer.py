@@ -113,3 +113,65 @@ class SlowRniDatCredits(KhTest):
         print(summary)
         bench.log.info(summary)
         bench.set_backpressure(ports=[rni.port])
+
+
+ISOLATION_FACTOR = 2
+ISOLATED_READS = 8
+
+
+async def wait_done(bench, txn, limit):
+    for _ in range(limit):
+        if txn.done:
+            return True
+        await bench.cycles(1)
+    return txn.done
+
+
+@pyuvm.test()
+class SlowRniReadIsolation(KhTest):
+    """RN-F reads on the SN-F port of an RN-I that holds its DAT credits keep their unloaded latency."""
+
+    async def body(self, bench):
+        rni = bench.rni[2]
+        dat = bench.rn_links[rni.port].rx["dat"]
+
+        unloaded = []
+        for number, line in enumerate(lines_on(0, LINE_BASE + 0x400, 4)):
+            txn = await bench.op(number, Req.READ_SHARED, line)
+            unloaded.append(latency(txn))
+        limit = ISOLATION_FACTOR * max(unloaded)
+
+        dat.hold = True
+        held = [Txn(Req.READ_NO_SNP, line << 6) for line in lines_on(0, NS_BASE + 0x200, RNI_READS)]
+        rni.max_outstanding = RNI_READS
+        for txn in held:
+            rni.submit(txn)
+        await bench.wait_for(lambda: dat.granted == 0 and any(t.sent_cycle for t in held[-4:]), 500,
+                             "the RN-I to spend its DAT credits")
+        await bench.cycles(40)
+        blocked = sum(1 for t in held if not t.done)
+        assert blocked > 0, "every RN-I read finished with the DAT credits held"
+
+        # One read at a time, so each one meets only the held RN-I
+        loaded = []
+        for number, line in enumerate(lines_on(0, LINE_BASE + 0x500, ISOLATED_READS)):
+            txn = Txn(Req.READ_SHARED, line << 6)
+            bench.rnf[number % 8].submit(txn)
+            if not await wait_done(bench, txn, 4 * limit):
+                loaded.append(None)
+                break
+            loaded.append(latency(txn))
+        dat.hold = False
+        await bench.wait_for(lambda: all(t.done for t in held), 2000, "the RN-I reads after the release")
+        await bench.drain(4000)
+
+        seen = [value for value in loaded if value is not None]
+        summary = (f"slow_isolation_unloaded_max={max(unloaded)} "
+                   f"slow_isolation_loaded_max={max(seen) if seen else 'none'} "
+                   f"slow_isolation_reads_done={len(seen)}/{ISOLATED_READS}")
+        print(summary)
+        bench.log.info(summary)
+        assert None not in loaded, \
+            f"an RN-F read on SN-F 0 did not finish in {4 * limit} cycles while the RN-I held its credits"
+        assert max(seen) <= limit, \
+            f"RN-F reads on SN-F 0 took up to {max(seen)} cycles beside the held RN-I, limit {limit}"
