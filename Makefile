@@ -14,7 +14,10 @@ TESTS      ?= $(sort $(basename $(notdir $(wildcard dv/tests/test_*.py))))
 # Modules run from a random initial state instead of the simulator's default
 RANDOM_INIT_TESTS := test_random_init
 # Modules run on the reduced build
-REDUCED_TESTS     := test_reduced
+REDUCED_TESTS     := test_reduced test_regs_reduced
+# Modules whose way count comes from SF_WAY_CTRL instead of the testbench
+REGISTER_TESTS    := test_regs test_regs_reduced test_errlog test_counters test_power_ways \
+                     test_power_disconnect test_power_qchannel
 LINT_FLAGS := --lint-only -Wall --top-module $(TOP)
 
 .PHONY: all lint lint-quick test test-top test-units elab mutants model tool-versions clean
@@ -55,7 +58,8 @@ test-units: test-sf test-pocq
 $(BUILD)/test/%/results.xml: FORCE
 	-$(SIM_COCOTB) $(TB_F) $(TB_TOP) $* $(BUILD)/test/$* $(SEED) \
 	  $(if $(filter $*,$(RANDOM_INIT_TESTS)),$(call SIM_RANDOM_INIT,$(SEED))) \
-	  $(if $(filter $*,$(REDUCED_TESTS)),$(call SIM_DEFINE,KH_CFG_REDUCED))
+	  $(if $(filter $*,$(REDUCED_TESTS)),$(call SIM_DEFINE,KH_CFG_REDUCED)) \
+	  $(if $(filter $*,$(REGISTER_TESTS)),$(call SIM_DEFINE,KH_TB_WAYS_FROM_REGISTER))
 
 FORCE:
 

@@ -5,6 +5,7 @@
 import logging
 import os
 import random
+from collections import Counter
 
 import cocotb
 from cocotb.clock import Clock
@@ -146,6 +147,11 @@ class KhBench:
         self.reset_cycles_seen = 0
         self.req_sent_cycle = {}
         self.ctrl_now = {}
+        self.reset_release_cycle = 0
+        self.events = Counter()
+        self.count_cg = False
+        self.count_cycles = False
+        self.cg_counts = [0, 0, 0]
 
         self.oracle = DataOracle(self.errors)
         self.errlog = ErrorLog(self.errors)
@@ -205,6 +211,7 @@ class KhBench:
         self.enables = dut.tb_enables_any
         self.err_bus = dut.o_tb_err
         self.sf_macro_en = dut.tb_sf_macro_en
+        self.cg_count_nets = (dut.tb_cg_trk, dut.tb_cg_buf, dut.tb_cg_pipe)
 
     def _drive_idle(self):
         dut = self.dut
@@ -229,22 +236,28 @@ class KhBench:
     # Start, reset and the cycle loop
     # -------------------------------------------------------------------------
 
-    async def start(self, reset_cycles=5):
+    async def start(self, reset_cycles=5, on_release=None):
         self.dut.i_rst_n.value = 0
         self._drive_idle()
         cocotb.start_soon(Clock(self.dut.i_clk, CLOCK_NS, unit="ns").start())
         self.running = True
         cocotb.start_soon(self._loop())
-        await self.reset(reset_cycles)
+        await self.reset(reset_cycles, on_release)
 
-    async def reset(self, cycles=5):
-        """Hold reset; every partner sees the link abort."""
+    async def reset(self, cycles=5, on_release=None):
+        """Hold reset; every partner sees the link abort.
+
+        on_release runs on the edge that releases reset, so whatever it drives
+        is sampled in the first cycle out of reset."""
         self.dut.i_rst_n.value = 0
         self.in_reset = True
         self._abort_all()
         for _ in range(cycles):
             await FallingEdge(self.dut.i_clk)
         self.dut.i_rst_n.value = 1
+        self.reset_release_cycle = self.cycle + 1
+        if on_release is not None:
+            on_release()
         await FallingEdge(self.dut.i_clk)
         self.in_reset = False
 
@@ -326,6 +339,11 @@ class KhBench:
         if self.count_sf:
             macro, _ = read_int(self.sf_macro_en)
             self.sf_macro_count += bin(macro).count("1")
+        if self.count_cg:
+            for index, handle in enumerate(self.cg_count_nets):
+                self.cg_counts[index] += read_int(handle)[0]
+        if self.count_cycles:
+            self.events["cycles"] += 1
 
         # Home node to partners: flits
         for n in range(NUM_RN):
@@ -339,6 +357,8 @@ class KhBench:
                                        flit.opcode == 0)
                 if flit.opcode in (Rsp.COMP, Rsp.COMP_DBID_RESP, Rsp.RETRY_ACK):
                     self.last_completion = cycle
+                if flit.opcode == Rsp.RETRY_ACK:
+                    self.events["retry"] += 1
                 node.on_rsp(flit, cycle)
                 moved = True
             if (ctrl["o_rn_txdat_flitv"] >> n) & 1:
@@ -355,6 +375,8 @@ class KhBench:
                 self.note(f"HN>RN{n}", flit)
                 link.rx["snp"].flit_in(self._rx_state(link, ctrl["o_rn_txlinkactivereq"], n),
                                        flit.opcode == 0)
+                if flit.opcode:
+                    self.events["snp"] += 1
                 node.on_snp(flit, cycle)
                 moved = True
         for k in range(NUM_SNF):
@@ -436,6 +458,8 @@ class KhBench:
                     self.note(f"SN{k}>HN", flit)
                     if key == "rsp" and flit.opcode in (Rsp.COMP, Rsp.COMP_DBID_RESP):
                         self.last_completion = cycle
+                    if flit.opcode and flit.resp_err not in (Err.OK, Err.EXOK):
+                        self.errlog.sn_error(cycle)
             for key, credit in (("rsp", "o_sn_rxrsp_lcrdv"), ("dat", "o_sn_rxdat_lcrdv")):
                 if (ctrl[credit] >> k) & 1:
                     link.tx[key].credit_in(link.tx_state)
@@ -477,6 +501,7 @@ class KhBench:
             self.last_completion = cycle
         elif key == "req" and flit.opcode:
             self.req_sent_cycle[port] = cycle
+            self.events["req"] += 1
 
     # -------------------------------------------------------------------------
     # Scoreboard hooks called by the partner models
@@ -490,6 +515,8 @@ class KhBench:
 
     def txn_finished(self, node, txn):
         self.inflight_writes.discard(txn.line)
+        if txn.bad:
+            self.events["bad"] += 1
 
     def txn_aborted(self, node, txn):
         pass

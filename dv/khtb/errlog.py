@@ -4,6 +4,8 @@
 
 from .flits import NODE_HN, NODE_SN_BASE, ErrEvent, ErrKind
 
+IRQ_SF_CORR, IRQ_SF_UNCORR, IRQ_PROTOCOL, IRQ_SN_RESP_ERR, IRQ_WAY_DONE = (1 << n for n in range(5))
+ERR_KINDS = 10
 UNITS = ("links", "admission", "tracker", "snoop filter", "snoop unit",
          "memory requester", "line buffers")
 
@@ -46,6 +48,11 @@ class ErrorLog:
         self.errors = errors
         self.expected = []
         self.events = []
+        self.capture_from = 0
+        self.count_from = [0] * ERR_KINDS
+        self.irq_from = [0] * 5
+        self.sn_errors = []
+        self.way_done = []
 
     def expect(self, kind, port, addr=0, count=1, what=""):
         """addr is one address or a collection; count is n or (low, high)."""
@@ -97,3 +104,90 @@ class ErrorLog:
     def check(self):
         for entry in self.missing():
             self.errors.error(f"error event not seen: {entry}, {len(entry.seen)} seen")
+
+    # -------------------------------------------------------------------------
+    # Error log, counts and interrupt causes as the registers must hold them
+    # -------------------------------------------------------------------------
+
+    def sn_error(self, cycle):
+        """An SN-F response or data flit carried resp_err not OK."""
+        self.sn_errors.append(cycle)
+
+    def way_change_done(self, cycle):
+        self.way_done.append(cycle)
+
+    def first_events(self):
+        """Events of the first cycle since the capture was cleared; any one may be captured."""
+        since = [(cycle, event) for cycle, _, event in self.events if cycle >= self.capture_from]
+        if not since:
+            return []
+        first = since[0][0]
+        return [event for cycle, event in since if cycle == first]
+
+    def kind_count(self, kind):
+        return sum(1 for cycle, _, event in self.events
+                   if event.kind == kind and cycle >= self.count_from[kind])
+
+    def irq_causes(self):
+        """Bits every event so far must have set, and bits it may have set."""
+        need = 0
+        allowed = 0
+        for cycle, _, event in self.events:
+            bit = {0: 0, 1: 1, 9: 3}.get(int(event.kind), 2)
+            if cycle < self.irq_from[bit]:
+                continue
+            if int(event.kind) == 9 and event.port == NODE_HN:
+                # A back-invalidation's snoop error is not an SN-F response
+                allowed |= 1 << bit
+            else:
+                need |= 1 << bit
+        if any(cycle >= self.irq_from[3] for cycle in self.sn_errors):
+            need |= IRQ_SN_RESP_ERR
+        if any(cycle >= self.irq_from[4] for cycle in self.way_done):
+            need |= IRQ_WAY_DONE
+        return need, need | allowed
+
+    def capture_cleared(self, cycle):
+        self.capture_from = cycle + 1
+
+    def count_cleared(self, kind, cycle):
+        self.count_from[kind] = cycle + 1
+
+    def irq_cleared(self, mask, cycle):
+        for bit in range(5):
+            if (mask >> bit) & 1:
+                self.irq_from[bit] = cycle + 1
+
+    async def compare_registers(self, apb, regs, what=""):
+        """Read the log, the counts and IRQ_STATUS and compare them with the events seen."""
+        tag = f" ({what})" if what else ""
+        first = await apb.read_ok(regs.offset("ERR_FIRST"))
+        addr_lo = await apb.read_ok(regs.offset("ERR_ADDR_LO"))
+        addr_hi = await apb.read_ok(regs.offset("ERR_ADDR_HI"))
+        candidates = self.first_events()
+        valid = bool(first & regs.h["KH_ERR_VALID"])
+        if not candidates:
+            if valid:
+                self.errors.error(f"ERR_FIRST {first:#010x} holds a capture, but no error was raised{tag}")
+        elif not valid:
+            self.errors.error(f"ERR_FIRST {first:#010x} not valid after {candidates[0]!r}{tag}")
+        else:
+            kind = regs.field(first, "KH_ERR_KIND")
+            port = regs.field(first, "KH_ERR_PORT")
+            addr = addr_lo | (addr_hi << 32)
+            if not any((int(e.kind), e.port, e.addr) == (kind, port, addr) for e in candidates):
+                wanted = ", ".join(f"kind {int(e.kind)} port {e.port} addr {e.addr:#x}" for e in candidates)
+                self.errors.error(f"ERR_FIRST kind {kind} port {port} addr {addr:#x}, "
+                                  f"expected {wanted}{tag}")
+        for kind in range(ERR_KINDS):
+            count = await apb.read_ok(regs.offset(f"ERR_COUNT[{kind}]"))
+            expected = self.kind_count(kind)
+            if count != expected:
+                self.errors.error(f"ERR_COUNT[{kind}] ({ErrKind(kind).name}) reads {count}, "
+                                  f"{expected} events raised{tag}")
+        status = await apb.read_ok(regs.offset("IRQ_STATUS"))
+        need, allowed = self.irq_causes()
+        if status & need != need or status & ~allowed:
+            self.errors.error(f"IRQ_STATUS {status:#x}, expected {need:#x}"
+                              f"{f' (may also hold {allowed & ~need:#x})' if allowed != need else ''}{tag}")
+        return first, status

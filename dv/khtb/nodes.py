@@ -465,6 +465,7 @@ class RnfModel(Requester):
         self.cache_lost_at_reset = 0
         self.sysco_drops = 0
         self.snoop_plan = {}
+        self.snoop_delay = 0
 
     def reset_state(self):
         super().reset_state()
@@ -715,14 +716,14 @@ class RnfModel(Requester):
                                  data_id=beat, be=0xFFFFFFFF, resp_err=resp_err,
                                  data=beat_of(entry.data, beat),
                                  poison=(entry.poison >> (4 * beat)) & 0xF)
-                self.link.send("dat", answer.copy(**fields), cycle)
+                self.link.send("dat", answer.copy(**fields), cycle + self.snoop_delay)
             if resp_err == Err.DERR and pass_dirty:
                 # The passed line now exists only as the data sent, poisoned by its DERR
                 self.env.oracle.store(line, entry.data, 0xFF, cycle)
         else:
             answer = RspFlit(src_id=self.node, tgt_id=NODE_HN, txn_id=flit.txn_id,
                              opcode=Rsp.SNP_RESP, state=after, resp_err=resp_err)
-            self.link.send("rsp", answer.copy(**fields), cycle)
+            self.link.send("rsp", answer.copy(**fields), cycle + self.snoop_delay)
         if before == UD and not with_data:
             self.env.dirty_discarded(line, cycle)
         if after != before:

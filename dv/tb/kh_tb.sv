@@ -241,6 +241,17 @@ module kh_tb
   assign tb_enables_any = |u_dut.cg_en_trk | |u_dut.cg_en_buf | |u_dut.cg_en_pipe;
   assign tb_sf_macro_en = u_dut.sf_macro_ce;
 
+  // Enables high per cycle, the increments of the CNT_CG counters
+  logic [7:0] tb_cg_trk;
+  logic [7:0] tb_cg_buf;
+  logic [7:0] tb_cg_pipe;
+  logic [1:0] tb_cfg_sf_ways;
+
+  assign tb_cg_trk      = 8'($countones(u_dut.cg_en_trk));
+  assign tb_cg_buf      = 8'($countones(u_dut.cg_en_buf));
+  assign tb_cg_pipe     = 8'($countones(u_dut.cg_en_pipe));
+  assign tb_cfg_sf_ways = u_dut.cfg.sf_ways;
+
   // Taken net by net, so the bus reads the same whether err is packed or not
   localparam int ERR_W = $bits(kh_err_evt_t);
 
@@ -255,7 +266,10 @@ module kh_tb
 
   // Stands in for the way-count register until the register block is built.
   // A test changes it only while reset is asserted, so no entry is lost.
+  // Modules that set the way count through SF_WAY_CTRL are built without it.
+`ifndef KH_TB_WAYS_FROM_REGISTER
   initial force u_dut.cfg.sf_ways = i_tb_sf_ways;
+`endif
 
   // ---------------------------------------------------------------------------
   // SF RAM error injection

@@ -1,0 +1,240 @@
+# =============================================================================
+# test_regs.py  Register reset values, access types and status fields
+# =============================================================================
+
+import pyuvm
+
+from khtb.flits import CState, Req
+from khtb.link import RUN, STOP
+from khtb.nodes import Txn
+from khtb.regcases import ResetValuesCase, check, compare_status, idle
+from khtb.regtest import RegisterTest, irq_level
+from khtb.workload import StreamReads
+
+UNMAPPED = (0x014, 0x03C, 0x080, 0x0FC, 0x120, 0x1FC, 0x20C, 0x23C, 0x268, 0x2FC, 0x328, 0x3FC,
+            0x408, 0x800, 0xFFC)
+MISALIGNED = (0x001, 0x002, 0x003, 0x005, 0x10A, 0x201, 0x403)
+LINE = 0x7_2000
+
+
+# -----------------------------------------------------------------------------
+# Reset values
+# -----------------------------------------------------------------------------
+
+@pyuvm.test()
+class ResetValues(ResetValuesCase):
+    """ID read in the first cycle out of reset, every register's reset value, status during the sweep."""
+
+
+# -----------------------------------------------------------------------------
+# Access types
+# -----------------------------------------------------------------------------
+
+def safe_ones(reg, regs):
+    """All ones, except SF_WAY_CTRL.AUTO, so the write starts no way change."""
+    if reg.name == "SF_WAY_CTRL":
+        return 0xFFFFFFFF & ~regs.h["KH_SF_WAY_AUTO"]
+    return 0xFFFFFFFF
+
+
+@pyuvm.test()
+class AccessTypes(RegisterTest):
+    """RW with byte strobes, RO writes ignored, W1C and WC at zero, reserved bits zero."""
+
+    async def body(self, bench):
+        regs = bench.regs
+        apb = bench.apb
+        await idle(bench)
+        for reg in regs.registers:
+            if reg.access != "RW":
+                continue
+            ones = safe_ones(reg, regs)
+            await apb.write_ok(reg.offset, ones)
+            value = await apb.read_ok(reg.offset)
+            check(bench, value == ones & reg.writable,
+                  f"{reg.name}: wrote {ones:#010x}, read {value:#010x}, expected {ones & reg.writable:#010x}")
+            await apb.write_ok(reg.offset, 0)
+            value = await apb.read_ok(reg.offset)
+            check(bench, value == 0, f"{reg.name}: wrote 0, read {value:#010x}")
+
+            # One byte lane at a time over a known value
+            current = 0
+            for lane in range(4):
+                pattern = (0x5AA5C33C ^ (0x0F << (8 * lane))) & ones
+                await apb.write_ok(reg.offset, pattern, strb=1 << lane)
+                lane_mask = 0xFF << (8 * lane)
+                current = (current & ~lane_mask) | (pattern & lane_mask)
+                value = await apb.read_ok(reg.offset)
+                want = current & reg.writable
+                check(bench, value == want, f"{reg.name}: PSTRB {1 << lane:#x} write of {pattern:#010x} "
+                      f"read {value:#010x}, expected {want:#010x}")
+            await apb.write_ok(reg.offset, 0xFFFFFFFF & ones, strb=0)
+            value = await apb.read_ok(reg.offset)
+            check(bench, value == current & reg.writable, f"{reg.name}: a write with PSTRB 0 changed it to {value:#010x}")
+            await apb.write_ok(reg.offset, reg.reset)
+            value = await apb.read_ok(reg.offset)
+            check(bench, value == reg.reset & reg.writable,
+                  f"{reg.name}: reset value {reg.reset:#010x} written back, read {value:#010x}")
+
+        # Read-only, W1C and WC registers hold their value when written
+        for reg in regs.registers:
+            if reg.access == "RW":
+                continue
+            before = await apb.read_ok(reg.offset)
+            await apb.write_ok(reg.offset, ~before & 0xFFFFFFFF)
+            after = await apb.read_ok(reg.offset)
+            if reg.name == "CNT_CYCLES":
+                check(bench, after > before, f"CNT_CYCLES went from {before} to {after} across a write")
+            elif reg.access == "RO":
+                check(bench, after == before, f"{reg.name} (RO) changed from {before:#010x} to {after:#010x} "
+                      "when written")
+            else:
+                check(bench, after == 0, f"{reg.name} ({reg.access}) reads {after:#010x} after a write to zero state")
+        check(bench, irq_level(bench) == 0, "o_irq high with no cause set")
+
+
+# -----------------------------------------------------------------------------
+# Unmapped and misaligned addresses
+# -----------------------------------------------------------------------------
+
+@pyuvm.test()
+class UnmappedAddresses(RegisterTest):
+    """PSLVERR with zero read data, nothing written, and PPROT ignored."""
+
+    async def body(self, bench):
+        regs = bench.regs
+        apb = bench.apb
+        await idle(bench)
+        for addr in UNMAPPED + MISALIGNED:
+            assert addr not in regs.by_offset
+            result = await apb.read(addr)
+            check(bench, result.slverr == 1 and result.data == 0,
+                  f"read of {addr:#05x}: slverr {result.slverr} data {result.data:#010x}, expected 1 and 0")
+            result = await apb.write(addr, 0xFFFFFFFF)
+            check(bench, result.slverr == 1, f"write of {addr:#05x} completed without PSLVERR")
+        for reg in regs.registers:
+            if reg.access != "RW":
+                continue
+            value = await apb.read_ok(reg.offset)
+            check(bench, value == reg.reset, f"{reg.name} is {value:#010x} after writes to unmapped addresses")
+        for prot in range(8):
+            result = await apb.transfer(regs.offset("ID"), False, prot=prot)
+            check(bench, result.data == regs["ID"].reset and not result.slverr,
+                  f"ID read with PPROT {prot} gave {result.data:#010x} slverr {result.slverr}")
+
+
+# -----------------------------------------------------------------------------
+# Status fields against the testbench
+# -----------------------------------------------------------------------------
+
+@pyuvm.test()
+class StatusFields(RegisterTest):
+    """Link states, SYSCOACK, occupancy of the tracker and the SF, pending snoops."""
+
+    async def body(self, bench):
+        regs = bench.regs
+        h = regs.h
+        apb = bench.apb
+        await idle(bench)
+        await compare_status(bench, "idle")
+
+        # A stopped receive link of RN-I 9
+        link = bench.rn_links[9]
+        link.want_active = False
+        await bench.wait_for(lambda: link.tx_state == STOP, 100, "RN 9 link to stop")
+        await bench.cycles(4)
+        await compare_status(bench, "RN 9 transmit link stopped")
+        link.want_active = True
+        await bench.wait_for(lambda: link.tx_state == RUN, 100, "RN 9 link to restart")
+
+        # Tracker entries held by slow reads
+        for sn in bench.sn:
+            sn.latency = 400
+        reads = [Txn(Req.READ_NO_SNP, (0x20_0000 + 3 * n) << 6) for n in range(6)]
+        for n, txn in enumerate(reads):
+            bench.rn[8 + n % 4].submit(txn)
+        await bench.wait_for(lambda: all(t.sent_cycle is not None for t in reads), 200, "the reads to be sent")
+        await bench.cycles(40)
+        occupancy = await apb.read_ok(regs.offset("OCC_STATUS"))
+        used = regs.field(occupancy, "KH_OCC_TRK_USED")
+        check(bench, used == len(reads), f"OCC_STATUS.TRK_USED {used} with {len(reads)} reads waiting for memory")
+        check(bench, regs.field(occupancy, "KH_OCC_VB_USED") == 0,
+              f"OCC_STATUS.VB_USED {regs.field(occupancy, 'KH_OCC_VB_USED')} with no victim")
+        await bench.drain()
+        for sn in bench.sn:
+            sn.latency = 10
+
+        # SF occupancy follows the lines cached
+        lines = [LINE + 7 * n for n in range(20)]
+        for n, line in enumerate(lines):
+            await bench.op(n % 4, Req.READ_SHARED, line)
+        await idle(bench)
+        await compare_status(bench, "20 lines cached")
+
+        # A snoop answered late is pending
+        line = LINE + 0x400
+        await bench.make_state(2, line, CState.UC)
+        bench.rnf[2].snoop_delay = 200
+        txn = Txn(Req.READ_SHARED, line << 6)
+        bench.rnf[3].submit(txn)
+        await bench.wait_for(lambda: bench.snoops_to(2, line), 200, "the snoop to RN-F 2")
+        await bench.cycles(10)
+        coh = await apb.read_ok(regs.offset("COH_STATUS"))
+        pending = (coh >> h["KH_COH_SNP_PENDING_SHIFT"]) & h["KH_COH_RNF_MASK"]
+        check(bench, pending == 1 << 2, f"COH_STATUS.SNP_PENDING {pending:#04x} with a snoop to RN-F 2 unanswered")
+        bench.rnf[2].snoop_delay = 0
+        await bench.wait_for(lambda: txn.done, 1000, "the ReadShared")
+        await idle(bench)
+        await compare_status(bench, "snoop answered")
+
+
+# -----------------------------------------------------------------------------
+# Configuration fields that drive the design
+# -----------------------------------------------------------------------------
+
+@pyuvm.test()
+class QosControl(RegisterTest):
+    """QOS_HIGH_MIN moves requests to the high class; HIGH_RESERVE caps the low class."""
+
+    async def body(self, bench):
+        regs = bench.regs
+        h = regs.h
+        apb = bench.apb
+        for sn in bench.sn:
+            sn.latency = 150
+        outstanding = max(16, bench.num_trk // 4 + 2)
+
+        # qos 5 is high once QOS_HIGH_MIN is 4: every RetryAck must say class 1
+        value = (4 << h["KH_QOS_HIGH_MIN_SHIFT"]) | (4 << h["KH_QOS_HIGH_RESERVE_SHIFT"]) \
+            | (4 << h["KH_QOS_LOW_PERIOD_SHIFT"])
+        await apb.write_ok(regs.offset("QOS_CTRL"), value)
+        bench.qos_high_min = 4
+        for port, rnf in enumerate(bench.rnf):
+            rnf.max_outstanding = outstanding
+            rnf.qos = 5
+            rnf.workload = StreamReads(0x10_0000 + port, 8, 80, capacity=64, qos=5)
+        await bench.drain(60000)
+        retries = sum(rnf.retry_count for rnf in bench.rnf)
+        check(bench, retries > 0, "the tracker never filled, so the class of a RetryAck was not seen")
+
+        # The low class is held to NUM_TRK - HIGH_RESERVE entries
+        cap = 10
+        reserve = bench.num_trk - cap
+        value = (8 << h["KH_QOS_HIGH_MIN_SHIFT"]) | (reserve << h["KH_QOS_HIGH_RESERVE_SHIFT"]) \
+            | (4 << h["KH_QOS_LOW_PERIOD_SHIFT"])
+        await apb.write_ok(regs.offset("QOS_CTRL"), value)
+        bench.qos_high_min = 8
+        for port, rnf in enumerate(bench.rnf):
+            rnf.qos = 0
+            rnf.workload = StreamReads(0x18_0000 + port, 8, 60, capacity=64, qos=0)
+        peak = 0
+        while any(rnf.workload.remaining > 0 or rnf.outstanding for rnf in bench.rnf):
+            occupancy = await apb.read_ok(regs.offset("OCC_STATUS"))
+            peak = max(peak, regs.field(occupancy, "KH_OCC_TRK_USED"))
+            await bench.cycles(8)
+            bench.errors.check()
+        check(bench, peak == cap, f"low-class load held {peak} tracker entries at most, "
+              f"HIGH_RESERVE {reserve} allows {cap}")
+        await apb.write_ok(regs.offset("QOS_CTRL"), regs["QOS_CTRL"].reset)
+        for rnf in bench.rnf:
+            rnf.workload = None
