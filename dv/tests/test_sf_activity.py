@@ -4,7 +4,9 @@
 
 import pyuvm
 
+from khtb.counting import CounterWindow, wait_idle_enables
 from khtb.env import KhTest
+from khtb.regtest import RegisterTest
 from khtb.trace import MixedTrace
 
 ENABLES_16_WAYS = 4.5
@@ -50,3 +52,25 @@ class SfActivity16Ways(SfActivity):
 class SfActivity4Ways(SfActivity):
     ways = 4
     limit = ENABLES_4_WAYS
+
+
+@pyuvm.test()
+class SfActivityCounters(RegisterTest):
+    """CNT_SF_CE and CNT_REQ over a short stretch of the trace match the testbench's counts."""
+
+    async def body(self, bench):
+        for sn in bench.sn:
+            sn.strict_slot_reuse = False
+        await wait_idle_enables(bench)
+        window = CounterWindow(bench)
+        await window.start()
+        trace = MixedTrace(bench, bench.sf_sets * 16 // 4)
+        bench.hooks.append(trace)
+        await bench.wait_for(lambda: trace.created >= 3000, 40000, "the trace")
+        bench.hooks.remove(trace)
+        await bench.drain(40000)
+        await wait_idle_enables(bench)
+        await window.stop()
+        values = await window.compare("mixed trace", ("CNT_REQ", "CNT_SF_CE", "CNT_CYCLES"))
+        figure = values["CNT_SF_CE"] / max(values["CNT_REQ"], 1)
+        print(f"sf_enables_per_request_from_counters={figure:.2f}")
