@@ -65,11 +65,10 @@ module kh_link_dat_merge #(
   // ---------------------------------------------------------------------------
 
   for (genvar p = 0; p < PORTS; p++) begin : g_port
-    logic         [  SRC_W-1:0] gnt_idx;
     logic         [  CNT_W-1:0] count;
+    kh_dat_flit_t               port_in;
     logic         [ QUEUES-1:0] queue_empty;
     logic         [ QUEUES-1:0] queue_gnt;
-    logic         [QUEUE_W-1:0] queue_pick;
     logic         [ QUEUES-1:0] queue_pop;
     kh_dat_flit_t [ QUEUES-1:0] queue_head;
 
@@ -77,6 +76,8 @@ module kh_link_dat_merge #(
     assign port_push[p] = (port_req[p] != '0) && !port_full[p];
 
     if (SOURCES > 1) begin : g_arb
+      logic [SRC_W-1:0] gnt_idx;
+
       kh_rr_arb #(
           .N(SOURCES)
       ) u_arb (
@@ -87,9 +88,19 @@ module kh_link_dat_merge #(
           .o_gnt    (port_gnt[p]),
           .o_gnt_idx(gnt_idx)
       );
+
+      logic unused_idx;
+      assign unused_idx = ^gnt_idx;
     end else begin : g_one
       assign port_gnt[p] = port_req[p];
-      assign gnt_idx     = '0;
+    end
+
+    // One-hot select, so no index reaches past the sources
+    always_comb begin
+      port_in = '0;
+      for (int s = 0; s < SOURCES; s++) begin
+        if (port_gnt[p][s]) port_in = port_in | i_flit[s];
+      end
     end
 
     kh_fifo #(
@@ -99,7 +110,7 @@ module kh_link_dat_merge #(
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
         .i_push (port_push[p]),
-        .i_data (i_flit[gnt_idx]),
+        .i_data (port_in),
         .i_pop  (queue_pop[0]),
         .o_data (queue_head[0]),
         .o_empty(queue_empty[0]),
@@ -143,6 +154,8 @@ module kh_link_dat_merge #(
     // Output
     assign queue_valid[p] = ~queue_empty;
 
+    logic [QUEUE_W-1:0] queue_pick;
+
     kh_rr_arb #(
         .N(QUEUES)
     ) u_out_arb (
@@ -154,9 +167,18 @@ module kh_link_dat_merge #(
         .o_gnt_idx(queue_pick)
     );
 
+    logic unused_pick;
+    assign unused_pick = ^queue_pick;
+
+    always_comb begin
+      o_flit[p] = '0;
+      for (int q = 0; q < QUEUES; q++) begin
+        if (queue_gnt[q]) o_flit[p] = o_flit[p] | queue_head[q];
+      end
+    end
+
     assign queue_pop  = i_pop[p] ? queue_gnt : '0;
     assign o_valid[p] = (queue_valid[p] != '0);
-    assign o_flit[p]  = queue_head[queue_pick];
   end
 
   always_comb begin

@@ -284,10 +284,12 @@ module kh_mem_port
   logic              drain_valid_r;
   logic              drain_to_buf_r;
   logic [RN_W-1:0]   drain_rn_r;
-  logic [NUM_RN-1:0] rn_room;
+  logic [2**RN_W-1:0] rn_room;
 
-  // Beats already picked for a port count against its FIFO until pushed
+  // Beats already picked for a port count against its FIFO until pushed. Port
+  // numbers past the last RN have no room.
   always_comb begin
+    rn_room = '0;
     for (int n = 0; n < NUM_RN; n++) begin
       rn_room[n] = (32'(i_rn_dat_count[n])
                   + 32'(out_valid_r && !out_to_buf_r && (out_rn_r == RN_W'(n)))
