@@ -727,6 +727,11 @@ presence vector covers every copy, every request receives exactly one
 completion and frees its entry, and per line every observed value belongs to
 one serial order of writes and atomics.
 
+The snoop filter, the tracker, and the memory requester with the line
+buffers also have unit testbenches of their own. The last drives the SN-F
+side and the RN egress counts with models, and checks parked reads behind a
+stalled requester, far atomics and the atomic unit's buffer ports.
+
 Tests are directed and random on fixed seeds, with backpressure, errors and
 resets under traffic, and they measure the targets as the interface
 specification defines them. The same testbench runs in Verilator for line

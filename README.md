@@ -90,12 +90,12 @@ make lint test elab mutants
 ```
 
 `make lint` runs Verilator (`-Wall`) and slang on both builds, `make test`
-runs the snoop-filter and tracker unit testbenches and every top-level
-module under `dv/tests`, `make elab` checks the elaborated design for
-latches, loops and undriven or multiply driven nets, and `make mutants`
-runs the deliberate test bugs of `dv/mutants/mutants.tsv` against their
-tests. `make test TESTS=test_flows` runs one module. `make model` runs the
-two protocol models, outside CI.
+runs the snoop-filter, tracker and memory-requester unit testbenches and
+every top-level module under `dv/tests`, `make elab` checks the elaborated
+design for latches, loops and undriven or multiply driven nets, and
+`make mutants` runs the deliberate test bugs of `dv/mutants/mutants.tsv`
+against their tests. `make test TESTS=test_flows` runs one module.
+`make model` runs the two protocol models, outside CI.
 
 The tools needed are Verilator, slang, Yosys with eqy, the team's simulator
 and synthesis tools (see `tools/README.rst`), and the Python packages of
