@@ -314,7 +314,6 @@ module kh_mem_port
   slot_t               drain_slot;
   logic [  BEAT_W-1:0] drain_beat;
   logic                drain_last;
-  logic                prefer_drain_r;
   logic                out_free;
   logic                out_taken;
   logic                cut;
@@ -332,11 +331,28 @@ module kh_mem_port
     end
   end
 
-  // Parked beats and new beats take turns while both can go
+  // While a parked beat can go, the output is fed from the parking rows
+  // alone and new beats park behind it, so the backlog drains at full rate.
+  // Slots take turns, so a busy low slot cannot hold back a high one.
+  logic [SN_SLOTS-1:0] drain_gnt;
+
   assign drain_want = (slot_ready != '0);
   assign drain_free = !drain_valid_r || drain_load;
-  assign drain_pick = drain_want && drain_free && (!dat_in || prefer_drain_r);
-  assign drain_slot = lowest_index(slot_ready);
+  assign drain_pick = drain_want && drain_free;
+
+  kh_rr_arb #(
+      .N(SN_SLOTS)
+  ) u_drain_arb (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_req    (slot_ready),
+      .i_advance(drain_pick),
+      .o_gnt    (drain_gnt),
+      .o_gnt_idx(drain_slot)
+  );
+
+  logic unused_drain_gnt;
+  assign unused_drain_gnt = ^drain_gnt;
   assign drain_beat = parked_r[drain_slot][first_id_r[drain_slot]] ? first_id_r[drain_slot]
                                                                    : ~first_id_r[drain_slot];
   assign drain_last = (&got_r[drain_slot]) && !parked_r[drain_slot][~drain_beat];
@@ -346,7 +362,7 @@ module kh_mem_port
   assign drain_load = drain_valid_r && out_free;
 
   // A beat passes straight through only behind every parked beat of its slot
-  assign cut = dat_in && !(prefer_drain_r && drain_want) && out_free && !drain_valid_r
+  assign cut = dat_in && !drain_want && out_free && !drain_valid_r
             && !slot_parked[dat_slot] && (dat_to_buf || rn_room[rn_port_r[dat_slot]]);
   assign park = dat_in && !cut;
 
@@ -365,15 +381,11 @@ module kh_mem_port
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      drain_valid_r  <= 1'b0;
-      prefer_drain_r <= 1'b0;
-    end else begin
-      if (drain_pick) begin
-        drain_valid_r <= 1'b1;
-      end else if (drain_load) begin
-        drain_valid_r <= 1'b0;
-      end
-      prefer_drain_r <= drain_want && !prefer_drain_r;
+      drain_valid_r <= 1'b0;
+    end else if (drain_pick) begin
+      drain_valid_r <= 1'b1;
+    end else if (drain_load) begin
+      drain_valid_r <= 1'b0;
     end
   end
 
