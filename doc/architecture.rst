@@ -270,8 +270,10 @@ it is parked in a RAM of two rows per slot (64 rows of 260 bits, data and
 poison) and drained later, oldest beat of a slot first, in the order the
 SN-F returned them. The room of an RN port is the count of its DMT egress
 FIFO, reported by kh_link, plus the beats already picked for it, so a beat
-sent to the egress is always accepted. When parked beats can go and a new
-beat arrives in the same cycle, the two take turns, so neither starves. A
+sent to the egress is always accepted. While any parked beat can go, the
+output is fed from the parking RAM alone, one beat a cycle with the slots
+taken round-robin, and new beats park behind it, so a backlog drains at the
+full rate of the port. A
 requester that withholds its DAT credits therefore keeps only its own beats
 parked, and the SN-F port and the reads of every other requester go on at
 their unloaded pace. The cost is the parking RAM of each port and a second
