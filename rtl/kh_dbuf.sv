@@ -535,6 +535,8 @@ module kh_dbuf
   logic         [   NUM_RD-1:0] rd_gnt;
   logic         [     RD_W-1:0] rd_pick;
   logic                         rd_go;
+  logic                         rd_port_free;
+  logic         [   NUM_RD-1:0] rd_used;
   logic         [    ROW_W-1:0] rd_sel_row;
   kh_ctx_t                      rd_sel_ctx;
   kh_dat_flit_t                 rd_sel_hdr;
@@ -563,8 +565,7 @@ module kh_dbuf
       rd_room[d]   = (32'(out_count[d]) + 32'(rd_valid_r && (rd_dest_r == RD_W'(d))))
                    < OUT_DEPTH;
       rd_hazard[d] = in_valid_r && (in_ctx == rd_ctx[d]);
-      rd_req[d]    = !cmd_empty[d] && rd_room[d] && !rd_hazard[d] && !(in_valid_r && in_read)
-                  && !amo_rd_go;
+      rd_req[d]    = !cmd_empty[d] && rd_room[d] && !rd_hazard[d];
     end
   end
 
@@ -574,7 +575,7 @@ module kh_dbuf
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
       .i_req    (rd_req),
-      .i_advance(1'b1),
+      .i_advance(rd_port_free),
       .o_gnt    (rd_gnt),
       .o_gnt_idx(rd_pick)
   );
@@ -592,8 +593,13 @@ module kh_dbuf
     end
   end
 
-  assign rd_go   = |rd_gnt;
-  assign cmd_pop = rd_gnt & cmd_beat_r;
+  // The grant is made without the merge stage's read, which comes late in the
+  // cycle, and is dropped when that read or the atomic unit takes the port.
+  // The header path then starts at the command heads alone.
+  assign rd_port_free = !(in_valid_r && in_read) && !amo_rd_go;
+  assign rd_go        = (|rd_gnt) && rd_port_free;
+  assign rd_used      = rd_go ? rd_gnt : '0;
+  assign cmd_pop      = rd_used & cmd_beat_r;
 
   // The merge stage has the read port first, then the atomic unit
   assign ram_re = (in_valid_r && in_read) || amo_rd_go || rd_go;
@@ -642,12 +648,12 @@ module kh_dbuf
       cmd_beat_r <= '0;
     end else begin
       rd_valid_r <= rd_go;
-      cmd_beat_r <= cmd_beat_r ^ rd_gnt;
+      cmd_beat_r <= cmd_beat_r ^ rd_used;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (rd_go) begin
+    if (|rd_gnt) begin
       rd_dest_r   <= rd_pick;
       rd_bypass_r <= ram_we && (wr_row_r == rd_sel_row);
       rd_ctx_r    <= rd_sel_ctx;
