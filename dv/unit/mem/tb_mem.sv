@@ -226,6 +226,7 @@ module tb_mem;
   kh_dat_flit_t      egress_q [NUM_SNF][NUM_RN][$];
   beat_log_t         rn_log   [NUM_RN][$];
   bit   [NUM_RN-1:0] drain_on;
+  bit   [NUM_RN-1:0] drain_slow;
   int                egress_turn [NUM_RN];
   int                egress_overflow;
 
@@ -234,7 +235,7 @@ module tb_mem;
       for (int p = 0; p < NUM_SNF; p++) for (int n = 0; n < NUM_RN; n++) egress_q[p][n].delete();
     end else begin
       for (int n = 0; n < NUM_RN; n++) begin
-        if (drain_on[n]) begin
+        if (drain_on[n] && !(drain_slow[n] && (cycle % 3 != 0))) begin
           for (int k = 0; k < NUM_SNF; k++) begin
             int p;
             p = (egress_turn[n] + k) % NUM_SNF;
@@ -473,6 +474,7 @@ module tb_mem;
     amo_wr       = '0;
     amo_wr_data  = '0;
     drain_on     = '1;
+    drain_slow   = '0;
     swap_beats.delete();
     beat_err.delete();
     for (int n = 0; n < NUM_RN; n++) begin
@@ -686,6 +688,35 @@ module tb_mem;
     check(egress_overflow == 0, "a beat was sent to a full egress FIFO");
   endtask
 
+  // A requester that takes a beat every third cycle keeps beats parked, and
+  // the beats of the other requester still leave at the pace they arrive
+  task automatic case_park_rate();
+    int start;
+    int last;
+    int total;
+
+    begin_test("park_rate");
+    drain_slow[0] = 1'b1;
+    start = cycle;
+    for (int k = 0; k < 16; k++) issue_rd(k, line_on_port0(20 + k), (k % 4 == 3) ? 1 : 0, k);
+    wait_idle(1000);
+    while (rn_log[0].size() + rn_log[1].size() < 32 && cycle - start < 1000) @(negedge i_clk);
+    total = rn_log[0].size() + rn_log[1].size();
+    check(total == 32, $sformatf("%0d beats of 32 delivered", total));
+    last = 0;
+    for (int i = 0; i < rn_log[1].size(); i++) begin
+      if (rn_log[1][i].cycle > last) last = rn_log[1][i].cycle;
+    end
+    $display("    last of 8 beats of the fast requester %0d cycles after the first request",
+             last - start);
+    // Requests take two cycles each and the last read of RN 1 is the 16th
+    check(last - start <= 2 * 16 + SN_LAT + 8, $sformatf("fast requester done after %0d cycles", last - start));
+    check(dat_stall[0] == 0, "SN-F data stalled");
+    for (int k = 0; k < 16; k++) begin
+      check(find_evt(rd_evt_log, k, MEM_EVT_RD_DONE) >= 0, $sformatf("no RD_DONE for read %0d", k));
+    end
+  endtask
+
   // Far AtomicLoad: request fields, TxnData from the TxnData buffer, CompData I
   task automatic case_far_atomic_load();
     kh_mem_wr_t             req;
@@ -870,6 +901,7 @@ module tb_mem;
     fork
       begin
         case_slow_requester();
+        case_park_rate();
         case_far_atomic_load();
         case_far_atomic_store();
         case_atomic_buffers();
