@@ -70,10 +70,10 @@ and a smaller one to flops.
 
 The design contains the request path through kh_link, kh_admit,
 kh_pocq, kh_sf, kh_snp, kh_mem and kh_dbuf, with non-forwarding snoops,
-back-invalidation, SF error handling and coherency connect. Atomics (kh_amo),
-exclusives and ordered streams (kh_excl), forwarding snoops, disconnect, way
-shutdown, the Q-Channel and kh_regs follow, and the interface specification
-says what the design does in their place.
+back-invalidation, SF error handling, coherency connect and the register
+block (kh_regs). Atomics (kh_amo), exclusives and ordered streams (kh_excl),
+forwarding snoops, disconnect, way shutdown and the Q-Channel follow, and the
+interface specification says what the design does in their place.
 
 3 Links and flits
 =================
@@ -128,6 +128,39 @@ kh_snp, with priority over flow-engine requests. Its line buffer, when one is
 needed, is bound in the same cycle, and this path is taken only while a
 buffer is free. Later snoops go through the flow engine.
 
+4.1 Read bandwidth
+------------------
+
+The read bandwidth target (interface specification, section 12.2) depends on
+how long each read holds its tracker entry, because 64 entries must cover
+every read in flight. The table below gives the mean time of each stage of a
+ReadShared in the measured window of ``make test TESTS=test_bandwidth``,
+which reached 0.833 of the SN-F read data bandwidth against a target of
+0.85. The figures come from port events, with the entry taken from the
+``dbid`` of CompData. Until ``trk_valid`` is in the design, allocation is
+taken as the cycle of the REQ flit that was allocated and release as the
+CompAck, so the release is not seen and the gap to the next allocation is
+measured from CompAck to the entry's next ReadNoSnp.
+
+==============================================================  ==========
+Stage                                                           Cycles
+==============================================================  ==========
+REQ flit to ReadNoSnp at the SN-F port                          6.1
+ReadNoSnp to the first SN-F data beat                           43.4
+First SN-F beat to the last CompData beat at the requester      4.8
+Last CompData beat to CompAck at the home node                  1.0
+CompAck to the entry's next ReadNoSnp                           11.4
+RetryAck to PCrdGrant                                           39.5
+PCrdGrant to the re-sent request                                1.1
+==============================================================  ==========
+
+The SN-F stage exceeds the model's 40 cycles because the SN-F model starts
+one read per cycle and two beats leave per read, so reads that reach a port
+together queue there. An entry lies idle for about 11 cycles between reads,
+most of it the PCrdGrant and re-sent request of a retried port, which is
+where the bandwidth below the target is lost. The test prints these figures
+on ``read_breakdown_`` lines.
+
 5 Tracker
 =========
 
@@ -152,6 +185,16 @@ SN-F write it issued has its Comp and every snoop has been answered. A
 missing required CompAck is logged and not awaited. The line stays locked
 until CompAck, so no snoop reaches a requester before its data or Comp. An
 entry's clock enable is high only in cycles in which its state can change.
+
+Each SF bank has its own round-robin arbiter over the entries. Its pointer
+moves past a grant in the cycle the grant is first presented, and a grant
+that the bank does not accept is held until it is, so a waiting lookup sees
+every other entry accepted at most once before its own. The arbiter adds no
+register to the lookup path. The resulting bound on the wait, and the nets
+that show it, are given in interface section 13.1. Two assertions check it:
+``a_lkup_fair`` in kh_pocq counts the other grants and holds whatever the
+bank does, and ``a_lkup_wait_bound`` in kh_hnf counts the cycles against
+the real banks.
 
 6 Admission, QoS and retry
 ==========================
@@ -472,7 +515,8 @@ Responses:
 * ``o_rsp_valid[NUM_RN]``, ``o_rsp_flit[NUM_RN]``, ``i_rsp_ready[NUM_RN]``
 * ``i_rsp_valid[NUM_RN]``, ``i_rsp_flit[NUM_RN]`` (event): CompAck is taken here
 
-Status: ``o_busy``, ``o_entry_cg_en[NUM_TRK]``
+Status: ``o_busy``, ``o_entry_cg_en[NUM_TRK]``, ``o_entry_valid[NUM_TRK]``
+(entry allocated), ``o_lkup_req[NUM_TRK]`` (lookup waiting for its bank)
 
 9.5 kh_sf
 ---------
@@ -641,6 +685,9 @@ ports and ``o_occupancy``, ``o_damaged_used``, ``o_damaged_bank`` and
   ``i_evt_cg_pipe[NUM_PIPE_CG]``
 * ``o_irq``
 
+kh_dbuf gains ``o_used``, the number of line buffers allocated, for
+``OCC_STATUS``.
+
 10 Power
 ========
 
@@ -706,6 +753,29 @@ kh_regs with its kind, port, address and a count per kind.
      - Logged, completed normally without waiting
    * - Response or data with no transaction, flit without credit
      - Dropped and logged
+
+Each unit reports at most one error event a cycle on its ``o_err`` port.
+Errors that a unit cannot report at once wait in report slots, one slot per
+source and kind (per link channel and kind, per port and kind of stray, per
+bank and kind of SF error). An error that finds its slot already held adds
+one to the slot's ``count`` and keeps the first error's port and address,
+so every error is counted and none is dropped. Slots are served in round
+robin, which bounds the wait of a held slot by the number of slots and keeps
+``count`` well below its limit of 255 (each unit asserts its own bound). The
+stray CompAck detected by kh_pocq has one slot, which takes turns with the
+entries' flow errors.
+
+kh_regs samples the seven error ports, adds their counts per kind in the
+next cycle and updates the saturating ``ERR_COUNT`` registers in the cycle
+after that. The first error is captured from the sampled events. The event
+counters take the same approach in three stages: the event vectors are
+sampled, counted in groups of eight, and the group counts are added, before
+the 32-bit counter adds the sum. No stage has more than an eight-input count
+or one adder, so the 64 tracker enables fit 2.78 ns. The APB decode and read
+multiplexer work in the setup phase and register the read data, so the
+access phase needs no wait state and ``o_prdata`` comes from a flop. Clamped
+configuration values are computed at the write and kept in their own flops,
+so every ``o_cfg`` field is driven from a flop.
 
 The block has one reset domain. A home-node reset is a link abort. While
 ``i_rst_n`` is low every link request and acknowledge, credit, flit valid,

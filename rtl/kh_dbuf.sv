@@ -55,6 +55,7 @@ module kh_dbuf
     output logic         o_amo_wr_ready,
 
     output logic                       o_busy,
+    output logic        [  DBUF_W:0]   o_used,
     output logic        [NUM_DBUF-1:0] o_cg_en,
     output logic                       o_err_valid,
     output kh_err_evt_t                o_err
@@ -773,6 +774,7 @@ module kh_dbuf
 
   // Source port as a node ID: RN ports first, then the SN-F ports
   assign o_err_valid = wr_valid_r && wr_stray_r;
+  assign o_err.count = ERR_CNT_W'(1);
   assign o_err.kind = EVT_ERR_STRAY_DAT;
   always_comb begin
     if (wr_from_rn_r) begin
@@ -793,6 +795,7 @@ module kh_dbuf
     end
   end
 
+  assign o_used = (DBUF_W + 1)'(NUM_DBUF) - (DBUF_W + 1)'(free_count);
   assign o_busy = (|used_r) || in_valid_r || wr_valid_r || !(&cmd_empty) || rd_valid_r
                || !(&out_empty) || (|sent_pend_r) || amo_rd_valid_r;
 

@@ -17,6 +17,8 @@ MEM_RUNS := $(foreach s,$(MEM_SEEDS),full_$(s) reduced_$(s))
 
 # A run passes only if the simulator exits cleanly and the closing line counts
 # no failure
+UNIT_TESTS += test-mem
+
 test-mem: $(addprefix $(MEM_OUT)/,$(addsuffix .ok,$(MEM_RUNS)))
 	@echo "memory unit: $(words $(MEM_RUNS)) runs passed"
 
