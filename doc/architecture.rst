@@ -313,8 +313,10 @@ it is parked in a RAM of two rows per slot (64 rows of 260 bits, data and
 poison) and drained later, oldest beat of a slot first, in the order the
 SN-F returned them. The room of an RN port is the count of its DMT egress
 FIFO, reported by kh_link, plus the beats already picked for it, so a beat
-sent to the egress is always accepted. When parked beats can go and a new
-beat arrives in the same cycle, the two take turns, so neither starves. A
+sent to the egress is always accepted. While any parked beat can go, the
+output is fed from the parking RAM alone, one beat a cycle with the slots
+taken round-robin, and new beats park behind it, so a backlog drains at the
+full rate of the port. A
 requester that withholds its DAT credits therefore keeps only its own beats
 parked, and the SN-F port and the reads of every other requester go on at
 their unloaded pace. The cost is the parking RAM of each port and a second
@@ -796,6 +798,11 @@ three invariants at the ports: at most one RN-F holds a line unique and the
 presence vector covers every copy, every request receives exactly one
 completion and frees its entry, and per line every observed value belongs to
 one serial order of writes and atomics.
+
+The snoop filter, the tracker, and the memory requester with the line
+buffers also have unit testbenches of their own. The last drives the SN-F
+side and the RN egress counts with models, and checks parked reads behind a
+stalled requester, far atomics and the atomic unit's buffer ports.
 
 Tests are directed and random on fixed seeds, with backpressure, errors and
 resets under traffic, and they measure the targets as the interface
