@@ -55,7 +55,10 @@ module kh_admit
     logic                  rni_op;
     logic                  no_snoop;
     logic                  size_ok;
+    logic                  atomic;
+    logic                  atomic_ok;
     logic [LINE_OFS_W-1:0] offset_mask;
+    logic [LINE_OFS_W-1:0] half_mask;
 
     full_line = opcode inside {REQ_READ_CLEAN, REQ_READ_SHARED, REQ_READ_NOT_SHARED_DIRTY,
                                    REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE, REQ_MAKE_UNIQUE,
@@ -67,17 +70,34 @@ module kh_admit
     rni_op    = opcode inside {REQ_READ_NO_SNP, REQ_READ_ONCE, REQ_WRITE_NO_SNP_FULL,
                                    REQ_WRITE_NO_SNP_PTL, REQ_WRITE_UNIQUE_FULL,
                                    REQ_WRITE_UNIQUE_PTL, REQ_CLEAN_SHARED, REQ_CLEAN_INVALID,
-                                   REQ_MAKE_INVALID};
+                                   REQ_MAKE_INVALID, REQ_ATOMIC_STORE, REQ_ATOMIC_LOAD,
+                                   REQ_ATOMIC_SWAP, REQ_ATOMIC_COMPARE};
     no_snoop = opcode inside {REQ_READ_NO_SNP, REQ_WRITE_NO_SNP_FULL, REQ_WRITE_NO_SNP_PTL};
 
     offset_mask = ~({LINE_OFS_W{1'b1}} << size);
-    if (full_line) begin
+
+    // Atomics: a compare is aligned to its half window
+    atomic = kh_is_atomic(opcode);
+    half_mask = offset_mask >> 1;
+    unique case (opcode)
+      REQ_ATOMIC_STORE, REQ_ATOMIC_LOAD:
+      atomic_ok = (size <= 3'd3) && ((offset & offset_mask) == '0);
+      REQ_ATOMIC_SWAP: atomic_ok = (size <= 3'd5) && ((offset & offset_mask) == '0);
+      REQ_ATOMIC_COMPARE:
+      atomic_ok = (size >= 3'd1) && (size <= 3'd5) && ((offset & half_mask) == '0);
+      default: atomic_ok = 1'b0;
+    endcase
+
+    if (atomic) begin
+      size_ok = atomic_ok;
+    end else if (full_line) begin
       size_ok = (size == 3'd6) && (offset == '0);
     end else begin
       size_ok = (size <= 3'd6) && ((offset & offset_mask) == '0);
     end
 
-    return (full_line || partial) && (is_rnf || rni_op) && (snoopable == !no_snoop) && size_ok;
+    return (full_line || partial || atomic) && (is_rnf || rni_op) && (snoopable == !no_snoop) &&
+           size_ok;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -495,6 +515,7 @@ module kh_admit
         o_alloc[l].port     <= lane_port[l];
         o_alloc[l].high     <= lane_high[l];
         o_alloc[l].credited <= resend[lane_port[l]];
+        o_alloc[l].far_exec <= kh_amo_is_far(i_cfg.amo_region, i_req_flit[lane_port[l]].addr);
       end
     end
     if (reject_fire) begin
