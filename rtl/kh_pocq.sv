@@ -63,6 +63,13 @@ module kh_pocq
     input  logic         [NUM_RN-1:0] i_rsp_valid,
     input  kh_rsp_flit_t [NUM_RN-1:0] i_rsp_flit,
 
+    output logic               o_amo_req_valid,
+    output kh_amo_req_t        o_amo_req,
+    input  logic               i_amo_req_ready,
+    input  logic               i_amo_done_valid,
+    input  kh_ctx_t            i_amo_done_ctx,
+    output logic [NUM_TRK-1:0] o_amo_visible,
+
     output logic               o_busy,
     output logic [NUM_TRK-1:0] o_entry_cg_en,
 
@@ -208,6 +215,7 @@ module kh_pocq
   kh_mem_evt_t               wr_evt_sel     [NUM_CTX];
   logic        [NUM_CTX-1:0] snp_done_hit;
   logic        [NUM_TRK-1:0] dat_evt_hit;
+  logic        [NUM_TRK-1:0] amo_done_hit;
   logic        [NUM_CTX-1:0] sent_evt_hit;
   logic        [NUM_TRK-1:0] comp_ack_hit;
   logic        [NUM_TRK-1:0] entry_ack_wait;
@@ -232,6 +240,7 @@ module kh_pocq
         end
       end
       dat_evt_hit[i] = i_dat_evt_valid && i_dat_evt.ctx == kh_ctx_t'(i);
+      amo_done_hit[i] = i_amo_done_valid && i_amo_done_ctx == kh_ctx_t'(i);
     end
 
     for (int c = 0; c < NUM_CTX; c++) begin
@@ -319,6 +328,10 @@ module kh_pocq
 
   logic          [ NUM_VB-1:0] victim_release_req;
 
+  logic          [NUM_TRK-1:0] amo_req;
+  kh_amo_req_t                 amo_pay            [NUM_TRK];
+  logic          [NUM_TRK-1:0] amo_gnt;
+
   kh_pocq_plan_t               entry_plan         [NUM_TRK];
   logic          [NUM_TRK-1:0] entry_direct_ok;
 
@@ -387,6 +400,11 @@ module kh_pocq
         .o_err_req       (err_req[i]),
         .o_err           (err_pay[i]),
         .i_err_gnt       (err_gnt[i]),
+        .o_amo_req       (amo_req[i]),
+        .o_amo           (amo_pay[i]),
+        .i_amo_gnt       (amo_gnt[i]),
+        .i_amo_done      (amo_done_hit[i]),
+        .o_amo_visible   (o_amo_visible[i]),
         .o_cg_en         (o_entry_cg_en[i])
     );
   end
@@ -733,30 +751,32 @@ module kh_pocq
 
   assign buf_gnt = i_buf_alloc_gnt ? buf_arb_gnt : '0;
 
-  // Buffers in use, counted as the line buffers count them. Every context
-  // holds one buffer at most, and a free returns it in the next cycle.
-  logic [DBUF_W:0] buf_used_r;
-  logic [DBUF_W:0] buf_used_nxt;
-  logic            buf_taken;
+  // Buffers in use, counted as the line buffers count them. An atomic holds
+  // three buffers, or two when far, every other context one at most, and a
+  // free returns them in the next cycle.
+  localparam int BUF_CNT_W     = 2;
+  localparam int BUF_DELTA_MAX = 3;
 
-  always_comb begin
-    buf_used_nxt = buf_used_r;
-    if (buf_taken) buf_used_nxt = buf_used_nxt + 1'b1;
-    if (o_buf_free_valid) buf_used_nxt = buf_used_nxt - 1'b1;
-  end
+  logic [   DBUF_W:0] buf_used_r;
+  logic [   DBUF_W:0] buf_used_nxt;
+  logic               buf_taken;
+  logic [BUF_CNT_W-1:0] buf_take_cnt;
+  logic [BUF_CNT_W-1:0] buf_free_cnt;
 
-  // The room after this cycle is chosen among three compares of the count,
+  assign buf_taken    = o_buf_alloc_valid && i_buf_alloc_gnt;
+  assign buf_take_cnt = buf_taken ? o_buf_alloc.count : '0;
+  assign buf_free_cnt = o_buf_free_valid ? buf_pay[free_idx].count : '0;
+  assign buf_used_nxt = buf_used_r + (DBUF_W + 1)'(buf_take_cnt) - (DBUF_W + 1)'(buf_free_cnt);
+
+  // The room after this cycle is chosen among seven compares of the count,
   // so the late grant only drives a mux
   localparam int ROOM_MAX = NUM_DBUF - 1 - DBUF_RESERVE;
 
-  logic room_same;
-  logic room_up;
-  logic room_down;
+  logic [2*BUF_DELTA_MAX:0] room_at;
 
-  assign buf_taken = o_buf_alloc_valid && i_buf_alloc_gnt;
-  assign room_same = int'(buf_used_r) <= ROOM_MAX;
-  assign room_up   = int'(buf_used_r) + 1 <= ROOM_MAX;
-  assign room_down = int'(buf_used_r) - 1 <= ROOM_MAX;
+  for (genvar d = 0; d <= 2 * BUF_DELTA_MAX; d++) begin : g_room
+    assign room_at[d] = int'(buf_used_r) + d - BUF_DELTA_MAX <= ROOM_MAX;
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -764,13 +784,7 @@ module kh_pocq
       buf_room_r <= 1'b1;
     end else begin
       buf_used_r <= buf_used_nxt;
-      unique case ({
-        buf_taken, o_buf_free_valid
-      })
-        2'b10:   buf_room_r <= room_up;
-        2'b01:   buf_room_r <= room_down;
-        default: buf_room_r <= room_same;
-      endcase
+      buf_room_r <= room_at[BUF_DELTA_MAX+int'(buf_take_cnt)-int'(buf_free_cnt)];
     end
   end
 
@@ -806,6 +820,29 @@ module kh_pocq
 
   assign o_buf_send = send_pay[send_idx];
   assign send_gnt   = i_buf_send_ready ? send_arb_gnt : '0;
+
+  // ---------------------------------------------------------------------------
+  // Atomic unit requests
+  // ---------------------------------------------------------------------------
+
+  logic [NUM_TRK-1:0] amo_arb_gnt;
+  logic [  TRK_W-1:0] amo_idx;
+
+  kh_pocq_arb #(
+      .N(NUM_TRK)
+  ) u_amo_arb (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_req    (amo_req),
+      .i_first  ('0),
+      .i_ready  (i_amo_req_ready),
+      .o_valid  (o_amo_req_valid),
+      .o_gnt    (amo_arb_gnt),
+      .o_gnt_idx(amo_idx)
+  );
+
+  assign o_amo_req = amo_pay[amo_idx];
+  assign amo_gnt   = i_amo_req_ready ? amo_arb_gnt : '0;
 
   // ---------------------------------------------------------------------------
   // Responses
@@ -929,8 +966,11 @@ module kh_pocq
   end
   a_direct_buffer_granted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) direct_buf_on |-> i_buf_alloc_gnt);
-  a_one_buffer_per_context :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_buf_alloc_valid |-> o_buf_alloc.count == 2'd1);
+  a_buffer_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_buf_alloc_valid |-> o_buf_alloc.count inside {2'd1, 2'd2, 2'd3});
+  a_buffers_counted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(buf_used_r) <= NUM_DBUF);
   a_one_victim_per_cycle_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(victim_release));
   for (genvar b = 0; b < SF_BANKS; b++) begin : g_hold_assert

@@ -80,6 +80,12 @@ module kh_pocq_entry
     output kh_err_evt_t o_err,
     input  logic        i_err_gnt,
 
+    output logic        o_amo_req,
+    output kh_amo_req_t o_amo,
+    input  logic        i_amo_gnt,
+    input  logic        i_amo_done,
+    output logic        o_amo_visible,
+
     output logic o_cg_en
 );
 
@@ -97,12 +103,23 @@ module kh_pocq_entry
   logic data_in;
   logic buffer_idle;
   logic work_done;
+  logic atomic;
+  logic amo_store;
+  logic amo_busy;
+  logic amo_read_busy;
+  logic amo_data_evt;
 
   assign lkup_done = !st_r.lkup_todo && !st_r.lkup_wait && !st_r.replay_wait;
   assign snoop_quiet = lkup_done && !st_r.snp_todo && !st_r.snp_wait;
   assign data_in = st_r.beats_left == '0;
+  assign atomic = st_r.flow == FLOW_ATOMIC;
+  assign amo_store = st_r.opcode == REQ_ATOMIC_STORE;
+  assign amo_busy = st_r.amo_todo || st_r.amo_wait || st_r.fwd_todo;
+  assign amo_read_busy = atomic && (st_r.rd_todo || st_r.rd_spec_out || st_r.rd_done_wait);
+
   assign buffer_idle = snoop_quiet && data_in && !st_r.send_todo && !st_r.send_wait &&
-                       !st_r.wr_todo && !st_r.wr_sent_wait && !st_r.dbid_todo;
+                       !st_r.wr_todo && !st_r.wr_sent_wait && !st_r.dbid_todo && !amo_busy &&
+                       !amo_read_busy;
   assign work_done   = snoop_quiet && data_in && !st_r.wr_todo && !st_r.wr_comp_wait &&
                        !st_r.dbid_todo;
 
@@ -112,18 +129,31 @@ module kh_pocq_entry
 
   logic dbid_ready;
   logic comp_ready;
+  logic fwd_ready;
+  logic amo_comp_ready;
 
-  assign dbid_ready = st_r.dbid_todo && st_r.buf_held;
-  assign comp_ready = st_r.comp_todo && work_done;
+  // An AtomicStore learns from its lookup whether Comp rides on the DBIDResp
+  assign dbid_ready = st_r.dbid_todo && st_r.buf_held && (!(atomic && amo_store) || lkup_done);
+
+  // Atomic Comp waits for the snoops, and for a far store also for the SN-F
+  assign amo_comp_ready = snoop_quiet && !st_r.dbid_todo &&
+                          (!st_r.far_exec || (!st_r.fwd_todo && !st_r.wr_comp_wait));
+  assign comp_ready = st_r.comp_todo && (atomic ? amo_comp_ready : work_done);
+
+  // A far atomic goes to the SN-F after the snoop data write has its Comp
+  assign fwd_ready = st_r.fwd_todo && st_r.buf_held && data_in && snoop_quiet && !st_r.wr_todo &&
+                     !st_r.wr_sent_wait && !st_r.wr_comp_wait;
 
   assign o_lkup_req = st_r.valid && i_active && st_r.lkup_todo;
-  assign o_rd_req = st_r.valid && i_active && st_r.rd_todo;
+  assign o_rd_req = st_r.valid && i_active && st_r.rd_todo && !(atomic && !st_r.buf_held);
   assign o_dec_req = st_r.valid && st_r.dec_todo && st_r.rd_spec_out;
   assign o_snp_req = st_r.valid && i_active && st_r.snp_todo && !st_r.buf_todo;
   assign o_buf_req = st_r.valid && i_active && st_r.buf_todo;
   assign o_free_req = st_r.valid && st_r.buf_held && buffer_idle;
-  assign o_send_req = st_r.valid && st_r.send_todo;
-  assign o_wr_req = st_r.valid && st_r.wr_todo && st_r.buf_held && data_in && snoop_quiet;
+  assign o_send_req = st_r.valid && st_r.send_todo && (!atomic || (st_r.init_in && snoop_quiet));
+  assign o_wr_req = st_r.valid && ((st_r.wr_todo && st_r.buf_held && data_in && snoop_quiet) ||
+                                   fwd_ready);
+  assign o_amo_req = st_r.valid && st_r.amo_todo && st_r.init_in && data_in && snoop_quiet;
   assign o_rsp_req = st_r.valid && i_active && (dbid_ready || comp_ready);
   assign o_err_req = st_r.valid && st_r.err_todo;
 
@@ -131,7 +161,15 @@ module kh_pocq_entry
                      !st_r.dec_todo && !st_r.rd_done_wait && !st_r.snp_todo && !st_r.snp_wait &&
                      !st_r.buf_todo && !st_r.buf_held && !st_r.send_todo && !st_r.send_wait &&
                      !st_r.wr_todo && !st_r.wr_sent_wait && !st_r.wr_comp_wait && data_in &&
-                     !st_r.dbid_todo && !st_r.comp_todo && !st_r.ack_wait && !st_r.err_todo;
+                     !st_r.dbid_todo && !st_r.comp_todo && !st_r.ack_wait && !st_r.err_todo &&
+                     !amo_busy;
+
+  // The line's new value is visible from the SN-F's answer to the NewData
+  // write, or to the far atomic itself
+  assign amo_data_evt = i_rd_evt_valid && i_rd_evt.kind == MEM_EVT_AMO_DATA;
+  assign o_amo_visible = st_r.valid && atomic &&
+                         (amo_data_evt || (i_wr_evt_valid && i_wr_evt.kind == MEM_EVT_WR_COMP)) &&
+                         (st_r.far_exec ? !st_r.fwd_todo : !st_r.amo_todo && !st_r.amo_wait);
 
   assign o_valid = st_r.valid;
   assign o_high = st_r.high;
@@ -181,6 +219,22 @@ module kh_pocq_entry
     o_wr.ctx          = CTX;
     o_wr.line         = i_line;
     o_wr.full         = wr_full;
+    // NewData of a near atomic, or the request and TxnData of a far one
+    if (atomic) begin
+      o_wr.sel = st_r.far_exec ? BUF_SEL_INITIAL : BUF_SEL_NEW;
+      if (fwd_ready && !st_r.wr_todo) begin
+        o_wr.full   = 1'b0;
+        o_wr.sel    = BUF_SEL_TXN;
+        o_wr.atomic = 1'b1;
+        o_wr.opcode = st_r.opcode;
+        o_wr.amo_op = st_r.amo_op;
+        o_wr.size   = st_r.size;
+        o_wr.offset = st_r.offset;
+        o_wr.endian = st_r.endian;
+        o_wr.port   = st_r.port;
+        o_wr.txn_id = st_r.txn_id;
+      end
+    end
 
     o_snp             = '0;
     o_snp.ctx         = CTX;
@@ -190,7 +244,7 @@ module kh_pocq_entry
 
     o_buf             = '0;
     o_buf.ctx         = CTX;
-    o_buf.count       = 2'd1;
+    o_buf.count       = !atomic ? 2'd1 : st_r.far_exec ? 2'd2 : 2'd3;
     o_buf.use_reserve = st_r.buf_reserve;
 
     o_send            = '0;
@@ -198,7 +252,7 @@ module kh_pocq_entry
     o_send.port       = st_r.port;
     o_send.txn_id     = st_r.txn_id;
     o_send.resp       = st_r.send_resp;
-    o_send.resp_err   = st_r.snp_err;
+    o_send.resp_err   = kh_worst_err(kh_worst_err(st_r.snp_err, st_r.rd_err), st_r.wr_err);
 
     o_rsp_port        = st_r.port;
     o_rsp             = '0;
@@ -207,12 +261,21 @@ module kh_pocq_entry
     o_rsp.txn_id      = st_r.txn_id;
     o_rsp.dbid        = kh_txn_id_t'(IDX);
     if (st_r.dbid_todo) begin
-      o_rsp.opcode = (st_r.flow == FLOW_COPY_BACK) ? RSP_COMP_DBID_RESP : RSP_DBID_RESP;
+      o_rsp.opcode = (st_r.flow == FLOW_COPY_BACK || st_r.comp_merged) ? RSP_COMP_DBID_RESP
+                                                                        : RSP_DBID_RESP;
     end else begin
       o_rsp.opcode     = RSP_COMP;
       o_rsp.resp.state = st_r.comp_state;
       o_rsp.resp_err   = kh_worst_err(st_r.wr_err, st_r.snp_err);
     end
+
+    o_amo        = '0;
+    o_amo.ctx    = CTX;
+    o_amo.opcode = st_r.opcode;
+    o_amo.amo_op = st_r.amo_op;
+    o_amo.size   = st_r.size;
+    o_amo.offset = st_r.offset;
+    o_amo.endian = st_r.endian;
 
     o_err      = '0;
     o_err.kind = st_r.err_kind;
@@ -293,7 +356,7 @@ module kh_pocq_entry
     if (i_dec_gnt) begin
       st_nxt.dec_todo    = 1'b0;
       st_nxt.rd_spec_out = 1'b0;
-      if (st_r.dec_action == DEC_CONFIRM) st_nxt.rd_done_wait = 1'b1;
+      if (st_r.dec_action inside {DEC_CONFIRM, DEC_TO_BUF}) st_nxt.rd_done_wait = 1'b1;
     end
     if (i_free_gnt) st_nxt.buf_held = 1'b0;
     if (i_send_gnt) begin
@@ -304,10 +367,23 @@ module kh_pocq_entry
       st_nxt.wr_todo      = 1'b0;
       st_nxt.wr_sent_wait = 1'b1;
       st_nxt.wr_comp_wait = 1'b1;
+      if (!st_r.wr_todo) st_nxt.fwd_todo = 1'b0;
     end
     if (i_rsp_gnt) begin
-      if (st_r.dbid_todo) st_nxt.dbid_todo = 1'b0;
-      else st_nxt.comp_todo = 1'b0;
+      if (st_r.dbid_todo) begin
+        st_nxt.dbid_todo = 1'b0;
+        if (st_r.comp_merged) st_nxt.comp_todo = 1'b0;
+      end else begin
+        st_nxt.comp_todo = 1'b0;
+      end
+    end
+    if (i_amo_gnt) begin
+      st_nxt.amo_todo = 1'b0;
+      st_nxt.amo_wait = 1'b1;
+    end
+    if (i_amo_done) begin
+      st_nxt.amo_wait = 1'b0;
+      st_nxt.wr_todo  = 1'b1;
     end
     if (i_err_gnt) st_nxt.err_todo = 1'b0;
     if (i_comp_ack) st_nxt.ack_wait = 1'b0;
@@ -319,17 +395,27 @@ module kh_pocq_entry
     end
 
     // Memory events
-    if (i_rd_evt_valid && i_rd_evt.kind == MEM_EVT_RD_DONE) st_nxt.rd_done_wait = 1'b0;
+    if (i_rd_evt_valid && i_rd_evt.kind == MEM_EVT_RD_DONE) begin
+      st_nxt.rd_done_wait = 1'b0;
+      if (atomic) begin
+        st_nxt.init_in = 1'b1;
+        st_nxt.rd_err  = i_rd_evt.resp_err;
+      end
+    end
     if (i_rd_evt_valid && i_rd_evt.kind == MEM_EVT_RD_DROPPED && st_r.rd_done_wait) begin
       st_nxt.rd_todo = 1'b1;
-      st_nxt.rd_mode = RD_DMT;
+      st_nxt.rd_mode = atomic ? RD_BUF : RD_DMT;
+    end
+    // A far atomic's CompData has gone to the requester with the SN-F's
+    // RespErr, reported on the read event bus
+    if (amo_data_evt || (i_wr_evt_valid && i_wr_evt.kind == MEM_EVT_WR_COMP)) begin
+      st_nxt.wr_comp_wait = 1'b0;
     end
     if (i_wr_evt_valid && i_wr_evt.kind == MEM_EVT_WR_COMP) begin
-      st_nxt.wr_comp_wait = 1'b0;
-      st_nxt.wr_err       = i_wr_evt.resp_err;
+      st_nxt.wr_err = kh_worst_err(st_r.wr_err, i_wr_evt.resp_err);
       // The requester already has its completion, so the error is only logged
       if (i_wr_evt.resp_err != ERR_OK && st_r.flow != FLOW_WRITE_NO_SNP &&
-          st_r.flow != FLOW_WRITE_UNIQUE && !st_r.comp_todo) begin
+          st_r.flow != FLOW_WRITE_UNIQUE && !st_r.comp_todo && !(atomic && st_r.send_todo)) begin
         st_nxt.err_todo = 1'b1;
         st_nxt.err_kind = EVT_ERR_SN_RESP;
       end
@@ -366,6 +452,17 @@ module kh_pocq_entry
         if (st_r.flow inside {FLOW_READ_ONCE, FLOW_READ_SHARED, FLOW_READ_UNIQUE}) begin
           st_nxt.rd_state = res_state;
         end
+        if (atomic && !res_snp.snoop) begin
+          st_nxt.comp_merged = amo_store;
+          if (!st_r.far_exec) begin
+            st_nxt.dec_todo   = st_r.rd_todo || st_r.rd_spec_out;
+            st_nxt.dec_action = DEC_TO_BUF;
+            if (!st_r.rd_todo && !st_r.rd_spec_out) begin
+              st_nxt.rd_todo = 1'b1;
+              st_nxt.rd_mode = RD_BUF;
+            end
+          end
+        end
       end
     end
 
@@ -377,6 +474,12 @@ module kh_pocq_entry
     if (i_buf_gnt) begin
       st_nxt.buf_todo = 1'b0;
       st_nxt.buf_held = 1'b1;
+      // A near atomic reads ahead only when its buffers come before its lookup
+      if (atomic && !st_r.far_exec && !i_res_valid && !st_r.rd_todo &&
+          (st_r.lkup_todo || st_r.lkup_wait || st_r.replay_wait)) begin
+        st_nxt.rd_todo = 1'b1;
+        st_nxt.rd_mode = RD_SPEC;
+      end
     end
 
     // Snoop outcome
@@ -403,6 +506,24 @@ module kh_pocq_entry
           end
         end
         FLOW_CLEAN_UNIQUE, FLOW_MAKE_UNIQUE, FLOW_MAINTENANCE: st_nxt.wr_todo = snp_dirty;
+        // Snoop data is the InitialData of a near atomic. A far atomic writes
+        // dirty data to the SN-F first and drops clean data.
+        FLOW_ATOMIC: begin
+          if (st_r.far_exec) begin
+            st_nxt.wr_todo = snp_dirty;
+          end else if (snp_got) begin
+            st_nxt.init_in    = 1'b1;
+            st_nxt.dec_todo   = st_r.rd_todo || st_r.rd_spec_out;
+            st_nxt.dec_action = DEC_CANCEL;
+          end else begin
+            st_nxt.dec_todo   = st_r.rd_todo || st_r.rd_spec_out;
+            st_nxt.dec_action = DEC_TO_BUF;
+            if (!st_r.rd_todo && !st_r.rd_spec_out) begin
+              st_nxt.rd_todo = 1'b1;
+              st_nxt.rd_mode = RD_BUF;
+            end
+          end
+        end
         default: ;
       endcase
     end
@@ -423,7 +544,8 @@ module kh_pocq_entry
       st_nxt.rd_todo     = st_nxt.flow inside {FLOW_READ_NO_SNP, FLOW_READ_ONCE,
                                                FLOW_READ_SHARED, FLOW_READ_UNIQUE};
       st_nxt.rd_mode = (st_nxt.flow == FLOW_READ_NO_SNP) ? RD_DMT : RD_SPEC;
-      st_nxt.buf_todo = st_nxt.flow inside {FLOW_COPY_BACK, FLOW_WRITE_NO_SNP, FLOW_WRITE_UNIQUE};
+      st_nxt.buf_todo    = st_nxt.flow inside {FLOW_COPY_BACK, FLOW_WRITE_NO_SNP, FLOW_WRITE_UNIQUE,
+                                               FLOW_ATOMIC};
       st_nxt.buf_reserve = st_nxt.flow == FLOW_COPY_BACK;
       st_nxt.dbid_todo = st_nxt.buf_todo;
       st_nxt.beats_left = st_nxt.buf_todo ? '1 : '0;
@@ -436,6 +558,16 @@ module kh_pocq_entry
           (kh_needs_comp_ack(st_nxt.opcode) || kh_pocq_is_read(st_nxt.opcode));
       st_nxt.err_todo = kh_needs_comp_ack(st_nxt.opcode) && !i_alloc_data.req.exp_comp_ack;
       st_nxt.err_kind = EVT_ERR_NO_COMP_ACK;
+      if (st_nxt.flow == FLOW_ATOMIC) begin
+        st_nxt.amo_op    = i_alloc_data.req.amo_op;
+        st_nxt.size      = i_alloc_data.req.size;
+        st_nxt.endian    = i_alloc_data.req.endian;
+        st_nxt.far_exec  = i_alloc_data.far_exec;
+        st_nxt.amo_todo  = !i_alloc_data.far_exec;
+        st_nxt.fwd_todo  = i_alloc_data.far_exec;
+        st_nxt.comp_todo = i_alloc_data.req.opcode == REQ_ATOMIC_STORE;
+        st_nxt.send_todo = !i_alloc_data.far_exec && (i_alloc_data.req.opcode != REQ_ATOMIC_STORE);
+      end
     end
   end
 
@@ -449,7 +581,7 @@ module kh_pocq_entry
                    i_rd_evt_valid || i_wr_evt_valid || i_snp_done_valid || i_dat_evt_valid ||
                    i_sent_evt_valid || i_comp_ack || i_lkup_gnt || i_rd_gnt || i_dec_gnt ||
                    i_wr_gnt || i_snp_gnt || i_buf_gnt || i_free_gnt || i_send_gnt || i_rsp_gnt ||
-                   i_err_gnt;
+                   i_err_gnt || i_amo_gnt || i_amo_done;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -481,10 +613,17 @@ module kh_pocq_entry
   a_sent_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_sent_evt_valid |-> ((i_sent_evt.dest == SENT_TO_RN) ? st_r.send_wait : st_r.wr_sent_wait));
+  a_amo_done_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_amo_done |-> st_r.amo_wait);
+  a_amo_granted_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_amo_gnt |-> o_amo_req);
+  a_amo_near_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_amo_req |-> atomic && !st_r.far_exec);
   a_write_comp_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_evt_valid |-> st_r.wr_comp_wait);
   a_read_event_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_evt_valid |-> st_r.rd_done_wait);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rd_evt_valid |-> st_r.rd_done_wait || (amo_data_evt && st_r.far_exec && st_r.wr_comp_wait));
   a_snoop_granted_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_snp_gnt |-> (o_snp_req || (i_res_valid && !i_res.replay && res_snp.snoop && o_direct_ok)));

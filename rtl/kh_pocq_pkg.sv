@@ -21,7 +21,8 @@ package kh_pocq_pkg;
     FLOW_COPY_BACK    = 4'd7,
     FLOW_WRITE_NO_SNP = 4'd8,
     FLOW_WRITE_UNIQUE = 4'd9,
-    FLOW_MAINTENANCE  = 4'd10
+    FLOW_MAINTENANCE  = 4'd10,
+    FLOW_ATOMIC       = 4'd11
   } kh_pocq_flow_e;
 
   function automatic kh_pocq_flow_e kh_pocq_flow(input kh_req_op_e op);
@@ -36,6 +37,7 @@ package kh_pocq_pkg;
       REQ_WRITE_BACK_FULL, REQ_WRITE_CLEAN_FULL:                  return FLOW_COPY_BACK;
       REQ_WRITE_NO_SNP_FULL, REQ_WRITE_NO_SNP_PTL:                return FLOW_WRITE_NO_SNP;
       REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL:                return FLOW_WRITE_UNIQUE;
+      REQ_ATOMIC_STORE, REQ_ATOMIC_LOAD, REQ_ATOMIC_SWAP, REQ_ATOMIC_COMPARE: return FLOW_ATOMIC;
       default:                                                    return FLOW_MAINTENANCE;
     endcase
   endfunction
@@ -97,6 +99,15 @@ package kh_pocq_pkg;
         plan.op_s       = op;
         plan.op_damaged = op;
         plan.buf_u      = (flow == FLOW_MAINTENANCE) && (op != SNP_MAKE_INVALID);
+      end
+      // Every holder is snooped, the requester too, and the buffers are
+      // already held
+      FLOW_ATOMIC: begin
+        plan.on_any     = 1'b1;
+        plan.op_u       = SNP_UNIQUE;
+        plan.op_s       = SNP_UNIQUE;
+        plan.op_damaged = SNP_UNIQUE;
+        plan.others     = '1;
       end
       default: ;
     endcase
@@ -186,6 +197,17 @@ package kh_pocq_pkg;
     logic                  ack_wait;
     logic                  err_todo;
     kh_err_kind_e          err_kind;
+    // atomics
+    kh_amo_op_e            amo_op;
+    logic [2:0]            size;
+    logic                  endian;
+    logic                  far_exec;
+    logic                  init_in;
+    kh_resp_err_e          rd_err;
+    logic                  amo_todo;
+    logic                  amo_wait;
+    logic                  fwd_todo;
+    logic                  comp_merged;
   } kh_pocq_entry_t;
 
   // ---------------------------------------------------------------------------
