@@ -27,4 +27,6 @@ rtl/kh_snp.sv
 rtl/kh_mem_port.sv
 rtl/kh_mem.sv
 rtl/kh_dbuf.sv
+rtl/kh_amo_alu.sv
+rtl/kh_amo.sv
 rtl/kh_hnf.sv

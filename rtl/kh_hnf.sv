@@ -205,6 +205,11 @@ module kh_hnf
   kh_buf_ref_t   amo_wr;
   kh_buf_beat_t  amo_wr_data;
   logic          amo_wr_ready;
+  logic          amo_req_valid;
+  kh_amo_req_t   amo_req;
+  logic          amo_req_ready;
+  logic          amo_done_valid;
+  kh_ctx_t       amo_done_ctx;
 
   // Status and observation. The power manager and register block will read
   // these, and the testbench reads the enables today.
@@ -222,6 +227,8 @@ module kh_hnf
   logic [SF_BANKS-1:0]             sf_cg_en_bank;
   logic                            snp_cg_en;
   logic [NUM_SNF-1:0]              mem_cg_en;
+  logic                            amo_cg_en;
+  logic                            amo_busy;
   logic                            admit_busy;
   logic                            pocq_busy;
   logic                            sf_busy;
@@ -232,6 +239,9 @@ module kh_hnf
   logic        [NUM_ERR_SRC-1:0] err_valid;
   kh_err_evt_t [NUM_ERR_SRC-1:0] err;
   kh_rnf_vec_t                   snp_outstanding;
+  // Cycle in which an atomic's new line value becomes visible, per entry,
+  // for the exclusive monitor
+  logic        [NUM_TRK-1:0]     amo_visible;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Configuration registers and coherency connect come with the register
@@ -240,8 +250,7 @@ module kh_hnf
   assign cfg       = CFG_RESET;
   assign connected = '1;
 
-  // The atomic unit's enable is held low until that unit is built
-  assign cg_en_pipe = {cg_en_egress, cg_en_ingress, 1'b0, mem_cg_en, snp_cg_en, sf_cg_en_bank,
+  assign cg_en_pipe = {cg_en_egress, cg_en_ingress, amo_cg_en, mem_cg_en, snp_cg_en, sf_cg_en_bank,
                        admit_cg_en};
 
   // ---------------------------------------------------------------------------
@@ -412,6 +421,12 @@ module kh_hnf
     .i_rsp_ready        (pocq_rsp_ready),
     .i_rsp_valid        (rsp_valid),
     .i_rsp_flit         (rsp_flit),
+    .o_amo_req_valid    (amo_req_valid),
+    .o_amo_req          (amo_req),
+    .i_amo_req_ready    (amo_req_ready),
+    .i_amo_done_valid   (amo_done_valid),
+    .i_amo_done_ctx     (amo_done_ctx),
+    .o_amo_visible      (amo_visible),
     .o_busy             (pocq_busy),
     .o_entry_cg_en      (cg_en_trk),
     .o_err_valid        (err_valid[2]),
@@ -582,15 +597,30 @@ module kh_hnf
 
   assign o_rnf_syscoack = syscoack_r;
 
-  // Atomic unit: line buffer ports held inactive
-  assign amo_rd_valid = 1'b0;
-  assign amo_rd       = '0;
-  assign amo_wr_valid = 1'b0;
-  assign amo_wr       = '0;
-  assign amo_wr_data  = '0;
+  // ---------------------------------------------------------------------------
+  // Atomic unit
+  // ---------------------------------------------------------------------------
 
-  logic unused_amo;
-  assign unused_amo = ^{amo_rd_ready, amo_rd_data_valid, amo_rd_data, amo_wr_ready};
+  kh_amo u_amo (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_req_valid    (amo_req_valid),
+    .i_req          (amo_req),
+    .o_req_ready    (amo_req_ready),
+    .o_rd_valid     (amo_rd_valid),
+    .o_rd           (amo_rd),
+    .i_rd_ready     (amo_rd_ready),
+    .i_rd_data_valid(amo_rd_data_valid),
+    .i_rd_data      (amo_rd_data),
+    .o_wr_valid     (amo_wr_valid),
+    .o_wr           (amo_wr),
+    .o_wr_data      (amo_wr_data),
+    .i_wr_ready     (amo_wr_ready),
+    .o_done_valid   (amo_done_valid),
+    .o_done_ctx     (amo_done_ctx),
+    .o_busy         (amo_busy),
+    .o_cg_en        (amo_cg_en)
+  );
 
   // Register block, interrupt and Q-Channel held inactive
   assign o_pready   = 1'b0;
