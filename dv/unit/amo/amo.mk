@@ -14,6 +14,8 @@ AMO_OUT    := $(or $(BUILD),build)/unit/amo
 
 # The simulator exits 0 on a failed cocotb test, so the verdict reads the
 # results file
+UNIT_TESTS += test-amo
+
 test-amo:
 	@rm -rf $(AMO_OUT)
 	PYTHONPATH=$(CURDIR)/dv/unit/amo $(SIM_COCOTB) $(AMO_TB_F) $(AMO_TB_TOP) test_amo_unit $(AMO_OUT) 1
