@@ -754,8 +754,8 @@ module kh_pocq
   assign buf_gnt = i_buf_alloc_gnt ? buf_arb_gnt : '0;
 
   // Buffers in use, counted as the line buffers count them. An atomic holds
-  // three buffers, or two when far, every other context one at most, and a
-  // free returns them in the next cycle.
+  // three buffers, every other context one at most, and a free returns them
+  // in the next cycle.
   localparam int BUF_CNT_W     = 2;
   localparam int BUF_DELTA_MAX = 3;
 

@@ -244,7 +244,7 @@ module kh_pocq_entry
 
     o_buf             = '0;
     o_buf.ctx         = CTX;
-    o_buf.count       = !atomic ? 2'd1 : st_r.far_exec ? 2'd2 : 2'd3;
+    o_buf.count       = atomic ? 2'd3 : 2'd1;
     o_buf.use_reserve = st_r.buf_reserve;
 
     o_send            = '0;
