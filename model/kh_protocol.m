@@ -17,6 +17,11 @@ const
   WITH_OTHER     : true;
   WITH_RESET     : true;
   DRAIN_FIRST    : true;
+  SPEC_DISCARD   : true;
+  FAR_AFTER_WRITE : true;
+
+  -- Atomics run near, or far in a run of their own to stay within time
+  FAR_ATOMICS    : false;
 
 type
   Rnf      : 0..NUM_RNF-1;
@@ -30,7 +35,10 @@ type
   Phase    : enum { PH_SENT, PH_RETRIED };
   SnpKind  : enum { SNP_NSD_FWD, SNP_UNIQUE_FWD, SNP_CLEAN_INV, SNP_UNIQUE };
   CompKind : enum { CK_COMP, CK_COMP_DBID, CK_DATA };
-  TState   : enum { T_FREE, T_RESV, T_OTHER, T_WAIT, T_LOOKUP, T_SNOOP, T_ACK, T_CBDATA };
+  TState   : enum { T_FREE, T_RESV, T_OTHER, T_WAIT, T_LOOKUP, T_SNOOP, T_ACK, T_CBDATA,
+                   T_AMO, T_AMO_WRITE, T_AMO_FAR };
+  -- Speculative read of a near atomic: not issued, issued, data in
+  Spec     : enum { SP_NONE, SP_OUT, SP_FULL };
   Link     : enum { CO_ON, CO_DRAIN, CO_OFF };
 
   RnfRec : record
@@ -95,6 +103,14 @@ type
     fwd_ok  : boolean;
     acked   : boolean;
     grant   : CState;
+    -- Atomics only
+    far     : boolean;
+    spec    : Spec;
+    spec_val : Value;
+    init_ok : boolean;
+    init_val : Value;
+    wr_out  : boolean;
+    wr_val  : Value;
   end;
 
 var
@@ -147,7 +163,8 @@ function line_busy() : boolean;
 begin
   return exists t : Tracker do
     trk[t].st = T_WAIT | trk[t].st = T_LOOKUP | trk[t].st = T_SNOOP |
-    trk[t].st = T_ACK  | trk[t].st = T_CBDATA
+    trk[t].st = T_ACK  | trk[t].st = T_CBDATA | trk[t].st = T_AMO |
+    trk[t].st = T_AMO_WRITE | trk[t].st = T_AMO_FAR
   end;
 end;
 
@@ -247,13 +264,31 @@ begin
   endif;
 end;
 
-procedure execute_atomic(t : Tracker);
+-- Snoops of an atomic answered. A near atomic without snoop data reads
+-- memory now unless its speculative read is out.
+procedure atomic_snoops_done(t : Tracker);
 begin
-  assert mem = latest "atomic reads a stale value";
-  mem    := (mem + 1) % NUM_VALUE;
-  latest := mem;
-  send_comp(trk[t].rn, CK_COMP, CS_I, 0, t);
-  release(t);
+  if trk[t].far then
+    trk[t].st := T_AMO_FAR;
+  else
+    trk[t].st := T_AMO;
+    if !trk[t].init_ok & trk[t].spec = SP_NONE then trk[t].spec := SP_OUT; endif;
+  endif;
+end;
+
+function is_atomic_flow(t : Tracker) : boolean;
+begin
+  return (trk[t].st = T_LOOKUP | trk[t].st = T_SNOOP | trk[t].st = T_AMO |
+          trk[t].st = T_AMO_WRITE | trk[t].st = T_AMO_FAR) & trk[t].op = ATOMIC;
+end;
+
+-- An atomic that holds the newest line outside the caches: dirty snoop data
+-- or NewData not yet written
+function atomic_holds_line() : boolean;
+begin
+  return exists t : Tracker do
+    is_atomic_flow(t) & (trk[t].wr_out | (!trk[t].far & trk[t].init_ok))
+  end;
 end;
 
 -- Snoops answered: send the completion the flow owes.
@@ -273,7 +308,7 @@ begin
     send_comp(r, CK_COMP, CS_I, 0, t);
     wait_ack(t);
   case ATOMIC:
-    execute_atomic(t);
+    atomic_snoops_done(t);
   else
     error "snoops finished in a flow without snoops";
   endswitch;
@@ -377,11 +412,16 @@ ruleset r : Rnf do
 
     switch m.kind
     case CK_DATA:
-      assert rnf[r].op = RD_SHARED | rnf[r].op = RD_UNIQUE "unexpected CompData";
-      assert m.val = latest "read returns a stale value";
-      rnf[r].cache := m.st;
-      rnf[r].val   := m.val;
-      send_ack(r, m.trk);
+      if rnf[r].op = ATOMIC then
+        -- InitialData is not cached and not acknowledged
+        assert m.st = CS_I "atomic data in a cached state";
+      else
+        assert rnf[r].op = RD_SHARED | rnf[r].op = RD_UNIQUE "unexpected CompData";
+        assert m.val = latest "read returns a stale value";
+        rnf[r].cache := m.st;
+        rnf[r].val   := m.val;
+        send_ack(r, m.trk);
+      endif;
     case CK_COMP:
       switch rnf[r].op
       case CLEAN_UNIQUE:
@@ -389,7 +429,7 @@ ruleset r : Rnf do
         assert rnf[r].cache = CS_SC | rnf[r].cache = CS_I "CleanUnique from a bad state";
         if rnf[r].cache = CS_SC then rnf[r].cache := CS_UC; endif;
         send_ack(r, m.trk);
-      case EVICT, ATOMIC:
+      case EVICT:
       else
         error "unexpected Comp";
       endswitch;
@@ -531,6 +571,12 @@ ruleset r : Rnf do
       trk[slot].fwd_ok := false;
       trk[slot].acked  := false;
       for s : Rnf do trk[slot].pend[s] := false; end;
+      if m.op = ATOMIC then
+        trk[slot].far     := FAR_ATOMICS;
+        trk[slot].spec    := SP_NONE;
+        trk[slot].init_ok := false;
+        trk[slot].wr_out  := false;
+      endif;
       if line_busy() then trk[slot].st := T_WAIT; else trk[slot].st := T_LOOKUP; endif;
     endif;
   end;
@@ -641,10 +687,85 @@ ruleset t : Tracker do
       if exists s : Rnf do trk[t].pend[s] end then
         trk[t].st := T_SNOOP;
       else
-        execute_atomic(t);
+        atomic_snoops_done(t);
       endif;
     endswitch;
   end;
+end;
+
+-- -----------------------------------------------------------------------------
+-- Atomics: speculative read, execution and SN-F writes
+-- -----------------------------------------------------------------------------
+
+-- TxnData is taken to arrive when the flow needs it. Its timing changes no
+-- line state, and modelling it doubled the state space.
+
+ruleset t : Tracker do
+
+  -- Issued once the entry is active and its buffers are held, before the
+  -- lookup. Not firing stands for buffers that were not free.
+  rule "home issues speculative read"
+    trk[t].st = T_LOOKUP & trk[t].op = ATOMIC & !trk[t].far & trk[t].spec = SP_NONE
+  ==>
+  begin
+    trk[t].spec := SP_OUT;
+  end;
+
+  -- Both beats in one step. The snoop data is taken in the same way whether
+  -- none, one or both beats have arrived, so the split adds no case.
+  rule "SN-F returns read data"
+    is_atomic_flow(t) & !trk[t].far & trk[t].spec = SP_OUT
+  ==>
+  begin
+    trk[t].spec     := SP_FULL;
+    trk[t].spec_val := mem;
+  end;
+
+  -- Memory data counts only once every snoop has answered without data
+  rule "home takes memory data as InitialData"
+    trk[t].st = T_AMO & !trk[t].init_ok & trk[t].spec = SP_FULL
+  ==>
+  begin
+    trk[t].init_ok  := true;
+    trk[t].init_val := trk[t].spec_val;
+    trk[t].spec     := SP_NONE;
+    undefine trk[t].spec_val;
+  end;
+
+  rule "home executes near atomic"
+    trk[t].st = T_AMO & trk[t].init_ok
+  ==>
+  begin
+    assert trk[t].init_val = latest "atomic reads a stale value";
+    latest := (trk[t].init_val + 1) % NUM_VALUE;
+    send_comp(trk[t].rn, CK_DATA, CS_I, trk[t].init_val, t);
+    trk[t].wr_out := true;
+    trk[t].wr_val := latest;
+    trk[t].st     := T_AMO_WRITE;
+  end;
+
+  rule "SN-F completes write"
+    is_atomic_flow(t) & trk[t].wr_out
+  ==>
+  begin
+    mem := trk[t].wr_val;
+    trk[t].wr_out := false;
+    undefine trk[t].wr_val;
+    if trk[t].st = T_AMO_WRITE then release(t); endif;
+  end;
+
+  -- The SN-F executes the atomic and returns the InitialData
+  rule "home forwards far atomic"
+    trk[t].st = T_AMO_FAR & (!FAR_AFTER_WRITE | !trk[t].wr_out)
+  ==>
+  begin
+    assert mem = latest "far atomic reads a stale value";
+    send_comp(trk[t].rn, CK_DATA, CS_I, mem, t);
+    mem    := (mem + 1) % NUM_VALUE;
+    latest := mem;
+    if !trk[t].wr_out then release(t); else trk[t].st := T_AMO_WRITE; endif;
+  end;
+
 end;
 
 -- -----------------------------------------------------------------------------
@@ -667,7 +788,20 @@ ruleset r : Rnf do
     trk[t].pend[r] := false;
     if m.dirty then
       assert m.val = latest "passed-dirty data is stale";
-      mem := m.val;
+      if trk[t].op != ATOMIC then
+        mem := m.val;
+      elsif trk[t].far then
+        -- Written to the SN-F ahead of the atomic
+        trk[t].wr_out := true;
+        trk[t].wr_val := m.val;
+      elsif SPEC_DISCARD | trk[t].spec = SP_NONE then
+        -- Snoop data is the InitialData, and speculative data is dropped
+        -- whether or not any of it has arrived
+        trk[t].init_ok  := true;
+        trk[t].init_val := m.val;
+        trk[t].spec     := SP_NONE;
+        undefine trk[t].spec_val;
+      endif;
     endif;
     if m.fwded then trk[t].fwd_ok := true; endif;
     if !(exists s : Rnf do trk[t].pend[s] end) then finish_snoops(t); endif;
@@ -859,8 +993,8 @@ invariant "memory current when no dirty data exists"
      rnf[r].cache != CS_UD &
      !(cb_in[r].full & cb_in[r].st = CS_UD) &
      !(snprsp_in[r].full & snprsp_in[r].dirty) &
-     !(comp_out[r].full & comp_out[r].kind = CK_DATA)
-   end) -> mem = latest;
+     !(comp_out[r].full & comp_out[r].kind = CK_DATA & rnf[r].op != ATOMIC)
+   end) & !atomic_holds_line() -> mem = latest;
 
 invariant "disconnected node holds nothing"
   forall r : Rnf do !rnf[r].coreq -> (rnf[r].cache = CS_I & !rnf[r].busy) end;

@@ -86,6 +86,10 @@ variant() {
 # -----------------------------------------------------------------------------
 
 check kh_protocol "$root/model/kh_protocol.m" pass "$threads"
+
+# Far atomics in a run of their own
+variant "$root/model/kh_protocol.m" "$out/protocol_far.m" FAR_ATOMICS true
+check protocol_far "$out/protocol_far.m" pass "$threads"
 check kh_pipeline "$root/model/kh_pipeline.m" pass "$threads"
 
 # -----------------------------------------------------------------------------
@@ -100,6 +104,13 @@ check protocol_no_ack_lock "$out/protocol_no_ack_lock.m" \
 
 variant "$root/model/kh_protocol.m" "$out/protocol_no_drain.m" DRAIN_FIRST false
 check protocol_no_drain "$out/protocol_no_drain.m" 'snoop reached a disconnected node' 1
+
+variant "$root/model/kh_protocol.m" "$out/protocol_no_spec_discard.m" SPEC_DISCARD false
+check protocol_no_spec_discard "$out/protocol_no_spec_discard.m" \
+  'atomic reads a stale value|invariant "memory current when no dirty data exists" failed' 1
+
+variant "$root/model/kh_protocol.m" "$out/protocol_far_early.m" FAR_ATOMICS true FAR_AFTER_WRITE false
+check protocol_far_early "$out/protocol_far_early.m" 'far atomic reads a stale value' 1
 
 variant "$root/model/kh_pipeline.m" "$out/pipeline_no_swap.m" VICTIM_SWAP false WITH_ERRORS false
 check pipeline_no_swap "$out/pipeline_no_swap.m" 'deadlock' 1
