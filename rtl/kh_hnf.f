@@ -27,4 +27,8 @@ rtl/kh_snp.sv
 rtl/kh_mem_port.sv
 rtl/kh_mem.sv
 rtl/kh_dbuf.sv
+rtl/kh_pwr_coh.sv
+rtl/kh_pwr_way.sv
+rtl/kh_pwr_q.sv
+rtl/kh_pwr.sv
 rtl/kh_hnf.sv

@@ -68,7 +68,7 @@ module kh_hnf
   // ---------------------------------------------------------------------------
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // APB and Q-Channel inputs are read once the register block is built
+  // APB inputs are read once the register block is built
   input  logic                        i_psel,
   input  logic                        i_penable,
   input  logic                        i_pwrite,
@@ -81,9 +81,9 @@ module kh_hnf
   output logic                        o_pslverr,
 
   output logic                        o_irq,
+  /* verilator lint_on UNUSEDSIGNAL */
 
   input  logic                        i_qreqn,
-  /* verilator lint_on UNUSEDSIGNAL */
   output logic                        o_qacceptn,
   output logic                        o_qdeny,
   output logic                        o_qactive
@@ -153,6 +153,13 @@ module kh_hnf
   logic                         vb_free_valid;
   logic          [VB_W-1:0]     vb_free;
   logic                         sf_ready;
+  logic                         sweep_valid;
+  kh_sweep_req_t                sweep;
+  logic                         sweep_ready;
+  logic                         sweep_done;
+  logic          [SF_MACROS-1:0] macro_alloc;
+  logic          [SF_MACROS-1:0] macro_read;
+  kh_macro_pwr_e [SF_MACROS-1:0] macro_pwr;
 
   // Memory
   logic                       mem_rd_valid;
@@ -221,13 +228,29 @@ module kh_hnf
   logic        [NUM_ERR_SRC-1:0] err_valid;
   kh_err_evt_t [NUM_ERR_SRC-1:0] err;
   kh_rnf_vec_t                   snp_outstanding;
+
+  // Power and link status for the register block and counters
+  logic                          quiesce;
+  kh_link_state_e [NUM_RN-1:0]   rn_rx_link;
+  kh_link_state_e [NUM_RN-1:0]   rn_tx_link;
+  kh_link_state_e [NUM_SNF-1:0]  sn_rx_link;
+  kh_link_state_e [NUM_SNF-1:0]  sn_tx_link;
+  logic                          links_rx_stopped;
+  logic                          links_tx_stopped;
+  logic [SF_OCC_W-1:0]           sf_occupancy;
+  logic [SF_BANKS-1:0][2:0]      sf_damaged_used;
+  logic [SF_BANKS-1:0]           sf_damaged_bank;
+  logic                          sf_sweep_busy;
+  logic                          way_change;
+  logic [1:0]                    sf_ways;
+  logic                          way_busy;
+  kh_rnf_vec_t                   disconnecting;
+  kh_qstate_e                    qstate;
+  logic                          pwr_sweep_busy;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Configuration registers and coherency connect come with the register
-  // block and the power manager. Until then every RN-F counts as connected,
-  // so snoops still reach a node that has lowered SYSCOREQ.
-  assign cfg       = CFG_RESET;
-  assign connected = '1;
+  // Configuration registers come with the register block
+  assign cfg = CFG_RESET;
 
   // The atomic unit's enable is held low until that unit is built
   assign cg_en_pipe = {cg_en_egress, cg_en_ingress, 1'b0, mem_cg_en, snp_cg_en, sf_cg_en_bank,
@@ -312,6 +335,13 @@ module kh_hnf
     .i_sn_dat_valid       (sn_dat_out_valid),
     .i_sn_dat_flit        (sn_dat_out_flit),
     .o_sn_dat_ready       (sn_dat_out_ready),
+    .i_quiesce            (quiesce),
+    .o_rn_rx_link         (rn_rx_link),
+    .o_rn_tx_link         (rn_tx_link),
+    .o_sn_rx_link         (sn_rx_link),
+    .o_sn_tx_link         (sn_tx_link),
+    .o_rx_stopped         (links_rx_stopped),
+    .o_tx_stopped         (links_tx_stopped),
     .o_rn_rx_run          (rn_rx_run),
     .o_links_stopped      (links_stopped),
     .o_idle               (link_idle),
@@ -414,8 +444,15 @@ module kh_hnf
   kh_sf u_sf (
     .i_clk           (i_clk),
     .i_rst_n         (i_rst_n),
-    .i_cfg           (cfg),
     .i_connected     (connected),
+    .i_macro_read    (macro_read),
+    .i_macro_alloc   (macro_alloc),
+    .i_macro_pwr     (macro_pwr),
+    .i_sweep_valid   (sweep_valid),
+    .i_sweep         (sweep),
+    .o_sweep_ready   (sweep_ready),
+    .o_sweep_done    (sweep_done),
+    .o_sweep_busy    (sf_sweep_busy),
     .i_lkup_valid    (sf_lkup_valid),
     .i_lkup          (sf_lkup),
     .o_lkup_ready    (sf_lkup_ready),
@@ -428,6 +465,9 @@ module kh_hnf
     .i_vb_free       (vb_free),
     .o_ready         (sf_ready),
     .o_busy          (sf_busy),
+    .o_occupancy     (sf_occupancy),
+    .o_damaged_used  (sf_damaged_used),
+    .o_damaged_bank  (sf_damaged_bank),
     .o_macro_ce      (sf_macro_ce),
     .o_cg_en_bank    (sf_cg_en_bank),
     .o_err_valid     (err_valid[3]),
@@ -546,30 +586,60 @@ module kh_hnf
   );
 
   // ---------------------------------------------------------------------------
+  // Power manager
+  // ---------------------------------------------------------------------------
+
+  kh_pwr u_pwr (
+    .i_clk                (i_clk),
+    .i_rst_n              (i_rst_n),
+    .i_cfg                (cfg),
+    .i_syscoreq           (i_rnf_syscoreq),
+    .o_syscoack           (o_rnf_syscoack),
+    .o_connected          (connected),
+    .i_snp_outstanding    (snp_outstanding),
+    .o_sweep_valid        (sweep_valid),
+    .o_sweep              (sweep),
+    .i_sweep_ready        (sweep_ready),
+    .i_sweep_done         (sweep_done),
+    .o_macro_alloc        (macro_alloc),
+    .o_macro_read         (macro_read),
+    .o_macro_pwr          (macro_pwr),
+    .i_sf_occupancy       (sf_occupancy),
+    .i_sf_ready           (sf_ready),
+    .i_qreqn              (i_qreqn),
+    .o_qacceptn           (o_qacceptn),
+    .o_qdeny              (o_qdeny),
+    .o_qactive            (o_qactive),
+    .o_quiesce            (quiesce),
+    .i_rn_rx_link         (rn_rx_link),
+    .i_sn_rx_link         (sn_rx_link),
+    .i_rn_tx_link         (rn_tx_link),
+    .i_sn_tx_link         (sn_tx_link),
+    .i_busy_pocq          (pocq_busy),
+    .i_busy_snp           (snp_busy),
+    .i_busy_mem           (mem_busy),
+    .i_busy_sf            (sf_busy),
+    .i_busy_other         (admit_busy || dbuf_busy || !link_idle),
+    .i_rn_rxlinkactivereq (i_rn_rxlinkactivereq),
+    .i_sn_rxlinkactivereq (i_sn_rxlinkactivereq),
+    .i_psel               (i_psel),
+    .o_way_change         (way_change),
+    .o_ways               (sf_ways),
+    .o_way_busy           (way_busy),
+    .o_disconnecting      (disconnecting),
+    .o_qstate             (qstate),
+    .o_sweep_busy         (pwr_sweep_busy)
+  );
+
+  // ---------------------------------------------------------------------------
   // Ports of blocks not yet built
   // ---------------------------------------------------------------------------
 
-  // SYSCOACK follows SYSCOREQ once the snoop filter is initialized
-  logic [NUM_RNF-1:0] syscoack_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      syscoack_r <= '0;
-    end else begin
-      syscoack_r <= i_rnf_syscoreq & {NUM_RNF{sf_ready}};
-    end
-  end
-
-  assign o_rnf_syscoack = syscoack_r;
-
-  // Register block, interrupt and Q-Channel held inactive
+  // Register block and interrupt held inactive
   assign o_pready   = 1'b0;
   assign o_pslverr  = 1'b0;
   assign o_prdata   = '0;
   assign o_irq      = 1'b0;
-  assign o_qacceptn = 1'b1;
-  assign o_qdeny    = 1'b0;
-  assign o_qactive  = 1'b0;
 
   // ---------------------------------------------------------------------------
   // Assertions

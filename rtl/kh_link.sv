@@ -108,6 +108,13 @@ module kh_link
     // Status and errors
     // ---------------------------------------------------------------------------
 
+    input  logic                     i_quiesce,
+    output kh_link_state_e [NUM_RN-1:0]  o_rn_rx_link,
+    output kh_link_state_e [NUM_RN-1:0]  o_rn_tx_link,
+    output kh_link_state_e [NUM_SNF-1:0] o_sn_rx_link,
+    output kh_link_state_e [NUM_SNF-1:0] o_sn_tx_link,
+    output logic                     o_rx_stopped,
+    output logic                     o_tx_stopped,
     output logic        [NUM_RN-1:0] o_rn_rx_run,
     output logic                     o_links_stopped,
     output logic                     o_idle,
@@ -176,6 +183,7 @@ module kh_link
         .i_clk      (i_clk),
         .i_rst_n    (i_rst_n),
         .i_req      (i_rn_rxlinkactivereq[n]),
+        .i_hold     (i_quiesce),
         .i_crd_clear(rx_crd_clear),
         .o_ack      (o_rn_rxlinkactiveack[n]),
         .o_run      (rx_run),
@@ -278,7 +286,7 @@ module kh_link
     kh_link_tx_ctl u_tx_ctl (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
-        .i_stop (1'b0),
+        .i_stop (i_quiesce),
         .i_ack  (i_rn_txlinkactiveack[n]),
         .o_req  (o_rn_txlinkactivereq[n]),
         .o_state(tx_state),
@@ -397,6 +405,8 @@ module kh_link
       assign tx_crd_clear[2] = 1'b1;
     end
 
+    assign o_rn_rx_link[n]  = rx_state;
+    assign o_rn_tx_link[n]  = tx_state;
     assign rn_tx_stopped[n] = !o_rn_txlinkactivereq[n] && !i_rn_txlinkactiveack[n] &&
                               (tx_crd_clear == '1);
     assign rn_tx_active[n]  = tx_ctl_busy || (tx_return != '0) || i_rn_txrsp_lcrdv[n] ||
@@ -470,6 +480,7 @@ module kh_link
         .i_clk      (i_clk),
         .i_rst_n    (i_rst_n),
         .i_req      (i_sn_rxlinkactivereq[k]),
+        .i_hold     (i_quiesce),
         .i_crd_clear(rx_crd_clear),
         .o_ack      (o_sn_rxlinkactiveack[k]),
         .o_run      (rx_run),
@@ -545,7 +556,7 @@ module kh_link
     kh_link_tx_ctl u_tx_ctl (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
-        .i_stop (1'b0),
+        .i_stop (i_quiesce),
         .i_ack  (i_sn_txlinkactiveack[k]),
         .o_req  (o_sn_txlinkactivereq[k]),
         .o_state(tx_state),
@@ -603,6 +614,8 @@ module kh_link
       end
     end
 
+    assign o_sn_rx_link[k]  = rx_state;
+    assign o_sn_tx_link[k]  = tx_state;
     assign sn_tx_stopped[k] = !o_sn_txlinkactivereq[k] && !i_sn_txlinkactiveack[k] &&
                               (tx_crd_clear == '1);
     assign sn_tx_active[k]  = tx_ctl_busy || (tx_return != '0) || i_sn_txreq_lcrdv[k] ||
@@ -655,6 +668,8 @@ module kh_link
 
   assign o_links_stopped = (rn_rx_stopped == '1) && (rn_tx_stopped == '1) &&
                            (sn_rx_stopped == '1) && (sn_tx_stopped == '1);
+  assign o_rx_stopped    = (rn_rx_stopped == '1) && (sn_rx_stopped == '1);
+  assign o_tx_stopped    = (rn_tx_stopped == '1) && (sn_tx_stopped == '1);
   assign o_idle = (rn_rx_held == '0) && (sn_rx_held == '0) && !merge_busy;
   assign o_cg_en_ingress = (rn_rx_active != '0) || (sn_rx_active != '0) || err_busy;
   assign o_cg_en_egress  = (rn_tx_active != '0) || (sn_tx_active != '0) || merge_busy ||

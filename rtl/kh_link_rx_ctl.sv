@@ -8,6 +8,7 @@ module kh_link_rx_ctl #(
     input  logic                                  i_clk,
     input  logic                                  i_rst_n,
     input  logic                                  i_req,
+    input  logic                                  i_hold,
     input  logic                   [CHANNELS-1:0] i_crd_clear,
     output logic                                  o_ack,
     output logic                                  o_run,
@@ -25,12 +26,13 @@ module kh_link_rx_ctl #(
 
   assign all_clear = &i_crd_clear;
 
-  // Ack falls only once every credit granted on every channel has come back
+  // Ack falls only once every credit granted on every channel has come back.
+  // While held, a new activation is not acknowledged.
   always_comb begin
     unique case ({
       i_req, ack_r
     })
-      2'b10:   ack_nxt = 1'b1;
+      2'b10:   ack_nxt = !i_hold;
       2'b01:   ack_nxt = !all_clear;
       2'b11:   ack_nxt = 1'b1;
       default: ack_nxt = 1'b0;
@@ -73,6 +75,8 @@ module kh_link_rx_ctl #(
 `ifndef SYNTHESIS
   a_stop_clear :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (!ack_r && !i_req) |-> all_clear);
+  a_no_ack_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_hold && !ack_r |=> !ack_r);
   a_ack_follows_req :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (!i_req && ack_r && !all_clear) |=> ack_r);

@@ -6,13 +6,18 @@ module kh_sf
   import kh_pkg::*;
   import kh_sf_pkg::*;
 (
-    input logic        i_clk,
-    input logic        i_rst_n,
-    // Only the way count is read here
-    /* verilator lint_off UNUSEDSIGNAL */
-    input kh_cfg_t     i_cfg,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input kh_rnf_vec_t i_connected,
+    input logic                          i_clk,
+    input logic                          i_rst_n,
+    input kh_rnf_vec_t                   i_connected,
+    input logic          [SF_MACROS-1:0] i_macro_read,
+    input logic          [SF_MACROS-1:0] i_macro_alloc,
+    input kh_macro_pwr_e [SF_MACROS-1:0] i_macro_pwr,
+
+    input  logic          i_sweep_valid,
+    input  kh_sweep_req_t i_sweep,
+    output logic          o_sweep_ready,
+    output logic          o_sweep_done,
+    output logic          o_sweep_busy,
 
     input  logic        [SF_BANKS-1:0] i_lkup_valid,
     input  kh_sf_lkup_t [SF_BANKS-1:0] i_lkup,
@@ -28,15 +33,54 @@ module kh_sf
 
     output logic                                 o_ready,
     output logic                                 o_busy,
+    output logic        [          SF_OCC_W-1:0] o_occupancy,
+    output logic        [  SF_BANKS-1:0][   2:0] o_damaged_used,
+    output logic        [          SF_BANKS-1:0] o_damaged_bank,
     output logic        [SF_BANKS*SF_MACROS-1:0] o_macro_ce,
     output logic        [          SF_BANKS-1:0] o_cg_en_bank,
     output logic                                 o_err_valid,
     output kh_err_evt_t                          o_err
 );
 
-  logic [SF_MACROS-1:0] macro_en;
+  // ---------------------------------------------------------------------------
+  // Sweep start and finish
+  // ---------------------------------------------------------------------------
 
-  assign macro_en = kh_sf_macro_en(i_cfg.sf_ways);
+  logic                sweep_busy_r;
+  logic                sweep_start_r;
+  kh_sweep_req_t       sweep_r;
+  logic [SF_BANKS-1:0] bank_sweep_done;
+  logic [SF_BANKS-1:0] sweep_left_r;
+
+  assign o_sweep_ready = o_ready && !sweep_busy_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sweep_busy_r  <= 1'b0;
+      sweep_start_r <= 1'b0;
+      sweep_left_r  <= '0;
+      o_sweep_done  <= 1'b0;
+    end else begin
+      sweep_start_r <= i_sweep_valid && o_sweep_ready;
+      o_sweep_done  <= 1'b0;
+      if (i_sweep_valid && o_sweep_ready) begin
+        sweep_busy_r <= 1'b1;
+        sweep_left_r <= '1;
+      end else if (sweep_busy_r && !sweep_start_r) begin
+        sweep_left_r <= sweep_left_r & ~bank_sweep_done;
+        if ((sweep_left_r & ~bank_sweep_done) == '0) begin
+          sweep_busy_r <= 1'b0;
+          o_sweep_done <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_sweep_valid && o_sweep_ready) sweep_r <= i_sweep;
+  end
+
+  assign o_sweep_busy = sweep_busy_r;
 
   // ---------------------------------------------------------------------------
   // Banks
@@ -54,6 +98,8 @@ module kh_sf
   logic          [SF_BANKS-1:0] err_gnt;
   logic          [SF_BANKS-1:0] bank_ready;
   logic          [SF_BANKS-1:0] bank_busy;
+  logic          [SF_BANKS-1:0] bank_sweep_active;
+  logic [SF_BANKS-1:0][SF_OCC_W-1:0] bank_occupancy;
 
   for (genvar b = 0; b < SF_BANKS; b++) begin : g_bank
     kh_sf_bank #(
@@ -61,8 +107,14 @@ module kh_sf
     ) u_bank (
         .i_clk          (i_clk),
         .i_rst_n        (i_rst_n),
-        .i_macro_en     (macro_en),
+        .i_macro_read   (i_macro_read),
+        .i_macro_alloc  (i_macro_alloc),
+        .i_macro_pwr    (i_macro_pwr),
         .i_connected    (i_connected),
+        .i_sweep_start  (sweep_start_r),
+        .i_sweep        (sweep_r),
+        .o_sweep_active (bank_sweep_active[b]),
+        .o_sweep_done   (bank_sweep_done[b]),
         .i_lkup_valid   (i_lkup_valid[b]),
         .i_lkup         (i_lkup[b]),
         .o_lkup_ready   (o_lkup_ready[b]),
@@ -81,7 +133,10 @@ module kh_sf
         .o_ready        (bank_ready[b]),
         .o_busy         (bank_busy[b]),
         .o_cg_en        (o_cg_en_bank[b]),
-        .o_macro_ce     (o_macro_ce[b*SF_MACROS+:SF_MACROS])
+        .o_macro_ce     (o_macro_ce[b*SF_MACROS+:SF_MACROS]),
+        .o_occupancy    (bank_occupancy[b]),
+        .o_damaged_used (o_damaged_used[b]),
+        .o_damaged_bank (o_damaged_bank[b])
     );
   end
 
@@ -177,7 +232,21 @@ module kh_sf
   // ---------------------------------------------------------------------------
 
   assign o_ready = &bank_ready;
-  assign o_busy  = (bank_busy != '0) || (vb_valid != '0) || o_victim_valid || o_err_valid;
+  assign o_busy  = (bank_busy != '0) || (vb_valid != '0) || o_victim_valid || o_err_valid ||
+                   sweep_busy_r || o_sweep_done;
+
+  // Bank counts are summed into a register, one cycle behind
+  logic [SF_OCC_W-1:0] occ_sum;
+
+  always_comb begin
+    occ_sum = '0;
+    for (int b = 0; b < SF_BANKS; b++) occ_sum = occ_sum + bank_occupancy[b];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) o_occupancy <= '0;
+    else o_occupancy <= occ_sum;
+  end
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -188,10 +257,18 @@ module kh_sf
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(victim_gnt));
   a_victim_granted_asked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (victim_gnt & ~victim_req) == '0);
+  // A victim comes with its lookup's result, or from an evict sweep
   a_victim_with_result :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_victim_valid |-> (o_res_valid[o_victim.line[SF_BANK_W-1:0]]
-                        && !o_res[o_victim.line[SF_BANK_W-1:0]].replay));
+                        && !o_res[o_victim.line[SF_BANK_W-1:0]].replay)
+                       || (sweep_busy_r && sweep_r.kind == SWEEP_EVICT));
+  a_sweep_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_sweep_valid && !o_sweep_ready |=> i_sweep_valid && $stable(i_sweep));
+  a_bank_sweeps_together :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !sweep_busy_r |-> (bank_sweep_active == '0));
   a_replay_reason :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (victim_req & ~victim_gnt) != '0 |-> (victim_gnt != '0) || !vb_has_free);

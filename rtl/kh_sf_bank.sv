@@ -9,9 +9,16 @@ module kh_sf_bank
     parameter int BANK = 0
 ) (
     input logic                        i_clk,
-    input logic                        i_rst_n,
-    input logic        [SF_MACROS-1:0] i_macro_en,
-    input kh_rnf_vec_t                 i_connected,
+    input logic                          i_rst_n,
+    input logic          [SF_MACROS-1:0] i_macro_read,
+    input logic          [SF_MACROS-1:0] i_macro_alloc,
+    input kh_macro_pwr_e [SF_MACROS-1:0] i_macro_pwr,
+    input kh_rnf_vec_t                   i_connected,
+
+    input  logic          i_sweep_start,
+    input  kh_sweep_req_t i_sweep,
+    output logic          o_sweep_active,
+    output logic          o_sweep_done,
 
     input  logic        i_lkup_valid,
     input  kh_sf_lkup_t i_lkup,
@@ -34,11 +41,15 @@ module kh_sf_bank
     output logic                 o_ready,
     output logic                 o_busy,
     output logic                 o_cg_en,
-    output logic [SF_MACROS-1:0] o_macro_ce
+    output logic [SF_MACROS-1:0] o_macro_ce,
+    output logic [ SF_OCC_W-1:0] o_occupancy,
+    output logic [           2:0] o_damaged_used,
+    output logic                  o_damaged_bank
 );
 
   localparam int WAYS_W = SF_WAYS_PER_MACRO;
   localparam int DMG_W = $clog2(SF_DAMAGED_SETS);
+  localparam int STARVE_W = $clog2(SF_SWEEP_SLOT + 1);
 
   typedef logic [SF_ROW_W-1:0] row_t;
   typedef logic [SF_WAY_W-1:0] way_t;
@@ -90,12 +101,99 @@ module kh_sf_bank
   assign o_ready = ready_r;
 
   // ---------------------------------------------------------------------------
+  // Background sweep
+  // ---------------------------------------------------------------------------
+
+  // A sweep steps through the rows, one macro row per step for the node and
+  // evict kinds, every listed macro at once for the clear kind. It takes the
+  // bank port only when the queue is empty or after SF_SWEEP_SLOT lookups
+  // have gone ahead of it.
+  logic                       sw_active_r;
+  kh_sweep_kind_e             sw_kind_r;
+  kh_rnf_vec_t                sw_nodes_r;
+  logic       [SF_MACROS-1:0] sw_macros_r;
+  row_t                       sw_row_r;
+  logic      [SF_MACRO_W-1:0] sw_macro_r;
+  logic        [STARVE_W-1:0] sw_starve_r;
+  logic                       sw_go;
+  logic                       sw_advance;
+  logic                       sw_last;
+  logic                       sw_next_any;
+  logic      [SF_MACRO_W-1:0] sw_next_macro;
+  logic      [SF_MACRO_W-1:0] sw_first_macro;
+  logic      [SF_MACRO_W-1:0] sw_first_macro_r;
+  logic                       s2_sw_r;
+
+  // Next listed macro in the same row, and the first listed macro
+  always_comb begin
+    sw_next_any    = 1'b0;
+    sw_next_macro  = '0;
+    sw_first_macro = '0;
+    for (int m = SF_MACROS - 1; m >= 0; m--) begin
+      if (sw_macros_r[m] && (m > int'(sw_macro_r))) begin
+        sw_next_any   = 1'b1;
+        sw_next_macro = SF_MACRO_W'(m);
+      end
+    end
+    for (int m = SF_MACROS - 1; m >= 0; m--) begin
+      if (i_sweep.macros[m]) sw_first_macro = SF_MACRO_W'(m);
+    end
+  end
+
+  assign sw_last = (sw_row_r == row_t'(SF_ROWS - 1)) && ((sw_kind_r == SWEEP_CLEAR) || !sw_next_any);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sw_active_r <= 1'b0;
+      sw_row_r    <= '0;
+      sw_macro_r  <= '0;
+    end else if (i_sweep_start) begin
+      sw_active_r <= (i_sweep.macros != '0);
+      sw_row_r    <= '0;
+      sw_macro_r  <= sw_first_macro;
+    end else if (sw_advance) begin
+      if (sw_last) sw_active_r <= 1'b0;
+      if ((sw_kind_r == SWEEP_CLEAR) || !sw_next_any) begin
+        sw_row_r   <= sw_row_r + 1'b1;
+        sw_macro_r <= sw_first_macro_r;
+      end else begin
+        sw_macro_r <= sw_next_macro;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_sweep_start) begin
+      sw_kind_r        <= i_sweep.kind;
+      sw_nodes_r       <= i_sweep.nodes;
+      sw_macros_r      <= i_sweep.macros;
+      sw_first_macro_r <= sw_first_macro;
+    end
+  end
+
+  // Lookups that went ahead of a waiting sweep
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) sw_starve_r <= '0;
+    else if (sw_go || !sw_active_r) sw_starve_r <= '0;
+    else if (l1_go && (sw_starve_r != STARVE_W'(SF_SWEEP_SLOT))) sw_starve_r <= sw_starve_r + 1'b1;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) o_sweep_done <= 1'b0;
+    else o_sweep_done <= (sw_advance && sw_last) || (i_sweep_start && (i_sweep.macros == '0));
+  end
+
+  assign o_sweep_active = sw_active_r;
+
+  // ---------------------------------------------------------------------------
   // Pipeline registers
   // ---------------------------------------------------------------------------
 
   logic                         s2_valid_r;
   kh_sf_lkup_t                  s2_lkup_r;
   logic         [SF_MACROS-1:0] s2_mask_r;
+  logic         [SF_MACROS-1:0] s2_alloc_r;
+  logic        [SF_MACRO_W-1:0] s2_sw_macro_r;
 
   logic                         s3_valid_r;
   row_t                         s3_row_r;
@@ -106,6 +204,10 @@ module kh_sf_bank
   way_t                         s3_chg_idx_r;
   kh_sf_entry_t                 s3_chg_entry_r;
   logic                         s3_touch_r;
+  logic                         s3_sw_r;
+  logic                         s3_sw_zero_r;
+  kh_sf_row_t                   s3_sw_row_r;
+  logic          [WAYS_W-1:0]   s3_sw_fix_r;
 
   // ---------------------------------------------------------------------------
   // Macros
@@ -119,13 +221,23 @@ module kh_sf_bank
   kh_sf_row_t                   write_row      [SF_MACROS];
   logic                         l2_hold;
 
-  // A pending write owns the bank for one cycle, so no read is issued beside it
-  assign l1_go = ready_r && !q_empty && !s3_valid_r && !l2_hold;
+  // A pending write owns the bank for one cycle, so no read is issued beside it.
+  // A sweep step waits until its previous step has left L2.
+  logic l1_free;
+
+  assign l1_free = ready_r && !s3_valid_r && !l2_hold;
+  assign sw_go   = l1_free && sw_active_r && !(s2_valid_r && s2_sw_r) &&
+                   (q_empty || (sw_starve_r == STARVE_W'(SF_SWEEP_SLOT)));
+  assign l1_go   = l1_free && !q_empty && !sw_go;
 
   always_comb begin
     ram_addr = kh_sf_row(q_head.line);
-    ram_ce   = l1_go ? i_macro_en : '0;
+    ram_ce   = l1_go ? i_macro_read : '0;
     ram_we   = '0;
+    if (sw_go) begin
+      ram_addr = sw_row_r;
+      ram_ce   = (sw_kind_r == SWEEP_CLEAR) ? '0 : SF_MACROS'(1) << sw_macro_r;
+    end
     for (int m = 0; m < SF_MACROS; m++) ram_wdata[m] = write_row[m];
     if (!ready_r) begin
       ram_addr = sweep_row_r;
@@ -152,8 +264,8 @@ module kh_sf_bank
         .i_addr  (ram_addr),
         .i_wdata (ram_wdata[m]),
         .o_rdata (ram_rdata[m]),
-        .i_retain(1'b0),
-        .i_off   (1'b0)
+        .i_retain(i_macro_pwr[m] == MACRO_RETENTION),
+        .i_off   (i_macro_pwr[m] == MACRO_OFF)
     );
   end
 
@@ -171,6 +283,17 @@ module kh_sf_bank
     if (s3_touch_r) chg_plru = kh_sf_plru_touch(chg_plru, s3_chg_idx_r[SF_INROW_W-1:0]);
   end
 
+  // Sweep row, with every changed way encoded again
+  kh_sf_row_t sw_wrow;
+
+  always_comb begin
+    sw_wrow = s3_sw_row_r;
+    for (int w = 0; w < WAYS_W; w++) begin
+      if (s3_sw_fix_r[w]) sw_wrow.way[w].ecc = kh_sf_ecc_encode(s3_sw_row_r.way[w].entry);
+    end
+    if (s3_sw_zero_r) sw_wrow = '0;
+  end
+
   always_comb begin
     for (int m = 0; m < SF_MACROS; m++) begin
       write_row[m] = s3_rows_r[m];
@@ -179,6 +302,7 @@ module kh_sf_bank
         write_row[m].plru                              = chg_plru;
         write_row[m].plru_parity                       = ^chg_plru;
       end
+      if (s3_sw_r && s3_we_r[m]) write_row[m] = sw_wrow;
     end
   end
 
@@ -228,6 +352,89 @@ module kh_sf_bank
   assign l2_hold = err_any;
 
   // ---------------------------------------------------------------------------
+  // L2: sweep step
+  // ---------------------------------------------------------------------------
+
+  kh_sf_row_t                  sw_view;
+  kh_sf_row_t                  sw_row_new;
+  logic       [    WAYS_W-1:0] sw_fix;
+  logic       [    WAYS_W-1:0] sw_live;
+  logic       [    WAYS_W-1:0] sw_gone;
+  logic                        sw_any_live;
+  logic       [SF_INROW_W-1:0] sw_first;
+  logic                        sw_step;
+  logic                        sw_evict;
+  logic                        sw_zero;
+  logic                        sw_write;
+  kh_rnf_vec_t                 sw_presence;
+
+  assign sw_view  = view_row[s2_sw_macro_r];
+  assign sw_step  = s2_valid_r && s2_sw_r && !err_any;
+  assign sw_evict = (sw_kind_r == SWEEP_EVICT);
+
+  always_comb begin
+    sw_row_new  = sw_view;
+    sw_fix      = '0;
+    sw_live     = '0;
+    sw_gone     = '0;
+    sw_any_live = 1'b0;
+    sw_first    = '0;
+    for (int w = 0; w < WAYS_W; w++) begin
+      sw_presence = sw_view.way[w].entry.presence;
+      sw_live[w]  = (sw_presence & i_connected) != '0;
+      if ((sw_kind_r == SWEEP_NODES) && ((sw_presence & sw_nodes_r) != '0)) begin
+        sw_fix[w]                          = 1'b1;
+        sw_row_new.way[w].entry.presence   = sw_presence & ~sw_nodes_r;
+        if ((sw_presence & ~sw_nodes_r) == '0) begin
+          sw_row_new.way[w].entry = '0;
+          sw_gone[w]              = 1'b1;
+        end
+      end
+    end
+    for (int w = WAYS_W - 1; w >= 0; w--) begin
+      if (sw_live[w]) begin
+        sw_any_live = 1'b1;
+        sw_first    = SF_INROW_W'(w);
+      end
+    end
+    if (sw_evict && sw_any_live) begin
+      sw_fix                        = '0;
+      sw_fix[sw_first]              = 1'b1;
+      sw_gone                       = '0;
+      sw_gone[sw_first]             = 1'b1;
+      sw_row_new.way[sw_first].entry = '0;
+    end else if (sw_evict) begin
+      for (int w = 0; w < WAYS_W; w++) sw_gone[w] = sw_view.way[w].entry.presence != '0;
+    end
+  end
+
+  // An evict step with a live entry repeats the row until none is left, then
+  // writes the row to zero, so no stale presence bit stays in a macro that
+  // is put in retention.
+  assign sw_zero = (sw_kind_r == SWEEP_CLEAR) || (sw_evict && !sw_any_live);
+
+  always_comb begin
+    sw_write   = 1'b0;
+    sw_advance = 1'b0;
+    if (sw_step) begin
+      unique case (sw_kind_r)
+        SWEEP_NODES: begin
+          sw_write   = sw_fix != '0;
+          sw_advance = 1'b1;
+        end
+        SWEEP_EVICT: begin
+          sw_write   = sw_any_live ? i_victim_gnt : (sw_view != '0);
+          sw_advance = !sw_any_live;
+        end
+        default: begin
+          sw_write   = 1'b1;
+          sw_advance = 1'b1;
+        end
+      endcase
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // L2: compare, free way and victim
   // ---------------------------------------------------------------------------
 
@@ -235,6 +442,7 @@ module kh_sf_bank
   logic         [   SF_WAYS-1:0] live;
   logic         [   SF_WAYS-1:0] match;
   logic         [   SF_WAYS-1:0] way_enabled;
+  logic         [   SF_WAYS-1:0] way_alloc;
   logic                          hit;
   way_t                          hit_idx;
   kh_sf_entry_t                  hit_entry;
@@ -252,6 +460,7 @@ module kh_sf_bank
       for (int w = 0; w < WAYS_W; w++) begin
         way_entry[m*WAYS_W+w]   = view_row[m].way[w].entry;
         way_enabled[m*WAYS_W+w] = s2_mask_r[m];
+        way_alloc[m*WAYS_W+w]   = s2_alloc_r[m];
       end
     end
     for (int i = 0; i < SF_WAYS; i++) begin
@@ -272,7 +481,7 @@ module kh_sf_bank
         hit_idx   = way_t'(i);
         hit_entry = way_entry[i];
       end
-      if (way_enabled[i] && !live[i]) begin
+      if (way_alloc[i] && !live[i]) begin
         free_any = 1'b1;
         free_idx = way_t'(i);
       end
@@ -281,14 +490,15 @@ module kh_sf_bank
 
   // Victim: the flop tree picks the macro, the in-row tree picks the way
   assign top_plru     = top_plru_r[s2_row];
-  assign victim_macro = kh_sf_macro_victim(top_plru, s2_mask_r);
+  assign victim_macro = kh_sf_macro_victim(top_plru, s2_alloc_r);
 
   always_comb begin
     inrow_plru = view_row[victim_macro].plru;
     if (view_row[victim_macro].plru_parity != ^inrow_plru) inrow_plru = '0;
   end
 
-  assign victim_idx   = {victim_macro, kh_sf_plru_victim(inrow_plru)};
+  // A sweep names its own victim
+  assign victim_idx   = s2_sw_r ? {s2_sw_macro_r, sw_first} : {victim_macro, kh_sf_plru_victim(inrow_plru)};
   assign victim_entry = way_entry[victim_idx];
 
   // ---------------------------------------------------------------------------
@@ -327,7 +537,8 @@ module kh_sf_bank
 
   assign damaged_set = dmg_all_r || (dmg_match != '0);
   assign take        = i_vb_take.valid;
-  assign own         = s2_lkup_r.req_is_rnf ? kh_rnf_vec_t'(1) << s2_lkup_r.rnf : '0;
+  // A node that is not connected gets no presence bit
+  assign own = s2_lkup_r.req_is_rnf ? (kh_rnf_vec_t'(1) << s2_lkup_r.rnf) & i_connected : '0;
 
   always_comb begin
     old_state = '0;
@@ -348,7 +559,7 @@ module kh_sf_bank
   assign alloc = !hit && new_valid;
   assign need_victim = alloc && !free_any;
 
-  assign l2_done = s2_valid_r && !err_any;
+  assign l2_done = s2_valid_r && !s2_sw_r && !err_any;
   assign replay = need_victim && !i_victim_gnt;
   assign commit = l2_done && !replay;
   assign do_write = commit && (hit_change || alloc);
@@ -360,9 +571,9 @@ module kh_sf_bank
     else if (free_any) target_idx = free_idx;
   end
 
-  assign o_vb_lkup_valid = s2_valid_r;
+  assign o_vb_lkup_valid = s2_valid_r && !s2_sw_r;
   assign o_vb_lkup_line = s2_lkup_r.line;
-  assign o_victim_req = l2_done && need_victim;
+  assign o_victim_req = (l2_done && need_victim) || (sw_step && sw_evict && sw_any_live);
   assign o_take_done = commit && take;
 
   assign o_victim = '{
@@ -381,21 +592,38 @@ module kh_sf_bank
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s2_valid_r <= 1'b0;
+      s2_sw_r    <= 1'b0;
       s3_valid_r <= 1'b0;
+      s3_sw_r    <= 1'b0;
     end else begin
-      if (l1_go) s2_valid_r <= 1'b1;
-      else if (!l2_hold) s2_valid_r <= 1'b0;
-      s3_valid_r <= err_any || do_write;
+      if (l1_go || sw_go) begin
+        s2_valid_r <= 1'b1;
+        s2_sw_r    <= sw_go;
+      end else if (!l2_hold) begin
+        s2_valid_r <= 1'b0;
+      end
+      s3_valid_r <= err_any || do_write || sw_write;
+      s3_sw_r    <= sw_write;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (l1_go) begin
-      s2_lkup_r <= q_head;
-      s2_mask_r <= i_macro_en;
+      s2_lkup_r  <= q_head;
+      s2_mask_r  <= i_macro_read;
+      s2_alloc_r <= i_macro_alloc;
+    end
+    if (sw_go) begin
+      s2_lkup_r                              <= '0;
+      s2_lkup_r.op                           <= SF_OP_KEEP;
+      s2_lkup_r.line[SF_BANK_W+:SF_ROW_W]    <= sw_row_r;
+      s2_lkup_r.line[SF_BANK_W-1:0]          <= SF_BANK_W'(BANK);
+      s2_mask_r                              <= (sw_kind_r == SWEEP_CLEAR) ? '0 : SF_MACROS'(1) << sw_macro_r;
+      s2_alloc_r                             <= '0;
+      s2_sw_macro_r                          <= sw_macro_r;
     end
     s3_row_r  <= s2_row;
-    s3_mask_r <= s2_mask_r;
+    s3_mask_r <= (s2_sw_r && (sw_kind_r == SWEEP_CLEAR)) ? sw_macros_r : s2_mask_r;
     if (err_any) begin
       s3_we_r  <= err_macro;
       s3_chg_r <= 1'b0;
@@ -406,6 +634,12 @@ module kh_sf_bank
           else if (sbe[m*WAYS_W+w]) s3_rows_r[m].way[w] <= check[m*WAYS_W+w].fixed;
         end
       end
+    end else if (s2_sw_r) begin
+      s3_we_r      <= (sw_kind_r == SWEEP_CLEAR) ? sw_macros_r : SF_MACROS'(1) << s2_sw_macro_r;
+      s3_chg_r     <= 1'b0;
+      s3_sw_row_r  <= sw_row_new;
+      s3_sw_fix_r  <= sw_fix;
+      s3_sw_zero_r <= sw_zero;
     end else begin
       s3_we_r        <= SF_MACROS'(1) << target_idx[SF_WAY_W-1-:SF_MACRO_W];
       s3_chg_r       <= 1'b1;
@@ -459,6 +693,9 @@ module kh_sf_bank
   always_ff @(posedge i_clk) begin
     if (dbe_any && !damaged_set && dmg_free_any) dmg_row_r[dmg_free_idx] <= s2_row;
   end
+
+  assign o_damaged_used = 3'($countones(dmg_valid_r));
+  assign o_damaged_bank = dmg_all_r;
 
   // ---------------------------------------------------------------------------
   // Result
@@ -528,11 +765,57 @@ module kh_sf_bank
   assign o_err = err_r;
 
   // ---------------------------------------------------------------------------
+  // Occupancy
+  // ---------------------------------------------------------------------------
+
+  // Entries with any presence bit set, counted from the raw bits so that an
+  // entry masked by a disconnect is counted until its sweep clears it. An
+  // uncorrectable entry is counted out if its raw bits showed a presence.
+  localparam int DROP_W = $clog2(SF_WAYS + 1);
+
+  logic                lk_old_used;
+  logic                occ_inc;
+  logic [  DROP_W-1:0] occ_dec;
+  logic [SF_OCC_W-1:0] occ_r;
+
+  assign lk_old_used = way_entry[target_idx].presence != '0;
+  assign occ_inc     = do_write && new_valid && !lk_old_used;
+
+  always_comb begin
+    occ_dec = '0;
+    if (do_write && !new_valid && lk_old_used) occ_dec = DROP_W'(1);
+    if (err_any) begin
+      for (int m = 0; m < SF_MACROS; m++) begin
+        for (int w = 0; w < WAYS_W; w++) begin
+          if (dbe[m*WAYS_W+w] && (ram_rdata[m].way[w].entry.presence != '0)) occ_dec = occ_dec + 1'b1;
+        end
+      end
+    end
+    if (sw_write) begin
+      for (int w = 0; w < WAYS_W; w++) begin
+        if (sw_gone[w] && (sw_kind_r != SWEEP_CLEAR)) occ_dec = occ_dec + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      occ_r <= '0;
+    end else if (occ_inc || (occ_dec != '0)) begin
+      if (SF_OCC_W'(occ_dec) > occ_r + SF_OCC_W'(occ_inc)) occ_r <= '0;
+      else occ_r <= occ_r + SF_OCC_W'(occ_inc) - SF_OCC_W'(occ_dec);
+    end
+  end
+
+  assign o_occupancy = occ_r;
+
+  // ---------------------------------------------------------------------------
   // Status
   // ---------------------------------------------------------------------------
 
-  assign o_busy = !ready_r || !q_empty || s2_valid_r || s3_valid_r || res_valid_r || err_pend_r;
-  assign o_cg_en = o_busy || i_lkup_valid;
+  assign o_busy = !ready_r || !q_empty || s2_valid_r || s3_valid_r || res_valid_r || err_pend_r ||
+                  sw_active_r || o_sweep_done;
+  assign o_cg_en = o_busy || i_lkup_valid || i_sweep_start;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -563,7 +846,16 @@ module kh_sf_bank
   assert property (@(posedge i_clk) disable iff (!i_rst_n) l2_done |-> !(hit && take));
   a_no_write_disabled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ready_r |-> (ram_we & ~i_macro_en) == '0);
+    ready_r && !(s3_valid_r && s3_sw_r) |-> (ram_we & ~(i_macro_read | s3_mask_r)) == '0);
+  for (genvar m = 0; m < SF_MACROS; m++) begin : g_a_powered
+    a_access_powered :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ram_ce[m] |-> (i_macro_pwr[m] == MACRO_ON));
+  end
+  a_sweep_start_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sweep_start |-> !sw_active_r && ready_r);
+  a_no_alloc_outside_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_macro_alloc & ~i_macro_read) == '0);
   a_read_or_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ready_r && (ram_we != '0) |-> (ram_ce == ram_we));

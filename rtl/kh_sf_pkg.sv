@@ -11,6 +11,8 @@ package kh_sf_pkg;
   // ---------------------------------------------------------------------------
 
   localparam int SF_QUEUE_DEPTH = 4;
+  // Lookups that may go ahead of a waiting sweep step
+  localparam int SF_SWEEP_SLOT = 4;
   localparam int SF_HAM_W = SF_ECC_W - 1;
   localparam int SF_INROW_W = $clog2(SF_WAYS_PER_MACRO);
 

@@ -7,6 +7,7 @@
 module tb_kh_sf;
 
   import kh_pkg::*;
+  import kh_sf_pkg::kh_sf_macro_en;
 
   localparam int CW = SF_DATA_W + SF_ECC_W;
   localparam int NWAYS = SF_WAYS;
@@ -40,12 +41,30 @@ module tb_kh_sf;
   logic          [          SF_BANKS-1:0] cg_en_bank;
   logic                                   err_valid;
   kh_err_evt_t                            err;
+  logic          [         SF_MACROS-1:0] macro_read;
+  logic          [         SF_MACROS-1:0] macro_alloc;
+  kh_macro_pwr_e [         SF_MACROS-1:0] macro_pwr;
+  logic                                   sweep_valid;
+  kh_sweep_req_t                          sweep;
+  logic                                   sweep_ready;
+  logic                                   sweep_done;
+  logic                                   sweep_busy;
+  logic          [          SF_OCC_W-1:0] occupancy;
+  logic          [SF_BANKS-1:0][     2:0] damaged_used;
+  logic          [          SF_BANKS-1:0] damaged_bank;
 
   kh_sf dut (
       .i_clk          (clk),
       .i_rst_n        (rst_n),
-      .i_cfg          (cfg),
       .i_connected    (connected),
+      .i_macro_read   (macro_read),
+      .i_macro_alloc  (macro_alloc),
+      .i_macro_pwr    (macro_pwr),
+      .i_sweep_valid  (sweep_valid),
+      .i_sweep        (sweep),
+      .o_sweep_ready  (sweep_ready),
+      .o_sweep_done   (sweep_done),
+      .o_sweep_busy   (sweep_busy),
       .i_lkup_valid   (lkup_valid),
       .i_lkup         (lkup),
       .o_lkup_ready   (lkup_ready),
@@ -58,6 +77,9 @@ module tb_kh_sf;
       .i_vb_free      (vb_free),
       .o_ready        (sf_ready),
       .o_busy         (sf_busy),
+      .o_occupancy    (occupancy),
+      .o_damaged_used (damaged_used),
+      .o_damaged_bank (damaged_bank),
       .o_macro_ce     (macro_ce),
       .o_cg_en_bank   (cg_en_bank),
       .o_err_valid    (err_valid),
@@ -93,6 +115,8 @@ module tb_kh_sf;
   vb_state_e                     vb_state      [  NUM_VB];
   int                            vb_timer      [  NUM_VB];
   bit                            vb_auto;
+  bit                            sweep_victims;
+  kh_sf_victim_t                 swept_q       [       $];
   int                            pending_free;
   int                            vb_release_q  [       $];
 
@@ -328,7 +352,7 @@ module tb_kh_sf;
     end
 
     damaged = !hit && !take && is_damaged(b, row);
-    own = lk.req_is_rnf ? kh_rnf_vec_t'(1 << lk.rnf) : '0;
+    own = lk.req_is_rnf ? kh_rnf_vec_t'(1 << lk.rnf) & connected : '0;
     old_p = '0;
     old_u = 0;
     if (hit) begin
@@ -496,7 +520,10 @@ module tb_kh_sf;
           end
         end
       end
-      if (victim_valid && !victim_claimed) fail("victim without a result that needs it");
+      if (victim_valid && !victim_claimed) begin
+        if (sweep_victims) swept_q.push_back(victim);
+        else fail("victim without a result that needs it");
+      end
       foreach (vb_release_q[i]) m_vb_valid[vb_release_q[i]] = 0;
       vb_release_q.delete();
       if (victim_valid) begin
@@ -738,6 +765,11 @@ module tb_kh_sf;
     vb_free_valid = 0;
     cfg = CFG_RESET;
     cfg.sf_ways = 2'(ways_code);
+    macro_read = kh_sf_macro_en(cfg.sf_ways);
+    macro_alloc = macro_read;
+    macro_pwr = {SF_MACROS{MACRO_ON}};
+    sweep_valid = 0;
+    sweep = '0;
     connected = conn;
     for (int b = 0; b < SF_BANKS; b++) begin
       issue_q[b].delete();
@@ -765,6 +797,8 @@ module tb_kh_sf;
     ce_seen = 0;
     ce_exp = 0;
     vb_auto = 0;
+    sweep_victims = 0;
+    swept_q.delete();
     drive_gap = 0;
     auto_resend = 0;
     check_latency = 0;
@@ -1079,6 +1113,175 @@ module tb_kh_sf;
     check_events($sformatf("ways %0d", ways));
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Sweeps
+  // ---------------------------------------------------------------------------
+
+  function automatic int m_occupancy();
+    int count;
+    count = 0;
+    for (int b = 0; b < SF_BANKS; b++)
+      for (int r = 0; r < SF_ROWS; r++)
+        for (int i = 0; i < NWAYS; i++) if (m_way[b][r][i].presence != 0) count++;
+    return count;
+  endfunction
+
+  task automatic check_occupancy(string name);
+    repeat (3) @(posedge clk);
+    if (int'(occupancy) != m_occupancy())
+      fail($sformatf("%s: occupancy %0d, expected %0d", name, occupancy, m_occupancy()));
+  endtask
+
+  task automatic do_sweep(kh_sweep_kind_e kind, kh_rnf_vec_t nodes, logic [SF_MACROS-1:0] macros,
+                          int limit);
+    int cycles;
+    @(negedge clk);
+    sweep_valid  = 1;
+    sweep.kind   = kind;
+    sweep.nodes  = nodes;
+    sweep.macros = macros;
+    while (!sweep_ready) @(negedge clk);
+    @(negedge clk);
+    sweep_valid = 0;
+    cycles = 0;
+    while (!sweep_done && cycles < limit) begin
+      @(negedge clk);
+      cycles++;
+    end
+    if (!sweep_done) fail($sformatf("sweep %s did not finish in %0d cycles", kind.name(), limit));
+    @(negedge clk);
+    if (sweep_busy) fail("sweep busy after its done event");
+  endtask
+
+  // Presence of a disconnected node is removed everywhere, and nothing else
+  task automatic test_sweep_nodes();
+    longint ce_before;
+    int writes;
+    kh_rnf_vec_t gone;
+    reset_all(0, 8'hff);
+    for (int b = 0; b < SF_BANKS; b++) begin
+      for (int t = 0; t < 6; t++) begin
+        void'(send(make_line(b, 3 + b, t), SF_OP_READ_SHARED, 3));
+        if (t % 2 == 0) void'(send(make_line(b, 3 + b, t), SF_OP_READ_SHARED, 5));
+        void'(send(make_line(b, SF_ROWS - 1, 40 + t), SF_OP_READ_SHARED, 1));
+      end
+    end
+    wait_idle();
+    check_occupancy("nodes before");
+
+    gone = 8'h08;
+    connected = 8'hff & ~gone;
+    writes = 0;
+    for (int b = 0; b < SF_BANKS; b++)
+      for (int r = 0; r < SF_ROWS; r++)
+        for (int m = 0; m < SF_MACROS; m++) begin
+          bit touched;
+          touched = 0;
+          for (int w = 0; w < PERWAY; w++) begin
+            if ((m_way[b][r][m*PERWAY+w].presence & gone) != 0) begin
+              touched = 1;
+              m_way[b][r][m*PERWAY+w].presence &= ~gone;
+              if (m_way[b][r][m*PERWAY+w].presence == 0) m_way[b][r][m*PERWAY+w] = '0;
+            end
+          end
+          if (touched) writes++;
+        end
+    ce_before = ce_seen;
+    do_sweep(SWEEP_NODES, gone, 4'b1111, 4 * SF_ROWS * SF_MACROS + 64);
+    if (ce_seen - ce_before != longint'(SF_BANKS * SF_ROWS * SF_MACROS + writes))
+      fail($sformatf("nodes: %0d enables, expected %0d reads and %0d writes", ce_seen - ce_before,
+                     SF_BANKS * SF_ROWS * SF_MACROS, writes));
+    ce_exp += ce_seen - ce_before;
+    check_occupancy("nodes after");
+
+    // Reconnected, the node shows in no entry
+    connected = 8'hff;
+    for (int b = 0; b < SF_BANKS; b++)
+      for (int t = 0; t < 6; t++) void'(send(make_line(b, 3 + b, t), SF_OP_READ_ONCE, 0));
+    wait_idle();
+    check_events("sweep nodes");
+  endtask
+
+  // Leaving macros are emptied through the victim buffer, then parked, and
+  // a macro switched off is cleared before it is used again
+  task automatic test_sweep_evict();
+    int live;
+    int found;
+    kh_sf_res_t r;
+    reset_all(0, 8'hff);
+    for (int b = 0; b < SF_BANKS; b++) begin
+      fill_set(b, 0, 1, NWAYS);
+      fill_set(b, 7, 100, NWAYS);
+      fill_set(b, SF_ROWS - 1, 200, NWAYS);
+    end
+    check_occupancy("evict before");
+
+    live = 0;
+    for (int b = 0; b < SF_BANKS; b++)
+      for (int r = 0; r < SF_ROWS; r++)
+        for (int i = 2 * PERWAY; i < NWAYS; i++) if (m_way[b][r][i].presence != 0) live++;
+
+    macro_alloc   = 4'b0011;
+    vb_auto       = 1;
+    sweep_victims = 1;
+    do_sweep(SWEEP_EVICT, '0, 4'b1100, 40 * SF_ROWS * SF_MACROS);
+    wait_idle();
+    while (swept_q.size() < live && first_vb() >= 0) @(posedge clk);
+    if (swept_q.size() != live)
+      fail($sformatf("evict: %0d victims, expected %0d", swept_q.size(), live));
+    foreach (swept_q[k]) begin
+      int b, row, tag;
+      b = int'(swept_q[k].line[SF_BANK_W-1:0]);
+      row = int'(kh_sf_row(swept_q[k].line));
+      tag = int'(kh_sf_tag(swept_q[k].line));
+      found = 0;
+      for (int i = 2 * PERWAY; i < NWAYS; i++) begin
+        if (m_way[b][row][i].presence != 0 && m_way[b][row][i].tag == SF_TAG_W'(tag) &&
+            m_way[b][row][i].presence == swept_q[k].presence &&
+            m_way[b][row][i].uniq == swept_q[k].uniq) begin
+          found = 1;
+          m_way[b][row][i] = '0;
+        end
+      end
+      if (!found) fail($sformatf("evict: victim %p is not a live entry of a leaving macro", swept_q[k]));
+    end
+    for (int b = 0; b < SF_BANKS; b++)
+      for (int r = 0; r < SF_ROWS; r++) begin
+        for (int i = 2 * PERWAY; i < NWAYS; i++) m_way[b][r][i] = '0;
+        for (int m = 2; m < SF_MACROS; m++) m_inrow[b][r][m] = '0;
+      end
+    ce_exp = ce_seen;
+    while (first_vb() >= 0) @(posedge clk);
+    vb_auto = 0;
+    sweep_victims = 0;
+    check_occupancy("evict after");
+
+    // Eight ways: the leaving macros are off, and lookups miss them
+    cfg.sf_ways = 2'd1;
+    macro_read  = 4'b0011;
+    @(negedge clk);
+    macro_pwr[2] = MACRO_OFF;
+    macro_pwr[3] = MACRO_OFF;
+    run(make_line(0, 0, 1 + 2 * PERWAY), SF_OP_READ_ONCE, 0, 1, r);
+    repeat (4) @(posedge clk);
+
+    // Back to sixteen: power on, clear, then allow lookups and allocation
+    macro_pwr[2] = MACRO_ON;
+    macro_pwr[3] = MACRO_ON;
+    repeat (2) @(posedge clk);
+    do_sweep(SWEEP_CLEAR, '0, 4'b1100, 4 * SF_ROWS + 64);
+    ce_exp = ce_seen;
+    cfg.sf_ways = 2'd0;
+    macro_read  = 4'b1111;
+    macro_alloc = 4'b1111;
+    for (int b = 0; b < SF_BANKS; b++) fill_set(b, 9, 300, NWAYS);
+    for (int b = 0; b < SF_BANKS; b++)
+      for (int t = 0; t < NWAYS; t++) void'(send(make_line(b, 0, 500 + t), SF_OP_READ_SHARED, 2));
+    wait_idle();
+    check_occupancy("after grow");
+    check_events("sweep evict");
+  endtask
+
   task automatic test_random(int ways_code, kh_rnf_vec_t conn, int count);
     kh_sf_op_e op;
     int b, row, tag, pick;
@@ -1134,6 +1337,8 @@ module tb_kh_sf;
     test_ways(0);
     test_ways(1);
     test_ways(2);
+    test_sweep_nodes();
+    test_sweep_evict();
     test_random(0, 8'hff, 6000);
     test_random(1, 8'hdf, 3000);
     test_random(2, 8'hff, 3000);
