@@ -14,13 +14,18 @@ TESTS      ?= $(sort $(basename $(notdir $(wildcard dv/tests/test_*.py))))
 # Modules run from a random initial state instead of the simulator's default
 RANDOM_INIT_TESTS := test_random_init
 # Modules run on the reduced build
-REDUCED_TESTS     := test_reduced
+REDUCED_TESTS     := test_reduced test_regs_reduced
+# Modules whose way count comes from SF_WAY_CTRL instead of the testbench
+REGISTER_TESTS    := test_regs test_regs_reduced test_errlog test_counters test_power_ways \
+                     test_power_disconnect test_power_qchannel
 LINT_FLAGS := --lint-only -Wall --top-module $(TOP)
 
-.PHONY: all lint lint-quick test test-top test-units elab mutants model tool-versions clean
+.PHONY: all lint lint-quick test test-top test-units elab synth mutants model tool-versions clean
 
-include dv/unit/sf/sf.mk
-include dv/unit/pocq/pocq.mk
+CFG        ?= full
+
+include syn/syn.mk
+include $(sort $(wildcard dv/unit/*/*.mk))
 
 all: lint test elab
 
@@ -49,13 +54,14 @@ test: test-units test-top
 test-top: $(TEST_RESULTS)
 	python3 dv/check_results.py --known dv/known_failures.txt $(TEST_RESULTS)
 
-# Unit testbenches of the snoop filter and the tracker
-test-units: test-sf test-pocq
+# Unit testbenches, each named by its own make include
+test-units: $(UNIT_TESTS)
 
 $(BUILD)/test/%/results.xml: FORCE
 	-$(SIM_COCOTB) $(TB_F) $(TB_TOP) $* $(BUILD)/test/$* $(SEED) \
 	  $(if $(filter $*,$(RANDOM_INIT_TESTS)),$(call SIM_RANDOM_INIT,$(SEED))) \
-	  $(if $(filter $*,$(REDUCED_TESTS)),$(call SIM_DEFINE,KH_CFG_REDUCED))
+	  $(if $(filter $*,$(REDUCED_TESTS)),$(call SIM_DEFINE,KH_CFG_REDUCED)) \
+	  $(if $(filter $*,$(REGISTER_TESTS)),$(call SIM_DEFINE,KH_TB_WAYS_FROM_REGISTER))
 
 FORCE:
 
@@ -65,6 +71,23 @@ FORCE:
 
 elab:
 	$(call ELAB_CHECK,$(RTL_F),$(TOP))
+
+# -----------------------------------------------------------------------------
+# Synthesis and timing at the slow corner (CFG=full or CFG=reduced)
+# -----------------------------------------------------------------------------
+
+SYN_FILES := $(shell grep -v '^ *\(#\|$$\)' $(RTL_F))
+
+synth:
+	@case "$(CFG)" in full|reduced) ;; *) echo "CFG must be full or reduced"; exit 1;; esac
+	@mkdir -p $(SYN_OUT)
+	@rm -f $(SYN_OUT)/timing.rpt $(SYN_OUT)/paths.rpt
+	SYN_TOP="$(SYN_TOP)" SYN_FILES="$(SYN_FILES)" SYN_DEFINES="$(SYN_DEFINES)" \
+	  SYN_LIBS="$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS)" SYN_DONT_USE="$(SYN_DONT_USE)" \
+	  SYN_SDC="$(SYN_SDC)" SYN_OUT="$(SYN_OUT)" SYN_THREADS="$(SYN_THREADS)" \
+	  SYN_EFFORT="$(SYN_EFFORT)" $(SYNTH) > $(SYN_OUT)/synth.log 2>&1 \
+	  || { tail -30 $(SYN_OUT)/synth.log; exit 1; }
+	$(TIMING_REPORT) $(SYN_OUT)/timing.rpt $(SYN_OUT)/synth.log
 
 # -----------------------------------------------------------------------------
 # Mutants of the units whose own tests pass (deliberate test bugs)

@@ -17,6 +17,8 @@ SF_RUNS := $(foreach s,$(SF_SEEDS),full_$(s) reduced_$(s))
 
 # A run passes only if the simulator exits cleanly and the testbench printed
 # its pass line
+UNIT_TESTS += test-sf
+
 test-sf: $(addprefix $(SF_OUT)/,$(addsuffix .ok,$(SF_RUNS)))
 	@echo "snoop-filter unit: $(words $(SF_RUNS)) runs passed"
 
