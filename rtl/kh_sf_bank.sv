@@ -49,7 +49,6 @@ module kh_sf_bank
 
   localparam int WAYS_W = SF_WAYS_PER_MACRO;
   localparam int DMG_W = $clog2(SF_DAMAGED_SETS);
-  localparam int STARVE_W = $clog2(SF_SWEEP_SLOT + 1);
 
   typedef logic [SF_ROW_W-1:0] row_t;
   typedef logic [SF_WAY_W-1:0] way_t;
@@ -104,84 +103,37 @@ module kh_sf_bank
   // Background sweep
   // ---------------------------------------------------------------------------
 
-  // A sweep steps through the rows, one macro row per step for the node and
-  // evict kinds, every listed macro at once for the clear kind. It takes the
-  // bank port only when the queue is empty or after SF_SWEEP_SLOT lookups
-  // have gone ahead of it.
+  logic                       sw_go;
   logic                       sw_active_r;
   kh_sweep_kind_e             sw_kind_r;
   kh_rnf_vec_t                sw_nodes_r;
   logic       [SF_MACROS-1:0] sw_macros_r;
   row_t                       sw_row_r;
   logic      [SF_MACRO_W-1:0] sw_macro_r;
-  logic        [STARVE_W-1:0] sw_starve_r;
-  logic                       sw_go;
   logic                       sw_advance;
-  logic                       sw_last;
-  logic                       sw_next_any;
-  logic      [SF_MACRO_W-1:0] sw_next_macro;
-  logic      [SF_MACRO_W-1:0] sw_first_macro;
-  logic      [SF_MACRO_W-1:0] sw_first_macro_r;
   logic                       s2_sw_r;
+  logic                       l1_free;
+  logic                       sw_slot;
 
-  // Next listed macro in the same row, and the first listed macro
-  always_comb begin
-    sw_next_any    = 1'b0;
-    sw_next_macro  = '0;
-    sw_first_macro = '0;
-    for (int m = SF_MACROS - 1; m >= 0; m--) begin
-      if (sw_macros_r[m] && (m > int'(sw_macro_r))) begin
-        sw_next_any   = 1'b1;
-        sw_next_macro = SF_MACRO_W'(m);
-      end
-    end
-    for (int m = SF_MACROS - 1; m >= 0; m--) begin
-      if (i_sweep.macros[m]) sw_first_macro = SF_MACRO_W'(m);
-    end
-  end
-
-  assign sw_last = (sw_row_r == row_t'(SF_ROWS - 1)) && ((sw_kind_r == SWEEP_CLEAR) || !sw_next_any);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      sw_active_r <= 1'b0;
-      sw_row_r    <= '0;
-      sw_macro_r  <= '0;
-    end else if (i_sweep_start) begin
-      sw_active_r <= (i_sweep.macros != '0);
-      sw_row_r    <= '0;
-      sw_macro_r  <= sw_first_macro;
-    end else if (sw_advance) begin
-      if (sw_last) sw_active_r <= 1'b0;
-      if ((sw_kind_r == SWEEP_CLEAR) || !sw_next_any) begin
-        sw_row_r   <= sw_row_r + 1'b1;
-        sw_macro_r <= sw_first_macro_r;
-      end else begin
-        sw_macro_r <= sw_next_macro;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_sweep_start) begin
-      sw_kind_r        <= i_sweep.kind;
-      sw_nodes_r       <= i_sweep.nodes;
-      sw_macros_r      <= i_sweep.macros;
-      sw_first_macro_r <= sw_first_macro;
-    end
-  end
-
-  // Lookups that went ahead of a waiting sweep
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) sw_starve_r <= '0;
-    else if (sw_go || !sw_active_r) sw_starve_r <= '0;
-    else if (l1_go && (sw_starve_r != STARVE_W'(SF_SWEEP_SLOT))) sw_starve_r <= sw_starve_r + 1'b1;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) o_sweep_done <= 1'b0;
-    else o_sweep_done <= (sw_advance && sw_last) || (i_sweep_start && (i_sweep.macros == '0));
-  end
+  // A step waits until its previous step has left L2
+  kh_sf_sweep u_sweep (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_start      (i_sweep_start),
+      .i_sweep      (i_sweep),
+      .i_slot_free  (sw_slot),
+      .i_queue_empty(q_empty),
+      .i_lookup_go  (l1_go),
+      .i_advance    (sw_advance),
+      .o_go         (sw_go),
+      .o_active     (sw_active_r),
+      .o_kind       (sw_kind_r),
+      .o_nodes      (sw_nodes_r),
+      .o_macros     (sw_macros_r),
+      .o_row        (sw_row_r),
+      .o_macro      (sw_macro_r),
+      .o_done       (o_sweep_done)
+  );
 
   assign o_sweep_active = sw_active_r;
 
@@ -221,13 +173,9 @@ module kh_sf_bank
   kh_sf_row_t                   write_row      [SF_MACROS];
   logic                         l2_hold;
 
-  // A pending write owns the bank for one cycle, so no read is issued beside it.
-  // A sweep step waits until its previous step has left L2.
-  logic l1_free;
-
+  // A pending write owns the bank for one cycle, so no read is issued beside it
   assign l1_free = ready_r && !s3_valid_r && !l2_hold;
-  assign sw_go   = l1_free && sw_active_r && !(s2_valid_r && s2_sw_r) &&
-                   (q_empty || (sw_starve_r == STARVE_W'(SF_SWEEP_SLOT)));
+  assign sw_slot = l1_free && !(s2_valid_r && s2_sw_r);
   assign l1_go   = l1_free && !q_empty && !sw_go;
 
   always_comb begin
@@ -355,58 +303,27 @@ module kh_sf_bank
   // L2: sweep step
   // ---------------------------------------------------------------------------
 
-  kh_sf_row_t                  sw_view;
-  kh_sf_row_t                  sw_row_new;
-  logic       [    WAYS_W-1:0] sw_fix;
-  logic       [    WAYS_W-1:0] sw_live;
-  logic       [    WAYS_W-1:0] sw_gone;
-  logic                        sw_any_live;
-  logic       [SF_INROW_W-1:0] sw_first;
-  logic                        sw_step;
-  logic                        sw_evict;
-  logic                        sw_zero;
-  logic                        sw_write;
-  kh_rnf_vec_t                 sw_presence;
+  kh_sf_row_t        sw_view;
+  kh_sf_sweep_step_t sw;
+  kh_sf_row_t        sw_row_new;
+  logic [WAYS_W-1:0] sw_fix;
+  logic [WAYS_W-1:0] sw_gone;
+  logic              sw_any_live;
+  logic [SF_INROW_W-1:0] sw_first;
+  logic              sw_step;
+  logic              sw_evict;
+  logic              sw_zero;
+  logic              sw_write;
 
-  assign sw_view  = view_row[s2_sw_macro_r];
-  assign sw_step  = s2_valid_r && s2_sw_r && !err_any;
-  assign sw_evict = (sw_kind_r == SWEEP_EVICT);
-
-  always_comb begin
-    sw_row_new  = sw_view;
-    sw_fix      = '0;
-    sw_live     = '0;
-    sw_gone     = '0;
-    sw_any_live = 1'b0;
-    sw_first    = '0;
-    for (int w = 0; w < WAYS_W; w++) begin
-      sw_presence = sw_view.way[w].entry.presence;
-      sw_live[w]  = (sw_presence & i_connected) != '0;
-      if ((sw_kind_r == SWEEP_NODES) && ((sw_presence & sw_nodes_r) != '0)) begin
-        sw_fix[w]                          = 1'b1;
-        sw_row_new.way[w].entry.presence   = sw_presence & ~sw_nodes_r;
-        if ((sw_presence & ~sw_nodes_r) == '0) begin
-          sw_row_new.way[w].entry = '0;
-          sw_gone[w]              = 1'b1;
-        end
-      end
-    end
-    for (int w = WAYS_W - 1; w >= 0; w--) begin
-      if (sw_live[w]) begin
-        sw_any_live = 1'b1;
-        sw_first    = SF_INROW_W'(w);
-      end
-    end
-    if (sw_evict && sw_any_live) begin
-      sw_fix                        = '0;
-      sw_fix[sw_first]              = 1'b1;
-      sw_gone                       = '0;
-      sw_gone[sw_first]             = 1'b1;
-      sw_row_new.way[sw_first].entry = '0;
-    end else if (sw_evict) begin
-      for (int w = 0; w < WAYS_W; w++) sw_gone[w] = sw_view.way[w].entry.presence != '0;
-    end
-  end
+  assign sw_view     = view_row[s2_sw_macro_r];
+  assign sw_step     = s2_valid_r && s2_sw_r && !err_any;
+  assign sw_evict    = (sw_kind_r == SWEEP_EVICT);
+  assign sw          = kh_sf_sweep_row(sw_view, sw_kind_r, sw_nodes_r, i_connected);
+  assign sw_row_new  = sw.row;
+  assign sw_fix      = sw.fix;
+  assign sw_gone     = sw.gone;
+  assign sw_any_live = sw.any_live;
+  assign sw_first    = sw.first;
 
   // An evict step with a live entry repeats the row until none is left, then
   // writes the row to zero, so no stale presence bit stays in a macro that
@@ -868,8 +785,8 @@ module kh_sf_bank
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ram_ce[m] |-> (i_macro_pwr[m] == MACRO_ON));
   end
-  a_sweep_start_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sweep_start |-> !sw_active_r && ready_r);
+  a_sweep_start_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sweep_start |-> ready_r);
   a_no_alloc_outside_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_macro_alloc & ~i_macro_read) == '0);
   a_read_or_write :

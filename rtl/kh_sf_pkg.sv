@@ -179,4 +179,59 @@ package kh_sf_pkg;
     return next;
   endfunction
 
+  // ---------------------------------------------------------------------------
+  // Sweep step on one macro row
+  // ---------------------------------------------------------------------------
+
+  typedef struct packed {
+    kh_sf_row_t                   row;
+    logic [SF_WAYS_PER_MACRO-1:0] fix;
+    logic [SF_WAYS_PER_MACRO-1:0] gone;
+    logic                         any_live;
+    logic [SF_INROW_W-1:0]        first;
+  } kh_sf_sweep_step_t;
+
+  // A node sweep clears the nodes' bits and empties a way left with none. An
+  // evict step takes the first way with a connected holder. fix names the
+  // ways to encode again and gone the ways that stop counting as occupied.
+  function automatic kh_sf_sweep_step_t kh_sf_sweep_row(input kh_sf_row_t view,
+                                                        input kh_sweep_kind_e kind,
+                                                        input kh_rnf_vec_t nodes,
+                                                        input kh_rnf_vec_t connected);
+    kh_sf_sweep_step_t            res;
+    kh_rnf_vec_t                  presence;
+    logic [SF_WAYS_PER_MACRO-1:0] live;
+    res  = '0;
+    live = '0;
+    res.row = view;
+    for (int w = 0; w < SF_WAYS_PER_MACRO; w++) begin
+      presence = view.way[w].entry.presence;
+      live[w]  = (presence & connected) != '0;
+      if ((kind == SWEEP_NODES) && ((presence & nodes) != '0)) begin
+        res.fix[w]                     = 1'b1;
+        res.row.way[w].entry.presence = presence & ~nodes;
+        if ((presence & ~nodes) == '0) begin
+          res.row.way[w].entry = '0;
+          res.gone[w]          = 1'b1;
+        end
+      end
+    end
+    for (int w = SF_WAYS_PER_MACRO - 1; w >= 0; w--) begin
+      if (live[w]) begin
+        res.any_live = 1'b1;
+        res.first    = SF_INROW_W'(w);
+      end
+    end
+    if ((kind == SWEEP_EVICT) && res.any_live) begin
+      res.fix                        = '0;
+      res.fix[res.first]             = 1'b1;
+      res.gone                       = '0;
+      res.gone[res.first]            = 1'b1;
+      res.row.way[res.first].entry   = '0;
+    end else if (kind == SWEEP_EVICT) begin
+      for (int w = 0; w < SF_WAYS_PER_MACRO; w++) res.gone[w] = view.way[w].entry.presence != '0;
+    end
+    return res;
+  endfunction
+
 endpackage

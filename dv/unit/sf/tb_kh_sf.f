@@ -4,6 +4,7 @@ rtl/kh_fifo.sv
 rtl/kh_rr_arb.sv
 rtl/kh_ram_sp.sv
 rtl/kh_sf_vb.sv
+rtl/kh_sf_sweep.sv
 rtl/kh_sf_bank.sv
 rtl/kh_sf.sv
 dv/unit/sf/tb_kh_sf.sv

@@ -1,0 +1,138 @@
+// =============================================================================
+// kh_sf_sweep.sv  Row and macro sequencer of a bank's background sweep
+// =============================================================================
+
+module kh_sf_sweep
+  import kh_pkg::*;
+  import kh_sf_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input  logic          i_start,
+    input  kh_sweep_req_t i_sweep,
+    input  logic          i_slot_free,
+    input  logic          i_queue_empty,
+    input  logic          i_lookup_go,
+    input  logic          i_advance,
+
+    output logic                        o_go,
+    output logic                        o_active,
+    output kh_sweep_kind_e              o_kind,
+    output kh_rnf_vec_t                 o_nodes,
+    output logic        [SF_MACROS-1:0] o_macros,
+    output logic        [ SF_ROW_W-1:0] o_row,
+    output logic       [SF_MACRO_W-1:0] o_macro,
+    output logic                        o_done
+);
+
+  localparam int STARVE_W = $clog2(SF_SWEEP_SLOT + 1);
+
+  typedef logic [SF_ROW_W-1:0] row_t;
+
+  logic                       active_r;
+  kh_sweep_kind_e             kind_r;
+  kh_rnf_vec_t                nodes_r;
+  logic       [SF_MACROS-1:0] macros_r;
+  row_t                       row_r;
+  logic      [SF_MACRO_W-1:0] macro_r;
+  logic      [SF_MACRO_W-1:0] first_macro_r;
+  logic        [STARVE_W-1:0] starve_r;
+  logic                       last;
+  logic                       next_any;
+  logic      [SF_MACRO_W-1:0] next_macro;
+  logic      [SF_MACRO_W-1:0] first_macro;
+
+  // ---------------------------------------------------------------------------
+  // Position
+  // ---------------------------------------------------------------------------
+
+  // Next listed macro in the same row, and the first listed macro
+  always_comb begin
+    next_any    = 1'b0;
+    next_macro  = '0;
+    first_macro = '0;
+    for (int m = SF_MACROS - 1; m >= 0; m--) begin
+      if (macros_r[m] && (m > int'(macro_r))) begin
+        next_any   = 1'b1;
+        next_macro = SF_MACRO_W'(m);
+      end
+    end
+    for (int m = SF_MACROS - 1; m >= 0; m--) begin
+      if (i_sweep.macros[m]) first_macro = SF_MACRO_W'(m);
+    end
+  end
+
+  // A clear step writes the row of every listed macro at once
+  assign last = (row_r == row_t'(SF_ROWS - 1)) && ((kind_r == SWEEP_CLEAR) || !next_any);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      active_r <= 1'b0;
+      row_r    <= '0;
+      macro_r  <= '0;
+    end else if (i_start) begin
+      active_r <= (i_sweep.macros != '0);
+      row_r    <= '0;
+      macro_r  <= first_macro;
+    end else if (i_advance) begin
+      if (last) active_r <= 1'b0;
+      if ((kind_r == SWEEP_CLEAR) || !next_any) begin
+        row_r   <= row_r + 1'b1;
+        macro_r <= first_macro_r;
+      end else begin
+        macro_r <= next_macro;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_start) begin
+      kind_r        <= i_sweep.kind;
+      nodes_r       <= i_sweep.nodes;
+      macros_r      <= i_sweep.macros;
+      first_macro_r <= first_macro;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Turn at the bank port
+  // ---------------------------------------------------------------------------
+
+  // Lookups that went ahead of a waiting step
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) starve_r <= '0;
+    else if (o_go || !active_r) starve_r <= '0;
+    else if (i_lookup_go && (starve_r != STARVE_W'(SF_SWEEP_SLOT))) starve_r <= starve_r + 1'b1;
+  end
+
+  assign o_go = i_slot_free && active_r &&
+                (i_queue_empty || (starve_r == STARVE_W'(SF_SWEEP_SLOT)));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) o_done <= 1'b0;
+    else o_done <= (i_advance && last) || (i_start && (i_sweep.macros == '0));
+  end
+
+  assign o_active = active_r;
+  assign o_kind   = kind_r;
+  assign o_nodes  = nodes_r;
+  assign o_macros = macros_r;
+  assign o_row    = row_r;
+  assign o_macro  = macro_r;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  a_start_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !active_r);
+  a_advance_active :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_advance |-> active_r);
+  a_no_starve :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (starve_r == STARVE_W'(SF_SWEEP_SLOT)) && i_slot_free |-> o_go);
+`endif
+
+endmodule
