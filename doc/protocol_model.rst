@@ -232,7 +232,26 @@ damaged, sends the row without the entry down the pipeline to be written, and
 is queued again. Every later miss in a damaged set snoops every other RN-F with
 an invalidating snoop and writes the new entry as unique to the requester.
 
-3.4 Properties
+3.4 Way Shutdown
+----------------
+
+With ``WAY_SHUTDOWN`` set, the top way of the set can be shut down once the
+model is in any state. Allocation into the way stops at once, and a sweep of
+it is asked for. Lookups sample the allocation mask in L1, as the RTL does,
+so a lookup already past L1 may still allocate in the leaving way. A sweep
+step enters L1 when the queue is empty, or ahead of the queue head on the
+cycles the rule chooses, and never while its previous step is in L2. In L2 it
+moves a valid entry of the way to a free victim entry and writes the row
+without it, or repeats when the victim buffer is full, and marks the way
+retired once it finds the way empty. From then on L1 reads the row with the
+way masked. No request is made while the way is retired, and once every
+lookup has finished the way returns empty and may be shut down again. This
+run is made without the injected error, and it adds two checks:
+
+* the retired way holds nothing, in the macro or in the row pending in L3,
+* the liveness property also requires that the sweep finishes.
+
+3.5 Properties
 --------------
 
 The invariants checked in every state are listed in the following table.
@@ -287,13 +306,21 @@ reports it. The results are listed in the following table.
      - 7,018,446
      - 167 s
      - no error
+   * - pipeline_way_shutdown
+     - As kh_pipeline, top way shut down, no injected error
+     - 1,076,344
+     - 4,575,374
+     - 221 s
+     - no error
 
 Most of each run is spent proving the liveness property after the state space
 has been explored. Runs of the same models on the same host took between 85 s
 and 110 s for the message model and between 150 s and 175 s for the pipeline
 model, depending on the load. The five runs with a rule switched off (section 7)
 each stop at their counterexample within a few seconds. The whole target,
-translation and compilation included, took 5 min 47 s.
+translation and compilation included, took 5 min 47 s before the way-shutdown
+run was added. That run was made on its own, with the script's translation,
+compiler options and two threads.
 
 5 Coverage Limits
 =================
@@ -326,9 +353,12 @@ Second request from one RN-F       In the message model each RN-F has one
                                    request outstanding
 Victim buffer and back-            The message model has one line; the pipeline
 invalidation in the message model  model covers them
-Correctable errors, sweeps, way    Not in the pipeline model; its error model is
-shutdown, more than one            one uncorrectable error per run
-uncorrectable error
+Correctable errors, disconnect     Not in the pipeline model; its error model is
+and clear sweeps, more than one    one uncorrectable error per run. The way
+uncorrectable error, errors        shutdown run has no injected error, and no
+during way shutdown, requests      request is made while the way is retired.
+while a way is retired             The SF unit testbench sweeps with lookups
+                                   stopped.
 Two admission lanes                One request is allocated per cycle
 Data values in the pipeline model  Caches hold states only; the message model
                                    checks values

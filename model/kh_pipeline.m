@@ -14,6 +14,10 @@ const
   DAMAGE_RETRY : true;
   ROW_BYPASS   : true;
   WITH_ERRORS  : true;
+  -- The top way may be shut down once per run, swept through the victim
+  -- buffer while lookups run
+  WAY_SHUTDOWN : false;
+  TOP_WAY      : NUM_WAY - 1;
 
 type
   Rnf      : scalarset(NUM_RNF);
@@ -31,6 +35,7 @@ type
   Opcode   : enum { RD_SHARED, RD_UNIQUE, EVICT };
   TState   : enum { T_FREE, T_WAIT, T_QUEUED, T_PIPE, T_REPLAY, T_FLOW };
   VState   : enum { V_FREE, V_WAIT, V_FLOW };
+  WMode    : enum { WM_ALL, WM_LEAVING, WM_SWEPT };
 
   Entry : record
     valid  : boolean;
@@ -66,6 +71,8 @@ type
   -- L2 input: the lookup and the row it read in L1
   Stage2 : record
     trk     : TrkRef;
+    sweep   : boolean;
+    alloc   : boolean;
     row     : Row;
   end;
 
@@ -98,6 +105,11 @@ var
 
   l2        : Stage2;
   l3        : Stage3;
+
+  -- Way shutdown: allocation into the top way stops at WM_LEAVING, and the
+  -- way is no longer read at WM_SWEPT
+  wmode     : WMode;
+  sweep_pend : boolean;
 
 -- -----------------------------------------------------------------------------
 -- Helpers
@@ -181,12 +193,12 @@ begin
   return w;
 end;
 
-function free_way(r : Row) : WayRef;
+function free_way(r : Row; top : boolean) : WayRef;
 var w : WayRef;
 begin
   w := NUM_WAY;
   for i : Way do
-    if !r[i].valid & w = NUM_WAY then w := i; endif;
+    if !r[i].valid & w = NUM_WAY & (top | i != TOP_WAY) then w := i; endif;
   end;
   return w;
 end;
@@ -243,7 +255,7 @@ end;
 -- L2 compare and decision
 -- -----------------------------------------------------------------------------
 
-procedure decide(t : Tracker; rin : Row; var out : Stage3);
+procedure decide(t : Tracker; rin : Row; top : boolean; var out : Stage3);
 var r : Row;
 var rq : Rnf;
 var l : Line;
@@ -361,7 +373,7 @@ begin
 
   -- Place the new entry, evicting the pseudo-LRU way if the set is full
   needs_way := !hit & neu.valid;
-  fw := free_way(r);
+  fw := free_way(r, top);
   if needs_way & fw = NUM_WAY then
     slot := free_victim();
     if VICTIM_SWAP & back != NUM_TRACKER + NUM_VICTIM then slot := back; endif;
@@ -396,6 +408,10 @@ begin
     if fw != NUM_WAY then
       r[fw] := neu;
       plru := (fw + 1) % NUM_WAY;
+    elsif !top then
+      -- Only the lower ways take new entries while the top way leaves
+      evict_to(slot, r[0]);
+      r[0] := neu;
     else
       evict_to(slot, r[plru]);
       r[plru] := neu;
@@ -414,6 +430,40 @@ begin
 end;
 
 -- -----------------------------------------------------------------------------
+-- L2 sweep step of the leaving way
+-- -----------------------------------------------------------------------------
+
+-- A live entry goes to a free victim and the row is written without it, and
+-- the step repeats. A full victim buffer makes the step repeat without a
+-- write. The way is swept once a step finds it empty.
+procedure sweep_step(rin : Row; var out : Stage3);
+var r : Row;
+var slot : AgentRef;
+begin
+  r := rin;
+  out.trk := NUM_TRACKER;
+  out.write := false;
+  undefine out.row;
+  if r[TOP_WAY].valid & r[TOP_WAY].bad then
+    clear_entry(r[TOP_WAY]);
+    damaged   := true;
+    out.write := true;
+    out.row   := r;
+  elsif r[TOP_WAY].valid then
+    slot := free_victim();
+    if slot != NUM_TRACKER + NUM_VICTIM then
+      evict_to(slot, r[TOP_WAY]);
+      clear_entry(r[TOP_WAY]);
+      out.write := true;
+      out.row   := r;
+    endif;
+  else
+    sweep_pend := false;
+    wmode      := WM_SWEPT;
+  endif;
+end;
+
+-- -----------------------------------------------------------------------------
 -- One clock cycle
 -- -----------------------------------------------------------------------------
 
@@ -426,7 +476,7 @@ begin
           (op = EVICT     & cache[rq][ln] != CS_I));
 end;
 
-procedure clock(inp : Input);
+procedure clock(inp : Input; sweep_first : boolean);
   var nl2 : Stage2;
   var nl3 : Stage3;
   var writing : boolean;
@@ -438,6 +488,7 @@ procedure clock(inp : Input);
   begin
     undefine nl2;
     nl2.trk := NUM_TRACKER;
+    nl2.sweep := false;
     undefine nl3;
     nl3.trk := NUM_TRACKER;
     nl3.write := false;
@@ -448,16 +499,27 @@ procedure clock(inp : Input);
     if l3.trk != NUM_TRACKER then trk[l3.trk].st := T_FLOW; endif;
 
     -- L2 compare, with the row being written forwarded to it
-    if l2.trk != NUM_TRACKER then
+    if l2.trk != NUM_TRACKER | l2.sweep then
       rd := l2.row;
       if ROW_BYPASS & writing then rd := l3.row; endif;
-      decide(l2.trk, rd, nl3);
+      if l2.sweep then
+        sweep_step(rd, nl3);
+      else
+        decide(l2.trk, rd, l2.alloc, nl3);
+      endif;
     endif;
 
-    -- L1 macro read, stalled by a write in this cycle
-    if !writing & qlen > 0 then
-      nl2.trk := queue[0];
-      nl2.row := sf;
+    -- L1 macro read, stalled by a write in this cycle. A sweep step waits for
+    -- the previous one to leave L2, and goes first when the queue is empty
+    -- or when it is its turn.
+    if !writing & sweep_pend & !l2.sweep & (qlen = 0 | sweep_first) then
+      nl2.sweep := true;
+      nl2.row   := sf;
+    elsif !writing & qlen > 0 then
+      nl2.trk   := queue[0];
+      nl2.alloc := wmode = WM_ALL;
+      nl2.row   := sf;
+      if wmode = WM_SWEPT then clear_entry(nl2.row[TOP_WAY]); endif;
       trk[queue[0]].st := T_PIPE;
       for i : QCount do
         if i < qlen - 1 then queue[i] := queue[i + 1]; endif;
@@ -495,11 +557,14 @@ procedure clock(inp : Input);
     l3 := nl3;
   end;
 
+ruleset sf_first : boolean do
 ruleset rq : Rnf do
 ruleset ln : Line do
 ruleset op : Opcode do
+  -- No request is made while the top way is retired, which keeps the run
+  -- within its time
   rule "cycle with request"
-    can_request(rq, ln, op)
+    can_request(rq, ln, op) & (sweep_pend | !sf_first) & wmode != WM_SWEPT
   ==>
   var inp : Input;
   begin
@@ -507,20 +572,42 @@ ruleset op : Opcode do
     inp.rn    := rq;
     inp.line  := ln;
     inp.op    := op;
-    clock(inp);
+    clock(inp, sf_first);
   end;
 end;
 end;
 end;
 
 rule "idle cycle"
-  true
+  sweep_pend | !sf_first
 ==>
 var inp : Input;
 begin
   undefine inp;
   inp.valid := false;
-  clock(inp);
+  clock(inp, sf_first);
+end;
+end;
+
+-- Once every lookup has left, the way returns from retention holding zero
+-- rows, and may be shut down again
+rule "way returns"
+  WAY_SHUTDOWN & wmode = WM_SWEPT &
+  (forall t : Tracker do trk[t].st = T_FREE end) &
+  (forall v : Victim do vic[v].st = V_FREE end) &
+  l2.trk = NUM_TRACKER & !l2.sweep & !l3.write
+==>
+begin
+  wmode := WM_ALL;
+end;
+
+-- Allocation into the top way stops before its sweep is asked for
+rule "way shutdown starts"
+  WAY_SHUTDOWN & wmode = WM_ALL
+==>
+begin
+  wmode      := WM_LEAVING;
+  sweep_pend := true;
 end;
 
 -- Completions take effect at the start of the next cycle, so any number of
@@ -581,6 +668,9 @@ begin
   qlen := 0;
   undefine l2;
   l2.trk := NUM_TRACKER;
+  l2.sweep := false;
+  wmode := WM_ALL;
+  sweep_pend := false;
   undefine l3;
   l3.trk := NUM_TRACKER;
   l3.write := false;
@@ -654,6 +744,12 @@ invariant "presence covers every copy"
     end
   end;
 
+-- A swept way holds nothing, in the macro or in the row being written
+invariant "a swept way stays empty"
+  wmode = WM_SWEPT ->
+    (!sf[TOP_WAY].valid & (l3.write -> !l3.row[TOP_WAY].valid));
+
 liveness "every request completes"
   forall t : Tracker do trk[t].st = T_FREE end &
-  forall v : Victim do vic[v].st = V_FREE end;
+  forall v : Victim do vic[v].st = V_FREE end &
+  !sweep_pend;

@@ -88,6 +88,10 @@ variant() {
 check kh_protocol "$root/model/kh_protocol.m" pass "$threads"
 check kh_pipeline "$root/model/kh_pipeline.m" pass "$threads"
 
+# Way shutdown is checked without injected errors to stay within the limit
+variant "$root/model/kh_pipeline.m" "$out/pipeline_way_shutdown.m" WAY_SHUTDOWN true WITH_ERRORS false
+check pipeline_way_shutdown "$out/pipeline_way_shutdown.m" pass "$threads"
+
 # -----------------------------------------------------------------------------
 # Unsafe rules, each of which must still be caught
 # -----------------------------------------------------------------------------
