@@ -271,12 +271,33 @@ so a take-back never needs a free entry. Any other lookup that needs a victim
 while the buffer is full is replayed once to its tracker entry, which
 re-queues it when an entry frees.
 
-Sweeps (initialization, disconnect clean-up, way shutdown) are low-priority
-operations in the same bank pipelines, and are therefore ordered with
-lookups. The initialization sweep writes every row of every macro to zero,
-one row per cycle in every macro at once, and requests wait in their ingress
-FIFOs until it ends. A sweep's last row and last back-invalidation count as
-completions for idle gating.
+Sweeps (initialization, disconnect clean-up, way shutdown) are operations in
+the same bank pipelines, and are therefore ordered with lookups and see the
+same bypass. The initialization sweep writes every row of every macro to
+zero, one row per cycle in every macro at once, and requests wait in their
+ingress FIFOs until it ends. A background sweep enters L1 as a lookup of row
+``r`` with its own step kind, reading one macro. It takes the bank when the
+queue is empty or when four lookups have gone ahead of it, and waits for its
+previous step to leave L2, so a step is never decided on a row its
+predecessor is still writing. L2 computes the swept row beside the lookup
+logic, L3 re-encodes the changed ways with four encoders and writes the
+macro, and a row with an error is repaired first as for a lookup. An evict
+step hands its entry to the victim-buffer arbiter like a lookup's victim and
+writes the row without it only when granted. The sweep's last row and last
+back-invalidation count as completions for idle gating.
+
+Hits are searched in the macros read (``i_macro_read``), while free ways and
+pseudo-LRU victims are taken only from the macros open to allocation
+(``i_macro_alloc``). Both masks are sampled when a lookup enters L1, so a
+lookup that entered before allocation stopped may still allocate in a
+leaving macro. The evict sweep is asked for in the cycle after the mask
+drops and reaches the bank two cycles later, by which time that lookup has
+written its entry or is in L3, where the sweep's read is stalled or
+bypassed. A requester that is not connected is given no presence bit.
+
+Each bank counts the entries with a presence bit set from the raw bits it
+writes, and kh_sf adds the four counts into a register. The count drifts
+only when an uncorrectable entry's raw presence bits are wrong.
 
 8 Snoops, memory and line buffers
 =================================
@@ -519,7 +540,10 @@ Status: ``o_busy``, ``o_entry_cg_en[NUM_TRK]``, ``o_entry_valid[NUM_TRK]``
 9.5 kh_sf
 ---------
 
-* ``i_cfg`` (``kh_cfg_t``, way count), ``i_connected[NUM_RNF]``
+* ``i_connected[NUM_RNF]``, ``i_macro_read[SF_MACROS]``,
+  ``i_macro_alloc[SF_MACROS]``, ``i_macro_pwr[SF_MACROS]``
+* ``i_sweep_valid``, ``i_sweep``, ``o_sweep_ready``, ``o_sweep_done``
+  (event), ``o_sweep_busy``
 * ``i_lkup_valid[SF_BANKS]``, ``i_lkup[SF_BANKS]``, ``o_lkup_ready[SF_BANKS]``
 * ``o_res_valid[SF_BANKS]``, ``o_res[SF_BANKS]`` (event)
 * ``o_victim_valid``, ``o_victim`` (event, at most one a cycle)
@@ -527,6 +551,7 @@ Status: ``o_busy``, ``o_entry_cg_en[NUM_TRK]``, ``o_entry_valid[NUM_TRK]``
 * ``o_ready``: initialization sweep finished
 * ``o_busy``, ``o_macro_ce[SF_BANKS*SF_MACROS]`` (macro enables this cycle),
   ``o_cg_en_bank[SF_BANKS]``
+* ``o_occupancy``, ``o_damaged_used[SF_BANKS]``, ``o_damaged_bank[SF_BANKS]``
 
 The bank is instantiated as ``g_bank[b].u_bank`` and its macros as
 ``g_macro[m].u_ram`` inside it, so that the testbench can reach the RAM
@@ -689,34 +714,71 @@ kh_dbuf gains ``o_used``, the number of line buffers allocated, for
 10 Power
 ========
 
-Each RN-F has a SYSCOREQ/SYSCOACK pair, and SYSCOACK is low in reset. When a
-disconnect starts, no new snoop targets the node, the snoops already sent to
-it are drained, and SYSCOACK then falls. The node's presence bits are masked
-at once and cleared by a background sweep, and a reconnect is acknowledged
-only after that sweep. An RN-F that sees SYSCOACK fall while its SYSCOREQ is
-high, as after a home-node reset, invalidates its cache and lowers SYSCOREQ
-before it connects again, so the cleared filter still covers every copy.
+kh_pwr holds three controllers that share one sweep port into kh_sf, a
+node clean-up going first. Its outputs are registered, and every input that
+it reads from a port other than ``i_qreqn`` is synchronous.
 
-Way shutdown steps from 16 to 8 to 4 ways and back, forced by register or
-driven by the SF occupancy against register thresholds with hysteresis. A
-shrink first stops allocation into the leaving ways, then sweeps them and
-pushes every valid entry through the victim buffer, and only then stops
-reading them and places their macros in retention or off. A macro brought
-back from off is swept to invalid before allocation into it resumes.
+**Connect and disconnect** (kh_pwr_coh). Each RN-F has a state of its own,
+listed below. Nodes leaving ON are gathered into one pending set, and a
+``SWEEP_NODES`` over the read macros is asked for whenever the set is not
+empty and no sweep runs. A node is cleared once the sweep that took it has
+finished, and only then may it connect again. kh_snp masks a group's
+targets with ``i_connected`` when it accepts the group, so a snoop queued
+before the disconnect is still sent and answered. Its
+``o_outstanding[n]`` covers the queue and the unanswered snoops, and is
+read from the first cycle in DRAIN, when no new snoop can be added.
 
-kh_pwr drives one clock-gate enable per tracker entry, per line buffer and
-per pipeline (admission, each SF bank, kh_snp, each kh_mem port, kh_amo,
-link ingress, link egress). Each is low within 32 cycles of the last
+=========  ==========  ============  ==========================================
+State      SYSCOACK    Connected     Leaves when
+=========  ==========  ============  ==========================================
+OFF        low         no            SYSCOREQ high, SF ready, no clean-up of
+                                     the node pending or running
+ON         high        yes           SYSCOREQ low
+DRAIN      high        no            No snoop to the node queued or unanswered
+=========  ==========  ============  ==========================================
+
+An RN-F that sees SYSCOACK fall while its SYSCOREQ is high, as after a
+home-node reset, invalidates its cache and lowers SYSCOREQ before it
+connects again, so the cleared filter still covers every copy.
+
+**Way control** (kh_pwr_way). The way count steps from 16 to 8 to 4 ways and
+back, forced by register or driven by the SF occupancy against register
+thresholds with hysteresis. A shrink drops the leaving macros from the
+allocation mask, asks for ``SWEEP_EVICT`` on them, drops them from the read
+mask when the sweep is done and parks them one cycle later, so that no read
+issued with the old mask meets a parked macro. A grow powers the macros on,
+asks for ``SWEEP_CLEAR`` on those that have been off since they were last
+cleared, and then opens them to reads and allocation together. A flag per
+macro records whether it has been off. The steps are listed below.
+
+==============  ==============================================================
+State           Action
+==============  ==============================================================
+INIT            Way count taken from the register until the SF is ready, then
+                the unused macros are parked
+IDLE            A parked macro follows ``OFF_SELECT``. A step starts when the
+                target differs from the current count.
+SHRINK_REQ/RUN  Allocation stopped, evict sweep asked for and running
+SHRINK_OFF      Reads stopped, macros parked next, way-change event
+GROW_REQ/RUN    Macros on, clear sweep asked for and running when needed
+GROW_EN         Reads and allocation opened, way-change event
+==============  ==============================================================
+
+**Q-Channel** (kh_pwr_q). The request is synchronized inverted, so the
+synchronizer's reset value is the running state. On a request with every
+unit idle and every receive link in STOP, ``o_quiesce`` is raised. kh_link
+then lowers every transmit link request through the transmit state machines
+and holds off any receive activation, and ``o_qacceptn`` falls once every
+transmit link is in STOP. A request that meets a busy unit or a receive
+link not in STOP is denied. ``o_qactive`` is registered.
+
+**Clock enables.** Every unit derives one enable per tracker entry, per line
+buffer and per pipeline (admission, each SF bank, kh_snp, each kh_mem port,
+kh_amo, link ingress, link egress). Each is low within 32 cycles of the last
 completion, defined as the last message of any transaction at any port (a
 Comp, CompData beat or RetryAck sent, a CompAck received, an SN-F Comp
-received for a write) or the end of a sweep.
-
-The Q-Channel accepts a quiesce only when the tracker, victim buffer, snoop
-and memory units are empty, no sweep runs and every receive link is in STOP.
-It then deactivates its transmit links, returns their credits and accepts.
-Otherwise it denies. No link activation is acknowledged while quiesced.
-QACTIVE is high while any of those units is busy or any link request,
-SYSCOREQ or APB select is asserted.
+received for a write) or the end of a sweep. No clock gate is placed on
+them yet.
 
 11 Errors and reset
 ===================

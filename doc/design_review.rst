@@ -37,7 +37,8 @@ not built.
        bypass, because re-reading a stuck bit loops.
      - ``make test-sf``. ``test_model_cases.DoubleBitOnOwnEntry``,
        ``test_sf_errors.DoubleBitDamagedSet`` and ``StuckBitCorrected``.
-       Sweeps not built.
+       Sweeps repair rows as lookups do, but no test injects an error into
+       a swept row.
    * - L2, O1
      - A speculative read returns while its flow is undecided or has no
        buffer. The beat sits in the SN-F port, blocks every later beat, and
@@ -83,8 +84,8 @@ not built.
        and abandon their transactions. The Q-Channel accepts only with every
        link stopped and its credits returned, and acknowledges no
        activation while quiesced.
-     - ``test_reset.ResetMidTraffic`` and ``ResetDropsSyscoack``.
-       Q-Channel not built.
+     - ``test_reset.ResetMidTraffic`` and ``ResetDropsSyscoack``. The
+       Q-Channel is built and has no top-level test yet.
    * - O2
      - RN-F 0 holds a line dirty after its CleanUnique. RN-F 1's
        CleanUnique snoops it, receives the dirty data and drops it. A
@@ -153,8 +154,9 @@ not built.
        the SN-F Comp of a write included, and a sweep's end counts. Entry
        enables are high only when state can change.
      - ``test_review_cases.IdleAfterFinalWriteBack`` and the idle check
-       that ends every top-level test. Disconnect and way-shutdown sweeps
-       not built.
+       that ends every top-level test. The end of a sweep is the
+       ``sweep_done`` event (section 13.1 of the interface specification),
+       and no top-level test runs a disconnect or a way change yet.
    * - B5
      - The SF L2 stage (bypass, compare, select, new state, encode, merge)
        takes about 2.7 ns against a 2.78 ns cycle.

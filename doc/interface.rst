@@ -1622,44 +1622,65 @@ the testbench must accept both.
 9.1 Coherency connect and disconnect
 ------------------------------------
 
-Each RN-F has a SYSCOREQ/SYSCOACK pair. SYSCOACK is low after reset. When
-SYSCOREQ rises, the home node raises SYSCOACK within 8 cycles, or once the
-SF initialization sweep and any clean-up sweep for that node have finished
-if either is running. From then on the node's presence bits count and it is
-snooped.
+Each RN-F has a SYSCOREQ/SYSCOACK pair, and SYSCOACK is low after reset.
+When SYSCOREQ rises, the home node raises SYSCOACK within 8 cycles, or once
+the SF initialization sweep and any clean-up sweep for that node have
+finished if either is running. From the cycle in which SYSCOACK rises the
+node's presence bits count and it is snooped.
 
-Disconnect is not built yet, and the testbench lowers SYSCOREQ only
-across a reset until it is. Once built, it works as follows. When SYSCOREQ
-falls, no new snoop targets the node. Snoops already sent or queued for it
-are still delivered, and SYSCOACK falls once every snoop sent to the node has
-been answered. The node must answer them (with Resp I, since it holds no
-line) until SYSCOACK falls. Its presence bits are masked at once and cleared
-by a background sweep of the SF. SYSCOREQ may rise again only after SYSCOACK
-has fallen, and the reconnect is acknowledged only after that sweep has
-finished.
+When SYSCOREQ falls, the node stops being connected in the next cycle. From
+then on no new snoop targets it, and its presence bits are masked in every
+lookup and victim. Snoops already queued for the node are still sent, and
+SYSCOACK falls once every snoop sent to the node has been answered. The node
+must answer them (with Resp I, since it holds no line) until SYSCOACK falls.
+A background sweep of the SF then clears the node's presence bits in every
+enabled way (section 9.5). SYSCOREQ may rise again only after SYSCOACK has
+fallen, and the reconnect is acknowledged only after the clean-up sweep has
+finished. Nodes that disconnect while a clean-up sweep runs are cleared by
+the next one.
+
+A lookup never records the presence of a node that is not connected. A
+snoopable request from such a node breaks section 7.2. It is served like any
+other request, but its requester is given no presence bit, so the SF does
+not cover the line it receives.
 
 9.2 Snoop-filter way shutdown
 -----------------------------
 
-Way shutdown is not built yet. Until it is, ``SF_WAY_CTRL.WAYS`` sets the
-enabled ways directly, with no sweep, and the rest of this section does not
-apply (section 10.3). Once built, the SF runs with 16, 8 or 4 ways. With 8 ways, macros 0 and 1 (ways 0
-to 7) are on, and with 4 ways macro 0 (ways 0 to 3). The way count is forced
-by ``SF_WAY_CTRL.WAYS``, or follows the SF occupancy when
-``SF_WAY_CTRL.AUTO`` is set. In automatic mode the SF drops from 16 to 8
-ways when the occupancy falls below ``SHRINK8``, from 8 to 4 below
-``SHRINK4``, and grows from 4 to 8 above ``GROW8`` and from 8 to 16 above
-``GROW16``. One step is taken at a time.
+The SF runs with 16, 8 or 4 ways. With 8 ways, macros 0 and 1 (ways 0 to 7)
+are on, and with 4 ways macro 0 (ways 0 to 3). The way count is forced by
+``SF_WAY_CTRL.WAYS``, or follows the SF occupancy when ``SF_WAY_CTRL.AUTO``
+is set. In automatic mode the SF drops from 16 to 8 ways when the occupancy
+falls below ``SHRINK8``, from 8 to 4 below ``SHRINK4``, and grows from 4 to 8
+above ``GROW8`` and from 8 to 16 above ``GROW16``. One step is taken at a
+time, and a change of the register during a step takes effect after it.
+During the initialization sweep every macro is on and the way count follows
+the register (16 ways in automatic mode). The unused macros are placed in
+retention or switched off when that sweep finishes.
 
 A shrink stops allocation into the leaving ways, then sweeps them. Every
 valid entry found is pushed through the victim buffer and back-invalidated
 (section 6.13), so the ports see SnpCleanInvalid with a victim-buffer
-context. Only then are the ways no longer read, and their macros are placed
-in retention or switched off as ``SF_WAY_CTRL.OFF_SELECT`` selects. A grow
-powers the macros up, and a macro that was off is swept to invalid before
-allocation into it resumes. A lookup in flight during a change finds either
-the entry or the line owned by its back-invalidation. Every finished change
-increments ``CNT_WAY_CHANGE`` and sets ``IRQ_STATUS.WAY_DONE``.
+context. The sweep writes every row of the leaving macros to zero. Only then
+are the ways no longer read, and one cycle later their macros are placed in
+retention or switched off as ``SF_WAY_CTRL.OFF_SELECT`` selects. While a
+macro is parked it follows ``OFF_SELECT``. A grow powers the macros up. A
+macro that has been off since it was last cleared is swept to zero before
+lookups read it, and lookups and allocation then use the new ways from the
+same cycle. Every finished step increments ``CNT_WAY_CHANGE`` and sets
+``IRQ_STATUS.WAY_DONE``.
+
+A lookup in flight during a change finds either the entry or the line owned
+by its back-invalidation, at every pipeline stage. While ways leave, a
+lookup still hits in them, and a hit may change the entry in place. A miss
+allocates only in the remaining ways, and when those are full it evicts one
+of them.
+
+The SF occupancy (``SF_STATUS.OCCUPANCY``) is the number of entries with any
+presence bit set, counted from the stored bits. An entry whose only holders
+have disconnected is counted until the clean-up sweep clears it. An entry
+dropped as uncorrectable is counted out if its stored presence bits were not
+all zero.
 
 9.3 Clock enables
 -----------------
@@ -1668,28 +1689,69 @@ The home node derives a clock enable for each tracker entry, each line
 buffer and each pipeline. An entry's enable is high only in cycles in which
 its state can change. A sweep is work, and its last row and last
 back-invalidation count as completions. The enables are observed by the
-testbench (section 13.1). The clock gates they drive are added with the
-power manager.
+testbench (section 13.1). No clock gate is placed yet (section 14).
 
 9.4 Q-Channel
 -------------
 
-The Q-Channel is not built yet. Until it is, ``o_qacceptn`` stays
-high, ``o_qdeny`` low and ``o_qactive`` low, and ``i_qreqn`` must be held
-high. Once built, it works as follows.
+``i_qreqn`` passes through a two-stage synchronizer. ``o_qactive`` is
+registered and is high while the tracker, victim buffer, admission, SF,
+line buffers, snoop unit, memory requester, link ingress or a sweep or way
+change is busy, or while any ``i_rn_rxlinkactivereq``,
+``i_sn_rxlinkactivereq``, ``i_rnf_syscoreq`` or ``i_psel`` is high.
 
-``o_qactive`` is high while the tracker, victim buffer, snoop unit, memory
-requester or a sweep is busy, or while any ``i_rn_rxlinkactivereq``,
-``i_sn_rxlinkactivereq``, ``i_rnf_syscoreq`` or ``i_psel`` is high. When
-``i_qreqn`` falls (after the synchronizer) and none of these units is busy,
-no sweep is running and every receive link is in STOP, the home node lowers
-its transmit link requests, returns its credits, and lowers ``o_qacceptn``
-once every transmit link is in STOP. Otherwise it raises ``o_qdeny``, and
-lowers it after ``i_qreqn`` rises. While quiesced (``i_qreqn`` and
-``o_qacceptn`` low) no receive link activation is acknowledged. When
-``i_qreqn`` rises the home node raises ``o_qacceptn`` and its transmit link
-requests again. The node leaves reset in the running state, so the
-controller must hold ``i_qreqn`` high across a home-node reset.
+When ``i_qreqn`` falls (after the synchronizer) and none of these units is
+busy, no sweep or way change is running and every receive link is in STOP,
+the home node lowers its transmit link requests, returns its credits, and
+lowers ``o_qacceptn`` once every transmit link is in STOP. Otherwise it
+raises ``o_qdeny``, and lowers it after ``i_qreqn`` rises. While the
+transmit links stop and while quiesced (``i_qreqn`` and ``o_qacceptn`` low),
+no receive link activation is acknowledged. When ``i_qreqn`` rises the home
+node raises ``o_qacceptn`` and its transmit link requests again. The node
+leaves reset in the running state, so the controller must hold ``i_qreqn``
+high across a home-node reset.
+
+The Q-Channel states reported in ``PWR_STATUS.QSTATE`` are given below.
+
+=====  =======================  =============================================
+Code   State                    Outputs
+=====  =======================  =============================================
+0      Running                  ``o_qacceptn`` high, ``o_qdeny`` low
+1      Stopping or restarting   Transmit links stopping, or ``o_qacceptn``
+                                just raised
+2      Quiesced                 ``o_qacceptn`` low
+3      Denied                   ``o_qdeny`` high
+=====  =======================  =============================================
+
+9.5 Sweeps
+----------
+
+Sweeps run in the SF bank pipelines beside lookups, one at a time, and all
+four banks sweep together. A step takes the bank port when the bank's
+lookup queue is empty, or after four lookups have gone ahead of it, so
+neither a sweep nor the lookups can be starved. The kinds are listed below.
+
+===============  ============================  ================================
+Kind             Used for                      Step
+===============  ============================  ================================
+``SWEEP_NODES``  Disconnect clean-up           Reads one macro row, clears the
+                                               nodes' bits, writes the row if
+                                               it changed
+``SWEEP_EVICT``  Shrink                        Reads one macro row and evicts
+                                               its first valid entry, until
+                                               none is left, then writes the
+                                               row to zero
+``SWEEP_CLEAR``  Grow from off                 Writes one row of every listed
+                                               macro to zero, without a read
+===============  ============================  ================================
+
+A node clean-up goes ahead of a way change when both wait. An evict step
+that finds the victim buffer full is repeated. Rows with a correctable
+error are repaired and entries with an uncorrectable one dropped (section
+11.2), as for a lookup. A step costs one macro enable for the read and one
+for each write, so a clean-up of 16 ways costs ``4 * SF_ROWS`` reads per bank
+plus one write per changed macro row. The end of a sweep counts as a
+completion for idle gating (section 12.5).
 
 10 Registers
 ============
@@ -2318,6 +2380,25 @@ specification and are kept under these names.
      - Lookup handshake of each SF bank. A lookup is accepted in a cycle in
        which valid and ready are both high, and ``sf_lkup[b].ctx`` names
        the entry
+   * - ``connected[NUM_RNF-1:0]``
+     - Nodes whose presence bits count and which are snooped (section 9.1)
+   * - ``sweep_valid``, ``sweep``, ``sweep_ready``
+     - Sweep request handshake (``kh_sweep_req_t``), one sweep at a time
+   * - ``sweep_done``
+     - High for one cycle when a sweep has finished in every bank. It
+       counts as a completion for idle gating.
+   * - ``macro_read[3:0]``, ``macro_alloc[3:0]``, ``macro_pwr[3:0]``
+     - Macros read by lookups, macros new entries may be allocated in, and
+       the power state of each macro (``kh_macro_pwr_e``), the same in
+       every bank
+   * - ``sf_ways``, ``way_busy``, ``way_change``
+     - Current way count (coded as ``cfg.sf_ways``), a step in progress,
+       and a one-cycle event when a step has finished
+   * - ``sf_occupancy``
+     - SF occupancy (section 9.2)
+   * - ``quiesce``, ``qstate``
+     - Transmit links held in STOP and activations refused, and the
+       Q-Channel state (section 9.4)
    * - ``err_valid[6:0]``, ``err[6:0]``
      - Error events (``kh_err_evt_t``) raised by the units, each valid for
        one cycle: 0 links, 1 admission, 2 tracker, 3 snoop filter, 4 snoop
@@ -2335,7 +2416,10 @@ it repairs a row. Without row repairs a bank takes two cycles per lookup and
 the wait stays within 136 cycles (40 reduced). The count starts in the
 cycle the bit rises and ends in the cycle of the accepting handshake, whose
 ``ctx`` is the entry. A replayed lookup raises its bit again and starts a
-new count.
+new count. While a sweep runs, a bank gives one step to it after every four
+lookups, and a step holds the bank no longer than a lookup does, so the
+bounds grow by a quarter: 340 cycles (100 reduced), or 170 (50 reduced)
+without row repairs.
 
 The SF RAM model of macro ``m`` in bank ``b`` is
 ``u_sf.g_bank[b].u_bank.g_macro[m].u_ram``. It provides two tasks:
@@ -2424,18 +2508,9 @@ what the design does instead.
      - ``order`` and ``stream_id`` ignored, no ReadReceipt
    * - Direct cache transfer (section 6.8)
      - Non-forwarding snoops, data through the home node
-   * - Coherency disconnect (section 9.1)
-     - SYSCOREQ is lowered only across a reset
-   * - Way shutdown and macro power states (section 9.2)
-     - 16 ways always on
-   * - Status of unbuilt units (section 10.4)
-     - ``OCCUPANCY``, ``WAY_BUSY``, the link states, ``DISCONNECTING``,
-       ``MACRO_PWR``, ``QSTATE`` and ``SF_DAMAGED`` read as 0.
-       ``SF_STATUS.WAYS`` reads the clamped ``SF_WAY_CTRL.WAYS``, and
-       ``SWEEP_BUSY`` is high only during the initialization sweep.
-       ``CNT_WAY_CHANGE`` and ``IRQ_STATUS.WAY_DONE`` stay 0.
-   * - Q-Channel (section 9.4)
-     - ``o_qacceptn`` high, ``o_qdeny`` and ``o_qactive`` low
+   * - Clock gates (section 9.3)
+     - The enables are derived and observed, but no clock gate is placed,
+       so every register is clocked in every cycle
    * - Requester isolation of data sent from line buffers (section 6.1)
      - Line-buffer data leaves in the order it was sent, so data for a
        requester that withholds its DAT credits delays line-buffer data for

@@ -85,8 +85,7 @@ The targets are those of the requirements and apply to the full build.
 | Tracker, buffer and pipeline clock enables low after the last completion | within 32 cycles | met in every test | checked at the end of every test |
 
 The 4-way figure is taken with the way count held at 4 from reset through
-the configuration net, because way shutdown, which changes it under traffic,
-is not built.
+the configuration net.
 
 ## Running
 
@@ -130,15 +129,8 @@ that belong to them are driven to the inactive values given there.
   `stream_id` are ignored.
 - Forwarding snoops (direct cache transfer). Snoop data passes through the
   home node.
-- Coherency disconnect. SYSCOACK follows SYSCOREQ once the snoop filter is
-  initialized, and every RN-F is snooped whether connected or not.
-- Way shutdown and macro retention and off states. All 16 ways are on.
 - Clock-gate cells. The units drive their clock enables, which the testbench
   checks, but no clock is gated yet.
-- Status fields of the unbuilt units. SF occupancy, way change, link
-  states, disconnects, macro power, the Q-Channel state and damaged sets
-  read as 0.
-- The Q-Channel. `o_qacceptn` is held high and `o_qdeny` and `o_qactive` low.
 - The mapping of the RAM wrappers onto ASAP7 macros, synthesis and layout
   scripts (`make synth`, `make pnr`), equivalence of a routed netlist, line
   and branch coverage and formal proofs.
@@ -167,8 +159,9 @@ without failing.
   requester that withholds its DAT credits delays line-buffer data for every
   other requester until the credits return. Memory data sent directly is not
   affected.
-- `SF_WAY_CTRL.WAYS` is applied to the snoop filter directly, without the
-  sweep of way shutdown, so it may be changed only while no line is cached.
+- Disconnect, way shutdown and the Q-Channel are checked only by the
+  snoop-filter unit testbench and assertions. No top-level test runs them
+  yet.
 - kh_mem's request-hold assertion fired once in an early random run and has
   not been reproduced since.
 - The protocol models leave out speculative reads, far atomics, correctable
