@@ -28,7 +28,9 @@ module kh_link_err #(
   logic     [ERR_CNT_W-1:0] count_r   [SLOTS];
   kh_addr_t [    SLOTS-1:0] addr_r;
   logic     [    SLOTS-1:0] gnt;
+  /* verilator lint_off UNUSEDSIGNAL */  // the report is taken from the one-hot grant
   logic     [    IDX_W-1:0] gnt_idx;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                     report;
 
   assign slot_evt = {i_evt & i_src_id, i_evt & ~i_src_id};
@@ -80,13 +82,23 @@ module kh_link_err #(
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (report) begin
-      o_err.count <= count_r[gnt_idx];
-      o_err.kind  <= (int'(gnt_idx) >= N) ? EVT_ERR_SRC_ID : EVT_ERR_NO_CREDIT;
-      o_err.port  <= i_port[int'(gnt_idx)%N];
-      o_err.addr  <= addr_r[gnt_idx];
+  // The grant is one-hot, so the report is an OR of the granted slot
+  kh_err_evt_t report_evt;
+
+  always_comb begin
+    report_evt = '0;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (gnt[s]) begin
+        report_evt.count = report_evt.count | count_r[s];
+        report_evt.kind  = (s >= N) ? EVT_ERR_SRC_ID : EVT_ERR_NO_CREDIT;
+        report_evt.port  = report_evt.port | i_port[s%N];
+        report_evt.addr  = report_evt.addr | addr_r[s];
+      end
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (report) o_err <= report_evt;
   end
 
   assign o_busy = report;

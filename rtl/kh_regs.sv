@@ -186,9 +186,13 @@ module kh_regs
     if (is_amo) begin
       rd_word = amo_r[amo_region][amo_word];
     end else if (is_err_count) begin
-      rd_word = err_count[err_kind];
+      for (int k = 0; k < ERR_KINDS; k++) begin
+        if (err_kind == 4'(k)) rd_word = err_count[k];
+      end
     end else if (is_counter) begin
-      rd_word = cnt[cnt_index];
+      for (int c = 0; c < NUM_CNT; c++) begin
+        if (cnt_index == 4'(c)) rd_word = cnt[c];
+      end
     end else begin
       unique case (addr)
         OFS_ID:          rd_word = ID_VALUE;

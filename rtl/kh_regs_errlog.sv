@@ -26,7 +26,6 @@ module kh_regs_errlog
 
   // Seven sources of up to ERR_CNT_W bits each
   localparam int SUM_W = ERR_CNT_W + $clog2(NUM_ERR_SRC);
-  localparam int SRC_W = $clog2(NUM_ERR_SRC);
 
   // ---------------------------------------------------------------------------
   // Sampled events
@@ -82,13 +81,21 @@ module kh_regs_errlog
   // ---------------------------------------------------------------------------
 
   // Of errors reported in the same cycle, the lowest-numbered source is first
-  logic             first_take;
-  logic [SRC_W-1:0] first_src;
+  logic         first_take;
+  kh_err_kind_e first_kind;
+  logic [RN_W:0] first_port;
+  kh_addr_t     first_addr;
 
   always_comb begin
-    first_src = '0;
+    first_kind = in_r[0].kind;
+    first_port = in_r[0].port;
+    first_addr = in_r[0].addr;
     for (int s = NUM_ERR_SRC - 1; s >= 0; s--) begin
-      if (in_valid_r[s]) first_src = SRC_W'(s);
+      if (in_valid_r[s]) begin
+        first_kind = in_r[s].kind;
+        first_port = in_r[s].port;
+        first_addr = in_r[s].addr;
+      end
     end
   end
 
@@ -102,9 +109,9 @@ module kh_regs_errlog
       o_first_addr  <= '0;
     end else if (first_take) begin
       o_first_valid <= 1'b1;
-      o_first_kind  <= in_r[first_src].kind;
-      o_first_port  <= in_r[first_src].port;
-      o_first_addr  <= in_r[first_src].addr;
+      o_first_kind  <= first_kind;
+      o_first_port  <= first_port;
+      o_first_addr  <= first_addr;
     end else if (i_first_clear) begin
       o_first_valid <= 1'b0;
       o_first_kind  <= EVT_ERR_SF_CORRECTED;

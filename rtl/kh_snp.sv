@@ -432,10 +432,17 @@ module kh_snp
     end
   end
 
+  logic [ERR_CNT_W-1:0] err_count;
+
+  always_comb begin
+    err_count = '0;
+    for (int s = 0; s < SLOTS; s++) err_count = err_count | (err_gnt[s] ? stray_cnt_r[s] : '0);
+  end
+
   // A stray carries no line, so its address is zero by definition
   always_ff @(posedge i_clk) begin
     if (stray_pend_r != '0) begin
-      err_r.count <= stray_cnt_r[err_idx];
+      err_r.count <= err_count;
       err_r.kind  <= (int'(err_idx) >= NUM_RN) ? EVT_ERR_STRAY_DAT : EVT_ERR_STRAY_RSP;
       err_r.port  <= (RN_W + 1)'(int'(err_idx) % NUM_RN);
       err_r.addr  <= '0;
