@@ -852,7 +852,8 @@ module kh_pocq
 
   // Stray CompAcks are merged into one held report with a count, so none is
   // lost when several ports send one at once or a flow error is reported.
-  // When both wait, the two take turns.
+  // When both wait, the two take turns. The strays are registered first to
+  // keep the count off the CompAck match path.
   logic [NUM_CTX-1:0] err_arb_gnt;
   logic [  CTX_W-1:0] err_idx;
   logic               err_any;
@@ -863,6 +864,7 @@ module kh_pocq
   logic [ERR_CNT_W-1:0] stray_cnt_r;
   logic [ERR_CNT_W-1:0] stray_new_cnt;
   logic [ RN_W-1:0]   stray_new_port;
+  logic [NUM_RN-1:0]  stray_in_r;
 
   assign stray_take = stray_pend_r && (!err_any || stray_turn_r);
 
@@ -886,7 +888,7 @@ module kh_pocq
     stray_new_cnt  = '0;
     stray_new_port = '0;
     for (int p = NUM_RN - 1; p >= 0; p--) begin
-      if (comp_ack_stray[p]) begin
+      if (stray_in_r[p]) begin
         stray_new_cnt  = stray_new_cnt + 1'b1;
         stray_new_port = RN_W'(p);
       end
@@ -895,18 +897,20 @@ module kh_pocq
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      stray_in_r   <= '0;
       stray_pend_r <= 1'b0;
       stray_turn_r <= 1'b0;
       stray_cnt_r  <= '0;
     end else begin
-      stray_pend_r <= (stray_pend_r && !stray_take) || (comp_ack_stray != '0);
+      stray_in_r   <= comp_ack_stray;
+      stray_pend_r <= (stray_pend_r && !stray_take) || (stray_in_r != '0);
       stray_cnt_r  <= (stray_take ? '0 : stray_cnt_r) + stray_new_cnt;
       if (stray_pend_r && err_any) stray_turn_r <= !stray_turn_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if ((comp_ack_stray != '0) && (!stray_pend_r || stray_take)) stray_port_r <= stray_new_port;
+    if ((stray_in_r != '0) && (!stray_pend_r || stray_take)) stray_port_r <= stray_new_port;
   end
 
   always_comb begin
@@ -925,7 +929,7 @@ module kh_pocq
   // Status
   // ---------------------------------------------------------------------------
 
-  assign o_busy = (ctx_valid != '0) || vb_free_valid_r;
+  assign o_busy = (ctx_valid != '0) || vb_free_valid_r || (stray_in_r != '0) || stray_pend_r;
 
   // ---------------------------------------------------------------------------
   // Assertions
