@@ -27,14 +27,14 @@ module kh_regs
     input logic        [NUM_ERR_SRC-1:0] i_err_valid,
     input kh_err_evt_t [NUM_ERR_SRC-1:0] i_err,
 
-    input logic [                    1:0] i_evt_req,
-    input logic [             NUM_RN-1:0] i_evt_retry,
-    input logic [            NUM_RNF-1:0] i_evt_snp,
+    input logic [                   1:0] i_evt_req,
+    input logic [            NUM_RN-1:0] i_evt_retry,
+    input logic [           NUM_RNF-1:0] i_evt_snp,
     input logic [SF_BANKS*SF_MACROS-1:0] i_evt_sf_ce,
-    input logic                           i_evt_way_change,
-    input logic [            NUM_TRK-1:0] i_evt_cg_trk,
-    input logic [           NUM_DBUF-1:0] i_evt_cg_buf,
-    input logic [        NUM_PIPE_CG-1:0] i_evt_cg_pipe,
+    input logic                          i_evt_way_change,
+    input logic [           NUM_TRK-1:0] i_evt_cg_trk,
+    input logic [          NUM_DBUF-1:0] i_evt_cg_buf,
+    input logic [       NUM_PIPE_CG-1:0] i_evt_cg_pipe,
 
     output logic o_irq
 );
@@ -46,48 +46,49 @@ module kh_regs
   typedef logic [11:0] offset_t;
   typedef logic [31:0] word_t;
 
-  localparam offset_t OFS_ID          = 12'h000;
-  localparam offset_t OFS_QOS_CTRL    = 12'h004;
+  localparam offset_t OFS_ID = 12'h000;
+  localparam offset_t OFS_QOS_CTRL = 12'h004;
   localparam offset_t OFS_SF_WAY_CTRL = 12'h008;
   localparam offset_t OFS_SF_WAY_THR8 = 12'h00C;
   localparam offset_t OFS_SF_WAY_THR4 = 12'h010;
-  localparam offset_t OFS_AMO_BASE    = 12'h040;
-  localparam offset_t OFS_AMO_END     = 12'h080;
-  localparam offset_t OFS_OCC_STATUS  = 12'h100;
-  localparam offset_t OFS_SF_STATUS   = 12'h104;
-  localparam offset_t OFS_RN_RX_LINK  = 12'h108;
-  localparam offset_t OFS_RN_TX_LINK  = 12'h10C;
-  localparam offset_t OFS_SN_LINK     = 12'h110;
-  localparam offset_t OFS_COH_STATUS  = 12'h114;
-  localparam offset_t OFS_PWR_STATUS  = 12'h118;
-  localparam offset_t OFS_SF_DAMAGED  = 12'h11C;
-  localparam offset_t OFS_ERR_FIRST   = 12'h200;
+  localparam offset_t OFS_AMO_BASE = 12'h040;
+  localparam offset_t OFS_AMO_END = 12'h080;
+  localparam offset_t OFS_OCC_STATUS = 12'h100;
+  localparam offset_t OFS_SF_STATUS = 12'h104;
+  localparam offset_t OFS_RN_RX_LINK = 12'h108;
+  localparam offset_t OFS_RN_TX_LINK = 12'h10C;
+  localparam offset_t OFS_SN_LINK = 12'h110;
+  localparam offset_t OFS_COH_STATUS = 12'h114;
+  localparam offset_t OFS_PWR_STATUS = 12'h118;
+  localparam offset_t OFS_SF_DAMAGED = 12'h11C;
+  localparam offset_t OFS_ERR_FIRST = 12'h200;
   localparam offset_t OFS_ERR_ADDR_LO = 12'h204;
   localparam offset_t OFS_ERR_ADDR_HI = 12'h208;
-  localparam offset_t OFS_ERR_COUNT   = 12'h240;
-  localparam offset_t OFS_CNT_CTRL    = 12'h300;
-  localparam offset_t OFS_CNT_FIRST   = 12'h304;
-  localparam offset_t OFS_IRQ_STATUS  = 12'h400;
-  localparam offset_t OFS_IRQ_ENABLE  = 12'h404;
+  localparam offset_t OFS_ERR_COUNT = 12'h240;
+  localparam offset_t OFS_CNT_CTRL = 12'h300;
+  localparam offset_t OFS_CNT_FIRST = 12'h304;
+  localparam offset_t OFS_IRQ_STATUS = 12'h400;
+  localparam offset_t OFS_IRQ_ENABLE = 12'h404;
 
   localparam int NUM_CNT = 9;
   localparam int IRQ_W = 5;
   localparam int AMO_WORDS = 4;
 
   // Writable bits of the RW registers
-  localparam word_t MASK_QOS_CTRL    = 32'h000F_7F0F;
+  localparam word_t MASK_QOS_CTRL = 32'h000F_7F0F;
   localparam word_t MASK_SF_WAY_CTRL = 32'h0000_0113;
-  localparam word_t MASK_AMO_LO      = 32'hFFFF_F000;
+  localparam word_t MASK_AMO_LO = 32'hFFFF_F000;
   localparam word_t MASK_AMO_BASE_HI = 32'hC000_0FFF;
   localparam word_t MASK_AMO_MASK_HI = 32'h0000_0FFF;
 
-  localparam word_t RESET_QOS_CTRL   = 32'h0004_0408;
-  localparam word_t RESET_THR8       = {SF_GROW16_RESET, SF_SHRINK8_RESET};
-  localparam word_t RESET_THR4       = {SF_GROW8_RESET, SF_SHRINK4_RESET};
+  localparam word_t RESET_QOS_CTRL = 32'h0004_0408;
+  localparam word_t RESET_THR8 = {SF_GROW16_RESET, SF_SHRINK8_RESET};
+  localparam word_t RESET_THR4 = {SF_GROW8_RESET, SF_SHRINK4_RESET};
   localparam word_t RESET_IRQ_ENABLE = 32'h0000_000A;
 
-  localparam word_t ID_VALUE = {4'(NUM_RNI), 4'(NUM_RNF), 8'($clog2(SF_ENTRIES)), 8'(NUM_DBUF),
-                                8'(NUM_TRK)};
+  localparam word_t ID_VALUE = {
+    4'(NUM_RNI), 4'(NUM_RNF), 8'($clog2(SF_ENTRIES)), 8'(NUM_DBUF), 8'(NUM_TRK)
+  };
 
   // Word of the AMO registers: base low, base high, mask low, mask high
   localparam int AMO_BASE_LO = 0;
@@ -106,55 +107,55 @@ module kh_regs
   // State
   // ---------------------------------------------------------------------------
 
-  logic  ready_r;
-  word_t qos_ctrl_r;
-  word_t way_ctrl_r;
-  word_t thr8_r;
-  word_t thr4_r;
-  word_t [NUM_AMO_REGIONS-1:0][AMO_WORDS-1:0] amo_r;
-  logic  cnt_enable_r;
-  logic  [IRQ_W-1:0] irq_status_r;
-  logic  [IRQ_W-1:0] irq_enable_r;
-  logic  way_change_r;
-  kh_status_t status_r;
+  logic                                              ready_r;
+  word_t                                             qos_ctrl_r;
+  word_t                                             way_ctrl_r;
+  word_t                                             thr8_r;
+  word_t                                             thr4_r;
+  word_t        [NUM_AMO_REGIONS-1:0][AMO_WORDS-1:0] amo_r;
+  logic                                              cnt_enable_r;
+  logic         [          IRQ_W-1:0]                irq_status_r;
+  logic         [          IRQ_W-1:0]                irq_enable_r;
+  logic                                              way_change_r;
+  kh_status_t                                        status_r;
 
-  word_t qos_ctrl_nxt;
-  word_t way_ctrl_nxt;
+  word_t                                             qos_ctrl_nxt;
+  word_t                                             way_ctrl_nxt;
 
-  logic                                first_valid;
-  kh_err_kind_e                        first_kind;
-  logic         [RN_W:0]               first_port;
-  kh_addr_t                            first_addr;
-  logic         [ERR_KINDS-1:0][31:0]  err_count;
-  logic         [ERR_KINDS-1:0]        err_seen;
-  logic         [  NUM_CNT-1:0][31:0]  cnt;
+  logic                                              first_valid;
+  kh_err_kind_e                                      first_kind;
+  logic         [             RN_W:0]                first_port;
+  kh_addr_t                                          first_addr;
+  logic         [      ERR_KINDS-1:0][         31:0] err_count;
+  logic         [      ERR_KINDS-1:0]                err_seen;
+  logic         [        NUM_CNT-1:0][         31:0] cnt;
 
   // ---------------------------------------------------------------------------
   // Address decode and read data
   // ---------------------------------------------------------------------------
 
-  offset_t addr;
-  logic    aligned;
-  logic    is_amo;
-  logic    is_err_count;
-  logic    is_counter;
-  logic [1:0] amo_region;
-  logic [1:0] amo_word;
-  logic [3:0] err_kind;
-  logic [3:0] cnt_index;
-  logic    mapped;
-  word_t   rd_word;
+  offset_t                                           addr;
+  logic                                              aligned;
+  logic                                              is_amo;
+  logic                                              is_err_count;
+  logic                                              is_counter;
+  logic         [                1:0]                amo_region;
+  logic         [                1:0]                amo_word;
+  logic         [                3:0]                err_kind;
+  logic         [                3:0]                cnt_index;
+  logic                                              mapped;
+  word_t                                             rd_word;
 
-  assign addr         = {i_paddr[11:2], 2'b00};
-  assign aligned      = (i_paddr[1:0] == 2'b00);
-  assign amo_region   = addr[5:4];
-  assign amo_word     = addr[3:2];
-  assign err_kind     = addr[5:2];
-  assign cnt_index    = addr[5:2] - 4'd1;
-  assign is_amo       = (addr >= OFS_AMO_BASE) && (addr < OFS_AMO_END);
+  assign addr = {i_paddr[11:2], 2'b00};
+  assign aligned = (i_paddr[1:0] == 2'b00);
+  assign amo_region = addr[5:4];
+  assign amo_word = addr[3:2];
+  assign err_kind = addr[5:2];
+  assign cnt_index = addr[5:2] - 4'd1;
+  assign is_amo = (addr >= OFS_AMO_BASE) && (addr < OFS_AMO_END);
   assign is_err_count = (addr >= OFS_ERR_COUNT) &&
                         (addr < OFS_ERR_COUNT + offset_t'(4 * ERR_KINDS));
-  assign is_counter   = (addr >= OFS_CNT_FIRST) && (addr < OFS_CNT_FIRST + offset_t'(4 * NUM_CNT));
+  assign is_counter = (addr >= OFS_CNT_FIRST) && (addr < OFS_CNT_FIRST + offset_t'(4 * NUM_CNT));
 
   word_t occ_word;
   word_t sf_word;
@@ -195,27 +196,27 @@ module kh_regs
       end
     end else begin
       unique case (addr)
-        OFS_ID:          rd_word = ID_VALUE;
-        OFS_QOS_CTRL:    rd_word = qos_ctrl_r;
+        OFS_ID: rd_word = ID_VALUE;
+        OFS_QOS_CTRL: rd_word = qos_ctrl_r;
         OFS_SF_WAY_CTRL: rd_word = way_ctrl_r;
         OFS_SF_WAY_THR8: rd_word = thr8_r;
         OFS_SF_WAY_THR4: rd_word = thr4_r;
-        OFS_OCC_STATUS:  rd_word = occ_word;
-        OFS_SF_STATUS:   rd_word = sf_word;
-        OFS_RN_RX_LINK:  rd_word = 32'(status_r.rn_rx_link);
-        OFS_RN_TX_LINK:  rd_word = 32'(status_r.rn_tx_link);
-        OFS_SN_LINK:     rd_word = 32'({status_r.sn_tx_link, status_r.sn_rx_link});
+        OFS_OCC_STATUS: rd_word = occ_word;
+        OFS_SF_STATUS: rd_word = sf_word;
+        OFS_RN_RX_LINK: rd_word = 32'(status_r.rn_rx_link);
+        OFS_RN_TX_LINK: rd_word = 32'(status_r.rn_tx_link);
+        OFS_SN_LINK: rd_word = 32'({status_r.sn_tx_link, status_r.sn_rx_link});
         OFS_COH_STATUS:
         rd_word = 32'({status_r.snp_pending, status_r.disconnecting, status_r.syscoack});
-        OFS_PWR_STATUS:  rd_word = 32'({status_r.qstate, status_r.macro_pwr});
-        OFS_SF_DAMAGED:  rd_word = damaged_word;
-        OFS_ERR_FIRST:   rd_word = {first_valid, 22'b0, first_port, first_kind};
+        OFS_PWR_STATUS: rd_word = 32'({status_r.qstate, status_r.macro_pwr});
+        OFS_SF_DAMAGED: rd_word = damaged_word;
+        OFS_ERR_FIRST: rd_word = {first_valid, 22'b0, first_port, first_kind};
         OFS_ERR_ADDR_LO: rd_word = first_addr[31:0];
         OFS_ERR_ADDR_HI: rd_word = 32'(first_addr[PA_W-1:32]);
-        OFS_CNT_CTRL:    rd_word = 32'(cnt_enable_r);
-        OFS_IRQ_STATUS:  rd_word = 32'(irq_status_r);
-        OFS_IRQ_ENABLE:  rd_word = 32'(irq_enable_r);
-        default:         mapped = 1'b0;
+        OFS_CNT_CTRL: rd_word = 32'(cnt_enable_r);
+        OFS_IRQ_STATUS: rd_word = 32'(irq_status_r);
+        OFS_IRQ_ENABLE: rd_word = 32'(irq_enable_r);
+        default: mapped = 1'b0;
       endcase
     end
     if (!aligned) begin
@@ -273,7 +274,7 @@ module kh_regs
   logic                 wr_first_clear;
   logic [ERR_KINDS-1:0] wr_count_clear;
   logic                 wr_cnt_clear;
-  logic [IRQ_W-1:0]     wr_irq_clear;
+  logic [    IRQ_W-1:0] wr_irq_clear;
 
   always_comb begin
     qos_ctrl_nxt = qos_ctrl_r;
@@ -312,14 +313,17 @@ module kh_regs
       if (wr_fire && is_amo) begin
         unique case (int'(amo_word))
           AMO_BASE_LO, AMO_MASK_LO:
-          amo_r[amo_region][amo_word] <= merge(amo_r[amo_region][amo_word], i_pwdata,
-                                               strb_mask & MASK_AMO_LO);
+          amo_r[amo_region][amo_word] <= merge(
+              amo_r[amo_region][amo_word], i_pwdata, strb_mask & MASK_AMO_LO
+          );
           AMO_BASE_HI:
-          amo_r[amo_region][amo_word] <= merge(amo_r[amo_region][amo_word], i_pwdata,
-                                               strb_mask & MASK_AMO_BASE_HI);
+          amo_r[amo_region][amo_word] <= merge(
+              amo_r[amo_region][amo_word], i_pwdata, strb_mask & MASK_AMO_BASE_HI
+          );
           default:
-          amo_r[amo_region][amo_word] <= merge(amo_r[amo_region][amo_word], i_pwdata,
-                                               strb_mask & MASK_AMO_MASK_HI);
+          amo_r[amo_region][amo_word] <= merge(
+              amo_r[amo_region][amo_word], i_pwdata, strb_mask & MASK_AMO_MASK_HI
+          );
         endcase
       end
       if (wr_fire && (addr == OFS_CNT_CTRL) && i_pstrb[0]) cnt_enable_r <= i_pwdata[0];
@@ -335,9 +339,9 @@ module kh_regs
 
   // Clamped values are registered beside the raw fields, so a write reaches
   // the units in the next cycle from a flop
-  logic [ TRK_W:0] high_reserve_r;
-  logic [     3:0] low_period_r;
-  logic [     1:0] sf_ways_r;
+  logic [TRK_W:0] high_reserve_r;
+  logic [    3:0] low_period_r;
+  logic [    1:0] sf_ways_r;
 
   function automatic logic [TRK_W:0] clamp_reserve(input logic [6:0] reserve);
     return (reserve > 7'(NUM_TRK - 1)) ? (TRK_W + 1)'(NUM_TRK - 1) : (TRK_W + 1)'(reserve);
@@ -460,11 +464,13 @@ module kh_regs
 
 `ifndef SYNTHESIS
   a_access_after_setup :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_psel && i_penable) |-> $past(i_psel));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_psel && i_penable) |-> $past(i_psel));
   a_access_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_psel && i_penable) |-> ($stable(i_paddr) && $stable(i_pwrite)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_psel && i_penable) |-> ($stable(
+      i_paddr
+  ) && $stable(
+      i_pwrite
+  )));
   a_not_ready_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |=> !o_pready);
   a_cfg_clamped :

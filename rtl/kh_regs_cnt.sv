@@ -5,7 +5,7 @@
 module kh_regs_cnt
   import kh_pkg::*;
 #(
-    parameter int COUNT_W = 32,
+    parameter  int COUNT_W = 32,
     localparam int NUM_CNT = 9
 ) (
     input logic i_clk,
@@ -13,14 +13,14 @@ module kh_regs_cnt
     input logic i_enable,
     input logic i_clear,
 
-    input logic [                    1:0] i_evt_req,
-    input logic [             NUM_RN-1:0] i_evt_retry,
-    input logic [            NUM_RNF-1:0] i_evt_snp,
+    input logic [                   1:0] i_evt_req,
+    input logic [            NUM_RN-1:0] i_evt_retry,
+    input logic [           NUM_RNF-1:0] i_evt_snp,
     input logic [SF_BANKS*SF_MACROS-1:0] i_evt_sf_ce,
-    input logic                           i_evt_way_change,
-    input logic [            NUM_TRK-1:0] i_evt_cg_trk,
-    input logic [           NUM_DBUF-1:0] i_evt_cg_buf,
-    input logic [        NUM_PIPE_CG-1:0] i_evt_cg_pipe,
+    input logic                          i_evt_way_change,
+    input logic [           NUM_TRK-1:0] i_evt_cg_trk,
+    input logic [          NUM_DBUF-1:0] i_evt_cg_buf,
+    input logic [       NUM_PIPE_CG-1:0] i_evt_cg_pipe,
 
     output logic [NUM_CNT-1:0][COUNT_W-1:0] o_count
 );

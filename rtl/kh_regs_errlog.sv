@@ -16,12 +16,12 @@ module kh_regs_errlog
     input logic                 i_first_clear,
     input logic [ERR_KINDS-1:0] i_count_clear,
 
-    output logic                                o_first_valid,
-    output kh_err_kind_e                        o_first_kind,
-    output logic         [RN_W:0]               o_first_port,
-    output kh_addr_t                            o_first_addr,
+    output logic                                      o_first_valid,
+    output kh_err_kind_e                              o_first_kind,
+    output logic         [       RN_W:0]              o_first_port,
+    output kh_addr_t                                  o_first_addr,
     output logic         [ERR_KINDS-1:0][COUNT_W-1:0] o_count,
-    output logic         [ERR_KINDS-1:0]        o_seen
+    output logic         [ERR_KINDS-1:0]              o_seen
 );
 
   // Seven sources of up to ERR_CNT_W bits each
@@ -81,10 +81,10 @@ module kh_regs_errlog
   // ---------------------------------------------------------------------------
 
   // Of errors reported in the same cycle, the lowest-numbered source is first
-  logic         first_take;
-  kh_err_kind_e first_kind;
-  logic [RN_W:0] first_port;
-  kh_addr_t     first_addr;
+  logic                  first_take;
+  kh_err_kind_e          first_kind;
+  logic         [RN_W:0] first_port;
+  kh_addr_t              first_addr;
 
   always_comb begin
     first_kind = in_r[0].kind;

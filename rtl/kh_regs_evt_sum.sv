@@ -20,8 +20,8 @@ module kh_regs_evt_sum #(
   localparam int GROUP_W = $clog2(GROUP + 1);
   localparam int PAD_W = GROUPS * GROUP;
 
-  logic [PAD_W-1:0]                evt_r;
-  logic [GROUPS-1:0][GROUP_W-1:0]  group_r;
+  logic [ PAD_W-1:0]              evt_r;
+  logic [GROUPS-1:0][GROUP_W-1:0] group_r;
 
   function automatic logic [GROUP_W-1:0] ones(input logic [GROUP-1:0] bits);
     logic [GROUP_W-1:0] total;
