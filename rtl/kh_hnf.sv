@@ -120,7 +120,7 @@ module kh_hnf
   logic         [NUM_RN-1:0]  pocq_rsp_ready;
   logic         [NUM_SNF-1:0] mem_dat_valid;
   kh_dat_flit_t [NUM_SNF-1:0] mem_dat_flit;
-  logic         [NUM_SNF-1:0] mem_dat_ready;
+  kh_dmt_count_t [NUM_SNF-1:0] mem_dat_count;
   logic                       buf_dat_valid;
   kh_dat_flit_t               buf_dat_flit;
   logic                       buf_dat_ready;
@@ -201,10 +201,23 @@ module kh_hnf
   logic [NUM_RN-1:0] evt_retry;
   logic              evt_way_change;
 
+  // Atomic unit and line buffers
+  logic          amo_rd_valid;
+  kh_buf_ref_t   amo_rd;
+  logic          amo_rd_ready;
+  logic          amo_rd_data_valid;
+  kh_buf_beat_t  amo_rd_data;
+  logic          amo_wr_valid;
+  kh_buf_ref_t   amo_wr;
+  kh_buf_beat_t  amo_wr_data;
+  logic          amo_wr_ready;
+
   // Status and observation. The power manager and register block will read
   // these, and the testbench reads the enables today.
   /* verilator lint_off UNUSEDSIGNAL */
   logic [NUM_TRK-1:0]              cg_en_trk;
+  logic [NUM_TRK-1:0]              trk_valid;
+  logic [NUM_TRK-1:0]              trk_lkup_req;
   logic [NUM_DBUF-1:0]             cg_en_buf;
   logic [NUM_PIPE_CG-1:0]          cg_en_pipe;
   logic [SF_BANKS*SF_MACROS-1:0]   sf_macro_ce;
@@ -304,7 +317,7 @@ module kh_hnf
     .o_pocq_rsp_ready     (pocq_rsp_ready),
     .i_mem_dat_valid      (mem_dat_valid),
     .i_mem_dat_flit       (mem_dat_flit),
-    .o_mem_dat_ready      (mem_dat_ready),
+    .o_mem_dat_count      (mem_dat_count),
     .i_buf_dat_valid      (buf_dat_valid),
     .i_buf_dat_flit       (buf_dat_flit),
     .o_buf_dat_ready      (buf_dat_ready),
@@ -408,6 +421,8 @@ module kh_hnf
     .i_rsp_flit         (rsp_flit),
     .o_busy             (pocq_busy),
     .o_entry_cg_en      (cg_en_trk),
+    .o_entry_valid      (trk_valid),
+    .o_lkup_req         (trk_lkup_req),
     .o_err_valid        (err_valid[2]),
     .o_err              (err[2])
   );
@@ -495,7 +510,7 @@ module kh_hnf
     .o_sn_dat_ready  (sn_dat_in_ready),
     .o_rn_dat_valid  (mem_dat_valid),
     .o_rn_dat_flit   (mem_dat_flit),
-    .i_rn_dat_ready  (mem_dat_ready),
+    .i_rn_dat_count  (mem_dat_count),
     .o_buf_wr_valid  (mem_buf_wr_valid),
     .o_buf_wr_flit   (mem_buf_wr_flit),
     .i_buf_wr_ready  (mem_buf_wr_ready),
@@ -544,6 +559,15 @@ module kh_hnf
     .i_sn_dat_ready   (sn_dat_out_ready),
     .o_sent_evt_valid (sent_evt_valid),
     .o_sent_evt       (sent_evt),
+    .i_amo_rd_valid     (amo_rd_valid),
+    .i_amo_rd           (amo_rd),
+    .o_amo_rd_ready     (amo_rd_ready),
+    .o_amo_rd_data_valid(amo_rd_data_valid),
+    .o_amo_rd_data      (amo_rd_data),
+    .i_amo_wr_valid     (amo_wr_valid),
+    .i_amo_wr           (amo_wr),
+    .i_amo_wr_data      (amo_wr_data),
+    .o_amo_wr_ready     (amo_wr_ready),
     .o_busy           (dbuf_busy),
     .o_used           (dbuf_used),
     .o_cg_en          (cg_en_buf),
@@ -644,6 +668,16 @@ module kh_hnf
 
   assign o_rnf_syscoack = syscoack_r;
 
+  // Atomic unit: line buffer ports held inactive
+  assign amo_rd_valid = 1'b0;
+  assign amo_rd       = '0;
+  assign amo_wr_valid = 1'b0;
+  assign amo_wr       = '0;
+  assign amo_wr_data  = '0;
+
+  logic unused_amo;
+  assign unused_amo = ^{amo_rd_ready, amo_rd_data_valid, amo_rd_data, amo_wr_ready};
+
   // Q-Channel held inactive
   assign o_qacceptn = 1'b1;
   assign o_qdeny    = 1'b0;
@@ -664,6 +698,35 @@ module kh_hnf
                   o_sn_rxdat_lcrdv == '0));
   a_admit_waits_for_sf : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !sf_ready |-> (alloc_valid == '0));
+
+  // Lookup wait. Round robin puts at most NUM_TRK - 1 other lookups ahead of an
+  // entry, behind a full bank queue, and a bank takes at most four cycles per
+  // lookup when it repairs a row.
+  localparam int LKUP_WAIT_MAX = 4 * (NUM_TRK + kh_sf_pkg::SF_QUEUE_DEPTH);
+
+  logic [$clog2(LKUP_WAIT_MAX+1)-1:0] lkup_wait_r [NUM_TRK];
+  logic [NUM_TRK-1:0]                 lkup_taken;
+
+  always_comb begin
+    lkup_taken = '0;
+    for (int b = 0; b < SF_BANKS; b++) begin
+      if (sf_lkup_valid[b] && sf_lkup_ready[b]) begin
+        lkup_taken[sf_lkup[b].ctx[TRK_W-1:0]] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int i = 0; i < NUM_TRK; i++) begin
+      if (!i_rst_n || !trk_lkup_req[i] || lkup_taken[i]) lkup_wait_r[i] <= '0;
+      else lkup_wait_r[i] <= lkup_wait_r[i] + 1'b1;
+    end
+  end
+
+  for (genvar i = 0; i < NUM_TRK; i++) begin : g_lkup_wait
+    a_lkup_wait_bound : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      trk_lkup_req[i] |-> (int'(lkup_wait_r[i]) <= LKUP_WAIT_MAX));
+  end
 `endif
 
 endmodule
