@@ -17,10 +17,10 @@ REGS_RUNS := $(foreach s,$(REGS_SEEDS),full_$(s) reduced_$(s) link_err_$(s))
 
 .PHONY: test-regs
 
-# A run passes only if the simulator exits cleanly and the closing line counts
-# no failure
 UNIT_TESTS += test-regs
 
+# A run passes only if the simulator exits cleanly and the closing line counts
+# no failure
 test-regs: $(addprefix $(REGS_OUT)/,$(addsuffix .ok,$(REGS_RUNS)))
 	@echo "register unit: $(words $(REGS_RUNS)) runs passed"
 
