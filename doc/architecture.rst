@@ -681,6 +681,8 @@ ports and ``o_occupancy``, ``o_damaged_used``, ``o_damaged_bank`` and
   ``i_evt_snp[NUM_RNF]`` (snoop flit sent), ``i_evt_sf_ce[SF_BANKS*SF_MACROS]``,
   ``i_evt_way_change``, ``i_evt_cg_trk[NUM_TRK]``, ``i_evt_cg_buf[NUM_DBUF]``,
   ``i_evt_cg_pipe[NUM_PIPE_CG]``
+* ``i_evt_sn_err``: an SN-F response or data flit with an error, from the
+  SN-F input ports, for ``IRQ_STATUS.SN_RESP_ERR``
 * ``o_irq``
 
 kh_dbuf gains ``o_used``, the number of line buffers allocated, for
@@ -760,8 +762,8 @@ one to the slot's ``count`` and keeps the first error's port and address,
 so every error is counted and none is dropped. Slots are served in round
 robin, which bounds the wait of a held slot by the number of slots and keeps
 ``count`` well below its limit of 255 (each unit asserts its own bound). The
-stray CompAck detected by kh_pocq has one slot, which takes turns with the
-entries' flow errors.
+stray CompAcks detected by kh_pocq have one slot per port, and these take
+turns with the entries' flow errors.
 
 kh_regs samples the seven error ports, adds their counts per kind in the
 next cycle and updates the saturating ``ERR_COUNT`` registers in the cycle

@@ -2007,7 +2007,8 @@ The log and counter fields are given below.
    * - 
      - ``SN_RESP_ERR``
      - [3]
-     - An SN-F response with ``resp_err`` not OK
+     - An SN-F response or data beat with ``resp_err`` not OK, whether
+       logged or not, or an error of kind 9
    * - 
      - ``WAY_DONE``
      - [4]
@@ -2026,7 +2027,8 @@ after the clear.
 
 Event counters are 32 bits and wrap. They count the events of every cycle
 from the cycle after the write that sets ``ENABLE`` to the cycle of the
-write that clears it. Writing ``CLEAR`` zeroes every counter and drops the
+write that clears it. After reset they count from the first cycle in which
+``i_rst_n`` is high. Writing ``CLEAR`` zeroes every counter and drops the
 events of the cycle of the write and earlier, so counting restarts in the
 next cycle. A read returns the counts of the events up to four cycles before
 its setup phase. The events are given below, each as the nets of section

@@ -200,6 +200,7 @@ module kh_hnf
   logic [VB_W:0]     vb_used;
   logic [NUM_RN-1:0] evt_retry;
   logic              evt_way_change;
+  logic              evt_sn_err;
 
   // Atomic unit and line buffers
   logic          amo_rd_valid;
@@ -590,6 +591,20 @@ module kh_hnf
     end
   end
 
+  // Every SN-F response or data beat with an error raises the interrupt
+  // cause, logged or not
+  always_comb begin
+    evt_sn_err = 1'b0;
+    for (int k = 0; k < NUM_SNF; k++) begin
+      if ((i_sn_rxrsp_flitv[k] && (i_sn_rxrsp_flit[k].opcode != RSP_LCRD_RETURN) &&
+           (i_sn_rxrsp_flit[k].resp_err != ERR_OK)) ||
+          (i_sn_rxdat_flitv[k] && (i_sn_rxdat_flit[k].opcode != DAT_LCRD_RETURN) &&
+           (i_sn_rxdat_flit[k].resp_err != ERR_OK))) begin
+        evt_sn_err = 1'b1;
+      end
+    end
+  end
+
   // Way changes come with the power manager
   assign evt_way_change = 1'b0;
 
@@ -645,6 +660,7 @@ module kh_hnf
     .i_evt_snp        (o_rnf_txsnp_flitv),
     .i_evt_sf_ce      (sf_macro_ce),
     .i_evt_way_change (evt_way_change),
+    .i_evt_sn_err     (evt_sn_err),
     .i_evt_cg_trk     (cg_en_trk),
     .i_evt_cg_buf     (cg_en_buf),
     .i_evt_cg_pipe    (cg_en_pipe),

@@ -32,6 +32,7 @@ module kh_regs
     input logic [           NUM_RNF-1:0] i_evt_snp,
     input logic [SF_BANKS*SF_MACROS-1:0] i_evt_sf_ce,
     input logic                          i_evt_way_change,
+    input logic                          i_evt_sn_err,
     input logic [           NUM_TRK-1:0] i_evt_cg_trk,
     input logic [          NUM_DBUF-1:0] i_evt_cg_buf,
     input logic [       NUM_PIPE_CG-1:0] i_evt_cg_pipe,
@@ -117,6 +118,7 @@ module kh_regs
   logic         [          IRQ_W-1:0]                irq_status_r;
   logic         [          IRQ_W-1:0]                irq_enable_r;
   logic                                              way_change_r;
+  logic                                              sn_err_r;
   kh_status_t                                        status_r;
 
   word_t                                             qos_ctrl_nxt;
@@ -387,9 +389,11 @@ module kh_regs
     if (!i_rst_n) begin
       status_r     <= '0;
       way_change_r <= 1'b0;
+      sn_err_r     <= 1'b0;
     end else begin
       status_r     <= i_status;
       way_change_r <= i_evt_way_change;
+      sn_err_r     <= i_evt_sn_err;
     end
   end
 
@@ -444,7 +448,7 @@ module kh_regs
     irq_set[IRQ_SF_CORR]     = err_seen[EVT_ERR_SF_CORRECTED];
     irq_set[IRQ_SF_UNCORR]   = err_seen[EVT_ERR_SF_UNCORRECTED];
     irq_set[IRQ_PROTOCOL]    = (err_seen[EVT_ERR_STRAY_DAT:EVT_ERR_NO_CREDIT] != '0);
-    irq_set[IRQ_SN_RESP_ERR] = err_seen[EVT_ERR_SN_RESP];
+    irq_set[IRQ_SN_RESP_ERR] = err_seen[EVT_ERR_SN_RESP] || sn_err_r;
     irq_set[IRQ_WAY_DONE]    = way_change_r;
   end
 

@@ -125,6 +125,7 @@ module tb_regs;
   logic [NUM_RNF-1:0]                evt_snp;
   logic [SF_BANKS*SF_MACROS-1:0]     evt_sf_ce;
   logic                              evt_way_change;
+  logic                              evt_sn_err;
   logic [NUM_TRK-1:0]                evt_cg_trk;
   logic [NUM_DBUF-1:0]               evt_cg_buf;
   logic [NUM_PIPE_CG-1:0]            evt_cg_pipe;
@@ -152,6 +153,7 @@ module tb_regs;
       .i_evt_snp       (evt_snp),
       .i_evt_sf_ce     (evt_sf_ce),
       .i_evt_way_change(evt_way_change),
+      .i_evt_sn_err    (evt_sn_err),
       .i_evt_cg_trk    (evt_cg_trk),
       .i_evt_cg_buf    (evt_cg_buf),
       .i_evt_cg_pipe   (evt_cg_pipe),
@@ -220,6 +222,7 @@ module tb_regs;
     evt_snp        = '0;
     evt_sf_ce      = '0;
     evt_way_change = 1'b0;
+    evt_sn_err     = 1'b0;
     evt_cg_trk     = '0;
     evt_cg_buf     = '0;
     evt_cg_pipe    = '0;
@@ -581,6 +584,16 @@ module tb_regs;
     expect_rd('h400, 0, "IRQ_STATUS cleared");
     settle(3);
     check(!irq, "o_irq low after the clear");
+    // An SN-F response error that is not logged still sets SN_RESP_ERR
+    wr('h400, 32'h1F);
+    @(negedge i_clk);
+    evt_sn_err = 1'b1;
+    @(negedge i_clk);
+    evt_sn_err = 1'b0;
+    settle();
+    expect_rd('h400, 32'h08, "SN_RESP_ERR from an SN-F response");
+    expect_rd('h264, 1, "ERR_COUNT9 counts only the logged error");
+    wr('h400, 32'h1F);
     // A cause is set whatever its enable
     wr('h404, 32'h0000_0000);
     @(negedge i_clk);
