@@ -2040,7 +2040,7 @@ Counter             Adds in each cycle
 ``CNT_CYCLES``      1
 ``CNT_REQ``         Tracker allocations, up to two
 ``CNT_RETRY``       RetryAck flits valid on ``o_rn_txrsp_flitv``
-``CNT_SNP``         Snoop flits valid on ``o_rnf_txsnp_flitv``, one per target
+``CNT_SNP``         Snoops valid on ``o_rnf_txsnp_flitv``, one per target
 ``CNT_SF_CE``       Bits of ``sf_macro_ce`` set
 ``CNT_WAY_CHANGE``  Way changes finished
 ``CNT_CG_TRK``      Bits of ``cg_en_trk`` set

@@ -199,6 +199,7 @@ module kh_hnf
   kh_status_t        status;
   logic [VB_W:0]     vb_used;
   logic [NUM_RN-1:0] evt_retry;
+  logic [NUM_RNF-1:0] evt_snp;
   logic              evt_way_change;
   logic              evt_sn_err;
 
@@ -589,6 +590,9 @@ module kh_hnf
     for (int n = 0; n < NUM_RN; n++) begin
       evt_retry[n] = o_rn_txrsp_flitv[n] && (o_rn_txrsp_flit[n].opcode == RSP_RETRY_ACK);
     end
+    for (int n = 0; n < NUM_RNF; n++) begin
+      evt_snp[n] = o_rnf_txsnp_flitv[n] && (o_rnf_txsnp_flit[n].opcode != SNP_LCRD_RETURN);
+    end
   end
 
   // Every SN-F response or data beat with an error raises the interrupt
@@ -657,7 +661,7 @@ module kh_hnf
     .i_err            (err),
     .i_evt_req        (alloc_valid),
     .i_evt_retry      (evt_retry),
-    .i_evt_snp        (o_rnf_txsnp_flitv),
+    .i_evt_snp        (evt_snp),
     .i_evt_sf_ce      (sf_macro_ce),
     .i_evt_way_change (evt_way_change),
     .i_evt_sn_err     (evt_sn_err),
