@@ -2069,7 +2069,8 @@ The log and counter fields are given below.
    * - 
      - ``SN_RESP_ERR``
      - [3]
-     - An SN-F response with ``resp_err`` not OK
+     - An SN-F response or data beat with ``resp_err`` not OK, whether
+       logged or not, or an error of kind 9
    * - 
      - ``WAY_DONE``
      - [4]
@@ -2088,7 +2089,8 @@ after the clear.
 
 Event counters are 32 bits and wrap. They count the events of every cycle
 from the cycle after the write that sets ``ENABLE`` to the cycle of the
-write that clears it. Writing ``CLEAR`` zeroes every counter and drops the
+write that clears it. After reset they count from the first cycle in which
+``i_rst_n`` is high. Writing ``CLEAR`` zeroes every counter and drops the
 events of the cycle of the write and earlier, so counting restarts in the
 next cycle. A read returns the counts of the events up to four cycles before
 its setup phase. The events are given below, each as the nets of section
@@ -2100,7 +2102,7 @@ Counter             Adds in each cycle
 ``CNT_CYCLES``      1
 ``CNT_REQ``         Tracker allocations, up to two
 ``CNT_RETRY``       RetryAck flits valid on ``o_rn_txrsp_flitv``
-``CNT_SNP``         Snoop flits valid on ``o_rnf_txsnp_flitv``, one per target
+``CNT_SNP``         Snoops valid on ``o_rnf_txsnp_flitv``, one per target
 ``CNT_SF_CE``       Bits of ``sf_macro_ce`` set
 ``CNT_WAY_CHANGE``  Way changes finished
 ``CNT_CG_TRK``      Bits of ``cg_en_trk`` set
