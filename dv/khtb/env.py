@@ -13,6 +13,7 @@ from pyuvm import uvm_env, uvm_test
 
 from .flits import (NUM_RN, NUM_RNF, NUM_SNF, DatFlit, Dat, Err, ErrEvent, ReqFlit, Req, RspFlit,
                     Rsp, SnpFlit, CState)
+from .amo import new_line
 from .errlog import ErrorLog
 from .link import Backpressure, LinkPort
 from .memory import SnfModel
@@ -23,6 +24,7 @@ IDLE_WINDOW = 32
 CLOCK_NS = 10
 ERR_UNITS = 7
 ERR_W = 53
+AMO_REGION_W = 66
 
 # Order of tb_ctrl, least significant field first
 CTRL_FIELDS = (
@@ -238,6 +240,7 @@ class KhBench:
                      "i_tb_sf_row", "i_tb_sf_bit"):
             getattr(dut, name).value = 0
         dut.i_tb_sf_ways.value = getattr(self, "sf_ways_code", 0)
+        dut.i_tb_amo_region.value = 0
 
     # -------------------------------------------------------------------------
     # Start, reset and the cycle loop
@@ -270,6 +273,15 @@ class KhBench:
         await self.reset(reset_cycles)
         await self.wait_connected()
 
+    def set_amo_regions(self, regions):
+        """Atomic regions as (base, mask, far) byte addresses, region 0 first; others disabled."""
+        word = 0
+        for index, (base, mask, far) in enumerate(regions):
+            region = (1 << 65) | (int(far) << 64) | (((base >> 12) & 0xFFFFFFFF) << 32) | \
+                ((mask >> 12) & 0xFFFFFFFF)
+            word |= region << (AMO_REGION_W * index)
+        self.dut.i_tb_amo_region.value = word
+
     def _abort_all(self):
         write_lines = set(self.inflight_writes)
         for node in self.rn:
@@ -285,7 +297,7 @@ class KhBench:
             link.abort()
         for sn in self.sn:
             for slot in sn.slots.values():
-                if slot[0] == "write":
+                if slot[0] in ("write", "atomic"):
                     write_lines.add(slot[1].line)
             sn.abort()
         self.oracle.reset(write_lines)
@@ -501,6 +513,23 @@ class KhBench:
         if txn.write_data is not None or txn.op in (Req.WRITE_NO_SNP_FULL, Req.WRITE_NO_SNP_PTL,
                                                     Req.WRITE_UNIQUE_FULL, Req.WRITE_UNIQUE_PTL):
             self.inflight_writes.add(txn.line)
+
+    def atomic_data_sent(self, node, txn, data, be, poison):
+        def compute(initial, initial_poison):
+            return new_line(txn.op, txn.amo_op, txn.addr, txn.size, txn.endian, initial, initial_poison,
+                            data, poison)
+
+        # InitialData that arrives with DERR is poisoned in every chunk (section 3.6)
+        poisons = (None, 0xFF) if self.memory_errors(txn.line)[0] == Err.DERR \
+            else (None,)
+        self.oracle.add_pending_atomic(txn.line, (node.port, txn.uid), compute,
+                                       f"{node.name()} {txn.op.name}", poisons)
+
+    def atomic_returned(self, node, txn, data, poison, cycle):
+        if txn.resp_err != Err.OK:
+            return
+        self.oracle.atomic_returned(txn.line, (node.port, txn.uid), data, poison, txn.sent_cycle, cycle,
+                                    f"{node.name()} {txn.op.name}")
 
     def txn_finished(self, node, txn):
         self.inflight_writes.discard(txn.line)

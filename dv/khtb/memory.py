@@ -5,7 +5,7 @@
 import random
 from collections import deque
 
-from .flits import (NODE_HN, NODE_SN_BASE, DatFlit, Dat, Err, Req, RspFlit, Rsp,
+from .flits import (ATOMICS, FULL_BE, NODE_HN, NODE_SN_BASE, DatFlit, Dat, Err, Req, RspFlit, Rsp,
                     beat_of, bytes_to_bits, sn_port)
 from .refmodel import initial_line
 
@@ -27,6 +27,71 @@ class SnWrite:
         self.poison = 0
         self.comp_sent = False
         self.dbid_sent = False
+        self.cycle = cycle
+
+
+# -----------------------------------------------------------------------------
+# Far atomics, executed byte by byte on the stored line
+# -----------------------------------------------------------------------------
+
+def _as_number(raw, big, signed=False):
+    return int.from_bytes(bytes(raw), "big" if big else "little", signed=signed)
+
+
+def _as_bytes(number, count, big):
+    return list((number % (1 << (8 * count))).to_bytes(count, "big" if big else "little"))
+
+
+def far_execute(op, amo_op, addr, size, big, line, poison, txn, txn_poison):
+    """New line and poison of a far atomic, from the stored line and the TxnData bytes."""
+    memory = list(line.to_bytes(64, "little"))
+    operand = list(txn.to_bytes(64, "little"))
+    at = addr % 64
+    count = 1 << size
+    touched = set(range(at, at + count))
+    if op == Req.ATOMIC_COMPARE:
+        count //= 2
+        base = at - at % (2 * count)
+        other = base + count if at == base else base
+        touched = set(range(base, base + 2 * count))
+        if memory[at:at + count] == operand[at:at + count]:
+            memory[at:at + count] = operand[other:other + count]
+    elif op == Req.ATOMIC_SWAP:
+        memory[at:at + count] = operand[at:at + count]
+    else:
+        old = memory[at:at + count]
+        new = operand[at:at + count]
+        if amo_op in (4, 5):
+            a, b = _as_number(old, big, True), _as_number(new, big, True)
+        else:
+            a, b = _as_number(old, big), _as_number(new, big)
+        result = {0: lambda: a + b,
+                  1: lambda: _as_number([x & (0xFF ^ y) for x, y in zip(old, new)], big),
+                  2: lambda: _as_number([x ^ y for x, y in zip(old, new)], big),
+                  3: lambda: _as_number([x | y for x, y in zip(old, new)], big),
+                  4: lambda: max(a, b), 5: lambda: min(a, b),
+                  6: lambda: max(a, b), 7: lambda: min(a, b)}[amo_op]()
+        memory[at:at + count] = _as_bytes(result, count, big)
+    written = range(at, at + count)
+    bad = any(poison >> (byte // 8) & 1 for byte in written) or \
+        any(txn_poison >> (byte // 8) & 1 for byte in touched)
+    if bad:
+        for byte in written:
+            poison |= 1 << (byte // 8)
+    return int.from_bytes(bytes(memory), "little"), poison
+
+
+class SnAtomic:
+    __slots__ = ("slot", "line", "flit", "dbid", "beats", "data", "poison", "cycle")
+
+    def __init__(self, slot, flit, dbid, cycle):
+        self.slot = slot
+        self.line = flit.addr >> 6
+        self.flit = flit
+        self.dbid = dbid
+        self.beats = 0
+        self.data = 0
+        self.poison = 0
         self.cycle = cycle
 
 
@@ -53,6 +118,7 @@ class SnfModel:
         self.last_read_slot = None
         self.reset_state()
         self.reads_total = 0
+        self.atomics_total = 0
         self.read_beats = []
         self.writes_total = 0
         self.read_req_cycles = []
@@ -101,13 +167,18 @@ class SnfModel:
         elif flit.txn_id >= SN_SLOTS or flit.txn_id in self.slots:
             if held and held[0] == "write":
                 held = ("write", f"line {held[1].line:#x} beats {held[1].beats} issued {held[1].cycle}")
+            elif held and held[0] == "atomic":
+                held = ("atomic", f"line {held[1].line:#x}")
             elif held:
                 held = ("read", f"line {held[1]:#x}")
             self.errors.error(f"{who}: {flit.op_name()} line {flit.addr >> 6:#x} uses txn_id {flit.txn_id}, "
                               f"a slot still in use ({held})")
             return
         line = flit.addr >> 6
-        if flit.addr & 63 or flit.size != 6 or flit.snoopable or flit.allow_retry:
+        if flit.opcode in ATOMICS:
+            if flit.snoopable or flit.allow_retry:
+                self.errors.error(f"{who}: malformed atomic {flit}")
+        elif flit.addr & 63 or flit.size != 6 or flit.snoopable or flit.allow_retry:
             self.errors.error(f"{who}: malformed request {flit}")
         if sn_port(line) != self.index:
             self.errors.error(f"{who}: line {line:#x} belongs to SN-F {sn_port(line)}")
@@ -138,8 +209,37 @@ class SnfModel:
             else:
                 self._send_rsp(Rsp.DBID_RESP, write, cycle + 1, Err.OK)
                 write.dbid_sent = True
+        elif flit.opcode in ATOMICS:
+            dbid = self._new_dbid()
+            atomic = SnAtomic(flit.txn_id, flit, dbid, cycle)
+            self.slots[flit.txn_id] = ("atomic", atomic)
+            self.writes_by_dbid[dbid] = atomic
+            self.atomics_total += 1
+            self._send_rsp(Rsp.DBID_RESP, atomic, cycle + 1, Err.OK)
         else:
             self.errors.error(f"{who}: unexpected request {flit}")
+
+    def _atomic_data(self, atomic, cycle):
+        flit = atomic.flit
+        line = atomic.line
+        old, old_poison = self.line_value(line)
+        data, poison = far_execute(flit.opcode, flit.amo_op, flit.addr, flit.size, flit.endian,
+                                   old, old_poison, atomic.data, atomic.poison)
+        self.mem[line] = (data, poison)
+        self.env.mem_written(self.index, line, data, poison, cycle, FULL_BE)
+        del self.writes_by_dbid[atomic.dbid]
+        if flit.opcode == Req.ATOMIC_STORE:
+            self._send_rsp(Rsp.COMP, atomic, cycle + 1, self.write_err.get(line, Err.OK))
+            self.slots.pop(atomic.slot, None)
+            return
+        # InitialData back after the latency of a read
+        err = self.read_err.get(line, Err.OK)
+        delay = self.latency
+        for number, beat in enumerate((0, 1)):
+            out = DatFlit(src_id=self.node, tgt_id=NODE_HN, txn_id=atomic.slot, opcode=Dat.COMP_DATA,
+                          resp_err=err, data_id=beat, be=0xFFFFFFFF, data=beat_of(old, beat),
+                          poison=(old_poison >> (4 * beat)) & 0xF)
+            self.out.append((cycle + delay + number, "dat", out, atomic.slot if number else None))
 
     def _new_dbid(self):
         while self.next_dbid in self.writes_by_dbid:
@@ -164,6 +264,15 @@ class SnfModel:
         write = self.writes_by_dbid.get(flit.txn_id)
         if flit.opcode != Dat.NCB_WR_DATA or write is None:
             self.errors.error(f"{who}: stray write data {flit}")
+            return
+        if isinstance(write, SnAtomic):
+            if write.beats >> flit.data_id & 1:
+                self.errors.error(f"{who}: beat {flit.data_id} of an atomic sent twice")
+            write.beats |= 1 << flit.data_id
+            write.data |= flit.data << (256 * flit.data_id)
+            write.poison |= flit.poison << (4 * flit.data_id)
+            if write.beats == 3:
+                self._atomic_data(write, cycle)
             return
         if flit.tgt_id != self.node or flit.src_id != NODE_HN:
             self.errors.error(f"{who}: write data with tgt_id {flit.tgt_id} src_id {flit.src_id}")

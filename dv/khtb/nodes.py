@@ -5,8 +5,9 @@
 import random
 from collections import deque
 
-from .flits import (COMP_ACK_REQUIRED, COPYBACKS, FULL_BE, NCB_WRITES, NODE_HN, NON_SNOOPABLE,
-                    NUM_RNF, READS, CState, DatFlit, Dat, Err, Req, ReqFlit, RspFlit, Rsp,
+from .amo import new_line, returns_data, txn_be
+from .flits import (ATOMICS, COMP_ACK_REQUIRED, COPYBACKS, FULL_BE, NCB_WRITES, NODE_HN,
+                    NON_SNOOPABLE, NUM_RNF, READS, CState, DatFlit, Dat, Err, Req, ReqFlit, RspFlit, Rsp,
                     Snp, beat_of, ptl_be)
 from .refmodel import Completion
 
@@ -79,6 +80,10 @@ class Txn:
         self.flit_errs = []
         self.result = None
         self.node_ref = None
+        self.amo_op = self.fields.get("amo_op", 0)
+        self.endian = self.fields.get("endian", 0)
+        if self.op in ATOMICS and self.write_be is None:
+            self.write_be = txn_be(self.op, addr, size)
 
     def __repr__(self):
         return f"Txn({self.op.name} addr={self.addr:#x} id={self.txn_id})"
@@ -290,19 +295,38 @@ class Requester:
 
     def read_done(self, txn, cycle):
         beats = txn.beats
-        txn.dbid = beats[0].dbid
+        if txn.op not in ATOMICS:
+            txn.dbid = beats[0].dbid
         txn.resp_state = CState(beats[0].state)
         txn.resp_err = Err(max(beats[0].resp_err, beats[1].resp_err))
         data = beats[0].data | (beats[1].data << 256)
         poison = beats[0].poison | (beats[1].poison << 4)
         txn.data = data
         txn.poison = poison
+        if txn.op in ATOMICS:
+            self.atomic_data(txn, cycle)
+            return
         self.check_context(txn)
         self.on_read_data(txn, data, poison, cycle)
         if txn.exp_comp_ack and txn.send_comp_ack:
             self.send_comp_ack(txn, cycle)
         self.complete(txn, cycle)
         self.finish(txn, cycle)
+
+    def atomic_data(self, txn, cycle):
+        """CompData of an atomic: InitialData in state I, never cached."""
+        if not txn.dbid_seen:
+            self.errors.error(f"{self.name()}: CompData for {txn} before its DBIDResp")
+        elif txn.beats[0].dbid != txn.dbid:
+            self.errors.error(f"{self.name()}: CompData dbid {txn.beats[0].dbid} differs from DBIDResp {txn.dbid}")
+        txn.dbid = txn.beats[0].dbid
+        if txn.resp_state != CState.I or txn.beats[0].pass_dirty:
+            self.errors.error(f"{self.name()}: {txn} got CompData {txn.resp_state.name}, expected I")
+        self.env.atomic_returned(self, txn, txn.data, txn.poison, cycle)
+        txn.comp = True
+        self.complete(txn, cycle)
+        if txn.data_sent:
+            self.finish(txn, cycle)
 
     def check_context(self, txn):
         if txn.dbid is not None and txn.dbid >= self.env.num_trk:
@@ -339,7 +363,7 @@ class Requester:
 
     def on_response(self, txn, flit, cycle):
         op = flit.opcode
-        if txn.op in NCB_WRITES:
+        if txn.op in NCB_WRITES or txn.op in ATOMICS:
             self._write_response(txn, flit, cycle)
             return
         if op != Rsp.COMP:
@@ -377,6 +401,9 @@ class Requester:
                 txn.flit_errs.append(("DBIDResp", flit.resp_err))
             self.check_context(txn)
             self.send_write_data(txn, cycle)
+        if op in (Rsp.COMP, Rsp.COMP_DBID_RESP) and txn.op in ATOMICS and returns_data(txn.op):
+            self.errors.error(f"{self.name()}: {flit.op_name()} without data for {txn}")
+            return
         if op in (Rsp.COMP, Rsp.COMP_DBID_RESP):
             if txn.comp:
                 self.errors.error(f"{self.name()}: second Comp for {txn}")
@@ -388,6 +415,10 @@ class Requester:
             txn.comp = True
             txn.resp_err = Err(flit.resp_err)
             txn.flit_errs.append((RSP_NAMES[flit.opcode], flit.resp_err))
+            if txn.op in ATOMICS:
+                txn.resp_state = CState(flit.state)
+            if txn.op in ATOMICS and flit.state != CState.I:
+                self.errors.error(f"{self.name()}: {flit.op_name()} {CState(flit.state).name} for {txn}, expected I")
             self.complete(txn, cycle)
         if txn.comp and txn.data_sent:
             self.finish(txn, cycle)
@@ -404,7 +435,9 @@ class Requester:
 
     def send_write_data(self, txn, cycle, opcode=Dat.NCB_WR_DATA, state=0, pass_dirty=0):
         data, be, poison = self.write_payload(txn)
-        if opcode == Dat.NCB_WR_DATA:
+        if txn.op in ATOMICS:
+            self.env.atomic_data_sent(self, txn, data, be, poison)
+        elif opcode == Dat.NCB_WR_DATA:
             self.env.oracle.add_pending_write(txn.line, data, be, poison, (self.port, txn.uid))
         order = (0, 1) if self.rng.random() < 0.7 else (1, 0)
         for beat in order:

@@ -63,6 +63,9 @@ class DataOracle:
         self.lines = {}
         self.pending_writes = {}
         self.covered = set()
+        self.atomics = {}
+        self.atomic_initial = {}
+        self.atomic_returned_data = {}
 
     def history(self, line):
         hist = self.lines.get(line)
@@ -76,6 +79,8 @@ class DataOracle:
             self.history(line).unknown = True
         self.pending_writes.clear()
         self.covered.clear()
+        self.atomics.clear()
+        self.atomic_returned_data.clear()
 
     def latest(self, line):
         _, data, poison = self.history(line).latest
@@ -117,8 +122,50 @@ class DataOracle:
         self.covered.discard(key)
 
     def unwritten(self, line):
-        """Requesters' writes to line that no memory write has carried out."""
-        return [w for w in self.pending_writes.get(line, []) if w[0] not in self.covered]
+        """Requesters' writes and atomics to line that no memory write has carried out."""
+        return [w for w in self.pending_writes.get(line, []) if w[0] not in self.covered] + \
+            list(self.atomics.get(line, []))
+
+    # Atomics
+    def add_pending_atomic(self, line, key, compute, who, initial_poisons=(None,)):
+        """compute(initial, poison) gives the NewData of the atomic and its poison."""
+        self.pending_writes.setdefault(line, [])
+        self.atomics.setdefault(line, []).append((key, compute, who, tuple(initial_poisons)))
+
+    def _apply_atomic(self, line, mem_data, mem_poison, cycle):
+        """Take a memory write as the NewData of a pending atomic, if it is one."""
+        hist = self.history(line)
+        _, latest, latest_poison = hist.latest
+        for item in self.atomics.get(line, []):
+            key, compute, who, poisons = item
+            for poison in poisons:
+                start_poison = latest_poison if poison is None else poison
+                if compute(latest, start_poison) != (mem_data, mem_poison):
+                    continue
+                self.atomics[line].remove(item)
+                self.atomic_initial[key] = (latest, start_poison)
+                returned = self.atomic_returned_data.pop(key, None)
+                if returned is not None and returned != (latest, start_poison):
+                    self.errors.error(f"{who}: InitialData returned for line {line:#x} is not the value "
+                                      f"its atomic was applied to")
+                if (mem_data, mem_poison) != (latest, latest_poison):
+                    hist.add(cycle, mem_data, mem_poison)
+                hist.mem_index = len(hist.entries) - 1
+                return True
+        return False
+
+    def atomic_returned(self, line, key, data, poison, first_cycle, last_cycle, who):
+        """CompData of an atomic: the value the atomic was applied to."""
+        hist = self.history(line)
+        if hist.unknown:
+            return
+        if key in self.atomic_initial:
+            if self.atomic_initial[key] != (data, poison):
+                self.errors.error(f"{who}: InitialData of line {line:#x} differs from the value its "
+                                  f"atomic was applied to")
+            return
+        self.check_read(line, data, poison, first_cycle, last_cycle, who)
+        self.atomic_returned_data[key] = (data, poison)
 
     def memory_written(self, line, mem_data, mem_poison, cycle, who, be=FULL_BE):
         """Called with the SN-F memory contents after each write, in write order.
@@ -128,6 +175,8 @@ class DataOracle:
         and otherwise writes back a value already in the order."""
         hist = self.history(line)
         if hist.unknown:
+            return
+        if be == FULL_BE and self._apply_atomic(line, mem_data, mem_poison, cycle):
             return
         _, latest, latest_poison = hist.latest
         applied = []
@@ -214,7 +263,7 @@ def expected_resp_err(op, snoops, read_err, write_err, bad=False):
     snoops holds the outcomes of the request's snoops, read_err and write_err
     the SN-F's answers for the line. More than one value is returned where the
     timing decides."""
-    if bad or op in ATOMICS:
+    if bad:
         return {Err.NDERR}
     if op in COPYBACKS or op == Req.EVICT:
         return {Err.OK}
@@ -246,6 +295,10 @@ def expected_resp_err(op, snoops, read_err, write_err, bad=False):
         return {write_err}
     if op in (Req.WRITE_UNIQUE_FULL, Req.WRITE_UNIQUE_PTL):
         return {worst(snoop_err, write_err)}
+    if op in ATOMICS:
+        # Near or far, the InitialData read and the memory write may or may not
+        # have answered before the completion was sent
+        return {worst(snoop_err, read, write) for read in (Err.OK, read_err) for write in (Err.OK, write_err)}
     raise ValueError(f"no RespErr rule for {op}")
 
 
@@ -346,7 +399,7 @@ def expected_flow(op, requester, presence, uniq, damaged, connected):
     if op == Req.MAKE_INVALID:
         return (Snp.MAKE_INVALID if others else None), others, {CState.I}, (0, False)
     if op in ATOMICS:
-        everyone = presence
+        everyone = others if damaged and miss else presence
         return (Snp.UNIQUE if everyone else None), everyone, {CState.I}, (0, False)
     raise ValueError(f"no flow for {op}")
 
@@ -530,6 +583,14 @@ class HomeModel:
             if want_ud != (comp.resp_state == CState.UD) and comp.resp_state in (CState.UC, CState.UD):
                 errors.append(f"ReadUnique from port {comp.port} line {line:#x}: "
                               f"state {CState(comp.resp_state).name} after passed_dirty={passed_dirty}")
+        if comp.op == Req.ATOMIC_STORE:
+            merged = any(message == "CompDBIDResp" for message, _ in comp.flit_errs)
+            if merged and targets:
+                errors.append(f"AtomicStore from port {comp.port} line {line:#x}: CompDBIDResp "
+                              f"with snoop targets {bits(targets)}")
+            elif not merged and not targets:
+                errors.append(f"AtomicStore from port {comp.port} line {line:#x}: separate Comp "
+                              "with no snoop target")
         if after is None:
             return entry
         presence, uniq = after

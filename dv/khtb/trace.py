@@ -4,6 +4,7 @@
 
 import random
 
+from .amo import ATOMIC_WORKLOADS, legal_offsets
 from .flits import CState, ErrKind, Req
 from .nodes import Txn
 
@@ -31,6 +32,8 @@ class MixedTrace:
         self.weights = [share for _, share in SHARES]
         self.created = 0
         self.requests = []
+        # Operands come from their own source, so the trace itself is the same either way
+        self.operands = random.Random(seed + 1)
 
     def __call__(self, cycle):
         if self.rng.random() >= self.rate:
@@ -88,7 +91,13 @@ class MixedTrace:
             if line is None:
                 return
             op = Req.READ_SHARED
-        if op in ATOMICS:
+        if op in ATOMICS and ATOMIC_WORKLOADS:
+            offset = self.operands.choice(legal_offsets(op, 3))
+            fields = {"endian": self.operands.randrange(2)}
+            if op in (Req.ATOMIC_STORE, Req.ATOMIC_LOAD):
+                fields["amo_op"] = self.operands.randrange(8)
+            txn = Txn(op, (line << 6) | offset, size=3, fields=fields)
+        elif op in ATOMICS:
             # Rejected until the atomic unit is built, and whether that is logged is left open
             txn = Txn(op, (line << 6), size=3, expect_bad=True)
             self.bench.errlog.expect(ErrKind.BAD_REQ, rnf.port, line << 6, (0, 1), "atomic")

@@ -2,12 +2,26 @@
 # workload.py  Random request streams for RN-F and RN-I models
 # =============================================================================
 
-from .flits import CState, Req
+from .amo import ATOMIC_WORKLOADS, SIZES, legal_offsets
+from .flits import ATOMICS, CState, Req
 from .nodes import Txn
 
 I, SC, UC, UD = CState.I, CState.SC, CState.UC, CState.UD
 
 NON_SNOOPABLE_BASE_LINE = 1 << 24
+ATOMIC_WEIGHT = 3
+
+
+def random_atomic(rng, line, op=None, size=None, qos=None, **options):
+    """An atomic of a random kind, operation, size, endianness and legal offset."""
+    op = op if op is not None else rng.choice(sorted(ATOMICS))
+    size = size if size is not None else rng.choice(list(SIZES[op]))
+    offset = rng.choice(legal_offsets(op, size))
+    fields = {"endian": rng.randrange(2)}
+    if op in (Req.ATOMIC_STORE, Req.ATOMIC_LOAD):
+        fields["amo_op"] = rng.randrange(8)
+    fields.update(options.pop("fields", {}))
+    return Txn(op, (line << 6) | offset, size=size, qos=qos, fields=fields, **options)
 
 
 class CpuWorkload:
@@ -21,6 +35,8 @@ class CpuWorkload:
         self.capacity = capacity
         self.weights = weights or {"load": 30, "store": 30, "evict": 15, "clean": 4,
                                    "readonce": 5, "cmo": 4, "wu": 4, "nosnp": 4, "silent": 4}
+        if ATOMIC_WORKLOADS and weights is None:
+            self.weights["atomic"] = ATOMIC_WEIGHT
 
     def __call__(self, rnf, cycle):
         if self.remaining <= 0 or rnf.rng.random() >= self.rate:
@@ -79,6 +95,8 @@ class CpuWorkload:
                 self._submit_write(rnf, rng.choice((Req.WRITE_NO_SNP_FULL, Req.WRITE_NO_SNP_PTL)), nline)
         elif kind == "silent":
             rnf.silent_drop(line)
+        elif kind == "atomic":
+            rnf.submit(random_atomic(rng, line, qos=self.qos))
 
     def _submit(self, rnf, op, line, then=None):
         rnf.submit(Txn(op, line << 6, qos=self.qos, then=then))
@@ -120,6 +138,8 @@ class IoWorkload:
         self.remaining = count
         self.qos = qos
         self.weights = weights or {"readonce": 30, "wu": 20, "cmo": 5, "nosnp_read": 25, "nosnp_write": 20}
+        if ATOMIC_WORKLOADS and weights is None:
+            self.weights["atomic"] = ATOMIC_WEIGHT
 
     def __call__(self, rni, cycle):
         if self.remaining <= 0 or rni.rng.random() >= self.rate:
@@ -137,6 +157,8 @@ class IoWorkload:
         elif kind == "cmo":
             rni.submit(Txn(rng.choice((Req.CLEAN_SHARED, Req.CLEAN_INVALID, Req.MAKE_INVALID)),
                            line << 6, qos=self.qos))
+        elif kind == "atomic":
+            rni.submit(random_atomic(rng, line, qos=self.qos))
         elif kind == "nosnp_read":
             rni.submit(Txn(Req.READ_NO_SNP, (NON_SNOOPABLE_BASE_LINE + (line & 0xFF)) << 6, qos=self.qos))
         else:

@@ -97,6 +97,11 @@ module kh_tb
   input  logic [1:0]                            i_tb_sf_ways,
 
   // ---------------------------------------------------------------------------
+  // Atomic regions, until the register block is built
+  // ---------------------------------------------------------------------------
+  input  kh_amo_region_t [NUM_AMO_REGIONS-1:0]  i_tb_amo_region,
+
+  // ---------------------------------------------------------------------------
   // Error events of the units
   // ---------------------------------------------------------------------------
   output logic [ERR_UNITS-1:0]                  o_tb_err_valid,
@@ -256,6 +261,10 @@ module kh_tb
   // Stands in for the way-count register until the register block is built.
   // A test changes it only while reset is asserted, so no entry is lost.
   initial force u_dut.cfg.sf_ways = i_tb_sf_ways;
+
+  // Stands in for the AMO_BASE and AMO_MASK registers. Unlike the way count it
+  // may change under traffic, as a register write may.
+  initial force u_dut.cfg.amo_region = i_tb_amo_region;
 
   // ---------------------------------------------------------------------------
   // SF RAM error injection

@@ -1,0 +1,312 @@
+# =============================================================================
+# test_atomics.py  Near and far atomics against the reference model
+# =============================================================================
+
+import random
+
+import pyuvm
+
+from khtb.amo import SIZES, legal_offsets, new_line
+from khtb.directed import MemoryReads
+from khtb.env import KhTest
+from khtb.flits import ATOMICS, CState, Err, ErrKind, Req, Snp, sn_port
+from khtb.nodes import Txn
+from khtb.workload import CpuWorkload, IoWorkload, random_atomic
+
+NEAR_LINE = 0x9000
+FAR_BASE = 0x2000_0000
+FAR_MASK = ((1 << 44) - 1) & ~((1 << 29) - 1)
+FAR_LINE = FAR_BASE >> 6
+TXN_LIMIT = 3000
+
+PRESENCE_0 = 1
+TAG_0 = 9
+
+
+def far_region(bench):
+    bench.set_amo_regions([(FAR_BASE, FAR_MASK, True)])
+
+
+def every_kind():
+    """Every opcode, operation, size and endianness of section 6.10."""
+    for op in sorted(ATOMICS):
+        operations = range(8) if op in (Req.ATOMIC_STORE, Req.ATOMIC_LOAD) else (0,)
+        for size in SIZES[op]:
+            for amo_op in operations:
+                for endian in (0, 1):
+                    yield op, size, amo_op, endian
+
+
+def atomic(op, line, offset, size, amo_op=0, endian=0, data=None, poison=0):
+    fields = {"endian": endian}
+    if op in (Req.ATOMIC_STORE, Req.ATOMIC_LOAD):
+        fields["amo_op"] = amo_op
+    return Txn(op, (line << 6) | offset, size=size, fields=fields, data=data, poison=poison)
+
+
+def compare_hit_data(bench, txn, rng):
+    """TxnData whose compare half equals the line's current bytes at addr."""
+    data = rng.getrandbits(512)
+    half = (1 << txn.size) // 2
+    offset = txn.addr & 63
+    current, _ = bench.oracle.latest(txn.line)
+    window = ((1 << (8 * half)) - 1) << (8 * offset)
+    return (data & ~window) | (current & window)
+
+
+def expected_after(bench, txn, initial, initial_poison):
+    return new_line(txn.op, txn.amo_op, txn.addr, txn.size, txn.endian, initial, initial_poison,
+                    txn.write_data, txn.write_poison)
+
+
+def memory_of(bench, line):
+    return bench.sn[sn_port(line)].line_value(line)
+
+
+def check_isolated(bench, txn, initial, initial_poison):
+    """An atomic that met no other request: InitialData back, NewData in memory."""
+    assert not txn.bad, f"{txn} completed as a bad request"
+    if txn.op != Req.ATOMIC_STORE:
+        assert (txn.data, txn.poison) == (initial, initial_poison), f"{txn} returned wrong InitialData"
+    want = expected_after(bench, txn, initial, initial_poison)
+    seen = memory_of(bench, txn.line)
+    assert seen == want, f"{txn} left {seen[0]:#x}/{seen[1]:#x} in memory, expected {want[0]:#x}/{want[1]:#x}"
+
+
+class AtomicTest(KhTest):
+    def sn_atomics(self, bench):
+        return sum(sn.atomics_total for sn in bench.sn)
+
+
+class EveryKind(AtomicTest):
+    far = False
+    first_line = NEAR_LINE
+
+    async def body(self, bench):
+        if self.far:
+            far_region(bench)
+        rng = random.Random(11 + self.far)
+        for sn in bench.sn:
+            sn.strict_slot_reuse = False
+        before = self.sn_atomics(bench)
+        reads = MemoryReads(bench)
+        kinds = list(every_kind())
+        ports = list(range(12))
+        batch = []
+        for number, (op, size, amo_op, endian) in enumerate(kinds):
+            line = self.first_line + number
+            offset = rng.choice(legal_offsets(op, size))
+            txn = atomic(op, line, offset, size, amo_op, endian)
+            if op == Req.ATOMIC_COMPARE and rng.random() < 0.5:
+                txn.write_data = compare_hit_data(bench, txn, rng)
+            initial = bench.oracle.latest(line)
+            batch.append((txn, initial))
+            bench.rn[ports[number % len(ports)]].submit(txn)
+            if len(batch) == 24 or number == len(kinds) - 1:
+                await bench.wait_for(lambda: all(t.done for t, _ in batch), TXN_LIMIT, "a batch of atomics")
+                await bench.settle()
+                for done, (data, poison) in batch:
+                    check_isolated(bench, done, data, poison)
+                batch = []
+        sent = self.sn_atomics(bench) - before
+        expected = len(kinds) if self.far else 0
+        assert sent == expected, f"{sent} atomics reached the SN-F ports, expected {expected}"
+        if self.far:
+            read = sum(reads.count(self.first_line + n) for n in range(len(kinds)))
+            assert read == 0, f"far atomics issued {read} memory reads, expected none"
+        print(f"atomics_checked={len(kinds)} far={int(self.far)}")
+
+
+@pyuvm.test()
+class EveryKindNear(EveryKind):
+    pass
+
+
+@pyuvm.test()
+class EveryKindFar(EveryKind):
+    far = True
+    first_line = FAR_LINE + 0x100
+
+
+class SpeculativeRace(AtomicTest):
+    """RN-F 1 holds the line UD while the atomic's speculative read returns."""
+
+    async def body(self, bench):
+        rng = random.Random(21)
+        owner = 1
+        cases = 0
+        for latency in (1, 6, 12, 24, 48):
+            for gap in (0, 8):
+                for op in (Req.ATOMIC_LOAD, Req.ATOMIC_SWAP, Req.ATOMIC_COMPARE, Req.ATOMIC_STORE):
+                    line = NEAR_LINE + 0x400 + cases
+                    sn = bench.sn[sn_port(line)]
+                    sn.latency = latency
+                    sn.beat_gap = gap
+                    await bench.make_state(owner, line, CState.UD)
+                    dirty = bench.rnf[owner].cache[line].data
+                    size = 3
+                    txn = random_atomic(rng, line, op=op, size=size)
+                    if op == Req.ATOMIC_COMPARE:
+                        txn.write_data = compare_hit_data(bench, txn, rng)
+                    await bench.run_txn(bench.rn[(cases % 11) + (cases % 11 >= owner)], txn, TXN_LIMIT)
+                    await bench.settle()
+                    assert bench.snoops_to(owner, line) == [Snp.UNIQUE], \
+                        f"the UD owner got {bench.snoops_to(owner, line)}, expected SnpUnique"
+                    assert bench.rnf[owner].state_of(line) == CState.I
+                    check_isolated(bench, txn, dirty, 0)
+                    cases += 1
+        for sn in bench.sn:
+            sn.latency = 10
+            sn.beat_gap = 0
+        print(f"atomic_speculative_races={cases}")
+
+
+@pyuvm.test()
+class SpeculativeRaceNear(SpeculativeRace):
+    pass
+
+
+@pyuvm.test()
+class OwnDirtyLine(AtomicTest):
+    """An RN-F that holds the line UD sends the atomic and is snooped itself."""
+
+    async def body(self, bench):
+        rng = random.Random(31)
+        for number, op in enumerate(sorted(ATOMICS)):
+            for far in (False, True):
+                port = number % 8
+                line = (FAR_LINE if far else NEAR_LINE) + 0x600 + 2 * number + far
+                if far:
+                    far_region(bench)
+                await bench.make_state(port, line, CState.UD)
+                dirty = bench.rnf[port].cache[line].data
+                txn = random_atomic(rng, line, op=op, size=2)
+                await bench.run_txn(bench.rnf[port], txn, TXN_LIMIT)
+                await bench.settle()
+                assert bench.snoops_to(port, line) == [Snp.UNIQUE], \
+                    f"the requester got {bench.snoops_to(port, line)} for its own dirty line"
+                assert bench.rnf[port].state_of(line) == CState.I
+                check_isolated(bench, txn, dirty, 0)
+
+
+@pyuvm.test()
+class AtomicStoreComp(AtomicTest):
+    """AtomicStore merges Comp into CompDBIDResp only when no RN-F is snooped."""
+
+    async def body(self, bench):
+        rng = random.Random(41)
+        for far in (False, True):
+            if far:
+                far_region(bench)
+            base = (FAR_LINE if far else NEAR_LINE) + 0x700
+            for holder, state in ((None, None), (2, CState.SC), (3, CState.UC), (4, CState.UD)):
+                line = base + (0 if holder is None else holder)
+                if holder is not None:
+                    await bench.make_state(holder, line, state)
+                initial = bench.oracle.latest(line)
+                txn = random_atomic(rng, line, op=Req.ATOMIC_STORE, size=3)
+                await bench.run_txn(bench.rn[9], txn, TXN_LIMIT)
+                await bench.settle()
+                messages = [message for message, _ in txn.flit_errs]
+                if holder is None:
+                    assert messages == ["CompDBIDResp"], f"AtomicStore with no holder got {messages}"
+                else:
+                    assert messages == ["DBIDResp", "Comp"], f"AtomicStore with a holder got {messages}"
+                    assert bench.snoops_to(holder, line) == [Snp.UNIQUE]
+                check_isolated(bench, txn, *initial)
+
+
+@pyuvm.test()
+class SameLineMix(AtomicTest):
+    """Atomics meet reads, stores, writes, CopyBacks and other atomics on four lines."""
+
+    async def body(self, bench):
+        lines = [NEAR_LINE + 0x800 + n for n in range(2)] + [FAR_LINE + 0x800 + n for n in range(2)]
+        far_region(bench)
+        for sn in bench.sn:
+            sn.strict_slot_reuse = False
+        weights = {"load": 20, "store": 25, "evict": 15, "readonce": 5, "wu": 8, "atomic": 25}
+        for rnf in bench.rnf:
+            rnf.max_outstanding = 4
+            rnf.workload = CpuWorkload(lines, 0.3, 40, weights=weights)
+        for rni in bench.rni:
+            rni.workload = IoWorkload(lines, 0.2, 30, weights={"readonce": 30, "wu": 30, "atomic": 40})
+        await bench.wait_for(lambda: all(node.workload.remaining <= 0 for node in bench.rn), 30000,
+                             "the same-line streams to finish")
+        await bench.drain(20000)
+        print(f"same_line_atomics_far={self.sn_atomics(bench)}")
+        assert self.sn_atomics(bench) > 0, "no far atomic reached an SN-F port"
+
+
+@pyuvm.test()
+class DamagedSet(AtomicTest):
+    """An atomic that misses in a damaged set snoops every other connected RN-F."""
+
+    async def body(self, bench):
+        rng = random.Random(51)
+        line = NEAR_LINE + 0x900
+        await bench.make_state(0, line, CState.UD)
+        dirty = bench.rnf[0].cache[line].data
+        await bench.sf_inject_entry_bits(bench.FLIP, line, [PRESENCE_0, TAG_0])
+        bench.model.damage(line)
+        event = bench.errlog.expect_lookup(ErrKind.SF_UNCORRECTED, line, (1, 16), "atomic lookup")
+        txn = random_atomic(rng, line, op=Req.ATOMIC_LOAD, size=3)
+        await bench.run_txn(bench.rn[8], txn, TXN_LIMIT)
+        await bench.wait_events(event)
+        await bench.settle()
+        for port in range(8):
+            assert bench.snoops_to(port, line) == [Snp.UNIQUE], \
+                f"RN-F {port} got {bench.snoops_to(port, line)} for an atomic's damaged-set miss"
+        check_isolated(bench, txn, dirty, 0)
+
+
+@pyuvm.test()
+class PoisonAndDerr(AtomicTest):
+    """Poison per 64-bit chunk through InitialData and TxnData, and DERR from the SN-F."""
+
+    async def body(self, bench):
+        rng = random.Random(61)
+        for far in (False, True):
+            if far:
+                far_region(bench)
+            base = (FAR_LINE if far else NEAR_LINE) + 0xA00
+
+            # Memory poisoned in the operand's chunk and in another chunk
+            line = base
+            sn = bench.sn[sn_port(line)]
+            data, _ = sn.line_value(line)
+            sn.set_line(line, data, 0x11)
+            bench.oracle.history(line).entries[0] = (0, data, 0x11)
+            txn = atomic(Req.ATOMIC_LOAD, line, 0, 3, amo_op=0)
+            await bench.run_txn(bench.rn[8], txn, TXN_LIMIT)
+            await bench.settle()
+            check_isolated(bench, txn, data, 0x11)
+            assert memory_of(bench, line)[1] == 0x11
+
+            # Poisoned TxnData in the operand's chunk
+            line = base + 1
+            initial = bench.oracle.latest(line)
+            txn = atomic(Req.ATOMIC_SWAP, line, 16, 3, poison=0x04)
+            await bench.run_txn(bench.rn[9], txn, TXN_LIMIT)
+            await bench.settle()
+            check_isolated(bench, txn, *initial)
+            assert memory_of(bench, line)[1] == 0x04
+
+            # Poison outside the operand leaves the result clean
+            line = base + 2
+            initial = bench.oracle.latest(line)
+            txn = atomic(Req.ATOMIC_COMPARE, line, 8, 4, poison=0x80)
+            txn.write_data = compare_hit_data(bench, txn, rng)
+            await bench.run_txn(bench.rn[10], txn, TXN_LIMIT)
+            await bench.settle()
+            check_isolated(bench, txn, *initial)
+
+            # DERR on the memory read of the InitialData
+            line = base + 3
+            sn = bench.sn[sn_port(line)]
+            sn.read_err[line] = Err.DERR
+            txn = atomic(Req.ATOMIC_LOAD, line, 8, 3, amo_op=3)
+            await bench.run_txn(bench.rn[11], txn, TXN_LIMIT)
+            await bench.settle()
+            assert txn.resp_err == Err.DERR, f"InitialData read with DERR completed {txn.resp_err.name}"
+            del sn.read_err[line]
