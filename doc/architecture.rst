@@ -70,10 +70,10 @@ and a smaller one to flops.
 
 The design contains the request path through kh_link, kh_admit,
 kh_pocq, kh_sf, kh_snp, kh_mem and kh_dbuf, with non-forwarding snoops,
-back-invalidation, SF error handling and coherency connect. Atomics (kh_amo),
-exclusives and ordered streams (kh_excl), forwarding snoops, disconnect, way
-shutdown, the Q-Channel and kh_regs follow, and the interface specification
-says what the design does in their place.
+back-invalidation, SF error handling, coherency connect and the register
+block (kh_regs). Atomics (kh_amo), exclusives and ordered streams (kh_excl),
+forwarding snoops, disconnect, way shutdown and the Q-Channel follow, and the
+interface specification says what the design does in their place.
 
 3 Links and flits
 =================
@@ -85,11 +85,13 @@ per ingress slot, and only in RUN. It holds up to 15 credits per transmit
 channel. A transmitter in DEACTIVATE returns its credits as flits with
 opcode 0, and the receiver lowers its acknowledge once all have come back.
 
-Each outgoing RSP channel merges kh_admit and kh_pocq. Each outgoing RN DAT
-channel merges the two SN-F read returns (DMT), DCT forwards and kh_dbuf
-through a two-beat egress FIFO, round-robin. RN ports must accept read data
-and return DAT credits independently of other channels, so a beat waiting
-for a slow port's FIFO is delayed and never deadlocked.
+Each outgoing RN DAT channel has three two-beat egress FIFOs, one for each
+SN-F port's read returns (DMT) and one shared by kh_dbuf and DCT forwards,
+drained round-robin. kh_mem counts the room in its own FIFOs and sends a
+beat only where it has room, so its beats never wait at the egress. A beat
+from kh_dbuf waits while its port's shared FIFO is full. RN ports must
+accept read data and return DAT credits independently of other channels, so
+such a beat is delayed and never deadlocked.
 
 4 Request pipeline and latency
 ==============================
@@ -183,6 +185,16 @@ SN-F write it issued has its Comp and every snoop has been answered. A
 missing required CompAck is logged and not awaited. The line stays locked
 until CompAck, so no snoop reaches a requester before its data or Comp. An
 entry's clock enable is high only in cycles in which its state can change.
+
+Each SF bank has its own round-robin arbiter over the entries. Its pointer
+moves past a grant in the cycle the grant is first presented, and a grant
+that the bank does not accept is held until it is, so a waiting lookup sees
+every other entry accepted at most once before its own. The arbiter adds no
+register to the lookup path. The resulting bound on the wait, and the nets
+that show it, are given in interface section 13.1. Two assertions check it:
+``a_lkup_fair`` in kh_pocq counts the other grants and holds whatever the
+bank does, and ``a_lkup_wait_bound`` in kh_hnf counts the cycles against
+the real banks.
 
 6 Admission, QoS and retry
 ==========================
@@ -293,9 +305,31 @@ decision that arrives after a dropped first beat is answered with
 ``MEM_EVT_RD_DROPPED``, and the flow issues a fresh, decided read. A
 cancelled read still queued is removed. kh_mem never holds data without a
 destination, so SN-F data can never block behind a flow that waits for it.
+
+kh_mem takes every SN-F read beat in the cycle it arrives, whatever the state
+of its requester. A beat goes straight to the output register when its
+destination has room and no earlier beat of its slot is waiting. Otherwise
+it is parked in a RAM of two rows per slot (64 rows of 260 bits, data and
+poison) and drained later, oldest beat of a slot first, in the order the
+SN-F returned them. The room of an RN port is the count of its DMT egress
+FIFO, reported by kh_link, plus the beats already picked for it, so a beat
+sent to the egress is always accepted. When parked beats can go and a new
+beat arrives in the same cycle, the two take turns, so neither starves. A
+requester that withholds its DAT credits therefore keeps only its own beats
+parked, and the SN-F port and the reads of every other requester go on at
+their unloaded pace. The cost is the parking RAM of each port and a second
+and third egress FIFO per RN port.
+
 Writes are WriteNoSnpFull or WriteNoSnpPtl of a whole line with byte
 enables. On the SN-F's DBIDResp or CompDBIDResp, kh_mem streams the line
-buffer with that DBID.
+buffer with that DBID. A far atomic takes a write slot and is sent as the
+requester's atomic with its own address, size, ``amo_op`` and ``endian``.
+On the DBIDResp kh_mem streams the TxnData buffer named in the request. The
+CompData of an AtomicLoad, AtomicSwap or AtomicCompare takes the read data
+path to the requester as CompData I and raises ``MEM_EVT_AMO_DATA`` once
+its second beat has been sent. The Comp of an AtomicStore raises
+``MEM_EVT_WR_COMP``. The slot is freed once the TxnData has left and the
+Comp or both CompData beats have arrived.
 
 **kh_dbuf.** 32 lines of 64 bytes are held in a 1R1W RAM of 64 rows of 256
 bits, with byte masks and poison in flops. Beats are written by DataID in
@@ -404,8 +438,9 @@ Egress from the core, each a handshake:
 
 * ``i_admit_rsp_valid[NUM_RN]``, ``i_admit_rsp_flit[NUM_RN]``, ``o_admit_rsp_ready[NUM_RN]``
 * ``i_pocq_rsp_valid[NUM_RN]``, ``i_pocq_rsp_flit[NUM_RN]``, ``o_pocq_rsp_ready[NUM_RN]``
-* ``i_mem_dat_valid[NUM_SNF]``, ``i_mem_dat_flit[NUM_SNF]``, ``o_mem_dat_ready[NUM_SNF]``
-  (routed to the RN port given by ``tgt_id``)
+* ``i_mem_dat_valid[NUM_SNF]``, ``i_mem_dat_flit[NUM_SNF]`` (routed to the RN
+  port given by ``tgt_id``, no ready), ``o_mem_dat_count[NUM_SNF]``
+  (``kh_dmt_count_t``, beats in each RN port's FIFO of that SN-F port)
 * ``i_buf_dat_valid``, ``i_buf_dat_flit``, ``o_buf_dat_ready`` (routed by ``tgt_id``)
 * ``i_snp_valid[NUM_RNF]``, ``i_snp_flit[NUM_RNF]``, ``o_snp_ready[NUM_RNF]``
 * ``i_sn_req_valid[NUM_SNF]``, ``i_sn_req_flit[NUM_SNF]``, ``o_sn_req_ready[NUM_SNF]``
@@ -478,7 +513,8 @@ Responses:
 * ``o_rsp_valid[NUM_RN]``, ``o_rsp_flit[NUM_RN]``, ``i_rsp_ready[NUM_RN]``
 * ``i_rsp_valid[NUM_RN]``, ``i_rsp_flit[NUM_RN]`` (event): CompAck is taken here
 
-Status: ``o_busy``, ``o_entry_cg_en[NUM_TRK]``
+Status: ``o_busy``, ``o_entry_cg_en[NUM_TRK]``, ``o_entry_valid[NUM_TRK]``
+(entry allocated), ``o_lkup_req[NUM_TRK]`` (lookup waiting for its bank)
 
 9.5 kh_sf
 ---------
@@ -519,8 +555,10 @@ models for error injection.
 * ``o_sn_req_valid[NUM_SNF]``, ``o_sn_req_flit[NUM_SNF]``, ``i_sn_req_ready[NUM_SNF]``
 * ``i_sn_rsp_valid[NUM_SNF]``, ``i_sn_rsp_flit[NUM_SNF]`` (event)
 * ``i_sn_dat_valid[NUM_SNF]``, ``i_sn_dat_flit[NUM_SNF]``, ``o_sn_dat_ready[NUM_SNF]``
-* ``o_rn_dat_valid[NUM_SNF]``, ``o_rn_dat_flit[NUM_SNF]``, ``i_rn_dat_ready[NUM_SNF]``:
-  CompData for direct memory transfer
+* ``o_rn_dat_valid[NUM_SNF]``, ``o_rn_dat_flit[NUM_SNF]``: CompData for direct
+  memory transfer, always accepted, and ``i_rn_dat_count[NUM_SNF]``
+  (``kh_dmt_count_t``) from kh_link. A beat is sent only when the count of
+  its RN port plus the beats already picked for it is below ``DMT_DEPTH``.
 * ``o_buf_wr_valid[NUM_SNF]``, ``o_buf_wr_flit[NUM_SNF]`` (TxnID is the
   context), ``i_buf_wr_ready[NUM_SNF]``
 * ``o_buf_rd_valid[NUM_SNF]``, ``o_buf_rd[NUM_SNF]`` (``kh_buf_sn_rd_t``),
@@ -587,8 +625,12 @@ NewData from kh_amo into ``BUF_SEL_NEW``. ``kh_buf_send_t``,
 * ``o_done_valid``, ``o_done_ctx`` (event): both NewData beats written
 * ``o_busy``, ``o_cg_en``
 
-kh_dbuf gains the matching ``i_amo_rd_*``, ``o_amo_rd_data_*`` and
-``i_amo_wr_*`` ports. kh_pocq gains ``o_amo_req_*`` and ``i_amo_done_*``.
+kh_dbuf gains the matching ports ``i_amo_rd_valid``, ``i_amo_rd``,
+``o_amo_rd_ready``, ``o_amo_rd_data_valid``, ``o_amo_rd_data``,
+``i_amo_wr_valid``, ``i_amo_wr``, ``i_amo_wr_data`` and ``o_amo_wr_ready``.
+Read data is valid exactly one cycle after the read is accepted. A read
+waits while a beat of its context is in the merge stage. NewData takes a
+turn at the write ingress like any other source. kh_pocq gains ``o_amo_req_*`` and ``i_amo_done_*``.
 kh_admit sets ``kh_alloc_t.far_exec`` from ``kh_amo_is_far`` and the atomic
 region fields of ``kh_cfg_t``. A far atomic reaches kh_mem as a
 ``kh_mem_wr_t`` with ``atomic`` set, carrying the request fields and the
@@ -640,6 +682,9 @@ ports and ``o_occupancy``, ``o_damaged_used``, ``o_damaged_bank`` and
   ``i_evt_way_change``, ``i_evt_cg_trk[NUM_TRK]``, ``i_evt_cg_buf[NUM_DBUF]``,
   ``i_evt_cg_pipe[NUM_PIPE_CG]``
 * ``o_irq``
+
+kh_dbuf gains ``o_used``, the number of line buffers allocated, for
+``OCC_STATUS``.
 
 10 Power
 ========
@@ -706,6 +751,29 @@ kh_regs with its kind, port, address and a count per kind.
      - Logged, completed normally without waiting
    * - Response or data with no transaction, flit without credit
      - Dropped and logged
+
+Each unit reports at most one error event a cycle on its ``o_err`` port.
+Errors that a unit cannot report at once wait in report slots, one slot per
+source and kind (per link channel and kind, per port and kind of stray, per
+bank and kind of SF error). An error that finds its slot already held adds
+one to the slot's ``count`` and keeps the first error's port and address,
+so every error is counted and none is dropped. Slots are served in round
+robin, which bounds the wait of a held slot by the number of slots and keeps
+``count`` well below its limit of 255 (each unit asserts its own bound). The
+stray CompAck detected by kh_pocq has one slot, which takes turns with the
+entries' flow errors.
+
+kh_regs samples the seven error ports, adds their counts per kind in the
+next cycle and updates the saturating ``ERR_COUNT`` registers in the cycle
+after that. The first error is captured from the sampled events. The event
+counters take the same approach in three stages: the event vectors are
+sampled, counted in groups of eight, and the group counts are added, before
+the 32-bit counter adds the sum. No stage has more than an eight-input count
+or one adder, so the 64 tracker enables fit 2.78 ns. The APB decode and read
+multiplexer work in the setup phase and register the read data, so the
+access phase needs no wait state and ``o_prdata`` comes from a flop. Clamped
+configuration values are computed at the write and kept in their own flops,
+so every ``o_cfg`` field is driven from a flop.
 
 The block has one reset domain. A home-node reset is a link abort. While
 ``i_rst_n`` is low every link request and acknowledge, credit, flit valid,

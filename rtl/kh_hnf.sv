@@ -67,8 +67,6 @@ module kh_hnf
   // APB, interrupt, Q-Channel
   // ---------------------------------------------------------------------------
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  // APB and Q-Channel inputs are read once the register block is built
   input  logic                        i_psel,
   input  logic                        i_penable,
   input  logic                        i_pwrite,
@@ -82,6 +80,7 @@ module kh_hnf
 
   output logic                        o_irq,
 
+  /* verilator lint_off UNUSEDSIGNAL */  // read once the Q-Channel is built
   input  logic                        i_qreqn,
   /* verilator lint_on UNUSEDSIGNAL */
   output logic                        o_qacceptn,
@@ -121,7 +120,7 @@ module kh_hnf
   logic         [NUM_RN-1:0]  pocq_rsp_ready;
   logic         [NUM_SNF-1:0] mem_dat_valid;
   kh_dat_flit_t [NUM_SNF-1:0] mem_dat_flit;
-  logic         [NUM_SNF-1:0] mem_dat_ready;
+  kh_dmt_count_t [NUM_SNF-1:0] mem_dat_count;
   logic                       buf_dat_valid;
   kh_dat_flit_t               buf_dat_flit;
   logic                       buf_dat_ready;
@@ -194,11 +193,31 @@ module kh_hnf
   kh_dat_evt_t   dat_evt;
   logic          sent_evt_valid;
   kh_sent_evt_t  sent_evt;
+  logic [DBUF_W:0] dbuf_used;
+
+  // Register block
+  kh_status_t        status;
+  logic [VB_W:0]     vb_used;
+  logic [NUM_RN-1:0] evt_retry;
+  logic              evt_way_change;
+
+  // Atomic unit and line buffers
+  logic          amo_rd_valid;
+  kh_buf_ref_t   amo_rd;
+  logic          amo_rd_ready;
+  logic          amo_rd_data_valid;
+  kh_buf_beat_t  amo_rd_data;
+  logic          amo_wr_valid;
+  kh_buf_ref_t   amo_wr;
+  kh_buf_beat_t  amo_wr_data;
+  logic          amo_wr_ready;
 
   // Status and observation. The power manager and register block will read
   // these, and the testbench reads the enables today.
   /* verilator lint_off UNUSEDSIGNAL */
   logic [NUM_TRK-1:0]              cg_en_trk;
+  logic [NUM_TRK-1:0]              trk_valid;
+  logic [NUM_TRK-1:0]              trk_lkup_req;
   logic [NUM_DBUF-1:0]             cg_en_buf;
   logic [NUM_PIPE_CG-1:0]          cg_en_pipe;
   logic [SF_BANKS*SF_MACROS-1:0]   sf_macro_ce;
@@ -223,10 +242,9 @@ module kh_hnf
   kh_rnf_vec_t                   snp_outstanding;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Configuration registers and coherency connect come with the register
-  // block and the power manager. Until then every RN-F counts as connected,
-  // so snoops still reach a node that has lowered SYSCOREQ.
-  assign cfg       = CFG_RESET;
+  // Coherency connect comes with the power manager. Until then every RN-F
+  // counts as connected, so snoops still reach a node that has lowered
+  // SYSCOREQ.
   assign connected = '1;
 
   // The atomic unit's enable is held low until that unit is built
@@ -299,7 +317,7 @@ module kh_hnf
     .o_pocq_rsp_ready     (pocq_rsp_ready),
     .i_mem_dat_valid      (mem_dat_valid),
     .i_mem_dat_flit       (mem_dat_flit),
-    .o_mem_dat_ready      (mem_dat_ready),
+    .o_mem_dat_count      (mem_dat_count),
     .i_buf_dat_valid      (buf_dat_valid),
     .i_buf_dat_flit       (buf_dat_flit),
     .o_buf_dat_ready      (buf_dat_ready),
@@ -403,6 +421,8 @@ module kh_hnf
     .i_rsp_flit         (rsp_flit),
     .o_busy             (pocq_busy),
     .o_entry_cg_en      (cg_en_trk),
+    .o_entry_valid      (trk_valid),
+    .o_lkup_req         (trk_lkup_req),
     .o_err_valid        (err_valid[2]),
     .o_err              (err[2])
   );
@@ -490,7 +510,7 @@ module kh_hnf
     .o_sn_dat_ready  (sn_dat_in_ready),
     .o_rn_dat_valid  (mem_dat_valid),
     .o_rn_dat_flit   (mem_dat_flit),
-    .i_rn_dat_ready  (mem_dat_ready),
+    .i_rn_dat_count  (mem_dat_count),
     .o_buf_wr_valid  (mem_buf_wr_valid),
     .o_buf_wr_flit   (mem_buf_wr_flit),
     .i_buf_wr_ready  (mem_buf_wr_ready),
@@ -539,10 +559,96 @@ module kh_hnf
     .i_sn_dat_ready   (sn_dat_out_ready),
     .o_sent_evt_valid (sent_evt_valid),
     .o_sent_evt       (sent_evt),
+    .i_amo_rd_valid     (amo_rd_valid),
+    .i_amo_rd           (amo_rd),
+    .o_amo_rd_ready     (amo_rd_ready),
+    .o_amo_rd_data_valid(amo_rd_data_valid),
+    .o_amo_rd_data      (amo_rd_data),
+    .i_amo_wr_valid     (amo_wr_valid),
+    .i_amo_wr           (amo_wr),
+    .i_amo_wr_data      (amo_wr_data),
+    .o_amo_wr_ready     (amo_wr_ready),
     .o_busy           (dbuf_busy),
+    .o_used           (dbuf_used),
     .o_cg_en          (cg_en_buf),
     .o_err_valid      (err_valid[6]),
     .o_err            (err[6])
+  );
+
+  // ---------------------------------------------------------------------------
+  // Status and counter events
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
+    vb_used = '0;
+    for (int v = 0; v < NUM_VB; v++) vb_used = vb_used + (VB_W + 1)'(vb_busy[v]);
+  end
+
+  always_comb begin
+    for (int n = 0; n < NUM_RN; n++) begin
+      evt_retry[n] = o_rn_txrsp_flitv[n] && (o_rn_txrsp_flit[n].opcode == RSP_RETRY_ACK);
+    end
+  end
+
+  // Way changes come with the power manager
+  assign evt_way_change = 1'b0;
+
+  // Fields of units not yet built hold their reset values: SF occupancy,
+  // way change, sweeps and damaged sets (power manager and SF status ports),
+  // link states (link state ports), disconnects, macro power and Q-Channel.
+  always_comb begin
+    status               = '0;
+    status.trk_used      = (TRK_W + 1)'(NUM_TRK) - free_cnt;
+    status.vb_used       = vb_used;
+    status.dbuf_used     = dbuf_used;
+    status.sf_occupancy  = '0;
+    status.sf_ways       = cfg.sf_ways;
+    status.sf_way_busy   = 1'b0;
+    status.sf_ready      = sf_ready;
+    status.sf_sweep_busy = !sf_ready;
+    status.rn_rx_link    = {NUM_RN{LINK_STOP}};
+    status.rn_tx_link    = {NUM_RN{LINK_STOP}};
+    status.sn_rx_link    = {NUM_SNF{LINK_STOP}};
+    status.sn_tx_link    = {NUM_SNF{LINK_STOP}};
+    status.syscoack      = o_rnf_syscoack;
+    status.disconnecting = '0;
+    status.snp_pending   = snp_outstanding;
+    status.macro_pwr     = {SF_MACROS{MACRO_ON}};
+    status.qstate        = QSTATE_RUN;
+    status.damaged_used  = '0;
+    status.damaged_bank  = '0;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Register block
+  // ---------------------------------------------------------------------------
+
+  kh_regs u_regs (
+    .i_clk            (i_clk),
+    .i_rst_n          (i_rst_n),
+    .i_psel           (i_psel),
+    .i_penable        (i_penable),
+    .i_pwrite         (i_pwrite),
+    .i_paddr          (i_paddr),
+    .i_pwdata         (i_pwdata),
+    .i_pstrb          (i_pstrb),
+    .i_pprot          (i_pprot),
+    .o_prdata         (o_prdata),
+    .o_pready         (o_pready),
+    .o_pslverr        (o_pslverr),
+    .o_cfg            (cfg),
+    .i_status         (status),
+    .i_err_valid      (err_valid),
+    .i_err            (err),
+    .i_evt_req        (alloc_valid),
+    .i_evt_retry      (evt_retry),
+    .i_evt_snp        (o_rnf_txsnp_flitv),
+    .i_evt_sf_ce      (sf_macro_ce),
+    .i_evt_way_change (evt_way_change),
+    .i_evt_cg_trk     (cg_en_trk),
+    .i_evt_cg_buf     (cg_en_buf),
+    .i_evt_cg_pipe    (cg_en_pipe),
+    .o_irq            (o_irq)
   );
 
   // ---------------------------------------------------------------------------
@@ -562,11 +668,17 @@ module kh_hnf
 
   assign o_rnf_syscoack = syscoack_r;
 
-  // Register block, interrupt and Q-Channel held inactive
-  assign o_pready   = 1'b0;
-  assign o_pslverr  = 1'b0;
-  assign o_prdata   = '0;
-  assign o_irq      = 1'b0;
+  // Atomic unit: line buffer ports held inactive
+  assign amo_rd_valid = 1'b0;
+  assign amo_rd       = '0;
+  assign amo_wr_valid = 1'b0;
+  assign amo_wr       = '0;
+  assign amo_wr_data  = '0;
+
+  logic unused_amo;
+  assign unused_amo = ^{amo_rd_ready, amo_rd_data_valid, amo_rd_data, amo_wr_ready};
+
+  // Q-Channel held inactive
   assign o_qacceptn = 1'b1;
   assign o_qdeny    = 1'b0;
   assign o_qactive  = 1'b0;
@@ -586,6 +698,35 @@ module kh_hnf
                   o_sn_rxdat_lcrdv == '0));
   a_admit_waits_for_sf : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !sf_ready |-> (alloc_valid == '0));
+
+  // Lookup wait. Round robin puts at most NUM_TRK - 1 other lookups ahead of an
+  // entry, behind a full bank queue, and a bank takes at most four cycles per
+  // lookup when it repairs a row.
+  localparam int LKUP_WAIT_MAX = 4 * (NUM_TRK + kh_sf_pkg::SF_QUEUE_DEPTH);
+
+  logic [$clog2(LKUP_WAIT_MAX+1)-1:0] lkup_wait_r [NUM_TRK];
+  logic [NUM_TRK-1:0]                 lkup_taken;
+
+  always_comb begin
+    lkup_taken = '0;
+    for (int b = 0; b < SF_BANKS; b++) begin
+      if (sf_lkup_valid[b] && sf_lkup_ready[b]) begin
+        lkup_taken[sf_lkup[b].ctx[TRK_W-1:0]] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int i = 0; i < NUM_TRK; i++) begin
+      if (!i_rst_n || !trk_lkup_req[i] || lkup_taken[i]) lkup_wait_r[i] <= '0;
+      else lkup_wait_r[i] <= lkup_wait_r[i] + 1'b1;
+    end
+  end
+
+  for (genvar i = 0; i < NUM_TRK; i++) begin : g_lkup_wait
+    a_lkup_wait_bound : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      trk_lkup_req[i] |-> (int'(lkup_wait_r[i]) <= LKUP_WAIT_MAX));
+  end
 `endif
 
 endmodule
