@@ -8,15 +8,19 @@ from khtb.env import KhTest
 from khtb.flits import sf_bank
 from khtb.workload import CpuWorkload, IoWorkload
 
-# Longest wait of one lookup at its SF bank, in cycles from the first cycle
-# sf_lkup_valid presents it to the cycle sf_lkup_ready takes it. The value is
-# the one section 13.1 states; None until it is stated there.
-LOOKUP_WAIT_BOUND = None
-
+BANK_QUEUE = 4
 BANK = 0
 FIRST_LINE = 0x6000
 LINES = 48
 SF_BANKS = 4
+
+
+def wait_bound(num_trk, cycles_per_lookup=2):
+    """Longest wait of a lookup from the rise of its trk_lkup_req bit to the accepting handshake.
+
+    The test injects no SF error, so no row is repaired and a bank takes two
+    cycles per lookup (section 13.1)."""
+    return cycles_per_lookup * (num_trk + BANK_QUEUE)
 
 
 def bank_lines(bank, first, count):
@@ -30,58 +34,72 @@ def bank_lines(bank, first, count):
 
 
 class LookupMonitor:
-    """Wait of every lookup presented to each SF bank."""
+    """Wait of every tracker entry's lookup, and the entries a bank accepts meanwhile."""
+
+    CTX_SHIFT = 45
 
     def __init__(self, bench):
         self.bench = bench
+        self.request = bench.probe("trk_lkup_req")
         self.valid = bench.probe("sf_lkup_valid")
         self.lookup = bench.probe("sf_lkup")
         self.ready = bench.probe("sf_lkup_ready")
-        self.present = None not in (self.valid, self.lookup, self.ready)
-        self.waiting = [None] * SF_BANKS
-        self.waits = [[] for _ in range(SF_BANKS)]
-        self.worst = [0] * SF_BANKS
-        self.worst_lookup = [None] * SF_BANKS
+        self.present = None not in (self.request, self.valid, self.lookup, self.ready)
+        self.num_trk = bench.num_trk
+        self.started = {}
+        self.passed = {}
+        self.last_request = 0
+        self.waits = {}
+        self.accepted = 0
+        self.overtaken = []
         self.unreadable = 0
+        if self.present:
+            self.width = len(self.lookup) // SF_BANKS
 
-    def _bank_value(self, handle, bank, width):
-        try:
-            return int(handle[bank].value)
-        except (IndexError, TypeError, AttributeError, ValueError):
-            pass
-        try:
-            word = int(handle.value)
-        except ValueError:
+    def _read(self, handle):
+        value = handle.value
+        if not value.is_resolvable:
             self.unreadable += 1
-            return 0
-        return (word >> (bank * width)) & ((1 << width) - 1)
+            return int(str(value).lower().replace("x", "0").replace("z", "0"), 2)
+        return int(value)
 
     def __call__(self, cycle):
-        valid = int(self.valid.value) if self.valid.value.is_resolvable else 0
-        ready = int(self.ready.value) if self.ready.value.is_resolvable else 0
-        width = len(self.lookup) // SF_BANKS if not self._indexable() else None
-        for bank in range(SF_BANKS):
-            if not (valid >> bank) & 1:
-                self.waiting[bank] = None
-                continue
-            lookup = self._bank_value(self.lookup, bank, width or 1)
-            held = self.waiting[bank]
-            if held is None or held[1] != lookup:
-                held = self.waiting[bank] = (cycle, lookup)
-            if (ready >> bank) & 1:
-                wait = cycle - held[0]
-                self.waits[bank].append(wait)
-                if wait > self.worst[bank]:
-                    self.worst[bank] = wait
-                    self.worst_lookup[bank] = lookup
-                self.waiting[bank] = None
+        request = self._read(self.request)
+        rose = request & ~self.last_request
+        self.last_request = request
+        while rose:
+            low = rose & -rose
+            entry = low.bit_length() - 1
+            self.started[entry] = cycle
+            self.passed[entry] = {}
+            rose ^= low
 
-    def _indexable(self):
-        try:
-            self.lookup[0]
-            return True
-        except (IndexError, TypeError, AttributeError):
-            return False
+        valid = self._read(self.valid)
+        ready = self._read(self.ready)
+        taken = valid & ready
+        if not taken:
+            return
+        lookups = self._read(self.lookup)
+        for bank in range(SF_BANKS):
+            if not (taken >> bank) & 1:
+                continue
+            element = (lookups >> (bank * self.width)) & ((1 << self.width) - 1)
+            ctx = element >> self.CTX_SHIFT
+            if ctx >= self.num_trk:
+                continue
+            self.accepted += 1
+            start = self.started.pop(ctx, None)
+            passed = self.passed.pop(ctx, {})
+            if start is not None:
+                wait = cycle - start
+                self.waits[ctx] = max(self.waits.get(ctx, 0), wait)
+                twice = sorted(other for other, count in passed.get(bank, {}).items() if count > 1)
+                if twice:
+                    self.overtaken.append((ctx, bank, twice))
+            for entry, seen in self.passed.items():
+                if entry != ctx:
+                    counts = seen.setdefault(bank, {})
+                    counts[ctx] = counts.get(ctx, 0) + 1
 
 
 @pyuvm.test()
@@ -109,18 +127,19 @@ class SameBankLookupFairness(KhTest):
             bench.hooks.remove(monitor)
 
         total = sum(node.completed for node in bench.rn)
-        assert monitor.present, ("the lookup nets sf_lkup_valid, sf_lkup and sf_lkup_ready of "
-                                 "section 13.1 are not in kh_hnf")
-        assert monitor.unreadable == 0, f"sf_lkup held X or Z in {monitor.unreadable} samples"
-        lookups = len(monitor.waits[BANK])
-        summary = (f"lookup_wait_max_bank{BANK}={monitor.worst[BANK]} lookups={lookups} "
-                   f"requests_completed={total} cycles={bench.cycle} sf_lkup_bits={len(monitor.lookup)}")
+        assert monitor.present, ("the lookup nets trk_lkup_req, sf_lkup_valid, sf_lkup and "
+                                 "sf_lkup_ready of section 13.1 are not in kh_hnf")
+        bound = wait_bound(bench.num_trk)
+        worst = max(monitor.waits.values(), default=0)
+        summary = (f"lookup_wait_max={worst} bound={bound} entries_seen={len(monitor.waits)} "
+                   f"lookups={monitor.accepted} requests_completed={total} cycles={bench.cycle}")
         print(summary)
         bench.log.info(summary)
-        assert lookups >= total // 2, f"only {lookups} lookups seen at bank {BANK} for {total} requests"
-        assert LOOKUP_WAIT_BOUND is not None, \
-            f"no lookup wait bound is stated in section 13.1 (worst wait seen {monitor.worst[BANK]})"
-        for bank in range(SF_BANKS):
-            assert monitor.worst[bank] <= LOOKUP_WAIT_BOUND, \
-                (f"a lookup at bank {bank} ({monitor.worst_lookup[bank]:#x}) waited "
-                 f"{monitor.worst[bank]} cycles, bound {LOOKUP_WAIT_BOUND}")
+        assert monitor.unreadable == 0, f"lookup nets held X or Z in {monitor.unreadable} samples"
+        assert monitor.accepted >= total // 2, f"only {monitor.accepted} lookups seen for {total} requests"
+        assert len(monitor.waits) == bench.num_trk, \
+            f"only {len(monitor.waits)} of {bench.num_trk} tracker entries looked up"
+        late = {entry: wait for entry, wait in monitor.waits.items() if wait > bound}
+        assert not late, f"lookups waited past {bound} cycles: {dict(sorted(late.items()))}"
+        assert not monitor.overtaken, \
+            f"entries accepted twice by a bank while another waited: {monitor.overtaken[:4]}"
