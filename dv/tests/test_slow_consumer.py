@@ -135,8 +135,10 @@ class SlowRniReadIsolation(KhTest):
         rni = bench.rni[2]
         dat = bench.rn_links[rni.port].rx["dat"]
 
+        # Unloaded as section 12.3 defines it
         unloaded = []
         for number, line in enumerate(lines_on(0, LINE_BASE + 0x400, 4)):
+            await bench.settle(quiet=64)
             txn = await bench.op(number, Req.READ_SHARED, line)
             unloaded.append(latency(txn))
         limit = ISOLATION_FACTOR * max(unloaded)
@@ -152,7 +154,7 @@ class SlowRniReadIsolation(KhTest):
         blocked = sum(1 for t in held if not t.done)
         assert blocked > 0, "every RN-I read finished with the DAT credits held"
 
-        # One read at a time, so each one meets only the held RN-I
+        # One read at a time, so each is the only request in flight beside the RN-I's
         loaded = []
         for number, line in enumerate(lines_on(0, LINE_BASE + 0x500, ISOLATED_READS)):
             txn = Txn(Req.READ_SHARED, line << 6)
