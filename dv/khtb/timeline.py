@@ -170,10 +170,12 @@ class ReadTimeline:
             spanned = [r for r in done if r.alloc is not None]
             figures["alloc_to_sn_req"] = mean([r.sn_req - r.alloc for r in spanned])
             figures["ack_to_release"] = mean([r.release - r.ack for r in spanned])
+            first, last = self.window or (0, 1 << 62)
             gaps = []
             for entry, spans in self.entry_spans.items():
                 for (_, end), (start, _) in zip(spans, spans[1:]):
-                    gaps.append(start - end)
+                    if first <= start < last:
+                        gaps.append(start - end)
             figures["release_to_alloc"] = mean(gaps)
         else:
             figures["alloc_to_sn_req"] = mean([r.sn_req - r.last_req for r in done])
