@@ -153,9 +153,8 @@ RetryAck to PCrdGrant                                           49.1
 PCrdGrant to the re-sent request                                1.0
 ==============================================================  ==========
 
-The data stage is the one that grew: before the SN-F read data path was
-changed for requester isolation it took 4.8 cycles, and the test reached
-0.833. The SN-F stage exceeds the model's 40 cycles because the SN-F model
+Most of the shortfall is in the data stage, which took 4.8 cycles in an
+earlier build of the design that reached 0.833. The SN-F stage exceeds the model's 40 cycles because the SN-F model
 starts one read per cycle, so reads that reach a port together queue there.
 A freed entry is idle for about 8 cycles before its next allocation, most of
 it the PCrdGrant and re-sent request of a retried port. The test prints these
