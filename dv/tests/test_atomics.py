@@ -9,7 +9,7 @@ import pyuvm
 from khtb.amo import SIZES, legal_offsets, new_line
 from khtb.directed import MemoryReads
 from khtb.env import KhTest
-from khtb.flits import ATOMICS, CState, Err, ErrKind, Req, Snp, sn_port
+from khtb.flits import ATOMICS, CState, Dat, Err, ErrKind, Req, Snp, sn_port
 from khtb.nodes import Txn
 from khtb.workload import CpuWorkload, IoWorkload, random_atomic
 
@@ -128,6 +128,41 @@ class EveryKindFar(EveryKind):
     first_line = FAR_LINE + 0x100
 
 
+class RaceOrder:
+    """Memory read beats of the current line against the owner's snoop data at the home node."""
+
+    def __init__(self, owner):
+        self.owner = owner
+        self.line = None
+        self.slots = {}
+        self.memory = []
+        self.snoop = []
+
+    def __call__(self, cycle, where, flit):
+        kind = type(flit).__name__
+        if where.startswith("HN>SN") and kind == "ReqFlit" and flit.opcode == Req.READ_NO_SNP:
+            self.slots[(where[5:], flit.txn_id)] = flit.addr >> 6
+        elif where.startswith("SN") and kind == "DatFlit" and flit.opcode == Dat.COMP_DATA:
+            if self.slots.get((where[2:-3], flit.txn_id)) == self.line:
+                self.memory.append(cycle)
+        elif where == f"RN{self.owner}>HN" and kind == "DatFlit" and flit.opcode == Dat.SNP_RESP_DATA:
+            self.snoop.append(cycle)
+
+    def start(self, line):
+        self.line = line
+        self.memory = []
+        self.snoop = []
+
+    def order(self):
+        if not self.memory or not self.snoop:
+            return "no race"
+        if max(self.memory) < min(self.snoop):
+            return "memory before"
+        if min(self.memory) > max(self.snoop):
+            return "memory after"
+        return "memory between"
+
+
 class SpeculativeRace(AtomicTest):
     """RN-F 1 holds the line UD while the atomic's speculative read returns."""
 
@@ -135,6 +170,9 @@ class SpeculativeRace(AtomicTest):
         rng = random.Random(21)
         owner = 1
         cases = 0
+        race = RaceOrder(owner)
+        bench.watchers.append(race)
+        orders = {}
         for latency in (1, 6, 12, 24, 48):
             for gap in (0, 8):
                 for op in (Req.ATOMIC_LOAD, Req.ATOMIC_SWAP, Req.ATOMIC_COMPARE, Req.ATOMIC_STORE):
@@ -148,17 +186,25 @@ class SpeculativeRace(AtomicTest):
                     txn = random_atomic(rng, line, op=op, size=size)
                     if op == Req.ATOMIC_COMPARE:
                         txn.write_data = compare_hit_data(bench, txn, rng)
+                    race.start(line)
                     await bench.run_txn(bench.rn[(cases % 11) + (cases % 11 >= owner)], txn, TXN_LIMIT)
                     await bench.settle()
+                    orders[race.order()] = orders.get(race.order(), 0) + 1
                     assert bench.snoops_to(owner, line) == [Snp.UNIQUE], \
                         f"the UD owner got {bench.snoops_to(owner, line)}, expected SnpUnique"
                     assert bench.rnf[owner].state_of(line) == CState.I
                     check_isolated(bench, txn, dirty, 0)
                     cases += 1
+        bench.watchers.remove(race)
         for sn in bench.sn:
             sn.latency = 10
             sn.beat_gap = 0
-        print(f"atomic_speculative_races={cases}")
+        print(f"atomic_speculative_races={cases} orders={orders}")
+        # A speculative read is optional, but once the design issues one, every order must be met
+        if set(orders) != {"no race"}:
+            missing = {"memory before", "memory between", "memory after"} - set(orders)
+            assert not missing, f"race orders not reached: {sorted(missing)} (seen {orders})"
+
 
 
 @pyuvm.test()
