@@ -151,6 +151,7 @@ class KhBench:
         self.events = Counter()
         self.count_cg = False
         self.count_cycles = False
+        self.sysco_log = []
         self.cg_counts = [0, 0, 0]
 
         self.oracle = DataOracle(self.errors)
@@ -522,9 +523,43 @@ class KhBench:
         pass
 
     def snoop_seen(self, rnf, flit, outcome, cycle):
-        if not rnf.connected and flit.txn_id < self.num_trk:
-            self.errors.error(f"RN-F {rnf.port} snooped while not connected")
+        if not rnf.connected:
+            if rnf.syscoack and not rnf.syscoreq:
+                pass  # draining: snoops sent or queued before SYSCOREQ fell
+            elif flit.txn_id < self.num_trk or rnf.left_cycle is not None:
+                self.errors.error(f"RN-F {rnf.port} snooped while not connected ({flit})")
         self.model.snoop_seen(rnf.port, flit, outcome, cycle)
+
+    # -------------------------------------------------------------------------
+    # Coherency disconnect
+    # -------------------------------------------------------------------------
+
+    def disconnect_node(self, port):
+        self.disconnect.add(port)
+        self.rnf[port].leave()
+
+    def reconnect_node(self, port):
+        self.disconnect.discard(port)
+        self.rnf[port].rejoin()
+
+    def node_leaving(self, rnf, cycle):
+        """SYSCOREQ falls: the node's presence bits no longer count."""
+        self.log.info(f"[{cycle}] RN-F {rnf.port} lowers SYSCOREQ")
+        self.sysco_log.append((cycle, rnf.port, "req_low"))
+        self.model.leave(rnf.port)
+
+    def node_left(self, rnf, cycle):
+        """SYSCOACK falls after SYSCOREQ: every snoop sent to the node must have been answered."""
+        self.sysco_log.append((cycle, rnf.port, "ack_low"))
+        link = self.rn_links[rnf.port]
+        waiting = [flit for _, flit in link.tx["rsp"].queue if flit.opcode in (Rsp.SNP_RESP, Rsp.SNP_RESP_FWDED)]
+        waiting += [flit for _, flit in link.tx["dat"].queue if flit.opcode == Dat.SNP_RESP_DATA]
+        if waiting:
+            self.errors.error(f"SYSCOACK of RN-F {rnf.port} fell with {len(waiting)} snoop answer(s) not yet sent")
+
+    def node_joined(self, rnf, cycle):
+        self.sysco_log.append((cycle, rnf.port, "ack_high"))
+        self.model.join(rnf.port)
 
     def mem_read_seen(self, sn, line, cycle):
         pass

@@ -144,6 +144,8 @@ class LinkPort:
         self.returned_cycles = 0
         self.deactivations = 0
         self.activations = 0
+        # Cleared while the home node is quiesced and may leave an activation unanswered
+        self.ack_expected = True
 
     def abort(self):
         self.activate_cycles = 0
@@ -172,7 +174,7 @@ class LinkPort:
         self.tx_state = link_state(self.tx_req, hn_ack)
         if self.tx_state == ACTIVATE:
             self.activate_cycles += 1
-            if self.activate_cycles == 6:
+            if self.activate_cycles == 6 and self.ack_expected:
                 self.errors.error(f"{self.name}: receive link not acknowledged within 4 cycles of its request")
         elif self.tx_state == RUN and before != RUN:
             self.activate_cycles = 0

@@ -466,6 +466,11 @@ class RnfModel(Requester):
         self.sysco_drops = 0
         self.snoop_plan = {}
         self.snoop_delay = 0
+        self.leaving = False
+        self.leave_silent = 0.5
+        self.leave_queued = set()
+        self.saved_workload = None
+        self.left_cycle = None
 
     def reset_state(self):
         super().reset_state()
@@ -510,10 +515,62 @@ class RnfModel(Requester):
             self.invalidate_all()
             self.syscoreq = 0
             self.sysco_drops += 1
+        elif self.syscoack and not ack:
+            self.left_cycle = cycle
+            self.env.node_left(self, cycle)
         elif not self.syscoreq and not ack and self.env.want_connected(self):
             self.syscoreq = 1
+        if ack and not self.syscoack and self.syscoreq:
+            self.env.node_joined(self, cycle)
+            if self.saved_workload is not None and not self.leaving:
+                self.workload = self.saved_workload
+                self.saved_workload = None
         self.syscoack = ack
         self.connected = bool(self.syscoreq and ack)
+
+    # -------------------------------------------------------------------------
+    # Disconnect: clean lines dropped or evicted, dirty lines written back,
+    # then SYSCOREQ falls
+    # -------------------------------------------------------------------------
+
+    def leave(self):
+        self.leaving = True
+        if self.workload is not None:
+            self.saved_workload = self.workload
+            self.workload = None
+        kept = deque()
+        for txn in self.queue:
+            if txn.snoopable and txn.op not in (Req.WRITE_BACK_FULL, Req.EVICT):
+                txn.done = True
+                txn.result = "dropped"
+            else:
+                kept.append(txn)
+        self.queue = kept
+
+    def rejoin(self):
+        self.leaving = False
+
+    def _leave_step(self, cycle):
+        for line, entry in list(self.cache.items()):
+            if line in self.busy_lines or line in self.leave_queued:
+                continue
+            if entry.state == UD:
+                self.submit(Txn(Req.WRITE_BACK_FULL, line << 6, then=self._leave_done))
+                self.leave_queued.add(line)
+            elif self.rng.random() < self.leave_silent:
+                self.silent_drop(line)
+            else:
+                self.submit(Txn(Req.EVICT, line << 6, then=self._leave_done))
+                self.leave_queued.add(line)
+        snoopable = any(t.snoopable for t in self.outstanding.values()) or \
+            any(t.snoopable for t in self.queue)
+        if not self.cache and not snoopable:
+            self.syscoreq = 0
+            self.connected = False
+            self.env.node_leaving(self, cycle)
+
+    def _leave_done(self, txn, cycle):
+        self.leave_queued.discard(txn.line)
 
     # -------------------------------------------------------------------------
     # Requests
@@ -522,7 +579,14 @@ class RnfModel(Requester):
     def ready(self, txn):
         if txn.snoopable and not self.connected:
             return False
+        if self.leaving and txn.snoopable and txn.op not in (Req.WRITE_BACK_FULL, Req.EVICT):
+            return False
         return txn.line not in self.busy_lines
+
+    def step(self, cycle):
+        if self.leaving and self.syscoreq and self.syscoack:
+            self._leave_step(cycle)
+        super().step(cycle)
 
     def prepare(self, txn, cycle):
         """Apply the state change the RN-F makes when it sends a request."""

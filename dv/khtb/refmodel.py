@@ -373,6 +373,8 @@ class HomeModel:
         self.outstanding = {}
         self.strict = True
         self.applied = 0
+        # Nodes between SYSCOREQ falling and reconnecting, whose snoops are neither required nor barred
+        self.optional = 0
 
     def reset(self):
         self.sf.clear()
@@ -384,6 +386,19 @@ class HomeModel:
 
     def set_of(self, line):
         return line % self.sf_sets
+
+    def leave(self, rnf):
+        """SYSCOREQ fell: the node's presence bits are masked at once."""
+        bit = 1 << rnf
+        self.optional |= bit
+        for line in list(self.sf):
+            entry = self.sf[line]
+            entry.presence &= ~bit
+            if not entry.presence:
+                del self.sf[line]
+
+    def join(self, rnf):
+        self.optional &= ~(1 << rnf)
 
     def entry(self, line):
         return self.sf.get(line, SfEntry())
@@ -420,7 +435,7 @@ class HomeModel:
             self.sf.pop(line, None)
         if (record[2] >> rnf) & 1:
             self.errors.error(f"back-invalidation of line {line:#x} snoops RN-F {rnf} twice")
-        elif not (record[1] >> rnf) & 1 and self.strict:
+        elif not (record[1] >> rnf) & 1 and self.strict and not (self.optional >> rnf) & 1:
             self.errors.error(f"back-invalidation of line {line:#x} snoops RN-F {rnf}, not in its presence")
         record[2] |= 1 << rnf
 
@@ -510,15 +525,16 @@ class HomeModel:
         passed_dirty = False
         for rnf, op, outcome in seen:
             seen_targets |= 1 << rnf
-            if op != snoop_op:
+            if op != snoop_op and not (snoop_op is None and (self.optional >> rnf) & 1):
                 errors.append(f"{comp.op.name} from port {comp.port} line {line:#x}: "
                               f"snoop {op.name} to RN-F {rnf}, expected {snoop_op.name if snoop_op else 'none'}")
             if outcome and outcome.get("pass_dirty"):
                 passed_dirty = True
-        if self.strict and seen_targets != targets:
+        optional = self.optional
+        if self.strict and seen_targets & ~optional != targets & ~optional:
             errors.append(f"{comp.op.name} from port {comp.port} line {line:#x}: "
                           f"snooped {bits(seen_targets)}, expected {bits(targets)}")
-        elif targets & ~seen_targets:
+        elif targets & ~seen_targets & ~optional:
             errors.append(f"{comp.op.name} from port {comp.port} line {line:#x}: "
                           f"holders {bits(targets & ~seen_targets)} not snooped")
         if comp.resp_state is not None and comp.resp_state not in states:

@@ -1,0 +1,292 @@
+# =============================================================================
+# test_power_disconnect.py  Coherency disconnect and reconnect of RN-Fs
+# =============================================================================
+
+import pyuvm
+
+from khtb.flits import NUM_RNF, CState, Req, Snp
+from khtb.nodes import Txn
+from khtb.regtest import RegisterTest
+from khtb.workload import CpuWorkload, IoWorkload
+
+LINE = 0xB000
+NS_LINE = 0x100_0900
+DRAIN_LIMIT = 3000
+
+
+def sysco_events(bench, port, kind):
+    return [cycle for cycle, node, what in bench.sysco_log if node == port and what == kind]
+
+
+async def wait_left(bench, port, limit=DRAIN_LIMIT):
+    await bench.wait_for(lambda: not bench.rnf[port].syscoack and not bench.rnf[port].syscoreq, limit,
+                         f"SYSCOACK of RN-F {port} to fall")
+
+
+async def wait_joined(bench, port, limit=DRAIN_LIMIT):
+    await bench.wait_for(lambda: bench.rnf[port].connected, limit, f"RN-F {port} to reconnect")
+
+
+async def coh_status(bench):
+    regs = bench.regs
+    h = regs.h
+    value = await bench.apb.read_ok(regs.offset("COH_STATUS"))
+    mask = h["KH_COH_RNF_MASK"]
+    return {"ack": (value >> h["KH_COH_SYSCOACK_SHIFT"]) & mask,
+            "disconnecting": (value >> h["KH_COH_DISCONNECTING_SHIFT"]) & mask,
+            "pending": (value >> h["KH_COH_SNP_PENDING_SHIFT"]) & mask}
+
+
+async def wait_sweep_done(bench, port, limit=4000):
+    """Poll COH_STATUS until the node's clean-up sweep has finished; return that cycle."""
+    start = bench.cycle
+    while True:
+        status = await coh_status(bench)
+        if not (status["disconnecting"] >> port) & 1:
+            return bench.cycle
+        if bench.cycle - start > limit:
+            bench.errors.error(f"COH_STATUS.DISCONNECTING of RN-F {port} still set after {limit} cycles")
+            bench.errors.check()
+        await bench.cycles(2)
+
+
+async def stale_lines(bench, port, lines):
+    """RN-F port reads lines and drops them silently, so only the SF still names it."""
+    for line in lines:
+        await bench.op(port, Req.READ_SHARED, line)
+        assert bench.rnf[port].silent_drop(line), f"RN-F {port} could not drop line {line:#x}"
+
+
+def no_snoops_since(bench, port, lines, since, what):
+    for line in lines:
+        seen = [entry for entry in bench.rnf[port].snoop_log if entry[2] == line and entry[0] >= since]
+        if seen:
+            bench.errors.error(f"RN-F {port} snooped for line {line:#x} after {what}: {seen[0][1].name}")
+
+
+# -----------------------------------------------------------------------------
+# Snoops outstanding at the disconnect
+# -----------------------------------------------------------------------------
+
+@pyuvm.test()
+class SnoopQueuedBehindCredit(RegisterTest):
+    """RN-F 0 returns no SNP credit, a snoop to it is queued, and it lowers SYSCOREQ."""
+
+    def prepare(self, bench):
+        bench.rn_links[0].rx["snp"].hold = True
+
+    async def body(self, bench):
+        line = LINE
+        await stale_lines(bench, 0, [line])
+        txn = Txn(Req.READ_UNIQUE, line << 6)
+        bench.rnf[1].submit(txn)
+        await bench.cycles(60)
+        assert not txn.done, "ReadUnique completed without snooping RN-F 0, which the SF names"
+
+        bench.disconnect_node(0)
+        await bench.wait_for(lambda: not bench.rnf[0].syscoreq, 50, "RN-F 0 to lower SYSCOREQ")
+        await bench.cycles(80)
+        assert bench.rnf[0].syscoack, "SYSCOACK fell while a snoop to RN-F 0 waited for a credit"
+        status = await coh_status(bench)
+        assert status["ack"] & 1 and status["disconnecting"] & 1, \
+            f"COH_STATUS {status} while RN-F 0 drains, expected SYSCOACK and DISCONNECTING set"
+
+        bench.rn_links[0].rx["snp"].hold = False
+        await wait_left(bench, 0)
+        assert bench.snoops_to(0, line) == [Snp.UNIQUE], \
+            f"the queued snoop was not delivered after SYSCOREQ fell: {bench.snoops_to(0, line)}"
+        await bench.wait_for(lambda: txn.done, 500, "the ReadUnique")
+        assert txn.resp_state in (CState.UC, CState.UD)
+        await wait_sweep_done(bench, 0)
+        bench.reconnect_node(0)
+        await wait_joined(bench, 0)
+
+
+@pyuvm.test()
+class SnoopAnsweredAfterSyscoreqFalls(RegisterTest):
+    """The snoop reaches RN-F 0, which lowers SYSCOREQ and answers 150 cycles later."""
+
+    async def body(self, bench):
+        line = LINE + 1
+        rnf = bench.rnf[0]
+        await bench.make_state(0, line, CState.UC)
+        rnf.snoop_delay = 150
+        rnf.leave_silent = 1.0
+        txn = Txn(Req.READ_SHARED, line << 6)
+        bench.rnf[1].submit(txn)
+        await bench.wait_for(lambda: bench.snoops_to(0, line), 200, "the snoop to RN-F 0")
+        bench.disconnect_node(0)
+        await bench.wait_for(lambda: not rnf.syscoreq, 50, "RN-F 0 to lower SYSCOREQ")
+        await bench.cycles(20)
+        status = await coh_status(bench)
+        assert status["pending"] & 1, f"COH_STATUS.SNP_PENDING clear with the snoop to RN-F 0 unanswered ({status})"
+        await wait_left(bench, 0)
+        rnf.snoop_delay = 0
+        await bench.wait_for(lambda: txn.done, 500, "the ReadShared")
+        status = await coh_status(bench)
+        assert not status["ack"] & 1 and not status["pending"] & 1, f"COH_STATUS {status} after SYSCOACK fell"
+        await wait_sweep_done(bench, 0)
+        bench.reconnect_node(0)
+        await wait_joined(bench, 0)
+
+
+# -----------------------------------------------------------------------------
+# Disconnect of a dirty owner
+# -----------------------------------------------------------------------------
+
+@pyuvm.test()
+class DirtyOwnerDisconnect(RegisterTest):
+    """RN-F 3 holds dirty, unique clean and shared lines; it writes back and leaves."""
+
+    async def body(self, bench):
+        dirty = [LINE + 0x10 + n for n in range(6)]
+        clean = [LINE + 0x20 + n for n in range(4)]
+        shared = [LINE + 0x30 + n for n in range(4)]
+        for line in dirty:
+            await bench.make_state(3, line, CState.UD)
+        for line in clean:
+            await bench.make_state(3, line, CState.UC)
+        for line in shared:
+            await bench.make_state(4, line, CState.UC)
+            await bench.op(3, Req.READ_SHARED, line)
+        start = bench.cycle
+        bench.disconnect_node(3)
+        await wait_left(bench, 3)
+        writebacks = [cycle for cycle in sysco_events(bench, 3, "req_low")]
+        assert writebacks, "RN-F 3 never lowered SYSCOREQ"
+        assert not bench.rnf[3].cache, "RN-F 3 left with lines in its cache"
+
+        # The written-back data is read by others without snooping RN-F 3
+        for n, line in enumerate(dirty + clean + shared):
+            await bench.op(5 + n % 3, Req.READ_UNIQUE, line)
+        no_snoops_since(bench, 3, dirty + clean + shared, bench.sysco_log[-1][0], "SYSCOACK fell")
+        del start
+        await wait_sweep_done(bench, 3)
+        bench.reconnect_node(3)
+        await wait_joined(bench, 3)
+
+
+# -----------------------------------------------------------------------------
+# Reconnect before and after the clean-up sweep
+# -----------------------------------------------------------------------------
+
+@pyuvm.test()
+class ReconnectBeforeSweepEnds(RegisterTest):
+    """SYSCOREQ rises again as soon as SYSCOACK falls; SYSCOACK waits for the sweep."""
+
+    async def body(self, bench):
+        lines = [LINE + 0x40 + 5 * n for n in range(12)]
+        await stale_lines(bench, 2, lines)
+        bench.disconnect_node(2)
+        await bench.wait_for(lambda: not bench.rnf[2].syscoreq, 100, "RN-F 2 to lower SYSCOREQ")
+        bench.reconnect_node(2)
+        await bench.wait_for(lambda: bench.rnf[2].syscoreq and not bench.rnf[2].syscoack, 2000,
+                             "RN-F 2 to raise SYSCOREQ again after SYSCOACK fell")
+        raised = bench.cycle
+        done = await wait_sweep_done(bench, 2)
+        await wait_joined(bench, 2)
+        joined = sysco_events(bench, 2, "ack_high")[-1]
+        assert joined >= done - 4, f"SYSCOACK rose in cycle {joined}, before the clean-up sweep ended ({done})"
+        assert joined - raised >= 64, \
+            f"SYSCOACK rose {joined - raised} cycles after SYSCOREQ, too soon for a sweep of the SF"
+        since = bench.cycle
+        for n, line in enumerate(lines):
+            await bench.op(4 + n % 2, Req.READ_UNIQUE, line)
+        no_snoops_since(bench, 2, lines, since, "the clean-up sweep")
+
+
+@pyuvm.test()
+class ReconnectAfterSweepEnds(RegisterTest):
+    """RN-F 6 reconnects once its sweep is over: SYSCOACK within 8 cycles, no stale snoop."""
+
+    async def body(self, bench):
+        lines = [LINE + 0x80 + 3 * n for n in range(12)]
+        await stale_lines(bench, 6, lines)
+        bench.disconnect_node(6)
+        await wait_left(bench, 6)
+        await wait_sweep_done(bench, 6)
+        await bench.cycles(20)
+        bench.reconnect_node(6)
+        await bench.wait_for(lambda: bench.rnf[6].syscoreq, 10, "RN-F 6 to raise SYSCOREQ")
+        raised = bench.cycle
+        await wait_joined(bench, 6, 40)
+        joined = sysco_events(bench, 6, "ack_high")[-1]
+        assert joined - raised <= 8, f"SYSCOACK rose {joined - raised} cycles after SYSCOREQ, limit 8"
+        since = bench.cycle
+        for n, line in enumerate(lines):
+            await bench.op(7 - n % 2, Req.READ_UNIQUE, line)
+        no_snoops_since(bench, 6, lines, since, "the clean-up sweep")
+
+
+# -----------------------------------------------------------------------------
+# Requests of a disconnected node
+# -----------------------------------------------------------------------------
+
+@pyuvm.test()
+class DisconnectedNodeNonSnoopable(RegisterTest):
+    """A disconnected RN-F sends only ReadNoSnp and WriteNoSnp, and they complete."""
+
+    async def body(self, bench):
+        bench.disconnect_node(1)
+        await wait_left(bench, 1)
+        for n in range(4):
+            txn = await bench.op(1, Req.WRITE_NO_SNP_FULL, NS_LINE + n)
+            assert txn.resp_err == 0
+            txn = await bench.op(1, Req.READ_NO_SNP, NS_LINE + n)
+            assert txn.resp_err == 0 and txn.resp_state == CState.I
+        since = bench.cycle
+        for n in range(6):
+            await bench.op(n % 2 * 2, Req.READ_SHARED, LINE + 0xC0 + n)
+            await bench.op(3, Req.READ_UNIQUE, LINE + 0xC0 + n)
+        assert not [e for e in bench.rnf[1].snoop_log if e[0] >= since], "a disconnected RN-F was snooped"
+        await wait_sweep_done(bench, 1)
+        bench.reconnect_node(1)
+        await wait_joined(bench, 1)
+
+
+# -----------------------------------------------------------------------------
+# Random traffic with nodes leaving and joining
+# -----------------------------------------------------------------------------
+
+@pyuvm.test()
+class RandomDisconnects(RegisterTest):
+    """Several RN-Fs leave and rejoin under random traffic; the usual invariants hold throughout."""
+
+    async def body(self, bench):
+        lines = [LINE + 0x100 + n for n in range(40)]
+        for sn in bench.sn:
+            sn.strict_slot_reuse = False
+        for rnf in bench.rnf:
+            rnf.workload = CpuWorkload(lines, 0.3, 250)
+        for rni in bench.rni:
+            rni.workload = IoWorkload(lines, 0.2, 120)
+        rng = bench.rng
+        away = {}
+        cycles = 0
+        rounds = 0
+        while cycles < 12000 and any(n.workload and n.workload.remaining > 0 for n in bench.rni):
+            await bench.cycles(100)
+            cycles += 100
+            for port in list(away):
+                rnf = bench.rnf[port]
+                if not rnf.syscoack and not rnf.syscoreq and bench.cycle >= away[port]:
+                    bench.reconnect_node(port)
+                    del away[port]
+            if len(away) < 3 and rng.random() < 0.5:
+                port = rng.choice([n for n in range(NUM_RNF) if n not in away and bench.rnf[n].connected])
+                bench.disconnect_node(port)
+                away[port] = bench.cycle + rng.choice((0, 300, 900))
+                rounds += 1
+        for port in list(away):
+            await wait_left(bench, port)
+            bench.reconnect_node(port)
+        for rnf in bench.rnf:
+            await wait_joined(bench, rnf.port, 4000)
+        left = sum(1 for _, _, what in bench.sysco_log if what == "ack_low")
+        bench.log.info(f"{rounds} disconnects started, {left} finished")
+        assert left >= 4, f"only {left} disconnects finished under traffic"
+        for rnf in bench.rnf:
+            rnf.workload = None
+            rnf.saved_workload = None
+        for rni in bench.rni:
+            rni.workload = None

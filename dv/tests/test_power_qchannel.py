@@ -1,0 +1,277 @@
+# =============================================================================
+# test_power_qchannel.py  Q-Channel quiesce, denial and exit
+# =============================================================================
+
+import cocotb
+import pyuvm
+from cocotb.triggers import FallingEdge
+
+from khtb.env import read_int
+from khtb.flits import CState, Req
+from khtb.link import RUN, STOP
+from khtb.nodes import Txn
+from khtb.regtest import RegisterTest
+
+ACCEPT_LIMIT = 200
+DENY_LIMIT = 20
+EXIT_LIMIT = 20
+NS_LINE = 0x100_0B00
+LINE = 0xD800
+
+
+class QMonitor:
+    """Q-Channel rules checked every cycle, and the last output values."""
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.qreqn = 1
+        self.acceptn = 1
+        self.deny = 0
+        self.active = 0
+        self.denials = 0
+        self.accepts = 0
+
+    def __call__(self, cycle):
+        dut = self.bench.dut
+        acceptn = read_int(dut.o_qacceptn)[0]
+        deny = read_int(dut.o_qdeny)[0]
+        self.active = read_int(dut.o_qactive)[0]
+        errors = self.bench.errors
+        if not acceptn and deny:
+            errors.error("QACCEPTn low and QDENY high together")
+        if acceptn != self.acceptn:
+            if not acceptn and self.qreqn:
+                errors.error("QACCEPTn fell while QREQn was high")
+            if acceptn and not self.qreqn:
+                errors.error("QACCEPTn rose while QREQn was low")
+            self.accepts += not acceptn
+        if deny != self.deny:
+            if deny and self.qreqn:
+                errors.error("QDENY rose while QREQn was high")
+            if not deny and not self.qreqn:
+                errors.error("QDENY fell while QREQn was low")
+            self.denials += deny
+        if not acceptn:
+            ctrl = self.bench.ctrl_now
+            if ctrl.get("o_rn_rxlinkactiveack") or ctrl.get("o_sn_rxlinkactiveack"):
+                errors.error("a receive link acknowledged while quiesced")
+            if ctrl.get("o_rn_txlinkactivereq") or ctrl.get("o_sn_txlinkactivereq"):
+                errors.error("a transmit link requested while quiesced")
+        self.acceptn = acceptn
+        self.deny = deny
+
+    def request(self, level):
+        self.qreqn = level
+        self.bench.dut.i_qreqn.value = level
+
+
+def partner_links(bench):
+    return bench.rn_links + bench.sn_links
+
+
+async def stop_receive_links(bench, keep=()):
+    """Partners lower their transmit links, the home node's receive links."""
+    for link in partner_links(bench):
+        if link.name not in keep:
+            link.want_active = False
+    await bench.wait_for(lambda: all(l.tx_state == STOP for l in partner_links(bench) if l.name not in keep),
+                         200, "the home node's receive links to stop")
+
+
+def start_receive_links(bench):
+    for link in partner_links(bench):
+        link.want_active = True
+        link.ack_expected = True
+
+
+async def quiesce(bench, monitor):
+    monitor.request(0)
+    await bench.wait_for(lambda: not monitor.acceptn or monitor.deny, ACCEPT_LIMIT, "QACCEPTn or QDENY")
+    assert not monitor.deny, "quiesce denied with every unit idle and every receive link stopped"
+    for link in partner_links(bench):
+        assert link.rx_state == STOP, f"{link.name}: QACCEPTn fell before the transmit link reached STOP"
+
+
+async def leave_quiesce(bench, monitor):
+    monitor.request(1)
+    await bench.wait_for(lambda: monitor.acceptn, EXIT_LIMIT, "QACCEPTn to rise")
+
+
+async def qstate(bench):
+    regs = bench.regs
+    value = await bench.apb.read_ok(regs.offset("PWR_STATUS"))
+    return regs.field(value, "KH_PWR_QSTATE")
+
+
+class QTest(RegisterTest):
+    async def early(self, bench):
+        self.monitor = QMonitor(bench)
+        bench.hooks.append(self.monitor)
+
+
+# -----------------------------------------------------------------------------
+# Accept, quiesced state and exit
+# -----------------------------------------------------------------------------
+
+@pyuvm.test()
+class AcceptWhenIdle(QTest):
+    """Idle with every receive link stopped: accepted; traffic from the first cycle after the exit."""
+
+    async def body(self, bench):
+        monitor = self.monitor
+        h = bench.regs.h
+        state = await qstate(bench)
+        assert state == h["KH_QSTATE_RUNNING"], f"PWR_STATUS.QSTATE {state} while running"
+        await bench.drain()
+        await stop_receive_links(bench)
+        await bench.cycles(4)
+        assert monitor.active, "QACTIVE low while SYSCOREQ is high"
+        await quiesce(bench, monitor)
+        flits = bench._flit_count()
+        await bench.cycles(100)
+        assert not monitor.acceptn, "QACCEPTn rose while QREQn stayed low"
+        assert bench._flit_count() == flits, "a flit left the home node while quiesced"
+        assert not bench.enables_any, "a clock enable was high while quiesced"
+
+        monitor.request(1)
+        start_receive_links(bench)
+        await bench.wait_for(lambda: monitor.acceptn, EXIT_LIMIT, "QACCEPTn to rise")
+        first = [Txn(Req.READ_NO_SNP, (NS_LINE + n) << 6) for n in range(4)]
+        for rni, txn in zip(bench.rni, first):
+            rni.submit(txn)
+        line_txn = Txn(Req.READ_SHARED, LINE << 6)
+        bench.rnf[0].submit(line_txn)
+        await bench.cycles(1)
+        for link in partner_links(bench):
+            assert link.tx_req, f"{link.name}: link not requested again in the first cycle after the exit"
+        await bench.wait_for(lambda: all(t.done for t in first + [line_txn]), 2000, "the first requests")
+        assert line_txn.resp_state == CState.UC
+        state = await qstate(bench)
+        assert state == h["KH_QSTATE_RUNNING"], f"PWR_STATUS.QSTATE {state} after the exit"
+
+
+@pyuvm.test()
+class ActivationWhileQuiesced(QTest):
+    """RN 3 raises its link request while quiesced: no acknowledge until the exit."""
+
+    async def body(self, bench):
+        monitor = self.monitor
+        await bench.drain()
+        await stop_receive_links(bench)
+        await quiesce(bench, monitor)
+        link = bench.rn_links[3]
+        link.ack_expected = False
+        link.want_active = True
+        await bench.cycles(100)
+        assert link.tx_state != RUN and not (bench.ctrl_now["o_rn_rxlinkactiveack"] >> 3) & 1, \
+            "the receive link of RN 3 was acknowledged while quiesced"
+        await leave_quiesce(bench, monitor)
+        start_receive_links(bench)
+        await bench.wait_for(lambda: link.tx_state == RUN, 50, "RN 3 link to run after the exit")
+        await bench.op(3, Req.READ_SHARED, LINE + 1)
+
+
+# -----------------------------------------------------------------------------
+# Denials
+# -----------------------------------------------------------------------------
+
+@pyuvm.test()
+class DenyWithRequestInFlight(QTest):
+    """A read waits at the SN-F with every receive link stopped: the tracker is busy, so denied."""
+
+    async def body(self, bench):
+        monitor = self.monitor
+        h = bench.regs.h
+        for sn in bench.sn:
+            sn.latency = 300
+        txn = Txn(Req.READ_NO_SNP, NS_LINE << 6)
+        bench.rni[0].submit(txn)
+        await bench.wait_for(lambda: any(sn.slots for sn in bench.sn), 200, "the read at the SN-F")
+        await stop_receive_links(bench)
+        monitor.request(0)
+        await bench.wait_for(lambda: monitor.deny, DENY_LIMIT, "QDENY with a read in flight")
+        state = await qstate(bench)
+        assert state == h["KH_QSTATE_DENIED"], f"PWR_STATUS.QSTATE {state} while denied"
+        await bench.cycles(20)
+        assert monitor.acceptn, "QACCEPTn fell with a read in flight"
+        monitor.request(1)
+        await bench.wait_for(lambda: not monitor.deny, EXIT_LIMIT, "QDENY to fall after QREQn rose")
+        start_receive_links(bench)
+        await bench.wait_for(lambda: txn.done, 2000, "the read")
+
+
+@pyuvm.test()
+class DenyWithReceiveLinkInRun(QTest):
+    """Idle, but SN-F 1 keeps its transmit link in RUN: denied."""
+
+    async def body(self, bench):
+        monitor = self.monitor
+        await bench.drain()
+        await stop_receive_links(bench, keep=("SN1",))
+        monitor.request(0)
+        await bench.wait_for(lambda: monitor.deny, DENY_LIMIT, "QDENY with a receive link in RUN")
+        assert monitor.acceptn
+        monitor.request(1)
+        await bench.wait_for(lambda: not monitor.deny, EXIT_LIMIT, "QDENY to fall")
+        start_receive_links(bench)
+        await bench.op(9, Req.READ_NO_SNP, NS_LINE + 8)
+
+
+@pyuvm.test()
+class QreqnToggleAtDenial(QTest):
+    """QREQn rises in the cycle QDENY is first seen, falls again as soon as QDENY falls, then an accept."""
+
+    async def body(self, bench):
+        monitor = self.monitor
+        await bench.drain()
+        for _ in range(3):
+            monitor.request(0)
+            await bench.wait_for(lambda: monitor.deny, DENY_LIMIT, "QDENY with every link in RUN")
+            monitor.request(1)
+            await bench.wait_for(lambda: not monitor.deny, EXIT_LIMIT, "QDENY to fall")
+            assert monitor.acceptn
+        await stop_receive_links(bench)
+        await quiesce(bench, monitor)
+        await leave_quiesce(bench, monitor)
+        start_receive_links(bench)
+        await bench.op(10, Req.READ_NO_SNP, NS_LINE + 9)
+        assert monitor.denials == 3 and monitor.accepts == 1, \
+            f"{monitor.denials} denials and {monitor.accepts} accepts, expected 3 and 1"
+
+
+# -----------------------------------------------------------------------------
+# Reset while quiesced
+# -----------------------------------------------------------------------------
+
+@pyuvm.test()
+class ResetWhileQuiesced(QTest):
+    """The controller raises QREQn with reset; the node leaves reset running."""
+
+    async def body(self, bench):
+        monitor = self.monitor
+        await bench.drain()
+        await stop_receive_links(bench)
+        await quiesce(bench, monitor)
+        monitor.request(1)
+        bench.hooks.remove(monitor)
+        start_receive_links(bench)
+        dut = bench.dut
+        levels = []
+
+        async def sample():
+            while bench.in_reset or not levels:
+                await FallingEdge(dut.i_clk)
+                if bench.in_reset:
+                    levels.append((read_int(dut.o_qacceptn)[0], read_int(dut.o_qdeny)[0],
+                                   read_int(dut.o_qactive)[0]))
+
+        cocotb.start_soon(sample())
+        await bench.reset(4)
+        wrong = [value for value in levels[1:] if value != (1, 0, 0)]
+        assert not wrong, f"QACCEPTn, QDENY, QACTIVE were {wrong[0]} in reset, expected (1, 0, 0)"
+        monitor = QMonitor(bench)
+        bench.hooks.append(monitor)
+        await bench.wait_connected()
+        assert monitor.acceptn and not monitor.deny, "the node did not leave reset running"
+        txn = await bench.op(0, Req.READ_SHARED, LINE + 2)
+        assert txn.resp_state == CState.UC

@@ -1,0 +1,408 @@
+# =============================================================================
+# test_power_ways.py  Snoop-filter way shutdown and macro power states
+# =============================================================================
+
+import pyuvm
+
+from khtb.directed import same_set
+from khtb.env import read_int
+from khtb.errlog import IRQ_WAY_DONE
+from khtb.flits import ErrKind, Req, Snp
+from khtb.regtest import RegisterTest, wait_register
+from khtb.trace import MixedTrace
+from khtb.workload import CpuWorkload
+
+WAYS_CODE = {16: 0, 8: 1, 4: 2}
+ENABLES_4_WAYS = 1.3
+PRESENCE = 1
+TAG_0 = 9
+LINE = 0xC000
+
+
+# -----------------------------------------------------------------------------
+# Helpers
+# -----------------------------------------------------------------------------
+
+async def write_ways(bench, ways, off=False, auto=False):
+    h = bench.regs.h
+    value = WAYS_CODE[ways] << h["KH_SF_WAYS_SHIFT"]
+    if off:
+        value |= h["KH_SF_WAY_OFF_SELECT"]
+    if auto:
+        value |= h["KH_SF_WAY_AUTO"]
+    await bench.apb.write_ok(bench.regs.offset("SF_WAY_CTRL"), value)
+
+
+async def wait_ways(bench, ways, limit=6000, seen=None):
+    """Poll SF_STATUS until the way count is reached and no change is running."""
+    h = bench.regs.h
+
+    def reached(value):
+        code = (value >> h["KH_SF_STATUS_WAYS_SHIFT"]) & h["KH_SF_STATUS_WAYS_MASK"]
+        if seen is not None:
+            seen.add(code)
+        return code == WAYS_CODE[ways] and not value & h["KH_SF_WAY_BUSY"]
+
+    await wait_register(bench, "SF_STATUS", reached, limit, f"{ways} SF ways")
+
+
+async def way_changes(bench):
+    return await bench.apb.read_ok(bench.regs.offset("CNT_WAY_CHANGE"))
+
+
+async def check_way_done(bench, changes_before, steps, what):
+    """CNT_WAY_CHANGE moved by steps and WAY_DONE is set; WAY_DONE is then cleared."""
+    changes = await way_changes(bench)
+    if changes - changes_before != steps:
+        bench.errors.error(f"CNT_WAY_CHANGE went from {changes_before} to {changes}, "
+                           f"expected {steps} change(s) ({what})")
+    status = await bench.apb.read_ok(bench.regs.offset("IRQ_STATUS"))
+    if not status & IRQ_WAY_DONE:
+        bench.errors.error(f"IRQ_STATUS {status:#x} without WAY_DONE after {what}")
+    await bench.apb.write_ok(bench.regs.offset("IRQ_STATUS"), IRQ_WAY_DONE)
+    return changes
+
+
+async def check_macro_power(bench, on, state, what):
+    """Macros below on are on; the others are in state (1 retention, 2 off)."""
+    h = bench.regs.h
+    value = await bench.apb.read_ok(bench.regs.offset("PWR_STATUS"))
+    for macro in range(4):
+        got = (value >> h["KH_PWR_MACRO_SHIFT"](macro)) & h["KH_PWR_MACRO_MASK"]
+        want = h["KH_PWR_MACRO_ON"] if macro < on else state
+        if got != want:
+            bench.errors.error(f"PWR_STATUS macro {macro} is {got}, expected {want} ({what})")
+
+
+async def fill_set(bench, first, count=16):
+    """Each line of one set read by a different RN-F in turn, so line k takes way k."""
+    lines = same_set(bench, first, count)
+    for k, line in enumerate(lines):
+        await bench.op(k % 8, Req.READ_SHARED, line)
+    return lines
+
+
+def bi_snoops(bench, line, since=0):
+    return [(rnf.port, entry) for rnf in bench.rnf for entry in rnf.snoop_log
+            if entry[2] == line and entry[3] >= bench.num_trk and entry[0] >= since]
+
+
+def check_back_invalidated(bench, lines, leaving, since, what):
+    """Lines in leaving ways got one SnpCleanInvalid from a victim context; the others none."""
+    for k, line in enumerate(lines):
+        seen = bi_snoops(bench, line, since)
+        if k in leaving:
+            if len(seen) != 1 or seen[0][1][1] != Snp.CLEAN_INVALID or seen[0][0] != k % 8:
+                bench.errors.error(f"line {line:#x} in leaving way {k}: back-invalidation snoops "
+                                   f"{[(p, e[1].name) for p, e in seen]}, expected one SnpCleanInvalid "
+                                   f"to RN-F {k % 8} ({what})")
+        elif seen:
+            bench.errors.error(f"line {line:#x} in kept way {k} was back-invalidated ({what})")
+
+
+class MacroWatch:
+    """OR of every SF macro enable seen while attached."""
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.seen = 0
+
+    def __call__(self, cycle):
+        self.seen |= read_int(self.bench.sf_macro_en)[0]
+
+    def outside(self, macros_on):
+        mask = 0
+        for bank in range(4):
+            for macro in range(macros_on):
+                mask |= 1 << (4 * bank + macro)
+        return self.seen & ~mask
+
+
+# -----------------------------------------------------------------------------
+# Forced steps
+# -----------------------------------------------------------------------------
+
+@pyuvm.test()
+class ForcedStepsAndBack(RegisterTest):
+    """16 to 8 to 4 ways and back to 16, with one full set watched through every step."""
+
+    async def body(self, bench):
+        lines = await fill_set(bench, LINE)
+        changes = await way_changes(bench)
+
+        since = bench.cycle
+        await write_ways(bench, 8)
+        await wait_ways(bench, 8)
+        check_back_invalidated(bench, lines, range(8, 16), since, "16 to 8 ways")
+        changes = await check_way_done(bench, changes, 1, "16 to 8 ways")
+        await check_macro_power(bench, 2, 1, "8 ways, retention")
+
+        since = bench.cycle
+        await write_ways(bench, 4)
+        await wait_ways(bench, 4)
+        check_back_invalidated(bench, lines[:8], range(4, 8), since, "8 to 4 ways")
+        changes = await check_way_done(bench, changes, 1, "8 to 4 ways")
+        await check_macro_power(bench, 1, 1, "4 ways, retention")
+
+        # The kept entries still name their owners, and only macro 0 is enabled
+        watch = MacroWatch(bench)
+        bench.hooks.append(watch)
+        for k, line in enumerate(lines[:4]):
+            since = bench.cycle
+            await bench.op((k + 1) % 8, Req.READ_UNIQUE, line)
+            if not bench.snoops_to(k % 8, line, since):
+                bench.errors.error(f"line {line:#x} kept in way {k} lost its owner RN-F {k % 8}")
+        await bench.drain()
+        bench.hooks.remove(watch)
+        if watch.outside(1):
+            bench.errors.error(f"SF macro enables {watch.outside(1):#06x} outside macro 0 with 4 ways")
+
+        since = bench.cycle
+        await write_ways(bench, 16)
+        await wait_ways(bench, 16)
+        await check_way_done(bench, changes, 2, "4 to 16 ways")
+        await check_macro_power(bench, 4, 0, "16 ways")
+
+        # Twelve new lines fit in the free ways without a victim
+        extra = same_set(bench, LINE, 12, start=16)
+        for k, line in enumerate(extra):
+            await bench.op(k % 8, Req.READ_SHARED, line)
+        for line in lines[:4] + extra:
+            if bi_snoops(bench, line, since):
+                bench.errors.error(f"line {line:#x} back-invalidated although ways 4 to 15 were free")
+
+
+@pyuvm.test()
+class SixteenToFourInTwoSteps(RegisterTest):
+    """A forced 4 from 16 passes through 8: two changes counted."""
+
+    async def body(self, bench):
+        lines = await fill_set(bench, LINE + 1)
+        changes = await way_changes(bench)
+        since = bench.cycle
+        seen = set()
+        await write_ways(bench, 4, off=True)
+        await wait_ways(bench, 4, seen=seen)
+        if WAYS_CODE[8] not in seen:
+            bench.errors.error(f"SF_STATUS.WAYS took the values {sorted(seen)}, never 8 ways on the way to 4")
+        check_back_invalidated(bench, lines, range(4, 16), since, "16 to 4 ways")
+        await check_way_done(bench, changes, 2, "16 to 4 ways")
+        await check_macro_power(bench, 1, 2, "4 ways, off")
+
+
+# -----------------------------------------------------------------------------
+# Automatic mode
+# -----------------------------------------------------------------------------
+
+@pyuvm.test()
+class AutomaticThresholds(RegisterTest):
+    """Occupancy below SHRINK8 and SHRINK4 drops to 4 ways; above GROW8 and GROW16 grows back."""
+
+    async def body(self, bench):
+        regs = bench.regs
+        h = regs.h
+        shrink8, grow16, shrink4, grow8 = 100, 200, 50, 80
+        await bench.apb.write_ok(regs.offset("SF_WAY_THR8"),
+                                 (grow16 << h["KH_SF_THR_HIGH_SHIFT"]) | (shrink8 << h["KH_SF_THR_LOW_SHIFT"]))
+        await bench.apb.write_ok(regs.offset("SF_WAY_THR4"),
+                                 (grow8 << h["KH_SF_THR_HIGH_SHIFT"]) | (shrink4 << h["KH_SF_THR_LOW_SHIFT"]))
+        changes = await way_changes(bench)
+        await write_ways(bench, 16, auto=True)
+        await wait_ways(bench, 4)
+        changes = await check_way_done(bench, changes, 2, "automatic shrink of an empty SF")
+
+        lines = [LINE + 0x1000 + 5 * n for n in range(grow16 + 12)]
+        for n, line in enumerate(lines[:grow8 + 10]):
+            await bench.op(n % 8, Req.READ_SHARED, line)
+        await wait_ways(bench, 8)
+        changes = await check_way_done(bench, changes, 1, f"occupancy {grow8 + 10} above GROW8")
+        await bench.cycles(200)
+        status = await bench.apb.read_ok(regs.offset("SF_STATUS"))
+        if (status >> h["KH_SF_STATUS_WAYS_SHIFT"]) & 3 != WAYS_CODE[8]:
+            bench.errors.error(f"SF_STATUS {status:#x}: 8 ways not held between SHRINK4 and GROW16")
+
+        for n, line in enumerate(lines[grow8 + 10:]):
+            await bench.op(n % 8, Req.READ_SHARED, line)
+        await wait_ways(bench, 16)
+        await check_way_done(bench, changes, 1, f"occupancy {len(lines)} above GROW16")
+        await write_ways(bench, 16)
+
+
+# -----------------------------------------------------------------------------
+# Changes under traffic and against a busy victim buffer
+# -----------------------------------------------------------------------------
+
+@pyuvm.test()
+class LookupsInFlight(RegisterTest):
+    """Traffic to full sets while their upper ways leave and come back."""
+
+    async def body(self, bench):
+        for sn in bench.sn:
+            sn.strict_slot_reuse = False
+        lines = []
+        for first in range(4):
+            lines += await fill_set(bench, LINE + 0x10 + first)
+        for rnf in bench.rnf:
+            rnf.workload = CpuWorkload(lines, 0.35, 300)
+        await bench.cycles(300)
+        await write_ways(bench, 4)
+        await wait_ways(bench, 4, limit=20000)
+        await bench.cycles(300)
+        await write_ways(bench, 16)
+        await wait_ways(bench, 16, limit=20000)
+        await bench.wait_for(lambda: all(r.workload.remaining <= 0 for r in bench.rnf), 40000, "traffic")
+        for rnf in bench.rnf:
+            rnf.workload = None
+
+
+@pyuvm.test()
+class ShrinkWithVictimBufferFull(RegisterTest):
+    """Every snoop answer is 300 cycles late, so the shrink's back-invalidations fill the victim buffer."""
+
+    async def body(self, bench):
+        regs = bench.regs
+        sets = [LINE + 0x20 + n for n in range(12)]
+        filled = [await fill_set(bench, first) for first in sets]
+        for rnf in bench.rnf:
+            rnf.snoop_delay = 300
+        since = bench.cycle
+        await write_ways(bench, 8)
+        peak = 0
+        start = bench.cycle
+        while peak < 16 and bench.cycle - start < 600:
+            occupancy = await bench.apb.read_ok(regs.offset("OCC_STATUS"))
+            peak = max(peak, regs.field(occupancy, "KH_OCC_VB_USED"))
+        if peak != 16:
+            bench.errors.error(f"OCC_STATUS.VB_USED reached {peak} with 96 back-invalidations held, expected 16")
+        for rnf in bench.rnf:
+            rnf.snoop_delay = 0
+        await wait_ways(bench, 8, limit=20000)
+        for lines in filled:
+            check_back_invalidated(bench, lines, range(8, 16), since, "shrink behind a full victim buffer")
+
+
+@pyuvm.test()
+class GrowDuringShrink(RegisterTest):
+    """16 ways are asked for again while the shrink to 4 is running."""
+
+    async def body(self, bench):
+        h = bench.regs.h
+        filled = [await fill_set(bench, LINE + 0x40 + n) for n in range(4)]
+        changes = await way_changes(bench)
+        since = bench.cycle
+        await write_ways(bench, 4)
+        await wait_register(bench, "SF_STATUS", lambda v: v & h["KH_SF_WAY_BUSY"], 200, "the shrink to start",
+                            interval=0)
+        await write_ways(bench, 16)
+        await wait_ways(bench, 16, limit=20000)
+        await check_way_done(bench, changes, 2, "a shrink to 8 finished, then the grow back to 16")
+        await check_macro_power(bench, 4, 0, "16 ways again")
+        for lines in filled:
+            check_back_invalidated(bench, lines, range(8, 16), since, "shrink interrupted by a grow")
+
+
+# -----------------------------------------------------------------------------
+# SF errors and macro power states
+# -----------------------------------------------------------------------------
+
+@pyuvm.test()
+class DamagedSetInLeavingWay(RegisterTest):
+    """The entry in way 12 has two flipped bits when the shrink sweeps it."""
+
+    async def body(self, bench):
+        regs = bench.regs
+        lines = await fill_set(bench, LINE + 0x60)
+        bank, row, width = bench.sf_place(lines[0])
+        holder = 12 % 8
+        for bit in (PRESENCE + holder, TAG_0):
+            await bench.sf_inject(bench.FLIP, bank, 3, row, 0 * width + bit)
+        bench.model.damage(lines[12])
+        addrs = [0, lines[0] % bench.sf_sets << 6] + [line << 6 for line in lines]
+        event = bench.errlog.expect(ErrKind.SF_UNCORRECTED, 12, addrs, (1, 2), "sweep of way 12")
+        since = bench.cycle
+        await write_ways(bench, 8)
+        await wait_ways(bench, 8)
+        await bench.wait_events(event)
+        check_back_invalidated(bench, lines, [k for k in range(8, 16) if k != 12], since, "damaged way 12")
+        damaged = await bench.apb.read_ok(regs.offset("SF_DAMAGED"))
+        used = (damaged >> regs.h["KH_SF_DAMAGED_USED_SHIFT"](bank)) & regs.h["KH_SF_DAMAGED_USED_MASK"]
+        if used != 1:
+            bench.errors.error(f"SF_DAMAGED {damaged:#x}: bank {bank} holds {used} records, expected 1")
+
+        # A later miss in the set snoops every connected RN-F, the holder of line 12 included
+        since = bench.cycle
+        await bench.op(5, Req.READ_UNIQUE, lines[12])
+        if not bench.snoops_to(holder, lines[12], since):
+            bench.errors.error(f"RN-F {holder} still holds line {lines[12]:#x} and was not snooped")
+        await write_ways(bench, 16)
+        await wait_ways(bench, 16)
+
+
+@pyuvm.test()
+class RetentionVersusOff(RegisterTest):
+    """A retained macro keeps its contents; an off macro is swept before use and never read."""
+
+    async def body(self, bench):
+        width = 43 if bench.sf_sets == 2048 else 46
+        retained = LINE + 0x80
+        lost = LINE + 0x81
+        _, row_kept, _ = bench.sf_place(retained)
+        _, row_lost, _ = bench.sf_place(lost)
+
+        # Retention: a flipped bit in macro 1 is still there after the grow
+        await write_ways(bench, 4)
+        await wait_ways(bench, 4)
+        await check_macro_power(bench, 1, 1, "4 ways, retention")
+        await bench.sf_inject(bench.FLIP, retained & 3, 1, row_kept, 0 * width + TAG_0)
+        await write_ways(bench, 16)
+        await wait_ways(bench, 16)
+        event = bench.errlog.expect_lookup(ErrKind.SF_CORRECTED, retained, (1, 4), "retained flipped bit")
+        await bench.op(0, Req.READ_SHARED, retained)
+        await bench.wait_events(event)
+
+        # Off: two flipped bits stand for the lost contents, and no lookup may see them
+        await write_ways(bench, 4, off=True)
+        await wait_ways(bench, 4)
+        await check_macro_power(bench, 1, 2, "4 ways, off")
+        for bit in (PRESENCE, TAG_0):
+            await bench.sf_inject(bench.FLIP, lost & 3, 2, row_lost, 1 * width + bit)
+        await write_ways(bench, 16)
+        await wait_ways(bench, 16)
+        await check_macro_power(bench, 4, 0, "16 ways after off")
+        await bench.op(1, Req.READ_SHARED, lost)
+        await bench.op(2, Req.READ_SHARED, lost + bench.sf_sets)
+        await bench.cycles(50)
+
+
+# -----------------------------------------------------------------------------
+# SF activity at 4 ways after a forced shrink
+# -----------------------------------------------------------------------------
+
+@pyuvm.test()
+class ActivityAfterShrink(RegisterTest):
+    """The 4-way mixed-trace figure, with the way count forced through SF_WAY_CTRL."""
+
+    warmup = 2000
+    measured = 20000
+
+    async def body(self, bench):
+        await write_ways(bench, 4)
+        await wait_ways(bench, 4)
+        for sn in bench.sn:
+            sn.strict_slot_reuse = False
+        trace = MixedTrace(bench, bench.sf_sets * 4 // 4)
+        bench.hooks.append(trace)
+        await bench.wait_for(lambda: trace.created >= self.warmup, 40000, "the warm-up")
+        start_count = len(trace.requests)
+        bench.sf_macro_count = 0
+        bench.count_sf = True
+        await bench.wait_for(lambda: trace.created >= self.warmup + self.measured, 200000, "the trace")
+        bench.count_sf = False
+        bench.hooks.remove(trace)
+        window = trace.requests[start_count:]
+        await bench.drain(40000)
+        allocated = sum(1 for t in window if t.done and not t.bad and t.result is None)
+        enables = bench.sf_macro_count / max(allocated, 1)
+        print(f"sf_enables_per_request_4_ways_after_shrink={enables:.2f}")
+        bench.log.info(f"sf_enables_per_request_4_ways_after_shrink={enables:.2f} over {allocated} requests")
+        assert enables <= ENABLES_4_WAYS, f"{enables:.2f} SF macro enables per request, limit {ENABLES_4_WAYS}"
