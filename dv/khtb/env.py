@@ -315,6 +315,9 @@ class KhBench:
             self._error_events(ctrl["o_tb_err_valid"], cycle)
 
         if self.in_reset:
+            if read_int(self.dut.i_rst_n)[0]:
+                # The cycle reset was released in is counted, as the design's counters do
+                self._count_enables()
             err_lsb = CTRL_LAYOUT["o_tb_err_valid"][0]
             if (raw & ((1 << err_lsb) - 1) or has_x) and self.reset_cycles_seen > 0:
                 self.errors.error(f"outputs not at their reset values in reset (tb_ctrl={raw:#x})")
@@ -337,14 +340,7 @@ class KhBench:
         self.enables_any = enables or enables_x
         if self.enables_any:
             self.enable_high_cycles += 1
-        if self.count_sf:
-            macro, _ = read_int(self.sf_macro_en)
-            self.sf_macro_count += bin(macro).count("1")
-        if self.count_cg:
-            for index, handle in enumerate(self.cg_count_nets):
-                self.cg_counts[index] += read_int(handle)[0]
-        if self.count_cycles:
-            self.events["cycles"] += 1
+        self._count_enables()
 
         # Home node to partners: flits
         for n in range(NUM_RN):
@@ -478,6 +474,16 @@ class KhBench:
             self.errors.error(f"watchdog: no flit moved for {self.watchdog} cycles with work outstanding "
                               f"({self.describe_busy()})")
             self.last_progress = cycle
+
+    def _count_enables(self):
+        if self.count_sf:
+            macro, _ = read_int(self.sf_macro_en)
+            self.sf_macro_count += bin(macro).count("1")
+        if self.count_cg:
+            for index, handle in enumerate(self.cg_count_nets):
+                self.cg_counts[index] += read_int(handle)[0]
+        if self.count_cycles:
+            self.events["cycles"] += 1
 
     def _error_events(self, valid, cycle):
         # Payloads of units without a valid event may hold X, so each is read on its own

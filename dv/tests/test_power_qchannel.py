@@ -133,9 +133,8 @@ class AcceptWhenIdle(QTest):
         assert bench._flit_count() == flits, "a flit left the home node while quiesced"
         assert not bench.enables_any, "a clock enable was high while quiesced"
 
-        monitor.request(1)
+        await leave_quiesce(bench, monitor)
         start_receive_links(bench)
-        await bench.wait_for(lambda: monitor.acceptn, EXIT_LIMIT, "QACCEPTn to rise")
         first = [Txn(Req.READ_NO_SNP, (NS_LINE + n) << 6) for n in range(4)]
         for rni, txn in zip(bench.rni, first):
             rni.submit(txn)

@@ -130,6 +130,15 @@ class ForcedStepsAndBack(RegisterTest):
         lines = await fill_set(bench, LINE)
         changes = await way_changes(bench)
 
+        # WAYS 3 acts as 0, so nothing leaves
+        since = bench.cycle
+        await bench.apb.write_ok(bench.regs.offset("SF_WAY_CTRL"), 3 << bench.regs.h["KH_SF_WAYS_SHIFT"])
+        await bench.cycles(600)
+        await wait_ways(bench, 16)
+        check_back_invalidated(bench, lines, [], since, "WAYS 3")
+        if await way_changes(bench) != changes:
+            bench.errors.error("CNT_WAY_CHANGE moved after WAYS 3, which acts as 16 ways")
+
         since = bench.cycle
         await write_ways(bench, 8)
         await wait_ways(bench, 8)
