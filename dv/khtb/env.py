@@ -23,7 +23,7 @@ from .refmodel import DataOracle, HomeModel
 IDLE_WINDOW = 32
 CLOCK_NS = 10
 ERR_UNITS = 7
-ERR_W = 53
+ERR_W = 61
 
 # Order of tb_ctrl, least significant field first
 CTRL_FIELDS = (
@@ -144,6 +144,7 @@ class KhBench:
         self.disconnect = set()
         self.inflight_writes = set()
         self.hooks = []
+        self.watchers = []
         self.reset_cycles_seen = 0
         self.req_sent_cycle = {}
         self.ctrl_now = {}
@@ -189,6 +190,19 @@ class KhBench:
     def note(self, where, flit):
         if self.trace:
             self.trace.write(f"{self.cycle} {where} {flit}\n")
+        for watcher in self.watchers:
+            watcher(self.cycle, where, flit)
+
+    def probe(self, path):
+        """Handle of a net inside kh_hnf by its dotted path, or None when it is absent."""
+        handle = self.dut.u_dut
+        try:
+            for name in path.split("."):
+                handle = getattr(handle, name)
+            handle.value
+        except (AttributeError, ValueError, TypeError):
+            return None
+        return handle
 
     # -------------------------------------------------------------------------
     # Signals
