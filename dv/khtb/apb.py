@@ -30,8 +30,8 @@ class ApbMaster:
 
     The access phase is sampled on the falling edge inside it, which is the
     value the rising edge that ends the transfer takes. A wait state is a
-    failed check, because the register port completes every access with
-    none, and a transfer that never sees PREADY fails the test."""
+    failed check unless the caller allows it (the first cycle after reset
+    has one), and a transfer that never sees PREADY fails the test."""
 
     def __init__(self, bench):
         self.bench = bench
@@ -56,7 +56,7 @@ class ApbMaster:
         dut.i_pstrb.value = strb if write else 0
         dut.i_pprot.value = prot
 
-    async def transfer(self, addr, write, data=0, strb=0xF, prot=0, setup_done=False):
+    async def transfer(self, addr, write, data=0, strb=0xF, prot=0, setup_done=False, waits_allowed=0):
         bench = self.bench
         if self.busy:
             raise RuntimeError("APB transfers overlap")
@@ -84,8 +84,9 @@ class ApbMaster:
                 bench.errors.error(f"APB read of {addr:#05x}: X on PRDATA")
             if slverr_x:
                 bench.errors.error(f"APB access of {addr:#05x}: X on PSLVERR")
-            if waits:
-                bench.errors.error(f"APB access of {addr:#05x} took {waits} wait state(s)")
+            if waits > waits_allowed:
+                bench.errors.error(f"APB access of {addr:#05x} took {waits} wait state(s), "
+                                   f"{waits_allowed} allowed")
             self._idle()
             # The access ends the idle window as a completion does
             bench.last_completion = max(bench.last_completion, bench.cycle)

@@ -6,7 +6,9 @@ from .regtest import wait_register
 
 OWN_COUNTS = ("CNT_CYCLES", "CNT_REQ", "CNT_RETRY", "CNT_SNP", "CNT_SF_CE", "CNT_CG_TRK",
               "CNT_CG_BUF", "CNT_CG_PIPE")
-CYCLE_SLACK = 2
+CYCLE_SLACK = 1
+# A read returns the counts of events up to four cycles before its setup phase
+READ_LAG = 4
 
 
 class CounterWindow:
@@ -42,6 +44,7 @@ class CounterWindow:
     async def stop(self):
         await self.apb.write_ok(self.regs.offset("CNT_CTRL"), 0)
         self._counting(False)
+        await self.bench.cycles(READ_LAG + 2)
 
     def own(self):
         bench = self.bench

@@ -271,6 +271,8 @@ class KhBench:
             await FallingEdge(self.dut.i_clk)
         self.dut.i_rst_n.value = 1
         self.reset_release_cycle = self.cycle + 1
+        # The edge that samples the release also counts the cycle before it, as the design's counters do
+        self._count_enables()
         if on_release is not None:
             on_release()
         await FallingEdge(self.dut.i_clk)
@@ -330,7 +332,6 @@ class KhBench:
 
         if self.in_reset:
             if read_int(self.dut.i_rst_n)[0]:
-                # The cycle reset was released in is counted, as the design's counters do
                 self._count_enables()
             err_lsb = CTRL_LAYOUT["o_tb_err_valid"][0]
             if (raw & ((1 << err_lsb) - 1) or has_x) and self.reset_cycles_seen > 0:

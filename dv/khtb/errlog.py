@@ -70,12 +70,19 @@ class ErrorLog:
     def observe(self, unit, word, cycle):
         event = ErrEvent.unpack(word)
         self.events.append((cycle, unit, event))
+        name = UNITS[unit] if unit < len(UNITS) else f"unit {unit}"
+        text = f"{event!r} from the {name} (kind {event.kind}, port {event.port}, addr {event.addr:#x})"
+        if event.count == 0:
+            self.errors.error(f"error event {text} stands for no error (count 0)")
+        self._match(event, cycle, text)
+        if event.count > 1:
+            self._merged(event, cycle, text)
+
+    def _match(self, event, cycle, text):
         for entry in self.expected:
             if entry.takes(event):
                 entry.seen.append(cycle)
                 return
-        name = UNITS[unit] if unit < len(UNITS) else f"unit {unit}"
-        text = f"{event!r} from the {name} (kind {event.kind}, port {event.port}, addr {event.addr:#x})"
 
         # A near miss is charged to the expectation it was meant for, so the report names it
         for entry in self.expected:
@@ -95,8 +102,19 @@ class ErrorLog:
                 return
         self.errors.error(f"unexpected error event {text}")
 
+    def _merged(self, event, cycle, text):
+        """A merged event carries the earliest error's port and address; the rest are of its kind only."""
+        for _ in range(event.count - 1):
+            open_entries = [e for e in self.expected if e.kind == event.kind and len(e.seen) < e.high]
+            unmet = [e for e in open_entries if not e.met]
+            entry = (unmet or open_entries or [None])[0]
+            if entry is None:
+                self.errors.error(f"error event {text} stands for {event.count} errors, more than expected")
+                return
+            entry.seen.append(cycle)
+
     def count(self, kind=None):
-        return sum(1 for _, _, event in self.events if kind is None or event.kind == kind)
+        return sum(event.count for _, _, event in self.events if kind is None or event.kind == kind)
 
     def missing(self):
         return [entry for entry in self.expected if not entry.met]
@@ -117,15 +135,21 @@ class ErrorLog:
         self.way_done.append(cycle)
 
     def first_events(self):
-        """Events of the first cycle since the capture was cleared; any one may be captured."""
-        since = [(cycle, event) for cycle, _, event in self.events if cycle >= self.capture_from]
+        """Events that may be captured since the capture was cleared.
+
+        Of the events of one cycle the lowest-numbered unit is captured. Units
+        reach the log within three cycles, so an event up to three cycles
+        later may arrive first."""
+        since = [(cycle, unit, event) for cycle, unit, event in self.events if cycle >= self.capture_from]
         if not since:
             return []
         first = since[0][0]
-        return [event for cycle, event in since if cycle == first]
+        lowest = min(unit for cycle, unit, _ in since if cycle == first)
+        return [event for cycle, unit, event in since
+                if (cycle == first and unit == lowest) or first < cycle <= first + 3]
 
     def kind_count(self, kind):
-        return sum(1 for cycle, _, event in self.events
+        return sum(event.count for cycle, _, event in self.events
                    if event.kind == kind and cycle >= self.count_from[kind])
 
     def irq_causes(self):
@@ -167,8 +191,9 @@ class ErrorLog:
         candidates = self.first_events()
         valid = bool(first & regs.h["KH_ERR_VALID"])
         if not candidates:
-            if valid:
-                self.errors.error(f"ERR_FIRST {first:#010x} holds a capture, but no error was raised{tag}")
+            if first or addr_lo or addr_hi:
+                self.errors.error(f"ERR_FIRST {first:#010x}, ERR_ADDR {addr_hi:#x}_{addr_lo:08x} with no "
+                                  f"error since reset or the last clear{tag}")
         elif not valid:
             self.errors.error(f"ERR_FIRST {first:#010x} not valid after {candidates[0]!r}{tag}")
         else:

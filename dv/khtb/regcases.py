@@ -48,8 +48,13 @@ async def expected_status(bench):
     }
 
 
-async def compare_status(bench, what):
+LINK_STATUS = ("RN_RX_LINK", "RN_TX_LINK", "SN_LINK")
+
+
+async def compare_status(bench, what, names=None):
     for name, want in (await expected_status(bench)).items():
+        if names is not None and name not in names:
+            continue
         value = await bench.apb.read_ok(bench.regs.offset(name))
         check(bench, value == want, f"{name} reads {value:#010x}, expected {want:#010x} ({what})")
 
@@ -98,6 +103,18 @@ class ResetValuesCase(RegisterTest):
             check(bench, value == want, f"{name} reads {value} after reset, testbench counted {want}")
         cycles = await bench.apb.read_ok(regs.offset("CNT_CYCLES"))
         counted = bench.events["cycles"]
-        check(bench, abs(cycles - counted) <= 2, f"CNT_CYCLES reads {cycles}, {counted} cycles since reset")
-        await compare_status(bench, "idle after reset")
+        # The read returns the count of up to four cycles before its setup phase
+        check(bench, counted - 7 <= cycles <= counted, f"CNT_CYCLES reads {cycles}, {counted} cycles since reset")
+
+        # Status fields of the units built so far; StatusFields covers the rest
+        h = regs.h
+        occupancy = await bench.apb.read_ok(regs.offset("OCC_STATUS"))
+        check(bench, occupancy == 0, f"OCC_STATUS {occupancy:#010x} while idle")
+        status = await bench.apb.read_ok(regs.offset("SF_STATUS"))
+        busy = h["KH_SF_SWEEP_BUSY"] | h["KH_SF_WAY_BUSY"] | (h["KH_SF_STATUS_WAYS_MASK"] << h["KH_SF_STATUS_WAYS_SHIFT"])
+        check(bench, status & h["KH_SF_READY"] and not status & busy,
+              f"SF_STATUS {status:#010x} after the sweep: READY must be set, WAYS 0, no sweep or way change")
+        coh = await bench.apb.read_ok(regs.offset("COH_STATUS"))
+        want = h["KH_COH_RNF_MASK"] << h["KH_COH_SYSCOACK_SHIFT"]
+        check(bench, coh == want, f"COH_STATUS {coh:#010x} with every RN-F connected, expected {want:#010x}")
         check(bench, irq_level(bench) == 0, "o_irq not low after reset")

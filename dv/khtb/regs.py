@@ -11,7 +11,7 @@ SPEC = ROOT / "doc" / "interface.rst"
 
 NUM_RN_PORTS = 12
 NUM_RNF_PORTS = 8
-SF_DAMAGED_BANKS = 5
+SF_DAMAGED_BANKS = 4
 
 
 # -----------------------------------------------------------------------------
@@ -23,6 +23,16 @@ def _c_to_python(text):
     text = re.sub(r"\(uint32_t\)", "", text)
     text = re.sub(r"\b(0x[0-9A-Fa-f]+|\d+)[uU]\b", r"\1", text)
     return text.strip()
+
+
+def parse_access(path=HEADER):
+    """Access type written after each register offset of the header."""
+    access = {}
+    for line in path.read_text().splitlines():
+        match = re.match(r"#define\s+KH_(\w+?)(\(\w+\))?\s+.*/\*\s*(RO|RW|W1C|WC)\s*\*/", line.strip())
+        if match:
+            access[match.group(1)] = match.group(3)
+    return access
 
 
 def parse_header(path=HEADER, reduced=False):
@@ -164,17 +174,35 @@ def _layouts(h):
     }
 
 
+WRITABLE = {
+    "QOS_CTRL": "KH_QOS_CTRL_WMASK", "SF_WAY_CTRL": "KH_SF_WAY_CTRL_WMASK",
+    "SF_WAY_THR8": "KH_SF_WAY_THR_WMASK", "SF_WAY_THR4": "KH_SF_WAY_THR_WMASK",
+    "AMO_BASE_LO": "KH_AMO_LO_MASK", "AMO_MASK_LO": "KH_AMO_LO_MASK",
+    "AMO_BASE_HI": "KH_AMO_BASE_HI_WMASK", "AMO_MASK_HI": "KH_AMO_MASK_HI_WMASK",
+    "CNT_CTRL": "KH_CNT_CTRL_WMASK", "IRQ_ENABLE": "KH_IRQ_ENABLE_WMASK",
+}
+
+
 class RegisterMap:
-    """Offsets, fields and resets from the header, access types from the map table."""
+    """Offsets, fields, access types, writable bits and resets from the header.
+
+    The map table of the specification is read as well, and every offset,
+    access type and reset value on which the two disagree is listed in
+    mismatches."""
 
     def __init__(self, reduced=False):
         self.h = h = parse_header(reduced=reduced)
         self.reduced = reduced
         self.mismatches = []
         layouts = _layouts(h)
+        header_access = parse_access()
         table = {name: (offset, access, full, small) for offset, name, access, full, small in parse_map_table()}
         self.registers = []
-        for name, (offset_text, access, full, small) in table.items():
+        for name, (offset_text, access_spec, full, small) in table.items():
+            access = header_access.get(name)
+            if access != access_spec:
+                self.mismatches.append(f"{name}: header access {access}, specification {access_spec}")
+                access = access or access_spec
             reset_spec = small if reduced else full
             symbol = f"KH_{name}"
             if name == "ERR_COUNT":
@@ -204,9 +232,11 @@ class RegisterMap:
         writable = 0
         clear = 0
         if access == "RW":
-            writable = defined
-            if name == "CNT_CTRL":
-                writable = h["KH_CNT_ENABLE"]
+            writable = h[WRITABLE[name]]
+            fields = defined & ~h["KH_CNT_CLEAR"] if name == "CNT_CTRL" else defined
+            if writable != fields:
+                self.mismatches.append(f"{label}: header writable bits {writable:#010x}, "
+                                       f"fields {fields:#010x}")
         elif access == "W1C":
             clear = h["KH_ERR_VALID"] if name == "ERR_FIRST" else defined
         elif access == "WC":

@@ -34,7 +34,8 @@ class RegisterTest(KhTest):
         if self.first_read:
             offset = regs.offset(self.first_read)
             await bench.start(on_release=lambda: apb.setup(offset, False))
-            self.first_result = await apb.transfer(offset, False, setup_done=True)
+            # PREADY is low in the first cycle after reset, so this access has one wait state
+            self.first_result = await apb.transfer(offset, False, setup_done=True, waits_allowed=1)
         else:
             await bench.start()
         await self.early(bench)

@@ -89,7 +89,9 @@ class CaptureClearAndCount(RegisterTest):
         await bench.wait_events(event)
         await settle_and_compare(bench, "next error captured after the clear")
 
-        # Any write clears a count, whatever its data or strobes
+        # Any write with a strobe set clears a count, whatever its data
+        await write_logged(bench, "ERR_COUNT[8]", 0, strb=0)
+        await settle_and_compare(bench, "ERR_COUNT[8] written with no strobe")
         cycle = await write_logged(bench, "ERR_COUNT[7]", 0)
         log.count_cleared(7, cycle)
         cycle = await write_logged(bench, "ERR_COUNT[4]", 0x1234, strb=0x1)

@@ -7,7 +7,7 @@ import pyuvm
 from khtb.flits import CState, Req
 from khtb.link import RUN, STOP
 from khtb.nodes import Txn
-from khtb.regcases import ResetValuesCase, check, compare_status, idle
+from khtb.regcases import LINK_STATUS, STATUS, ResetValuesCase, check, compare_status, idle
 from khtb.regtest import RegisterTest, irq_level
 from khtb.workload import StreamReads
 
@@ -135,17 +135,11 @@ class StatusFields(RegisterTest):
         regs = bench.regs
         h = regs.h
         apb = bench.apb
+        # SF occupancy and the link states are compared last, so a fault in them hides no other check
+        late = LINK_STATUS + ("SF_STATUS",)
+        others = [name for name in STATUS if name not in late]
         await idle(bench)
-        await compare_status(bench, "idle")
-
-        # A stopped receive link of RN-I 9
-        link = bench.rn_links[9]
-        link.want_active = False
-        await bench.wait_for(lambda: link.tx_state == STOP, 100, "RN 9 link to stop")
-        await bench.cycles(4)
-        await compare_status(bench, "RN 9 transmit link stopped")
-        link.want_active = True
-        await bench.wait_for(lambda: link.tx_state == RUN, 100, "RN 9 link to restart")
+        await compare_status(bench, "idle", others)
 
         # Tracker entries held by slow reads
         for sn in bench.sn:
@@ -169,7 +163,7 @@ class StatusFields(RegisterTest):
         for n, line in enumerate(lines):
             await bench.op(n % 4, Req.READ_SHARED, line)
         await idle(bench)
-        await compare_status(bench, "20 lines cached")
+        await compare_status(bench, "20 lines cached", others)
 
         # A snoop answered late is pending
         line = LINE + 0x400
@@ -185,7 +179,17 @@ class StatusFields(RegisterTest):
         bench.rnf[2].snoop_delay = 0
         await bench.wait_for(lambda: txn.done, 1000, "the ReadShared")
         await idle(bench)
-        await compare_status(bench, "snoop answered")
+        await compare_status(bench, "snoop answered", others)
+
+        # SF occupancy and link states, with the transmit link of RN-I 9 stopped and restarted
+        await compare_status(bench, f"{len(lines) + 1} lines cached", late)
+        link = bench.rn_links[9]
+        link.want_active = False
+        await bench.wait_for(lambda: link.tx_state == STOP, 100, "RN 9 link to stop")
+        await bench.cycles(4)
+        await compare_status(bench, "RN 9 transmit link stopped", LINK_STATUS)
+        link.want_active = True
+        await bench.wait_for(lambda: link.tx_state == RUN, 100, "RN 9 link to restart")
 
 
 # -----------------------------------------------------------------------------

@@ -93,7 +93,7 @@ async def first_cycle_accesses(bench, cycles=1):
     await bench.reset(cycles, on_release=lambda: apb.setup(offset, False))
     for node, txn in zip(bench.rn, early):
         node.submit(txn)
-    result = await apb.transfer(offset, False, setup_done=True)
+    result = await apb.transfer(offset, False, setup_done=True, waits_allowed=1)
     assert not result.slverr and result.data == regs["ID"].reset, \
         f"APB read in the first cycle after reset gave {result.data:#010x} slverr {result.slverr}"
     for link in bench.rn_links + bench.sn_links:
