@@ -70,10 +70,10 @@ and a smaller one to flops.
 
 The design contains the request path through kh_link, kh_admit,
 kh_pocq, kh_sf, kh_snp, kh_mem and kh_dbuf, with non-forwarding snoops,
-back-invalidation, SF error handling and coherency connect. Atomics (kh_amo),
-exclusives and ordered streams (kh_excl), forwarding snoops, disconnect, way
-shutdown, the Q-Channel and kh_regs follow, and the interface specification
-says what the design does in their place.
+back-invalidation, SF error handling, coherency connect and the register
+block (kh_regs). Atomics (kh_amo), exclusives and ordered streams (kh_excl),
+forwarding snoops, disconnect, way shutdown and the Q-Channel follow, and the
+interface specification says what the design does in their place.
 
 3 Links and flits
 =================
@@ -85,11 +85,13 @@ per ingress slot, and only in RUN. It holds up to 15 credits per transmit
 channel. A transmitter in DEACTIVATE returns its credits as flits with
 opcode 0, and the receiver lowers its acknowledge once all have come back.
 
-Each outgoing RSP channel merges kh_admit and kh_pocq. Each outgoing RN DAT
-channel merges the two SN-F read returns (DMT), DCT forwards and kh_dbuf
-through a two-beat egress FIFO, round-robin. RN ports must accept read data
-and return DAT credits independently of other channels, so a beat waiting
-for a slow port's FIFO is delayed and never deadlocked.
+Each outgoing RN DAT channel has three two-beat egress FIFOs, one for each
+SN-F port's read returns (DMT) and one shared by kh_dbuf and DCT forwards,
+drained round-robin. kh_mem counts the room in its own FIFOs and sends a
+beat only where it has room, so its beats never wait at the egress. A beat
+from kh_dbuf waits while its port's shared FIFO is full. RN ports must
+accept read data and return DAT credits independently of other channels, so
+such a beat is delayed and never deadlocked.
 
 4 Request pipeline and latency
 ==============================
@@ -126,6 +128,38 @@ kh_snp, with priority over flow-engine requests. Its line buffer, when one is
 needed, is bound in the same cycle, and this path is taken only while a
 buffer is free. Later snoops go through the flow engine.
 
+4.1 Read bandwidth
+------------------
+
+The read bandwidth target (interface specification, section 12.2) depends on
+how long each read holds its tracker entry, because 64 entries must cover
+every read in flight. The table below gives the mean time of each stage of a
+ReadShared in the measured window of ``make test TESTS=test_bandwidth``,
+which reached 0.641 of the SN-F read data bandwidth against a target of
+0.85. Allocation and release are taken from ``trk_valid`` (section 13.1 of
+the interface specification), the entry from the ``dbid`` of CompData, and
+the other stages from flits at the ports.
+
+==============================================================  ==========
+Stage                                                           Cycles
+==============================================================  ==========
+Allocation to ReadNoSnp at the SN-F port                        5.4
+ReadNoSnp to the first SN-F data beat                           41.1
+First SN-F beat to the last CompData beat at the requester      26.7
+Last CompData beat to CompAck at the home node                  1.0
+CompAck to the entry's release                                  3.0
+Release to the entry's next allocation                          7.8
+RetryAck to PCrdGrant                                           49.1
+PCrdGrant to the re-sent request                                1.0
+==============================================================  ==========
+
+Most of the shortfall is in the data stage, which took 4.8 cycles in an
+earlier build of the design that reached 0.833. The SN-F stage exceeds the model's 40 cycles because the SN-F model
+starts one read per cycle, so reads that reach a port together queue there.
+A freed entry is idle for about 8 cycles before its next allocation, most of
+it the PCrdGrant and re-sent request of a retried port. The test prints these
+figures on ``read_breakdown_`` lines.
+
 5 Tracker
 =========
 
@@ -150,6 +184,16 @@ SN-F write it issued has its Comp and every snoop has been answered. A
 missing required CompAck is logged and not awaited. The line stays locked
 until CompAck, so no snoop reaches a requester before its data or Comp. An
 entry's clock enable is high only in cycles in which its state can change.
+
+Each SF bank has its own round-robin arbiter over the entries. Its pointer
+moves past a grant in the cycle the grant is first presented, and a grant
+that the bank does not accept is held until it is, so a waiting lookup sees
+every other entry accepted at most once before its own. The arbiter adds no
+register to the lookup path. The resulting bound on the wait, and the nets
+that show it, are given in interface section 13.1. Two assertions check it:
+``a_lkup_fair`` in kh_pocq counts the other grants and holds whatever the
+bank does, and ``a_lkup_wait_bound`` in kh_hnf counts the cycles against
+the real banks.
 
 6 Admission, QoS and retry
 ==========================
@@ -226,12 +270,33 @@ so a take-back never needs a free entry. Any other lookup that needs a victim
 while the buffer is full is replayed once to its tracker entry, which
 re-queues it when an entry frees.
 
-Sweeps (initialization, disconnect clean-up, way shutdown) are low-priority
-operations in the same bank pipelines, and are therefore ordered with
-lookups. The initialization sweep writes every row of every macro to zero,
-one row per cycle in every macro at once, and requests wait in their ingress
-FIFOs until it ends. A sweep's last row and last back-invalidation count as
-completions for idle gating.
+Sweeps (initialization, disconnect clean-up, way shutdown) are operations in
+the same bank pipelines, and are therefore ordered with lookups and see the
+same bypass. The initialization sweep writes every row of every macro to
+zero, one row per cycle in every macro at once, and requests wait in their
+ingress FIFOs until it ends. A background sweep enters L1 as a lookup of row
+``r`` with its own step kind, reading one macro. It takes the bank when the
+queue is empty or when four lookups have gone ahead of it, and waits for its
+previous step to leave L2, so a step is never decided on a row its
+predecessor is still writing. L2 computes the swept row beside the lookup
+logic, L3 re-encodes the changed ways with four encoders and writes the
+macro, and a row with an error is repaired first as for a lookup. An evict
+step hands its entry to the victim-buffer arbiter like a lookup's victim and
+writes the row without it only when granted. The sweep's last row and last
+back-invalidation count as completions for idle gating.
+
+Hits are searched in the macros read (``i_macro_read``), while free ways and
+pseudo-LRU victims are taken only from the macros open to allocation
+(``i_macro_alloc``). Both masks are sampled when a lookup enters L1, so a
+lookup that entered before allocation stopped may still allocate in a
+leaving macro. The evict sweep is asked for in the cycle after the mask
+drops and reaches the bank two cycles later, by which time that lookup has
+written its entry or is in L3, where the sweep's read is stalled or
+bypassed. A requester that is not connected is given no presence bit.
+
+Each bank counts the entries with a presence bit set from the raw bits it
+writes, and kh_sf adds the four counts into a register. The count drifts
+only when an uncorrectable entry's raw presence bits are wrong.
 
 8 Snoops, memory and line buffers
 =================================
@@ -260,9 +325,33 @@ decision that arrives after a dropped first beat is answered with
 ``MEM_EVT_RD_DROPPED``, and the flow issues a fresh, decided read. A
 cancelled read still queued is removed. kh_mem never holds data without a
 destination, so SN-F data can never block behind a flow that waits for it.
+
+kh_mem takes every SN-F read beat in the cycle it arrives, whatever the state
+of its requester. A beat goes straight to the output register when its
+destination has room and no earlier beat of its slot is waiting. Otherwise
+it is parked in a RAM of two rows per slot (64 rows of 260 bits, data and
+poison) and drained later, oldest beat of a slot first, in the order the
+SN-F returned them. The room of an RN port is the count of its DMT egress
+FIFO, reported by kh_link, plus the beats already picked for it, so a beat
+sent to the egress is always accepted. While any parked beat can go, the
+output is fed from the parking RAM alone, one beat a cycle with the slots
+taken round-robin, and new beats park behind it, so a backlog drains at the
+full rate of the port. A
+requester that withholds its DAT credits therefore keeps only its own beats
+parked, and the SN-F port and the reads of every other requester go on at
+their unloaded pace. The cost is the parking RAM of each port and a second
+and third egress FIFO per RN port.
+
 Writes are WriteNoSnpFull or WriteNoSnpPtl of a whole line with byte
 enables. On the SN-F's DBIDResp or CompDBIDResp, kh_mem streams the line
-buffer with that DBID.
+buffer with that DBID. A far atomic takes a write slot and is sent as the
+requester's atomic with its own address, size, ``amo_op`` and ``endian``.
+On the DBIDResp kh_mem streams the TxnData buffer named in the request. The
+CompData of an AtomicLoad, AtomicSwap or AtomicCompare takes the read data
+path to the requester as CompData I and raises ``MEM_EVT_AMO_DATA`` once
+its second beat has been sent. The Comp of an AtomicStore raises
+``MEM_EVT_WR_COMP``. The slot is freed once the TxnData has left and the
+Comp or both CompData beats have arrived.
 
 **kh_dbuf.** 32 lines of 64 bytes are held in a 1R1W RAM of 64 rows of 256
 bits, with byte masks and poison in flops. Beats are written by DataID in
@@ -371,8 +460,9 @@ Egress from the core, each a handshake:
 
 * ``i_admit_rsp_valid[NUM_RN]``, ``i_admit_rsp_flit[NUM_RN]``, ``o_admit_rsp_ready[NUM_RN]``
 * ``i_pocq_rsp_valid[NUM_RN]``, ``i_pocq_rsp_flit[NUM_RN]``, ``o_pocq_rsp_ready[NUM_RN]``
-* ``i_mem_dat_valid[NUM_SNF]``, ``i_mem_dat_flit[NUM_SNF]``, ``o_mem_dat_ready[NUM_SNF]``
-  (routed to the RN port given by ``tgt_id``)
+* ``i_mem_dat_valid[NUM_SNF]``, ``i_mem_dat_flit[NUM_SNF]`` (routed to the RN
+  port given by ``tgt_id``, no ready), ``o_mem_dat_count[NUM_SNF]``
+  (``kh_dmt_count_t``, beats in each RN port's FIFO of that SN-F port)
 * ``i_buf_dat_valid``, ``i_buf_dat_flit``, ``o_buf_dat_ready`` (routed by ``tgt_id``)
 * ``i_snp_valid[NUM_RNF]``, ``i_snp_flit[NUM_RNF]``, ``o_snp_ready[NUM_RNF]``
 * ``i_sn_req_valid[NUM_SNF]``, ``i_sn_req_flit[NUM_SNF]``, ``o_sn_req_ready[NUM_SNF]``
@@ -445,12 +535,16 @@ Responses:
 * ``o_rsp_valid[NUM_RN]``, ``o_rsp_flit[NUM_RN]``, ``i_rsp_ready[NUM_RN]``
 * ``i_rsp_valid[NUM_RN]``, ``i_rsp_flit[NUM_RN]`` (event): CompAck is taken here
 
-Status: ``o_busy``, ``o_entry_cg_en[NUM_TRK]``
+Status: ``o_busy``, ``o_entry_cg_en[NUM_TRK]``, ``o_entry_valid[NUM_TRK]``
+(entry allocated), ``o_lkup_req[NUM_TRK]`` (lookup waiting for its bank)
 
 9.5 kh_sf
 ---------
 
-* ``i_cfg`` (``kh_cfg_t``, way count), ``i_connected[NUM_RNF]``
+* ``i_connected[NUM_RNF]``, ``i_macro_read[SF_MACROS]``,
+  ``i_macro_alloc[SF_MACROS]``, ``i_macro_pwr[SF_MACROS]``
+* ``i_sweep_valid``, ``i_sweep``, ``o_sweep_ready``, ``o_sweep_done``
+  (event), ``o_sweep_busy``
 * ``i_lkup_valid[SF_BANKS]``, ``i_lkup[SF_BANKS]``, ``o_lkup_ready[SF_BANKS]``
 * ``o_res_valid[SF_BANKS]``, ``o_res[SF_BANKS]`` (event)
 * ``o_victim_valid``, ``o_victim`` (event, at most one a cycle)
@@ -458,6 +552,7 @@ Status: ``o_busy``, ``o_entry_cg_en[NUM_TRK]``
 * ``o_ready``: initialization sweep finished
 * ``o_busy``, ``o_macro_ce[SF_BANKS*SF_MACROS]`` (macro enables this cycle),
   ``o_cg_en_bank[SF_BANKS]``
+* ``o_occupancy``, ``o_damaged_used[SF_BANKS]``, ``o_damaged_bank[SF_BANKS]``
 
 The bank is instantiated as ``g_bank[b].u_bank`` and its macros as
 ``g_macro[m].u_ram`` inside it, so that the testbench can reach the RAM
@@ -486,8 +581,10 @@ models for error injection.
 * ``o_sn_req_valid[NUM_SNF]``, ``o_sn_req_flit[NUM_SNF]``, ``i_sn_req_ready[NUM_SNF]``
 * ``i_sn_rsp_valid[NUM_SNF]``, ``i_sn_rsp_flit[NUM_SNF]`` (event)
 * ``i_sn_dat_valid[NUM_SNF]``, ``i_sn_dat_flit[NUM_SNF]``, ``o_sn_dat_ready[NUM_SNF]``
-* ``o_rn_dat_valid[NUM_SNF]``, ``o_rn_dat_flit[NUM_SNF]``, ``i_rn_dat_ready[NUM_SNF]``:
-  CompData for direct memory transfer
+* ``o_rn_dat_valid[NUM_SNF]``, ``o_rn_dat_flit[NUM_SNF]``: CompData for direct
+  memory transfer, always accepted, and ``i_rn_dat_count[NUM_SNF]``
+  (``kh_dmt_count_t``) from kh_link. A beat is sent only when the count of
+  its RN port plus the beats already picked for it is below ``DMT_DEPTH``.
 * ``o_buf_wr_valid[NUM_SNF]``, ``o_buf_wr_flit[NUM_SNF]`` (TxnID is the
   context), ``i_buf_wr_ready[NUM_SNF]``
 * ``o_buf_rd_valid[NUM_SNF]``, ``o_buf_rd[NUM_SNF]`` (``kh_buf_sn_rd_t``),
@@ -554,8 +651,12 @@ NewData from kh_amo into ``BUF_SEL_NEW``. ``kh_buf_send_t``,
 * ``o_done_valid``, ``o_done_ctx`` (event): both NewData beats written
 * ``o_busy``, ``o_cg_en``
 
-kh_dbuf gains the matching ``i_amo_rd_*``, ``o_amo_rd_data_*`` and
-``i_amo_wr_*`` ports. kh_pocq gains ``o_amo_req_*`` and ``i_amo_done_*``.
+kh_dbuf gains the matching ports ``i_amo_rd_valid``, ``i_amo_rd``,
+``o_amo_rd_ready``, ``o_amo_rd_data_valid``, ``o_amo_rd_data``,
+``i_amo_wr_valid``, ``i_amo_wr``, ``i_amo_wr_data`` and ``o_amo_wr_ready``.
+Read data is valid exactly one cycle after the read is accepted. A read
+waits while a beat of its context is in the merge stage. NewData takes a
+turn at the write ingress like any other source. kh_pocq gains ``o_amo_req_*`` and ``i_amo_done_*``.
 kh_admit sets ``kh_alloc_t.far_exec`` from ``kh_amo_is_far`` and the atomic
 region fields of ``kh_cfg_t``. A far atomic reaches kh_mem as a
 ``kh_mem_wr_t`` with ``atomic`` set, carrying the request fields and the
@@ -606,39 +707,81 @@ ports and ``o_occupancy``, ``o_damaged_used``, ``o_damaged_bank`` and
   ``i_evt_snp[NUM_RNF]`` (snoop flit sent), ``i_evt_sf_ce[SF_BANKS*SF_MACROS]``,
   ``i_evt_way_change``, ``i_evt_cg_trk[NUM_TRK]``, ``i_evt_cg_buf[NUM_DBUF]``,
   ``i_evt_cg_pipe[NUM_PIPE_CG]``
+* ``i_evt_sn_err``: an SN-F response or data flit with an error, from the
+  SN-F input ports, for ``IRQ_STATUS.SN_RESP_ERR``
 * ``o_irq``
+
+kh_dbuf gains ``o_used``, the number of line buffers allocated, for
+``OCC_STATUS``.
 
 10 Power
 ========
 
-Each RN-F has a SYSCOREQ/SYSCOACK pair, and SYSCOACK is low in reset. When a
-disconnect starts, no new snoop targets the node, the snoops already sent to
-it are drained, and SYSCOACK then falls. The node's presence bits are masked
-at once and cleared by a background sweep, and a reconnect is acknowledged
-only after that sweep. An RN-F that sees SYSCOACK fall while its SYSCOREQ is
-high, as after a home-node reset, invalidates its cache and lowers SYSCOREQ
-before it connects again, so the cleared filter still covers every copy.
+kh_pwr holds three controllers that share one sweep port into kh_sf, a
+node clean-up going first. Its outputs are registered, and every input that
+it reads from a port other than ``i_qreqn`` is synchronous.
 
-Way shutdown steps from 16 to 8 to 4 ways and back, forced by register or
-driven by the SF occupancy against register thresholds with hysteresis. A
-shrink first stops allocation into the leaving ways, then sweeps them and
-pushes every valid entry through the victim buffer, and only then stops
-reading them and places their macros in retention or off. A macro brought
-back from off is swept to invalid before allocation into it resumes.
+**Connect and disconnect** (kh_pwr_coh). Each RN-F has a state of its own,
+listed below. Nodes leaving ON are gathered into one pending set, and a
+``SWEEP_NODES`` over the read macros is asked for whenever the set is not
+empty and no sweep runs. A node is cleared once the sweep that took it has
+finished, and only then may it connect again. kh_snp masks a group's
+targets with ``i_connected`` when it accepts the group, so a snoop queued
+before the disconnect is still sent and answered. Its
+``o_outstanding[n]`` covers the queue and the unanswered snoops, and is
+read from the first cycle in DRAIN, when no new snoop can be added.
 
-kh_pwr drives one clock-gate enable per tracker entry, per line buffer and
-per pipeline (admission, each SF bank, kh_snp, each kh_mem port, kh_amo,
-link ingress, link egress). Each is low within 32 cycles of the last
+=========  ==========  ============  ==========================================
+State      SYSCOACK    Connected     Leaves when
+=========  ==========  ============  ==========================================
+OFF        low         no            SYSCOREQ high, SF ready, no clean-up of
+                                     the node pending or running
+ON         high        yes           SYSCOREQ low
+DRAIN      high        no            No snoop to the node queued or unanswered
+=========  ==========  ============  ==========================================
+
+An RN-F that sees SYSCOACK fall while its SYSCOREQ is high, as after a
+home-node reset, invalidates its cache and lowers SYSCOREQ before it
+connects again, so the cleared filter still covers every copy.
+
+**Way control** (kh_pwr_way). The way count steps from 16 to 8 to 4 ways and
+back, forced by register or driven by the SF occupancy against register
+thresholds with hysteresis. A shrink drops the leaving macros from the
+allocation mask, asks for ``SWEEP_EVICT`` on them, drops them from the read
+mask when the sweep is done and parks them one cycle later, so that no read
+issued with the old mask meets a parked macro. A grow powers the macros on,
+asks for ``SWEEP_CLEAR`` on those that have been off since they were last
+cleared, and then opens them to reads and allocation together. A flag per
+macro records whether it has been off. The steps are listed below.
+
+==============  ==============================================================
+State           Action
+==============  ==============================================================
+INIT            Way count taken from the register until the SF is ready, then
+                the unused macros are parked
+IDLE            A parked macro follows ``OFF_SELECT``. A step starts when the
+                target differs from the current count.
+SHRINK_REQ/RUN  Allocation stopped, evict sweep asked for and running
+SHRINK_OFF      Reads stopped, macros parked next, way-change event
+GROW_REQ/RUN    Macros on, clear sweep asked for and running when needed
+GROW_EN         Reads and allocation opened, way-change event
+==============  ==============================================================
+
+**Q-Channel** (kh_pwr_q). The request is synchronized inverted, so the
+synchronizer's reset value is the running state. On a request with every
+unit idle and every receive link in STOP, ``o_quiesce`` is raised. kh_link
+then lowers every transmit link request through the transmit state machines
+and holds off any receive activation, and ``o_qacceptn`` falls once every
+transmit link is in STOP. A request that meets a busy unit or a receive
+link not in STOP is denied. ``o_qactive`` is registered.
+
+**Clock enables.** Every unit derives one enable per tracker entry, per line
+buffer and per pipeline (admission, each SF bank, kh_snp, each kh_mem port,
+kh_amo, link ingress, link egress). Each is low within 32 cycles of the last
 completion, defined as the last message of any transaction at any port (a
 Comp, CompData beat or RetryAck sent, a CompAck received, an SN-F Comp
-received for a write) or the end of a sweep.
-
-The Q-Channel accepts a quiesce only when the tracker, victim buffer, snoop
-and memory units are empty, no sweep runs and every receive link is in STOP.
-It then deactivates its transmit links, returns their credits and accepts.
-Otherwise it denies. No link activation is acknowledged while quiesced.
-QACTIVE is high while any of those units is busy or any link request,
-SYSCOREQ or APB select is asserted.
+received for a write) or the end of a sweep. No clock gate is placed on
+them yet.
 
 11 Errors and reset
 ===================
@@ -674,6 +817,29 @@ kh_regs with its kind, port, address and a count per kind.
    * - Response or data with no transaction, flit without credit
      - Dropped and logged
 
+Each unit reports at most one error event a cycle on its ``o_err`` port.
+Errors that a unit cannot report at once wait in report slots, one slot per
+source and kind (per link channel and kind, per port and kind of stray, per
+bank and kind of SF error). An error that finds its slot already held adds
+one to the slot's ``count`` and keeps the first error's port and address,
+so every error is counted and none is dropped. Slots are served in round
+robin, which bounds the wait of a held slot by the number of slots and keeps
+``count`` well below its limit of 255 (each unit asserts its own bound). The
+stray CompAcks detected by kh_pocq have one slot per port, and these take
+turns with the entries' flow errors.
+
+kh_regs samples the seven error ports, adds their counts per kind in the
+next cycle and updates the saturating ``ERR_COUNT`` registers in the cycle
+after that. The first error is captured from the sampled events. The event
+counters take the same approach in three stages: the event vectors are
+sampled, counted in groups of eight, and the group counts are added, before
+the 32-bit counter adds the sum. No stage has more than an eight-input count
+or one adder, so the 64 tracker enables fit 2.78 ns. The APB decode and read
+multiplexer work in the setup phase and register the read data, so the
+access phase needs no wait state and ``o_prdata`` comes from a flop. Clamped
+configuration values are computed at the write and kept in their own flops,
+so every ``o_cfg`` field is driven from a flop.
+
 The block has one reset domain. A home-node reset is a link abort. While
 ``i_rst_n`` is low every link request and acknowledge, credit, flit valid,
 SYSCOACK and PREADY output is low and the Q-Channel outputs hold their
@@ -695,6 +861,11 @@ three invariants at the ports: at most one RN-F holds a line unique and the
 presence vector covers every copy, every request receives exactly one
 completion and frees its entry, and per line every observed value belongs to
 one serial order of writes and atomics.
+
+The snoop filter, the tracker, and the memory requester with the line
+buffers also have unit testbenches of their own. The last drives the SN-F
+side and the RN egress counts with models, and checks parked reads behind a
+stalled requester, far atomics and the atomic unit's buffer ports.
 
 Tests are directed and random on fixed seeds, with backpressure, errors and
 resets under traffic, and they measure the targets as the interface

@@ -940,6 +940,14 @@ for one request (section 8). DMT beats reach the requester in the order the
 SN-F returned them, as CompData from the home node with the SN-F's
 ``resp_err`` and ``poison``.
 
+The home node accepts SN-F read data whatever the DAT credits of the RN
+ports. A requester that withholds its DAT credits delays only the data sent
+to itself. While it does so, an RN-F read that is the only request in flight
+apart from that requester's, to a line on the same SN-F port, completes
+within twice its unloaded latency (from the REQ flit to the second CompData
+beat, under the conditions of section 12.3). Reads served from a line buffer
+are excluded from this bound (section 14).
+
 A flow needs at most one data-carrying snoop response, because at most one
 RN-F can hold a line in UC or UD. When a snoop response carries data, the
 line is taken from it and any memory data for the line is discarded. Dirty
@@ -1614,43 +1622,65 @@ the testbench must accept both.
 9.1 Coherency connect and disconnect
 ------------------------------------
 
-Each RN-F has a SYSCOREQ/SYSCOACK pair. SYSCOACK is low after reset. When
-SYSCOREQ rises, the home node raises SYSCOACK within 8 cycles, or once the
-SF initialization sweep and any clean-up sweep for that node have finished
-if either is running. From then on the node's presence bits count and it is
-snooped.
+Each RN-F has a SYSCOREQ/SYSCOACK pair, and SYSCOACK is low after reset.
+When SYSCOREQ rises, the home node raises SYSCOACK within 8 cycles, or once
+the SF initialization sweep and any clean-up sweep for that node have
+finished if either is running. From the cycle in which SYSCOACK rises the
+node's presence bits count and it is snooped.
 
-Disconnect is not built yet, and the testbench lowers SYSCOREQ only
-across a reset until it is. Once built, it works as follows. When SYSCOREQ
-falls, no new snoop targets the node. Snoops already sent or queued for it
-are still delivered, and SYSCOACK falls once every snoop sent to the node has
-been answered. The node must answer them (with Resp I, since it holds no
-line) until SYSCOACK falls. Its presence bits are masked at once and cleared
-by a background sweep of the SF. SYSCOREQ may rise again only after SYSCOACK
-has fallen, and the reconnect is acknowledged only after that sweep has
-finished.
+When SYSCOREQ falls, the node stops being connected in the next cycle. From
+then on no new snoop targets it, and its presence bits are masked in every
+lookup and victim. Snoops already queued for the node are still sent, and
+SYSCOACK falls once every snoop sent to the node has been answered. The node
+must answer them (with Resp I, since it holds no line) until SYSCOACK falls.
+A background sweep of the SF then clears the node's presence bits in every
+enabled way (section 9.5). SYSCOREQ may rise again only after SYSCOACK has
+fallen, and the reconnect is acknowledged only after the clean-up sweep has
+finished. Nodes that disconnect while a clean-up sweep runs are cleared by
+the next one.
+
+A lookup never records the presence of a node that is not connected. A
+snoopable request from such a node breaks section 7.2. It is served like any
+other request, but its requester is given no presence bit, so the SF does
+not cover the line it receives.
 
 9.2 Snoop-filter way shutdown
 -----------------------------
 
-Way shutdown is not built yet, so all 16 ways are on. Once
-built, the SF runs with 16, 8 or 4 ways. With 8 ways, macros 0 and 1 (ways 0
-to 7) are on, and with 4 ways macro 0 (ways 0 to 3). The way count is forced
-by ``SF_WAY_CTRL.WAYS``, or follows the SF occupancy when
-``SF_WAY_CTRL.AUTO`` is set. In automatic mode the SF drops from 16 to 8
-ways when the occupancy falls below ``SHRINK8``, from 8 to 4 below
-``SHRINK4``, and grows from 4 to 8 above ``GROW8`` and from 8 to 16 above
-``GROW16``. One step is taken at a time.
+The SF runs with 16, 8 or 4 ways. With 8 ways, macros 0 and 1 (ways 0 to 7)
+are on, and with 4 ways macro 0 (ways 0 to 3). The way count is forced by
+``SF_WAY_CTRL.WAYS``, or follows the SF occupancy when ``SF_WAY_CTRL.AUTO``
+is set. In automatic mode the SF drops from 16 to 8 ways when the occupancy
+falls below ``SHRINK8``, from 8 to 4 below ``SHRINK4``, and grows from 4 to 8
+above ``GROW8`` and from 8 to 16 above ``GROW16``. One step is taken at a
+time, and a change of the register during a step takes effect after it.
+During the initialization sweep every macro is on and the way count follows
+the register (16 ways in automatic mode). The unused macros are placed in
+retention or switched off when that sweep finishes.
 
 A shrink stops allocation into the leaving ways, then sweeps them. Every
 valid entry found is pushed through the victim buffer and back-invalidated
 (section 6.13), so the ports see SnpCleanInvalid with a victim-buffer
-context. Only then are the ways no longer read, and their macros are placed
-in retention or switched off as ``SF_WAY_CTRL.OFF_SELECT`` selects. A grow
-powers the macros up, and a macro that was off is swept to invalid before
-allocation into it resumes. A lookup in flight during a change finds either
-the entry or the line owned by its back-invalidation. Every finished change
-increments ``CNT_WAY_CHANGE`` and sets ``IRQ_STATUS.WAY_DONE``.
+context. The sweep writes every row of the leaving macros to zero. Only then
+are the ways no longer read, and one cycle later their macros are placed in
+retention or switched off as ``SF_WAY_CTRL.OFF_SELECT`` selects. While a
+macro is parked it follows ``OFF_SELECT``. A grow powers the macros up. A
+macro that has been off since it was last cleared is swept to zero before
+lookups read it, and lookups and allocation then use the new ways from the
+same cycle. Every finished step increments ``CNT_WAY_CHANGE`` and sets
+``IRQ_STATUS.WAY_DONE``.
+
+A lookup in flight during a change finds either the entry or the line owned
+by its back-invalidation, at every pipeline stage. While ways leave, a
+lookup still hits in them, and a hit may change the entry in place. A miss
+allocates only in the remaining ways, and when those are full it evicts one
+of them.
+
+The SF occupancy (``SF_STATUS.OCCUPANCY``) is the number of entries with any
+presence bit set, counted from the stored bits. An entry whose only holders
+have disconnected is counted until the clean-up sweep clears it. An entry
+dropped as uncorrectable is counted out if its stored presence bits were not
+all zero.
 
 9.3 Clock enables
 -----------------
@@ -1659,28 +1689,69 @@ The home node derives a clock enable for each tracker entry, each line
 buffer and each pipeline. An entry's enable is high only in cycles in which
 its state can change. A sweep is work, and its last row and last
 back-invalidation count as completions. The enables are observed by the
-testbench (section 13.1). The clock gates they drive are added with the
-power manager.
+testbench (section 13.1). No clock gate is placed yet (section 14).
 
 9.4 Q-Channel
 -------------
 
-The Q-Channel is not built yet. Until it is, ``o_qacceptn`` stays
-high, ``o_qdeny`` low and ``o_qactive`` low, and ``i_qreqn`` must be held
-high. Once built, it works as follows.
+``i_qreqn`` passes through a two-stage synchronizer. ``o_qactive`` is
+registered and is high while the tracker, victim buffer, admission, SF,
+line buffers, snoop unit, memory requester, link ingress or a sweep or way
+change is busy, or while any ``i_rn_rxlinkactivereq``,
+``i_sn_rxlinkactivereq``, ``i_rnf_syscoreq`` or ``i_psel`` is high.
 
-``o_qactive`` is high while the tracker, victim buffer, snoop unit, memory
-requester or a sweep is busy, or while any ``i_rn_rxlinkactivereq``,
-``i_sn_rxlinkactivereq``, ``i_rnf_syscoreq`` or ``i_psel`` is high. When
-``i_qreqn`` falls (after the synchronizer) and none of these units is busy,
-no sweep is running and every receive link is in STOP, the home node lowers
-its transmit link requests, returns its credits, and lowers ``o_qacceptn``
-once every transmit link is in STOP. Otherwise it raises ``o_qdeny``, and
-lowers it after ``i_qreqn`` rises. While quiesced (``i_qreqn`` and
-``o_qacceptn`` low) no receive link activation is acknowledged. When
-``i_qreqn`` rises the home node raises ``o_qacceptn`` and its transmit link
-requests again. The node leaves reset in the running state, so the
-controller must hold ``i_qreqn`` high across a home-node reset.
+When ``i_qreqn`` falls (after the synchronizer) and none of these units is
+busy, no sweep or way change is running and every receive link is in STOP,
+the home node lowers its transmit link requests, returns its credits, and
+lowers ``o_qacceptn`` once every transmit link is in STOP. Otherwise it
+raises ``o_qdeny``, and lowers it after ``i_qreqn`` rises. While the
+transmit links stop and while quiesced (``i_qreqn`` and ``o_qacceptn`` low),
+no receive link activation is acknowledged. When ``i_qreqn`` rises the home
+node raises ``o_qacceptn`` and its transmit link requests again. The node
+leaves reset in the running state, so the controller must hold ``i_qreqn``
+high across a home-node reset.
+
+The Q-Channel states reported in ``PWR_STATUS.QSTATE`` are given below.
+
+=====  =======================  =============================================
+Code   State                    Outputs
+=====  =======================  =============================================
+0      Running                  ``o_qacceptn`` high, ``o_qdeny`` low
+1      Stopping or restarting   Transmit links stopping, or ``o_qacceptn``
+                                just raised
+2      Quiesced                 ``o_qacceptn`` low
+3      Denied                   ``o_qdeny`` high
+=====  =======================  =============================================
+
+9.5 Sweeps
+----------
+
+Sweeps run in the SF bank pipelines beside lookups, one at a time, and all
+four banks sweep together. A step takes the bank port when the bank's
+lookup queue is empty, or after four lookups have gone ahead of it, so
+neither a sweep nor the lookups can be starved. The kinds are listed below.
+
+===============  ============================  ================================
+Kind             Used for                      Step
+===============  ============================  ================================
+``SWEEP_NODES``  Disconnect clean-up           Reads one macro row, clears the
+                                               nodes' bits, writes the row if
+                                               it changed
+``SWEEP_EVICT``  Shrink                        Reads one macro row and evicts
+                                               its first valid entry, until
+                                               none is left, then writes the
+                                               row to zero
+``SWEEP_CLEAR``  Grow from off                 Writes one row of every listed
+                                               macro to zero, without a read
+===============  ============================  ================================
+
+A node clean-up goes ahead of a way change when both wait. An evict step
+that finds the victim buffer full is repeated. Rows with a correctable
+error are repaired and entries with an uncorrectable one dropped (section
+11.2), as for a lookup. A step costs one macro enable for the read and one
+for each write, so a clean-up of 16 ways costs ``4 * SF_ROWS`` reads per bank
+plus one write per changed macro row. The end of a sweep counts as a
+completion for idle gating (section 12.5).
 
 10 Registers
 ============
@@ -1689,16 +1760,20 @@ controller must hold ``i_qreqn`` high across a home-node reset.
 ---------------
 
 The registers are reached through an APB port with a 12-bit byte address and
-32-bit registers. Every access completes with no wait state, ``o_pready``
-being high in the access phase. An offset that is not in the map, or an
-address with bits [1:0] not zero, completes with ``o_pslverr`` high, reads
-as zero and writes nothing. Writes honour ``i_pstrb``. Writes to read-only
-fields are ignored without error, and reserved bits read as zero.
-``i_pprot`` is ignored.
+32-bit registers. Every access completes with no wait state. ``o_pready`` is
+high whenever the block is out of reset, except in the first cycle after
+``i_rst_n`` rises, so an access phase in that cycle is extended by one cycle.
+It is low while ``i_rst_n`` is low, and no transfer completes in reset.
+``o_prdata`` and ``o_pslverr`` are valid in the access phase. A read returns
+the register as it was at the end of the setup phase.
 
-The register block is not built yet. Until it is, the
-configuration holds the reset values below, the APB outputs and ``o_irq``
-are driven low, and the testbench must not access the APB port.
+An offset that is not in the map, or an address with bits [1:0] not zero,
+completes with ``o_pslverr`` high, reads as zero and writes nothing. Writes
+honour ``i_pstrb``: only byte lanes whose strobe is set are written, and a
+W1C bit is cleared only when its lane's strobe is set. A WC register is
+cleared by any write with at least one strobe set, whatever the data. Writes
+to read-only fields are ignored without error, and reserved bits read as
+zero. ``i_pprot`` is ignored.
 
 10.2 Register map
 -----------------
@@ -1748,8 +1823,9 @@ Offset      Name                  Access  Reset                       Contents
 10.3 Configuration fields
 -------------------------
 
-The configuration fields are given below. A change takes effect from the
-cycle after the write and may be made under traffic.
+The configuration fields are given below. A field reads back as written,
+and the clamped value given in the table is the one the design uses. A
+change takes effect from the cycle after the write.
 
 .. list-table::
    :header-rows: 1
@@ -1820,11 +1896,46 @@ An atomic is in region ``r`` when the region is enabled and its address
 agrees with the base on every address bit [43:12] set in the mask. When
 several regions match, the lowest-numbered decides.
 
+Every field may be changed under traffic, except ``WAYS`` as noted below.
+The effect of a change on requests in flight is given in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Field
+     - Change under traffic
+   * - ``QOS_HIGH_MIN``
+     - Classifies requests chosen for allocation or retry from the next
+       cycle. A request resent with a credit keeps the class of its credit.
+   * - ``HIGH_RESERVE``
+     - The room of the low class is recomputed every cycle. Lowering the
+       reserve lets the low class allocate at once. Raising it takes no entry
+       back: the low class allocates no entry until enough of its entries
+       are freed.
+   * - ``LOW_GRANT_PERIOD``
+     - The count of freed entries carries over. When it is already at or
+       above the new period, the next low-class credit is due at once.
+   * - ``WAYS``
+     - Until way shutdown is built (section 14), the SF applies the way
+       count directly, without sweeping the ways it leaves. ``WAYS`` may then
+       be changed only while no RN-F caches a line, for example before the
+       first request after reset. Once built, the power manager carries out
+       every change as section 9.2 describes.
+   * - ``AUTO``, ``OFF_SELECT``, thresholds
+     - Read by the power manager every cycle. They have no effect until way
+       shutdown is built.
+   * - Atomic regions
+     - Decide near or far for atomics allocated from the next cycle. An
+       atomic already allocated keeps its choice.
+
 10.4 Status fields
 ------------------
 
 The status fields are given below. Link states use the ``kh_link_state_e``
-codes.
+codes. Every field is sampled every cycle, and a read returns the state of
+the cycle before its setup phase. Fields whose units are not built yet read
+as section 14 gives.
 
 .. list-table::
    :header-rows: 1
@@ -1899,7 +2010,7 @@ codes.
    * - ``SF_DAMAGED``
      - 
      - [4b+2:4b], [4b+3]
-     - Damaged-set records used in bank b (0 to 4), whole bank damaged
+     - Damaged-set records used in bank b (0 to 3), whole bank damaged
 
 10.5 Error log, counters and interrupt
 --------------------------------------
@@ -1958,19 +2069,51 @@ The log and counter fields are given below.
    * - 
      - ``SN_RESP_ERR``
      - [3]
-     - An SN-F response with ``resp_err`` not OK
+     - An SN-F response or data beat with ``resp_err`` not OK, whether
+       logged or not, or an error of kind 9
    * - 
      - ``WAY_DONE``
      - [4]
      - A way change finished
 
-Event counters are 32 bits and wrap. ``CNT_REQ`` counts tracker allocations,
-``CNT_SNP`` counts snoop flits sent (one per target), and ``CNT_SF_CE`` adds
-the number of SF macro enables high in each cycle. ``CNT_CG_TRK``,
-``CNT_CG_BUF`` and ``CNT_CG_PIPE`` add the number of tracker, buffer and
-pipeline enables high in each cycle. A status bit is set by its event
-whatever its enable, and ``o_irq`` is high while any bit is set in both
-``IRQ_STATUS`` and ``IRQ_ENABLE``.
+Each error event carries the number of errors it stands for (section 11.1),
+and ``ERR_COUNT`` k adds the counts of every event of kind k. An event is
+counted, and sets its ``IRQ_STATUS`` bit, within three cycles of the cycle
+in which it is valid at its unit's port. The first event to arrive while
+``ERR_FIRST.VALID`` is clear is captured. Of events that arrive in the same
+cycle, the one of the lowest-numbered source (section 13.1) is captured.
+Clearing ``VALID`` also zeroes ``KIND``, ``PORT`` and the address. An event
+that arrives in the cycle of the clearing write is captured, and an event
+that reaches ``ERR_COUNT`` in the cycle of its clearing write is counted
+after the clear.
+
+Event counters are 32 bits and wrap. They count the events of every cycle
+from the cycle after the write that sets ``ENABLE`` to the cycle of the
+write that clears it. After reset they count from the first cycle in which
+``i_rst_n`` is high. Writing ``CLEAR`` zeroes every counter and drops the
+events of the cycle of the write and earlier, so counting restarts in the
+next cycle. A read returns the counts of the events up to four cycles before
+its setup phase. The events are given below, each as the nets of section
+13.1 or the ports.
+
+==================  ==========================================================
+Counter             Adds in each cycle
+==================  ==========================================================
+``CNT_CYCLES``      1
+``CNT_REQ``         Tracker allocations, up to two
+``CNT_RETRY``       RetryAck flits valid on ``o_rn_txrsp_flitv``
+``CNT_SNP``         Snoops valid on ``o_rnf_txsnp_flitv``, one per target
+``CNT_SF_CE``       Bits of ``sf_macro_ce`` set
+``CNT_WAY_CHANGE``  Way changes finished
+``CNT_CG_TRK``      Bits of ``cg_en_trk`` set
+``CNT_CG_BUF``      Bits of ``cg_en_buf`` set
+``CNT_CG_PIPE``     Bits of ``cg_en_pipe`` set
+==================  ==========================================================
+
+An ``IRQ_STATUS`` bit is set by its cause whatever its enable, and a cause
+in the cycle of a clearing write leaves the bit set. ``o_irq`` is registered
+and is high from the cycle after a bit is set in both ``IRQ_STATUS`` and
+``IRQ_ENABLE``.
 
 11 Errors
 =========
@@ -1978,8 +2121,13 @@ whatever its enable, and ``o_irq`` is high while any bit is set in both
 11.1 Error cases
 ----------------
 
-Every error is logged with its kind, port and address, and counted in
-``ERR_COUNT``. The cases and the home node's response are given below.
+Every error is counted in ``ERR_COUNT``, and the first is logged with its
+kind, port and address. Each unit reports at most one error event a cycle.
+An error that finds a report of its kind already waiting in its unit is
+merged into that report. The event's ``count`` field then gives the number
+of errors it stands for (1 to 255), and its port and address are those of
+the earliest. Errors of different kinds are never merged, and no error is
+dropped. The cases and the home node's response are given below.
 
 .. list-table::
    :header-rows: 1
@@ -2032,6 +2180,10 @@ Every error is logged with its kind, port and address, and counted in
        requester already has its completion (CopyBack, merged-Comp
        AtomicStore, back-invalidation).
      - SN-F port, line address
+
+A stray response or data beat carries a TxnID that matches no transaction,
+so no line is known, and the address logged for kinds 7 and 8 is 0 by
+definition.
 
 Poisoned data is not an error. It is carried per 64-bit chunk to memory and
 to requesters, and an atomic over poisoned bytes writes poisoned NewData and
@@ -2141,8 +2293,8 @@ that snoop is SnpNotSharedDirty and the same limit applies to it.
 SF activity is the total number of SF macro enables (section 13.1) in the
 measured window divided by the number of tracker allocations in it. Every
 macro enable counts once per cycle, whether it reads, writes or sweeps. The
-way count is forced with ``SF_WAY_CTRL.WAYS`` before the trace starts, so the
-4-way figure needs way shutdown and the register block.
+way count is set with ``SF_WAY_CTRL.WAYS`` before the trace starts, while no
+line is cached.
 
 The mixed trace is fixed as follows, before any result. At quarter load the
 request ports together offer one request every four cycles on average: in
@@ -2216,15 +2368,60 @@ specification and are kept under these names.
      - Bit ``4*b + m`` is high in each cycle in which macro ``m`` of bank
        ``b`` is enabled
    * - ``cfg.sf_ways``
-     - Way count read by the snoop filter (0: 16, 1: 8, 2: 4 ways). Until
-       the register block is built, the testbench forces it while reset is
-       asserted to run the trace at 8 or 4 ways
+     - Way count read by the snoop filter (0: 16, 1: 8, 2: 4 ways), driven
+       from ``SF_WAY_CTRL.WAYS``. The testbench may also force it while
+       reset is asserted to run the trace at 8 or 4 ways.
+   * - ``trk_valid[NUM_TRK-1:0]``
+     - Bit ``i`` is high while tracker entry ``i`` is allocated, from the
+       cycle after its allocation up to and including its release cycle
+   * - ``trk_lkup_req[NUM_TRK-1:0]``
+     - Bit ``i`` is high in each cycle in which entry ``i`` asks for an SF
+       lookup that its bank has not yet accepted
+   * - ``sf_lkup_valid[SF_BANKS-1:0]``, ``sf_lkup[SF_BANKS-1:0]``,
+       ``sf_lkup_ready[SF_BANKS-1:0]``
+     - Lookup handshake of each SF bank. A lookup is accepted in a cycle in
+       which valid and ready are both high, and ``sf_lkup[b].ctx`` names
+       the entry
+   * - ``connected[NUM_RNF-1:0]``
+     - Nodes whose presence bits count and which are snooped (section 9.1)
+   * - ``sweep_valid``, ``sweep``, ``sweep_ready``
+     - Sweep request handshake (``kh_sweep_req_t``), one sweep at a time
+   * - ``sweep_done``
+     - High for one cycle when a sweep has finished in every bank. It
+       counts as a completion for idle gating.
+   * - ``macro_read[3:0]``, ``macro_alloc[3:0]``, ``macro_pwr[3:0]``
+     - Macros read by lookups, macros new entries may be allocated in, and
+       the power state of each macro (``kh_macro_pwr_e``), the same in
+       every bank
+   * - ``sf_ways``, ``way_busy``, ``way_change``
+     - Current way count (coded as ``cfg.sf_ways``), a step in progress,
+       and a one-cycle event when a step has finished
+   * - ``sf_occupancy``
+     - SF occupancy (section 9.2)
+   * - ``quiesce``, ``qstate``
+     - Transmit links held in STOP and activations refused, and the
+       Q-Channel state (section 9.4)
    * - ``err_valid[6:0]``, ``err[6:0]``
      - Error events (``kh_err_evt_t``) raised by the units, each valid for
        one cycle: 0 links, 1 admission, 2 tracker, 3 snoop filter, 4 snoop
        unit, 5 memory requester, 6 line buffers. The kind, port and address
-       follow section 11.1. Until the register block is built these events
-       are the only record of an error.
+       follow section 11.1, and ``count`` is the number of errors the event
+       stands for.
+
+Lookups of one SF bank are granted round-robin over the tracker entries, so
+while a lookup waits each other entry is accepted by that bank at most once.
+A lookup is accepted at most 272 cycles after the first cycle in which its
+bit of ``trk_lkup_req`` is high, under any traffic (80 in the reduced
+build). The figure is four times the number of entries plus the bank queue
+depth of 4, four cycles being the longest a bank spends on one lookup, when
+it repairs a row. Without row repairs a bank takes two cycles per lookup and
+the wait stays within 136 cycles (40 reduced). The count starts in the
+cycle the bit rises and ends in the cycle of the accepting handshake, whose
+``ctx`` is the entry. A replayed lookup raises its bit again and starts a
+new count. While a sweep runs, a bank gives one step to it after every four
+lookups, and a step holds the bank no longer than a lookup does, so the
+bounds grow by a quarter: 340 cycles (100 reduced), or 170 (50 reduced)
+without row repairs.
 
 The SF RAM model of macro ``m`` in bank ``b`` is
 ``u_sf.g_bank[b].u_bank.g_macro[m].u_ram``. It provides two tasks:
@@ -2313,11 +2510,10 @@ what the design does instead.
      - ``order`` and ``stream_id`` ignored, no ReadReceipt
    * - Direct cache transfer (section 6.8)
      - Non-forwarding snoops, data through the home node
-   * - Coherency disconnect (section 9.1)
-     - SYSCOREQ is lowered only across a reset
-   * - Way shutdown and macro power states (section 9.2)
-     - 16 ways always on
-   * - Registers, error log, counters, interrupt (section 10)
-     - Reset configuration, APB outputs and ``o_irq`` low
-   * - Q-Channel (section 9.4)
-     - ``o_qacceptn`` high, ``o_qdeny`` and ``o_qactive`` low
+   * - Clock gates (section 9.3)
+     - The enables are derived and observed, but no clock gate is placed,
+       so every register is clocked in every cycle
+   * - Requester isolation of data sent from line buffers (section 6.1)
+     - Line-buffer data leaves in the order it was sent, so data for a
+       requester that withholds its DAT credits delays line-buffer data for
+       every other requester until the credits return

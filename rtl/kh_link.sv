@@ -90,7 +90,7 @@ module kh_link
     output logic         [ NUM_RN-1:0] o_pocq_rsp_ready,
     input  logic         [NUM_SNF-1:0] i_mem_dat_valid,
     input  kh_dat_flit_t [NUM_SNF-1:0] i_mem_dat_flit,
-    output logic         [NUM_SNF-1:0] o_mem_dat_ready,
+    output kh_dmt_count_t [NUM_SNF-1:0] o_mem_dat_count,
     input  logic                       i_buf_dat_valid,
     input  kh_dat_flit_t               i_buf_dat_flit,
     output logic                       o_buf_dat_ready,
@@ -108,6 +108,13 @@ module kh_link
     // Status and errors
     // ---------------------------------------------------------------------------
 
+    input  logic                     i_quiesce,
+    output kh_link_state_e [NUM_RN-1:0]  o_rn_rx_link,
+    output kh_link_state_e [NUM_RN-1:0]  o_rn_tx_link,
+    output kh_link_state_e [NUM_SNF-1:0] o_sn_rx_link,
+    output kh_link_state_e [NUM_SNF-1:0] o_sn_tx_link,
+    output logic                     o_rx_stopped,
+    output logic                     o_tx_stopped,
     output logic        [NUM_RN-1:0] o_rn_rx_run,
     output logic                     o_links_stopped,
     output logic                     o_idle,
@@ -120,8 +127,6 @@ module kh_link
   localparam int RN_CHANNELS = 3;
   localparam int SN_CHANNELS = 2;
   localparam int NUM_ERR = NUM_RN * RN_CHANNELS + NUM_SNF * SN_CHANNELS;
-  localparam int DAT_SOURCES = NUM_SNF + 1;
-  localparam int SRC_BUF = NUM_SNF;
 
   // ---------------------------------------------------------------------------
   // Shared nets
@@ -144,9 +149,6 @@ module kh_link
   logic         [     NUM_RN-1:0]         rn_rx_held;
   logic         [    NUM_SNF-1:0]         sn_rx_held;
 
-  logic         [DAT_SOURCES-1:0]         merge_in_valid;
-  kh_dat_flit_t [DAT_SOURCES-1:0]         merge_in_flit;
-  logic         [DAT_SOURCES-1:0]         merge_in_ready;
   logic         [     NUM_RN-1:0]         merge_out_valid;
   kh_dat_flit_t [     NUM_RN-1:0]         merge_out_flit;
   logic         [     NUM_RN-1:0]         merge_out_pop;
@@ -176,6 +178,7 @@ module kh_link
         .i_clk      (i_clk),
         .i_rst_n    (i_rst_n),
         .i_req      (i_rn_rxlinkactivereq[n]),
+        .i_hold     (i_quiesce),
         .i_crd_clear(rx_crd_clear),
         .o_ack      (o_rn_rxlinkactiveack[n]),
         .o_run      (rx_run),
@@ -281,7 +284,7 @@ module kh_link
     kh_link_tx_ctl u_tx_ctl (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
-        .i_stop (1'b0),
+        .i_stop (i_quiesce),
         .i_ack  (i_rn_txlinkactiveack[n]),
         .o_req  (o_rn_txlinkactivereq[n]),
         .o_state(tx_state),
@@ -400,6 +403,8 @@ module kh_link
       assign tx_crd_clear[2] = 1'b1;
     end
 
+    assign o_rn_rx_link[n]  = rx_state;
+    assign o_rn_tx_link[n]  = tx_state;
     assign rn_tx_stopped[n] = !o_rn_txlinkactivereq[n] && !i_rn_txlinkactiveack[n] &&
                               (tx_crd_clear == '1);
     assign rn_tx_active[n]  = tx_ctl_busy || (tx_return != '0) || i_rn_txrsp_lcrdv[n] ||
@@ -429,25 +434,25 @@ module kh_link
   // RN data egress merge
   // ---------------------------------------------------------------------------
 
-  assign merge_in_valid             = {i_buf_dat_valid, i_mem_dat_valid};
-  assign merge_in_flit[NUM_SNF-1:0] = i_mem_dat_flit;
-  assign merge_in_flit[SRC_BUF]     = i_buf_dat_flit;
-  assign o_mem_dat_ready            = merge_in_ready[NUM_SNF-1:0];
-  assign o_buf_dat_ready            = merge_in_ready[SRC_BUF];
-
+  // Memory data has FIFOs of its own, counted by the memory requester
   kh_link_dat_merge #(
-      .SOURCES(DAT_SOURCES),
-      .PORTS  (NUM_RN)
+      .SOURCES(1),
+      .DIRECT (NUM_SNF),
+      .PORTS  (NUM_RN),
+      .DEPTH  (DMT_DEPTH)
   ) u_dat_merge (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(merge_in_valid),
-      .i_flit (merge_in_flit),
-      .o_ready(merge_in_ready),
-      .o_valid(merge_out_valid),
-      .o_flit (merge_out_flit),
-      .i_pop  (merge_out_pop),
-      .o_busy (merge_busy)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_valid    (i_buf_dat_valid),
+      .i_flit     (i_buf_dat_flit),
+      .o_ready    (o_buf_dat_ready),
+      .i_dir_valid(i_mem_dat_valid),
+      .i_dir_flit (i_mem_dat_flit),
+      .o_dir_count(o_mem_dat_count),
+      .o_valid    (merge_out_valid),
+      .o_flit     (merge_out_flit),
+      .i_pop      (merge_out_pop),
+      .o_busy     (merge_busy)
   );
 
   // ---------------------------------------------------------------------------
@@ -473,6 +478,7 @@ module kh_link
         .i_clk      (i_clk),
         .i_rst_n    (i_rst_n),
         .i_req      (i_sn_rxlinkactivereq[k]),
+        .i_hold     (i_quiesce),
         .i_crd_clear(rx_crd_clear),
         .o_ack      (o_sn_rxlinkactiveack[k]),
         .o_run      (rx_run),
@@ -548,7 +554,7 @@ module kh_link
     kh_link_tx_ctl u_tx_ctl (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
-        .i_stop (1'b0),
+        .i_stop (i_quiesce),
         .i_ack  (i_sn_txlinkactiveack[k]),
         .o_req  (o_sn_txlinkactivereq[k]),
         .o_state(tx_state),
@@ -606,6 +612,8 @@ module kh_link
       end
     end
 
+    assign o_sn_rx_link[k]  = rx_state;
+    assign o_sn_tx_link[k]  = tx_state;
     assign sn_tx_stopped[k] = !o_sn_txlinkactivereq[k] && !i_sn_txlinkactiveack[k] &&
                               (tx_crd_clear == '1);
     assign sn_tx_active[k]  = tx_ctl_busy || (tx_return != '0) || i_sn_txreq_lcrdv[k] ||
@@ -658,10 +666,13 @@ module kh_link
 
   assign o_links_stopped = (rn_rx_stopped == '1) && (rn_tx_stopped == '1) &&
                            (sn_rx_stopped == '1) && (sn_tx_stopped == '1);
+  assign o_rx_stopped    = (rn_rx_stopped == '1) && (sn_rx_stopped == '1);
+  assign o_tx_stopped    = (rn_tx_stopped == '1) && (sn_tx_stopped == '1);
   assign o_idle = (rn_rx_held == '0) && (sn_rx_held == '0) && !merge_busy;
   assign o_cg_en_ingress = (rn_rx_active != '0) || (sn_rx_active != '0) || err_busy;
   assign o_cg_en_egress  = (rn_tx_active != '0) || (sn_tx_active != '0) || merge_busy ||
-                           (merge_in_valid != '0);
+                           i_buf_dat_valid ||
+                           (i_mem_dat_valid != '0);
 
   // ---------------------------------------------------------------------------
   // Assertions

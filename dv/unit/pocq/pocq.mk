@@ -17,6 +17,8 @@ POCQ_RUNS := $(foreach s,$(POCQ_SEEDS),full_$(s) reduced_$(s))
 
 # A run passes only if the simulator exits cleanly and the closing line counts
 # no failure
+UNIT_TESTS += test-pocq
+
 test-pocq: $(addprefix $(POCQ_OUT)/,$(addsuffix .ok,$(POCQ_RUNS)))
 	@echo "tracker unit: $(words $(POCQ_RUNS)) runs passed"
 
