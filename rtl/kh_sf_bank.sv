@@ -802,12 +802,23 @@ module kh_sf_bank
     end
   end
 
+  // The changes are applied a cycle late to keep the count's adder off the
+  // L2 path. The count is a statistic, so the lag is harmless.
+  logic                occ_inc_r;
+  logic [  DROP_W-1:0] occ_dec_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      occ_r <= '0;
-    end else if (occ_inc || (occ_dec != '0)) begin
-      if (SF_OCC_W'(occ_dec) > occ_r + SF_OCC_W'(occ_inc)) occ_r <= '0;
-      else occ_r <= occ_r + SF_OCC_W'(occ_inc) - SF_OCC_W'(occ_dec);
+      occ_inc_r <= 1'b0;
+      occ_dec_r <= '0;
+      occ_r     <= '0;
+    end else begin
+      occ_inc_r <= occ_inc;
+      occ_dec_r <= occ_dec;
+      if (occ_inc_r || (occ_dec_r != '0)) begin
+        if (SF_OCC_W'(occ_dec_r) > occ_r + SF_OCC_W'(occ_inc_r)) occ_r <= '0;
+        else occ_r <= occ_r + SF_OCC_W'(occ_inc_r) - SF_OCC_W'(occ_dec_r);
+      end
     end
   end
 
