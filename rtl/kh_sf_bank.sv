@@ -779,45 +779,56 @@ module kh_sf_bank
 
   logic                lk_old_used;
   logic                occ_inc;
-  logic [  DROP_W-1:0] occ_dec;
+  logic                occ_drop;
+  logic [ SF_WAYS-1:0] occ_dbe;
+  logic [  WAYS_W-1:0] occ_gone;
   logic [SF_OCC_W-1:0] occ_r;
 
   assign lk_old_used = way_entry[target_idx].presence != '0;
   assign occ_inc     = do_write && new_valid && !lk_old_used;
+  assign occ_drop    = do_write && !new_valid && lk_old_used;
 
   always_comb begin
-    occ_dec = '0;
-    if (do_write && !new_valid && lk_old_used) occ_dec = DROP_W'(1);
-    if (err_any) begin
-      for (int m = 0; m < SF_MACROS; m++) begin
-        for (int w = 0; w < WAYS_W; w++) begin
-          if (dbe[m*WAYS_W+w] && (ram_rdata[m].way[w].entry.presence != '0)) occ_dec = occ_dec + 1'b1;
-        end
+    for (int m = 0; m < SF_MACROS; m++) begin
+      for (int w = 0; w < WAYS_W; w++) begin
+        occ_dbe[m*WAYS_W+w] = err_any && dbe[m*WAYS_W+w]
+                              && (ram_rdata[m].way[w].entry.presence != '0);
       end
     end
-    if (sw_write) begin
-      for (int w = 0; w < WAYS_W; w++) begin
-        if (sw_gone[w] && (sw_kind_r != SWEEP_CLEAR)) occ_dec = occ_dec + 1'b1;
-      end
+    for (int w = 0; w < WAYS_W; w++) begin
+      occ_gone[w] = sw_write && sw_gone[w] && (sw_kind_r != SWEEP_CLEAR);
     end
   end
 
-  // The changes are applied a cycle late to keep the count's adder off the
-  // L2 path. The count is a statistic, so the lag is harmless.
+  // The events are registered and counted a cycle late, to keep the count's
+  // adders off the L2 path. The count is a statistic, so the lag is harmless.
   logic                occ_inc_r;
-  logic [  DROP_W-1:0] occ_dec_r;
+  logic                occ_drop_r;
+  logic [ SF_WAYS-1:0] occ_dbe_r;
+  logic [  WAYS_W-1:0] occ_gone_r;
+  logic [  DROP_W-1:0] occ_dec;
+
+  always_comb begin
+    occ_dec = DROP_W'(occ_drop_r);
+    for (int i = 0; i < SF_WAYS; i++) occ_dec = occ_dec + DROP_W'(occ_dbe_r[i]);
+    for (int w = 0; w < WAYS_W; w++) occ_dec = occ_dec + DROP_W'(occ_gone_r[w]);
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      occ_inc_r <= 1'b0;
-      occ_dec_r <= '0;
-      occ_r     <= '0;
+      occ_inc_r  <= 1'b0;
+      occ_drop_r <= 1'b0;
+      occ_dbe_r  <= '0;
+      occ_gone_r <= '0;
+      occ_r      <= '0;
     end else begin
-      occ_inc_r <= occ_inc;
-      occ_dec_r <= occ_dec;
-      if (occ_inc_r || (occ_dec_r != '0)) begin
-        if (SF_OCC_W'(occ_dec_r) > occ_r + SF_OCC_W'(occ_inc_r)) occ_r <= '0;
-        else occ_r <= occ_r + SF_OCC_W'(occ_inc_r) - SF_OCC_W'(occ_dec_r);
+      occ_inc_r  <= occ_inc;
+      occ_drop_r <= occ_drop;
+      occ_dbe_r  <= occ_dbe;
+      occ_gone_r <= occ_gone;
+      if (occ_inc_r || (occ_dec != '0)) begin
+        if (SF_OCC_W'(occ_dec) > occ_r + SF_OCC_W'(occ_inc_r)) occ_r <= '0;
+        else occ_r <= occ_r + SF_OCC_W'(occ_inc_r) - SF_OCC_W'(occ_dec);
       end
     end
   end
