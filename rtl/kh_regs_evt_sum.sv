@@ -20,8 +20,7 @@ module kh_regs_evt_sum #(
   localparam int GROUP_W = $clog2(GROUP + 1);
   localparam int PAD_W = GROUPS * GROUP;
 
-  logic [ PAD_W-1:0]              evt_r;
-  logic [GROUPS-1:0][GROUP_W-1:0] group_r;
+  logic [PAD_W-1:0] evt_r;
 
   function automatic logic [GROUP_W-1:0] ones(input logic [GROUP-1:0] bits);
     logic [GROUP_W-1:0] total;
@@ -37,17 +36,36 @@ module kh_regs_evt_sum #(
     return total;
   endfunction
 
-  // Three stages: sample, count each group of eight, add the groups.
-  // A flush empties every stage, so events sampled before it are not added.
+  // Three stages: sample, count each group of eight, add the groups. A
+  // single group skips the last stage. A flush empties every stage, so
+  // events sampled before it are not added.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      evt_r   <= '0;
-      group_r <= '0;
-      o_sum   <= '0;
+      evt_r <= '0;
     end else begin
       evt_r <= i_enable ? PAD_W'(i_evt) : '0;
-      for (int g = 0; g < GROUPS; g++) group_r[g] <= ones(evt_r[g*GROUP+:GROUP]);
-      o_sum <= OUT_W'(sum_groups(group_r));
+    end
+  end
+
+  if (GROUPS == 1) begin : g_one_group
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || i_flush) begin
+        o_sum <= '0;
+      end else begin
+        o_sum <= OUT_W'(ones(evt_r));
+      end
+    end
+  end else begin : g_groups
+    logic [GROUPS-1:0][GROUP_W-1:0] group_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || i_flush) begin
+        group_r <= '0;
+        o_sum   <= '0;
+      end else begin
+        for (int g = 0; g < GROUPS; g++) group_r[g] <= ones(evt_r[g*GROUP+:GROUP]);
+        o_sum <= OUT_W'(sum_groups(group_r));
+      end
     end
   end
 
