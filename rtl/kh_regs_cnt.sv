@@ -45,17 +45,9 @@ module kh_regs_cnt
   // Per-cycle sums
   // ---------------------------------------------------------------------------
 
-  kh_regs_evt_sum #(
-      .N    (1),
-      .OUT_W(SUM_W)
-  ) u_sum_cycles (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_enable(i_enable),
-      .i_flush (i_clear),
-      .i_evt   (1'b1),
-      .o_sum   (sum[CNT_CYCLES])
-  );
+  // The cycle count needs no sum, so it is added directly. It counts the
+  // same cycles as the others and is read with less delay.
+  assign sum[CNT_CYCLES] = SUM_W'(i_enable);
 
   kh_regs_evt_sum #(
       .N    (2),
