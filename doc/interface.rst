@@ -2027,11 +2027,11 @@ after the clear.
 
 Event counters are 32 bits and wrap. They count the events of every cycle
 from the cycle after the write that sets ``ENABLE`` to the cycle of the
-write that clears it. After reset they count from the first cycle in which
-``i_rst_n`` is high. Writing ``CLEAR`` zeroes every counter and drops the
+write that clears it. After reset they count from the cycle that ends with
+the first rising edge at which ``i_rst_n`` is sampled high. Writing ``CLEAR`` zeroes every counter and drops the
 events of the cycle of the write and earlier, so counting restarts in the
 next cycle. A read returns the counts of the events up to four cycles before
-its setup phase. The events are given below, each as the nets of section
+its setup phase, and ``CNT_CYCLES`` up to the cycle before it. The events are given below, each as the nets of section
 13.1 or the ports.
 
 ==================  ==========================================================
