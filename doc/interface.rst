@@ -1896,8 +1896,8 @@ An atomic is in region ``r`` when the region is enabled and its address
 agrees with the base on every address bit [43:12] set in the mask. When
 several regions match, the lowest-numbered decides.
 
-Every field may be changed under traffic, except ``WAYS`` as noted below.
-The effect of a change on requests in flight is given in the table below.
+Every field may be changed under traffic. The effect of a change on
+requests in flight is given in the table below.
 
 .. list-table::
    :header-rows: 1
@@ -1916,15 +1916,10 @@ The effect of a change on requests in flight is given in the table below.
    * - ``LOW_GRANT_PERIOD``
      - The count of freed entries carries over. When it is already at or
        above the new period, the next low-class credit is due at once.
-   * - ``WAYS``
-     - Until way shutdown is built (section 14), the SF applies the way
-       count directly, without sweeping the ways it leaves. ``WAYS`` may then
-       be changed only while no RN-F caches a line, for example before the
-       first request after reset. Once built, the power manager carries out
-       every change as section 9.2 describes.
-   * - ``AUTO``, ``OFF_SELECT``, thresholds
-     - Read by the power manager every cycle. They have no effect until way
-       shutdown is built.
+   * - ``WAYS``, ``AUTO``, ``OFF_SELECT``, thresholds
+     - Read by the power manager every cycle. A way change follows section
+       9.2, and a change of the register during a step takes effect after
+       that step.
    * - Atomic regions
      - Decide near or far for atomics allocated from the next cycle. An
        atomic already allocated keeps its choice.
@@ -1934,8 +1929,7 @@ The effect of a change on requests in flight is given in the table below.
 
 The status fields are given below. Link states use the ``kh_link_state_e``
 codes. Every field is sampled every cycle, and a read returns the state of
-the cycle before its setup phase. Fields whose units are not built yet read
-as section 14 gives.
+the cycle before its setup phase.
 
 .. list-table::
    :header-rows: 1

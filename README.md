@@ -64,11 +64,12 @@ The features below are built and tested at the top level.
   over memory data) and poison per 64 bits.
 - Clock-enable outputs per tracker entry, per line buffer and per pipeline.
 
-The APB register block is built and tested by its own unit testbench
-(`make test-regs`), which has no top-level test yet. It holds the
-configuration fields, live status, a first-error log with a saturating count
-per error kind in which no error is lost, event counters for requests,
-retries, snoops, SF macro enables and clock enables, and the interrupt.
+The APB register block holds the configuration fields, live status, a
+first-error log with a saturating count per error kind in which no error is
+lost, event counters for requests, retries, snoops, SF macro enables and
+clock enables, and the interrupt. It is tested by its own unit testbench
+(`make test-regs`) and by the top-level register, error-log and counter
+tests.
 
 ## Measured results
 
@@ -147,6 +148,11 @@ without failing.
   entry from allocation to its CompAck, across the SN-F latency, so the 64
   entries bound the rate when the random addresses load one port more than
   the other.
+- `CNT_CG_PIPE` differs by a few counts from the testbench's own sum in
+  `test_counters.CountersMatchTraffic` and `RetryCounted`. The testbench
+  samples the pipeline enables, some of which follow the input ports
+  combinationally, at the falling edge, while the counter samples them at
+  the rising edge.
 - No timing figure is claimed. Synthesis and timing are not scripted yet,
   the snoop-filter L2 stage (design-review B5) has no timing run, and an
   unscripted trial synthesis of the reduced tracker suggested that its
