@@ -2082,17 +2082,19 @@ that reaches ``ERR_COUNT`` in the cycle of its clearing write is counted
 after the clear.
 
 Event counters are 32 bits and wrap. They count the events of every cycle
-from the cycle after the write that sets ``ENABLE`` to the cycle of the
-write that clears it. After reset they count from the cycle that ends with
-the first rising edge at which ``i_rst_n`` is sampled high. Writing ``CLEAR`` zeroes every counter and drops the
-events of the cycle of the write and earlier, so counting restarts in the
-next cycle. A read returns the counts of the events up to four cycles before
-its setup phase, and ``CNT_CYCLES`` up to the cycle before it. Each event net
-is taken at the rising edge of ``i_clk`` that ends its cycle, as a register
-samples it. A net that follows an input port combinationally (a link or
-SN-F requester enable of ``cg_en_pipe``, for example) therefore counts with
-the value that input has at that edge. The events are given below, each as the nets of section
-13.1 or the ports.
+from the cycle after the write that sets ``ENABLE`` to the cycle of the write
+that clears it. After reset they count from the cycle that ends with the
+first rising edge at which ``i_rst_n`` is sampled high. Writing ``CLEAR``
+zeroes every counter and drops the events of the cycle of the write and
+earlier, so counting restarts in the next cycle. A read returns the counts of
+the events up to four cycles before its setup phase, and ``CNT_CYCLES`` up to
+the cycle before it.
+
+Each event net is taken at the rising edge of ``i_clk`` that ends its cycle,
+as a register samples it. A net that follows an input port combinationally (a
+link or SN-F requester enable of ``cg_en_pipe``, for example) therefore
+counts with the value that input has at that edge. The events are given
+below, each as the nets of section 13.1 or the ports.
 
 ==================  ==========================================================
 Counter             Adds in each cycle
