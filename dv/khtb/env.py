@@ -248,6 +248,7 @@ class KhBench:
             getattr(dut, name).value = 0
         dut.i_tb_sf_ways.value = getattr(self, "sf_ways_code", 0)
         dut.i_tb_amo_region.value = 0
+        dut.i_tb_amo_force.value = 0
 
     # -------------------------------------------------------------------------
     # Start, reset and the cycle loop
@@ -287,13 +288,17 @@ class KhBench:
         await self.wait_connected()
 
     def set_amo_regions(self, regions):
-        """Atomic regions as (base, mask, far) byte addresses, region 0 first; others disabled."""
+        """Atomic regions as (base, mask, far) byte addresses, region 0 first; others disabled.
+
+        The regions are forced onto cfg.amo_region in place of the AMO
+        registers for the rest of the test."""
         word = 0
         for index, (base, mask, far) in enumerate(regions):
             region = (1 << 65) | (int(far) << 64) | (((base >> 12) & 0xFFFFFFFF) << 32) | \
                 ((mask >> 12) & 0xFFFFFFFF)
             word |= region << (AMO_REGION_W * index)
         self.dut.i_tb_amo_region.value = word
+        self.dut.i_tb_amo_force.value = 1
 
     def _abort_all(self):
         write_lines = set(self.inflight_writes)

@@ -99,6 +99,7 @@ module kh_tb
   // ---------------------------------------------------------------------------
   // Atomic regions, until the register block is built
   // ---------------------------------------------------------------------------
+  input  logic                                  i_tb_amo_force,
   input  kh_amo_region_t [NUM_AMO_REGIONS-1:0]  i_tb_amo_region,
 
   // ---------------------------------------------------------------------------
@@ -276,9 +277,13 @@ module kh_tb
   initial force u_dut.cfg.sf_ways = i_tb_sf_ways;
 `endif
 
-  // Stands in for the AMO_BASE and AMO_MASK registers. Unlike the way count it
-  // may change under traffic, as a register write may.
-  initial force u_dut.cfg.amo_region = i_tb_amo_region;
+  // Stands in for the AMO_BASE and AMO_MASK registers while i_tb_amo_force is
+  // high, and leaves them to the register block otherwise. Unlike the way count
+  // it may change under traffic, as a register write may.
+  always @(i_tb_amo_force) begin
+    if (i_tb_amo_force) force u_dut.cfg.amo_region = i_tb_amo_region;
+    else                release u_dut.cfg.amo_region;
+  end
 
   // ---------------------------------------------------------------------------
   // SF RAM error injection
