@@ -154,6 +154,7 @@ class KhBench:
         self.events = Counter()
         self.count_cg = False
         self.count_cycles = False
+        self.sysco_log = []
         self.cg_counts = [0, 0, 0]
 
         self.oracle = DataOracle(self.errors)
@@ -274,6 +275,8 @@ class KhBench:
             await FallingEdge(self.dut.i_clk)
         self.dut.i_rst_n.value = 1
         self.reset_release_cycle = self.cycle + 1
+        # The edge that samples the release also counts the cycle before it, as the design's counters do
+        self._count_enables()
         if on_release is not None:
             on_release()
         await FallingEdge(self.dut.i_clk)
@@ -345,6 +348,8 @@ class KhBench:
             self._error_events(ctrl["o_tb_err_valid"], cycle)
 
         if self.in_reset:
+            if read_int(self.dut.i_rst_n)[0]:
+                self._count_enables()
             err_lsb = CTRL_LAYOUT["o_tb_err_valid"][0]
             if (raw & ((1 << err_lsb) - 1) or has_x) and self.reset_cycles_seen > 0:
                 self.errors.error(f"outputs not at their reset values in reset (tb_ctrl={raw:#x})")
@@ -367,14 +372,7 @@ class KhBench:
         self.enables_any = enables or enables_x
         if self.enables_any:
             self.enable_high_cycles += 1
-        if self.count_sf:
-            macro, _ = read_int(self.sf_macro_en)
-            self.sf_macro_count += bin(macro).count("1")
-        if self.count_cg:
-            for index, handle in enumerate(self.cg_count_nets):
-                self.cg_counts[index] += read_int(handle)[0]
-        if self.count_cycles:
-            self.events["cycles"] += 1
+        self._count_enables()
 
         # Home node to partners: flits
         for n in range(NUM_RN):
@@ -509,6 +507,16 @@ class KhBench:
                               f"({self.describe_busy()})")
             self.last_progress = cycle
 
+    def _count_enables(self):
+        if self.count_sf:
+            macro, _ = read_int(self.sf_macro_en)
+            self.sf_macro_count += bin(macro).count("1")
+        if self.count_cg:
+            for index, handle in enumerate(self.cg_count_nets):
+                self.cg_counts[index] += read_int(handle)[0]
+        if self.count_cycles:
+            self.events["cycles"] += 1
+
     def _error_events(self, valid, cycle):
         # Payloads of units without a valid event may hold X, so each is read on its own
         text = str(self.err_bus.value).lower()
@@ -570,9 +578,43 @@ class KhBench:
         pass
 
     def snoop_seen(self, rnf, flit, outcome, cycle):
-        if not rnf.connected and flit.txn_id < self.num_trk:
-            self.errors.error(f"RN-F {rnf.port} snooped while not connected")
+        if not rnf.connected:
+            if rnf.syscoack and not rnf.syscoreq:
+                pass  # draining: snoops sent or queued before SYSCOREQ fell
+            elif flit.txn_id < self.num_trk or rnf.left_cycle is not None:
+                self.errors.error(f"RN-F {rnf.port} snooped while not connected ({flit})")
         self.model.snoop_seen(rnf.port, flit, outcome, cycle)
+
+    # -------------------------------------------------------------------------
+    # Coherency disconnect
+    # -------------------------------------------------------------------------
+
+    def disconnect_node(self, port):
+        self.disconnect.add(port)
+        self.rnf[port].leave()
+
+    def reconnect_node(self, port):
+        self.disconnect.discard(port)
+        self.rnf[port].rejoin()
+
+    def node_leaving(self, rnf, cycle):
+        """SYSCOREQ falls: the node's presence bits no longer count."""
+        self.log.info(f"[{cycle}] RN-F {rnf.port} lowers SYSCOREQ")
+        self.sysco_log.append((cycle, rnf.port, "req_low"))
+        self.model.leave(rnf.port)
+
+    def node_left(self, rnf, cycle):
+        """SYSCOACK falls after SYSCOREQ: every snoop sent to the node must have been answered."""
+        self.sysco_log.append((cycle, rnf.port, "ack_low"))
+        link = self.rn_links[rnf.port]
+        waiting = [flit for _, flit in link.tx["rsp"].queue if flit.opcode in (Rsp.SNP_RESP, Rsp.SNP_RESP_FWDED)]
+        waiting += [flit for _, flit in link.tx["dat"].queue if flit.opcode == Dat.SNP_RESP_DATA]
+        if waiting:
+            self.errors.error(f"SYSCOACK of RN-F {rnf.port} fell with {len(waiting)} snoop answer(s) not yet sent")
+
+    def node_joined(self, rnf, cycle):
+        self.sysco_log.append((cycle, rnf.port, "ack_high"))
+        self.model.join(rnf.port)
 
     def mem_read_seen(self, sn, line, cycle):
         pass
