@@ -247,7 +247,11 @@ class AtomicStoreComp(AtomicTest):
             base = (FAR_LINE if far else NEAR_LINE) + 0x700
             for holder, state in ((None, None), (2, CState.SC), (3, CState.UC), (4, CState.UD)):
                 line = base + (0 if holder is None else holder)
-                if holder is not None:
+                if state == CState.SC:
+                    # A second reader leaves both copies shared
+                    await bench.make_state(5, line, CState.UC)
+                    await bench.make_state(holder, line, CState.SC)
+                elif holder is not None:
                     await bench.make_state(holder, line, state)
                 initial = bench.oracle.latest(line)
                 txn = random_atomic(rng, line, op=Req.ATOMIC_STORE, size=3)
