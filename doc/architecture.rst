@@ -135,30 +135,32 @@ The read bandwidth target (interface specification, section 12.2) depends on
 how long each read holds its tracker entry, because 64 entries must cover
 every read in flight. The table below gives the mean time of each stage of a
 ReadShared in the measured window of ``make test TESTS=test_bandwidth``,
-which reached 0.641 of the SN-F read data bandwidth against a target of
+which reached 0.837 of the SN-F read data bandwidth against a target of
 0.85. Allocation and release are taken from ``trk_valid`` (section 13.1 of
-the interface specification), the entry from the ``dbid`` of CompData, and
-the other stages from flits at the ports.
+the interface specification), which rises in the cycle after allocation.
+The entry is taken from the ``dbid`` of CompData and the other stages from
+flits at the ports.
 
 ==============================================================  ==========
 Stage                                                           Cycles
 ==============================================================  ==========
-Allocation to ReadNoSnp at the SN-F port                        5.4
-ReadNoSnp to the first SN-F data beat                           41.1
-First SN-F beat to the last CompData beat at the requester      26.7
+``trk_valid`` rising to ReadNoSnp at the SN-F port              1.1
+ReadNoSnp to the first SN-F data beat                           42.5
+First SN-F beat to the last CompData beat at the requester      5.2
 Last CompData beat to CompAck at the home node                  1.0
 CompAck to the entry's release                                  3.0
-Release to the entry's next allocation                          7.8
-RetryAck to PCrdGrant                                           49.1
-PCrdGrant to the re-sent request                                1.0
+Release to the entry's next allocation                          7.5
+RetryAck to PCrdGrant                                           43.4
+PCrdGrant to the re-sent request                                1.1
 ==============================================================  ==========
 
-Most of the shortfall is in the data stage, which took 4.8 cycles in an
-earlier build of the design that reached 0.833. The SN-F stage exceeds the model's 40 cycles because the SN-F model
-starts one read per cycle, so reads that reach a port together queue there.
-A freed entry is idle for about 8 cycles before its next allocation, most of
-it the PCrdGrant and re-sent request of a retried port. The test prints these
-figures on ``read_breakdown_`` lines.
+A read holds its entry for about 53 cycles, 42.5 of them waiting for the
+SN-F, which exceeds the model's 40 cycles because the SN-F model starts one
+read per cycle, so reads that reach a port together queue there. A freed
+entry is then idle for 7.5 cycles before its next allocation, most of it the
+PCrdGrant and re-sent request of a retried port, so about an eighth of the
+tracker's time is lost between reads. The test prints these figures on
+``read_breakdown_`` lines.
 
 5 Tracker
 =========
