@@ -50,7 +50,8 @@ class BadRequests(KhTest):
         await expect_bad(bench, 10, Req.READ_NO_SNP, NS_LINE, size=3, offset=4)
         await expect_bad(bench, 11, Req.WRITE_NO_SNP_FULL, NS_LINE, size=5)
         await expect_bad(bench, 11, Req.WRITE_UNIQUE_PTL, LINE + 3, size=2, offset=2)
-        # Atomics with an illegal size or alignment
+        # Atomics with an illegal size, alignment or snoopable value
+        await expect_bad(bench, 9, Req.ATOMIC_SWAP, LINE + 4, size=3, snoopable=False)
         await expect_bad(bench, 8, Req.ATOMIC_LOAD, LINE + 4, size=4)
         await expect_bad(bench, 9, Req.ATOMIC_STORE, LINE + 4, size=3, offset=4)
         await expect_bad(bench, 10, Req.ATOMIC_COMPARE, LINE + 4, size=0)
