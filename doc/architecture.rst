@@ -151,6 +151,19 @@ missing required CompAck is logged and not awaited. The line stays locked
 until CompAck, so no snoop reaches a requester before its data or Comp. An
 entry's clock enable is high only in cycles in which its state can change.
 
+A CompAck releases its entry in the cycle it arrives. An Evict sends its
+Comp as soon as it is the active transaction on its line, beside its lookup,
+because nothing in the lookup result changes the Comp, and it releases when
+the lookup result returns. Its line stays locked until then, so a later
+request to the line still looks up after the snoop filter was updated.
+
+An entry is closing when all that remains before its release is the
+requester's CompAck, which the home node always accepts. The tracker counts
+the closing entries beside the free count, from the same registered state
+and leaving out entries that release in the cycle, so no entry is counted
+both free and closing. A closing entry stays closing until it releases, and
+an assertion in each entry checks this, because admission relies on it.
+
 Each SF bank has its own round-robin arbiter over the entries. Its pointer
 moves past a grant in the cycle the grant is first presented, and a grant
 that the bank does not accept is held until it is, so a waiting lookup sees
@@ -177,7 +190,31 @@ port's owed count for that class is incremented. RetryAck has its own picker
 and never takes an allocation slot, so a saturated tracker does not halve
 admission. A freed entry that a class is owed is reserved and a PCrdGrant is
 sent to the next owed port of that class. The credited resend takes the
-reserved entry and is never retried. Bad requests, and a request with
+reserved entry and is never retried.
+
+Credits are granted against free and closing entries together, less the
+credits already granted, so a PCrdGrant can leave up to a CompAck delay
+before its entry frees and the resend meets the entry about when it frees.
+A credited resend is allocated only onto an entry that is free in that
+cycle, and otherwise it waits unaccepted in its ingress queue. Fresh
+requests take only free entries beyond every granted credit, and are retried
+otherwise. The low-class token counts entries when they free, not when a
+credit is granted against them, so a grant made against a closing entry
+counts toward the low-grant period in the cycle its entry frees. The
+invariant that every granted credit is backed by a free or closing entry is
+asserted in kh_admit.
+
+A PCrdGrant for a port whose response FIFO is empty is presented to the
+egress in the cycle it is granted, and is queued only when the egress does
+not take it. RetryAck and error completions always pass through the FIFO.
+
+Owed ports of both classes are granted before fresh requests take the
+entries that are left, so the grant decision reads registers only and the
+request flits do not reach the credit counters. For the same reason a
+RetryAck is added to the owed count one cycle after it is sent, and a spent
+credit leaves the granted and reserved counts one cycle after its resend is
+accepted. The credit check and the entry budget subtract that pending credit
+themselves, so no credit is spent twice and no entry is counted twice. Bad requests, and a request with
 AllowRetry clear and no credit, are completed by kh_admit with NDERR and take
 no entry. Requests are held while the SF initialization sweep runs.
 

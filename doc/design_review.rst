@@ -237,3 +237,65 @@ and the rule that settles it is part of the specification.
        flow issues a fresh, decided read.
      - ``test_review_cases.ReadConfirmedBetweenBeats``,
        ``test_crossings.SpeculativeReadRace``
+
+3 Findings on early credit grants
+=================================
+
+The change that grants protocol credits against closing tracker entries was
+reviewed before its RTL was written. The findings below were taken into the
+design as shown. IDs begin with R.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 30 7 28 28
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix or reason
+     - Test or run
+   * - R1
+     - An entry counted as closing while its Comp is still to be sent waits
+       for the requester's RSP link credits. RN-I 8 withholds them with a
+       completion pending while RN-F 0 to 7 fill the tracker. A PCrdGrant
+       is given against RN-I 8's entry, and the credited resend of RN-F 1
+       then blocks RN-F 1's REQ queue until RN-I 8 returns a credit.
+     - major
+     - An entry is closing only once every flit to its requester has left
+       (Comp sent, last CompData beat taken by the egress, buffer send
+       done), so only the CompAck remains, which the home node always
+       accepts.
+     - Tracker unit testbench (``comp_ack_wait``, closing count),
+       ``test_slow_consumer``
+   * - R2
+     - A credited resend now waits for some requester's CompAck. An RN that
+       never sends a required CompAck stalls the credited resends of other
+       ports, where before the stall stayed with its own entries.
+     - minor
+     - Stated in interface section 5.4. No bound is asserted in the RTL,
+       because the wait is the CompAck delay of the requesters and the
+       home node does not bound it.
+     - ``test_retry``
+   * - R3
+     - Free entries less granted credits can now be negative. Wrapped
+       unsigned, it would admit fresh requests into reserved entries.
+     - minor
+     - The budgets are signed and clamped at zero. ``a_fresh_beyond_credits``
+       in kh_admit checks that a fresh allocation is made only while free
+       entries exceed the granted credits, and ``a_reserved_backed`` that
+       every credit is backed by a free or closing entry.
+     - ``test_retry``, ``test_random``, ``test_bandwidth``
+   * - R4
+     - The low-grant period counts freed entries. A grant made against a
+       closing entry could be counted at the grant or at the free.
+     - minor
+     - It is counted when the entry frees, as before, so the low class keeps
+       its share of freed entries (architecture section 6).
+     - ``test_retry.LowClassNotStarved``
+   * - R5
+     - An Evict has no CompAck, so it would become closing only in the
+       cycle it frees.
+     - check
+     - Evicts are not counted as closing. Their Comp is instead sent beside
+       the lookup, which shortens the time they hold an entry.
+     - ``test_bandwidth.ReadBandwidth``, tracker unit testbench (``evict``)

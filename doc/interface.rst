@@ -842,16 +842,23 @@ outcome for any request that arrives while the tracker is busy. A request
 that arrives while the tracker is empty and no credit is owed is never
 retried.
 
-When an entry becomes free and a class is owed credits, the entry is reserved
-for that class and ``RSP_PCRD_GRANT`` (``txn_id`` 0, ``pcrd_type`` the class)
-is sent to the next owed port of that class, round-robin over ports. A port
+When a class is owed credits and an entry is free or closing, the entry is
+reserved for that class and ``RSP_PCRD_GRANT`` (``txn_id`` 0, ``pcrd_type``
+the class) is sent to the next owed port of that class, round-robin over
+ports. An entry is closing when every flit to its requester has left the
+home node and only the requester's CompAck is awaited. A port
 receives at most as many grants of a class as it received RetryAcks of that
 class. The RN resends a request of that class with ``allow_retry`` clear and
 ``pcrd_type`` equal to the class. The credit belongs to the port and class,
 not to the retried transaction, so the RN may spend it on any request of
 that class. A credited resend takes the reserved entry and is never retried.
-An RN must eventually spend every credit it is granted, because the entry
-stays reserved until it does.
+When the reserved entry has not yet freed, the resend waits at the head of
+its REQ ingress queue, and the port's later requests wait behind it, until
+an entry frees. The wait is bounded by the longest CompAck delay among the
+requesters holding closing entries, and no bound is checked by the home node
+because that delay belongs to the requesters. Fresh requests take only free
+entries that no credit claims. An RN must eventually spend every credit it
+is granted, because the entry stays reserved until it does.
 
 A retried request has no effect. Its place in the order of its line is taken
 when it is resent and allocated.

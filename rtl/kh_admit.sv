@@ -20,6 +20,7 @@ module kh_admit
     output kh_alloc_t [    1:0] o_alloc,
     input  logic      [TRK_W:0] i_free_cnt,
     input  logic      [TRK_W:0] i_low_cnt,
+    input  logic      [TRK_W:0] i_closing_cnt,
 
     output logic         [NUM_RN-1:0] o_rsp_valid,
     output kh_rsp_flit_t [NUM_RN-1:0] o_rsp_flit,
@@ -92,6 +93,9 @@ module kh_admit
   logic  [  CNT_W-1:0]              free_prev_r;
   logic  [        1:0]              alloc_prev_r;
   logic  [  SUM_W-1:0]              freed_r;
+  logic  [ NUM_RN-1:0][CLASSES-1:0] consume_r;
+  logic  [ NUM_RN-1:0][CLASSES-1:0] retry_r;
+  logic  [CLASSES-1:0][        1:0] consumed_r;
 
   // ---------------------------------------------------------------------------
   // Head decode
@@ -108,6 +112,17 @@ module kh_admit
   logic  [ NUM_RN-1:0]              fresh;
   logic  [  LANES-1:0][ NUM_RN-1:0] in_lane;
   logic  [CLASSES-1:0][ NUM_RN-1:0] in_class;
+  logic  [ NUM_RN-1:0][CLASSES-1:0] credit_left;
+
+  // Credits spent last cycle leave the counters one cycle late, so the
+  // credit check takes them off here from registers alone
+  always_comb begin
+    for (int n = 0; n < NUM_RN; n++) begin
+      for (int c = 0; c < CLASSES; c++) begin
+        credit_left[n][c] = granted_r[n][c] > OWED_W'(consume_r[n][c]);
+      end
+    end
+  end
 
   always_comb begin
     for (int n = 0; n < NUM_RN; n++) begin
@@ -123,7 +138,7 @@ module kh_admit
       high[n] = resend[n] ? i_req_flit[n].pcrd_type[0] : (i_req_flit[n].qos >= i_cfg.qos_high_min);
       lane1[n] = kh_is_lane1(i_req_flit[n].opcode);
       has_credit[n] = resend[n] && (i_req_flit[n].pcrd_type[PCRD_W-1:1] == '0) &&
-                      (granted_r[n][high[n]] != '0);
+                      credit_left[n][high[n]];
       reject[n] = head[n] && (!legal[n] || (resend[n] && !has_credit[n]));
       usable[n] = head[n] && !reject[n];
       fresh[n] = usable[n] && !resend[n];
@@ -139,11 +154,16 @@ module kh_admit
   // ---------------------------------------------------------------------------
 
   logic signed [SUM_W-1:0] unreserved;
+  logic signed [SUM_W-1:0] claimable;
+  logic signed [SUM_W-1:0] avail;
   logic signed [SUM_W-1:0] low_room;
   logic        [BUD_W-1:0] budget_init;
+  logic        [BUD_W-1:0] grant_init;
+  logic        [BUD_W-1:0] avail_init;
   logic        [BUD_W-1:0] cap_init;
   logic        [      1:0] inflight;
   logic        [      1:0] inflight_low;
+  logic        [CLASSES-1:0][CNT_W-1:0] reserved;
 
   function automatic logic [BUD_W-1:0] saturate(input logic signed [SUM_W-1:0] value);
     if (value <= 0) return '0;
@@ -155,14 +175,27 @@ module kh_admit
   assign inflight_low = 2'(o_alloc_valid[0] && !o_alloc[0].high) +
                         2'(o_alloc_valid[1] && !o_alloc[1].high);
 
-  // Free and low counts lag the allocations presented this cycle by one
-  assign unreserved = SUM_W'(i_free_cnt) - SUM_W'(inflight) - SUM_W'(reserved_r[HIGH]) -
-                      SUM_W'(reserved_r[LOW]);
+  // Free and low counts lag the allocations presented this cycle by one, and
+  // the reserved counts lag the credits spent last cycle by one
+  always_comb begin
+    for (int c = 0; c < CLASSES; c++) reserved[c] = reserved_r[c] - CNT_W'(consumed_r[c]);
+  end
+
+  assign unreserved = SUM_W'(i_free_cnt) - SUM_W'(inflight) - SUM_W'(reserved[HIGH]) -
+                      SUM_W'(reserved[LOW]);
   assign low_room   = SUM_W'(NUM_TRK) - SUM_W'(i_cfg.high_reserve) - SUM_W'(i_low_cnt) -
-                      SUM_W'(inflight_low) - SUM_W'(reserved_r[LOW]);
+                      SUM_W'(inflight_low) - SUM_W'(reserved[LOW]);
+
+  // Fresh requests take only free entries that no credit claims. Credits may
+  // also be granted against closing entries, which free once their CompAck
+  // arrives, and a credited resend then waits for a free entry.
+  assign avail     = SUM_W'(i_free_cnt) - SUM_W'(inflight);
+  assign claimable = unreserved + SUM_W'(i_closing_cnt);
 
   assign budget_init = saturate(unreserved);
-  assign cap_init = saturate(low_room);
+  assign grant_init  = saturate(claimable);
+  assign avail_init  = saturate(avail);
+  assign cap_init    = saturate(low_room);
 
   // ---------------------------------------------------------------------------
   // Claims on free entries
@@ -189,25 +222,31 @@ module kh_admit
 
   // Entries go to high first. With the low token set the order flips, so the
   // next free entry reaches a low request even under sustained high load.
-  // Within a class an owed port is granted before fresh requests take what
-  // is left, which keeps the owed ports moving without throttling admission
-  // to one grant a cycle.
+  // Owed ports of both classes are granted before fresh requests take what is
+  // left. The grants then depend on registers only, which keeps the request
+  // flits off the credit counters.
   always_comb begin
     logic [BUD_W-1:0] budget;
+    logic [BUD_W-1:0] grant_budget;
     logic [BUD_W-1:0] cap;
     int               c;
 
-    budget   = budget_init;
-    cap      = cap_init;
-    fresh_ok = '0;
-    grant_ok = '0;
+    budget       = budget_init;
+    grant_budget = grant_init;
+    cap          = cap_init;
+    fresh_ok     = '0;
+    grant_ok     = '0;
     for (int pass = 0; pass < CLASSES; pass++) begin
       c = token_r ? pass : (CLASSES - 1 - pass);
-      if ((grant_cand[c] != '0) && (budget != '0) && ((c == HIGH) || (cap != '0))) begin
-        grant_ok[c] = 1'b1;
-        budget      = budget - 1'b1;
+      if ((grant_cand[c] != '0) && (grant_budget != '0) && ((c == HIGH) || (cap != '0))) begin
+        grant_ok[c]  = 1'b1;
+        grant_budget = grant_budget - 1'b1;
+        if (budget != '0) budget = budget - 1'b1;
         if (c == LOW) cap = cap - 1'b1;
       end
+    end
+    for (int pass = 0; pass < CLASSES; pass++) begin
+      c = token_r ? pass : (CLASSES - 1 - pass);
       for (int l = 0; l < LANES; l++) begin
         if (fresh_want[l][c] && (budget != '0) && ((c == HIGH) || (cap != '0))) begin
           fresh_ok[l][c] = 1'b1;
@@ -234,10 +273,21 @@ module kh_admit
 
   assign first_class = !token_r;
 
+  // A credited resend is taken only onto a free entry. Lane 1 needs a second
+  // one when lane 0 may take a resend too. A fresh request on either lane
+  // implies a free entry beyond every credit, so it never competes here.
+  logic [LANES-1:0] resend_room;
+
+  assign resend_room[0] = avail_init != '0;
+  assign resend_room[1] = (avail_init > BUD_W'(1)) ||
+                          ((avail_init != '0) && ((usable & in_lane[0] & resend) == '0));
+
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
       for (int c = 0; c < CLASSES; c++) begin
-        lane_cand[l][c] = usable & in_lane[l] & in_class[c] & (resend | {NUM_RN{fresh_ok[l][c]}});
+        lane_cand[l][c] = usable & in_lane[l] & in_class[c] &
+                          ((resend & {NUM_RN{resend_room[l]}}) |
+                           (~resend & {NUM_RN{fresh_ok[l][c]}}));
       end
     end
   end
@@ -349,13 +399,28 @@ module kh_admit
   // Response FIFOs
   // ---------------------------------------------------------------------------
 
+  // A PCrdGrant to an empty FIFO goes straight to the egress and is queued
+  // only if the egress does not take it. Grants depend on registers alone, so
+  // the bypass keeps the request flits off the egress.
   for (genvar n = 0; n < NUM_RN; n++) begin : g_rsp
     kh_rsp_flit_t                             rsp;
+    kh_rsp_flit_t                             grant_flit;
+    kh_rsp_flit_t                             queued_flit;
     logic                                     push;
     logic                                     empty;
+    logic                                     bypass;
     logic         [$clog2(RSP_DEPTH + 1)-1:0] count;
 
-    assign push = grant_here[n] || retry[n] || reject_gnt[n];
+    assign bypass = empty && grant_here[n];
+    assign push   = (grant_here[n] && !(bypass && i_rsp_ready[n])) || retry[n] || reject_gnt[n];
+
+    always_comb begin
+      grant_flit           = '0;
+      grant_flit.src_id    = NODE_HN;
+      grant_flit.tgt_id    = kh_node_id_t'(n);
+      grant_flit.opcode    = RSP_PCRD_GRANT;
+      grant_flit.pcrd_type = PCRD_W'(grant_high[n]);
+    end
 
     always_comb begin
       rsp        = '0;
@@ -383,14 +448,15 @@ module kh_admit
         .i_rst_n(i_rst_n),
         .i_push (push),
         .i_data (rsp),
-        .i_pop  (o_rsp_valid[n] && i_rsp_ready[n]),
-        .o_data (o_rsp_flit[n]),
+        .i_pop  (!empty && i_rsp_ready[n]),
+        .o_data (queued_flit),
         .o_empty(empty),
         .o_full (rsp_full[n]),
         .o_count(count)
     );
 
-    assign o_rsp_valid[n] = !empty;
+    assign o_rsp_valid[n] = !empty || grant_here[n];
+    assign o_rsp_flit[n]  = empty ? grant_flit : queued_flit;
 
     logic unused_count;
     assign unused_count = ^count;
@@ -413,24 +479,31 @@ module kh_admit
     end
   end
 
+  // A RetryAck owes its credit from the next cycle and a spent credit leaves
+  // the counters in the next cycle. Both are registered first to keep the
+  // request flits off the counter adders.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       owed_r     <= '0;
       granted_r  <= '0;
       reserved_r <= '0;
+      consume_r  <= '0;
+      retry_r    <= '0;
+      consumed_r <= '0;
     end else begin
       for (int n = 0; n < NUM_RN; n++) begin
         for (int c = 0; c < CLASSES; c++) begin
-          owed_r[n][c] <= owed_r[n][c] +
-                          OWED_W'(retry[n] && (high[n] == 1'(c))) -
+          consume_r[n][c] <= consume[n] && (high[n] == 1'(c));
+          retry_r[n][c]   <= retry[n] && (high[n] == 1'(c));
+          owed_r[n][c] <= owed_r[n][c] + OWED_W'(retry_r[n][c]) -
                           OWED_W'(grant_fire[c] && grant_gnt[c][n]);
-          granted_r[n][c] <= granted_r[n][c] +
-                             OWED_W'(grant_fire[c] && grant_gnt[c][n]) -
-                             OWED_W'(consume[n] && (high[n] == 1'(c)));
+          granted_r[n][c] <= granted_r[n][c] + OWED_W'(grant_fire[c] && grant_gnt[c][n]) -
+                             OWED_W'(consume_r[n][c]);
         end
       end
+      consumed_r <= consumed;
       for (int c = 0; c < CLASSES; c++) begin
-        reserved_r[c] <= reserved_r[c] + CNT_W'(grant_fire[c]) - CNT_W'(consumed[c]);
+        reserved_r[c] <= reserved_r[c] + CNT_W'(grant_fire[c]) - CNT_W'(consumed_r[c]);
       end
     end
   end
@@ -453,7 +526,14 @@ module kh_admit
   assign period_sum = period_cnt_r + freed_r;
   assign period_wrap = (i_cfg.low_grant_period != '0) &&
                        (period_sum >= SUM_W'(i_cfg.low_grant_period));
-  assign low_demand = owed_any[LOW] || (reserved_r[LOW] != '0) || ((usable & in_class[LOW]) != '0);
+  logic [NUM_RN-1:0] retry_low_r;
+
+  always_comb begin
+    for (int n = 0; n < NUM_RN; n++) retry_low_r[n] = retry_r[n][LOW];
+  end
+
+  assign low_demand = owed_any[LOW] || (retry_low_r != '0) || (reserved_r[LOW] != '0) ||
+                      ((usable & in_class[LOW]) != '0);
   assign low_alloc = (lane_pick[0] && !lane_high[0]) || (lane_pick[1] && !lane_high[1]);
   assign token_nxt = low_demand && ((token_r && !low_alloc) || period_wrap);
 
@@ -509,10 +589,12 @@ module kh_admit
   // ---------------------------------------------------------------------------
 
   assign o_busy  = (i_req_valid != '0) || (o_rsp_valid != '0) || (o_alloc_valid != '0) ||
-                   owed_any[HIGH] || owed_any[LOW] || (reserved_r != '0) || token_r;
+                   owed_any[HIGH] || owed_any[LOW] || (reserved_r != '0) || token_r ||
+                   (retry_r != '0) || (consume_r != '0);
   assign o_cg_en = (head != '0) || (o_rsp_valid != '0) || (o_alloc_valid != '0) ||
                    (alloc_prev_r != '0) || (freed_r != '0) || (i_free_cnt != free_prev_r) ||
-                   (grant_fire != '0) || (token_nxt != token_r);
+                   (grant_fire != '0) || (token_nxt != token_r) || (retry_r != '0) ||
+                   (consume_r != '0);
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -534,8 +616,11 @@ module kh_admit
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (granted_sum[LOW] == (CNT_W + RN_W)'(reserved_r[LOW])) &&
     (granted_sum[HIGH] == (CNT_W + RN_W)'(reserved_r[HIGH])));
-  a_reserved_within_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) unreserved >= 0);
+  a_reserved_backed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) claimable >= 0);
+  a_fresh_beyond_credits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (alloc_take & ~resend) != '0 |-> unreserved > 0);
   a_ready_needs_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_req_ready & ~head) == '0);
   a_one_rsp_per_port :

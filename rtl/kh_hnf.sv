@@ -140,6 +140,7 @@ module kh_hnf
   kh_alloc_t [1:0]     alloc;
   logic      [TRK_W:0] free_cnt;
   logic      [TRK_W:0] low_cnt;
+  logic      [TRK_W:0] closing_cnt;
 
   // Snoop filter
   logic          [SF_BANKS-1:0] sf_lkup_valid;
@@ -339,6 +340,7 @@ module kh_hnf
     .o_alloc       (alloc),
     .i_free_cnt    (free_cnt),
     .i_low_cnt     (low_cnt),
+    .i_closing_cnt (closing_cnt),
     .o_rsp_valid   (admit_rsp_valid),
     .o_rsp_flit    (admit_rsp_flit),
     .i_rsp_ready   (admit_rsp_ready),
@@ -359,6 +361,7 @@ module kh_hnf
     .i_alloc            (alloc),
     .o_free_cnt         (free_cnt),
     .o_low_cnt          (low_cnt),
+    .o_closing_cnt      (closing_cnt),
     .o_sf_lkup_valid    (sf_lkup_valid),
     .o_sf_lkup          (sf_lkup),
     .i_sf_lkup_ready    (sf_lkup_ready),

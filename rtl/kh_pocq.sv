@@ -13,6 +13,7 @@ module kh_pocq
     input  kh_alloc_t [    1:0] i_alloc,
     output logic      [TRK_W:0] o_free_cnt,
     output logic      [TRK_W:0] o_low_cnt,
+    output logic      [TRK_W:0] o_closing_cnt,
 
     output logic          [SF_BANKS-1:0] o_sf_lkup_valid,
     output kh_sf_lkup_t   [SF_BANKS-1:0] o_sf_lkup,
@@ -154,6 +155,26 @@ module kh_pocq
 
   assign o_free_cnt = free_cnt_r;
   assign o_low_cnt  = low_cnt_r;
+
+  // Closing entries, counted from the same state as the free count so that an
+  // entry released this cycle is counted once, as free
+  logic [NUM_TRK-1:0] entry_closing;
+  logic [  TRK_W:0]   closing_cnt_r;
+  logic [  TRK_W:0]   closing_cnt_nxt;
+
+  always_comb begin
+    closing_cnt_nxt = '0;
+    for (int i = 0; i < NUM_TRK; i++) begin
+      closing_cnt_nxt = closing_cnt_nxt + (TRK_W + 1)'(entry_closing[i] && !entry_release[i]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) closing_cnt_r <= '0;
+    else closing_cnt_r <= closing_cnt_nxt;
+  end
+
+  assign o_closing_cnt = closing_cnt_r;
 
   // ---------------------------------------------------------------------------
   // Hazard CAM
@@ -343,6 +364,7 @@ module kh_pocq
         .o_ack_wait      (entry_ack_wait[i]),
         .o_replay_wait   (entry_replay_wait[i]),
         .o_release       (entry_release[i]),
+        .o_closing       (entry_closing[i]),
         .o_lkup_req      (lkup_req[i]),
         .o_lkup          (lkup_pay[i]),
         .i_lkup_gnt      (lkup_gnt[i]),
@@ -924,6 +946,9 @@ module kh_pocq
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (entry_alloc & ~free_r) == '0);
   a_no_double_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (entry_release & free_r) == '0);
+  a_closing_not_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    int'(closing_cnt_r) + int'(free_cnt_r) <= NUM_TRK);
   a_free_list_matches :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) free_r == ~entry_valid);
   for (genvar b = 0; b < SF_BANKS; b++) begin : g_res_assert

@@ -22,6 +22,7 @@ module kh_pocq_entry
     output logic      o_ack_wait,
     output logic      o_replay_wait,
     output logic      o_release,
+    output logic      o_closing,
 
     output logic        o_lkup_req,
     output kh_sf_lkup_t o_lkup,
@@ -114,7 +115,9 @@ module kh_pocq_entry
   logic comp_ready;
 
   assign dbid_ready = st_r.dbid_todo && st_r.buf_held;
-  assign comp_ready = st_r.comp_todo && work_done;
+  // An Evict needs nothing from its lookup to complete, so its Comp goes out
+  // beside the lookup. The entry still holds the line until the SF is updated.
+  assign comp_ready = st_r.comp_todo && (work_done || st_r.flow == FLOW_EVICT);
 
   assign o_lkup_req = st_r.valid && i_active && st_r.lkup_todo;
   assign o_rd_req = st_r.valid && i_active && st_r.rd_todo;
@@ -127,11 +130,15 @@ module kh_pocq_entry
   assign o_rsp_req = st_r.valid && i_active && (dbid_ready || comp_ready);
   assign o_err_req = st_r.valid && st_r.err_todo;
 
-  assign o_release = st_r.valid && i_active && lkup_done && !st_r.rd_todo && !st_r.rd_spec_out &&
+  // Closing: every message to the requester has left and only its CompAck is
+  // awaited, which the home node always accepts
+  assign o_closing = st_r.valid && i_active && lkup_done && !st_r.rd_todo && !st_r.rd_spec_out &&
                      !st_r.dec_todo && !st_r.rd_done_wait && !st_r.snp_todo && !st_r.snp_wait &&
                      !st_r.buf_todo && !st_r.buf_held && !st_r.send_todo && !st_r.send_wait &&
                      !st_r.wr_todo && !st_r.wr_sent_wait && !st_r.wr_comp_wait && data_in &&
-                     !st_r.dbid_todo && !st_r.comp_todo && !st_r.ack_wait && !st_r.err_todo;
+                     !st_r.dbid_todo && !st_r.comp_todo && !st_r.err_todo;
+  // The CompAck frees the entry in the cycle it arrives
+  assign o_release = o_closing && (!st_r.ack_wait || i_comp_ack);
 
   assign o_valid = st_r.valid;
   assign o_high = st_r.high;
@@ -476,6 +483,8 @@ module kh_pocq_entry
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_res_valid |-> st_r.lkup_wait);
   a_snoop_done_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_snp_done_valid |-> st_r.snp_wait);
+  a_closing_until_release :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_closing && !o_release) |=> o_closing);
   a_release_when_active :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_release |-> !i_alloc);
   a_sent_expected :

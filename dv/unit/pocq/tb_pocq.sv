@@ -28,6 +28,7 @@ module tb_pocq;
   kh_alloc_t [1:0]             alloc;
   logic [TRK_W:0]              free_cnt;
   logic [TRK_W:0]              low_cnt;
+  logic [TRK_W:0]              closing_cnt;
   logic [SF_BANKS-1:0]         sf_lkup_valid;
   kh_sf_lkup_t [SF_BANKS-1:0]  sf_lkup;
   logic [SF_BANKS-1:0]         sf_lkup_ready;
@@ -86,6 +87,7 @@ module tb_pocq;
     .i_alloc            (alloc),
     .o_free_cnt         (free_cnt),
     .o_low_cnt          (low_cnt),
+    .o_closing_cnt      (closing_cnt),
     .o_sf_lkup_valid    (sf_lkup_valid),
     .o_sf_lkup          (sf_lkup),
     .i_sf_lkup_ready    (sf_lkup_ready),

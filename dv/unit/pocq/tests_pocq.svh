@@ -672,7 +672,10 @@ task automatic t_comp_ack_wait();
   repeat (40) @(posedge i_clk);
   check(txns[19].completions == 1, "read not completed");
   check(free_cnt == (TRK_W + 1)'(NUM_TRK - 1), "entry released before CompAck");
+  check(closing_cnt == 1, "entry waiting only for CompAck not counted as closing");
   send_ack(19);
+  repeat (2) @(posedge i_clk);
+  check(closing_cnt == 0, "released entry still counted as closing");
   end_test("comp_ack_wait");
 endtask
 
@@ -883,6 +886,7 @@ task automatic t_lookup_fairness();
   end
   repeat (2) @(posedge i_clk);
   check(lkup_req == '1, {name, ": not every entry waits for a lookup"});
+  check(closing_cnt == 0, {name, ": entries with a lookup to do counted as closing"});
   ready_pct = 30;
   sf_hold   = 1'b0;
   end_test(name);
