@@ -102,8 +102,10 @@ module kh_sf_bank
   logic         [SF_MACROS-1:0] s3_mask_r;
   logic         [SF_MACROS-1:0] s3_we_r;
   kh_sf_row_t                   s3_rows_r      [SF_MACROS];
+  logic         [SF_MACROS-1:0] bypass_r;
   logic                         s3_chg_r;
-  way_t                         s3_chg_idx_r;
+  logic         [SF_INROW_W-1:0] s3_chg_inrow_r;
+  logic         [  SF_WAYS-1:0] s3_chg_way_r;
   kh_sf_entry_t                 s3_chg_entry_r;
   logic                         s3_touch_r;
 
@@ -162,22 +164,23 @@ module kh_sf_bank
   // ---------------------------------------------------------------------------
 
   logic [ SF_ECC_W-1:0] chg_ecc;
-  logic [SF_PLRU_W-1:0] chg_plru;
+  logic [SF_PLRU_W-1:0] chg_plru [SF_MACROS];
 
   assign chg_ecc = kh_sf_ecc_encode(s3_chg_entry_r);
 
-  always_comb begin
-    chg_plru = s3_rows_r[s3_chg_idx_r[SF_WAY_W-1-:SF_MACRO_W]].plru;
-    if (s3_touch_r) chg_plru = kh_sf_plru_touch(chg_plru, s3_chg_idx_r[SF_INROW_W-1:0]);
-  end
-
+  // The changed way is held one-hot, so the merge and the L2 bypass that reads
+  // it start from flops rather than from a decoder
   always_comb begin
     for (int m = 0; m < SF_MACROS; m++) begin
+      chg_plru[m] = s3_rows_r[m].plru;
+      if (s3_touch_r) chg_plru[m] = kh_sf_plru_touch(chg_plru[m], s3_chg_inrow_r);
       write_row[m] = s3_rows_r[m];
-      if (s3_chg_r && (s3_chg_idx_r[SF_WAY_W-1-:SF_MACRO_W] == SF_MACRO_W'(m))) begin
-        write_row[m].way[s3_chg_idx_r[SF_INROW_W-1:0]] = '{ecc: chg_ecc, entry: s3_chg_entry_r};
-        write_row[m].plru                              = chg_plru;
-        write_row[m].plru_parity                       = ^chg_plru;
+      for (int w = 0; w < WAYS_W; w++) begin
+        if (s3_chg_r && s3_chg_way_r[m*WAYS_W+w]) begin
+          write_row[m].way[w]       = '{ecc: chg_ecc, entry: s3_chg_entry_r};
+          write_row[m].plru         = chg_plru[m];
+          write_row[m].plru_parity  = ^chg_plru[m];
+        end
       end
     end
   end
@@ -199,10 +202,12 @@ module kh_sf_bank
   assign s2_row = kh_sf_row(s2_lkup_r.line);
   assign s2_tag = kh_sf_tag(s2_lkup_r.line);
 
-  // The row being written in L3 is newer than the one the macros returned
+  // The row being written in L3 is newer than the one the macros returned.
+  // The choice is made a cycle ahead (bypass_r), because the row compare
+  // would otherwise sit in front of the tag compare.
   always_comb begin
     for (int m = 0; m < SF_MACROS; m++) begin
-      from_bypass[m] = s3_valid_r && (s3_row_r == s2_row) && s3_mask_r[m];
+      from_bypass[m] = bypass_r[m];
       view_row[m]    = from_bypass[m] ? write_row[m] : ram_rdata[m];
     end
   end
@@ -242,6 +247,9 @@ module kh_sf_bank
   way_t                          free_idx;
   logic         [ SF_PLRU_W-1:0] top_plru_r   [SF_ROWS];
   logic         [ SF_PLRU_W-1:0] top_plru;
+  logic                          plru_wr_r;
+  row_t                          plru_wr_row_r;
+  logic         [ SF_PLRU_W-1:0] plru_wr_value_r;
   logic         [ SF_PLRU_W-1:0] inrow_plru;
   logic         [SF_MACRO_W-1:0] victim_macro;
   way_t                          victim_idx;
@@ -280,7 +288,8 @@ module kh_sf_bank
   end
 
   // Victim: the flop tree picks the macro, the in-row tree picks the way
-  assign top_plru     = top_plru_r[s2_row];
+  assign top_plru     = (plru_wr_r && (plru_wr_row_r == s2_row)) ? plru_wr_value_r
+                                                                  : top_plru_r[s2_row];
   assign victim_macro = kh_sf_macro_victim(top_plru, s2_mask_r);
 
   always_comb begin
@@ -409,19 +418,47 @@ module kh_sf_bank
     end else begin
       s3_we_r        <= SF_MACROS'(1) << target_idx[SF_WAY_W-1-:SF_MACRO_W];
       s3_chg_r       <= 1'b1;
-      s3_chg_idx_r   <= target_idx;
+      s3_chg_inrow_r <= target_idx[SF_INROW_W-1:0];
+      s3_chg_way_r   <= SF_WAYS'(1) << target_idx;
       s3_chg_entry_r <= new_entry;
       s3_touch_r     <= new_valid;
       for (int m = 0; m < SF_MACROS; m++) s3_rows_r[m] <= view_row[m];
     end
   end
 
-  // Flop tree of every set
+  // A repair is read back by the same lookup. A new lookup reads the row
+  // written by the one ahead of it only if their rows match.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bypass_r <= '0;
+    end else if (err_any) begin
+      bypass_r <= s2_mask_r;
+    end else begin
+      bypass_r <= (l1_go && do_write && (kh_sf_row(q_head.line) == s2_row)) ? s2_mask_r : '0;
+    end
+  end
+
+  // Flop tree of every set. The update is written a cycle late to keep the
+  // row decode off the L2 path, and the next lookup reads it from the
+  // pending copy.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      plru_wr_r <= 1'b0;
+    end else begin
+      plru_wr_r <= touch;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    plru_wr_row_r   <= s2_row;
+    plru_wr_value_r <= kh_sf_plru_touch(top_plru, target_idx[SF_WAY_W-1-:SF_MACRO_W]);
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int r = 0; r < SF_ROWS; r++) top_plru_r[r] <= '0;
-    end else if (touch) begin
-      top_plru_r[s2_row] <= kh_sf_plru_touch(top_plru, target_idx[SF_WAY_W-1-:SF_MACRO_W]);
+    end else if (plru_wr_r) begin
+      top_plru_r[plru_wr_row_r] <= plru_wr_value_r;
     end
   end
 
@@ -496,42 +533,59 @@ module kh_sf_bank
   // Error report
   // ---------------------------------------------------------------------------
 
-  // One report is held per bank. A second error that meets a held report is
-  // dropped, unless it is uncorrectable and the held one is not.
-  logic        err_pend_r;
-  kh_err_evt_t err_r;
-  kh_err_evt_t err_new;
+  // Corrected and uncorrectable errors are held apart, each with a count that
+  // later errors of its kind add to. When both wait they are offered in turn.
+  localparam int KIND_CORR = 0;
+  localparam int KIND_UNCORR = 1;
 
-  always_comb begin
-    err_new.kind = dbe_any ? EVT_ERR_SF_UNCORRECTED : EVT_ERR_SF_CORRECTED;
-    err_new.port = (RN_W + 1)'(NODE_HN);
-    err_new.addr = {s2_lkup_r.line, LINE_OFS_W'(0)};
-  end
+  logic        [1:0]          err_pend_r;
+  kh_err_evt_t [1:0]          err_r;
+  logic        [1:0]          err_new;
+  logic        [1:0]          err_taken;
+  logic                       err_offer_r;
+  logic                       err_offer;
+  kh_addr_t                   err_addr;
+
+  assign err_new[KIND_CORR]   = err_any && !dbe_any;
+  assign err_new[KIND_UNCORR] = dbe_any;
+  assign err_addr             = {s2_lkup_r.line, LINE_OFS_W'(0)};
+
+  // Offer the slot not offered last, when both wait
+  assign err_offer = (err_pend_r == 2'b11) ? !err_offer_r : err_pend_r[KIND_UNCORR];
+  assign err_taken = i_err_ack ? (err_offer ? 2'b10 : 2'b01) : 2'b00;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      err_pend_r <= 1'b0;
-    end else if (err_any) begin
-      err_pend_r <= 1'b1;
-    end else if (i_err_ack) begin
-      err_pend_r <= 1'b0;
+      err_pend_r  <= '0;
+      err_offer_r <= 1'b0;
+    end else begin
+      err_pend_r <= (err_pend_r & ~err_taken) | err_new;
+      if (i_err_ack) err_offer_r <= err_offer;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (err_any && (!err_pend_r || i_err_ack || (dbe_any && err_r.kind != EVT_ERR_SF_UNCORRECTED))) begin
-      err_r <= err_new;
+    for (int k = 0; k < 2; k++) begin
+      if (err_new[k] && (!err_pend_r[k] || err_taken[k])) begin
+        err_r[k].count <= ERR_CNT_W'(1);
+        err_r[k].kind  <= (k == KIND_UNCORR) ? EVT_ERR_SF_UNCORRECTED : EVT_ERR_SF_CORRECTED;
+        err_r[k].port  <= (RN_W + 1)'(NODE_HN);
+        err_r[k].addr  <= err_addr;
+      end else if (err_new[k]) begin
+        err_r[k].count <= err_r[k].count + 1'b1;
+      end
     end
   end
 
-  assign o_err_valid = err_pend_r;
-  assign o_err = err_r;
+  assign o_err_valid = (err_pend_r != '0);
+  assign o_err = err_r[err_offer];
 
   // ---------------------------------------------------------------------------
   // Status
   // ---------------------------------------------------------------------------
 
-  assign o_busy = !ready_r || !q_empty || s2_valid_r || s3_valid_r || res_valid_r || err_pend_r;
+  assign o_busy = !ready_r || !q_empty || s2_valid_r || s3_valid_r || res_valid_r ||
+                  (err_pend_r != '0);
   assign o_cg_en = o_busy || i_lkup_valid;
 
   // ---------------------------------------------------------------------------
@@ -561,12 +615,20 @@ module kh_sf_bank
   assert property (@(posedge i_clk) disable iff (!i_rst_n) l2_done |-> $onehot0(match));
   a_hit_or_take :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) l2_done |-> !(hit && take));
+  a_bypass_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s2_valid_r |-> bypass_r == ({SF_MACROS{s3_valid_r && (s3_row_r == s2_row)}} & s3_mask_r));
   a_no_write_disabled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ready_r |-> (ram_we & ~i_macro_en) == '0);
   a_read_or_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ready_r && (ram_we != '0) |-> (ram_ce == ram_we));
+  for (genvar k = 0; k < 2; k++) begin : g_err_check
+    a_err_count_no_wrap :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      err_pend_r[k] |-> (err_r[k].count < ERR_CNT_W'(4 * SF_BANKS)));
+  end
   a_victim_when_full :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_victim_req |-> !free_any && !hit && (o_victim.presence != '0));

@@ -5,6 +5,7 @@
 import logging
 import os
 import random
+from collections import Counter
 
 import cocotb
 from cocotb.clock import Clock
@@ -22,7 +23,7 @@ from .refmodel import DataOracle, HomeModel
 IDLE_WINDOW = 32
 CLOCK_NS = 10
 ERR_UNITS = 7
-ERR_W = 53
+ERR_W = 61
 
 # Order of tb_ctrl, least significant field first
 CTRL_FIELDS = (
@@ -143,9 +144,15 @@ class KhBench:
         self.disconnect = set()
         self.inflight_writes = set()
         self.hooks = []
+        self.watchers = []
         self.reset_cycles_seen = 0
         self.req_sent_cycle = {}
         self.ctrl_now = {}
+        self.reset_release_cycle = 0
+        self.events = Counter()
+        self.count_cg = False
+        self.count_cycles = False
+        self.cg_counts = [0, 0, 0]
 
         self.oracle = DataOracle(self.errors)
         self.errlog = ErrorLog(self.errors)
@@ -182,6 +189,19 @@ class KhBench:
     def note(self, where, flit):
         if self.trace:
             self.trace.write(f"{self.cycle} {where} {flit}\n")
+        for watcher in self.watchers:
+            watcher(self.cycle, where, flit)
+
+    def probe(self, path):
+        """Handle of a net inside kh_hnf by its dotted path, or None when it is absent."""
+        handle = self.dut.u_dut
+        try:
+            for name in path.split("."):
+                handle = getattr(handle, name)
+            handle.value
+        except (AttributeError, ValueError, TypeError):
+            return None
+        return handle
 
     # -------------------------------------------------------------------------
     # Signals
@@ -205,6 +225,7 @@ class KhBench:
         self.enables = dut.tb_enables_any
         self.err_bus = dut.o_tb_err
         self.sf_macro_en = dut.tb_sf_macro_en
+        self.cg_count_nets = (dut.tb_cg_trk, dut.tb_cg_buf, dut.tb_cg_pipe)
 
     def _drive_idle(self):
         dut = self.dut
@@ -229,22 +250,28 @@ class KhBench:
     # Start, reset and the cycle loop
     # -------------------------------------------------------------------------
 
-    async def start(self, reset_cycles=5):
+    async def start(self, reset_cycles=5, on_release=None):
         self.dut.i_rst_n.value = 0
         self._drive_idle()
         cocotb.start_soon(Clock(self.dut.i_clk, CLOCK_NS, unit="ns").start())
         self.running = True
         cocotb.start_soon(self._loop())
-        await self.reset(reset_cycles)
+        await self.reset(reset_cycles, on_release)
 
-    async def reset(self, cycles=5):
-        """Hold reset; every partner sees the link abort."""
+    async def reset(self, cycles=5, on_release=None):
+        """Hold reset; every partner sees the link abort.
+
+        on_release runs on the edge that releases reset, so whatever it drives
+        is sampled in the first cycle out of reset."""
         self.dut.i_rst_n.value = 0
         self.in_reset = True
         self._abort_all()
         for _ in range(cycles):
             await FallingEdge(self.dut.i_clk)
         self.dut.i_rst_n.value = 1
+        self.reset_release_cycle = self.cycle + 1
+        if on_release is not None:
+            on_release()
         await FallingEdge(self.dut.i_clk)
         self.in_reset = False
 
@@ -326,6 +353,11 @@ class KhBench:
         if self.count_sf:
             macro, _ = read_int(self.sf_macro_en)
             self.sf_macro_count += bin(macro).count("1")
+        if self.count_cg:
+            for index, handle in enumerate(self.cg_count_nets):
+                self.cg_counts[index] += read_int(handle)[0]
+        if self.count_cycles:
+            self.events["cycles"] += 1
 
         # Home node to partners: flits
         for n in range(NUM_RN):
@@ -339,6 +371,8 @@ class KhBench:
                                        flit.opcode == 0)
                 if flit.opcode in (Rsp.COMP, Rsp.COMP_DBID_RESP, Rsp.RETRY_ACK):
                     self.last_completion = cycle
+                if flit.opcode == Rsp.RETRY_ACK:
+                    self.events["retry"] += 1
                 node.on_rsp(flit, cycle)
                 moved = True
             if (ctrl["o_rn_txdat_flitv"] >> n) & 1:
@@ -355,6 +389,8 @@ class KhBench:
                 self.note(f"HN>RN{n}", flit)
                 link.rx["snp"].flit_in(self._rx_state(link, ctrl["o_rn_txlinkactivereq"], n),
                                        flit.opcode == 0)
+                if flit.opcode:
+                    self.events["snp"] += 1
                 node.on_snp(flit, cycle)
                 moved = True
         for k in range(NUM_SNF):
@@ -436,6 +472,8 @@ class KhBench:
                     self.note(f"SN{k}>HN", flit)
                     if key == "rsp" and flit.opcode in (Rsp.COMP, Rsp.COMP_DBID_RESP):
                         self.last_completion = cycle
+                    if flit.opcode and flit.resp_err not in (Err.OK, Err.EXOK):
+                        self.errlog.sn_error(cycle)
             for key, credit in (("rsp", "o_sn_rxrsp_lcrdv"), ("dat", "o_sn_rxdat_lcrdv")):
                 if (ctrl[credit] >> k) & 1:
                     link.tx[key].credit_in(link.tx_state)
@@ -477,6 +515,7 @@ class KhBench:
             self.last_completion = cycle
         elif key == "req" and flit.opcode:
             self.req_sent_cycle[port] = cycle
+            self.events["req"] += 1
 
     # -------------------------------------------------------------------------
     # Scoreboard hooks called by the partner models
@@ -490,6 +529,8 @@ class KhBench:
 
     def txn_finished(self, node, txn):
         self.inflight_writes.discard(txn.line)
+        if txn.bad:
+            self.events["bad"] += 1
 
     def txn_aborted(self, node, txn):
         pass

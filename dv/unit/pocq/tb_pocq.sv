@@ -73,6 +73,9 @@ module tb_pocq;
   logic [NUM_RN-1:0]           rsp_out_ready;
   logic [NUM_RN-1:0]           rsp_in_valid;
   kh_rsp_flit_t [NUM_RN-1:0]   rsp_in;
+  logic                        amo_req_valid;
+  kh_amo_req_t                 amo_req;
+  logic [NUM_TRK-1:0]          amo_visible;
   logic                        busy;
   logic [NUM_TRK-1:0]          entry_cg_en;
   logic [NUM_TRK-1:0]          entry_valid;
@@ -132,6 +135,12 @@ module tb_pocq;
     .i_rsp_ready        (rsp_out_ready),
     .i_rsp_valid        (rsp_in_valid),
     .i_rsp_flit         (rsp_in),
+    .o_amo_req_valid    (amo_req_valid),
+    .o_amo_req          (amo_req),
+    .i_amo_req_ready    (1'b1),
+    .i_amo_done_valid   (1'b0),
+    .i_amo_done_ctx     ('0),
+    .o_amo_visible      (amo_visible),
     .o_busy             (busy),
     .o_entry_cg_en      (entry_cg_en),
     .o_entry_valid      (entry_valid),
