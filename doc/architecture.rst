@@ -135,31 +135,32 @@ The read bandwidth target (interface specification, section 12.2) depends on
 how long each read holds its tracker entry, because 64 entries must cover
 every read in flight. The table below gives the mean time of each stage of a
 ReadShared in the measured window of ``make test TESTS=test_bandwidth``,
-which reached 0.833 of the SN-F read data bandwidth against a target of
-0.85. The figures come from port events, with the entry taken from the
-``dbid`` of CompData. Until ``trk_valid`` is in the design, allocation is
-taken as the cycle of the REQ flit that was allocated and release as the
-CompAck, so the release is not seen and the gap to the next allocation is
-measured from CompAck to the entry's next ReadNoSnp.
+which reached 0.857 of the SN-F read data bandwidth against a target of
+0.85. Allocation and release are taken from ``trk_valid``, and the entry
+from the ``dbid`` of CompData.
 
 ==============================================================  ==========
 Stage                                                           Cycles
 ==============================================================  ==========
-REQ flit to ReadNoSnp at the SN-F port                          6.1
-ReadNoSnp to the first SN-F data beat                           43.4
-First SN-F beat to the last CompData beat at the requester      4.8
+Allocation to ReadNoSnp at the SN-F port                        1.2
+ReadNoSnp to the first SN-F data beat                           42.8
+First SN-F beat to the last CompData beat at the requester      5.3
 Last CompData beat to CompAck at the home node                  1.0
-CompAck to the entry's next ReadNoSnp                           11.4
-RetryAck to PCrdGrant                                           39.5
+CompAck to the entry's release                                  2.0
+Release to the entry's next allocation                          7.2
+RetryAck to PCrdGrant                                           36.9
 PCrdGrant to the re-sent request                                1.1
 ==============================================================  ==========
 
 The SN-F stage exceeds the model's 40 cycles because the SN-F model starts
 one read per cycle and two beats leave per read, so reads that reach a port
-together queue there. An entry lies idle for about 11 cycles between reads,
-most of it the PCrdGrant and re-sent request of a retried port, which is
-where the bandwidth below the target is lost. The test prints these figures
-on ``read_breakdown_`` lines.
+together queue there. The gap between an entry's release and its next
+allocation includes the Evicts that use the entry in between, because every
+read brings one. Three changes hold it down: a PCrdGrant may be sent while
+its entry waits only for a CompAck (section 6), so the re-sent request meets
+the entry as it frees, a PCrdGrant bypasses an empty response FIFO, and an
+Evict sends its Comp beside its lookup. The test prints these figures on
+``read_breakdown_`` lines.
 
 5 Tracker
 =========

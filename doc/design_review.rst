@@ -127,8 +127,7 @@ not built.
      - RetryAck has its own picker and takes no allocation slot. High
        reserve of 4 by default.
      - ``test_retry.RetryFairnessFullTracker``,
-       ``test_bandwidth.ReadBandwidth`` (83.3% against the 85% target,
-       listed as a known issue)
+       ``test_bandwidth.ReadBandwidth`` (85.7% against the 85% target)
    * - B2
      - In steady state every read brings an Evict or CopyBack, about 1.7
        requests per cycle against one admission per cycle, so bandwidth
@@ -136,8 +135,7 @@ not built.
      - high
      - Two admission lanes with two CAM search ports. Lane 1 takes
        CopyBacks and dataless upgrades.
-     - ``test_bandwidth.ReadBandwidth`` (83.3% against the 85% target,
-       listed as a known issue)
+     - ``test_bandwidth.ReadBandwidth`` (85.7% against the 85% target)
    * - B3
      - A single-owner hit reaches its snoop in 9 cycles through the entry
        state, the buffer grant and the kh_snp grant.

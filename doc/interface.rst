@@ -2336,10 +2336,10 @@ Lookups of one SF bank are granted round-robin over the tracker entries, so
 while a lookup waits each other entry is accepted by that bank at most once.
 A lookup is accepted at most 272 cycles after the first cycle in which its
 bit of ``trk_lkup_req`` is high, under any traffic (80 in the reduced
-build). The figure is four times the number of entries plus the bank queue
-depth of 4, four cycles being the longest a bank spends on one lookup, when
-it repairs a row. Without row repairs a bank takes two cycles per lookup and
-the wait stays within 136 cycles (40 reduced). The count starts in the
+build). The figure is 4 x (``NUM_TRK`` + 4): at most ``NUM_TRK`` - 1 other
+lookups go ahead of it behind a full bank queue of 4, and a bank spends at
+most four cycles on one lookup, when it repairs a row (two otherwise). The
+assertion ``a_lkup_wait_bound`` in ``kh_hnf`` checks it. The count starts in the
 cycle the bit rises and ends in the cycle of the accepting handshake, whose
 ``ctx`` is the entry. A replayed lookup raises its bit again and starts a
 new count.

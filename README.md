@@ -77,7 +77,7 @@ The targets are those of the requirements and apply to the full build.
 
 | Target | Requirement | Measured | Test |
 |---|---|---|---|
-| Read bandwidth, all RN-F random ReadShared to uncached lines, SN-F latency 40 | at least 85% of the two ports | 83.3% (missed, see known issues) | `test_bandwidth.ReadBandwidth` |
+| Read bandwidth, all RN-F random ReadShared to uncached lines, SN-F latency 40 | at least 85% of the two ports | 85.7% | `test_bandwidth.ReadBandwidth` |
 | SF miss to ReadNoSnp at the SN-F port, unloaded | within 6 cycles | 4 cycles | `test_latency.LatencySfMiss` |
 | Single-owner hit to its snoop at the RN-F port, unloaded | within 8 cycles | 7 cycles | `test_latency.LatencySingleOwnerHit` |
 | SF macro enables per request, mixed trace at quarter load, 16 ways | at most 4.5 | 3.04 | `test_sf_activity.SfActivity16Ways` |
@@ -149,12 +149,6 @@ Each line gives the issue and its reason or the figure measured. Failing
 tests listed here are also in `dv/known_failures.txt`, so CI reports them
 without failing.
 
-- Read bandwidth misses its target: 83.3% of the two SN-F ports' read data
-  bandwidth against 85%, with random ReadShared to uncached lines at SN-F
-  latency 40 (`test_bandwidth.ReadBandwidth`). Each read holds a tracker
-  entry from allocation to its CompAck, across the SN-F latency, so the 64
-  entries bound the rate when the random addresses load one port more than
-  the other.
 - No timing figure is claimed. Synthesis and timing are not scripted yet,
   the snoop-filter L2 stage (design-review B5) has no timing run, and an
   unscripted trial synthesis of the reduced tracker suggested that its
