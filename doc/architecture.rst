@@ -250,7 +250,10 @@ request flits do not reach the credit counters. For the same reason a
 RetryAck is added to the owed count one cycle after it is sent, and a spent
 credit leaves the granted and reserved counts one cycle after its resend is
 accepted. The credit check and the entry budget subtract that pending credit
-themselves, so no credit is spent twice and no entry is counted twice. Bad requests, and a request with
+themselves, so no credit is spent twice and no entry is counted twice. The
+picked request is taken from its port through a one-hot select on the
+round-robin grant, and the far-atomic region is checked on every port in
+parallel with the pick. Bad requests, and a request with
 AllowRetry clear and no credit, are completed by kh_admit with NDERR and take
 no entry. Requests are held while the SF initialization sweep runs.
 

@@ -115,7 +115,7 @@ module kh_admit
   logic  [  SUM_W-1:0]              freed_r;
   logic  [ NUM_RN-1:0][CLASSES-1:0] consume_r;
   logic  [ NUM_RN-1:0][CLASSES-1:0] retry_r;
-  logic  [CLASSES-1:0][        1:0] consumed_r;
+  logic  [CLASSES-1:0][        1:0] consumed_prev;
 
   // ---------------------------------------------------------------------------
   // Head decode
@@ -198,7 +198,7 @@ module kh_admit
   // Free and low counts lag the allocations presented this cycle by one, and
   // the reserved counts lag the credits spent last cycle by one
   always_comb begin
-    for (int c = 0; c < CLASSES; c++) reserved[c] = reserved_r[c] - CNT_W'(consumed_r[c]);
+    for (int c = 0; c < CLASSES; c++) reserved[c] = reserved_r[c] - CNT_W'(consumed_prev[c]);
   end
 
   assign unreserved = SUM_W'(i_free_cnt) - SUM_W'(inflight) - SUM_W'(reserved[HIGH]) -
@@ -486,16 +486,18 @@ module kh_admit
   // Owed and granted credits
   // ---------------------------------------------------------------------------
 
-  logic [ NUM_RN-1:0]      consume;
-  logic [CLASSES-1:0][1:0] consumed;
+  logic [NUM_RN-1:0] consume;
 
   // A resend that turns out malformed still returns its reserved entry
   assign consume = o_req_ready & resend & has_credit;
 
+  // Credits spent last cycle, per class
   always_comb begin
-    consumed = '0;
+    consumed_prev = '0;
     for (int n = 0; n < NUM_RN; n++) begin
-      if (consume[n]) consumed[high[n]] = consumed[high[n]] + 1'b1;
+      for (int c = 0; c < CLASSES; c++) begin
+        if (consume_r[n][c]) consumed_prev[c] = consumed_prev[c] + 1'b1;
+      end
     end
   end
 
@@ -509,7 +511,6 @@ module kh_admit
       reserved_r <= '0;
       consume_r  <= '0;
       retry_r    <= '0;
-      consumed_r <= '0;
     end else begin
       for (int n = 0; n < NUM_RN; n++) begin
         for (int c = 0; c < CLASSES; c++) begin
@@ -521,9 +522,8 @@ module kh_admit
                              OWED_W'(consume_r[n][c]);
         end
       end
-      consumed_r <= consumed;
       for (int c = 0; c < CLASSES; c++) begin
-        reserved_r[c] <= reserved_r[c] + CNT_W'(grant_fire[c]) - CNT_W'(consumed_r[c]);
+        reserved_r[c] <= reserved_r[c] + CNT_W'(grant_fire[c]) - CNT_W'(consumed_prev[c]);
       end
     end
   end
@@ -588,14 +588,37 @@ module kh_admit
     end
   end
 
+  // The picked flit is taken through a one-hot select on the grant, and the
+  // far-atomic region is checked on every port beside the pick
+  logic         [NUM_RN-1:0] far;
+  kh_req_flit_t [ LANES-1:0] lane_flit;
+  logic         [ LANES-1:0] lane_resend;
+  logic         [ LANES-1:0] lane_far;
+
+  always_comb begin
+    for (int n = 0; n < NUM_RN; n++) far[n] = kh_amo_is_far(i_cfg.amo_region, i_req_flit[n].addr);
+    for (int l = 0; l < LANES; l++) begin
+      lane_flit[l]   = '0;
+      lane_resend[l] = 1'b0;
+      lane_far[l]    = 1'b0;
+      for (int n = 0; n < NUM_RN; n++) begin
+        if (lane_gnt[l][lane_high[l]][n]) begin
+          lane_flit[l]   = lane_flit[l] | i_req_flit[n];
+          lane_resend[l] = lane_resend[l] | resend[n];
+          lane_far[l]    = lane_far[l] | far[n];
+        end
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     for (int l = 0; l < LANES; l++) begin
       if (lane_pick[l]) begin
-        o_alloc[l].req      <= i_req_flit[lane_port[l]];
+        o_alloc[l].req      <= lane_flit[l];
         o_alloc[l].port     <= lane_port[l];
         o_alloc[l].high     <= lane_high[l];
-        o_alloc[l].credited <= resend[lane_port[l]];
-        o_alloc[l].far_exec <= kh_amo_is_far(i_cfg.amo_region, i_req_flit[lane_port[l]].addr);
+        o_alloc[l].credited <= lane_resend[l];
+        o_alloc[l].far_exec <= lane_far[l];
       end
     end
     if (reject_fire) begin
