@@ -565,7 +565,19 @@ module kh_pocq
         .o_gnt_idx(bank_idx)
     );
 
-    assign o_sf_lkup[b] = lkup_pay[bank_idx];
+    // One-hot select on the grant, which keeps the index encoder off the path
+    always_comb begin
+      o_sf_lkup[b] = '0;
+      for (int i = 0; i < NUM_TRK; i++) begin
+        if (lkup_bank_gnt[b][i]) o_sf_lkup[b] = o_sf_lkup[b] | lkup_pay[i];
+      end
+    end
+
+`ifndef SYNTHESIS
+    a_lkup_select :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_sf_lkup_valid[b] |-> (o_sf_lkup[b] == lkup_pay[bank_idx]));
+`endif
   end
 
   always_comb begin
@@ -599,7 +611,13 @@ module kh_pocq
       .o_gnt_idx(rd_idx)
   );
 
-  assign o_mem_rd = rd_pay[rd_idx];
+  always_comb begin
+    o_mem_rd = '0;
+    for (int i = 0; i < NUM_TRK; i++) begin
+      if (rd_arb_gnt[i]) o_mem_rd = o_mem_rd | rd_pay[i];
+    end
+  end
+
   assign rd_gnt   = i_mem_rd_ready ? rd_arb_gnt : '0;
 
   kh_pocq_arb #(
@@ -632,7 +650,13 @@ module kh_pocq
       .o_gnt_idx(wr_idx)
   );
 
-  assign o_mem_wr = wr_pay[wr_idx];
+  always_comb begin
+    o_mem_wr = '0;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      if (wr_arb_gnt[c]) o_mem_wr = o_mem_wr | wr_pay[c];
+    end
+  end
+
   assign wr_gnt   = i_mem_wr_ready ? wr_arb_gnt : '0;
 
   // ---------------------------------------------------------------------------
@@ -1065,6 +1089,12 @@ module kh_pocq
         o_sf_lkup[b]
     )));
   end
+  a_rd_select :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_mem_rd_valid |-> (o_mem_rd == rd_pay[rd_idx]));
+  a_wr_select :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_mem_wr_valid |-> (o_mem_wr == wr_pay[wr_idx]));
   a_rd_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_mem_rd_valid && !i_mem_rd_ready) |=> (o_mem_rd_valid && $stable(
