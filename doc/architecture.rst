@@ -189,6 +189,12 @@ and leaving out entries that release in the cycle, so no entry is counted
 both free and closing. A closing entry stays closing until it releases, and
 an assertion in each entry checks this, because admission relies on it.
 
+The payloads of the lookup, memory and response requests are taken
+through a one-hot select on each arbiter's grant, so no index encoder lies
+between an entry's state and its port. The free and low-class counts move
+by the cycle's allocations and releases rather than being counted afresh,
+and assertions compare them with the free list.
+
 Each SF bank has its own round-robin arbiter over the entries. Its pointer
 moves past a grant in the cycle the grant is first presented, and a grant
 that the bank does not accept is held until it is, so a waiting lookup sees

@@ -100,7 +100,6 @@ module kh_pocq
   logic      [NUM_TRK-1:0] entry_release;
   logic      [NUM_TRK-1:0] entry_valid;
   logic      [NUM_TRK-1:0] entry_high;
-  logic      [NUM_TRK-1:0] entry_high_nxt;
   kh_ctx_t   [        1:0] alloc_ctx;
   kh_line_t  [        1:0] alloc_line;
   kh_alloc_t               entry_alloc_data[NUM_TRK];
@@ -126,22 +125,35 @@ module kh_pocq
 
   always_comb begin
     free_nxt       = (free_r & ~entry_alloc) | entry_release;
-    entry_high_nxt = entry_high;
-    for (int i = 0; i < NUM_TRK; i++) begin
-      if (entry_alloc[i]) entry_high_nxt[i] = entry_alloc_data[i].high;
-    end
     first_free_nxt = '0;
     last_free_nxt  = '0;
-    free_cnt_nxt   = '0;
-    low_cnt_nxt    = '0;
     for (int i = NUM_TRK - 1; i >= 0; i--) begin
       if (free_nxt[i]) first_free_nxt = TRK_W'(i);
     end
     for (int i = 0; i < NUM_TRK; i++) begin
       if (free_nxt[i]) last_free_nxt = TRK_W'(i);
-      free_cnt_nxt = free_cnt_nxt + (TRK_W + 1)'(free_nxt[i]);
-      low_cnt_nxt  = low_cnt_nxt + (TRK_W + 1)'(!free_nxt[i] && !entry_high_nxt[i]);
     end
+  end
+
+  // Counts move by this cycle's allocations and releases, so the allocation
+  // only adds a small term after the release counts
+  logic [TRK_W:0] released;
+  logic [TRK_W:0] released_low;
+  logic [    1:0] allocated;
+  logic [    1:0] allocated_low;
+
+  always_comb begin
+    released     = '0;
+    released_low = '0;
+    for (int i = 0; i < NUM_TRK; i++) begin
+      released     = released + (TRK_W + 1)'(entry_release[i]);
+      released_low = released_low + (TRK_W + 1)'(entry_release[i] && !entry_high[i]);
+    end
+    allocated     = 2'(i_alloc_valid[0]) + 2'(i_alloc_valid[1]);
+    allocated_low = 2'(i_alloc_valid[0] && !i_alloc[0].high) +
+                    2'(i_alloc_valid[1] && !i_alloc[1].high);
+    free_cnt_nxt  = free_cnt_r + released - (TRK_W + 1)'(allocated);
+    low_cnt_nxt   = low_cnt_r + (TRK_W + 1)'(allocated_low) - released_low;
   end
 
   always_ff @(posedge i_clk) begin
@@ -921,7 +933,18 @@ module kh_pocq
         .o_gnt_idx(port_idx)
     );
 
-    assign o_rsp_flit[p] = rsp_pay[port_idx];
+    always_comb begin
+      o_rsp_flit[p] = '0;
+      for (int i = 0; i < NUM_TRK; i++) begin
+        if (rsp_port_gnt[p][i]) o_rsp_flit[p] = o_rsp_flit[p] | rsp_pay[i];
+      end
+    end
+
+`ifndef SYNTHESIS
+    a_rsp_select :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_rsp_valid[p] |-> (o_rsp_flit[p] == rsp_pay[port_idx]));
+`endif
   end
 
   always_comb begin
@@ -1066,6 +1089,12 @@ module kh_pocq
   a_closing_not_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     int'(closing_cnt_r) + int'(free_cnt_r) <= NUM_TRK);
+  a_free_count_matches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    int'(free_cnt_r) == $countones(free_r));
+  a_low_count_matches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    int'(low_cnt_r) == $countones(~free_r & ~entry_high));
   a_free_list_matches :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) free_r == ~entry_valid);
   for (genvar b = 0; b < SF_BANKS; b++) begin : g_res_assert
