@@ -135,33 +135,22 @@ The read bandwidth target (interface specification, section 12.2) depends on
 how long each read holds its tracker entry, because 64 entries must cover
 every read in flight. The table below gives the mean time of each stage of a
 ReadShared in the measured window of ``make test TESTS=test_bandwidth``,
-which reached 0.837 of the SN-F read data bandwidth against a target of
-0.85. Allocation and release are taken from ``trk_valid`` (section 13.1 of
-the interface specification), which rises in the cycle after allocation.
-The entry is taken from the ``dbid`` of CompData and the other stages from
-flits at the ports.
+which reached 0.857 of the SN-F read data bandwidth against a target of
+0.85. Allocation and release are taken from ``trk_valid``, and the entry
+from the ``dbid`` of CompData.
 
 ==============================================================  ==========
 Stage                                                           Cycles
 ==============================================================  ==========
-``trk_valid`` rising to ReadNoSnp at the SN-F port              1.1
-ReadNoSnp to the first SN-F data beat                           42.5
-First SN-F beat to the last CompData beat at the requester      5.2
+Allocation to ReadNoSnp at the SN-F port                        1.2
+ReadNoSnp to the first SN-F data beat                           42.8
+First SN-F beat to the last CompData beat at the requester      5.3
 Last CompData beat to CompAck at the home node                  1.0
-CompAck to the entry's release                                  3.0
-Release to the entry's next allocation                          7.5
-RetryAck to PCrdGrant                                           43.4
+CompAck to the entry's release                                  2.0
+Release to the entry's next allocation                          7.2
+RetryAck to PCrdGrant                                           36.9
 PCrdGrant to the re-sent request                                1.1
-==============================================================  ==========
-
-A read holds its entry for about 53 cycles, 42.5 of them waiting for the
-SN-F, which exceeds the model's 40 cycles because the SN-F model starts one
-read per cycle, so reads that reach a port together queue there. A freed
-entry is then idle for 7.5 cycles before its next allocation, most of it the
-PCrdGrant and re-sent request of a retried port, so about an eighth of the
-tracker's time is lost between reads. The test prints these figures on
-``read_breakdown_`` lines.
-
+==============================================================  ===
 5 Tracker
 =========
 
@@ -186,6 +175,25 @@ SN-F write it issued has its Comp and every snoop has been answered. A
 missing required CompAck is logged and not awaited. The line stays locked
 until CompAck, so no snoop reaches a requester before its data or Comp. An
 entry's clock enable is high only in cycles in which its state can change.
+
+A CompAck releases its entry in the cycle it arrives. An Evict sends its
+Comp as soon as it is the active transaction on its line, beside its lookup,
+because nothing in the lookup result changes the Comp, and it releases when
+the lookup result returns. Its line stays locked until then, so a later
+request to the line still looks up after the snoop filter was updated.
+
+An entry is closing when all that remains before its release is the
+requester's CompAck, which the home node always accepts. The tracker counts
+the closing entries beside the free count, from the same registered state
+and leaving out entries that release in the cycle, so no entry is counted
+both free and closing. A closing entry stays closing until it releases, and
+an assertion in each entry checks this, because admission relies on it.
+
+The payloads of the lookup, memory and response requests are taken
+through a one-hot select on each arbiter's grant, so no index encoder lies
+between an entry's state and its port. The free and low-class counts move
+by the cycle's allocations and releases rather than being counted afresh,
+and assertions compare them with the free list.
 
 Each SF bank has its own round-robin arbiter over the entries. Its pointer
 moves past a grant in the cycle the grant is first presented, and a grant
@@ -213,7 +221,34 @@ port's owed count for that class is incremented. RetryAck has its own picker
 and never takes an allocation slot, so a saturated tracker does not halve
 admission. A freed entry that a class is owed is reserved and a PCrdGrant is
 sent to the next owed port of that class. The credited resend takes the
-reserved entry and is never retried. Bad requests, and a request with
+reserved entry and is never retried.
+
+Credits are granted against free and closing entries together, less the
+credits already granted, so a PCrdGrant can leave up to a CompAck delay
+before its entry frees and the resend meets the entry about when it frees.
+A credited resend is allocated only onto an entry that is free in that
+cycle, and otherwise it waits unaccepted in its ingress queue. Fresh
+requests take only free entries beyond every granted credit, and are retried
+otherwise. The low-class token counts entries when they free, not when a
+credit is granted against them, so a grant made against a closing entry
+counts toward the low-grant period in the cycle its entry frees. The
+invariant that every granted credit is backed by a free or closing entry is
+asserted in kh_admit.
+
+A PCrdGrant for a port whose response FIFO is empty is presented to the
+egress in the cycle it is granted, and is queued only when the egress does
+not take it. RetryAck and error completions always pass through the FIFO.
+
+Owed ports of both classes are granted before fresh requests take the
+entries that are left, so the grant decision reads registers only and the
+request flits do not reach the credit counters. For the same reason a
+RetryAck is added to the owed count one cycle after it is sent, and a spent
+credit leaves the granted and reserved counts one cycle after its resend is
+accepted. The credit check and the entry budget subtract that pending credit
+themselves, so no credit is spent twice and no entry is counted twice. The
+picked request is taken from its port through a one-hot select on the
+round-robin grant, and the far-atomic region is checked on every port in
+parallel with the pick. Bad requests, and a request with
 AllowRetry clear and no credit, are completed by kh_admit with NDERR and take
 no entry. Requests are held while the SF initialization sweep runs.
 

@@ -842,16 +842,23 @@ outcome for any request that arrives while the tracker is busy. A request
 that arrives while the tracker is empty and no credit is owed is never
 retried.
 
-When an entry becomes free and a class is owed credits, the entry is reserved
-for that class and ``RSP_PCRD_GRANT`` (``txn_id`` 0, ``pcrd_type`` the class)
-is sent to the next owed port of that class, round-robin over ports. A port
+When a class is owed credits and an entry is free or closing, the entry is
+reserved for that class and ``RSP_PCRD_GRANT`` (``txn_id`` 0, ``pcrd_type``
+the class) is sent to the next owed port of that class, round-robin over
+ports. An entry is closing when every flit to its requester has left the
+home node and only the requester's CompAck is awaited. A port
 receives at most as many grants of a class as it received RetryAcks of that
 class. The RN resends a request of that class with ``allow_retry`` clear and
 ``pcrd_type`` equal to the class. The credit belongs to the port and class,
 not to the retried transaction, so the RN may spend it on any request of
 that class. A credited resend takes the reserved entry and is never retried.
-An RN must eventually spend every credit it is granted, because the entry
-stays reserved until it does.
+When the reserved entry has not yet freed, the resend waits at the head of
+its REQ ingress queue, and the port's later requests wait behind it, until
+an entry frees. The wait is bounded by the longest CompAck delay among the
+requesters holding closing entries, and no bound is checked by the home node
+because that delay belongs to the requesters. Fresh requests take only free
+entries that no credit claims. An RN must eventually spend every credit it
+is granted, because the entry stays reserved until it does.
 
 A retried request has no effect. Its place in the order of its line is taken
 when it is resent and allocated.
@@ -2412,10 +2419,10 @@ Lookups of one SF bank are granted round-robin over the tracker entries, so
 while a lookup waits each other entry is accepted by that bank at most once.
 A lookup is accepted at most 272 cycles after the first cycle in which its
 bit of ``trk_lkup_req`` is high, under any traffic (80 in the reduced
-build). The figure is four times the number of entries plus the bank queue
-depth of 4, four cycles being the longest a bank spends on one lookup, when
-it repairs a row. Without row repairs a bank takes two cycles per lookup and
-the wait stays within 136 cycles (40 reduced). The count starts in the
+build). The figure is 4 x (``NUM_TRK`` + 4): at most ``NUM_TRK`` - 1 other
+lookups go ahead of it behind a full bank queue of 4, and a bank spends at
+most four cycles on one lookup, when it repairs a row (two otherwise). The
+assertion ``a_lkup_wait_bound`` in ``kh_hnf`` checks it. The count starts in the
 cycle the bit rises and ends in the cycle of the accepting handshake, whose
 ``ctx`` is the entry. A replayed lookup raises its bit again and starts a
 new count. While a sweep runs, a bank gives one step to it after every four
