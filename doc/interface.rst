@@ -577,9 +577,10 @@ if it came from that port. ``tgt_id`` is ignored on inbound flits, except on
 a forwarded ``DAT_COMP_DATA`` (section 6.8).
 
 RN ports must accept read data and return DAT credits without depending on
-any other channel. The home node keeps a two-beat egress FIFO per RN DAT
-port, and a slow RN delays other traffic from the same SN-F port but can
-never deadlock it.
+any other channel. Each RN DAT port has a two-beat egress FIFO for the data
+of each SN-F port and one for data from line buffers. A slow RN never delays
+memory data for other requesters (section 6.1). It can delay line-buffer data
+for them (section 14), and never deadlocks either.
 
 4.2 Link state machine
 ----------------------
