@@ -63,6 +63,13 @@ module kh_pocq
     input  logic         [NUM_RN-1:0] i_rsp_valid,
     input  kh_rsp_flit_t [NUM_RN-1:0] i_rsp_flit,
 
+    output logic               o_amo_req_valid,
+    output kh_amo_req_t        o_amo_req,
+    input  logic               i_amo_req_ready,
+    input  logic               i_amo_done_valid,
+    input  kh_ctx_t            i_amo_done_ctx,
+    output logic [NUM_TRK-1:0] o_amo_visible,
+
     output logic               o_busy,
     output logic [NUM_TRK-1:0] o_entry_cg_en,
     output logic [NUM_TRK-1:0] o_entry_valid,
@@ -210,6 +217,7 @@ module kh_pocq
   kh_mem_evt_t               wr_evt_sel     [NUM_CTX];
   logic        [NUM_CTX-1:0] snp_done_hit;
   logic        [NUM_TRK-1:0] dat_evt_hit;
+  logic        [NUM_TRK-1:0] amo_done_hit;
   logic        [NUM_CTX-1:0] sent_evt_hit;
   logic        [NUM_TRK-1:0] comp_ack_hit;
   logic        [NUM_TRK-1:0] entry_ack_wait;
@@ -234,6 +242,7 @@ module kh_pocq
         end
       end
       dat_evt_hit[i] = i_dat_evt_valid && i_dat_evt.ctx == kh_ctx_t'(i);
+      amo_done_hit[i] = i_amo_done_valid && i_amo_done_ctx == kh_ctx_t'(i);
     end
 
     for (int c = 0; c < NUM_CTX; c++) begin
@@ -321,6 +330,10 @@ module kh_pocq
 
   logic          [ NUM_VB-1:0] victim_release_req;
 
+  logic          [NUM_TRK-1:0] amo_req;
+  kh_amo_req_t                 amo_pay            [NUM_TRK];
+  logic          [NUM_TRK-1:0] amo_gnt;
+
   kh_pocq_plan_t               entry_plan         [NUM_TRK];
   logic          [NUM_TRK-1:0] entry_direct_ok;
 
@@ -389,6 +402,11 @@ module kh_pocq
         .o_err_req       (err_req[i]),
         .o_err           (err_pay[i]),
         .i_err_gnt       (err_gnt[i]),
+        .o_amo_req       (amo_req[i]),
+        .o_amo           (amo_pay[i]),
+        .i_amo_gnt       (amo_gnt[i]),
+        .i_amo_done      (amo_done_hit[i]),
+        .o_amo_visible   (o_amo_visible[i]),
         .o_cg_en         (o_entry_cg_en[i])
     );
   end
@@ -735,30 +753,32 @@ module kh_pocq
 
   assign buf_gnt = i_buf_alloc_gnt ? buf_arb_gnt : '0;
 
-  // Buffers in use, counted as the line buffers count them. Every context
-  // holds one buffer at most, and a free returns it in the next cycle.
-  logic [DBUF_W:0] buf_used_r;
-  logic [DBUF_W:0] buf_used_nxt;
-  logic            buf_taken;
+  // Buffers in use, counted as the line buffers count them. An atomic holds
+  // three buffers, every other context one at most, and a free returns them
+  // in the next cycle.
+  localparam int BUF_CNT_W     = 2;
+  localparam int BUF_DELTA_MAX = 3;
 
-  always_comb begin
-    buf_used_nxt = buf_used_r;
-    if (buf_taken) buf_used_nxt = buf_used_nxt + 1'b1;
-    if (o_buf_free_valid) buf_used_nxt = buf_used_nxt - 1'b1;
-  end
+  logic [   DBUF_W:0] buf_used_r;
+  logic [   DBUF_W:0] buf_used_nxt;
+  logic               buf_taken;
+  logic [BUF_CNT_W-1:0] buf_take_cnt;
+  logic [BUF_CNT_W-1:0] buf_free_cnt;
 
-  // The room after this cycle is chosen among three compares of the count,
+  assign buf_taken    = o_buf_alloc_valid && i_buf_alloc_gnt;
+  assign buf_take_cnt = buf_taken ? o_buf_alloc.count : '0;
+  assign buf_free_cnt = o_buf_free_valid ? buf_pay[free_idx].count : '0;
+  assign buf_used_nxt = buf_used_r + (DBUF_W + 1)'(buf_take_cnt) - (DBUF_W + 1)'(buf_free_cnt);
+
+  // The room after this cycle is chosen among seven compares of the count,
   // so the late grant only drives a mux
   localparam int ROOM_MAX = NUM_DBUF - 1 - DBUF_RESERVE;
 
-  logic room_same;
-  logic room_up;
-  logic room_down;
+  logic [2*BUF_DELTA_MAX:0] room_at;
 
-  assign buf_taken = o_buf_alloc_valid && i_buf_alloc_gnt;
-  assign room_same = int'(buf_used_r) <= ROOM_MAX;
-  assign room_up   = int'(buf_used_r) + 1 <= ROOM_MAX;
-  assign room_down = int'(buf_used_r) - 1 <= ROOM_MAX;
+  for (genvar d = 0; d <= 2 * BUF_DELTA_MAX; d++) begin : g_room
+    assign room_at[d] = int'(buf_used_r) + d - BUF_DELTA_MAX <= ROOM_MAX;
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -766,13 +786,7 @@ module kh_pocq
       buf_room_r <= 1'b1;
     end else begin
       buf_used_r <= buf_used_nxt;
-      unique case ({
-        buf_taken, o_buf_free_valid
-      })
-        2'b10:   buf_room_r <= room_up;
-        2'b01:   buf_room_r <= room_down;
-        default: buf_room_r <= room_same;
-      endcase
+      buf_room_r <= room_at[BUF_DELTA_MAX+int'(buf_take_cnt)-int'(buf_free_cnt)];
     end
   end
 
@@ -808,6 +822,29 @@ module kh_pocq
 
   assign o_buf_send = send_pay[send_idx];
   assign send_gnt   = i_buf_send_ready ? send_arb_gnt : '0;
+
+  // ---------------------------------------------------------------------------
+  // Atomic unit requests
+  // ---------------------------------------------------------------------------
+
+  logic [NUM_TRK-1:0] amo_arb_gnt;
+  logic [  TRK_W-1:0] amo_idx;
+
+  kh_pocq_arb #(
+      .N(NUM_TRK)
+  ) u_amo_arb (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_req    (amo_req),
+      .i_first  ('0),
+      .i_ready  (i_amo_req_ready),
+      .o_valid  (o_amo_req_valid),
+      .o_gnt    (amo_arb_gnt),
+      .o_gnt_idx(amo_idx)
+  );
+
+  assign o_amo_req = amo_pay[amo_idx];
+  assign amo_gnt   = i_amo_req_ready ? amo_arb_gnt : '0;
 
   // ---------------------------------------------------------------------------
   // Responses
@@ -852,21 +889,27 @@ module kh_pocq
   // Error log
   // ---------------------------------------------------------------------------
 
-  // Stray CompAcks are merged into one held report with a count, so none is
+  // Each port holds its stray CompAcks in a slot with a count, so none is
   // lost when several ports send one at once or a flow error is reported.
-  // When both wait, the two take turns.
-  logic [NUM_CTX-1:0] err_arb_gnt;
-  logic [  CTX_W-1:0] err_idx;
-  logic               err_any;
-  logic               stray_take;
-  logic               stray_turn_r;
-  logic               stray_pend_r;
-  logic [ RN_W-1:0]   stray_port_r;
-  logic [ERR_CNT_W-1:0] stray_cnt_r;
-  logic [ERR_CNT_W-1:0] stray_new_cnt;
-  logic [ RN_W-1:0]   stray_new_port;
+  // Ports are served in round robin and take turns with the flow errors. The
+  // strays are registered first to keep the slots off the CompAck match path.
+  logic [  NUM_CTX-1:0] err_arb_gnt;
+  logic [    CTX_W-1:0] err_idx;
+  logic                 err_any;
+  logic                 stray_take;
+  logic                 stray_turn_r;
+  logic [   NUM_RN-1:0] stray_in_r;
+  logic [   NUM_RN-1:0] stray_pend_r;
+  logic [ERR_CNT_W-1:0] stray_cnt_r   [NUM_RN];
+  logic [   NUM_RN-1:0] stray_gnt;
+  logic [   NUM_RN-1:0] stray_taken;
+  /* verilator lint_off UNUSEDSIGNAL */  // the report is taken from the one-hot grant
+  logic [     RN_W-1:0] stray_gnt_idx;
+  /* verilator lint_on UNUSEDSIGNAL */
+  kh_err_evt_t          stray_evt;
 
-  assign stray_take = stray_pend_r && (!err_any || stray_turn_r);
+  assign stray_take  = (stray_pend_r != '0) && (!err_any || stray_turn_r);
+  assign stray_taken = stray_take ? stray_gnt : '0;
 
   kh_pocq_arb #(
       .N   (NUM_CTX),
@@ -884,50 +927,58 @@ module kh_pocq
 
   assign err_gnt = stray_take ? '0 : err_arb_gnt;
 
+  kh_rr_arb #(
+      .N(NUM_RN)
+  ) u_stray_arb (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_req    (stray_pend_r),
+      .i_advance(stray_take),
+      .o_gnt    (stray_gnt),
+      .o_gnt_idx(stray_gnt_idx)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stray_in_r   <= '0;
+      stray_pend_r <= '0;
+      stray_turn_r <= 1'b0;
+      for (int p = 0; p < NUM_RN; p++) stray_cnt_r[p] <= '0;
+    end else begin
+      stray_in_r   <= comp_ack_stray;
+      stray_pend_r <= (stray_pend_r & ~stray_taken) | stray_in_r;
+      for (int p = 0; p < NUM_RN; p++) begin
+        if (stray_taken[p]) stray_cnt_r[p] <= ERR_CNT_W'(stray_in_r[p]);
+        else if (stray_in_r[p]) stray_cnt_r[p] <= stray_cnt_r[p] + 1'b1;
+      end
+      if ((stray_pend_r != '0) && err_any) stray_turn_r <= !stray_turn_r;
+    end
+  end
+
   always_comb begin
-    stray_new_cnt  = '0;
-    stray_new_port = '0;
-    for (int p = NUM_RN - 1; p >= 0; p--) begin
-      if (comp_ack_stray[p]) begin
-        stray_new_cnt  = stray_new_cnt + 1'b1;
-        stray_new_port = RN_W'(p);
+    stray_evt      = '0;
+    stray_evt.kind = EVT_ERR_STRAY_RSP;
+    for (int p = 0; p < NUM_RN; p++) begin
+      if (stray_gnt[p]) begin
+        stray_evt.count = stray_evt.count | stray_cnt_r[p];
+        stray_evt.port  = stray_evt.port | (RN_W + 1)'(p);
       end
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      stray_pend_r <= 1'b0;
-      stray_turn_r <= 1'b0;
-      stray_cnt_r  <= '0;
-    end else begin
-      stray_pend_r <= (stray_pend_r && !stray_take) || (comp_ack_stray != '0);
-      stray_cnt_r  <= (stray_take ? '0 : stray_cnt_r) + stray_new_cnt;
-      if (stray_pend_r && err_any) stray_turn_r <= !stray_turn_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if ((comp_ack_stray != '0) && (!stray_pend_r || stray_take)) stray_port_r <= stray_new_port;
-  end
-
   always_comb begin
-    o_err_valid = err_any || stray_pend_r;
+    o_err_valid = err_any || (stray_pend_r != '0);
     o_err       = err_pay[err_idx];
     o_err.count = ERR_CNT_W'(1);
-    if (stray_take) begin
-      o_err       = '0;
-      o_err.count = stray_cnt_r;
-      o_err.kind  = EVT_ERR_STRAY_RSP;
-      o_err.port  = {1'b0, stray_port_r};
-    end
+    if (stray_take) o_err = stray_evt;
   end
 
   // ---------------------------------------------------------------------------
   // Status
   // ---------------------------------------------------------------------------
 
-  assign o_busy        = (ctx_valid != '0) || vb_free_valid_r;
+  assign o_busy        = (ctx_valid != '0) || vb_free_valid_r || (stray_in_r != '0) ||
+                         (stray_pend_r != '0);
   assign o_entry_valid = entry_valid;
   assign o_lkup_req    = lkup_req;
 
@@ -936,9 +987,12 @@ module kh_pocq
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  a_stray_count_no_wrap :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    stray_pend_r |-> (stray_cnt_r <= ERR_CNT_W'(3 * NUM_RN)));
+  // A held port is served within 2 * NUM_RN cycles, one stray a cycle each
+  for (genvar p = 0; p < NUM_RN; p++) begin : g_stray_check
+    a_stray_count_no_wrap :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      stray_pend_r[p] |-> (stray_cnt_r[p] <= ERR_CNT_W'(2 * NUM_RN + 1)));
+  end
 
   localparam int RELEASE_BOUND = 4096;
 
@@ -972,8 +1026,11 @@ module kh_pocq
   end
   a_direct_buffer_granted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) direct_buf_on |-> i_buf_alloc_gnt);
-  a_one_buffer_per_context :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_buf_alloc_valid |-> o_buf_alloc.count == 2'd1);
+  a_buffer_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_buf_alloc_valid |-> o_buf_alloc.count inside {2'd1, 2'd2, 2'd3});
+  a_buffers_counted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(buf_used_r) <= NUM_DBUF);
   a_one_victim_per_cycle_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(victim_release));
   for (genvar b = 0; b < SF_BANKS; b++) begin : g_hold_assert

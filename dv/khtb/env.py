@@ -14,6 +14,7 @@ from pyuvm import uvm_env, uvm_test
 
 from .flits import (NUM_RN, NUM_RNF, NUM_SNF, DatFlit, Dat, Err, ErrEvent, ReqFlit, Req, RspFlit,
                     Rsp, SnpFlit, CState)
+from .amo import new_line
 from .errlog import ErrorLog
 from .link import Backpressure, LinkPort
 from .memory import SnfModel
@@ -24,6 +25,7 @@ IDLE_WINDOW = 32
 CLOCK_NS = 10
 ERR_UNITS = 7
 ERR_W = 61
+AMO_REGION_W = 66
 
 # Order of tb_ctrl, least significant field first
 CTRL_FIELDS = (
@@ -152,6 +154,7 @@ class KhBench:
         self.events = Counter()
         self.count_cg = False
         self.count_cycles = False
+        self.sysco_log = []
         self.cg_counts = [0, 0, 0]
 
         self.oracle = DataOracle(self.errors)
@@ -245,6 +248,7 @@ class KhBench:
                      "i_tb_sf_row", "i_tb_sf_bit"):
             getattr(dut, name).value = 0
         dut.i_tb_sf_ways.value = getattr(self, "sf_ways_code", 0)
+        dut.i_tb_amo_region.value = 0
 
     # -------------------------------------------------------------------------
     # Start, reset and the cycle loop
@@ -270,6 +274,8 @@ class KhBench:
             await FallingEdge(self.dut.i_clk)
         self.dut.i_rst_n.value = 1
         self.reset_release_cycle = self.cycle + 1
+        # The edge that samples the release also counts the cycle before it, as the design's counters do
+        self._count_enables()
         if on_release is not None:
             on_release()
         await FallingEdge(self.dut.i_clk)
@@ -282,6 +288,15 @@ class KhBench:
         self.dut.i_tb_sf_ways.value = self.sf_ways_code
         await self.reset(reset_cycles)
         await self.wait_connected()
+
+    def set_amo_regions(self, regions):
+        """Atomic regions as (base, mask, far) byte addresses, region 0 first; others disabled."""
+        word = 0
+        for index, (base, mask, far) in enumerate(regions):
+            region = (1 << 65) | (int(far) << 64) | (((base >> 12) & 0xFFFFFFFF) << 32) | \
+                ((mask >> 12) & 0xFFFFFFFF)
+            word |= region << (AMO_REGION_W * index)
+        self.dut.i_tb_amo_region.value = word
 
     def _abort_all(self):
         write_lines = set(self.inflight_writes)
@@ -298,7 +313,7 @@ class KhBench:
             link.abort()
         for sn in self.sn:
             for slot in sn.slots.values():
-                if slot[0] == "write":
+                if slot[0] in ("write", "atomic"):
                     write_lines.add(slot[1].line)
             sn.abort()
         self.oracle.reset(write_lines)
@@ -328,6 +343,8 @@ class KhBench:
             self._error_events(ctrl["o_tb_err_valid"], cycle)
 
         if self.in_reset:
+            if read_int(self.dut.i_rst_n)[0]:
+                self._count_enables()
             err_lsb = CTRL_LAYOUT["o_tb_err_valid"][0]
             if (raw & ((1 << err_lsb) - 1) or has_x) and self.reset_cycles_seen > 0:
                 self.errors.error(f"outputs not at their reset values in reset (tb_ctrl={raw:#x})")
@@ -350,14 +367,7 @@ class KhBench:
         self.enables_any = enables or enables_x
         if self.enables_any:
             self.enable_high_cycles += 1
-        if self.count_sf:
-            macro, _ = read_int(self.sf_macro_en)
-            self.sf_macro_count += bin(macro).count("1")
-        if self.count_cg:
-            for index, handle in enumerate(self.cg_count_nets):
-                self.cg_counts[index] += read_int(handle)[0]
-        if self.count_cycles:
-            self.events["cycles"] += 1
+        self._count_enables()
 
         # Home node to partners: flits
         for n in range(NUM_RN):
@@ -492,6 +502,16 @@ class KhBench:
                               f"({self.describe_busy()})")
             self.last_progress = cycle
 
+    def _count_enables(self):
+        if self.count_sf:
+            macro, _ = read_int(self.sf_macro_en)
+            self.sf_macro_count += bin(macro).count("1")
+        if self.count_cg:
+            for index, handle in enumerate(self.cg_count_nets):
+                self.cg_counts[index] += read_int(handle)[0]
+        if self.count_cycles:
+            self.events["cycles"] += 1
+
     def _error_events(self, valid, cycle):
         # Payloads of units without a valid event may hold X, so each is read on its own
         text = str(self.err_bus.value).lower()
@@ -527,6 +547,23 @@ class KhBench:
                                                     Req.WRITE_UNIQUE_FULL, Req.WRITE_UNIQUE_PTL):
             self.inflight_writes.add(txn.line)
 
+    def atomic_data_sent(self, node, txn, data, be, poison):
+        def compute(initial, initial_poison):
+            return new_line(txn.op, txn.amo_op, txn.addr, txn.size, txn.endian, initial, initial_poison,
+                            data, poison)
+
+        # InitialData that arrives with DERR is poisoned in every chunk (section 3.6)
+        poisons = (None, 0xFF) if self.memory_errors(txn.line)[0] == Err.DERR \
+            else (None,)
+        self.oracle.add_pending_atomic(txn.line, (node.port, txn.uid), compute,
+                                       f"{node.name()} {txn.op.name}", poisons)
+
+    def atomic_returned(self, node, txn, data, poison, cycle):
+        if txn.resp_err != Err.OK:
+            return
+        self.oracle.atomic_returned(txn.line, (node.port, txn.uid), data, poison, txn.sent_cycle, cycle,
+                                    f"{node.name()} {txn.op.name}")
+
     def txn_finished(self, node, txn):
         self.inflight_writes.discard(txn.line)
         if txn.bad:
@@ -536,9 +573,43 @@ class KhBench:
         pass
 
     def snoop_seen(self, rnf, flit, outcome, cycle):
-        if not rnf.connected and flit.txn_id < self.num_trk:
-            self.errors.error(f"RN-F {rnf.port} snooped while not connected")
+        if not rnf.connected:
+            if rnf.syscoack and not rnf.syscoreq:
+                pass  # draining: snoops sent or queued before SYSCOREQ fell
+            elif flit.txn_id < self.num_trk or rnf.left_cycle is not None:
+                self.errors.error(f"RN-F {rnf.port} snooped while not connected ({flit})")
         self.model.snoop_seen(rnf.port, flit, outcome, cycle)
+
+    # -------------------------------------------------------------------------
+    # Coherency disconnect
+    # -------------------------------------------------------------------------
+
+    def disconnect_node(self, port):
+        self.disconnect.add(port)
+        self.rnf[port].leave()
+
+    def reconnect_node(self, port):
+        self.disconnect.discard(port)
+        self.rnf[port].rejoin()
+
+    def node_leaving(self, rnf, cycle):
+        """SYSCOREQ falls: the node's presence bits no longer count."""
+        self.log.info(f"[{cycle}] RN-F {rnf.port} lowers SYSCOREQ")
+        self.sysco_log.append((cycle, rnf.port, "req_low"))
+        self.model.leave(rnf.port)
+
+    def node_left(self, rnf, cycle):
+        """SYSCOACK falls after SYSCOREQ: every snoop sent to the node must have been answered."""
+        self.sysco_log.append((cycle, rnf.port, "ack_low"))
+        link = self.rn_links[rnf.port]
+        waiting = [flit for _, flit in link.tx["rsp"].queue if flit.opcode in (Rsp.SNP_RESP, Rsp.SNP_RESP_FWDED)]
+        waiting += [flit for _, flit in link.tx["dat"].queue if flit.opcode == Dat.SNP_RESP_DATA]
+        if waiting:
+            self.errors.error(f"SYSCOACK of RN-F {rnf.port} fell with {len(waiting)} snoop answer(s) not yet sent")
+
+    def node_joined(self, rnf, cycle):
+        self.sysco_log.append((cycle, rnf.port, "ack_high"))
+        self.model.join(rnf.port)
 
     def mem_read_seen(self, sn, line, cycle):
         pass

@@ -77,7 +77,7 @@ The targets are those of the requirements and apply to the full build.
 
 | Target | Requirement | Measured | Test |
 |---|---|---|---|
-| Read bandwidth, all RN-F random ReadShared to uncached lines, SN-F latency 40 | at least 85% of the two ports | 83.3% (missed, see known issues) | `test_bandwidth.ReadBandwidth` |
+| Read bandwidth, all RN-F random ReadShared to uncached lines, SN-F latency 40 | at least 85% of the two ports | 83.7% (missed, see known issues) | `test_bandwidth.ReadBandwidth` |
 | SF miss to ReadNoSnp at the SN-F port, unloaded | within 6 cycles | 4 cycles | `test_latency.LatencySfMiss` |
 | Single-owner hit to its snoop at the RN-F port, unloaded | within 8 cycles | 7 cycles | `test_latency.LatencySingleOwnerHit` |
 | SF macro enables per request, mixed trace at quarter load, 16 ways | at most 4.5 | 3.04 | `test_sf_activity.SfActivity16Ways` |
@@ -85,8 +85,7 @@ The targets are those of the requirements and apply to the full build.
 | Tracker, buffer and pipeline clock enables low after the last completion | within 32 cycles | met in every test | checked at the end of every test |
 
 The 4-way figure is taken with the way count held at 4 from reset through
-the configuration net, because way shutdown, which changes it under traffic,
-is not built.
+the configuration net.
 
 ## Running
 
@@ -130,15 +129,8 @@ that belong to them are driven to the inactive values given there.
   `stream_id` are ignored.
 - Forwarding snoops (direct cache transfer). Snoop data passes through the
   home node.
-- Coherency disconnect. SYSCOACK follows SYSCOREQ once the snoop filter is
-  initialized, and every RN-F is snooped whether connected or not.
-- Way shutdown and macro retention and off states. All 16 ways are on.
 - Clock-gate cells. The units drive their clock enables, which the testbench
   checks, but no clock is gated yet.
-- Status fields of the unbuilt units. SF occupancy, way change, link
-  states, disconnects, macro power, the Q-Channel state and damaged sets
-  read as 0.
-- The Q-Channel. `o_qacceptn` is held high and `o_qdeny` and `o_qactive` low.
 - The mapping of the RAM wrappers onto ASAP7 macros, synthesis and layout
   scripts (`make synth`, `make pnr`), equivalence of a routed netlist, line
   and branch coverage and formal proofs.
@@ -149,7 +141,7 @@ Each line gives the issue and its reason or the figure measured. Failing
 tests listed here are also in `dv/known_failures.txt`, so CI reports them
 without failing.
 
-- Read bandwidth misses its target: 83.3% of the two SN-F ports' read data
+- Read bandwidth misses its target: 83.7% of the two SN-F ports' read data
   bandwidth against 85%, with random ReadShared to uncached lines at SN-F
   latency 40 (`test_bandwidth.ReadBandwidth`). Each read holds a tracker
   entry from allocation to its CompAck, across the SN-F latency, so the 64
@@ -167,8 +159,9 @@ without failing.
   requester that withholds its DAT credits delays line-buffer data for every
   other requester until the credits return. Memory data sent directly is not
   affected.
-- `SF_WAY_CTRL.WAYS` is applied to the snoop filter directly, without the
-  sweep of way shutdown, so it may be changed only while no line is cached.
+- Disconnect, way shutdown and the Q-Channel are checked only by the
+  snoop-filter unit testbench and assertions. No top-level test runs them
+  yet.
 - kh_mem's request-hold assertion fired once in an early random run and has
   not been reproduced since.
 - The protocol models leave out speculative reads, far atomics, correctable
