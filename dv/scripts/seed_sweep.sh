@@ -4,7 +4,8 @@
 # =============================================================================
 # Usage: seed_sweep.sh FIRST_SEED LAST_SEED [JOBS] [MODULES...]
 # Runs from a snapshot of HEAD so that edits in the working tree do not reach
-# a run half way. One line per run goes to build/sweep/summary.tsv.
+# a run half way. Each commit has its own folder, build/sweep_COMMIT, and one
+# line per run goes to its summary.tsv.
 set -euo pipefail
 
 first=$1
@@ -14,13 +15,11 @@ shift $(( $# > 3 ? 3 : $# ))
 modules=${*:-test_random test_random_seeds test_random_init}
 
 root=$(git rev-parse --show-toplevel)
-sweep=$root/build/sweep
+sweep=$root/build/sweep_$(git -C "$root" rev-parse --short HEAD)
 src=$sweep/src
-mkdir -p "$sweep"
 if [ ! -d "$src" ]; then
   mkdir -p "$src"
   git -C "$root" archive HEAD | tar -x -C "$src"
-  git -C "$root" rev-parse HEAD > "$sweep/commit"
 fi
 
 run_one() {
