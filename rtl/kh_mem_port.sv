@@ -115,6 +115,7 @@ module kh_mem_port
   logic         [   BEATS-1:0] parked_r      [SN_SLOTS];
   logic         [  BEAT_W-1:0] first_id_r    [SN_SLOTS];
   kh_resp_err_e                beat_err_r    [SN_SLOTS]     [BEATS];
+  logic         [POISON_W-1:0] beat_poison_r [SN_SLOTS]     [BEATS];
 
   // Far atomics; amo_data_r marks one that returns CompData
   logic         [SN_SLOTS-1:0] amo_r;
@@ -302,7 +303,8 @@ module kh_mem_port
   // Parking and drain
   // ---------------------------------------------------------------------------
 
-  localparam int PARK_W = DATA_W + POISON_W;
+  // Poison stays in flops beside the beat's RespErr, so the rows are exactly
+  // as wide as the RAM macros
   localparam int ROW_W = SLOT_W + BEAT_W;
 
   logic [SN_SLOTS-1:0] slot_parked;
@@ -322,7 +324,7 @@ module kh_mem_port
   slot_t               drain_slot_r;
   logic [  BEAT_W-1:0] drain_beat_r;
   logic                drain_last_r;
-  logic [  PARK_W-1:0] park_rdata;
+  logic [  DATA_W-1:0] park_rdata;
 
   always_comb begin
     for (int s = 0; s < SN_SLOTS; s++) begin
@@ -367,7 +369,7 @@ module kh_mem_port
   assign park = dat_in && !cut;
 
   kh_ram_1r1w #(
-      .WIDTH(PARK_W),
+      .WIDTH(DATA_W),
       .DEPTH(SN_SLOTS * BEATS)
   ) u_park (
       .i_clk  (i_clk),
@@ -376,7 +378,7 @@ module kh_mem_port
       .o_rdata(park_rdata),
       .i_we   (park),
       .i_waddr(ROW_W'({dat_slot, dat.data_id})),
-      .i_wdata({dat.poison, dat.data})
+      .i_wdata(dat.data)
   );
 
   always_ff @(posedge i_clk) begin
@@ -427,7 +429,8 @@ module kh_mem_port
       out_last     = drain_last_r;
       out_beat     = drain_beat_r;
       out_beat_err = beat_err_r[drain_slot_r][drain_beat_r];
-      {out_poison, out_data} = park_rdata;
+      out_poison   = beat_poison_r[drain_slot_r][drain_beat_r];
+      out_data     = park_rdata;
     end else begin
       out_slot     = dat_slot;
       out_last     = !dat_first;
@@ -712,7 +715,10 @@ module kh_mem_port
         first_id_r[dat_slot] <= dat.data_id;
       end
     end
-    if (park) beat_err_r[dat_slot][dat.data_id] <= dat.resp_err;
+    if (park) begin
+      beat_err_r[dat_slot][dat.data_id]    <= dat.resp_err;
+      beat_poison_r[dat_slot][dat.data_id] <= dat.poison;
+    end
 
     if (rsp_dbid) dbid_r[rsp_slot] <= rsp.dbid;
   end
