@@ -329,8 +329,8 @@ destination, so SN-F data can never block behind a flow that waits for it.
 kh_mem takes every SN-F read beat in the cycle it arrives, whatever the state
 of its requester. A beat goes straight to the output register when its
 destination has room and no earlier beat of its slot is waiting. Otherwise
-it is parked in a RAM of two rows per slot (64 rows of 260 bits, data and
-poison) and drained later, oldest beat of a slot first, in the order the
+its data is parked in a RAM of two rows per slot (64 rows of 256 bits), its
+poison and RespErr in flops, and it is drained later, oldest beat of a slot first, in the order the
 SN-F returned them. The room of an RN port is the count of its DMT egress
 FIFO, reported by kh_link, plus the beats already picked for it, so a beat
 sent to the egress is always accepted. While any parked beat can go, the
