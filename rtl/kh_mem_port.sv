@@ -895,6 +895,9 @@ module kh_mem_port
   a_park_read_only :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (slot_parked & ~(busy_r & (~write_r | amo_data_r))) == '0);
+  a_park_no_collision :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    drain_pick && park |-> (drain_slot != dat_slot) || (drain_beat != dat.data_id));
   a_drain_one_stage :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(drain_load && cut));
   a_atomic_write :
