@@ -720,7 +720,13 @@ module kh_mem_port
       beat_poison_r[dat_slot][dat.data_id] <= dat.poison;
     end
 
-    if (rsp_dbid) dbid_r[rsp_slot] <= rsp.dbid;
+    // An error on a far atomic's DBIDResp reaches its requester on CompData
+    if (rsp_dbid) begin
+      dbid_r[rsp_slot] <= rsp.dbid;
+      if (amo_data_r[rsp_slot]) begin
+        snp_err_r[rsp_slot] <= kh_worst_err(snp_err_r[rsp_slot], rsp.resp_err);
+      end
+    end
   end
 
   // ---------------------------------------------------------------------------

@@ -297,6 +297,7 @@ module tb_mem;
   int           dat_sent    [NUM_SNF];
   bit           swap_beats  [kh_line_t];
   kh_resp_err_e beat_err    [kh_line_t][BEATS];
+  kh_resp_err_e dbid_err    [kh_line_t];
   int           next_dbid   [NUM_SNF];
 
   function automatic void sn_send_data(input int p, input kh_txn_id_t txn, input kh_line_t line,
@@ -321,7 +322,8 @@ module tb_mem;
   endfunction
 
   function automatic void sn_send_rsp(input int p, input kh_rsp_op_e op, input kh_txn_id_t txn,
-                                      input kh_txn_id_t dbid, input int due);
+                                      input kh_txn_id_t dbid, input int due,
+                                      input kh_resp_err_e err = ERR_OK);
     sn_rsp_t item;
     item.due           = due;
     item.flit          = '0;
@@ -330,6 +332,7 @@ module tb_mem;
     item.flit.txn_id   = txn;
     item.flit.opcode   = op;
     item.flit.dbid     = dbid;
+    item.flit.resp_err = err;
     rsp_q[p].push_back(item);
   endfunction
 
@@ -360,7 +363,8 @@ module tb_mem;
             next_dbid[p] = (next_dbid[p] + 1) % 64;
             dbid_req[p][int'(dbid)]   = req;
             dbid_beats[p][int'(dbid)] = 0;
-            sn_send_rsp(p, RSP_DBID_RESP, req.txn_id, dbid, cycle + 3);
+            sn_send_rsp(p, RSP_DBID_RESP, req.txn_id, dbid, cycle + 3,
+                        dbid_err.exists(line) ? dbid_err[line] : ERR_OK);
           end
         end
 
@@ -477,6 +481,7 @@ module tb_mem;
     drain_slow   = '0;
     swap_beats.delete();
     beat_err.delete();
+    dbid_err.delete();
     for (int n = 0; n < NUM_RN; n++) begin
       rn_log[n].delete();
       egress_turn[n] = 0;
@@ -780,6 +785,35 @@ module tb_mem;
     check(find_evt(rd_evt_log, 9, MEM_EVT_RD_DONE) < 0, "atomic reported as a read");
   endtask
 
+  // An error on the SN-F's DBIDResp of a far atomic reaches the requester
+  task automatic case_far_atomic_dbid_error();
+    kh_mem_wr_t req;
+
+    begin_test("far_atomic_dbid_error");
+    alloc_bufs(12, 3);
+    for (int b = 0; b < BEATS; b++) rn_data(5, 12, DAT_NCB_WR_DATA, b, pattern(1200, b), b == 0 ? 32'hF0 : '0, '0);
+    req        = '0;
+    req.ctx    = 12;
+    req.line   = line_on_port0(8);
+    req.sel    = BUF_SEL_TXN;
+    req.atomic = 1'b1;
+    req.opcode = REQ_ATOMIC_SWAP;
+    req.size   = 3'd2;
+    req.offset = 6'd4;
+    req.port   = 5;
+    req.txn_id = 8'h66;
+    dbid_err[req.line] = ERR_NDERR;
+    issue_wr(req);
+    wait_idle(400);
+    check(rn_log[5].size() == BEATS, "CompData of the AtomicSwap not delivered");
+    for (int k = 0; k < rn_log[5].size(); k++) begin
+      check(rn_log[5][k].flit.resp_err == ERR_NDERR, "DBIDResp error not carried on CompData");
+      check(rn_log[5][k].flit.poison == POISON_W'(rn_log[5][k].flit.data_id == 1 ? 4'b0010 : 4'b0000),
+            "NDERR changed the poison");
+    end
+    check(find_evt(rd_evt_log, 12, MEM_EVT_AMO_DATA) >= 0, "no AMO_DATA event");
+  endtask
+
   // Far AtomicStore: the SN-F's Comp is a write completion, no data returns
   task automatic case_far_atomic_store();
     kh_mem_wr_t req;
@@ -904,6 +938,7 @@ module tb_mem;
         case_park_rate();
         case_far_atomic_load();
         case_far_atomic_store();
+        case_far_atomic_dbid_error();
         case_atomic_buffers();
         begin_test("");
       end
