@@ -348,8 +348,9 @@ buffer with that DBID. A far atomic takes a write slot and is sent as the
 requester's atomic with its own address, size, ``amo_op`` and ``endian``.
 On the DBIDResp kh_mem streams the TxnData buffer named in the request. The
 CompData of an AtomicLoad, AtomicSwap or AtomicCompare takes the read data
-path to the requester as CompData I and raises ``MEM_EVT_AMO_DATA`` once
-its second beat has been sent. The Comp of an AtomicStore raises
+path to the requester as CompData I, with the worse of its own RespErr and
+that of the DBIDResp, and raises ``MEM_EVT_AMO_DATA`` once its second beat
+has been sent. The Comp of an AtomicStore raises
 ``MEM_EVT_WR_COMP``. The slot is freed once the TxnData has left and the
 Comp or both CompData beats have arrived.
 
