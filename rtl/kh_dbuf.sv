@@ -55,7 +55,7 @@ module kh_dbuf
     output logic         o_amo_wr_ready,
 
     output logic                       o_busy,
-    output logic        [  DBUF_W:0]   o_used,
+    output logic        [    DBUF_W:0] o_used,
     output logic        [NUM_DBUF-1:0] o_cg_en,
     output logic                       o_err_valid,
     output kh_err_evt_t                o_err
@@ -492,10 +492,10 @@ module kh_dbuf
   // Atomic unit reads
   // ---------------------------------------------------------------------------
 
-  logic             amo_rd_go;
-  logic [ROW_W-1:0] amo_rd_row;
-  logic             amo_rd_valid_r;
-  logic             amo_rd_bypass_r;
+  logic                amo_rd_go;
+  logic [   ROW_W-1:0] amo_rd_row;
+  logic                amo_rd_valid_r;
+  logic                amo_rd_bypass_r;
   logic [POISON_W-1:0] amo_rd_poison_r;
 
   assign amo_rd_row = {ctx_buf_r[i_amo_rd.ctx][i_amo_rd.sel], i_amo_rd.beat};
@@ -526,10 +526,10 @@ module kh_dbuf
   // Read issue
   // ---------------------------------------------------------------------------
 
-  kh_ctx_t                      rd_ctx      [NUM_RD];
-  kh_buf_sel_e                  rd_sel      [NUM_RD];
-  logic         [    ROW_W-1:0] rd_row      [NUM_RD];
-  kh_dat_flit_t                 rd_hdr      [NUM_RD];
+  kh_ctx_t                      rd_ctx       [NUM_RD];
+  kh_buf_sel_e                  rd_sel       [NUM_RD];
+  logic         [    ROW_W-1:0] rd_row       [NUM_RD];
+  kh_dat_flit_t                 rd_hdr       [NUM_RD];
   logic         [   NUM_RD-1:0] rd_room;
   logic         [   NUM_RD-1:0] rd_hazard;
   logic         [   NUM_RD-1:0] rd_req;
@@ -542,7 +542,7 @@ module kh_dbuf
   kh_ctx_t                      rd_sel_ctx;
   kh_dat_flit_t                 rd_sel_hdr;
 
-  logic         [OUT_CNT_W-1:0] out_count   [NUM_RD];
+  logic         [OUT_CNT_W-1:0] out_count    [NUM_RD];
   logic                         rd_valid_r;
   logic         [     RD_W-1:0] rd_dest_r;
   logic                         rd_bypass_r;
@@ -603,7 +603,7 @@ module kh_dbuf
   assign cmd_pop      = rd_used & cmd_beat_r;
 
   // The merge stage has the read port first, then the atomic unit
-  assign ram_re = (in_valid_r && in_read) || amo_rd_go || rd_go;
+  assign ram_re       = (in_valid_r && in_read) || amo_rd_go || rd_go;
 
   always_comb begin
     if (in_valid_r && in_read) begin
@@ -844,8 +844,9 @@ module kh_dbuf
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     rd_go |-> (ctx_count_r[rd_sel_ctx] > 2'(rd_sel[rd_pick])));
   a_one_read :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $onehot0({in_valid_r && in_read, amo_rd_go, rd_go}));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {in_valid_r && in_read, amo_rd_go, rd_go}
+  ));
   a_amo_read_owned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     amo_rd_go |-> (ctx_count_r[i_amo_rd.ctx] > 2'(i_amo_rd.sel)));

@@ -9,18 +9,18 @@ module kh_link_dat_merge #(
     parameter  int DEPTH   = kh_pkg::BEATS,
     localparam int CNT_W   = $clog2(DEPTH + 1)
 ) (
-    input  logic                                          i_clk,
-    input  logic                                          i_rst_n,
-    input  logic                 [SOURCES-1:0]            i_valid,
-    input  kh_pkg::kh_dat_flit_t [SOURCES-1:0]            i_flit,
-    output logic                 [SOURCES-1:0]            o_ready,
-    input  logic                 [ DIRECT-1:0]            i_dir_valid,
-    input  kh_pkg::kh_dat_flit_t [ DIRECT-1:0]            i_dir_flit,
+    input  logic                                                     i_clk,
+    input  logic                                                     i_rst_n,
+    input  logic                 [SOURCES-1:0]                       i_valid,
+    input  kh_pkg::kh_dat_flit_t [SOURCES-1:0]                       i_flit,
+    output logic                 [SOURCES-1:0]                       o_ready,
+    input  logic                 [ DIRECT-1:0]                       i_dir_valid,
+    input  kh_pkg::kh_dat_flit_t [ DIRECT-1:0]                       i_dir_flit,
     output logic                 [ DIRECT-1:0][PORTS-1:0][CNT_W-1:0] o_dir_count,
-    output logic                 [  PORTS-1:0]            o_valid,
-    output kh_pkg::kh_dat_flit_t [  PORTS-1:0]            o_flit,
-    input  logic                 [  PORTS-1:0]            i_pop,
-    output logic                                          o_busy
+    output logic                 [  PORTS-1:0]                       o_valid,
+    output kh_pkg::kh_dat_flit_t [  PORTS-1:0]                       o_flit,
+    input  logic                 [  PORTS-1:0]                       i_pop,
+    output logic                                                     o_busy
 );
 
   import kh_pkg::*;
@@ -65,12 +65,12 @@ module kh_link_dat_merge #(
   // ---------------------------------------------------------------------------
 
   for (genvar p = 0; p < PORTS; p++) begin : g_port
-    logic         [  CNT_W-1:0] count;
-    kh_dat_flit_t               port_in;
-    logic         [ QUEUES-1:0] queue_empty;
-    logic         [ QUEUES-1:0] queue_gnt;
-    logic         [ QUEUES-1:0] queue_pop;
-    kh_dat_flit_t [ QUEUES-1:0] queue_head;
+    logic         [ CNT_W-1:0] count;
+    kh_dat_flit_t              port_in;
+    logic         [QUEUES-1:0] queue_empty;
+    logic         [QUEUES-1:0] queue_gnt;
+    logic         [QUEUES-1:0] queue_pop;
+    kh_dat_flit_t [QUEUES-1:0] queue_head;
 
     // Shared FIFO of the stalling sources
     assign port_push[p] = (port_req[p] != '0) && !port_full[p];
@@ -131,15 +131,15 @@ module kh_link_dat_merge #(
           .WIDTH(FLIT_W),
           .DEPTH(DEPTH)
       ) u_dir_fifo (
-          .i_clk  (i_clk),
+          .i_clk(i_clk),
           .i_rst_n(i_rst_n),
-          .i_push (push),
-          .i_data (i_dir_flit[d]),
-          .i_pop  (queue_pop[1+d]),
-          .o_data (queue_head[1+d]),
+          .i_push(push),
+          .i_data(i_dir_flit[d]),
+          .i_pop(queue_pop[1+d]),
+          .o_data(queue_head[1+d]),
           .o_empty(queue_empty[1+d]),
           /* verilator lint_off PINCONNECTEMPTY */
-          .o_full (),  // the source counts its own room
+          .o_full(),  // the source counts its own room
           /* verilator lint_on PINCONNECTEMPTY */
           .o_count(o_dir_count[d][p])
       );

@@ -41,9 +41,9 @@ module kh_mem_port
     output logic          o_rn_dat_valid,
     output kh_dat_flit_t  o_rn_dat_flit,
     input  kh_dmt_count_t i_rn_dat_count,
-    output logic         o_buf_wr_valid,
-    output kh_dat_flit_t o_buf_wr_flit,
-    input  logic         i_buf_wr_ready,
+    output logic          o_buf_wr_valid,
+    output kh_dat_flit_t  o_buf_wr_flit,
+    input  logic          i_buf_wr_ready,
 
     // Write data request to the line buffers
     output logic          o_buf_rd_valid,
@@ -92,57 +92,57 @@ module kh_mem_port
   // Slot state
   // ---------------------------------------------------------------------------
 
-  logic         [SN_SLOTS-1:0] busy_r;
-  logic         [SN_SLOTS-1:0] write_r;
-  logic         [SN_SLOTS-1:0] queued_r;
-  logic         [SN_SLOTS-1:0] full_r;
-  kh_buf_sel_e                 sel_r      [SN_SLOTS];
+  logic         [  SN_SLOTS-1:0] busy_r;
+  logic         [  SN_SLOTS-1:0] write_r;
+  logic         [  SN_SLOTS-1:0] queued_r;
+  logic         [  SN_SLOTS-1:0] full_r;
+  kh_buf_sel_e                   sel_r         [SN_SLOTS];
 
   // Read progress
-  logic         [SN_SLOTS-1:0] decided_r;
-  logic         [SN_SLOTS-1:0] dropped_r;
-  logic         [SN_SLOTS-1:0] drop_evt_r;
-  logic         [   BEATS-1:0] got_r         [SN_SLOTS];
-  kh_rd_dec_e                  action_r      [SN_SLOTS];
+  logic         [  SN_SLOTS-1:0] decided_r;
+  logic         [  SN_SLOTS-1:0] dropped_r;
+  logic         [  SN_SLOTS-1:0] drop_evt_r;
+  logic         [     BEATS-1:0] got_r         [SN_SLOTS];
+  kh_rd_dec_e                    action_r      [SN_SLOTS];
 
   // Write progress
-  logic         [SN_SLOTS-1:0] have_dbid_r;
-  logic         [SN_SLOTS-1:0] have_comp_r;
-  logic         [SN_SLOTS-1:0] buf_rd_pend_r;
-  logic         [SN_SLOTS-1:0] sending_r;
+  logic         [  SN_SLOTS-1:0] have_dbid_r;
+  logic         [  SN_SLOTS-1:0] have_comp_r;
+  logic         [  SN_SLOTS-1:0] buf_rd_pend_r;
+  logic         [  SN_SLOTS-1:0] sending_r;
 
   // Parked read beats
-  logic         [   BEATS-1:0] parked_r      [SN_SLOTS];
-  logic         [  BEAT_W-1:0] first_id_r    [SN_SLOTS];
-  kh_resp_err_e                beat_err_r    [SN_SLOTS]     [BEATS];
-  logic         [POISON_W-1:0] beat_poison_r [SN_SLOTS]     [BEATS];
+  logic         [     BEATS-1:0] parked_r      [SN_SLOTS];
+  logic         [    BEAT_W-1:0] first_id_r    [SN_SLOTS];
+  kh_resp_err_e                  beat_err_r    [SN_SLOTS] [BEATS];
+  logic         [  POISON_W-1:0] beat_poison_r [SN_SLOTS] [BEATS];
 
   // Far atomics; amo_data_r marks one that returns CompData
-  logic         [SN_SLOTS-1:0] amo_r;
-  logic         [SN_SLOTS-1:0] amo_data_r;
-  kh_req_op_e                  opcode_r      [SN_SLOTS];
-  kh_amo_op_e                  amo_op_r      [SN_SLOTS];
-  logic         [         2:0] size_r        [SN_SLOTS];
-  logic         [LINE_OFS_W-1:0] offset_r    [SN_SLOTS];
-  logic         [SN_SLOTS-1:0] endian_r;
+  logic         [  SN_SLOTS-1:0] amo_r;
+  logic         [  SN_SLOTS-1:0] amo_data_r;
+  kh_req_op_e                    opcode_r      [SN_SLOTS];
+  kh_amo_op_e                    amo_op_r      [SN_SLOTS];
+  logic         [           2:0] size_r        [SN_SLOTS];
+  logic         [LINE_OFS_W-1:0] offset_r      [SN_SLOTS];
+  logic         [  SN_SLOTS-1:0] endian_r;
 
   // Payload
-  kh_ctx_t                     ctx_r         [SN_SLOTS];
-  kh_line_t                    line_r        [SN_SLOTS];
-  logic         [    RN_W-1:0] rn_port_r     [SN_SLOTS];
-  kh_txn_id_t                  rn_txn_r      [SN_SLOTS];
-  kh_txn_id_t                  dbid_r        [SN_SLOTS];
-  kh_resp_t                    resp_r        [SN_SLOTS];
-  kh_resp_err_e                snp_err_r     [SN_SLOTS];
-  kh_resp_err_e                err_r         [SN_SLOTS];
+  kh_ctx_t                       ctx_r         [SN_SLOTS];
+  kh_line_t                      line_r        [SN_SLOTS];
+  logic         [      RN_W-1:0] rn_port_r     [SN_SLOTS];
+  kh_txn_id_t                    rn_txn_r      [SN_SLOTS];
+  kh_txn_id_t                    dbid_r        [SN_SLOTS];
+  kh_resp_t                      resp_r        [SN_SLOTS];
+  kh_resp_err_e                  snp_err_r     [SN_SLOTS];
+  kh_resp_err_e                  err_r         [SN_SLOTS];
 
   // ---------------------------------------------------------------------------
   // Slot allocation
   // ---------------------------------------------------------------------------
 
-  logic         [   CNT_W-1:0] read_count;
-  slot_t                       alloc_slot;
-  logic                        alloc;
+  logic         [     CNT_W-1:0] read_count;
+  slot_t                         alloc_slot;
+  logic                          alloc;
 
   assign read_count = count_ones(busy_r & ~write_r);
   assign alloc_slot = lowest_index(~busy_r);
@@ -271,20 +271,20 @@ module kh_mem_port
 
   assign o_sn_dat_ready = dat_known || !dat_err_valid_r;
 
-  assign dat_take       = i_sn_dat_valid && o_sn_dat_ready;
-  assign dat_in         = dat_take && dat_known && dat_deliver;
+  assign dat_take = i_sn_dat_valid && o_sn_dat_ready;
+  assign dat_in = dat_take && dat_known && dat_deliver;
   assign dat_drop_first = dat_take && dat_known && dat_first && !dat_deliver;
 
   // ---------------------------------------------------------------------------
   // Requester room
   // ---------------------------------------------------------------------------
 
-  logic              out_valid_r;
-  logic              out_to_buf_r;
-  logic [RN_W-1:0]   out_rn_r;
-  logic              drain_valid_r;
-  logic              drain_to_buf_r;
-  logic [RN_W-1:0]   drain_rn_r;
+  logic               out_valid_r;
+  logic               out_to_buf_r;
+  logic [   RN_W-1:0] out_rn_r;
+  logic               drain_valid_r;
+  logic               drain_to_buf_r;
+  logic [   RN_W-1:0] drain_rn_r;
   logic [2**RN_W-1:0] rn_room;
 
   // Beats already picked for a port count against its FIFO until pushed. Port
@@ -307,24 +307,24 @@ module kh_mem_port
   // as wide as the RAM macros
   localparam int ROW_W = SLOT_W + BEAT_W;
 
-  logic [SN_SLOTS-1:0] slot_parked;
-  logic [SN_SLOTS-1:0] slot_ready;
-  logic                drain_want;
-  logic                drain_free;
-  logic                drain_load;
-  logic                drain_pick;
-  slot_t               drain_slot;
-  logic [  BEAT_W-1:0] drain_beat;
-  logic                drain_last;
-  logic                out_free;
-  logic                out_taken;
-  logic                cut;
-  logic                park;
+  logic  [SN_SLOTS-1:0] slot_parked;
+  logic  [SN_SLOTS-1:0] slot_ready;
+  logic                 drain_want;
+  logic                 drain_free;
+  logic                 drain_load;
+  logic                 drain_pick;
+  slot_t                drain_slot;
+  logic  [  BEAT_W-1:0] drain_beat;
+  logic                 drain_last;
+  logic                 out_free;
+  logic                 out_taken;
+  logic                 cut;
+  logic                 park;
 
-  slot_t               drain_slot_r;
-  logic [  BEAT_W-1:0] drain_beat_r;
-  logic                drain_last_r;
-  logic [  DATA_W-1:0] park_rdata;
+  slot_t                drain_slot_r;
+  logic  [  BEAT_W-1:0] drain_beat_r;
+  logic                 drain_last_r;
+  logic  [  DATA_W-1:0] park_rdata;
 
   always_comb begin
     for (int s = 0; s < SN_SLOTS; s++) begin
@@ -359,8 +359,8 @@ module kh_mem_port
                                                                    : ~first_id_r[drain_slot];
   assign drain_last = (&got_r[drain_slot]) && !parked_r[drain_slot][~drain_beat];
 
-  assign out_taken  = out_valid_r && (!out_to_buf_r || i_buf_wr_ready);
-  assign out_free   = !out_valid_r || out_taken;
+  assign out_taken = out_valid_r && (!out_to_buf_r || i_buf_wr_ready);
+  assign out_free = !out_valid_r || out_taken;
   assign drain_load = drain_valid_r && out_free;
 
   // A beat passes straight through only behind every parked beat of its slot
@@ -405,21 +405,21 @@ module kh_mem_port
   // Outgoing beat
   // ---------------------------------------------------------------------------
 
-  logic                  out_load;
-  slot_t                 out_slot;
-  logic                  out_last;
-  logic [    BEAT_W-1:0] out_beat;
-  kh_resp_err_e          out_beat_err;
-  logic [    DATA_W-1:0] out_data;
-  logic [  POISON_W-1:0] out_poison;
-  kh_resp_err_e          out_done_err;
-  kh_dat_flit_t          out_flit_nxt;
+  logic                        out_load;
+  slot_t                       out_slot;
+  logic                        out_last;
+  logic         [  BEAT_W-1:0] out_beat;
+  kh_resp_err_e                out_beat_err;
+  logic         [  DATA_W-1:0] out_data;
+  logic         [POISON_W-1:0] out_poison;
+  kh_resp_err_e                out_done_err;
+  kh_dat_flit_t                out_flit_nxt;
 
-  logic                  out_last_r;
-  logic                  out_amo_r;
-  kh_ctx_t               out_ctx_r;
-  kh_resp_err_e          out_err_r;
-  kh_dat_flit_t          out_flit_r;
+  logic                        out_last_r;
+  logic                        out_amo_r;
+  kh_ctx_t                     out_ctx_r;
+  kh_resp_err_e                out_err_r;
+  kh_dat_flit_t                out_flit_r;
 
   assign out_load = drain_load || cut;
 
@@ -442,8 +442,7 @@ module kh_mem_port
   end
 
   // The first beat to arrive with an error names the error of the read
-  assign out_done_err = (out_last && (err_r[out_slot] != ERR_OK)) ? err_r[out_slot]
-                                                                 : out_beat_err;
+  assign out_done_err = (out_last && (err_r[out_slot] != ERR_OK)) ? err_r[out_slot] : out_beat_err;
 
   always_comb begin
     out_flit_nxt          = '0;
@@ -461,8 +460,8 @@ module kh_mem_port
     end else begin
       out_flit_nxt.tgt_id = kh_node_id_t'(rn_port_r[out_slot]);
       out_flit_nxt.txn_id = rn_txn_r[out_slot];
-      out_flit_nxt.dbid   = kh_txn_id_t'(ctx_r[out_slot]);
-      out_flit_nxt.resp   = resp_r[out_slot];
+      out_flit_nxt.dbid = kh_txn_id_t'(ctx_r[out_slot]);
+      out_flit_nxt.resp = resp_r[out_slot];
       // A snoop error of the flow outranks a clean memory response
       out_flit_nxt.resp_err = kh_worst_err(out_beat_err, snp_err_r[out_slot]);
     end
@@ -818,17 +817,17 @@ module kh_mem_port
   always_ff @(posedge i_clk) begin
     if (rsp_err_load) begin
       rsp_err_r.count <= ERR_CNT_W'(1);
-      rsp_err_r.port <= (RN_W + 1)'(SN_NODE);
-      rsp_err_r.kind <= EVT_ERR_STRAY_RSP;
-      rsp_err_r.addr <= '0;
+      rsp_err_r.port  <= (RN_W + 1)'(SN_NODE);
+      rsp_err_r.kind  <= EVT_ERR_STRAY_RSP;
+      rsp_err_r.addr  <= '0;
     end else if (rsp_err_new) begin
       rsp_err_r.count <= rsp_err_r.count + 1'b1;
     end
     if (dat_err_new) begin
       dat_err_r.count <= ERR_CNT_W'(1);
-      dat_err_r.kind <= EVT_ERR_STRAY_DAT;
-      dat_err_r.port <= (RN_W + 1)'(SN_NODE);
-      dat_err_r.addr <= '0;
+      dat_err_r.kind  <= EVT_ERR_STRAY_DAT;
+      dat_err_r.port  <= (RN_W + 1)'(SN_NODE);
+      dat_err_r.addr  <= '0;
     end
   end
 
