@@ -62,8 +62,6 @@ The features below are built and tested at the top level.
   requester, and WriteNoSnp with DBID handling on both SN-F ports. SN-F read
   data is never held back by a requester that withholds its DAT credits,
   because its beats are parked per slot (`test_slow_consumer`).
-- Far atomics sent to the SN-F with their TxnData, and three line buffers
-  per atomic for InitialData, TxnData and NewData.
 - 32 line buffers with byte masks, merge priority (requester over snoop
   over memory data) and poison per 64 bits.
 - Clock-enable outputs per tracker entry, per line buffer and per pipeline.
