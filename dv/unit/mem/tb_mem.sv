@@ -299,6 +299,8 @@ module tb_mem;
   kh_resp_err_e beat_err    [kh_line_t][BEATS];
   kh_resp_err_e dbid_err    [kh_line_t];
   int           next_dbid   [NUM_SNF];
+  bit           sn_req_stall;
+  bit           sn_jitter;
 
   function automatic void sn_send_data(input int p, input kh_txn_id_t txn, input kh_line_t line,
                                        input int seed, input int due);
@@ -357,7 +359,8 @@ module tb_mem;
           line = req.addr[PA_W-1:LINE_OFS_W];
           req_log[p].push_back('{req, cycle});
           if (req.opcode == REQ_READ_NO_SNP) begin
-            sn_send_data(p, req.txn_id, line, int'(line), cycle + SN_LAT);
+            sn_send_data(p, req.txn_id, line, int'(line),
+                         cycle + SN_LAT + (sn_jitter ? $urandom_range(0, 8) : 0));
           end else begin
             dbid = SN_DBID_BASE + kh_txn_id_t'(next_dbid[p]);
             next_dbid[p] = (next_dbid[p] + 1) % 64;
@@ -406,7 +409,7 @@ module tb_mem;
   // Drive between edges
   always @(negedge i_clk) begin
     for (int p = 0; p < NUM_SNF; p++) begin
-      sn_req_ready[p] = 1'b1;
+      sn_req_ready[p] = !sn_req_stall || ($urandom_range(0, 1) == 0);
       sn_rsp_valid[p] = i_rst_n && (rsp_q[p].size() != 0) && (rsp_q[p][0].due <= cycle);
       sn_rsp_flit[p]  = (rsp_q[p].size() != 0) ? rsp_q[p][0].flit : '0;
       sn_dat_valid[p] = i_rst_n && (dat_q[p].size() != 0) && (dat_q[p][0].due <= cycle);
@@ -478,6 +481,8 @@ module tb_mem;
     amo_wr       = '0;
     amo_wr_data  = '0;
     drain_on     = '1;
+    sn_req_stall = 1'b0;
+    sn_jitter    = 1'b0;
     drain_slow   = '0;
     swap_beats.delete();
     beat_err.delete();
@@ -722,6 +727,185 @@ module tb_mem;
     end
   endtask
 
+  // Random speculative reads on both ports, decided late, confirmed or
+  // cancelled, beside writes, with a stalling request channel and slow
+  // requesters. Every confirmed read ends in its two beats or a drop.
+  task automatic case_random(input int reads);
+    typedef enum {
+      CTX_IDLE, CTX_SPEC, CTX_CONFIRMED, CTX_CANCELLED
+    } ctx_state_e;
+    localparam int READ_CTXS = 20;
+    ctx_state_e state  [READ_CTXS];
+    int         issued [READ_CTXS];
+    int         rn_of  [READ_CTXS];
+    int         beats_seen;
+    int         dropped;
+    int         done;
+    int         cancelled;
+    int         confirmed;
+    int         pending_dec [$];
+    int         write_ctx;
+
+    begin_test($sformatf("random_%0d", reads));
+    sn_req_stall = 1'b1;
+    sn_jitter    = 1'b1;
+    for (int c = 0; c < READ_CTXS; c++) state[c] = CTX_IDLE;
+    write_ctx = 0;
+    dropped = 0;
+    done = 0;
+    cancelled = 0;
+    confirmed = 0;
+
+    for (int k = 0; k < reads; k++) begin
+      int c;
+      int tries;
+      // Slow requesters come and go
+      drain_on = NUM_RN'($urandom) | NUM_RN'(16'h00FF);
+      drain_slow = NUM_RN'($urandom);
+
+      // A free context, or wait for one
+      c = -1;
+      tries = 0;
+      while (c < 0 && tries < 2000) begin
+        for (int i = 0; i < READ_CTXS; i++) begin
+          if (state[i] == CTX_IDLE && c < 0) c = i;
+        end
+        if (c < 0) begin
+          @(negedge i_clk);
+          tries++;
+        end
+        // Decide some outstanding reads
+        if (pending_dec.size() != 0 && $urandom_range(0, 2) == 0) begin
+          int d;
+          int pick;
+          pick = $urandom_range(0, pending_dec.size() - 1);
+          d = pending_dec[pick];
+          pending_dec.delete(pick);
+          @(negedge i_clk);
+          dec_valid  = 1'b1;
+          dec        = '0;
+          dec.ctx    = kh_ctx_t'(d);
+          dec.action = ($urandom_range(0, 3) == 0) ? DEC_CANCEL : DEC_CONFIRM;
+          dec.resp   = '{pass_dirty: 1'b0, state: CS_SC};
+          state[d]   = (dec.action == DEC_CANCEL) ? CTX_CANCELLED : CTX_CONFIRMED;
+          if (dec.action == DEC_CANCEL) cancelled++;
+          else confirmed++;
+          @(negedge i_clk);
+          dec_valid = 1'b0;
+        end
+        // Retire what has finished
+        for (int i = 0; i < READ_CTXS; i++) begin
+          int r;
+          r = find_evt(rd_evt_log, i, MEM_EVT_RD_DONE);
+          if (r >= 0 && state[i] == CTX_CONFIRMED) begin
+            rd_evt_log.delete(r);
+            state[i] = CTX_IDLE;
+            done++;
+          end
+          r = find_evt(rd_evt_log, i, MEM_EVT_RD_DROPPED);
+          if (r >= 0 && state[i] == CTX_CONFIRMED) begin
+            // The flow asks again with a decided read
+            rd_evt_log.delete(r);
+            dropped++;
+            issue_rd(i, line_on_port0(200 + i), rn_of[i], i);
+          end
+          if (state[i] == CTX_CANCELLED && cycle - issued[i] > 200) state[i] = CTX_IDLE;
+        end
+      end
+      check(c >= 0, "no context became free");
+      if (c < 0) break;
+
+      // A speculative read to either port
+      rn_of[c] = $urandom_range(0, NUM_RN - 1);
+      @(negedge i_clk);
+      rd_valid    = 1'b1;
+      rd          = '0;
+      rd.ctx      = kh_ctx_t'(c);
+      rd.line     = kh_line_t'(32'h2000 + $urandom_range(0, 511));
+      rd.mode     = RD_SPEC;
+      rd.port     = RN_W'(rn_of[c]);
+      rd.txn_id   = kh_txn_id_t'(c);
+      forever begin
+        @(posedge i_clk);
+        if (rd_ready) break;
+      end
+      @(negedge i_clk);
+      rd_valid  = 1'b0;
+      state[c]  = CTX_SPEC;
+      issued[c] = cycle;
+      pending_dec.push_back(c);
+
+      // Now and then a write
+      if ($urandom_range(0, 5) == 0) begin
+        kh_mem_wr_t w;
+        int         wc;
+        wc = 20 + (write_ctx % 8);
+        write_ctx++;
+        free_valid = 1'b1;
+        free_ctx   = kh_ctx_t'(wc);
+        @(negedge i_clk);
+        free_valid = 1'b0;
+        alloc_bufs(wc, 1);
+        for (int b = 0; b < BEATS; b++) rn_data(9, wc, DAT_NCB_WR_DATA, b, pattern(wc, b), '1, '0);
+        w      = '0;
+        w.ctx  = kh_ctx_t'(wc);
+        w.line = kh_line_t'(32'h3000 + $urandom_range(0, 511));
+        w.full = 1'b1;
+        issue_wr(w);
+      end
+    end
+
+    // Decide the rest and let everything finish
+    while (pending_dec.size() != 0) begin
+      int d;
+      d = pending_dec.pop_front();
+      @(negedge i_clk);
+      dec_valid  = 1'b1;
+      dec        = '0;
+      dec.ctx    = kh_ctx_t'(d);
+      dec.action = DEC_CONFIRM;
+      state[d]   = CTX_CONFIRMED;
+      confirmed++;
+      @(negedge i_clk);
+      dec_valid = 1'b0;
+    end
+    drain_on   = '1;
+    drain_slow = '0;
+    for (int t = 0; t < 3000; t++) begin
+      bit open;
+      open = 1'b0;
+      for (int i = 0; i < READ_CTXS; i++) begin
+        int r;
+        r = find_evt(rd_evt_log, i, MEM_EVT_RD_DONE);
+        if (r >= 0 && state[i] == CTX_CONFIRMED) begin
+          rd_evt_log.delete(r);
+          state[i] = CTX_IDLE;
+          done++;
+        end
+        r = find_evt(rd_evt_log, i, MEM_EVT_RD_DROPPED);
+        if (r >= 0 && state[i] == CTX_CONFIRMED) begin
+          rd_evt_log.delete(r);
+          dropped++;
+          issue_rd(i, line_on_port0(200 + i), rn_of[i], i);
+        end
+        if (state[i] == CTX_CONFIRMED) open = 1'b1;
+      end
+      if (!open && !mem_busy) break;
+      @(negedge i_clk);
+    end
+    for (int i = 0; i < READ_CTXS; i++) begin
+      check(state[i] != CTX_CONFIRMED, $sformatf("confirmed read of context %0d never completed", i));
+    end
+    beats_seen = 0;
+    for (int n = 0; n < NUM_RN; n++) beats_seen += rn_log[n].size();
+    $display("    %0d confirmed, %0d cancelled, %0d completed, %0d dropped and asked again, %0d beats",
+             confirmed, cancelled, done, dropped, beats_seen);
+    check(done == confirmed, $sformatf("%0d of %0d confirmed reads completed", done, confirmed));
+    check(beats_seen == 2 * done, $sformatf("%0d beats for %0d completed reads", beats_seen, done));
+    check(egress_overflow == 0, "a beat was sent to a full egress FIFO");
+    check(!mem_busy, "memory requester still busy");
+  endtask
+
   // Far AtomicLoad: request fields, TxnData from the TxnData buffer, CompData I
   task automatic case_far_atomic_load();
     kh_mem_wr_t             req;
@@ -940,6 +1124,7 @@ module tb_mem;
         case_far_atomic_store();
         case_far_atomic_dbid_error();
         case_atomic_buffers();
+        case_random(150);
         begin_test("");
       end
       begin
