@@ -300,6 +300,7 @@ module tb_mem;
   kh_resp_err_e dbid_err    [kh_line_t];
   int           next_dbid   [NUM_SNF];
   bit           sn_req_stall;
+  int           stall_left  [NUM_SNF];
   bit           sn_jitter;
 
   function automatic void sn_send_data(input int p, input kh_txn_id_t txn, input kh_line_t line,
@@ -409,7 +410,12 @@ module tb_mem;
   // Drive between edges
   always @(negedge i_clk) begin
     for (int p = 0; p < NUM_SNF; p++) begin
-      sn_req_ready[p] = !sn_req_stall || ($urandom_range(0, 1) == 0);
+      // Stalls come in bursts of up to 20 cycles
+      if (sn_req_stall && stall_left[p] == 0 && $urandom_range(0, 9) == 0) begin
+        stall_left[p] = $urandom_range(1, 20);
+      end
+      sn_req_ready[p] = (stall_left[p] == 0);
+      if (stall_left[p] != 0) stall_left[p]--;
       sn_rsp_valid[p] = i_rst_n && (rsp_q[p].size() != 0) && (rsp_q[p][0].due <= cycle);
       sn_rsp_flit[p]  = (rsp_q[p].size() != 0) ? rsp_q[p][0].flit : '0;
       sn_dat_valid[p] = i_rst_n && (dat_q[p].size() != 0) && (dat_q[p][0].due <= cycle);
@@ -778,7 +784,7 @@ module tb_mem;
         if (pending_dec.size() != 0 && $urandom_range(0, 2) == 0) begin
           int d;
           int pick;
-          pick = $urandom_range(0, pending_dec.size() - 1);
+          pick = ($urandom_range(0, 1) == 0) ? 0 : $urandom_range(0, pending_dec.size() - 1);
           d = pending_dec[pick];
           pending_dec.delete(pick);
           @(negedge i_clk);
@@ -833,7 +839,9 @@ module tb_mem;
       rd_valid  = 1'b0;
       state[c]  = CTX_SPEC;
       issued[c] = cycle;
-      pending_dec.push_back(c);
+      // Some reads are decided at once, while still queued for the SN-F
+      if ($urandom_range(0, 2) == 0) pending_dec.push_front(c);
+      else pending_dec.push_back(c);
 
       // Now and then a write
       if ($urandom_range(0, 5) == 0) begin
