@@ -511,6 +511,11 @@ module kh_pocq_entry
         FLOW_ATOMIC: begin
           if (st_r.far_exec) begin
             st_nxt.wr_todo = snp_dirty;
+            // The SN-F's CompData cannot carry it, so it is logged
+            if (i_snp_done.resp_err != ERR_OK && !amo_store) begin
+              st_nxt.err_todo = 1'b1;
+              st_nxt.err_kind = EVT_ERR_SN_RESP;
+            end
           end else if (snp_got) begin
             st_nxt.init_in    = 1'b1;
             st_nxt.dec_todo   = st_r.rd_todo || st_r.rd_spec_out;
