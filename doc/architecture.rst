@@ -70,9 +70,9 @@ and a smaller one to flops.
 
 The design contains the request path through kh_link, kh_admit,
 kh_pocq, kh_sf, kh_snp, kh_mem and kh_dbuf, with non-forwarding snoops,
-back-invalidation, SF error handling, coherency connect and the register
-block (kh_regs). Atomics (kh_amo), exclusives and ordered streams (kh_excl),
-forwarding snoops, disconnect, way shutdown and the Q-Channel follow, and the
+back-invalidation, SF error handling, coherency connect, near and far
+atomics (kh_amo) and the register block (kh_regs). Exclusives and ordered
+streams (kh_excl), forwarding snoops, disconnect, way shutdown and the Q-Channel follow, and the
 interface specification says what the design does in their place.
 
 3 Links and flits
@@ -349,6 +349,43 @@ CompData has been sent. It handles add, bit clear, exclusive or, bit set,
 signed and unsigned maximum and minimum at 1 to 8 bytes, swap at 1 to 32
 bytes and compare-and-swap at 2 to 32 bytes, in either byte order. Four
 region registers (base, mask) choose near or far execution.
+
+Each request reads three beats in a fixed order: the TxnData beat holding
+the operand, the InitialData beat holding it, then the other InitialData
+beat. The TxnData beat is held in a register, and both InitialData beats pass
+through the same four stages, so NewData leaves in order and the copied beat
+marks the end of the request. The stages are listed in the table below.
+
+=====  ====================================================================
+Stage  Work
+=====  ====================================================================
+1      Operand chunk selected and shifted, byte order reversed, sign or
+       zero extended to 64 bits. Swap and compare merged into the beat,
+       the compare being a byte-wise equality over the half window.
+       NewData poison formed
+2      Low 32 bits of the sum and of the magnitude compare
+3      High 32 bits with the carry and borrow of stage 2, operation select
+4      Result placed back in its bytes and merged into the beat, written
+       into a four-entry output queue
+=====  ====================================================================
+
+Reads of InitialData are issued only against free places in the output
+queue, so the pipeline never stalls. A request is accepted every fourth
+cycle at most (three reads and the accept), which is about eight times the
+3% atomic share of the mixed trace at one request per cycle, and two requests
+may have reads outstanding. The clock enable is high while a request is
+offered or any stage, read or queue entry is busy.
+
+The tracker entry of an atomic asks kh_amo once the InitialData is in its
+buffer, every snoop has answered and both TxnData beats are in. A near
+atomic's buffers are requested when the entry becomes active, and its
+speculative read is issued only if they are granted before the lookup
+result. Passed-dirty snoop data is the InitialData, and otherwise a
+speculative read is decided into the InitialData buffer, or a read is issued
+after the lookup. A speculative read that a snoop made unnecessary is
+cancelled. A far atomic holds the same three buffers, writes passed-dirty
+snoop data from the InitialData buffer, and after that write's Comp sends the
+atomic with the TxnData buffer.
 
 **kh_excl.** One monitor per RN-F port and LPID holds a line address. It
 also records, for each RN-I ordered write, the tracker entry of the previous
@@ -632,13 +669,19 @@ kh_dbuf gains the matching ports ``i_amo_rd_valid``, ``i_amo_rd``,
 ``i_amo_wr_valid``, ``i_amo_wr``, ``i_amo_wr_data`` and ``o_amo_wr_ready``.
 Read data is valid exactly one cycle after the read is accepted. A read
 waits while a beat of its context is in the merge stage. NewData takes a
-turn at the write ingress like any other source. kh_pocq gains ``o_amo_req_*`` and ``i_amo_done_*``.
+turn at the write ingress like any other source. kh_pocq gains
+``o_amo_req_*``, ``i_amo_done_*`` and ``o_amo_visible[NUM_TRK]``, which is
+high for an entry in the cycle in which the SN-F's answer to its NewData
+write, or to its far atomic, arrives. That is the cycle in which the line's
+new value becomes visible, and the exclusive monitor will clear its monitors
+of the line then.
 kh_admit sets ``kh_alloc_t.far_exec`` from ``kh_amo_is_far`` and the atomic
 region fields of ``kh_cfg_t``. A far atomic reaches kh_mem as a
 ``kh_mem_wr_t`` with ``atomic`` set, carrying the request fields and the
 requester's port and TxnID. kh_mem sends the SN-F's CompData to the
-requester as CompData I and reports ``MEM_EVT_AMO_DATA``, and reports the
-SN-F's Comp of a far AtomicStore as ``MEM_EVT_WR_COMP``.
+requester as CompData I and reports ``MEM_EVT_AMO_DATA`` on its read event
+bus, and reports the SN-F's Comp of a far AtomicStore as ``MEM_EVT_WR_COMP``
+on its write event bus.
 
 **kh_pwr** (power manager):
 

@@ -49,7 +49,8 @@ not built.
        Four slots per SN-F port are kept for writes.
      - ``test_review_cases.ReadConfirmedBetweenBeats`` and
        ``BackInvalidationWritesUnderReads``,
-       ``test_crossings.SpeculativeReadRace``. Atomics not built.
+       ``test_crossings.SpeculativeReadRace``,
+       ``test_atomics.SpeculativeRaceNear``, ``make model``
    * - L3, O4
      - The start of a back-invalidation and a line hand-over are decided in
        different units in one cycle. A waiter becomes active on the victim
@@ -73,7 +74,8 @@ not built.
        the interrupt.
      - ``test_snoop_errors.SnoopDataDerr``,
        ``test_data_errors.DerrAndRespErr`` and
-       ``BackInvalidationWriteError``. Atomics and the interrupt not built.
+       ``BackInvalidationWriteError``, ``test_atomics.PoisonAndDerr``,
+       ``make test-amo``. The interrupt not built.
    * - L5
      - A reset in mid-traffic leaves RN-F 0 with stale REQ credits, waiting
        for SNP credits that never return. After reset it overflows an
@@ -216,7 +218,7 @@ and the rule that settles it is part of the specification.
      - high
      - Atomics snoop every holder, the requester included, and an RN-F
        answers a snoop while its own atomic to the line is outstanding.
-     - Not built (atomics)
+     - ``test_atomics.OwnDirtyLine``, ``make model``
    * - C5
      - A lookup detects a double-bit error in the entry of its own line,
        held UD by RN-F 0. Treated as a plain miss, it gives RN-F 1 stale

@@ -1303,10 +1303,11 @@ CleanShared, CleanInvalid and MakeInvalid run as follows:
 6.10 Atomics
 ------------
 
-Atomics are not built yet, and are completed as bad requests
-(section 5.2) until they are. Each atomic is executed near, in the home
-node, or far, in the SN-F, as chosen by the atomic region registers (section
-10.3). An atomic that matches no enabled region is near.
+Each atomic is executed near, in the home node, or far, in the SN-F, as
+chosen by the atomic region registers (section 10.3). An atomic that matches
+no enabled region is near. The region is taken when the request is admitted,
+so a later change of the registers does not move an atomic already in the
+tracker.
 
 The three kinds of data are kept apart in separate line buffers: InitialData
 (the line before the atomic), TxnData (the requester's operand) and NewData
@@ -1318,13 +1319,16 @@ answer a snoop to a line while its own atomic to that line is outstanding.
 A near AtomicLoad, AtomicSwap or AtomicCompare, following AMBA CHI write and
 atomic flows, section 5.4.1, runs as follows:
 
-1. The RN sends the atomic. The home node allocates an entry and its three
-   line buffers, sends DBIDResp, and may issue a speculative ReadNoSnp.
+1. The RN sends the atomic. The home node allocates an entry and, once it
+   is active, its three line buffers, and sends DBIDResp. A speculative
+   ReadNoSnp is issued when the buffers are granted before the lookup
+   result, and not otherwise.
 2. Once active, the home node sends SnpUnique to every holder.
 3. A UD holder answers ``SnpRespData`` I with ``pass_dirty``, and that data
    is the InitialData. Other holders answer ``SnpResp`` I. When no response
    carries data, the InitialData is the memory line, read speculatively or
-   read after the lookup.
+   read after the lookup. Clean snoop data, where a holder returns any, is
+   equal to memory and may be used instead.
 4. Once every snoop response and the InitialData are in, the home node sends
    CompData I carrying the InitialData as two beats. The requester must not
    cache it.
@@ -1335,16 +1339,17 @@ atomic flows, section 5.4.1, runs as follows:
 7. The entry releases after the SN-F's Comp. The SF entry is invalid.
 
 A near AtomicStore, following section 5.4.2 of the same document, runs the
-same steps, except that the completion is a Comp without data. When the
-lookup finds no snoop target, Comp is merged with DBIDResp into one
-CompDBIDResp sent once the lookup is done. Otherwise DBIDResp is sent first
-and Comp once every snoop response has arrived.
+same steps, except that the completion is a Comp without data. Its DBIDResp
+waits for the lookup. When the lookup finds no snoop target, Comp is merged
+with DBIDResp into one CompDBIDResp. Otherwise DBIDResp is sent first and
+Comp once every snoop response has arrived.
 
 A far atomic, following section 5.4.3 of the same document, runs as follows:
 
-1. The RN sends the atomic. The home node allocates an entry and its line
-   buffers and sends DBIDResp, or CompDBIDResp for an AtomicStore whose
-   lookup finds no snoop target. No speculative read is issued.
+1. The RN sends the atomic. The home node allocates an entry and, once it
+   is active, its three line buffers, and sends DBIDResp, or CompDBIDResp
+   for an AtomicStore whose lookup finds no snoop target. No speculative
+   read is issued.
 2. Once active, the home node sends SnpUnique to every holder.
 3. Passed-dirty snoop data is written to the SN-F with WriteNoSnpFull, and
    the home node waits for its Comp. Clean snoop data is discarded.
@@ -1369,10 +1374,21 @@ unchanged. With ``endian`` set, the byte at the lowest address is the most
 significant byte of each operand. Bytes of the line outside the operand keep
 their InitialData values.
 
-When any operand byte of InitialData or TxnData is poisoned, every 64-bit
-chunk of NewData that holds an operand byte is poisoned. The other chunks
-keep the poison of InitialData. CompData carries the InitialData with its
-poison.
+The memory operand bytes are the bytes at ``addr`` that the atomic may
+change: 2\ :sup:`size` bytes, or 2\ :sup:`s-1` for an AtomicCompare. The
+TxnData operand bytes are those sent with ``be`` set, the whole window for an
+AtomicCompare. When any memory operand byte of InitialData or any TxnData
+operand byte is poisoned, every 64-bit chunk of NewData that holds a memory
+operand byte is poisoned, also when a compare fails. The other chunks keep
+the poison of InitialData. CompData carries the InitialData with its poison.
+
+The completion carries the worst ``resp_err`` of the snoop responses and of
+the memory read of the InitialData (section 11.1). An SN-F error on the
+NewData write, or on a far atomic's write of snoop data, is carried by the
+requester's completion if that has not been sent when the SN-F answers, and
+is otherwise logged as ``EVT_ERR_SN_RESP``. The CompData of a far
+AtomicLoad, AtomicSwap or AtomicCompare carries the SN-F's ``resp_err``, and
+an error in its snoop responses is logged as ``EVT_ERR_SN_RESP``.
 
 6.11 Exclusive accesses
 -----------------------
@@ -2113,8 +2129,8 @@ dropped. The cases and the home node's response are given below.
    * - 9
      - ``EVT_ERR_SN_RESP``, SN-F response or data with ``resp_err`` not OK
      - Passed to the requester's Comp or CompData. Logged only when the
-       requester already has its completion (CopyBack, merged-Comp
-       AtomicStore, back-invalidation).
+       requester already has its completion (CopyBack, back-invalidation,
+       an atomic whose completion was sent first, section 6.10).
      - SN-F port, line address
 
 A stray response or data beat carries a TxnID that matches no transaction,
@@ -2307,6 +2323,11 @@ specification and are kept under these names.
      - Way count read by the snoop filter (0: 16, 1: 8, 2: 4 ways), driven
        from ``SF_WAY_CTRL.WAYS``. The testbench may also force it while
        reset is asserted to run the trace at 8 or 4 ways.
+   * - ``cfg.amo_region``
+     - Atomic regions read by admission, driven from ``AMO_BASE`` and
+       ``AMO_MASK``. The testbench may force it in place of register
+       writes, also under traffic. Each atomic takes its region in the
+       cycle it is admitted.
    * - ``trk_valid[NUM_TRK-1:0]``
      - Bit ``i`` is high while tracker entry ``i`` is allocated, from the
        cycle after its allocation up to and including its release cycle
@@ -2416,8 +2437,6 @@ what the design does instead.
 
    * - Feature
      - Current behaviour
-   * - Atomics (section 6.10)
-     - Completed as bad requests with NDERR
    * - Exclusive monitor (section 6.11)
      - ``excl`` ignored, ``resp_err`` never EXOK
    * - Ordered write streams (section 6.12)

@@ -124,8 +124,6 @@ and synthesis tools (see `tools/README.rst`), and the Python packages of
 These features are specified in `doc/interface.rst` and not built. The ports
 that belong to them are driven to the inactive values given there.
 
-- Atomics (the atomic ALU and the near and far atomic flows). Atomic requests
-  are completed with NDERR.
 - The exclusive monitor and RN-I ordered write streams. `excl`, `order` and
   `stream_id` are ignored.
 - Forwarding snoops (direct cache transfer). Snoop data passes through the
@@ -171,8 +169,10 @@ without failing.
   sweep of way shutdown, so it may be changed only while no line is cached.
 - kh_mem's request-hold assertion fired once in an early random run and has
   not been reproduced since.
-- The protocol models leave out speculative reads, far atomics, correctable
-  errors, sweeps and the two admission lanes (`doc/protocol_model.rst`).
+- The protocol models leave out the speculative reads of plain reads,
+  correctable errors, sweeps and the two admission lanes
+  (`doc/protocol_model.rst`). The message model with near atomics ran in
+  263 s of its 300 s limit on a heavily loaded host.
 - Four of the 30 mutants are not killed by a test. M20 and M24 extend a
   loop one step past an array and are proved equivalent to the design by
   eqy, a proof that `make mutants` repeats. M27 (when a replayed lookup is
