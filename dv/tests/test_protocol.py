@@ -50,9 +50,13 @@ class BadRequests(KhTest):
         await expect_bad(bench, 10, Req.READ_NO_SNP, NS_LINE, size=3, offset=4)
         await expect_bad(bench, 11, Req.WRITE_NO_SNP_FULL, NS_LINE, size=5)
         await expect_bad(bench, 11, Req.WRITE_UNIQUE_PTL, LINE + 3, size=2, offset=2)
-        # Atomics are rejected until the atomic unit is built. Whether that
-        # rejection is logged is left open, so one event or none is accepted.
-        await expect_bad(bench, 8, Req.ATOMIC_LOAD, LINE + 4, count=(0, 1), size=3)
+        # Atomic sizes and alignment (section 5.1)
+        await expect_bad(bench, 8, Req.ATOMIC_LOAD, LINE + 4, size=4)
+        await expect_bad(bench, 0, Req.ATOMIC_STORE, LINE + 4, size=2, offset=2)
+        await expect_bad(bench, 9, Req.ATOMIC_SWAP, LINE + 4, size=6)
+        await expect_bad(bench, 1, Req.ATOMIC_COMPARE, LINE + 4, size=0)
+        await expect_bad(bench, 1, Req.ATOMIC_COMPARE, LINE + 4, size=3, offset=2)
+        await expect_bad(bench, 10, Req.ATOMIC_LOAD, LINE + 4, size=3, snoopable=False)
         # Good requests still work afterwards
         txn = await bench.op(4, Req.READ_SHARED, LINE + 5)
         assert txn.resp_state == CState.UC
