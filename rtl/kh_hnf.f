@@ -21,6 +21,7 @@ rtl/kh_pocq_entry.sv
 rtl/kh_pocq_victim.sv
 rtl/kh_pocq.sv
 rtl/kh_sf_vb.sv
+rtl/kh_sf_sweep.sv
 rtl/kh_sf_bank.sv
 rtl/kh_sf.sv
 rtl/kh_snp.sv
@@ -33,4 +34,8 @@ rtl/kh_regs_evt_sum.sv
 rtl/kh_regs_cnt.sv
 rtl/kh_regs_errlog.sv
 rtl/kh_regs.sv
+rtl/kh_pwr_coh.sv
+rtl/kh_pwr_way.sv
+rtl/kh_pwr_q.sv
+rtl/kh_pwr.sv
 rtl/kh_hnf.sv
