@@ -7,10 +7,10 @@ from enum import IntEnum
 
 from .flits import Req
 
-# Real atomics in the random and mixed workloads. Off, the mixed trace sends
-# its atomics as the bad requests that the design gives them until the
-# atomic unit is built, and the random workloads send none.
-ATOMIC_WORKLOADS = os.environ.get("KH_ATOMICS", "0") == "1"
+# Real atomics in the random and mixed workloads, on unless KH_ATOMICS=0.
+# Off, the mixed trace sends its atomics as bad requests and the random
+# workloads send none.
+ATOMIC_WORKLOADS = os.environ.get("KH_ATOMICS", "1") == "1"
 
 LINE_BYTES = 64
 

@@ -98,9 +98,9 @@ class MixedTrace:
                 fields["amo_op"] = self.operands.randrange(8)
             txn = Txn(op, (line << 6) | offset, size=3, fields=fields)
         elif op in ATOMICS:
-            # Rejected until the atomic unit is built, and whether that is logged is left open
-            txn = Txn(op, (line << 6), size=3, expect_bad=True)
-            self.bench.errlog.expect(ErrKind.BAD_REQ, rnf.port, line << 6, (0, 1), "atomic")
+            # Sent with an illegal size, so the request is bad and logged
+            txn = Txn(op, (line << 6), size=6, expect_bad=True)
+            self.bench.errlog.expect(ErrKind.BAD_REQ, rnf.port, line << 6, 1, "atomic")
         else:
             txn = Txn(op, line << 6)
         self._add(rnf, txn)
