@@ -396,6 +396,13 @@ cycle at most (three reads and the accept), which is about eight times the
 may have reads outstanding. The clock enable is high while a request is
 offered or any stage, read or queue entry is busy.
 
+Synthesized alone at the slow corner, with the port delays of the top-level
+constraints, kh_amo meets the 2.78 ns clock with a worst slack of 176 ps in
+12,998 cells, 2,701 of them flops (``make synth CFG=full SYN_TOP=kh_amo
+SYN_FILES="rtl/kh_pkg.sv rtl/kh_fifo.sv rtl/kh_amo_alu.sv rtl/kh_amo.sv"
+SYN_OUT=build/syn/amo``). The worst path runs from the pending-request queue
+through the stage 1 compare and merge.
+
 The tracker entry of an atomic asks kh_amo once the InitialData is in its
 buffer, every snoop has answered and both TxnData beats are in. A near
 atomic's buffers are requested when the entry becomes active, and its
