@@ -116,6 +116,8 @@ module tb_kh_sf;
   int                            vb_timer      [  NUM_VB];
   bit                            vb_auto;
   bit                            sweep_victims;
+  bit                            sweep_race;
+  int                            leaving_hits;
   kh_sf_victim_t                 swept_q       [       $];
   int                            pending_free;
   int                            vb_release_q  [       $];
@@ -272,7 +274,7 @@ module tb_kh_sf;
 
   function automatic void model_result(int b, kh_sf_lkup_t lk, kh_sf_res_t got,
                                        ref bit victim_claimed);
-    int row, tag, macros, hit_way, free_way, vic_way, take_idx, target;
+    int row, tag, macros, amacros, hit_way, free_way, vic_way, take_idx, target;
     bit hit, take, damaged, dbe_any, sbe_any, alloc, need_victim, changed, keep_op, new_valid;
     kh_rnf_vec_t own, old_p, new_p;
     bit old_u, new_u;
@@ -283,7 +285,9 @@ module tb_kh_sf;
 
     row    = int'(kh_sf_row(lk.line));
     tag    = int'(kh_sf_tag(lk.line));
-    macros = n_enabled();
+    // Reads and allocation may cover different macros while ways leave
+    macros  = $countones(macro_read);
+    amacros = $countones(macro_alloc);
     ce_exp += macros;
     n.lookups++;
 
@@ -338,7 +342,7 @@ module tb_kh_sf;
         hit = 1;
         hit_way = i;
       end
-      if (!live && free_way < 0) free_way = i;
+      if (!live && free_way < 0 && i < amacros * PERWAY) free_way = i;
     end
 
     take = 0;
@@ -398,7 +402,7 @@ module tb_kh_sf;
     vic_way = -1;
     if (need_victim) begin
       int vm;
-      case (macros)
+      case (amacros)
         4:       vm = tree_victim(m_top[b][row]);
         2:       vm = m_top[b][row][1];
         default: vm = 0;
@@ -444,6 +448,7 @@ module tb_kh_sf;
     end
 
     if (hit) n.hits++;
+    if (hit && hit_way >= amacros * PERWAY) leaving_hits++;
     else n.misses++;
     if (damaged) n.damaged++;
     if (take) n.takes++;
@@ -490,6 +495,25 @@ module tb_kh_sf;
     if (new_valid && (hit || alloc)) m_top[b][row] = tree_touch(m_top[b][row], target / PERWAY);
   endfunction
 
+  // A sweep victim leaves the model's leaving macros in the cycle a lookup's
+  // result would, since both are decided in L2
+  function automatic void sweep_evicted(kh_sf_victim_t v);
+    int b, row, hits;
+    b    = int'(v.line[SF_BANK_W-1:0]);
+    row  = int'(kh_sf_row(v.line));
+    hits = 0;
+    for (int i = 0; i < NWAYS; i++) begin
+      if (m_way[b][row][i].presence != 0 && m_way[b][row][i].tag == kh_sf_tag(v.line)) begin
+        hits++;
+        if (i < $countones(macro_alloc) * PERWAY) fail($sformatf("sweep evicted %h from a kept way", v.line));
+        if (m_way[b][row][i].presence != v.presence || m_way[b][row][i].uniq != v.uniq)
+          fail($sformatf("sweep victim %p does not match the entry", v));
+        m_way[b][row][i] = '0;
+      end
+    end
+    if (hits != 1) fail($sformatf("sweep victim %h found %0d times in the model", v.line, hits));
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Monitor, model update and drivers, every falling edge
   // ---------------------------------------------------------------------------
@@ -523,6 +547,7 @@ module tb_kh_sf;
       if (victim_valid && !victim_claimed) begin
         if (sweep_victims) swept_q.push_back(victim);
         else fail("victim without a result that needs it");
+        if (sweep_race) sweep_evicted(victim);
       end
       foreach (vb_release_q[i]) m_vb_valid[vb_release_q[i]] = 0;
       vb_release_q.delete();
@@ -798,6 +823,7 @@ module tb_kh_sf;
     ce_exp = 0;
     vb_auto = 0;
     sweep_victims = 0;
+    sweep_race = 0;
     swept_q.delete();
     drive_gap = 0;
     auto_resend = 0;
@@ -1282,6 +1308,63 @@ module tb_kh_sf;
     check_events("sweep evict");
   endtask
 
+  // Lookups run against the leaving macros while they are swept. Each lookup
+  // is checked by the reference model, which sees every sweep victim in the
+  // cycle it is decided.
+  task automatic test_sweep_race();
+    int b, row, tag, pick;
+    kh_sf_op_e op;
+    reset_all(0, 8'hff);
+    int rows[3];
+    rows = '{1, SF_ROWS / 2, SF_ROWS - 2};
+    leaving_hits = 0;
+    for (int bb = 0; bb < SF_BANKS; bb++) begin
+      foreach (rows[r]) fill_set(bb, rows[r], 1, NWAYS);
+    end
+    macro_alloc   = 4'b0011;
+    vb_auto       = 1;
+    auto_resend   = 1;
+    sweep_victims = 1;
+    sweep_race    = 1;
+    fork
+      do_sweep(SWEEP_EVICT, '0, 4'b1100, 60 * SF_ROWS * SF_MACROS);
+      for (int k = 0; k < 3000; k++) begin
+        b    = $urandom_range(SF_BANKS - 1);
+        row  = rows[$urandom_range(2)];
+        tag  = $urandom_range(1, NWAYS + 4);
+        pick = $urandom_range(99);
+        if (pick < 40) op = SF_OP_READ_SHARED;
+        else if (pick < 55) op = SF_OP_READ_UNIQUE;
+        else if (pick < 75) op = SF_OP_READ_ONCE;
+        else if (pick < 90) op = SF_OP_CLEAR_OWN;
+        else op = SF_OP_KEEP;
+        void'(send(make_line(b, row, tag), op, $urandom_range(NUM_RNF - 1)));
+        if ($urandom_range(3) == 0) @(posedge clk);
+        while (issue_q[b].size() > 6) @(posedge clk);
+      end
+    join
+    wait_idle();
+    while (first_vb() >= 0) @(posedge clk);
+    for (int bb = 0; bb < SF_BANKS; bb++)
+      for (int r = 0; r < SF_ROWS; r++) begin
+        for (int i = 2 * PERWAY; i < NWAYS; i++) begin
+          if (m_way[bb][r][i].presence != 0)
+            fail($sformatf("race: bank %0d row %0d way %0d still valid after the sweep", bb, r, i));
+          m_way[bb][r][i] = '0;
+        end
+        for (int m = 2; m < SF_MACROS; m++) m_inrow[bb][r][m] = '0;
+      end
+    if (swept_q.size() == 0) fail("race: no sweep victim");
+    $display("sweep race: %0d sweep victims, %0d hits in leaving ways", swept_q.size(), leaving_hits);
+    if (leaving_hits == 0) fail("race: no lookup hit a leaving way");
+    vb_auto       = 0;
+    sweep_victims = 0;
+    sweep_race    = 0;
+    ce_exp        = ce_seen;
+    check_occupancy("race");
+    check_events("sweep race");
+  endtask
+
   task automatic test_random(int ways_code, kh_rnf_vec_t conn, int count);
     kh_sf_op_e op;
     int b, row, tag, pick;
@@ -1339,6 +1422,7 @@ module tb_kh_sf;
     test_ways(2);
     test_sweep_nodes();
     test_sweep_evict();
+    test_sweep_race();
     test_random(0, 8'hff, 6000);
     test_random(1, 8'hdf, 3000);
     test_random(2, 8'hff, 3000);
