@@ -135,31 +135,30 @@ The read bandwidth target (interface specification, section 12.2) depends on
 how long each read holds its tracker entry, because 64 entries must cover
 every read in flight. The table below gives the mean time of each stage of a
 ReadShared in the measured window of ``make test TESTS=test_bandwidth``,
-which reached 0.833 of the SN-F read data bandwidth against a target of
-0.85. The figures come from port events, with the entry taken from the
-``dbid`` of CompData. Until ``trk_valid`` is in the design, allocation is
-taken as the cycle of the REQ flit that was allocated and release as the
-CompAck, so the release is not seen and the gap to the next allocation is
-measured from CompAck to the entry's next ReadNoSnp.
+which reached 0.641 of the SN-F read data bandwidth against a target of
+0.85. Allocation and release are taken from ``trk_valid`` (section 13.1 of
+the interface specification), the entry from the ``dbid`` of CompData, and
+the other stages from flits at the ports.
 
 ==============================================================  ==========
 Stage                                                           Cycles
 ==============================================================  ==========
-REQ flit to ReadNoSnp at the SN-F port                          6.1
-ReadNoSnp to the first SN-F data beat                           43.4
-First SN-F beat to the last CompData beat at the requester      4.8
+Allocation to ReadNoSnp at the SN-F port                        5.4
+ReadNoSnp to the first SN-F data beat                           41.1
+First SN-F beat to the last CompData beat at the requester      26.7
 Last CompData beat to CompAck at the home node                  1.0
-CompAck to the entry's next ReadNoSnp                           11.4
-RetryAck to PCrdGrant                                           39.5
-PCrdGrant to the re-sent request                                1.1
+CompAck to the entry's release                                  3.0
+Release to the entry's next allocation                          7.8
+RetryAck to PCrdGrant                                           49.1
+PCrdGrant to the re-sent request                                1.0
 ==============================================================  ==========
 
-The SN-F stage exceeds the model's 40 cycles because the SN-F model starts
-one read per cycle and two beats leave per read, so reads that reach a port
-together queue there. An entry lies idle for about 11 cycles between reads,
-most of it the PCrdGrant and re-sent request of a retried port, which is
-where the bandwidth below the target is lost. The test prints these figures
-on ``read_breakdown_`` lines.
+Most of the shortfall is in the data stage, which took 4.8 cycles in an
+earlier build of the design that reached 0.833. The SN-F stage exceeds the model's 40 cycles because the SN-F model
+starts one read per cycle, so reads that reach a port together queue there.
+A freed entry is idle for about 8 cycles before its next allocation, most of
+it the PCrdGrant and re-sent request of a retried port. The test prints these
+figures on ``read_breakdown_`` lines.
 
 5 Tracker
 =========
@@ -334,8 +333,10 @@ it is parked in a RAM of two rows per slot (64 rows of 260 bits, data and
 poison) and drained later, oldest beat of a slot first, in the order the
 SN-F returned them. The room of an RN port is the count of its DMT egress
 FIFO, reported by kh_link, plus the beats already picked for it, so a beat
-sent to the egress is always accepted. When parked beats can go and a new
-beat arrives in the same cycle, the two take turns, so neither starves. A
+sent to the egress is always accepted. While any parked beat can go, the
+output is fed from the parking RAM alone, one beat a cycle with the slots
+taken round-robin, and new beats park behind it, so a backlog drains at the
+full rate of the port. A
 requester that withholds its DAT credits therefore keeps only its own beats
 parked, and the SN-F port and the reads of every other requester go on at
 their unloaded pace. The cost is the parking RAM of each port and a second
@@ -706,6 +707,8 @@ ports and ``o_occupancy``, ``o_damaged_used``, ``o_damaged_bank`` and
   ``i_evt_snp[NUM_RNF]`` (snoop flit sent), ``i_evt_sf_ce[SF_BANKS*SF_MACROS]``,
   ``i_evt_way_change``, ``i_evt_cg_trk[NUM_TRK]``, ``i_evt_cg_buf[NUM_DBUF]``,
   ``i_evt_cg_pipe[NUM_PIPE_CG]``
+* ``i_evt_sn_err``: an SN-F response or data flit with an error, from the
+  SN-F input ports, for ``IRQ_STATUS.SN_RESP_ERR``
 * ``o_irq``
 
 kh_dbuf gains ``o_used``, the number of line buffers allocated, for
@@ -822,8 +825,8 @@ one to the slot's ``count`` and keeps the first error's port and address,
 so every error is counted and none is dropped. Slots are served in round
 robin, which bounds the wait of a held slot by the number of slots and keeps
 ``count`` well below its limit of 255 (each unit asserts its own bound). The
-stray CompAck detected by kh_pocq has one slot, which takes turns with the
-entries' flow errors.
+stray CompAcks detected by kh_pocq have one slot per port, and these take
+turns with the entries' flow errors.
 
 kh_regs samples the seven error ports, adds their counts per kind in the
 next cycle and updates the saturating ``ERR_COUNT`` registers in the cycle
@@ -858,6 +861,11 @@ three invariants at the ports: at most one RN-F holds a line unique and the
 presence vector covers every copy, every request receives exactly one
 completion and frees its entry, and per line every observed value belongs to
 one serial order of writes and atomics.
+
+The snoop filter, the tracker, and the memory requester with the line
+buffers also have unit testbenches of their own. The last drives the SN-F
+side and the RN egress counts with models, and checks parked reads behind a
+stalled requester, far atomics and the atomic unit's buffer ports.
 
 Tests are directed and random on fixed seeds, with backpressure, errors and
 resets under traffic, and they measure the targets as the interface

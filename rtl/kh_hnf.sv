@@ -204,7 +204,9 @@ module kh_hnf
   kh_status_t        status;
   logic [VB_W:0]     vb_used;
   logic [NUM_RN-1:0] evt_retry;
+  logic [NUM_RNF-1:0] evt_snp;
   logic              evt_way_change;
+  logic              evt_sn_err;
 
   // Atomic unit and line buffers
   logic          amo_rd_valid;
@@ -216,6 +218,11 @@ module kh_hnf
   kh_buf_ref_t   amo_wr;
   kh_buf_beat_t  amo_wr_data;
   logic          amo_wr_ready;
+  logic          amo_req_valid;
+  kh_amo_req_t   amo_req;
+  logic          amo_req_ready;
+  logic          amo_done_valid;
+  kh_ctx_t       amo_done_ctx;
 
   // Status and observation. The power manager and register block will read
   // these, and the testbench reads the enables today.
@@ -235,6 +242,8 @@ module kh_hnf
   logic [SF_BANKS-1:0]             sf_cg_en_bank;
   logic                            snp_cg_en;
   logic [NUM_SNF-1:0]              mem_cg_en;
+  logic                            amo_cg_en;
+  logic                            amo_busy;
   logic                            admit_busy;
   logic                            pocq_busy;
   logic                            sf_busy;
@@ -245,6 +254,9 @@ module kh_hnf
   logic        [NUM_ERR_SRC-1:0] err_valid;
   kh_err_evt_t [NUM_ERR_SRC-1:0] err;
   kh_rnf_vec_t                   snp_outstanding;
+  // Cycle in which an atomic's new line value becomes visible, per entry,
+  // for the exclusive monitor
+  logic        [NUM_TRK-1:0]     amo_visible;
 
   // Power and link status for the register block and counters
   logic                          quiesce;
@@ -267,8 +279,7 @@ module kh_hnf
   /* verilator lint_on UNUSEDSIGNAL */
 
 
-  // The atomic unit's enable is held low until that unit is built
-  assign cg_en_pipe = {cg_en_egress, cg_en_ingress, 1'b0, mem_cg_en, snp_cg_en, sf_cg_en_bank,
+  assign cg_en_pipe = {cg_en_egress, cg_en_ingress, amo_cg_en, mem_cg_en, snp_cg_en, sf_cg_en_bank,
                        admit_cg_en};
 
   // ---------------------------------------------------------------------------
@@ -446,6 +457,12 @@ module kh_hnf
     .i_rsp_ready        (pocq_rsp_ready),
     .i_rsp_valid        (rsp_valid),
     .i_rsp_flit         (rsp_flit),
+    .o_amo_req_valid    (amo_req_valid),
+    .o_amo_req          (amo_req),
+    .i_amo_req_ready    (amo_req_ready),
+    .i_amo_done_valid   (amo_done_valid),
+    .i_amo_done_ctx     (amo_done_ctx),
+    .o_amo_visible      (amo_visible),
     .o_busy             (pocq_busy),
     .o_entry_cg_en      (cg_en_trk),
     .o_entry_valid      (trk_valid),
@@ -671,6 +688,23 @@ module kh_hnf
     for (int n = 0; n < NUM_RN; n++) begin
       evt_retry[n] = o_rn_txrsp_flitv[n] && (o_rn_txrsp_flit[n].opcode == RSP_RETRY_ACK);
     end
+    for (int n = 0; n < NUM_RNF; n++) begin
+      evt_snp[n] = o_rnf_txsnp_flitv[n] && (o_rnf_txsnp_flit[n].opcode != SNP_LCRD_RETURN);
+    end
+  end
+
+  // Every SN-F response or data beat with an error raises the interrupt
+  // cause, logged or not
+  always_comb begin
+    evt_sn_err = 1'b0;
+    for (int k = 0; k < NUM_SNF; k++) begin
+      if ((i_sn_rxrsp_flitv[k] && (i_sn_rxrsp_flit[k].opcode != RSP_LCRD_RETURN) &&
+           (i_sn_rxrsp_flit[k].resp_err != ERR_OK)) ||
+          (i_sn_rxdat_flitv[k] && (i_sn_rxdat_flit[k].opcode != DAT_LCRD_RETURN) &&
+           (i_sn_rxdat_flit[k].resp_err != ERR_OK))) begin
+        evt_sn_err = 1'b1;
+      end
+    end
   end
 
   assign evt_way_change = way_change;
@@ -721,9 +755,10 @@ module kh_hnf
     .i_err            (err),
     .i_evt_req        (alloc_valid),
     .i_evt_retry      (evt_retry),
-    .i_evt_snp        (o_rnf_txsnp_flitv),
+    .i_evt_snp        (evt_snp),
     .i_evt_sf_ce      (sf_macro_ce),
     .i_evt_way_change (evt_way_change),
+    .i_evt_sn_err     (evt_sn_err),
     .i_evt_cg_trk     (cg_en_trk),
     .i_evt_cg_buf     (cg_en_buf),
     .i_evt_cg_pipe    (cg_en_pipe),
@@ -731,18 +766,29 @@ module kh_hnf
   );
 
   // ---------------------------------------------------------------------------
-  // Ports of blocks not yet built
+  // Atomic unit
   // ---------------------------------------------------------------------------
 
-  // Atomic unit: line buffer ports held inactive
-  assign amo_rd_valid = 1'b0;
-  assign amo_rd       = '0;
-  assign amo_wr_valid = 1'b0;
-  assign amo_wr       = '0;
-  assign amo_wr_data  = '0;
-
-  logic unused_amo;
-  assign unused_amo = ^{amo_rd_ready, amo_rd_data_valid, amo_rd_data, amo_wr_ready};
+  kh_amo u_amo (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_req_valid    (amo_req_valid),
+    .i_req          (amo_req),
+    .o_req_ready    (amo_req_ready),
+    .o_rd_valid     (amo_rd_valid),
+    .o_rd           (amo_rd),
+    .i_rd_ready     (amo_rd_ready),
+    .i_rd_data_valid(amo_rd_data_valid),
+    .i_rd_data      (amo_rd_data),
+    .o_wr_valid     (amo_wr_valid),
+    .o_wr           (amo_wr),
+    .o_wr_data      (amo_wr_data),
+    .i_wr_ready     (amo_wr_ready),
+    .o_done_valid   (amo_done_valid),
+    .o_done_ctx     (amo_done_ctx),
+    .o_busy         (amo_busy),
+    .o_cg_en        (amo_cg_en)
+  );
 
   // ---------------------------------------------------------------------------
   // Assertions
