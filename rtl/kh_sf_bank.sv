@@ -578,15 +578,23 @@ module kh_sf_bank
     end
   end
 
-  // A repair is read back by the same lookup. A new lookup reads the row
-  // written by the one ahead of it only if their rows match.
+  // A repair is read back by the same lookup or sweep step. A new lookup or
+  // step reads the row written by the one ahead of it only if their rows
+  // match. A sweep write and a lookup write are forwarded alike.
+  logic [SF_MACROS-1:0] s3_mask_nxt;
+  logic                 next_same_row;
+
+  assign s3_mask_nxt   = (s2_sw_r && (sw_kind_r == SWEEP_CLEAR)) ? sw_macros_r : s2_mask_r;
+  assign next_same_row = (l1_go && (kh_sf_row(q_head.line) == s2_row)) ||
+                         (sw_go && (sw_row_r == s2_row));
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       bypass_r <= '0;
     end else if (err_any) begin
       bypass_r <= s2_mask_r;
     end else begin
-      bypass_r <= (l1_go && do_write && (kh_sf_row(q_head.line) == s2_row)) ? s2_mask_r : '0;
+      bypass_r <= ((do_write || sw_write) && next_same_row) ? s3_mask_nxt : '0;
     end
   end
 
