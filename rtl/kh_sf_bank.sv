@@ -110,10 +110,12 @@ module kh_sf_bank
   logic       [SF_MACROS-1:0] sw_macros_r;
   row_t                       sw_row_r;
   logic      [SF_MACRO_W-1:0] sw_macro_r;
-  logic                       sw_advance;
+  logic                       sw_step;
+  logic                       sw_evict;
+  logic                       sw_any_live;
+  logic                       sw_in_l2;
   logic                       s2_sw_r;
   logic                       l1_free;
-  logic                       sw_slot;
 
   // A step waits until its previous step has left L2
   kh_sf_sweep u_sweep (
@@ -121,10 +123,12 @@ module kh_sf_bank
       .i_rst_n      (i_rst_n),
       .i_start      (i_sweep_start),
       .i_sweep      (i_sweep),
-      .i_slot_free  (sw_slot),
+      .i_slot_free  (l1_free),
+      .i_step_in_l2 (sw_in_l2),
       .i_queue_empty(q_empty),
       .i_lookup_go  (l1_go),
-      .i_advance    (sw_advance),
+      .i_step_done  (sw_step),
+      .i_step_repeat(sw_step && sw_evict && sw_any_live),
       .o_go         (sw_go),
       .o_active     (sw_active_r),
       .o_kind       (sw_kind_r),
@@ -163,6 +167,8 @@ module kh_sf_bank
   kh_sf_row_t                   s3_sw_row_r;
   logic          [WAYS_W-1:0]   s3_sw_fix_r;
 
+  assign sw_in_l2 = s2_valid_r && s2_sw_r;
+
   // ---------------------------------------------------------------------------
   // Macros
   // ---------------------------------------------------------------------------
@@ -177,7 +183,6 @@ module kh_sf_bank
 
   // A pending write owns the bank for one cycle, so no read is issued beside it
   assign l1_free = ready_r && !s3_valid_r && !l2_hold;
-  assign sw_slot = l1_free && !(s2_valid_r && s2_sw_r);
   assign l1_go   = l1_free && !q_empty && !sw_go;
 
   always_comb begin
@@ -314,10 +319,7 @@ module kh_sf_bank
   kh_sf_row_t        sw_row_new;
   logic [WAYS_W-1:0] sw_fix;
   logic [WAYS_W-1:0] sw_gone;
-  logic              sw_any_live;
   logic [SF_INROW_W-1:0] sw_first;
-  logic              sw_step;
-  logic              sw_evict;
   logic              sw_zero;
   logic              sw_write;
 
@@ -337,22 +339,12 @@ module kh_sf_bank
   assign sw_zero = (sw_kind_r == SWEEP_CLEAR) || (sw_evict && !sw_any_live);
 
   always_comb begin
-    sw_write   = 1'b0;
-    sw_advance = 1'b0;
+    sw_write = 1'b0;
     if (sw_step) begin
       unique case (sw_kind_r)
-        SWEEP_NODES: begin
-          sw_write   = sw_fix != '0;
-          sw_advance = 1'b1;
-        end
-        SWEEP_EVICT: begin
-          sw_write   = sw_any_live ? i_victim_gnt : (sw_view != '0);
-          sw_advance = !sw_any_live;
-        end
-        default: begin
-          sw_write   = 1'b1;
-          sw_advance = 1'b1;
-        end
+        SWEEP_NODES: sw_write = sw_fix != '0;
+        SWEEP_EVICT: sw_write = sw_any_live ? i_victim_gnt : (sw_view != '0);
+        default:     sw_write = 1'b1;
       endcase
     end
   end

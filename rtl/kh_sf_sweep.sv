@@ -12,9 +12,11 @@ module kh_sf_sweep
     input  logic          i_start,
     input  kh_sweep_req_t i_sweep,
     input  logic          i_slot_free,
+    input  logic          i_step_in_l2,
     input  logic          i_queue_empty,
     input  logic          i_lookup_go,
-    input  logic          i_advance,
+    input  logic          i_step_done,
+    input  logic          i_step_repeat,
 
     output logic                        o_go,
     output logic                        o_active,
@@ -42,6 +44,15 @@ module kh_sf_sweep
   logic                       next_any;
   logic      [SF_MACRO_W-1:0] next_macro;
   logic      [SF_MACRO_W-1:0] first_macro;
+  logic                       advance;
+  logic                       evict;
+
+  // Node and clear steps never repeat a row, so the position moves on when a
+  // step is issued and the next step can follow it through the pipeline. An
+  // evict step may repeat its row, so the position moves on when the step is
+  // decided in L2, and the next step waits for that.
+  assign evict   = (kind_r == SWEEP_EVICT);
+  assign advance = evict ? (i_step_done && !i_step_repeat) : o_go;
 
   // ---------------------------------------------------------------------------
   // Position
@@ -75,7 +86,7 @@ module kh_sf_sweep
       active_r <= (i_sweep.macros != '0);
       row_r    <= '0;
       macro_r  <= first_macro;
-    end else if (i_advance) begin
+    end else if (advance) begin
       if (last) active_r <= 1'b0;
       if ((kind_r == SWEEP_CLEAR) || !next_any) begin
         row_r   <= row_r + 1'b1;
@@ -106,12 +117,27 @@ module kh_sf_sweep
     else if (i_lookup_go && (starve_r != STARVE_W'(SF_SWEEP_SLOT))) starve_r <= starve_r + 1'b1;
   end
 
-  assign o_go = i_slot_free && active_r &&
+  assign o_go = i_slot_free && active_r && !(evict && i_step_in_l2) &&
                 (i_queue_empty || (starve_r == STARVE_W'(SF_SWEEP_SLOT)));
+
+  // An evict sweep is done when its last step is decided. A node or clear
+  // sweep is done once its last step, issued earlier, has left L2.
+  logic draining_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      draining_r <= 1'b0;
+    end else if (!evict && o_go && last) begin
+      draining_r <= 1'b1;
+    end else if (!i_step_in_l2) begin
+      draining_r <= 1'b0;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) o_done <= 1'b0;
-    else o_done <= (i_advance && last) || (i_start && (i_sweep.macros == '0));
+    else o_done <= (evict && advance && last) || (draining_r && !i_step_in_l2) ||
+                   (i_start && (i_sweep.macros == '0));
   end
 
   assign o_active = active_r;
@@ -129,7 +155,9 @@ module kh_sf_sweep
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !active_r);
   a_advance_active :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_advance |-> active_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) advance |-> active_r);
+  a_no_repeat_but_evict :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_step_repeat |-> i_step_done && evict);
   a_no_starve :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (starve_r == STARVE_W'(SF_SWEEP_SLOT)) && i_slot_free |-> o_go);

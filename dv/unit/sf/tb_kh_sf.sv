@@ -118,6 +118,7 @@ module tb_kh_sf;
   bit                            sweep_victims;
   bit                            sweep_race;
   int                            leaving_hits;
+  int                            last_sweep_cycles;
   kh_sf_victim_t                 swept_q       [       $];
   int                            pending_free;
   int                            vb_release_q  [       $];
@@ -1175,6 +1176,7 @@ module tb_kh_sf;
       cycles++;
     end
     if (!sweep_done) fail($sformatf("sweep %s did not finish in %0d cycles", kind.name(), limit));
+    last_sweep_cycles = cycles;
     @(negedge clk);
     if (sweep_busy) fail("sweep busy after its done event");
   endtask
@@ -1218,6 +1220,10 @@ module tb_kh_sf;
       fail($sformatf("nodes: %0d enables, expected %0d reads and %0d writes", ce_seen - ce_before,
                      SF_BANKS * SF_ROWS * SF_MACROS, writes));
     ce_exp += ce_seen - ce_before;
+    // One cycle per macro row read and one per row written, when idle
+    if (last_sweep_cycles > SF_ROWS * SF_MACROS + writes + 8)
+      fail($sformatf("nodes: sweep took %0d cycles", last_sweep_cycles));
+    $display("node sweep: %0d cycles, %0d rows written", last_sweep_cycles, writes);
     check_occupancy("nodes after");
 
     // Reconnected, the node shows in no entry
