@@ -16,22 +16,27 @@ module kh_link_tx_chan (
 
   import kh_pkg::*;
 
-  logic [CRD_W-1:0] crd_r;
-  logic             have_credit;
+  logic [CRD_W-1:0]      crd_r;
+  logic                  have_credit;
+  kh_link_state_e        state_r;
 
   assign have_credit = (crd_r != '0);
 
-  // Real flits only in RUN, credit returns only in DEACTIVATE
+  // Real flits only in RUN, credit returns only in DEACTIVATE. A return is
+  // decided from the state at the last edge, so the partner's acknowledge
+  // falling in the cycle of the last return does not withdraw that return.
   assign o_ready     = have_credit && (i_state == LINK_RUN);
-  assign o_return    = have_credit && (i_state == LINK_DEACTIVATE);
+  assign o_return    = have_credit && (state_r == LINK_DEACTIVATE);
   assign o_flitv     = (i_valid && o_ready) || o_return;
   assign o_crd_clear = !have_credit;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      crd_r <= '0;
+      crd_r   <= '0;
+      state_r <= LINK_STOP;
     end else begin
-      crd_r <= crd_r + CRD_W'(i_lcrdv) - CRD_W'(o_flitv);
+      crd_r   <= crd_r + CRD_W'(i_lcrdv) - CRD_W'(o_flitv);
+      state_r <= i_state;
     end
   end
 
@@ -45,6 +50,8 @@ module kh_link_tx_chan (
     i_lcrdv |-> (crd_r != CRD_W'(LINK_CREDITS_MAX)) || o_flitv);
   a_send_with_credit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_flitv |-> have_credit);
+  a_return_not_running :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_return |-> (i_state != LINK_RUN));
   a_valid_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_valid && !o_ready) |=> i_valid);
 `endif
