@@ -106,10 +106,10 @@ module kh_pwr_coh
 `ifndef SYNTHESIS
   a_ack_after_sweep :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ((o_syscoack & ~$past(o_syscoack)) & (clean_pend_r | clean_run_r)) == '0);
+    $past(i_rst_n) |-> ((o_syscoack & ~$past(o_syscoack)) & (clean_pend_r | clean_run_r)) == '0);
   a_ack_falls_drained :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ((~o_syscoack & $past(o_syscoack)) & $past(i_snp_outstanding)) == '0);
+    $past(i_rst_n) |-> ((~o_syscoack & $past(o_syscoack)) & $past(i_snp_outstanding)) == '0);
   a_one_sweep :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sweep_gnt |-> (clean_run_r == '0));
 `endif

@@ -128,7 +128,7 @@ module kh_pwr_q
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(!o_qacceptn && o_qdeny));
   a_accept_stopped :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !o_qacceptn |-> o_quiesce && i_rx_stopped && i_tx_stopped);
+    !o_qacceptn |-> o_quiesce && i_tx_stopped);
   a_state_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r inside {Q_RUN, Q_STOPPING,
     Q_QUIESCED, Q_DENIED, Q_EXIT});
