@@ -276,9 +276,12 @@ same bypass. The initialization sweep writes every row of every macro to
 zero, one row per cycle in every macro at once, and requests wait in their
 ingress FIFOs until it ends. A background sweep enters L1 as a lookup of row
 ``r`` with its own step kind, reading one macro. It takes the bank when the
-queue is empty or when four lookups have gone ahead of it, and waits for its
-previous step to leave L2, so a step is never decided on a row its
-predecessor is still writing. L2 computes the swept row beside the lookup
+queue is empty or when four lookups have gone ahead of it. Node and clear
+steps never revisit a position, so the sequencer moves on when a step is
+issued and the next step follows it through the pipeline, seeing its write
+through the bypass. An evict step may have to repeat its row, so the
+sequencer moves on only when the step is decided and the next step waits
+for that. L2 computes the swept row beside the lookup
 logic, L3 re-encodes the changed ways with four encoders and writes the
 macro, and a row with an error is repaired first as for a lookup. An evict
 step hands its entry to the victim-buffer arbiter like a lookup's victim and

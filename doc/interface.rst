@@ -1628,10 +1628,14 @@ the SF initialization sweep and any clean-up sweep for that node have
 finished if either is running. From the cycle in which SYSCOACK rises the
 node's presence bits count and it is snooped.
 
-When SYSCOREQ falls, the node stops being connected in the next cycle. From
-then on no new snoop targets it, and its presence bits are masked in every
-lookup and victim. Snoops already queued for the node are still sent, and
-SYSCOACK falls once every snoop sent to the node has been answered. The node
+When SYSCOREQ falls, the node stops being connected in the next cycle: a
+lookup decided in the first cycle in which SYSCOREQ is sampled low still
+counts the node, and every later one masks its presence bits, as every later
+victim does. No snoop accepted from then on targets the node. Snoops already
+queued for it, and those of a flow whose lookup counted it, are still sent
+and answered from the node's current state, passing dirty data on if it
+still holds any. SYSCOACK falls once every snoop sent to the node has been
+answered. The node
 must answer them (with Resp I, since it holds no line) until SYSCOACK falls.
 A background sweep of the SF then clears the node's presence bits in every
 enabled way (section 9.5). SYSCOREQ may rise again only after SYSCOACK has
@@ -1745,8 +1749,12 @@ Kind             Used for                      Step
                                                macro to zero, without a read
 ===============  ============================  ================================
 
-A node clean-up goes ahead of a way change when both wait. An evict step
-that finds the victim buffer full is repeated. Rows with a correctable
+A node clean-up goes ahead of a way change when both wait. Node and clear
+steps follow one another through the pipeline, so with no lookups a node
+clean-up takes one cycle per macro row read plus one per row written in each
+bank (``4 * SF_ROWS`` cycles and the writes, with 16 ways). An evict step is
+issued only after the previous step has been decided, and a step that finds
+the victim buffer full is repeated. Rows with a correctable
 error are repaired and entries with an uncorrectable one dropped (section
 11.2), as for a lookup. A step costs one macro enable for the read and one
 for each write, so a clean-up of 16 ways costs ``4 * SF_ROWS`` reads per bank
