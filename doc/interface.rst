@@ -2376,9 +2376,10 @@ specification and are kept under these names.
      - Bit ``4*b + m`` is high in each cycle in which macro ``m`` of bank
        ``b`` is enabled
    * - ``cfg.sf_ways``
-     - Way count read by the snoop filter (0: 16, 1: 8, 2: 4 ways), driven
-       from ``SF_WAY_CTRL.WAYS``. The testbench may also force it while
-       reset is asserted to run the trace at 8 or 4 ways.
+     - Forced way count read by the power manager (0: 16, 1: 8, 2: 4
+       ways), driven from ``SF_WAY_CTRL.WAYS``. The testbench may also force
+       it while reset is asserted to run the trace at 8 or 4 ways, which
+       the SF then uses from the end of its initialization sweep.
    * - ``trk_valid[NUM_TRK-1:0]``
      - Bit ``i`` is high while tracker entry ``i`` is allocated, from the
        cycle after its allocation up to and including its release cycle
