@@ -5,7 +5,9 @@
 # Usage: seed_sweep.sh FIRST_SEED LAST_SEED [JOBS] [MODULES...]
 # Runs from a snapshot of HEAD so that edits in the working tree do not reach
 # a run half way. Each commit has its own folder, build/sweep_COMMIT, and one
-# line per run goes to its summary.tsv.
+# line per run goes to its summary.tsv. Note that the testbench draws its
+# traffic from each test's own seed, so SEED changes only the simulator's
+# seed and the random start state of test_random_init.
 set -euo pipefail
 
 first=$1
@@ -35,8 +37,10 @@ run_one() {
   printf '%s\t%s\t%s\t%s\n' "$module" "$seed" "$verdict" \
     "$(grep -h -v '^$' "$src/$dir/test/$module/assertions.tsv" 2>/dev/null | head -1)" \
     >> "$sweep/summary.tsv"
-  # Keep the log of a failing run only
-  [ "$verdict" = pass ] && rm -rf "${src:?}/$dir"
+  # Keep the logs of a failing run only
+  if [ "$verdict" = pass ]; then
+    rm -rf "${src:?}/$dir" "${src:?}/$dir.log"
+  fi
   return 0
 }
 export -f run_one
