@@ -2417,18 +2417,18 @@ specification and are kept under these names.
 
 Lookups of one SF bank are granted round-robin over the tracker entries, so
 while a lookup waits each other entry is accepted by that bank at most once.
-A lookup is accepted at most 272 cycles after the first cycle in which its
-bit of ``trk_lkup_req`` is high, under any traffic (80 in the reduced
-build). The figure is 4 x (``NUM_TRK`` + 4): at most ``NUM_TRK`` - 1 other
-lookups go ahead of it behind a full bank queue of 4, and a bank spends at
-most four cycles on one lookup, when it repairs a row (two otherwise). The
-assertion ``a_lkup_wait_bound`` in ``kh_hnf`` checks it. The count starts in the
-cycle the bit rises and ends in the cycle of the accepting handshake, whose
-``ctx`` is the entry. A replayed lookup raises its bit again and starts a
-new count. While a sweep runs, a bank gives one step to it after every four
-lookups, and a step holds the bank no longer than a lookup does, so the
-bounds grow by a quarter: 340 cycles (100 reduced), or 170 (50 reduced)
-without row repairs.
+A lookup is accepted at most 5 x (``NUM_TRK`` + 4) cycles after the first
+cycle in which its bit of ``trk_lkup_req`` is high, under any traffic: 340
+cycles, or 100 in the reduced build. At most ``NUM_TRK`` - 1 other lookups
+go ahead of it behind a full bank queue of 4, a bank spends at most four
+cycles on one lookup (when it repairs a row), and a background sweep takes
+at most one bank slot per four lookups. With no row repair and no sweep a
+bank takes two cycles per lookup, and the wait is at most
+2 x (``NUM_TRK`` + 4) cycles (136, or 40 reduced). The assertion
+``a_lkup_wait_bound`` in ``kh_hnf`` checks the first figure. The count
+starts in the cycle the bit rises and ends in the cycle of the accepting
+handshake, whose ``ctx`` is the entry. A replayed lookup raises its bit
+again and starts a new count.
 
 The SF RAM model of macro ``m`` in bank ``b`` is
 ``u_sf.g_bank[b].u_bank.g_macro[m].u_ram``. It provides two tasks:

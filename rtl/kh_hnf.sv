@@ -810,9 +810,9 @@ module kh_hnf
     !sf_ready |-> (alloc_valid == '0));
 
   // Lookup wait. Round robin puts at most NUM_TRK - 1 other lookups ahead of an
-  // entry, behind a full bank queue, and a bank takes at most four cycles per
-  // lookup when it repairs a row.
-  localparam int LKUP_WAIT_MAX = 4 * (NUM_TRK + kh_sf_pkg::SF_QUEUE_DEPTH);
+  // entry, behind a full bank queue. A bank takes at most four cycles per
+  // lookup when it repairs a row, and a sweep step takes one slot in five.
+  localparam int LKUP_WAIT_MAX = 5 * (NUM_TRK + kh_sf_pkg::SF_QUEUE_DEPTH);
 
   logic [$clog2(LKUP_WAIT_MAX+1)-1:0] lkup_wait_r [NUM_TRK];
   logic [NUM_TRK-1:0]                 lkup_taken;
