@@ -80,9 +80,7 @@ module kh_hnf
 
   output logic                        o_irq,
 
-  /* verilator lint_off UNUSEDSIGNAL */  // read once the Q-Channel is built
   input  logic                        i_qreqn,
-  /* verilator lint_on UNUSEDSIGNAL */
   output logic                        o_qacceptn,
   output logic                        o_qdeny,
   output logic                        o_qactive
@@ -152,6 +150,13 @@ module kh_hnf
   logic                         vb_free_valid;
   logic          [VB_W-1:0]     vb_free;
   logic                         sf_ready;
+  logic                         sweep_valid;
+  kh_sweep_req_t                sweep;
+  logic                         sweep_ready;
+  logic                         sweep_done;
+  logic          [SF_MACROS-1:0] macro_alloc;
+  logic          [SF_MACROS-1:0] macro_read;
+  kh_macro_pwr_e [SF_MACROS-1:0] macro_pwr;
 
   // Memory
   logic                       mem_rd_valid;
@@ -199,7 +204,9 @@ module kh_hnf
   kh_status_t        status;
   logic [VB_W:0]     vb_used;
   logic [NUM_RN-1:0] evt_retry;
+  logic [NUM_RNF-1:0] evt_snp;
   logic              evt_way_change;
+  logic              evt_sn_err;
 
   // Atomic unit and line buffers
   logic          amo_rd_valid;
@@ -211,6 +218,11 @@ module kh_hnf
   kh_buf_ref_t   amo_wr;
   kh_buf_beat_t  amo_wr_data;
   logic          amo_wr_ready;
+  logic          amo_req_valid;
+  kh_amo_req_t   amo_req;
+  logic          amo_req_ready;
+  logic          amo_done_valid;
+  kh_ctx_t       amo_done_ctx;
 
   // Status and observation. The power manager and register block will read
   // these, and the testbench reads the enables today.
@@ -230,6 +242,8 @@ module kh_hnf
   logic [SF_BANKS-1:0]             sf_cg_en_bank;
   logic                            snp_cg_en;
   logic [NUM_SNF-1:0]              mem_cg_en;
+  logic                            amo_cg_en;
+  logic                            amo_busy;
   logic                            admit_busy;
   logic                            pocq_busy;
   logic                            sf_busy;
@@ -240,15 +254,32 @@ module kh_hnf
   logic        [NUM_ERR_SRC-1:0] err_valid;
   kh_err_evt_t [NUM_ERR_SRC-1:0] err;
   kh_rnf_vec_t                   snp_outstanding;
+  // Cycle in which an atomic's new line value becomes visible, per entry,
+  // for the exclusive monitor
+  logic        [NUM_TRK-1:0]     amo_visible;
+
+  // Power and link status for the register block and counters
+  logic                          quiesce;
+  kh_link_state_e [NUM_RN-1:0]   rn_rx_link;
+  kh_link_state_e [NUM_RN-1:0]   rn_tx_link;
+  kh_link_state_e [NUM_SNF-1:0]  sn_rx_link;
+  kh_link_state_e [NUM_SNF-1:0]  sn_tx_link;
+  logic                          links_rx_stopped;
+  logic                          links_tx_stopped;
+  logic [SF_OCC_W-1:0]           sf_occupancy;
+  logic [SF_BANKS-1:0][2:0]      sf_damaged_used;
+  logic [SF_BANKS-1:0]           sf_damaged_bank;
+  logic                          sf_sweep_busy;
+  logic                          way_change;
+  logic [1:0]                    sf_ways;
+  logic                          way_busy;
+  kh_rnf_vec_t                   disconnecting;
+  kh_qstate_e                    qstate;
+  logic                          pwr_sweep_busy;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Coherency connect comes with the power manager. Until then every RN-F
-  // counts as connected, so snoops still reach a node that has lowered
-  // SYSCOREQ.
-  assign connected = '1;
 
-  // The atomic unit's enable is held low until that unit is built
-  assign cg_en_pipe = {cg_en_egress, cg_en_ingress, 1'b0, mem_cg_en, snp_cg_en, sf_cg_en_bank,
+  assign cg_en_pipe = {cg_en_egress, cg_en_ingress, amo_cg_en, mem_cg_en, snp_cg_en, sf_cg_en_bank,
                        admit_cg_en};
 
   // ---------------------------------------------------------------------------
@@ -330,6 +361,13 @@ module kh_hnf
     .i_sn_dat_valid       (sn_dat_out_valid),
     .i_sn_dat_flit        (sn_dat_out_flit),
     .o_sn_dat_ready       (sn_dat_out_ready),
+    .i_quiesce            (quiesce),
+    .o_rn_rx_link         (rn_rx_link),
+    .o_rn_tx_link         (rn_tx_link),
+    .o_sn_rx_link         (sn_rx_link),
+    .o_sn_tx_link         (sn_tx_link),
+    .o_rx_stopped         (links_rx_stopped),
+    .o_tx_stopped         (links_tx_stopped),
     .o_rn_rx_run          (rn_rx_run),
     .o_links_stopped      (links_stopped),
     .o_idle               (link_idle),
@@ -419,6 +457,12 @@ module kh_hnf
     .i_rsp_ready        (pocq_rsp_ready),
     .i_rsp_valid        (rsp_valid),
     .i_rsp_flit         (rsp_flit),
+    .o_amo_req_valid    (amo_req_valid),
+    .o_amo_req          (amo_req),
+    .i_amo_req_ready    (amo_req_ready),
+    .i_amo_done_valid   (amo_done_valid),
+    .i_amo_done_ctx     (amo_done_ctx),
+    .o_amo_visible      (amo_visible),
     .o_busy             (pocq_busy),
     .o_entry_cg_en      (cg_en_trk),
     .o_entry_valid      (trk_valid),
@@ -434,8 +478,15 @@ module kh_hnf
   kh_sf u_sf (
     .i_clk           (i_clk),
     .i_rst_n         (i_rst_n),
-    .i_cfg           (cfg),
     .i_connected     (connected),
+    .i_macro_read    (macro_read),
+    .i_macro_alloc   (macro_alloc),
+    .i_macro_pwr     (macro_pwr),
+    .i_sweep_valid   (sweep_valid),
+    .i_sweep         (sweep),
+    .o_sweep_ready   (sweep_ready),
+    .o_sweep_done    (sweep_done),
+    .o_sweep_busy    (sf_sweep_busy),
     .i_lkup_valid    (sf_lkup_valid),
     .i_lkup          (sf_lkup),
     .o_lkup_ready    (sf_lkup_ready),
@@ -448,6 +499,9 @@ module kh_hnf
     .i_vb_free       (vb_free),
     .o_ready         (sf_ready),
     .o_busy          (sf_busy),
+    .o_occupancy     (sf_occupancy),
+    .o_damaged_used  (sf_damaged_used),
+    .o_damaged_bank  (sf_damaged_bank),
     .o_macro_ce      (sf_macro_ce),
     .o_cg_en_bank    (sf_cg_en_bank),
     .o_err_valid     (err_valid[3]),
@@ -576,6 +630,52 @@ module kh_hnf
   );
 
   // ---------------------------------------------------------------------------
+  // Power manager
+  // ---------------------------------------------------------------------------
+
+  kh_pwr u_pwr (
+    .i_clk                (i_clk),
+    .i_rst_n              (i_rst_n),
+    .i_cfg                (cfg),
+    .i_syscoreq           (i_rnf_syscoreq),
+    .o_syscoack           (o_rnf_syscoack),
+    .o_connected          (connected),
+    .i_snp_outstanding    (snp_outstanding),
+    .o_sweep_valid        (sweep_valid),
+    .o_sweep              (sweep),
+    .i_sweep_ready        (sweep_ready),
+    .i_sweep_done         (sweep_done),
+    .o_macro_alloc        (macro_alloc),
+    .o_macro_read         (macro_read),
+    .o_macro_pwr          (macro_pwr),
+    .i_sf_occupancy       (sf_occupancy),
+    .i_sf_ready           (sf_ready),
+    .i_qreqn              (i_qreqn),
+    .o_qacceptn           (o_qacceptn),
+    .o_qdeny              (o_qdeny),
+    .o_qactive            (o_qactive),
+    .o_quiesce            (quiesce),
+    .i_rn_rx_link         (rn_rx_link),
+    .i_sn_rx_link         (sn_rx_link),
+    .i_rn_tx_link         (rn_tx_link),
+    .i_sn_tx_link         (sn_tx_link),
+    .i_busy_pocq          (pocq_busy),
+    .i_busy_snp           (snp_busy),
+    .i_busy_mem           (mem_busy),
+    .i_busy_sf            (sf_busy),
+    .i_busy_other         (admit_busy || dbuf_busy || !link_idle),
+    .i_rn_rxlinkactivereq (i_rn_rxlinkactivereq),
+    .i_sn_rxlinkactivereq (i_sn_rxlinkactivereq),
+    .i_psel               (i_psel),
+    .o_way_change         (way_change),
+    .o_ways               (sf_ways),
+    .o_way_busy           (way_busy),
+    .o_disconnecting      (disconnecting),
+    .o_qstate             (qstate),
+    .o_sweep_busy         (pwr_sweep_busy)
+  );
+
+  // ---------------------------------------------------------------------------
   // Status and counter events
   // ---------------------------------------------------------------------------
 
@@ -588,35 +688,48 @@ module kh_hnf
     for (int n = 0; n < NUM_RN; n++) begin
       evt_retry[n] = o_rn_txrsp_flitv[n] && (o_rn_txrsp_flit[n].opcode == RSP_RETRY_ACK);
     end
+    for (int n = 0; n < NUM_RNF; n++) begin
+      evt_snp[n] = o_rnf_txsnp_flitv[n] && (o_rnf_txsnp_flit[n].opcode != SNP_LCRD_RETURN);
+    end
   end
 
-  // Way changes come with the power manager
-  assign evt_way_change = 1'b0;
+  // Every SN-F response or data beat with an error raises the interrupt
+  // cause, logged or not
+  always_comb begin
+    evt_sn_err = 1'b0;
+    for (int k = 0; k < NUM_SNF; k++) begin
+      if ((i_sn_rxrsp_flitv[k] && (i_sn_rxrsp_flit[k].opcode != RSP_LCRD_RETURN) &&
+           (i_sn_rxrsp_flit[k].resp_err != ERR_OK)) ||
+          (i_sn_rxdat_flitv[k] && (i_sn_rxdat_flit[k].opcode != DAT_LCRD_RETURN) &&
+           (i_sn_rxdat_flit[k].resp_err != ERR_OK))) begin
+        evt_sn_err = 1'b1;
+      end
+    end
+  end
 
-  // Fields of units not yet built hold their reset values: SF occupancy,
-  // way change, sweeps and damaged sets (power manager and SF status ports),
-  // link states (link state ports), disconnects, macro power and Q-Channel.
+  assign evt_way_change = way_change;
+
   always_comb begin
     status               = '0;
     status.trk_used      = (TRK_W + 1)'(NUM_TRK) - free_cnt;
     status.vb_used       = vb_used;
     status.dbuf_used     = dbuf_used;
-    status.sf_occupancy  = '0;
-    status.sf_ways       = cfg.sf_ways;
-    status.sf_way_busy   = 1'b0;
+    status.sf_occupancy  = sf_occupancy;
+    status.sf_ways       = sf_ways;
+    status.sf_way_busy   = way_busy;
     status.sf_ready      = sf_ready;
-    status.sf_sweep_busy = !sf_ready;
-    status.rn_rx_link    = {NUM_RN{LINK_STOP}};
-    status.rn_tx_link    = {NUM_RN{LINK_STOP}};
-    status.sn_rx_link    = {NUM_SNF{LINK_STOP}};
-    status.sn_tx_link    = {NUM_SNF{LINK_STOP}};
+    status.sf_sweep_busy = !sf_ready || sf_sweep_busy || pwr_sweep_busy;
+    status.rn_rx_link    = rn_rx_link;
+    status.rn_tx_link    = rn_tx_link;
+    status.sn_rx_link    = sn_rx_link;
+    status.sn_tx_link    = sn_tx_link;
     status.syscoack      = o_rnf_syscoack;
-    status.disconnecting = '0;
+    status.disconnecting = disconnecting;
     status.snp_pending   = snp_outstanding;
-    status.macro_pwr     = {SF_MACROS{MACRO_ON}};
-    status.qstate        = QSTATE_RUN;
-    status.damaged_used  = '0;
-    status.damaged_bank  = '0;
+    status.macro_pwr     = macro_pwr;
+    status.qstate        = qstate;
+    status.damaged_used  = sf_damaged_used;
+    status.damaged_bank  = sf_damaged_bank;
   end
 
   // ---------------------------------------------------------------------------
@@ -642,9 +755,10 @@ module kh_hnf
     .i_err            (err),
     .i_evt_req        (alloc_valid),
     .i_evt_retry      (evt_retry),
-    .i_evt_snp        (o_rnf_txsnp_flitv),
+    .i_evt_snp        (evt_snp),
     .i_evt_sf_ce      (sf_macro_ce),
     .i_evt_way_change (evt_way_change),
+    .i_evt_sn_err     (evt_sn_err),
     .i_evt_cg_trk     (cg_en_trk),
     .i_evt_cg_buf     (cg_en_buf),
     .i_evt_cg_pipe    (cg_en_pipe),
@@ -652,36 +766,29 @@ module kh_hnf
   );
 
   // ---------------------------------------------------------------------------
-  // Ports of blocks not yet built
+  // Atomic unit
   // ---------------------------------------------------------------------------
 
-  // SYSCOACK follows SYSCOREQ once the snoop filter is initialized
-  logic [NUM_RNF-1:0] syscoack_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      syscoack_r <= '0;
-    end else begin
-      syscoack_r <= i_rnf_syscoreq & {NUM_RNF{sf_ready}};
-    end
-  end
-
-  assign o_rnf_syscoack = syscoack_r;
-
-  // Atomic unit: line buffer ports held inactive
-  assign amo_rd_valid = 1'b0;
-  assign amo_rd       = '0;
-  assign amo_wr_valid = 1'b0;
-  assign amo_wr       = '0;
-  assign amo_wr_data  = '0;
-
-  logic unused_amo;
-  assign unused_amo = ^{amo_rd_ready, amo_rd_data_valid, amo_rd_data, amo_wr_ready};
-
-  // Q-Channel held inactive
-  assign o_qacceptn = 1'b1;
-  assign o_qdeny    = 1'b0;
-  assign o_qactive  = 1'b0;
+  kh_amo u_amo (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_req_valid    (amo_req_valid),
+    .i_req          (amo_req),
+    .o_req_ready    (amo_req_ready),
+    .o_rd_valid     (amo_rd_valid),
+    .o_rd           (amo_rd),
+    .i_rd_ready     (amo_rd_ready),
+    .i_rd_data_valid(amo_rd_data_valid),
+    .i_rd_data      (amo_rd_data),
+    .o_wr_valid     (amo_wr_valid),
+    .o_wr           (amo_wr),
+    .o_wr_data      (amo_wr_data),
+    .i_wr_ready     (amo_wr_ready),
+    .o_done_valid   (amo_done_valid),
+    .o_done_ctx     (amo_done_ctx),
+    .o_busy         (amo_busy),
+    .o_cg_en        (amo_cg_en)
+  );
 
   // ---------------------------------------------------------------------------
   // Assertions

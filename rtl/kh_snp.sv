@@ -85,8 +85,11 @@ module kh_snp
   logic                                    req_accept;
   logic         [NUM_CTX-1:0]              req_hit;
 
+  // Ready looks at the queues alone, not at the request's targets, so the
+  // tracker's grant never waits on its own payload. A full queue of one node
+  // then holds back snoops to the others as well.
   assign req_targets = i_req.targets & i_connected;
-  assign o_req_ready = i_rst_n && ((req_targets & queue_full) == '0);
+  assign o_req_ready = i_rst_n && ((i_connected & queue_full) == '0);
   assign req_accept  = i_req_valid && o_req_ready;
 
   always_comb begin
@@ -432,10 +435,17 @@ module kh_snp
     end
   end
 
+  logic [ERR_CNT_W-1:0] err_count;
+
+  always_comb begin
+    err_count = '0;
+    for (int s = 0; s < SLOTS; s++) err_count = err_count | (err_gnt[s] ? stray_cnt_r[s] : '0);
+  end
+
   // A stray carries no line, so its address is zero by definition
   always_ff @(posedge i_clk) begin
     if (stray_pend_r != '0) begin
-      err_r.count <= stray_cnt_r[err_idx];
+      err_r.count <= err_count;
       err_r.kind  <= (int'(err_idx) >= NUM_RN) ? EVT_ERR_STRAY_DAT : EVT_ERR_STRAY_RSP;
       err_r.port  <= (RN_W + 1)'(int'(err_idx) % NUM_RN);
       err_r.addr  <= '0;
