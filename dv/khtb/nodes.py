@@ -55,6 +55,8 @@ class Txn:
         self.pcrd_type = options.get("pcrd_type", 0)
         self.send_comp_ack = options.get("send_comp_ack", True)
         self.expect_bad = options.get("expect_bad", False)
+        # Sent even while the RN-F is not connected, breaking the RN-F rules on purpose
+        self.unconnected_ok = options.get("unconnected_ok", False)
         self.comp_err_ok = options.get("comp_err_ok", False)
         self.then = options.get("then")
         self.fields = options.get("fields", {})
@@ -610,9 +612,10 @@ class RnfModel(Requester):
     # -------------------------------------------------------------------------
 
     def ready(self, txn):
-        if txn.snoopable and not self.connected:
+        if txn.snoopable and not self.connected and not txn.unconnected_ok:
             return False
-        if self.leaving and txn.snoopable and txn.op not in (Req.WRITE_BACK_FULL, Req.EVICT):
+        if self.leaving and txn.snoopable and txn.op not in (Req.WRITE_BACK_FULL, Req.EVICT) \
+                and not txn.unconnected_ok:
             return False
         return txn.line not in self.busy_lines
 

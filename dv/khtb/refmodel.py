@@ -441,17 +441,18 @@ class HomeModel:
         return line % self.sf_sets
 
     def leave(self, rnf):
-        """SYSCOREQ fell: the node's presence bits are masked at once."""
+        """SYSCOREQ fell: lookups mask the node through connected, and its snoops become optional."""
+        self.optional |= 1 << rnf
+
+    def join(self, rnf):
+        """The clean-up sweep has cleared the node's presence bits before its reconnect."""
         bit = 1 << rnf
-        self.optional |= bit
+        self.optional &= ~bit
         for line in list(self.sf):
             entry = self.sf[line]
             entry.presence &= ~bit
             if not entry.presence:
                 del self.sf[line]
-
-    def join(self, rnf):
-        self.optional &= ~(1 << rnf)
 
     def entry(self, line):
         return self.sf.get(line, SfEntry())
@@ -569,25 +570,41 @@ class HomeModel:
         return errors, entry
 
     def _apply(self, line, entry, comp, errors):
+        """The flow as the SF saw it: a node that has lowered SYSCOREQ may or may not have counted."""
+        seen_optional = 0
+        for rnf, _, _ in comp.snoops:
+            seen_optional |= (1 << rnf) & self.optional
+        if not self.optional:
+            return self._apply_with(line, entry, comp, errors, self.connected)
+        first = []
+        result = self._apply_with(line, entry, comp, first, self.connected)
+        if first:
+            alternative = []
+            other = self._apply_with(line, entry, comp, alternative, self.connected | seen_optional)
+            if not alternative:
+                return other
+        errors.extend(first)
+        return result
+
+    def _apply_with(self, line, entry, comp, errors, connected):
         requester = comp.port if comp.port < NUM_RNF else None
         damaged = self.set_of(line) in self.damaged
         snoop_op, targets, states, after = expected_flow(
-            comp.op, requester, entry.presence, entry.uniq, damaged, self.connected)
+            comp.op, requester, entry.presence, entry.uniq, damaged, connected)
         seen = comp.snoops
         seen_targets = 0
         passed_dirty = False
         for rnf, op, outcome in seen:
             seen_targets |= 1 << rnf
-            if op != snoop_op and not (snoop_op is None and (self.optional >> rnf) & 1):
+            if op != snoop_op:
                 errors.append(f"{comp.op.name} from port {comp.port} line {line:#x}: "
                               f"snoop {op.name} to RN-F {rnf}, expected {snoop_op.name if snoop_op else 'none'}")
             if outcome and outcome.get("pass_dirty"):
                 passed_dirty = True
-        optional = self.optional
-        if self.strict and seen_targets & ~optional != targets & ~optional:
+        if self.strict and seen_targets != targets:
             errors.append(f"{comp.op.name} from port {comp.port} line {line:#x}: "
                           f"snooped {bits(seen_targets)}, expected {bits(targets)}")
-        elif targets & ~seen_targets & ~optional:
+        elif targets & ~seen_targets:
             errors.append(f"{comp.op.name} from port {comp.port} line {line:#x}: "
                           f"holders {bits(targets & ~seen_targets)} not snooped")
         if comp.resp_state is not None and comp.resp_state not in states:
@@ -610,6 +627,10 @@ class HomeModel:
         if after is None:
             return entry
         presence, uniq = after
+        if requester is not None and not (connected >> requester) & 1:
+            # A lookup never records a node that is not connected
+            presence &= ~(1 << requester)
+            uniq = uniq and presence != 0
         return SfEntry(presence, uniq)
 
     def flush(self):

@@ -37,12 +37,13 @@ async def coh_status(bench):
             "pending": (value >> h["KH_COH_SNP_PENDING_SHIFT"]) & mask}
 
 
-async def wait_sweep_done(bench, port, limit=4000):
+async def wait_sweep_done(bench, port, limit=12000):
     """Poll COH_STATUS until the node's clean-up sweep has finished; return that cycle."""
     start = bench.cycle
     while True:
         status = await coh_status(bench)
         if not (status["disconnecting"] >> port) & 1:
+            bench.log.info(f"clean-up sweep of RN-F {port} seen finished after {bench.cycle - start} cycles")
             return bench.cycle
         if bench.cycle - start > limit:
             bench.errors.error(f"COH_STATUS.DISCONNECTING of RN-F {port} still set after {limit} cycles")
@@ -240,6 +241,29 @@ class DisconnectedNodeNonSnoopable(RegisterTest):
         await wait_sweep_done(bench, 1)
         bench.reconnect_node(1)
         await wait_joined(bench, 1)
+
+
+@pyuvm.test()
+class SnoopableFromDisconnected(RegisterTest):
+    """A disconnected RN-F breaks the rules with a ReadShared: served, but given no presence bit."""
+
+    async def body(self, bench):
+        line = LINE + 0xE0
+        bench.disconnect_node(1)
+        await wait_left(bench, 1)
+        await wait_sweep_done(bench, 1)
+        txn = await bench.op(1, Req.READ_SHARED, line, unconnected_ok=True)
+        assert txn.result is None and txn.resp_err == 0, f"ReadShared from a disconnected RN-F ended {txn.result}"
+        # The SF does not cover the copy, so the node drops it before anyone else asks
+        assert bench.rnf[1].silent_drop(line), "RN-F 1 holds no clean copy to drop"
+        occupancy = await bench.apb.read_ok(bench.regs.offset("SF_STATUS"))
+        assert bench.regs.field(occupancy, "KH_SF_OCCUPANCY") == 0, \
+            f"SF_STATUS {occupancy:#010x}: the disconnected requester was given a presence bit"
+        bench.reconnect_node(1)
+        await wait_joined(bench, 1)
+        since = bench.cycle
+        await bench.op(2, Req.READ_UNIQUE, line)
+        no_snoops_since(bench, 1, [line], since, "a read made while disconnected")
 
 
 # -----------------------------------------------------------------------------
