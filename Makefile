@@ -15,7 +15,7 @@ TESTS      ?= $(sort $(basename $(notdir $(wildcard dv/tests/test_*.py))))
 RANDOM_INIT_TESTS := test_random_init
 # Modules run on the reduced build
 REDUCED_TESTS     := test_reduced test_regs_reduced
-# Modules whose way count comes from SF_WAY_CTRL instead of the testbench
+# Modules whose way count and atomic regions come from the registers, not the testbench
 REGISTER_TESTS    := test_regs test_regs_reduced test_errlog test_counters test_power_ways \
                      test_power_disconnect test_power_qchannel test_reset
 LINT_FLAGS := --lint-only -Wall --top-module $(TOP)
@@ -61,7 +61,7 @@ $(BUILD)/test/%/results.xml: FORCE
 	-$(SIM_COCOTB) $(TB_F) $(TB_TOP) $* $(BUILD)/test/$* $(SEED) \
 	  $(if $(filter $*,$(RANDOM_INIT_TESTS)),$(call SIM_RANDOM_INIT,$(SEED))) \
 	  $(if $(filter $*,$(REDUCED_TESTS)),$(call SIM_DEFINE,KH_CFG_REDUCED)) \
-	  $(if $(filter $*,$(REGISTER_TESTS)),$(call SIM_DEFINE,KH_TB_WAYS_FROM_REGISTER))
+	  $(if $(filter $*,$(REGISTER_TESTS)),$(call SIM_DEFINE,KH_TB_CFG_FROM_REGISTER))
 
 FORCE:
 

@@ -272,13 +272,15 @@ module kh_tb
   // Stands in for the way-count register until the register block is built.
   // A test changes it only while reset is asserted, so no entry is lost.
   // Modules that set the way count through SF_WAY_CTRL are built without it.
-`ifndef KH_TB_WAYS_FROM_REGISTER
+`ifndef KH_TB_CFG_FROM_REGISTER
   initial force u_dut.cfg.sf_ways = i_tb_sf_ways;
 `endif
 
   // Stands in for the AMO_BASE and AMO_MASK registers. Unlike the way count it
   // may change under traffic, as a register write may.
+`ifndef KH_TB_CFG_FROM_REGISTER
   initial force u_dut.cfg.amo_region = i_tb_amo_region;
+`endif
 
   // ---------------------------------------------------------------------------
   // SF RAM error injection

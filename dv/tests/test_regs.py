@@ -243,3 +243,60 @@ class QosControl(RegisterTest):
         await apb.write_ok(regs.offset("QOS_CTRL"), regs["QOS_CTRL"].reset)
         for rnf in bench.rnf:
             rnf.workload = None
+
+
+# -----------------------------------------------------------------------------
+# Atomic regions
+# -----------------------------------------------------------------------------
+
+FAR_BASE = 0x2000_0000
+REGION_MASK = ((1 << 44) - 1) & ~((1 << 29) - 1)
+
+
+async def write_region(bench, index, base, mask, far, enable=True):
+    regs = bench.regs
+    h = regs.h
+    hi = (base >> 32) & h["KH_AMO_HI_ADDR_MASK"]
+    if far:
+        hi |= h["KH_AMO_FAR"]
+    if enable:
+        hi |= h["KH_AMO_ENABLE"]
+    await bench.apb.write_ok(regs.offset(f"AMO_BASE_LO[{index}]"), base & h["KH_AMO_LO_MASK"])
+    await bench.apb.write_ok(regs.offset(f"AMO_BASE_HI[{index}]"), hi)
+    await bench.apb.write_ok(regs.offset(f"AMO_MASK_LO[{index}]"), mask & h["KH_AMO_LO_MASK"])
+    await bench.apb.write_ok(regs.offset(f"AMO_MASK_HI[{index}]"), (mask >> 32) & h["KH_AMO_HI_ADDR_MASK"])
+
+
+@pyuvm.test()
+class AtomicRegions(RegisterTest):
+    """AMO registers choose near or far; the lowest-numbered matching region decides."""
+
+    async def body(self, bench):
+        def sent_far():
+            return sum(sn.atomics_total for sn in bench.sn)
+
+        async def store(port, line):
+            before = sent_far()
+            txn = await bench.op(port, Req.ATOMIC_STORE, line, size=3, fields={"endian": 0, "amo_op": 0})
+            assert not txn.bad, f"{txn} completed as a bad request"
+            await bench.settle()
+            return sent_far() - before
+
+        far_line = FAR_BASE >> 6
+        near_line = 0x9800
+
+        # Region 0 far over the 512 MiB at FAR_BASE, region 1 near over the same window
+        await write_region(bench, 0, FAR_BASE, REGION_MASK, far=True)
+        await write_region(bench, 1, FAR_BASE, REGION_MASK, far=False)
+        assert await store(8, far_line) == 1, "an atomic in enabled far region 0 was not sent to the SN-F"
+        assert await store(9, near_line) == 0, "an atomic outside every region was sent far"
+
+        # With region 0 disabled the near region 1 decides
+        await write_region(bench, 0, FAR_BASE, REGION_MASK, far=True, enable=False)
+        assert await store(10, far_line + 1) == 0, "an atomic matching only near region 1 was sent far"
+
+        # Mask bits clear in the mask are not compared: a far region 2 over every address
+        await write_region(bench, 1, FAR_BASE, REGION_MASK, far=False, enable=False)
+        await write_region(bench, 2, 0, 0, far=True)
+        assert await store(11, near_line + 1) == 1, "an atomic in a region with an all-zero mask was not sent far"
+        await write_region(bench, 2, 0, 0, far=False, enable=False)
