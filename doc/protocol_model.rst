@@ -319,13 +319,13 @@ reports it. The results are listed in the following table.
      - 2 RN-F, 2 tracker entries, 1 line, 3 values
      - 3,215,544
      - 15,519,600
-     - 263 s
+     - 139 s
      - no error
    * - kh_protocol, far atomics
      - 2 RN-F, 2 tracker entries, 1 line, 3 values
-     - 2,788,284
-     - 13,472,328
-     - 133 s
+     - 2,885,760
+     - 13,944,852
+     - 129 s
      - no error
    * - kh_pipeline
      - 2 RN-F, 2 tracker entries, 1 victim entry, 2 ways, 3 lines
@@ -343,10 +343,10 @@ reports it. The results are listed in the following table.
 Most of each run is spent proving the liveness property after the state space
 has been explored. Runs of the same models on the same host took between 85 s
 and 110 s for the message model and between 150 s and 175 s for the pipeline
-model, depending on the load. The message model figures above, with the atomic
-flows, were taken on a host with a load average of 14 to 18 on eight cores, and
-the near run is within 40 s of the time-out there. The runs with a rule
-switched off (section 7) each stop at their counterexample within a few seconds.
+model, depending on the load. The message model runs with atomics took the
+times above at a load average of about 25 on eight cores, and the near run
+took 263 s at another time of heavy load, within 40 s of the time-out. The
+runs with a rule switched off (section 7) each stop at their counterexample within a few seconds.
 The way-shutdown run of the pipeline model was made on its own, with the
 script's translation, compiler options and two threads.
 
