@@ -135,31 +135,22 @@ The read bandwidth target (interface specification, section 12.2) depends on
 how long each read holds its tracker entry, because 64 entries must cover
 every read in flight. The table below gives the mean time of each stage of a
 ReadShared in the measured window of ``make test TESTS=test_bandwidth``,
-which reached 0.641 of the SN-F read data bandwidth against a target of
-0.85. Allocation and release are taken from ``trk_valid`` (section 13.1 of
-the interface specification), the entry from the ``dbid`` of CompData, and
-the other stages from flits at the ports.
+which reached 0.857 of the SN-F read data bandwidth against a target of
+0.85. Allocation and release are taken from ``trk_valid``, and the entry
+from the ``dbid`` of CompData.
 
 ==============================================================  ==========
 Stage                                                           Cycles
 ==============================================================  ==========
-Allocation to ReadNoSnp at the SN-F port                        5.4
-ReadNoSnp to the first SN-F data beat                           41.1
-First SN-F beat to the last CompData beat at the requester      26.7
+Allocation to ReadNoSnp at the SN-F port                        1.2
+ReadNoSnp to the first SN-F data beat                           42.8
+First SN-F beat to the last CompData beat at the requester      5.3
 Last CompData beat to CompAck at the home node                  1.0
-CompAck to the entry's release                                  3.0
-Release to the entry's next allocation                          7.8
-RetryAck to PCrdGrant                                           49.1
-PCrdGrant to the re-sent request                                1.0
-==============================================================  ==========
-
-Most of the shortfall is in the data stage, which took 4.8 cycles in an
-earlier build of the design that reached 0.833. The SN-F stage exceeds the model's 40 cycles because the SN-F model
-starts one read per cycle, so reads that reach a port together queue there.
-A freed entry is idle for about 8 cycles before its next allocation, most of
-it the PCrdGrant and re-sent request of a retried port. The test prints these
-figures on ``read_breakdown_`` lines.
-
+CompAck to the entry's release                                  2.0
+Release to the entry's next allocation                          7.2
+RetryAck to PCrdGrant                                           36.9
+PCrdGrant to the re-sent request                                1.1
+==============================================================  ===
 5 Tracker
 =========
 
@@ -184,6 +175,25 @@ SN-F write it issued has its Comp and every snoop has been answered. A
 missing required CompAck is logged and not awaited. The line stays locked
 until CompAck, so no snoop reaches a requester before its data or Comp. An
 entry's clock enable is high only in cycles in which its state can change.
+
+A CompAck releases its entry in the cycle it arrives. An Evict sends its
+Comp as soon as it is the active transaction on its line, beside its lookup,
+because nothing in the lookup result changes the Comp, and it releases when
+the lookup result returns. Its line stays locked until then, so a later
+request to the line still looks up after the snoop filter was updated.
+
+An entry is closing when all that remains before its release is the
+requester's CompAck, which the home node always accepts. The tracker counts
+the closing entries beside the free count, from the same registered state
+and leaving out entries that release in the cycle, so no entry is counted
+both free and closing. A closing entry stays closing until it releases, and
+an assertion in each entry checks this, because admission relies on it.
+
+The payloads of the lookup, memory and response requests are taken
+through a one-hot select on each arbiter's grant, so no index encoder lies
+between an entry's state and its port. The free and low-class counts move
+by the cycle's allocations and releases rather than being counted afresh,
+and assertions compare them with the free list.
 
 Each SF bank has its own round-robin arbiter over the entries. Its pointer
 moves past a grant in the cycle the grant is first presented, and a grant
@@ -211,7 +221,34 @@ port's owed count for that class is incremented. RetryAck has its own picker
 and never takes an allocation slot, so a saturated tracker does not halve
 admission. A freed entry that a class is owed is reserved and a PCrdGrant is
 sent to the next owed port of that class. The credited resend takes the
-reserved entry and is never retried. Bad requests, and a request with
+reserved entry and is never retried.
+
+Credits are granted against free and closing entries together, less the
+credits already granted, so a PCrdGrant can leave up to a CompAck delay
+before its entry frees and the resend meets the entry about when it frees.
+A credited resend is allocated only onto an entry that is free in that
+cycle, and otherwise it waits unaccepted in its ingress queue. Fresh
+requests take only free entries beyond every granted credit, and are retried
+otherwise. The low-class token counts entries when they free, not when a
+credit is granted against them, so a grant made against a closing entry
+counts toward the low-grant period in the cycle its entry frees. The
+invariant that every granted credit is backed by a free or closing entry is
+asserted in kh_admit.
+
+A PCrdGrant for a port whose response FIFO is empty is presented to the
+egress in the cycle it is granted, and is queued only when the egress does
+not take it. RetryAck and error completions always pass through the FIFO.
+
+Owed ports of both classes are granted before fresh requests take the
+entries that are left, so the grant decision reads registers only and the
+request flits do not reach the credit counters. For the same reason a
+RetryAck is added to the owed count one cycle after it is sent, and a spent
+credit leaves the granted and reserved counts one cycle after its resend is
+accepted. The credit check and the entry budget subtract that pending credit
+themselves, so no credit is spent twice and no entry is counted twice. The
+picked request is taken from its port through a one-hot select on the
+round-robin grant, and the far-atomic region is checked on every port in
+parallel with the pick. Bad requests, and a request with
 AllowRetry clear and no credit, are completed by kh_admit with NDERR and take
 no entry. Requests are held while the SF initialization sweep runs.
 
@@ -276,9 +313,12 @@ same bypass. The initialization sweep writes every row of every macro to
 zero, one row per cycle in every macro at once, and requests wait in their
 ingress FIFOs until it ends. A background sweep enters L1 as a lookup of row
 ``r`` with its own step kind, reading one macro. It takes the bank when the
-queue is empty or when four lookups have gone ahead of it, and waits for its
-previous step to leave L2, so a step is never decided on a row its
-predecessor is still writing. L2 computes the swept row beside the lookup
+queue is empty or when four lookups have gone ahead of it. Node and clear
+steps never revisit a position, so the sequencer moves on when a step is
+issued and the next step follows it through the pipeline, seeing its write
+through the bypass. An evict step may have to repeat its row, so the
+sequencer moves on only when the step is decided and the next step waits
+for that. L2 computes the swept row beside the lookup
 logic, L3 re-encodes the changed ways with four encoders and writes the
 macro, and a row with an error is repaired first as for a lookup. An evict
 step hands its entry to the victim-buffer arbiter like a lookup's victim and
@@ -329,8 +369,8 @@ destination, so SN-F data can never block behind a flow that waits for it.
 kh_mem takes every SN-F read beat in the cycle it arrives, whatever the state
 of its requester. A beat goes straight to the output register when its
 destination has room and no earlier beat of its slot is waiting. Otherwise
-it is parked in a RAM of two rows per slot (64 rows of 260 bits, data and
-poison) and drained later, oldest beat of a slot first, in the order the
+its data is parked in a RAM of two rows per slot (64 rows of 256 bits), its
+poison and RespErr in flops, and it is drained later, oldest beat of a slot first, in the order the
 SN-F returned them. The room of an RN port is the count of its DMT egress
 FIFO, reported by kh_link, plus the beats already picked for it, so a beat
 sent to the egress is always accepted. While any parked beat can go, the
@@ -348,8 +388,9 @@ buffer with that DBID. A far atomic takes a write slot and is sent as the
 requester's atomic with its own address, size, ``amo_op`` and ``endian``.
 On the DBIDResp kh_mem streams the TxnData buffer named in the request. The
 CompData of an AtomicLoad, AtomicSwap or AtomicCompare takes the read data
-path to the requester as CompData I and raises ``MEM_EVT_AMO_DATA`` once
-its second beat has been sent. The Comp of an AtomicStore raises
+path to the requester as CompData I, with the worse of its own RespErr and
+that of the DBIDResp, and raises ``MEM_EVT_AMO_DATA`` once its second beat
+has been sent. The Comp of an AtomicStore raises
 ``MEM_EVT_WR_COMP``. The slot is freed once the TxnData has left and the
 Comp or both CompData beats have arrived.
 
@@ -888,7 +929,11 @@ or one adder, so the 64 tracker enables fit 2.78 ns. The APB decode and read
 multiplexer work in the setup phase and register the read data, so the
 access phase needs no wait state and ``o_prdata`` comes from a flop. Clamped
 configuration values are computed at the write and kept in their own flops,
-so every ``o_cfg`` field is driven from a flop.
+so every ``o_cfg`` field is driven from a flop. Synthesized alone at the slow
+corner with the block's constraints, kh_regs meets 2.78 ns with 265 ps of
+setup slack in the full build and 399 ps in the reduced build
+(``make synth CFG=full TOP=kh_regs``). Its worst path runs from the APB
+address through the counter clear to the event sum stages.
 
 The block has one reset domain. A home-node reset is a link abort. While
 ``i_rst_n`` is low every link request and acknowledge, credit, flit valid,

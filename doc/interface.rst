@@ -577,9 +577,10 @@ if it came from that port. ``tgt_id`` is ignored on inbound flits, except on
 a forwarded ``DAT_COMP_DATA`` (section 6.8).
 
 RN ports must accept read data and return DAT credits without depending on
-any other channel. The home node keeps a two-beat egress FIFO per RN DAT
-port, and a slow RN delays other traffic from the same SN-F port but can
-never deadlock it.
+any other channel. Each RN DAT port has a two-beat egress FIFO for the data
+of each SN-F port and one for data from line buffers. A slow RN never delays
+memory data for other requesters (section 6.1). It can delay line-buffer data
+for them (section 14), and never deadlocks either.
 
 4.2 Link state machine
 ----------------------
@@ -842,16 +843,23 @@ outcome for any request that arrives while the tracker is busy. A request
 that arrives while the tracker is empty and no credit is owed is never
 retried.
 
-When an entry becomes free and a class is owed credits, the entry is reserved
-for that class and ``RSP_PCRD_GRANT`` (``txn_id`` 0, ``pcrd_type`` the class)
-is sent to the next owed port of that class, round-robin over ports. A port
+When a class is owed credits and an entry is free or closing, the entry is
+reserved for that class and ``RSP_PCRD_GRANT`` (``txn_id`` 0, ``pcrd_type``
+the class) is sent to the next owed port of that class, round-robin over
+ports. An entry is closing when every flit to its requester has left the
+home node and only the requester's CompAck is awaited. A port
 receives at most as many grants of a class as it received RetryAcks of that
 class. The RN resends a request of that class with ``allow_retry`` clear and
 ``pcrd_type`` equal to the class. The credit belongs to the port and class,
 not to the retried transaction, so the RN may spend it on any request of
 that class. A credited resend takes the reserved entry and is never retried.
-An RN must eventually spend every credit it is granted, because the entry
-stays reserved until it does.
+When the reserved entry has not yet freed, the resend waits at the head of
+its REQ ingress queue, and the port's later requests wait behind it, until
+an entry frees. The wait is bounded by the longest CompAck delay among the
+requesters holding closing entries, and no bound is checked by the home node
+because that delay belongs to the requesters. Fresh requests take only free
+entries that no credit claims. An RN must eventually spend every credit it
+is granted, because the entry stays reserved until it does.
 
 A retried request has no effect. Its place in the order of its line is taken
 when it is resent and allocated.
@@ -1644,10 +1652,14 @@ the SF initialization sweep and any clean-up sweep for that node have
 finished if either is running. From the cycle in which SYSCOACK rises the
 node's presence bits count and it is snooped.
 
-When SYSCOREQ falls, the node stops being connected in the next cycle. From
-then on no new snoop targets it, and its presence bits are masked in every
-lookup and victim. Snoops already queued for the node are still sent, and
-SYSCOACK falls once every snoop sent to the node has been answered. The node
+When SYSCOREQ falls, the node stops being connected in the next cycle: a
+lookup decided in the first cycle in which SYSCOREQ is sampled low still
+counts the node, and every later one masks its presence bits, as every later
+victim does. No snoop accepted from then on targets the node. Snoops already
+queued for it, and those of a flow whose lookup counted it, are still sent
+and answered from the node's current state, passing dirty data on if it
+still holds any. SYSCOACK falls once every snoop sent to the node has been
+answered. The node
 must answer them (with Resp I, since it holds no line) until SYSCOACK falls.
 A background sweep of the SF then clears the node's presence bits in every
 enabled way (section 9.5). SYSCOREQ may rise again only after SYSCOACK has
@@ -1761,8 +1773,12 @@ Kind             Used for                      Step
                                                macro to zero, without a read
 ===============  ============================  ================================
 
-A node clean-up goes ahead of a way change when both wait. An evict step
-that finds the victim buffer full is repeated. Rows with a correctable
+A node clean-up goes ahead of a way change when both wait. Node and clear
+steps follow one another through the pipeline, so with no lookups a node
+clean-up takes one cycle per macro row read plus one per row written in each
+bank (``4 * SF_ROWS`` cycles and the writes, with 16 ways). An evict step is
+issued only after the previous step has been decided, and a step that finds
+the victim buffer full is repeated. Rows with a correctable
 error are repaired and entries with an uncorrectable one dropped (section
 11.2), as for a lookup. A step costs one macro enable for the read and one
 for each write, so a clean-up of 16 ways costs ``4 * SF_ROWS`` reads per bank
@@ -1912,8 +1928,8 @@ An atomic is in region ``r`` when the region is enabled and its address
 agrees with the base on every address bit [43:12] set in the mask. When
 several regions match, the lowest-numbered decides.
 
-Every field may be changed under traffic, except ``WAYS`` as noted below.
-The effect of a change on requests in flight is given in the table below.
+Every field may be changed under traffic. The effect of a change on
+requests in flight is given in the table below.
 
 .. list-table::
    :header-rows: 1
@@ -1932,15 +1948,10 @@ The effect of a change on requests in flight is given in the table below.
    * - ``LOW_GRANT_PERIOD``
      - The count of freed entries carries over. When it is already at or
        above the new period, the next low-class credit is due at once.
-   * - ``WAYS``
-     - Until way shutdown is built (section 14), the SF applies the way
-       count directly, without sweeping the ways it leaves. ``WAYS`` may then
-       be changed only while no RN-F caches a line, for example before the
-       first request after reset. Once built, the power manager carries out
-       every change as section 9.2 describes.
-   * - ``AUTO``, ``OFF_SELECT``, thresholds
-     - Read by the power manager every cycle. They have no effect until way
-       shutdown is built.
+   * - ``WAYS``, ``AUTO``, ``OFF_SELECT``, thresholds
+     - Read by the power manager every cycle. A way change follows section
+       9.2, and a change of the register during a step takes effect after
+       that step.
    * - Atomic regions
      - Decide near or far for atomics allocated from the next cycle. An
        atomic already allocated keeps its choice.
@@ -1950,8 +1961,7 @@ The effect of a change on requests in flight is given in the table below.
 
 The status fields are given below. Link states use the ``kh_link_state_e``
 codes. Every field is sampled every cycle, and a read returns the state of
-the cycle before its setup phase. Fields whose units are not built yet read
-as section 14 gives.
+the cycle before its setup phase.
 
 .. list-table::
    :header-rows: 1
@@ -2104,13 +2114,19 @@ that reaches ``ERR_COUNT`` in the cycle of its clearing write is counted
 after the clear.
 
 Event counters are 32 bits and wrap. They count the events of every cycle
-from the cycle after the write that sets ``ENABLE`` to the cycle of the
-write that clears it. After reset they count from the first cycle in which
-``i_rst_n`` is high. Writing ``CLEAR`` zeroes every counter and drops the
-events of the cycle of the write and earlier, so counting restarts in the
-next cycle. A read returns the counts of the events up to four cycles before
-its setup phase. The events are given below, each as the nets of section
-13.1 or the ports.
+from the cycle after the write that sets ``ENABLE`` to the cycle of the write
+that clears it. After reset they count from the cycle that ends with the
+first rising edge at which ``i_rst_n`` is sampled high. Writing ``CLEAR``
+zeroes every counter and drops the events of the cycle of the write and
+earlier, so counting restarts in the next cycle. A read returns the counts of
+the events up to four cycles before its setup phase, and ``CNT_CYCLES`` up to
+the cycle before it.
+
+Each event net is taken at the rising edge of ``i_clk`` that ends its cycle,
+as a register samples it. A net that follows an input port combinationally (a
+link or SN-F requester enable of ``cg_en_pipe``, for example) therefore
+counts with the value that input has at that edge. The events are given
+below, each as the nets of section 13.1 or the ports.
 
 ==================  ==========================================================
 Counter             Adds in each cycle
@@ -2384,9 +2400,10 @@ specification and are kept under these names.
      - Bit ``4*b + m`` is high in each cycle in which macro ``m`` of bank
        ``b`` is enabled
    * - ``cfg.sf_ways``
-     - Way count read by the snoop filter (0: 16, 1: 8, 2: 4 ways), driven
-       from ``SF_WAY_CTRL.WAYS``. The testbench may also force it while
-       reset is asserted to run the trace at 8 or 4 ways.
+     - Forced way count read by the power manager (0: 16, 1: 8, 2: 4
+       ways), driven from ``SF_WAY_CTRL.WAYS``. The testbench may also force
+       it while reset is asserted to run the trace at 8 or 4 ways, which
+       the SF then uses from the end of its initialization sweep.
    * - ``cfg.amo_region``
      - Atomic regions read by admission, driven from ``AMO_BASE`` and
        ``AMO_MASK``. The testbench may force it in place of register
@@ -2433,10 +2450,10 @@ Lookups of one SF bank are granted round-robin over the tracker entries, so
 while a lookup waits each other entry is accepted by that bank at most once.
 A lookup is accepted at most 272 cycles after the first cycle in which its
 bit of ``trk_lkup_req`` is high, under any traffic (80 in the reduced
-build). The figure is four times the number of entries plus the bank queue
-depth of 4, four cycles being the longest a bank spends on one lookup, when
-it repairs a row. Without row repairs a bank takes two cycles per lookup and
-the wait stays within 136 cycles (40 reduced). The count starts in the
+build). The figure is 4 x (``NUM_TRK`` + 4): at most ``NUM_TRK`` - 1 other
+lookups go ahead of it behind a full bank queue of 4, and a bank spends at
+most four cycles on one lookup, when it repairs a row (two otherwise). The
+assertion ``a_lkup_wait_bound`` in ``kh_hnf`` checks it. The count starts in the
 cycle the bit rises and ends in the cycle of the accepting handshake, whose
 ``ctx`` is the entry. A replayed lookup raises its bit again and starts a
 new count. While a sweep runs, a bank gives one step to it after every four

@@ -110,10 +110,12 @@ module kh_sf_bank
   logic       [SF_MACROS-1:0] sw_macros_r;
   row_t                       sw_row_r;
   logic      [SF_MACRO_W-1:0] sw_macro_r;
-  logic                       sw_advance;
+  logic                       sw_step;
+  logic                       sw_evict;
+  logic                       sw_any_live;
+  logic                       sw_in_l2;
   logic                       s2_sw_r;
   logic                       l1_free;
-  logic                       sw_slot;
 
   // A step waits until its previous step has left L2
   kh_sf_sweep u_sweep (
@@ -121,10 +123,12 @@ module kh_sf_bank
       .i_rst_n      (i_rst_n),
       .i_start      (i_sweep_start),
       .i_sweep      (i_sweep),
-      .i_slot_free  (sw_slot),
+      .i_slot_free  (l1_free),
+      .i_step_in_l2 (sw_in_l2),
       .i_queue_empty(q_empty),
       .i_lookup_go  (l1_go),
-      .i_advance    (sw_advance),
+      .i_step_done  (sw_step),
+      .i_step_repeat(sw_step && sw_evict && sw_any_live),
       .o_go         (sw_go),
       .o_active     (sw_active_r),
       .o_kind       (sw_kind_r),
@@ -153,6 +157,8 @@ module kh_sf_bank
   logic         [SF_MACROS-1:0] s3_we_r;
   kh_sf_row_t                   s3_rows_r      [SF_MACROS];
   logic         [SF_MACROS-1:0] bypass_r;
+  logic         [  SF_WAYS-1:0] bypass_chg_r;
+  logic         [SF_MACROS-1:0] bypass_sw_r;
   logic                         s3_chg_r;
   logic         [SF_INROW_W-1:0] s3_chg_inrow_r;
   logic         [  SF_WAYS-1:0] s3_chg_way_r;
@@ -162,6 +168,8 @@ module kh_sf_bank
   logic                         s3_sw_zero_r;
   kh_sf_row_t                   s3_sw_row_r;
   logic          [WAYS_W-1:0]   s3_sw_fix_r;
+
+  assign sw_in_l2 = s2_valid_r && s2_sw_r;
 
   // ---------------------------------------------------------------------------
   // Macros
@@ -177,7 +185,6 @@ module kh_sf_bank
 
   // A pending write owns the bank for one cycle, so no read is issued beside it
   assign l1_free = ready_r && !s3_valid_r && !l2_hold;
-  assign sw_slot = l1_free && !(s2_valid_r && s2_sw_r);
   assign l1_go   = l1_free && !q_empty && !sw_go;
 
   always_comb begin
@@ -314,10 +321,7 @@ module kh_sf_bank
   kh_sf_row_t        sw_row_new;
   logic [WAYS_W-1:0] sw_fix;
   logic [WAYS_W-1:0] sw_gone;
-  logic              sw_any_live;
   logic [SF_INROW_W-1:0] sw_first;
-  logic              sw_step;
-  logic              sw_evict;
   logic              sw_zero;
   logic              sw_write;
 
@@ -337,22 +341,12 @@ module kh_sf_bank
   assign sw_zero = (sw_kind_r == SWEEP_CLEAR) || (sw_evict && !sw_any_live);
 
   always_comb begin
-    sw_write   = 1'b0;
-    sw_advance = 1'b0;
+    sw_write = 1'b0;
     if (sw_step) begin
       unique case (sw_kind_r)
-        SWEEP_NODES: begin
-          sw_write   = sw_fix != '0;
-          sw_advance = 1'b1;
-        end
-        SWEEP_EVICT: begin
-          sw_write   = sw_any_live ? i_victim_gnt : (sw_view != '0);
-          sw_advance = !sw_any_live;
-        end
-        default: begin
-          sw_write   = 1'b1;
-          sw_advance = 1'b1;
-        end
+        SWEEP_NODES: sw_write = sw_fix != '0;
+        SWEEP_EVICT: sw_write = sw_any_live ? i_victim_gnt : (sw_view != '0);
+        default:     sw_write = 1'b1;
       endcase
     end
   end
@@ -381,10 +375,15 @@ module kh_sf_bank
   way_t                          victim_idx;
   kh_sf_entry_t                  victim_entry;
 
+  // Entries for the compare take the changed way straight from its own
+  // select flop, to keep the merge off the compare path
   always_comb begin
     for (int m = 0; m < SF_MACROS; m++) begin
       for (int w = 0; w < WAYS_W; w++) begin
-        way_entry[m*WAYS_W+w]   = view_row[m].way[w].entry;
+        if (bypass_chg_r[m*WAYS_W+w]) way_entry[m*WAYS_W+w] = s3_chg_entry_r;
+        else if (bypass_sw_r[m]) way_entry[m*WAYS_W+w] = sw_wrow.way[w].entry;
+        else if (bypass_r[m]) way_entry[m*WAYS_W+w] = s3_rows_r[m].way[w].entry;
+        else way_entry[m*WAYS_W+w] = ram_rdata[m].way[w].entry;
         way_enabled[m*WAYS_W+w] = s2_mask_r[m];
         way_alloc[m*WAYS_W+w]   = s2_alloc_r[m];
       end
@@ -449,6 +448,7 @@ module kh_sf_bank
   logic                               commit;
   logic                               do_write;
   way_t                               target_idx;
+  logic         [        SF_WAYS-1:0] target_way;
   logic                               touch;
 
   logic         [SF_DAMAGED_SETS-1:0] dmg_valid_r;
@@ -497,6 +497,8 @@ module kh_sf_bank
     if (hit) target_idx = hit_idx;
     else if (free_any) target_idx = free_idx;
   end
+
+  assign target_way = SF_WAYS'(1) << target_idx;
 
   assign o_vb_lkup_valid = s2_valid_r && !s2_sw_r;
   assign o_vb_lkup_line = s2_lkup_r.line;
@@ -571,22 +573,45 @@ module kh_sf_bank
       s3_we_r        <= SF_MACROS'(1) << target_idx[SF_WAY_W-1-:SF_MACRO_W];
       s3_chg_r       <= 1'b1;
       s3_chg_inrow_r <= target_idx[SF_INROW_W-1:0];
-      s3_chg_way_r   <= SF_WAYS'(1) << target_idx;
+      s3_chg_way_r   <= target_way;
       s3_chg_entry_r <= new_entry;
       s3_touch_r     <= new_valid;
       for (int m = 0; m < SF_MACROS; m++) s3_rows_r[m] <= view_row[m];
     end
   end
 
-  // A repair is read back by the same lookup. A new lookup reads the row
-  // written by the one ahead of it only if their rows match.
+  // A repair is read back by the same operation. A new lookup or sweep step
+  // reads the row written by the one ahead of it only if their rows match.
+  logic [SF_MACROS-1:0] bypass_nxt;
+  logic [SF_MACROS-1:0] s3_mask_nxt;
+  logic [  SF_ROW_W-1:0] next_row;
+
+  assign s3_mask_nxt = (s2_sw_r && (sw_kind_r == SWEEP_CLEAR)) ? sw_macros_r : s2_mask_r;
+  assign next_row    = sw_go ? sw_row_r : kh_sf_row(q_head.line);
+
+  always_comb begin
+    if (err_any) bypass_nxt = s3_mask_nxt;
+    else if ((l1_go || sw_go) && (do_write || sw_write) && (next_row == s2_row)) begin
+      bypass_nxt = s3_mask_nxt;
+    end else begin
+      bypass_nxt = '0;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      bypass_r <= '0;
-    end else if (err_any) begin
-      bypass_r <= s2_mask_r;
+      bypass_r     <= '0;
+      bypass_chg_r <= '0;
+      bypass_sw_r  <= '0;
     end else begin
-      bypass_r <= (l1_go && do_write && (kh_sf_row(q_head.line) == s2_row)) ? s2_mask_r : '0;
+      bypass_r    <= bypass_nxt;
+      bypass_sw_r <= (!err_any && s2_sw_r) ? bypass_nxt : '0;
+      for (int m = 0; m < SF_MACROS; m++) begin
+        for (int w = 0; w < WAYS_W; w++) begin
+          bypass_chg_r[m*WAYS_W+w] <= !err_any && !s2_sw_r && bypass_nxt[m]
+                                      && target_way[m*WAYS_W+w];
+        end
+      end
     end
   end
 
@@ -746,35 +771,57 @@ module kh_sf_bank
 
   logic                lk_old_used;
   logic                occ_inc;
-  logic [  DROP_W-1:0] occ_dec;
+  logic                occ_drop;
+  logic [ SF_WAYS-1:0] occ_dbe;
+  logic [  WAYS_W-1:0] occ_gone;
   logic [SF_OCC_W-1:0] occ_r;
 
   assign lk_old_used = way_entry[target_idx].presence != '0;
   assign occ_inc     = do_write && new_valid && !lk_old_used;
+  assign occ_drop    = do_write && !new_valid && lk_old_used;
 
   always_comb begin
-    occ_dec = '0;
-    if (do_write && !new_valid && lk_old_used) occ_dec = DROP_W'(1);
-    if (err_any) begin
-      for (int m = 0; m < SF_MACROS; m++) begin
-        for (int w = 0; w < WAYS_W; w++) begin
-          if (dbe[m*WAYS_W+w] && (ram_rdata[m].way[w].entry.presence != '0)) occ_dec = occ_dec + 1'b1;
-        end
-      end
-    end
-    if (sw_write) begin
+    for (int m = 0; m < SF_MACROS; m++) begin
       for (int w = 0; w < WAYS_W; w++) begin
-        if (sw_gone[w] && (sw_kind_r != SWEEP_CLEAR)) occ_dec = occ_dec + 1'b1;
+        occ_dbe[m*WAYS_W+w] = err_any && dbe[m*WAYS_W+w]
+                              && (ram_rdata[m].way[w].entry.presence != '0);
       end
     end
+    for (int w = 0; w < WAYS_W; w++) begin
+      occ_gone[w] = sw_write && sw_gone[w] && (sw_kind_r != SWEEP_CLEAR);
+    end
+  end
+
+  // The events are registered and counted a cycle late, to keep the count's
+  // adders off the L2 path. The count is a statistic, so the lag is harmless.
+  logic                occ_inc_r;
+  logic                occ_drop_r;
+  logic [ SF_WAYS-1:0] occ_dbe_r;
+  logic [  WAYS_W-1:0] occ_gone_r;
+  logic [  DROP_W-1:0] occ_dec;
+
+  always_comb begin
+    occ_dec = DROP_W'(occ_drop_r);
+    for (int i = 0; i < SF_WAYS; i++) occ_dec = occ_dec + DROP_W'(occ_dbe_r[i]);
+    for (int w = 0; w < WAYS_W; w++) occ_dec = occ_dec + DROP_W'(occ_gone_r[w]);
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      occ_r <= '0;
-    end else if (occ_inc || (occ_dec != '0)) begin
-      if (SF_OCC_W'(occ_dec) > occ_r + SF_OCC_W'(occ_inc)) occ_r <= '0;
-      else occ_r <= occ_r + SF_OCC_W'(occ_inc) - SF_OCC_W'(occ_dec);
+      occ_inc_r  <= 1'b0;
+      occ_drop_r <= 1'b0;
+      occ_dbe_r  <= '0;
+      occ_gone_r <= '0;
+      occ_r      <= '0;
+    end else begin
+      occ_inc_r  <= occ_inc;
+      occ_drop_r <= occ_drop;
+      occ_dbe_r  <= occ_dbe;
+      occ_gone_r <= occ_gone;
+      if (occ_inc_r || (occ_dec != '0)) begin
+        if (SF_OCC_W'(occ_dec) > occ_r + SF_OCC_W'(occ_inc_r)) occ_r <= '0;
+        else occ_r <= occ_r + SF_OCC_W'(occ_inc_r) - SF_OCC_W'(occ_dec);
+      end
     end
   end
 
@@ -818,6 +865,18 @@ module kh_sf_bank
   a_bypass_ahead :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     s2_valid_r |-> bypass_r == ({SF_MACROS{s3_valid_r && (s3_row_r == s2_row)}} & s3_mask_r));
+  logic [SF_WAYS-1:0] bypass_by_way;
+
+  always_comb begin
+    for (int i = 0; i < SF_WAYS; i++) bypass_by_way[i] = bypass_r[i/WAYS_W];
+  end
+
+  a_bypass_sweep_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s2_valid_r |-> bypass_sw_r == (bypass_r & {SF_MACROS{s3_sw_r}}));
+  a_bypass_way_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s2_valid_r |-> bypass_chg_r == (s3_chg_way_r & {SF_WAYS{s3_chg_r}} & bypass_by_way));
   a_no_write_disabled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ready_r && !(s3_valid_r && s3_sw_r) |-> (ram_we & ~(i_macro_read | s3_mask_r)) == '0);

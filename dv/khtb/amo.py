@@ -7,9 +7,9 @@ from enum import IntEnum
 
 from .flits import Req
 
-# Real atomics in the random and mixed workloads, on unless KH_ATOMICS=0.
-# Off, the mixed trace sends its atomics as bad requests and the random
-# workloads send none.
+# Real atomics in the random and mixed workloads. With KH_ATOMICS=0 the mixed
+# trace sends its atomics as the bad requests of a design without the atomic
+# unit, and the random workloads send none.
 ATOMIC_WORKLOADS = os.environ.get("KH_ATOMICS", "1") == "1"
 
 LINE_BYTES = 64

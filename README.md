@@ -59,16 +59,19 @@ The features below are built and tested at the top level.
 - Snoop multicast to the presence vector and response collection, with dirty
   data written to memory or handed to the requester.
 - Speculative ReadNoSnp at allocation, direct memory transfer to the
-  requester, and WriteNoSnp with DBID handling on both SN-F ports.
+  requester, and WriteNoSnp with DBID handling on both SN-F ports. SN-F read
+  data is never held back by a requester that withholds its DAT credits,
+  because its beats are parked per slot (`test_slow_consumer`).
 - 32 line buffers with byte masks, merge priority (requester over snoop
   over memory data) and poison per 64 bits.
 - Clock-enable outputs per tracker entry, per line buffer and per pipeline.
 
-The APB register block is built and tested by its own unit testbench
-(`make test-regs`), which has no top-level test yet. It holds the
-configuration fields, live status, a first-error log with a saturating count
-per error kind in which no error is lost, event counters for requests,
-retries, snoops, SF macro enables and clock enables, and the interrupt.
+The APB register block holds the configuration fields, live status, a
+first-error log with a saturating count per error kind in which no error is
+lost, event counters for requests, retries, snoops, SF macro enables and
+clock enables, and the interrupt. It is tested by its own unit testbench
+(`make test-regs`) and by the top-level register, error-log and counter
+tests.
 
 ## Measured results
 
@@ -77,7 +80,7 @@ The targets are those of the requirements and apply to the full build.
 
 | Target | Requirement | Measured | Test |
 |---|---|---|---|
-| Read bandwidth, all RN-F random ReadShared to uncached lines, SN-F latency 40 | at least 85% of the two ports | 83.3% (missed, see known issues) | `test_bandwidth.ReadBandwidth` |
+| Read bandwidth, all RN-F random ReadShared to uncached lines, SN-F latency 40 | at least 85% of the two ports | 85.7% | `test_bandwidth.ReadBandwidth` |
 | SF miss to ReadNoSnp at the SN-F port, unloaded | within 6 cycles | 4 cycles | `test_latency.LatencySfMiss` |
 | Single-owner hit to its snoop at the RN-F port, unloaded | within 8 cycles | 7 cycles | `test_latency.LatencySingleOwnerHit` |
 | SF macro enables per request, mixed trace at quarter load, 16 ways | at most 4.5 | 3.04 | `test_sf_activity.SfActivity16Ways` |
@@ -139,12 +142,11 @@ Each line gives the issue and its reason or the figure measured. Failing
 tests listed here are also in `dv/known_failures.txt`, so CI reports them
 without failing.
 
-- Read bandwidth misses its target: 83.3% of the two SN-F ports' read data
-  bandwidth against 85%, with random ReadShared to uncached lines at SN-F
-  latency 40 (`test_bandwidth.ReadBandwidth`). Each read holds a tracker
-  entry from allocation to its CompAck, across the SN-F latency, so the 64
-  entries bound the rate when the random addresses load one port more than
-  the other.
+- `CNT_CG_PIPE` differs by a few counts from the testbench's own sum in
+  `test_counters.CountersMatchTraffic` and `RetryCounted`. The testbench
+  samples the pipeline enables, some of which follow the input ports
+  combinationally, at the falling edge, while the counter samples them at
+  the rising edge.
 - No timing figure is claimed. Synthesis and timing are not scripted yet,
   the snoop-filter L2 stage (design-review B5) has no timing run, and an
   unscripted trial synthesis of the reduced tracker suggested that its
