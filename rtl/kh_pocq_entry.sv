@@ -136,11 +136,12 @@ module kh_pocq_entry
   // An AtomicStore learns from its lookup whether Comp rides on the DBIDResp
   assign dbid_ready = st_r.dbid_todo && st_r.buf_held && (!(atomic && amo_store) || lkup_done);
 
-  // Atomic Comp waits for the snoops, and for a far store also for the SN-F.
-  // An Evict needs nothing from its lookup to complete, so its Comp goes out
-  // beside the lookup. The entry still holds the line until the SF is updated.
+  // Atomic Comp waits for the snoops, and for a far store also for the SN-F
   assign amo_comp_ready = snoop_quiet && !st_r.dbid_todo &&
                           (!st_r.far_exec || (!st_r.fwd_todo && !st_r.wr_comp_wait));
+
+  // An Evict needs nothing from its lookup to complete, so its Comp goes out
+  // beside the lookup. The entry still holds the line until the SF is updated.
   assign comp_ready = st_r.comp_todo &&
                       (atomic ? amo_comp_ready : (work_done || st_r.flow == FLOW_EVICT));
 
