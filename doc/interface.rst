@@ -949,8 +949,8 @@ SN-F returned them, as CompData from the home node with the SN-F's
 ``resp_err`` and ``poison``.
 
 The home node accepts SN-F read data whatever the DAT credits of the RN
-ports. A requester that withholds its DAT credits delays only the data sent
-to itself. While it does so, an RN-F read that is the only request in flight
+ports. A requester that withholds its DAT credits delays no memory data sent
+to other requesters. While it does so, an RN-F read that is the only request in flight
 apart from that requester's, to a line on the same SN-F port, completes
 within twice its unloaded latency (from the REQ flit to the second CompData
 beat, under the conditions of section 12.3). Reads served from a line buffer
