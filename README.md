@@ -81,8 +81,8 @@ The targets are those of the requirements and apply to the full build.
 | Read bandwidth, all RN-F random ReadShared to uncached lines, SN-F latency 40 | at least 85% of the two ports | 83.3% (missed, see known issues) | `test_bandwidth.ReadBandwidth` |
 | SF miss to ReadNoSnp at the SN-F port, unloaded | within 6 cycles | 4 cycles | `test_latency.LatencySfMiss` |
 | Single-owner hit to its snoop at the RN-F port, unloaded | within 8 cycles | 7 cycles | `test_latency.LatencySingleOwnerHit` |
-| SF macro enables per request, mixed trace at quarter load, 16 ways | at most 4.5 | 3.04 | `test_sf_activity.SfActivity16Ways` |
-| SF macro enables per request, mixed trace at quarter load, 4 ways | at most 1.3 | 1.13 | `test_sf_activity.SfActivity4Ways` |
+| SF macro enables per request, mixed trace at quarter load, 16 ways | at most 4.5 | 3.08 | `test_sf_activity.SfActivity16Ways` |
+| SF macro enables per request, mixed trace at quarter load, 4 ways | at most 1.3 | 1.14 | `test_sf_activity.SfActivity4Ways` |
 | Tracker, buffer and pipeline clock enables low after the last completion | within 32 cycles | met in every test | checked at the end of every test |
 
 The 4-way figure is taken with the way count held at 4 from reset through
@@ -165,13 +165,16 @@ without failing.
   requester that withholds its DAT credits delays line-buffer data for every
   other requester until the credits return. Memory data sent directly is not
   affected.
-- Disconnect, way shutdown and the Q-Channel are checked only by the
-  snoop-filter unit testbench and assertions. No top-level test runs them
-  yet.
+- Two disconnect tests fail on the testbench's reference model, which
+  judges a snoop's outcome with the set of connected RN-Fs at completion
+  rather than when the snoop was sent (`dv/known_failures.txt`).
+- No clock-gate cell is placed. The enables are derived and checked, but
+  every register is clocked in every cycle.
 - kh_mem's request-hold assertion fired once in an early random run and has
   not been reproduced since.
 - The protocol models leave out speculative reads, far atomics, correctable
-  errors, sweeps and the two admission lanes (`doc/protocol_model.rst`).
+  errors, node and clear sweeps and the two admission lanes, and the
+  way-shutdown run has no injected error (`doc/protocol_model.rst`).
 - Four of the 30 mutants are not killed by a test. M20 and M24 extend a
   loop one step past an array and are proved equivalent to the design by
   eqy, a proof that `make mutants` repeats. M27 (when a replayed lookup is
