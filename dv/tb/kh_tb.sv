@@ -273,7 +273,7 @@ module kh_tb
   // Stands in for the way-count register until the register block is built.
   // A test changes it only while reset is asserted, so no entry is lost.
   // Modules that set the way count through SF_WAY_CTRL are built without it.
-`ifndef KH_TB_WAYS_FROM_REGISTER
+`ifndef KH_TB_CFG_FROM_REGISTER
   initial force u_dut.cfg.sf_ways = i_tb_sf_ways;
 `endif
 
