@@ -165,6 +165,8 @@ module kh_sf
       .i_wr        (victim_wr),
       .i_free_valid(i_vb_free_valid),
       .i_free      (i_vb_free),
+      .i_clear_valid(sweep_start_r && (sweep_r.kind == SWEEP_NODES)),
+      .i_clear_nodes(sweep_r.nodes),
       .o_valid     (vb_valid)
   );
 

@@ -23,6 +23,9 @@ module kh_sf_vb
     input logic            i_free_valid,
     input logic [VB_W-1:0] i_free,
 
+    input logic        i_clear_valid,
+    input kh_rnf_vec_t i_clear_nodes,
+
     output logic [NUM_VB-1:0] o_valid
 );
 
@@ -116,11 +119,19 @@ module kh_sf_vb
     if (i_wr_valid) pend_wr_r <= i_wr;
   end
 
+  // A node clean-up also removes the nodes from the held victims, so that a
+  // take-back after the node reconnects brings back none of its old bits
   always_ff @(posedge i_clk) begin
+    for (int v = 0; v < NUM_VB; v++) begin
+      if (pend_r && (pend_wr_r.vb == VB_W'(v))) begin
+        presence_r[v] <= pend_wr_r.presence & ~(i_clear_valid ? i_clear_nodes : '0);
+      end else if (i_clear_valid) begin
+        presence_r[v] <= presence_r[v] & ~i_clear_nodes;
+      end
+    end
     if (pend_r) begin
-      line_r[pend_wr_r.vb]     <= pend_wr_r.line;
-      presence_r[pend_wr_r.vb] <= pend_wr_r.presence;
-      uniq_r[pend_wr_r.vb]     <= pend_wr_r.uniq;
+      line_r[pend_wr_r.vb] <= pend_wr_r.line;
+      uniq_r[pend_wr_r.vb] <= pend_wr_r.uniq;
     end
   end
 
