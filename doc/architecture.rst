@@ -815,8 +815,10 @@ it reads from a port other than ``i_qreqn`` is synchronous.
 **Connect and disconnect** (kh_pwr_coh). Each RN-F has a state of its own,
 listed below. Nodes leaving ON are gathered into one pending set, and a
 ``SWEEP_NODES`` over the read macros is asked for whenever the set is not
-empty and no sweep runs. A node is cleared once the sweep that took it has
-finished, and only then may it connect again. kh_snp masks a group's
+empty and no sweep runs. The sweep's start also clears the nodes' bits in
+the victims held by kh_sf, so a take-back after a reconnect brings none of
+them back. A node is cleared once the sweep that took it has finished, and
+only then may it connect again. kh_snp masks a group's
 targets with ``i_connected`` when it accepts the group, so a snoop queued
 before the disconnect is still sent and answered. Its
 ``o_outstanding[n]`` covers the queue and the unanswered snoops, and is

@@ -159,9 +159,9 @@ without failing.
   requester that withholds its DAT credits delays line-buffer data for every
   other requester until the credits return. Memory data sent directly is not
   affected.
-- Two disconnect tests fail on the testbench's reference model, which
-  judges a snoop's outcome with the set of connected RN-Fs at completion
-  rather than when the snoop was sent (`dv/known_failures.txt`).
+- The random disconnect test fails on the testbench's reference model,
+  which judges a flow's snoops with the set of connected RN-Fs at completion
+  rather than when the snoops were sent (`dv/known_failures.txt`).
 - No clock-gate cell is placed. The enables are derived and checked, but
   every register is clocked in every cycle.
 - kh_mem's request-hold assertion fired once in an early random run and has
