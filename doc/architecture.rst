@@ -70,9 +70,9 @@ and a smaller one to flops.
 
 The design contains the request path through kh_link, kh_admit,
 kh_pocq, kh_sf, kh_snp, kh_mem and kh_dbuf, with non-forwarding snoops,
-back-invalidation, SF error handling, coherency connect and the register
-block (kh_regs). Atomics (kh_amo), exclusives and ordered streams (kh_excl),
-forwarding snoops, disconnect, way shutdown and the Q-Channel follow, and the
+back-invalidation, SF error handling, coherency connect, near and far
+atomics (kh_amo) and the register block (kh_regs). Exclusives and ordered
+streams (kh_excl), forwarding snoops, disconnect, way shutdown and the Q-Channel follow, and the
 interface specification says what the design does in their place.
 
 3 Links and flits
@@ -135,33 +135,22 @@ The read bandwidth target (interface specification, section 12.2) depends on
 how long each read holds its tracker entry, because 64 entries must cover
 every read in flight. The table below gives the mean time of each stage of a
 ReadShared in the measured window of ``make test TESTS=test_bandwidth``,
-which reached 0.837 of the SN-F read data bandwidth against a target of
-0.85. Allocation and release are taken from ``trk_valid`` (section 13.1 of
-the interface specification), which rises in the cycle after allocation.
-The entry is taken from the ``dbid`` of CompData and the other stages from
-flits at the ports.
+which reached 0.857 of the SN-F read data bandwidth against a target of
+0.85. Allocation and release are taken from ``trk_valid``, and the entry
+from the ``dbid`` of CompData.
 
 ==============================================================  ==========
 Stage                                                           Cycles
 ==============================================================  ==========
-``trk_valid`` rising to ReadNoSnp at the SN-F port              1.1
-ReadNoSnp to the first SN-F data beat                           42.5
-First SN-F beat to the last CompData beat at the requester      5.2
+Allocation to ReadNoSnp at the SN-F port                        1.2
+ReadNoSnp to the first SN-F data beat                           42.8
+First SN-F beat to the last CompData beat at the requester      5.3
 Last CompData beat to CompAck at the home node                  1.0
-CompAck to the entry's release                                  3.0
-Release to the entry's next allocation                          7.5
-RetryAck to PCrdGrant                                           43.4
+CompAck to the entry's release                                  2.0
+Release to the entry's next allocation                          7.2
+RetryAck to PCrdGrant                                           36.9
 PCrdGrant to the re-sent request                                1.1
-==============================================================  ==========
-
-A read holds its entry for about 53 cycles, 42.5 of them waiting for the
-SN-F, which exceeds the model's 40 cycles because the SN-F model starts one
-read per cycle, so reads that reach a port together queue there. A freed
-entry is then idle for 7.5 cycles before its next allocation, most of it the
-PCrdGrant and re-sent request of a retried port, so about an eighth of the
-tracker's time is lost between reads. The test prints these figures on
-``read_breakdown_`` lines.
-
+==============================================================  ===
 5 Tracker
 =========
 
@@ -186,6 +175,25 @@ SN-F write it issued has its Comp and every snoop has been answered. A
 missing required CompAck is logged and not awaited. The line stays locked
 until CompAck, so no snoop reaches a requester before its data or Comp. An
 entry's clock enable is high only in cycles in which its state can change.
+
+A CompAck releases its entry in the cycle it arrives. An Evict sends its
+Comp as soon as it is the active transaction on its line, beside its lookup,
+because nothing in the lookup result changes the Comp, and it releases when
+the lookup result returns. Its line stays locked until then, so a later
+request to the line still looks up after the snoop filter was updated.
+
+An entry is closing when all that remains before its release is the
+requester's CompAck, which the home node always accepts. The tracker counts
+the closing entries beside the free count, from the same registered state
+and leaving out entries that release in the cycle, so no entry is counted
+both free and closing. A closing entry stays closing until it releases, and
+an assertion in each entry checks this, because admission relies on it.
+
+The payloads of the lookup, memory and response requests are taken
+through a one-hot select on each arbiter's grant, so no index encoder lies
+between an entry's state and its port. The free and low-class counts move
+by the cycle's allocations and releases rather than being counted afresh,
+and assertions compare them with the free list.
 
 Each SF bank has its own round-robin arbiter over the entries. Its pointer
 moves past a grant in the cycle the grant is first presented, and a grant
@@ -213,7 +221,34 @@ port's owed count for that class is incremented. RetryAck has its own picker
 and never takes an allocation slot, so a saturated tracker does not halve
 admission. A freed entry that a class is owed is reserved and a PCrdGrant is
 sent to the next owed port of that class. The credited resend takes the
-reserved entry and is never retried. Bad requests, and a request with
+reserved entry and is never retried.
+
+Credits are granted against free and closing entries together, less the
+credits already granted, so a PCrdGrant can leave up to a CompAck delay
+before its entry frees and the resend meets the entry about when it frees.
+A credited resend is allocated only onto an entry that is free in that
+cycle, and otherwise it waits unaccepted in its ingress queue. Fresh
+requests take only free entries beyond every granted credit, and are retried
+otherwise. The low-class token counts entries when they free, not when a
+credit is granted against them, so a grant made against a closing entry
+counts toward the low-grant period in the cycle its entry frees. The
+invariant that every granted credit is backed by a free or closing entry is
+asserted in kh_admit.
+
+A PCrdGrant for a port whose response FIFO is empty is presented to the
+egress in the cycle it is granted, and is queued only when the egress does
+not take it. RetryAck and error completions always pass through the FIFO.
+
+Owed ports of both classes are granted before fresh requests take the
+entries that are left, so the grant decision reads registers only and the
+request flits do not reach the credit counters. For the same reason a
+RetryAck is added to the owed count one cycle after it is sent, and a spent
+credit leaves the granted and reserved counts one cycle after its resend is
+accepted. The credit check and the entry budget subtract that pending credit
+themselves, so no credit is spent twice and no entry is counted twice. The
+picked request is taken from its port through a one-hot select on the
+round-robin grant, and the far-atomic region is checked on every port in
+parallel with the pick. Bad requests, and a request with
 AllowRetry clear and no credit, are completed by kh_admit with NDERR and take
 no entry. Requests are held while the SF initialization sweep runs.
 
@@ -278,9 +313,12 @@ same bypass. The initialization sweep writes every row of every macro to
 zero, one row per cycle in every macro at once, and requests wait in their
 ingress FIFOs until it ends. A background sweep enters L1 as a lookup of row
 ``r`` with its own step kind, reading one macro. It takes the bank when the
-queue is empty or when four lookups have gone ahead of it, and waits for its
-previous step to leave L2, so a step is never decided on a row its
-predecessor is still writing. L2 computes the swept row beside the lookup
+queue is empty or when four lookups have gone ahead of it. Node and clear
+steps never revisit a position, so the sequencer moves on when a step is
+issued and the next step follows it through the pipeline, seeing its write
+through the bypass. An evict step may have to repeat its row, so the
+sequencer moves on only when the step is decided and the next step waits
+for that. L2 computes the swept row beside the lookup
 logic, L3 re-encodes the changed ways with four encoders and writes the
 macro, and a row with an error is repaired first as for a lookup. An evict
 step hands its entry to the victim-buffer arbiter like a lookup's victim and
@@ -331,8 +369,8 @@ destination, so SN-F data can never block behind a flow that waits for it.
 kh_mem takes every SN-F read beat in the cycle it arrives, whatever the state
 of its requester. A beat goes straight to the output register when its
 destination has room and no earlier beat of its slot is waiting. Otherwise
-it is parked in a RAM of two rows per slot (64 rows of 260 bits, data and
-poison) and drained later, oldest beat of a slot first, in the order the
+its data is parked in a RAM of two rows per slot (64 rows of 256 bits), its
+poison and RespErr in flops, and it is drained later, oldest beat of a slot first, in the order the
 SN-F returned them. The room of an RN port is the count of its DMT egress
 FIFO, reported by kh_link, plus the beats already picked for it, so a beat
 sent to the egress is always accepted. While any parked beat can go, the
@@ -350,8 +388,9 @@ buffer with that DBID. A far atomic takes a write slot and is sent as the
 requester's atomic with its own address, size, ``amo_op`` and ``endian``.
 On the DBIDResp kh_mem streams the TxnData buffer named in the request. The
 CompData of an AtomicLoad, AtomicSwap or AtomicCompare takes the read data
-path to the requester as CompData I and raises ``MEM_EVT_AMO_DATA`` once
-its second beat has been sent. The Comp of an AtomicStore raises
+path to the requester as CompData I, with the worse of its own RespErr and
+that of the DBIDResp, and raises ``MEM_EVT_AMO_DATA`` once its second beat
+has been sent. The Comp of an AtomicStore raises
 ``MEM_EVT_WR_COMP``. The slot is freed once the TxnData has left and the
 Comp or both CompData beats have arrived.
 
@@ -371,6 +410,50 @@ CompData has been sent. It handles add, bit clear, exclusive or, bit set,
 signed and unsigned maximum and minimum at 1 to 8 bytes, swap at 1 to 32
 bytes and compare-and-swap at 2 to 32 bytes, in either byte order. Four
 region registers (base, mask) choose near or far execution.
+
+Each request reads three beats in a fixed order: the TxnData beat holding
+the operand, the InitialData beat holding it, then the other InitialData
+beat. The TxnData beat is held in a register, and both InitialData beats pass
+through the same four stages, so NewData leaves in order and the copied beat
+marks the end of the request. The stages are listed in the table below.
+
+=====  ====================================================================
+Stage  Work
+=====  ====================================================================
+1      Operand chunk selected and shifted, byte order reversed, sign or
+       zero extended to 64 bits. Swap and compare merged into the beat,
+       the compare being a byte-wise equality over the half window.
+       NewData poison formed
+2      Low 32 bits of the sum and of the magnitude compare
+3      High 32 bits with the carry and borrow of stage 2, operation select
+4      Result placed back in its bytes and merged into the beat, written
+       into a four-entry output queue
+=====  ====================================================================
+
+Reads of InitialData are issued only against free places in the output
+queue, so the pipeline never stalls. A request is accepted every fourth
+cycle at most (three reads and the accept), which is about eight times the
+3% atomic share of the mixed trace at one request per cycle, and two requests
+may have reads outstanding. The clock enable is high while a request is
+offered or any stage, read or queue entry is busy.
+
+Synthesized alone at the slow corner, with the port delays of the top-level
+constraints, kh_amo meets the 2.78 ns clock with a worst slack of 176 ps in
+12,998 cells, 2,701 of them flops (``make synth CFG=full SYN_TOP=kh_amo
+SYN_FILES="rtl/kh_pkg.sv rtl/kh_fifo.sv rtl/kh_amo_alu.sv rtl/kh_amo.sv"
+SYN_OUT=build/syn/amo``). The worst path runs from the pending-request queue
+through the stage 1 compare and merge.
+
+The tracker entry of an atomic asks kh_amo once the InitialData is in its
+buffer, every snoop has answered and both TxnData beats are in. A near
+atomic's buffers are requested when the entry becomes active, and its
+speculative read is issued only if they are granted before the lookup
+result. Passed-dirty snoop data is the InitialData, and otherwise a
+speculative read is decided into the InitialData buffer, or a read is issued
+after the lookup. A speculative read that a snoop made unnecessary is
+cancelled. A far atomic holds the same three buffers, writes passed-dirty
+snoop data from the InitialData buffer, and after that write's Comp sends the
+atomic with the TxnData buffer.
 
 **kh_excl.** One monitor per RN-F port and LPID holds a line address. It
 also records, for each RN-I ordered write, the tracker entry of the previous
@@ -658,13 +741,19 @@ kh_dbuf gains the matching ports ``i_amo_rd_valid``, ``i_amo_rd``,
 ``i_amo_wr_valid``, ``i_amo_wr``, ``i_amo_wr_data`` and ``o_amo_wr_ready``.
 Read data is valid exactly one cycle after the read is accepted. A read
 waits while a beat of its context is in the merge stage. NewData takes a
-turn at the write ingress like any other source. kh_pocq gains ``o_amo_req_*`` and ``i_amo_done_*``.
+turn at the write ingress like any other source. kh_pocq gains
+``o_amo_req_*``, ``i_amo_done_*`` and ``o_amo_visible[NUM_TRK]``, which is
+high for an entry in the cycle in which the SN-F's answer to its NewData
+write, or to its far atomic, arrives. That is the cycle in which the line's
+new value becomes visible, and the exclusive monitor will clear its monitors
+of the line then.
 kh_admit sets ``kh_alloc_t.far_exec`` from ``kh_amo_is_far`` and the atomic
 region fields of ``kh_cfg_t``. A far atomic reaches kh_mem as a
 ``kh_mem_wr_t`` with ``atomic`` set, carrying the request fields and the
 requester's port and TxnID. kh_mem sends the SN-F's CompData to the
-requester as CompData I and reports ``MEM_EVT_AMO_DATA``, and reports the
-SN-F's Comp of a far AtomicStore as ``MEM_EVT_WR_COMP``.
+requester as CompData I and reports ``MEM_EVT_AMO_DATA`` on its read event
+bus, and reports the SN-F's Comp of a far AtomicStore as ``MEM_EVT_WR_COMP``
+on its write event bus.
 
 **kh_pwr** (power manager):
 

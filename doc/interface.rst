@@ -577,9 +577,10 @@ if it came from that port. ``tgt_id`` is ignored on inbound flits, except on
 a forwarded ``DAT_COMP_DATA`` (section 6.8).
 
 RN ports must accept read data and return DAT credits without depending on
-any other channel. The home node keeps a two-beat egress FIFO per RN DAT
-port, and a slow RN delays other traffic from the same SN-F port but can
-never deadlock it.
+any other channel. Each RN DAT port has a two-beat egress FIFO for the data
+of each SN-F port and one for data from line buffers. A slow RN never delays
+memory data for other requesters (section 6.1). It can delay line-buffer data
+for them (section 14), and never deadlocks either.
 
 4.2 Link state machine
 ----------------------
@@ -842,16 +843,23 @@ outcome for any request that arrives while the tracker is busy. A request
 that arrives while the tracker is empty and no credit is owed is never
 retried.
 
-When an entry becomes free and a class is owed credits, the entry is reserved
-for that class and ``RSP_PCRD_GRANT`` (``txn_id`` 0, ``pcrd_type`` the class)
-is sent to the next owed port of that class, round-robin over ports. A port
+When a class is owed credits and an entry is free or closing, the entry is
+reserved for that class and ``RSP_PCRD_GRANT`` (``txn_id`` 0, ``pcrd_type``
+the class) is sent to the next owed port of that class, round-robin over
+ports. An entry is closing when every flit to its requester has left the
+home node and only the requester's CompAck is awaited. A port
 receives at most as many grants of a class as it received RetryAcks of that
 class. The RN resends a request of that class with ``allow_retry`` clear and
 ``pcrd_type`` equal to the class. The credit belongs to the port and class,
 not to the retried transaction, so the RN may spend it on any request of
 that class. A credited resend takes the reserved entry and is never retried.
-An RN must eventually spend every credit it is granted, because the entry
-stays reserved until it does.
+When the reserved entry has not yet freed, the resend waits at the head of
+its REQ ingress queue, and the port's later requests wait behind it, until
+an entry frees. The wait is bounded by the longest CompAck delay among the
+requesters holding closing entries, and no bound is checked by the home node
+because that delay belongs to the requesters. Fresh requests take only free
+entries that no credit claims. An RN must eventually spend every credit it
+is granted, because the entry stays reserved until it does.
 
 A retried request has no effect. Its place in the order of its line is taken
 when it is resent and allocated.
@@ -1303,10 +1311,11 @@ CleanShared, CleanInvalid and MakeInvalid run as follows:
 6.10 Atomics
 ------------
 
-Atomics are not built yet, and are completed as bad requests
-(section 5.2) until they are. Each atomic is executed near, in the home
-node, or far, in the SN-F, as chosen by the atomic region registers (section
-10.3). An atomic that matches no enabled region is near.
+Each atomic is executed near, in the home node, or far, in the SN-F, as
+chosen by the atomic region registers (section 10.3). An atomic that matches
+no enabled region is near. The region is taken when the request is admitted,
+so a later change of the registers does not move an atomic already in the
+tracker.
 
 The three kinds of data are kept apart in separate line buffers: InitialData
 (the line before the atomic), TxnData (the requester's operand) and NewData
@@ -1318,13 +1327,16 @@ answer a snoop to a line while its own atomic to that line is outstanding.
 A near AtomicLoad, AtomicSwap or AtomicCompare, following AMBA CHI write and
 atomic flows, section 5.4.1, runs as follows:
 
-1. The RN sends the atomic. The home node allocates an entry and its three
-   line buffers, sends DBIDResp, and may issue a speculative ReadNoSnp.
+1. The RN sends the atomic. The home node allocates an entry and, once it
+   is active, its three line buffers, and sends DBIDResp. A speculative
+   ReadNoSnp is issued when the buffers are granted before the lookup
+   result, and not otherwise.
 2. Once active, the home node sends SnpUnique to every holder.
 3. A UD holder answers ``SnpRespData`` I with ``pass_dirty``, and that data
    is the InitialData. Other holders answer ``SnpResp`` I. When no response
    carries data, the InitialData is the memory line, read speculatively or
-   read after the lookup.
+   read after the lookup. Clean snoop data, where a holder returns any, is
+   equal to memory and may be used instead.
 4. Once every snoop response and the InitialData are in, the home node sends
    CompData I carrying the InitialData as two beats. The requester must not
    cache it.
@@ -1335,16 +1347,17 @@ atomic flows, section 5.4.1, runs as follows:
 7. The entry releases after the SN-F's Comp. The SF entry is invalid.
 
 A near AtomicStore, following section 5.4.2 of the same document, runs the
-same steps, except that the completion is a Comp without data. When the
-lookup finds no snoop target, Comp is merged with DBIDResp into one
-CompDBIDResp sent once the lookup is done. Otherwise DBIDResp is sent first
-and Comp once every snoop response has arrived.
+same steps, except that the completion is a Comp without data. Its DBIDResp
+waits for the lookup. When the lookup finds no snoop target, Comp is merged
+with DBIDResp into one CompDBIDResp. Otherwise DBIDResp is sent first and
+Comp once every snoop response has arrived.
 
 A far atomic, following section 5.4.3 of the same document, runs as follows:
 
-1. The RN sends the atomic. The home node allocates an entry and its line
-   buffers and sends DBIDResp, or CompDBIDResp for an AtomicStore whose
-   lookup finds no snoop target. No speculative read is issued.
+1. The RN sends the atomic. The home node allocates an entry and, once it
+   is active, its three line buffers, and sends DBIDResp, or CompDBIDResp
+   for an AtomicStore whose lookup finds no snoop target. No speculative
+   read is issued.
 2. Once active, the home node sends SnpUnique to every holder.
 3. Passed-dirty snoop data is written to the SN-F with WriteNoSnpFull, and
    the home node waits for its Comp. Clean snoop data is discarded.
@@ -1369,10 +1382,21 @@ unchanged. With ``endian`` set, the byte at the lowest address is the most
 significant byte of each operand. Bytes of the line outside the operand keep
 their InitialData values.
 
-When any operand byte of InitialData or TxnData is poisoned, every 64-bit
-chunk of NewData that holds an operand byte is poisoned. The other chunks
-keep the poison of InitialData. CompData carries the InitialData with its
-poison.
+The memory operand bytes are the bytes at ``addr`` that the atomic may
+change: 2\ :sup:`size` bytes, or 2\ :sup:`s-1` for an AtomicCompare. The
+TxnData operand bytes are those sent with ``be`` set, the whole window for an
+AtomicCompare. When any memory operand byte of InitialData or any TxnData
+operand byte is poisoned, every 64-bit chunk of NewData that holds a memory
+operand byte is poisoned, also when a compare fails. The other chunks keep
+the poison of InitialData. CompData carries the InitialData with its poison.
+
+The completion carries the worst ``resp_err`` of the snoop responses and of
+the memory read of the InitialData (section 11.1). An SN-F error on the
+NewData write, or on a far atomic's write of snoop data, is carried by the
+requester's completion if that has not been sent when the SN-F answers, and
+is otherwise logged as ``EVT_ERR_SN_RESP``. The CompData of a far
+AtomicLoad, AtomicSwap or AtomicCompare carries the SN-F's ``resp_err``, and
+an error in its snoop responses is logged as ``EVT_ERR_SN_RESP``.
 
 6.11 Exclusive accesses
 -----------------------
@@ -1628,10 +1652,14 @@ the SF initialization sweep and any clean-up sweep for that node have
 finished if either is running. From the cycle in which SYSCOACK rises the
 node's presence bits count and it is snooped.
 
-When SYSCOREQ falls, the node stops being connected in the next cycle. From
-then on no new snoop targets it, and its presence bits are masked in every
-lookup and victim. Snoops already queued for the node are still sent, and
-SYSCOACK falls once every snoop sent to the node has been answered. The node
+When SYSCOREQ falls, the node stops being connected in the next cycle: a
+lookup decided in the first cycle in which SYSCOREQ is sampled low still
+counts the node, and every later one masks its presence bits, as every later
+victim does. No snoop accepted from then on targets the node. Snoops already
+queued for it, and those of a flow whose lookup counted it, are still sent
+and answered from the node's current state, passing dirty data on if it
+still holds any. SYSCOACK falls once every snoop sent to the node has been
+answered. The node
 must answer them (with Resp I, since it holds no line) until SYSCOACK falls.
 A background sweep of the SF then clears the node's presence bits in every
 enabled way (section 9.5). SYSCOREQ may rise again only after SYSCOACK has
@@ -1745,8 +1773,12 @@ Kind             Used for                      Step
                                                macro to zero, without a read
 ===============  ============================  ================================
 
-A node clean-up goes ahead of a way change when both wait. An evict step
-that finds the victim buffer full is repeated. Rows with a correctable
+A node clean-up goes ahead of a way change when both wait. Node and clear
+steps follow one another through the pipeline, so with no lookups a node
+clean-up takes one cycle per macro row read plus one per row written in each
+bank (``4 * SF_ROWS`` cycles and the writes, with 16 ways). An evict step is
+issued only after the previous step has been decided, and a step that finds
+the victim buffer full is repeated. Rows with a correctable
 error are repaired and entries with an uncorrectable one dropped (section
 11.2), as for a lookup. A step costs one macro enable for the read and one
 for each write, so a clean-up of 16 ways costs ``4 * SF_ROWS`` reads per bank
@@ -2177,8 +2209,8 @@ dropped. The cases and the home node's response are given below.
    * - 9
      - ``EVT_ERR_SN_RESP``, SN-F response or data with ``resp_err`` not OK
      - Passed to the requester's Comp or CompData. Logged only when the
-       requester already has its completion (CopyBack, merged-Comp
-       AtomicStore, back-invalidation).
+       requester already has its completion (CopyBack, back-invalidation,
+       an atomic whose completion was sent first, section 6.10).
      - SN-F port, line address
 
 A stray response or data beat carries a TxnID that matches no transaction,
@@ -2368,9 +2400,15 @@ specification and are kept under these names.
      - Bit ``4*b + m`` is high in each cycle in which macro ``m`` of bank
        ``b`` is enabled
    * - ``cfg.sf_ways``
-     - Way count read by the snoop filter (0: 16, 1: 8, 2: 4 ways), driven
-       from ``SF_WAY_CTRL.WAYS``. The testbench may also force it while
-       reset is asserted to run the trace at 8 or 4 ways.
+     - Forced way count read by the power manager (0: 16, 1: 8, 2: 4
+       ways), driven from ``SF_WAY_CTRL.WAYS``. The testbench may also force
+       it while reset is asserted to run the trace at 8 or 4 ways, which
+       the SF then uses from the end of its initialization sweep.
+   * - ``cfg.amo_region``
+     - Atomic regions read by admission, driven from ``AMO_BASE`` and
+       ``AMO_MASK``. The testbench may force it in place of register
+       writes, also under traffic. Each atomic takes its region in the
+       cycle it is admitted.
    * - ``trk_valid[NUM_TRK-1:0]``
      - Bit ``i`` is high while tracker entry ``i`` is allocated, from the
        cycle after its allocation up to and including its release cycle
@@ -2412,10 +2450,10 @@ Lookups of one SF bank are granted round-robin over the tracker entries, so
 while a lookup waits each other entry is accepted by that bank at most once.
 A lookup is accepted at most 272 cycles after the first cycle in which its
 bit of ``trk_lkup_req`` is high, under any traffic (80 in the reduced
-build). The figure is four times the number of entries plus the bank queue
-depth of 4, four cycles being the longest a bank spends on one lookup, when
-it repairs a row. Without row repairs a bank takes two cycles per lookup and
-the wait stays within 136 cycles (40 reduced). The count starts in the
+build). The figure is 4 x (``NUM_TRK`` + 4): at most ``NUM_TRK`` - 1 other
+lookups go ahead of it behind a full bank queue of 4, and a bank spends at
+most four cycles on one lookup, when it repairs a row (two otherwise). The
+assertion ``a_lkup_wait_bound`` in ``kh_hnf`` checks it. The count starts in the
 cycle the bit rises and ends in the cycle of the accepting handshake, whose
 ``ctx`` is the entry. A replayed lookup raises its bit again and starts a
 new count. While a sweep runs, a bank gives one step to it after every four
@@ -2502,8 +2540,6 @@ what the design does instead.
 
    * - Feature
      - Current behaviour
-   * - Atomics (section 6.10)
-     - Completed as bad requests with NDERR
    * - Exclusive monitor (section 6.11)
      - ``excl`` ignored, ``resp_err`` never EXOK
    * - Ordered write streams (section 6.12)

@@ -13,6 +13,7 @@ module kh_pocq
     input  kh_alloc_t [    1:0] i_alloc,
     output logic      [TRK_W:0] o_free_cnt,
     output logic      [TRK_W:0] o_low_cnt,
+    output logic      [TRK_W:0] o_closing_cnt,
 
     output logic          [SF_BANKS-1:0] o_sf_lkup_valid,
     output kh_sf_lkup_t   [SF_BANKS-1:0] o_sf_lkup,
@@ -99,7 +100,6 @@ module kh_pocq
   logic      [NUM_TRK-1:0] entry_release;
   logic      [NUM_TRK-1:0] entry_valid;
   logic      [NUM_TRK-1:0] entry_high;
-  logic      [NUM_TRK-1:0] entry_high_nxt;
   kh_ctx_t   [        1:0] alloc_ctx;
   kh_line_t  [        1:0] alloc_line;
   kh_alloc_t               entry_alloc_data[NUM_TRK];
@@ -125,22 +125,35 @@ module kh_pocq
 
   always_comb begin
     free_nxt       = (free_r & ~entry_alloc) | entry_release;
-    entry_high_nxt = entry_high;
-    for (int i = 0; i < NUM_TRK; i++) begin
-      if (entry_alloc[i]) entry_high_nxt[i] = entry_alloc_data[i].high;
-    end
     first_free_nxt = '0;
     last_free_nxt  = '0;
-    free_cnt_nxt   = '0;
-    low_cnt_nxt    = '0;
     for (int i = NUM_TRK - 1; i >= 0; i--) begin
       if (free_nxt[i]) first_free_nxt = TRK_W'(i);
     end
     for (int i = 0; i < NUM_TRK; i++) begin
       if (free_nxt[i]) last_free_nxt = TRK_W'(i);
-      free_cnt_nxt = free_cnt_nxt + (TRK_W + 1)'(free_nxt[i]);
-      low_cnt_nxt  = low_cnt_nxt + (TRK_W + 1)'(!free_nxt[i] && !entry_high_nxt[i]);
     end
+  end
+
+  // Counts move by this cycle's allocations and releases, so the allocation
+  // only adds a small term after the release counts
+  logic [TRK_W:0] released;
+  logic [TRK_W:0] released_low;
+  logic [    1:0] allocated;
+  logic [    1:0] allocated_low;
+
+  always_comb begin
+    released     = '0;
+    released_low = '0;
+    for (int i = 0; i < NUM_TRK; i++) begin
+      released     = released + (TRK_W + 1)'(entry_release[i]);
+      released_low = released_low + (TRK_W + 1)'(entry_release[i] && !entry_high[i]);
+    end
+    allocated     = 2'(i_alloc_valid[0]) + 2'(i_alloc_valid[1]);
+    allocated_low = 2'(i_alloc_valid[0] && !i_alloc[0].high) +
+                    2'(i_alloc_valid[1] && !i_alloc[1].high);
+    free_cnt_nxt  = free_cnt_r + released - (TRK_W + 1)'(allocated);
+    low_cnt_nxt   = low_cnt_r + (TRK_W + 1)'(allocated_low) - released_low;
   end
 
   always_ff @(posedge i_clk) begin
@@ -161,6 +174,26 @@ module kh_pocq
 
   assign o_free_cnt = free_cnt_r;
   assign o_low_cnt  = low_cnt_r;
+
+  // Closing entries, counted from the same state as the free count so that an
+  // entry released this cycle is counted once, as free
+  logic [NUM_TRK-1:0] entry_closing;
+  logic [  TRK_W:0]   closing_cnt_r;
+  logic [  TRK_W:0]   closing_cnt_nxt;
+
+  always_comb begin
+    closing_cnt_nxt = '0;
+    for (int i = 0; i < NUM_TRK; i++) begin
+      closing_cnt_nxt = closing_cnt_nxt + (TRK_W + 1)'(entry_closing[i] && !entry_release[i]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) closing_cnt_r <= '0;
+    else closing_cnt_r <= closing_cnt_nxt;
+  end
+
+  assign o_closing_cnt = closing_cnt_r;
 
   // ---------------------------------------------------------------------------
   // Hazard CAM
@@ -356,6 +389,7 @@ module kh_pocq
         .o_ack_wait      (entry_ack_wait[i]),
         .o_replay_wait   (entry_replay_wait[i]),
         .o_release       (entry_release[i]),
+        .o_closing       (entry_closing[i]),
         .o_lkup_req      (lkup_req[i]),
         .o_lkup          (lkup_pay[i]),
         .i_lkup_gnt      (lkup_gnt[i]),
@@ -543,7 +577,19 @@ module kh_pocq
         .o_gnt_idx(bank_idx)
     );
 
-    assign o_sf_lkup[b] = lkup_pay[bank_idx];
+    // One-hot select on the grant, which keeps the index encoder off the path
+    always_comb begin
+      o_sf_lkup[b] = '0;
+      for (int i = 0; i < NUM_TRK; i++) begin
+        if (lkup_bank_gnt[b][i]) o_sf_lkup[b] = o_sf_lkup[b] | lkup_pay[i];
+      end
+    end
+
+`ifndef SYNTHESIS
+    a_lkup_select :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_sf_lkup_valid[b] |-> (o_sf_lkup[b] == lkup_pay[bank_idx]));
+`endif
   end
 
   always_comb begin
@@ -577,7 +623,13 @@ module kh_pocq
       .o_gnt_idx(rd_idx)
   );
 
-  assign o_mem_rd = rd_pay[rd_idx];
+  always_comb begin
+    o_mem_rd = '0;
+    for (int i = 0; i < NUM_TRK; i++) begin
+      if (rd_arb_gnt[i]) o_mem_rd = o_mem_rd | rd_pay[i];
+    end
+  end
+
   assign rd_gnt   = i_mem_rd_ready ? rd_arb_gnt : '0;
 
   kh_pocq_arb #(
@@ -610,7 +662,13 @@ module kh_pocq
       .o_gnt_idx(wr_idx)
   );
 
-  assign o_mem_wr = wr_pay[wr_idx];
+  always_comb begin
+    o_mem_wr = '0;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      if (wr_arb_gnt[c]) o_mem_wr = o_mem_wr | wr_pay[c];
+    end
+  end
+
   assign wr_gnt   = i_mem_wr_ready ? wr_arb_gnt : '0;
 
   // ---------------------------------------------------------------------------
@@ -875,7 +933,18 @@ module kh_pocq
         .o_gnt_idx(port_idx)
     );
 
-    assign o_rsp_flit[p] = rsp_pay[port_idx];
+    always_comb begin
+      o_rsp_flit[p] = '0;
+      for (int i = 0; i < NUM_TRK; i++) begin
+        if (rsp_port_gnt[p][i]) o_rsp_flit[p] = o_rsp_flit[p] | rsp_pay[i];
+      end
+    end
+
+`ifndef SYNTHESIS
+    a_rsp_select :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_rsp_valid[p] |-> (o_rsp_flit[p] == rsp_pay[port_idx]));
+`endif
   end
 
   always_comb begin
@@ -1017,6 +1086,15 @@ module kh_pocq
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (entry_alloc & ~free_r) == '0);
   a_no_double_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (entry_release & free_r) == '0);
+  a_closing_not_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    int'(closing_cnt_r) + int'(free_cnt_r) <= NUM_TRK);
+  a_free_count_matches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    int'(free_cnt_r) == $countones(free_r));
+  a_low_count_matches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    int'(low_cnt_r) == $countones(~free_r & ~entry_high));
   a_free_list_matches :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) free_r == ~entry_valid);
   for (genvar b = 0; b < SF_BANKS; b++) begin : g_res_assert
@@ -1040,6 +1118,12 @@ module kh_pocq
         o_sf_lkup[b]
     )));
   end
+  a_rd_select :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_mem_rd_valid |-> (o_mem_rd == rd_pay[rd_idx]));
+  a_wr_select :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_mem_wr_valid |-> (o_mem_wr == wr_pay[wr_idx]));
   a_rd_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_mem_rd_valid && !i_mem_rd_ready) |=> (o_mem_rd_valid && $stable(

@@ -523,10 +523,17 @@ class HomeModel:
             self.errors.error(message)
 
     def _blocking(self, line, comps):
-        """True while a request that may have released first is outstanding."""
+        """True while a request that may have released first is outstanding.
+
+        A request that has already snooped the line is ordered before a
+        CopyBack whose completion arrives first, so the CopyBack waits for it."""
         last = comps[-1].cycle
         for op, req_line, sent in self.outstanding.values():
             if req_line == line and op not in COMP_ACK_REQUIRED and sent <= last:
+                return True
+        copyback_ports = {comp.port for comp in comps if comp.op in COPYBACKS}
+        for (snooped_line, _), seen in self.snoops.items():
+            if snooped_line == line and any(rnf in copyback_ports for rnf, _, _ in seen):
                 return True
         return False
 
