@@ -610,6 +610,32 @@ package kh_pkg;
   } kh_amo_req_t;
 
   // ---------------------------------------------------------------------------
+  // Exclusive monitor
+  // ---------------------------------------------------------------------------
+
+  // One monitor per RN-F port and logical processor, indexed {port, lp_id}
+  localparam int NUM_EXCL_MON = NUM_RNF * (1 << LPID_W);
+  localparam int EXCL_MON_W   = RNF_W + LPID_W;
+
+  typedef enum logic [1:0] {
+    EXCL_SET   = 2'd0,
+    EXCL_STORE = 2'd1,
+    EXCL_CLEAR = 2'd2
+  } kh_excl_op_e;
+
+  typedef struct packed {
+    kh_ctx_t                 ctx;
+    kh_excl_op_e             op;
+    logic [EXCL_MON_W-1:0]   monitor;
+    kh_line_t                line;
+  } kh_excl_req_t;
+
+  typedef struct packed {
+    kh_ctx_t ctx;
+    logic    pass;
+  } kh_excl_done_t;
+
+  // ---------------------------------------------------------------------------
   // Power: sweeps and way control
   // ---------------------------------------------------------------------------
 
