@@ -1,0 +1,3 @@
+rtl/kh_pkg.sv
+rtl/kh_excl.sv
+dv/unit/excl/tb_excl.sv

@@ -1,0 +1,143 @@
+// =============================================================================
+// kh_excl.sv  Exclusive monitors of the RN-F logical processors
+// =============================================================================
+
+module kh_excl
+  import kh_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input  logic         i_req_valid,
+    input  kh_excl_req_t i_req,
+    output logic         o_done_valid,
+    output kh_excl_done_t o_done,
+
+    input  kh_rnf_vec_t i_connected,
+    output logic        o_any_valid
+);
+
+  // ---------------------------------------------------------------------------
+  // Request register
+  // ---------------------------------------------------------------------------
+
+  logic         req_valid_r;
+  kh_excl_req_t req_r;
+  kh_rnf_vec_t  connected_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      req_valid_r <= 1'b0;
+      req_r       <= '0;
+      connected_r <= '0;
+    end else begin
+      req_valid_r <= i_req_valid;
+      if (i_req_valid) req_r <= i_req;
+      connected_r <= i_connected;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Monitors
+  // ---------------------------------------------------------------------------
+
+  // Every monitor is compared with the registered request line in one stage,
+  // and the result is registered into the monitors and the done flop. There
+  // is no other path through the compares.
+  logic     [NUM_EXCL_MON-1:0] mon_valid_r;
+  logic     [NUM_EXCL_MON-1:0] mon_valid_nxt;
+  kh_line_t                    mon_line_r    [NUM_EXCL_MON];
+  logic     [NUM_EXCL_MON-1:0] match;
+  logic     [NUM_EXCL_MON-1:0] own;
+  logic     [NUM_EXCL_MON-1:0] detached;
+  logic                        pass;
+  logic                        set;
+
+  always_comb begin
+    own = '0;
+    own[req_r.monitor] = 1'b1;
+    for (int m = 0; m < NUM_EXCL_MON; m++) begin
+      match[m]    = mon_valid_r[m] && (mon_line_r[m] == req_r.line);
+      detached[m] = !connected_r[m>>LPID_W];
+    end
+  end
+
+  assign pass = req_valid_r && (req_r.op == EXCL_STORE) && match[req_r.monitor];
+  assign set  = req_valid_r && (req_r.op == EXCL_SET);
+
+  always_comb begin
+    mon_valid_nxt = mon_valid_r;
+    if (set) mon_valid_nxt = mon_valid_nxt | own;
+    if (pass) mon_valid_nxt = mon_valid_nxt & ~(match & ~own);
+    if (req_valid_r && (req_r.op == EXCL_CLEAR)) mon_valid_nxt = mon_valid_nxt & ~match;
+    // A disconnected node has no monitor, whatever it asked for
+    mon_valid_nxt = mon_valid_nxt & ~detached;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mon_valid_r <= '0;
+    end else if (mon_valid_nxt != mon_valid_r) begin
+      mon_valid_r <= mon_valid_nxt;
+    end
+  end
+
+  // Lines are written only with their valid bit, so they need no reset
+  always_ff @(posedge i_clk) begin
+    for (int m = 0; m < NUM_EXCL_MON; m++) begin
+      if (set && own[m]) mon_line_r[m] <= req_r.line;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Completion
+  // ---------------------------------------------------------------------------
+
+  logic          done_valid_r;
+  kh_excl_done_t done_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      done_valid_r <= 1'b0;
+      done_r       <= '0;
+    end else begin
+      done_valid_r <= req_valid_r;
+      if (req_valid_r) begin
+        done_r.ctx  <= req_r.ctx;
+        done_r.pass <= pass;
+      end
+    end
+  end
+
+  assign o_done_valid = done_valid_r;
+  assign o_done       = done_r;
+
+  // A set still in the request register counts, so a clear never skips it
+  assign o_any_valid  = (mon_valid_r != '0) || set;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  a_done_follows_request :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) req_valid_r |=> o_done_valid);
+  a_done_only_for_request :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done_valid |-> $past(req_valid_r));
+  a_store_passes_on_own_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    pass |-> mon_valid_r[req_r.monitor] && (mon_line_r[req_r.monitor] == req_r.line));
+  a_detached_cleared :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (mon_valid_r & detached) != '0 |=>
+    (mon_valid_r & $past(detached)) == '0);
+  a_passing_store_alone_on_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    pass |=> (mon_valid_r & $past(match)) == ($past(own) & $past(~detached)));
+  c_store_passes :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) pass);
+  c_store_fails :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    req_valid_r && req_r.op == EXCL_STORE && !pass);
+`endif
+
+endmodule
