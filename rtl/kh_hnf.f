@@ -15,6 +15,7 @@ rtl/kh_link_dat_merge.sv
 rtl/kh_link_err.sv
 rtl/kh_link.sv
 rtl/kh_admit.sv
+rtl/kh_excl.sv
 rtl/kh_pocq_arb.sv
 rtl/kh_pocq_cam.sv
 rtl/kh_pocq_entry.sv

@@ -257,6 +257,11 @@ module kh_hnf
   // Cycle in which an atomic's new line value becomes visible, per entry,
   // for the exclusive monitor
   logic        [NUM_TRK-1:0]     amo_visible;
+  logic                          excl_req_valid;
+  kh_excl_req_t                  excl_req;
+  logic                          excl_done_valid;
+  kh_excl_done_t                 excl_done;
+  logic                          excl_any;
 
   // Power and link status for the register block and counters
   logic                          quiesce;
@@ -463,12 +468,32 @@ module kh_hnf
     .i_amo_done_valid   (amo_done_valid),
     .i_amo_done_ctx     (amo_done_ctx),
     .o_amo_visible      (amo_visible),
+    .o_excl_req_valid   (excl_req_valid),
+    .o_excl_req         (excl_req),
+    .i_excl_done_valid  (excl_done_valid),
+    .i_excl_done        (excl_done),
+    .i_excl_any         (excl_any),
     .o_busy             (pocq_busy),
     .o_entry_cg_en      (cg_en_trk),
     .o_entry_valid      (trk_valid),
     .o_lkup_req         (trk_lkup_req),
     .o_err_valid        (err_valid[2]),
     .o_err              (err[2])
+  );
+
+  // ---------------------------------------------------------------------------
+  // Exclusive monitor
+  // ---------------------------------------------------------------------------
+
+  kh_excl u_excl (
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_req_valid (excl_req_valid),
+    .i_req       (excl_req),
+    .o_done_valid(excl_done_valid),
+    .o_done      (excl_done),
+    .i_connected (connected),
+    .o_any_valid (excl_any)
   );
 
   // ---------------------------------------------------------------------------

@@ -70,6 +70,12 @@ module kh_pocq
     input  kh_ctx_t            i_amo_done_ctx,
     output logic [NUM_TRK-1:0] o_amo_visible,
 
+    output logic          o_excl_req_valid,
+    output kh_excl_req_t  o_excl_req,
+    input  logic          i_excl_done_valid,
+    input  kh_excl_done_t i_excl_done,
+    input  logic          i_excl_any,
+
     output logic               o_busy,
     output logic [NUM_TRK-1:0] o_entry_cg_en,
     output logic [NUM_TRK-1:0] o_entry_valid,
@@ -334,6 +340,12 @@ module kh_pocq
   kh_amo_req_t                 amo_pay            [NUM_TRK];
   logic          [NUM_TRK-1:0] amo_gnt;
 
+  logic          [NUM_TRK-1:0] excl_req;
+  kh_excl_req_t                excl_pay           [NUM_TRK];
+  logic          [NUM_TRK-1:0] excl_gnt;
+  logic          [NUM_TRK-1:0] excl_skip;
+  logic          [NUM_TRK-1:0] excl_done_hit;
+
   kh_pocq_plan_t               entry_plan         [NUM_TRK];
   logic          [NUM_TRK-1:0] entry_direct_ok;
 
@@ -407,6 +419,12 @@ module kh_pocq
         .i_amo_gnt       (amo_gnt[i]),
         .i_amo_done      (amo_done_hit[i]),
         .o_amo_visible   (o_amo_visible[i]),
+        .o_excl_req      (excl_req[i]),
+        .o_excl          (excl_pay[i]),
+        .i_excl_gnt      (excl_gnt[i]),
+        .i_excl_skip     (excl_skip[i]),
+        .i_excl_done     (excl_done_hit[i]),
+        .i_excl_pass     (i_excl_done.pass),
         .o_cg_en         (o_entry_cg_en[i])
     );
   end
@@ -845,6 +863,40 @@ module kh_pocq
 
   assign o_amo_req = amo_pay[amo_idx];
   assign amo_gnt   = i_amo_req_ready ? amo_arb_gnt : '0;
+
+  // ---------------------------------------------------------------------------
+  // Exclusive monitor requests
+  // ---------------------------------------------------------------------------
+
+  // With no monitor set a clear has nothing to do, so it finishes at once
+  // and the monitor sees no traffic
+  logic [NUM_TRK-1:0] excl_arb_req;
+  logic [  TRK_W-1:0] excl_idx;
+
+  always_comb begin
+    for (int i = 0; i < NUM_TRK; i++) begin
+      excl_skip[i]     = excl_req[i] && (excl_pay[i].op == EXCL_CLEAR) && !i_excl_any;
+      excl_done_hit[i] = i_excl_done_valid && (i_excl_done.ctx == kh_ctx_t'(i));
+    end
+  end
+
+  assign excl_arb_req = excl_req & ~excl_skip;
+
+  kh_pocq_arb #(
+      .N   (NUM_TRK),
+      .HOLD(1'b0)
+  ) u_excl_arb (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_req    (excl_arb_req),
+      .i_first  ('0),
+      .i_ready  (1'b1),
+      .o_valid  (o_excl_req_valid),
+      .o_gnt    (excl_gnt),
+      .o_gnt_idx(excl_idx)
+  );
+
+  assign o_excl_req = excl_pay[excl_idx];
 
   // ---------------------------------------------------------------------------
   // Responses

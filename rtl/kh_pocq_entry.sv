@@ -86,6 +86,13 @@ module kh_pocq_entry
     input  logic        i_amo_done,
     output logic        o_amo_visible,
 
+    output logic         o_excl_req,
+    output kh_excl_req_t o_excl,
+    input  logic         i_excl_gnt,
+    input  logic         i_excl_skip,
+    input  logic         i_excl_done,
+    input  logic         i_excl_pass,
+
     output logic o_cg_en
 );
 
@@ -123,6 +130,21 @@ module kh_pocq_entry
   assign work_done   = snoop_quiet && data_in && !st_r.wr_todo && !st_r.wr_comp_wait &&
                        !st_r.dbid_todo;
 
+  // Exclusive monitor
+  logic         excl_busy;
+  logic         store_wait;
+  logic         clear_ready;
+  kh_resp_err_e exok;
+
+  assign excl_busy  = st_r.excl_todo || st_r.excl_wait;
+  assign store_wait = excl_busy && (st_r.excl_op == EXCL_STORE);
+  assign exok       = st_r.excl_ok ? ERR_EXOK : ERR_OK;
+
+  // A clearing request clears the monitors of its line once its new value is
+  // visible: an atomic at its visibility mark, a write at the SN-F Comp, any
+  // other flow when its snoops are answered
+  assign clear_ready = atomic ? st_r.excl_seen : work_done;
+
   // ---------------------------------------------------------------------------
   // Requests
   // ---------------------------------------------------------------------------
@@ -138,31 +160,33 @@ module kh_pocq_entry
   // Atomic Comp waits for the snoops, and for a far store also for the SN-F
   assign amo_comp_ready = snoop_quiet && !st_r.dbid_todo &&
                           (!st_r.far_exec || (!st_r.fwd_todo && !st_r.wr_comp_wait));
-  assign comp_ready = st_r.comp_todo && (atomic ? amo_comp_ready : work_done);
+  assign comp_ready = st_r.comp_todo && !store_wait && (atomic ? amo_comp_ready : work_done);
 
   // A far atomic goes to the SN-F after the snoop data write has its Comp
   assign fwd_ready = st_r.fwd_todo && st_r.buf_held && data_in && snoop_quiet && !st_r.wr_todo &&
                      !st_r.wr_sent_wait && !st_r.wr_comp_wait;
 
-  assign o_lkup_req = st_r.valid && i_active && st_r.lkup_todo;
+  assign o_lkup_req = st_r.valid && i_active && st_r.lkup_todo && !store_wait;
   assign o_rd_req = st_r.valid && i_active && st_r.rd_todo && !(atomic && !st_r.buf_held);
   assign o_dec_req = st_r.valid && st_r.dec_todo && st_r.rd_spec_out;
   assign o_snp_req = st_r.valid && i_active && st_r.snp_todo && !st_r.buf_todo;
   assign o_buf_req = st_r.valid && i_active && st_r.buf_todo;
   assign o_free_req = st_r.valid && st_r.buf_held && buffer_idle;
   assign o_send_req = st_r.valid && st_r.send_todo && (!atomic || (st_r.init_in && snoop_quiet));
-  assign o_wr_req = st_r.valid && ((st_r.wr_todo && st_r.buf_held && data_in && snoop_quiet) ||
-                                   fwd_ready);
+  assign o_wr_req = st_r.valid && ((st_r.wr_todo && st_r.buf_held && data_in && snoop_quiet &&
+                                    !store_wait) || fwd_ready);
   assign o_amo_req = st_r.valid && st_r.amo_todo && st_r.init_in && data_in && snoop_quiet;
   assign o_rsp_req = st_r.valid && i_active && (dbid_ready || comp_ready);
   assign o_err_req = st_r.valid && st_r.err_todo;
+  assign o_excl_req = st_r.valid && i_active && st_r.excl_todo &&
+                      (st_r.excl_op != EXCL_CLEAR || clear_ready);
 
   assign o_release = st_r.valid && i_active && lkup_done && !st_r.rd_todo && !st_r.rd_spec_out &&
                      !st_r.dec_todo && !st_r.rd_done_wait && !st_r.snp_todo && !st_r.snp_wait &&
                      !st_r.buf_todo && !st_r.buf_held && !st_r.send_todo && !st_r.send_wait &&
                      !st_r.wr_todo && !st_r.wr_sent_wait && !st_r.wr_comp_wait && data_in &&
                      !st_r.dbid_todo && !st_r.comp_todo && !st_r.ack_wait && !st_r.err_todo &&
-                     !amo_busy;
+                     !amo_busy && !excl_busy;
 
   // The line's new value is visible from the SN-F's answer to the NewData
   // write, or to the far atomic itself
@@ -207,13 +231,13 @@ module kh_pocq_entry
     // The state is only meaningful on a decided read, and a speculative read
     // must hold its payload while the lookup result changes the state
     o_rd.resp.state   = (st_r.rd_mode == RD_SPEC) ? CS_I : st_r.rd_state;
-    o_rd.resp_err     = (st_r.rd_mode == RD_SPEC) ? ERR_OK : st_r.snp_err;
+    o_rd.resp_err     = (st_r.rd_mode == RD_SPEC) ? ERR_OK : kh_worst_err(st_r.snp_err, exok);
 
     o_dec             = '0;
     o_dec.ctx         = CTX;
     o_dec.action      = st_r.dec_action;
     o_dec.resp.state  = st_r.rd_state;
-    o_dec.resp_err    = st_r.snp_err;
+    o_dec.resp_err    = kh_worst_err(st_r.snp_err, exok);
 
     o_wr              = '0;
     o_wr.ctx          = CTX;
@@ -252,7 +276,8 @@ module kh_pocq_entry
     o_send.port       = st_r.port;
     o_send.txn_id     = st_r.txn_id;
     o_send.resp       = st_r.send_resp;
-    o_send.resp_err   = kh_worst_err(kh_worst_err(st_r.snp_err, st_r.rd_err), st_r.wr_err);
+    o_send.resp_err   = kh_worst_err(kh_worst_err(st_r.snp_err, st_r.rd_err),
+                                     kh_worst_err(st_r.wr_err, exok));
 
     o_rsp_port        = st_r.port;
     o_rsp             = '0;
@@ -266,7 +291,7 @@ module kh_pocq_entry
     end else begin
       o_rsp.opcode     = RSP_COMP;
       o_rsp.resp.state = st_r.comp_state;
-      o_rsp.resp_err   = kh_worst_err(st_r.wr_err, st_r.snp_err);
+      o_rsp.resp_err   = kh_worst_err(kh_worst_err(st_r.wr_err, st_r.snp_err), exok);
     end
 
     o_amo        = '0;
@@ -276,6 +301,12 @@ module kh_pocq_entry
     o_amo.size   = st_r.size;
     o_amo.offset = st_r.offset;
     o_amo.endian = st_r.endian;
+
+    o_excl         = '0;
+    o_excl.ctx     = CTX;
+    o_excl.op      = st_r.excl_op;
+    o_excl.monitor = {st_r.port[RNF_W-1:0], st_r.lp_id};
+    o_excl.line    = i_line;
 
     o_err      = '0;
     o_err.kind = st_r.err_kind;
@@ -387,6 +418,26 @@ module kh_pocq_entry
     end
     if (i_err_gnt) st_nxt.err_todo = 1'b0;
     if (i_comp_ack) st_nxt.ack_wait = 1'b0;
+
+    // Exclusive monitor. A failing store keeps its DBIDResp and data but
+    // makes no lookup and no memory write.
+    if (i_excl_skip) st_nxt.excl_todo = 1'b0;
+    if (i_excl_gnt) begin
+      st_nxt.excl_todo = 1'b0;
+      st_nxt.excl_wait = 1'b1;
+    end
+    if (i_excl_done) begin
+      st_nxt.excl_wait = 1'b0;
+      if (st_r.excl_op == EXCL_STORE) begin
+        st_nxt.excl_ok = i_excl_pass;
+        if (!i_excl_pass && st_r.flow == FLOW_CLEAN_UNIQUE) begin
+          st_nxt.lkup_todo  = 1'b0;
+          st_nxt.comp_state = CS_SC;
+        end
+        if (!i_excl_pass && st_r.flow == FLOW_WRITE_NO_SNP) st_nxt.wr_todo = 1'b0;
+      end
+    end
+    if (o_amo_visible) st_nxt.excl_seen = 1'b1;
 
     // Lookup replay
     if (st_r.replay_wait && i_wake) begin
@@ -558,6 +609,20 @@ module kh_pocq_entry
           (kh_needs_comp_ack(st_nxt.opcode) || kh_pocq_is_read(st_nxt.opcode));
       st_nxt.err_todo = kh_needs_comp_ack(st_nxt.opcode) && !i_alloc_data.req.exp_comp_ack;
       st_nxt.err_kind = EVT_ERR_NO_COMP_ACK;
+      st_nxt.lp_id = i_alloc_data.req.lp_id;
+      if (i_alloc_data.req.excl && int'(i_alloc_data.port) < NUM_RNF &&
+          kh_pocq_excl_read(st_nxt.opcode)) begin
+        st_nxt.excl_op   = EXCL_SET;
+        st_nxt.excl_todo = 1'b1;
+        st_nxt.excl_ok   = 1'b1;
+      end else if (i_alloc_data.req.excl && int'(i_alloc_data.port) < NUM_RNF &&
+                   kh_pocq_excl_store(st_nxt.opcode)) begin
+        st_nxt.excl_op   = EXCL_STORE;
+        st_nxt.excl_todo = 1'b1;
+      end else if (kh_pocq_excl_clears(st_nxt.opcode)) begin
+        st_nxt.excl_op   = EXCL_CLEAR;
+        st_nxt.excl_todo = 1'b1;
+      end
       if (st_nxt.flow == FLOW_ATOMIC) begin
         st_nxt.amo_op    = i_alloc_data.req.amo_op;
         st_nxt.size      = i_alloc_data.req.size;
@@ -581,7 +646,8 @@ module kh_pocq_entry
                    i_rd_evt_valid || i_wr_evt_valid || i_snp_done_valid || i_dat_evt_valid ||
                    i_sent_evt_valid || i_comp_ack || i_lkup_gnt || i_rd_gnt || i_dec_gnt ||
                    i_wr_gnt || i_snp_gnt || i_buf_gnt || i_free_gnt || i_send_gnt || i_rsp_gnt ||
-                   i_err_gnt || i_amo_gnt || i_amo_done;
+                   i_err_gnt || i_amo_gnt || i_amo_done || i_excl_gnt || i_excl_skip ||
+                   i_excl_done;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -613,6 +679,13 @@ module kh_pocq_entry
   a_sent_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_sent_evt_valid |-> ((i_sent_evt.dest == SENT_TO_RN) ? st_r.send_wait : st_r.wr_sent_wait));
+  a_excl_done_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_excl_done |-> st_r.excl_wait);
+  a_excl_granted_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_excl_gnt || i_excl_skip) |-> o_excl_req && !(i_excl_gnt && i_excl_skip));
+  a_excl_store_before_lookup :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_lkup_gnt |-> !store_wait);
   a_amo_done_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_amo_done |-> st_r.amo_wait);
   a_amo_granted_once :

@@ -147,6 +147,27 @@ package kh_pocq_pkg;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Exclusive monitor use
+  // ---------------------------------------------------------------------------
+
+  // excl is honoured on RN-F reads and stores of the listed opcodes. Every
+  // other request that can change the line clears its monitors.
+  function automatic logic kh_pocq_excl_read(input kh_req_op_e op);
+    return op inside {REQ_READ_NO_SNP, REQ_READ_CLEAN, REQ_READ_SHARED, REQ_READ_NOT_SHARED_DIRTY};
+  endfunction
+
+  function automatic logic kh_pocq_excl_store(input kh_req_op_e op);
+    return op inside {REQ_CLEAN_UNIQUE, REQ_WRITE_NO_SNP_FULL, REQ_WRITE_NO_SNP_PTL};
+  endfunction
+
+  function automatic logic kh_pocq_excl_clears(input kh_req_op_e op);
+    return op inside {REQ_WRITE_NO_SNP_FULL, REQ_WRITE_NO_SNP_PTL, REQ_WRITE_UNIQUE_FULL,
+                      REQ_WRITE_UNIQUE_PTL, REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE, REQ_MAKE_UNIQUE,
+                      REQ_MAKE_INVALID, REQ_ATOMIC_STORE, REQ_ATOMIC_LOAD, REQ_ATOMIC_SWAP,
+                      REQ_ATOMIC_COMPARE};
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Tracker entry state
   // ---------------------------------------------------------------------------
 
@@ -208,6 +229,13 @@ package kh_pocq_pkg;
     logic                  amo_wait;
     logic                  fwd_todo;
     logic                  comp_merged;
+    // exclusive monitor
+    kh_excl_op_e           excl_op;
+    logic                  excl_todo;
+    logic                  excl_wait;
+    logic                  excl_ok;
+    logic                  excl_seen;
+    logic [LPID_W-1:0]     lp_id;
   } kh_pocq_entry_t;
 
   // ---------------------------------------------------------------------------

@@ -72,6 +72,11 @@ module tb_pocq;
   logic [NUM_RN-1:0]           rsp_out_ready;
   logic [NUM_RN-1:0]           rsp_in_valid;
   kh_rsp_flit_t [NUM_RN-1:0]   rsp_in;
+  logic                        excl_req_valid;
+  kh_excl_req_t                excl_req;
+  logic                        excl_done_valid;
+  kh_excl_done_t               excl_done;
+  logic                        excl_any;
   logic                        busy;
   logic [NUM_TRK-1:0]          entry_cg_en;
   logic [NUM_TRK-1:0]          entry_valid;
@@ -136,12 +141,29 @@ module tb_pocq;
     .i_amo_done_valid   (1'b0),
     .i_amo_done_ctx     ('0),
     .o_amo_visible      (),
+    .o_excl_req_valid   (excl_req_valid),
+    .o_excl_req         (excl_req),
+    .i_excl_done_valid  (excl_done_valid),
+    .i_excl_done        (excl_done),
+    .i_excl_any         (excl_any),
     .o_busy             (busy),
     .o_entry_cg_en      (entry_cg_en),
     .o_entry_valid      (entry_valid),
     .o_lkup_req         (lkup_req),
     .o_err_valid        (err_valid),
     .o_err              (err)
+  );
+
+  // Every node stays connected in this testbench
+  kh_excl u_excl (
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_req_valid (excl_req_valid),
+    .i_req       (excl_req),
+    .o_done_valid(excl_done_valid),
+    .o_done      (excl_done),
+    .i_connected ('1),
+    .o_any_valid (excl_any)
   );
 
   // ---------------------------------------------------------------------------
