@@ -601,7 +601,7 @@ class KhBench:
         """SYSCOREQ falls: the node's presence bits no longer count."""
         self.log.info(f"[{cycle}] RN-F {rnf.port} lowers SYSCOREQ")
         self.sysco_log.append((cycle, rnf.port, "req_low"))
-        self.model.leave(rnf.port)
+        self.model.leave(rnf.port, cycle)
 
     def node_left(self, rnf, cycle):
         """SYSCOACK falls after SYSCOREQ: every snoop sent to the node must have been answered."""

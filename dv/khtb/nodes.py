@@ -9,7 +9,7 @@ from .amo import new_line, returns_data, txn_be
 from .flits import (ATOMICS, COMP_ACK_REQUIRED, COPYBACKS, FULL_BE, NCB_WRITES, NODE_HN,
                     NON_SNOOPABLE, NUM_RNF, READS, CState, DatFlit, Dat, Err, Req, ReqFlit, RspFlit, Rsp,
                     Snp, beat_of, ptl_be)
-from .refmodel import Completion
+from .refmodel import Completion, excl_monitor
 
 I, SC, UC, UD = CState.I, CState.SC, CState.UC, CState.UD
 RSP_NAMES = {Rsp.COMP: "Comp", Rsp.DBID_RESP: "DBIDResp", Rsp.COMP_DBID_RESP: "CompDBIDResp",
@@ -112,6 +112,7 @@ class Requester:
         self.issued = 0
         self.retry_count = 0
         self.grant_count = 0
+        self.exclusive_failed = 0
         self.latencies = []
 
     def reset_state(self):
@@ -346,7 +347,8 @@ class Requester:
         self.env.model.request_done((self.port, txn.uid))
         self.env.model.completion(Completion(self.port, txn.op, txn.line, txn.dbid, txn.resp_state,
                                              txn.resp_err, cycle, txn.sent_cycle,
-                                             expect_bad=txn.expect_bad, flit_errs=txn.flit_errs))
+                                             expect_bad=txn.expect_bad, flit_errs=txn.flit_errs,
+                                             excl=excl_monitor(self.port, txn.op, txn.fields)))
 
     def finish(self, txn, cycle):
         txn.done = True
@@ -415,6 +417,8 @@ class Requester:
             txn.comp = True
             txn.resp_err = Err(flit.resp_err)
             txn.flit_errs.append((RSP_NAMES[flit.opcode], flit.resp_err))
+            if excl_monitor(self.port, txn.op, txn.fields) and txn.resp_err == Err.OK:
+                self.failed_store(txn)
             if txn.op in ATOMICS:
                 txn.resp_state = CState(flit.state)
             if txn.op in ATOMICS and flit.state != CState.I:
@@ -422,6 +426,16 @@ class Requester:
             self.complete(txn, cycle)
         if txn.comp and txn.data_sent:
             self.finish(txn, cycle)
+
+    def failed_store(self, txn):
+        """A failing exclusive WriteNoSnp: its data must never reach memory."""
+        key = (self.port, txn.uid)
+        if not txn.data_sent:
+            self.errors.error(f"{self.name()}: Comp of failing exclusive {txn} before its data")
+        elif not self.env.oracle.pending_write_of(txn.line, key):
+            self.errors.error(f"{self.name()}: failing exclusive {txn} wrote memory")
+        self.env.oracle.drop_pending_write(txn.line, key)
+        self.exclusive_failed += 1
 
     def write_payload(self, txn):
         if txn.write_be is None:

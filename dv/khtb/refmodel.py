@@ -231,7 +231,7 @@ class Completion:
     the request other than RetryAck, in arrival order."""
 
     def __init__(self, port, op, line, ctx, resp_state, resp_err, cycle, sent_cycle,
-                 bad=False, expect_bad=False, flit_errs=()):
+                 bad=False, expect_bad=False, flit_errs=(), excl=None):
         self.port = port
         self.op = op
         self.line = line
@@ -243,13 +243,16 @@ class Completion:
         self.bad = bad
         self.expect_bad = expect_bad
         self.flit_errs = list(flit_errs)
+        # None, or the (port, lp_id) monitor of an exclusive request honoured
+        # as one
+        self.excl = excl
 
 
 # -----------------------------------------------------------------------------
 # Expected RespErr of a completion
 # -----------------------------------------------------------------------------
 
-ERR_RANK = {Err.OK: 0, Err.DERR: 1, Err.NDERR: 2}
+ERR_RANK = {Err.OK: 0, Err.EXOK: 1, Err.DERR: 2, Err.NDERR: 3}
 CLEANING = {Req.CLEAN_UNIQUE, Req.CLEAN_SHARED, Req.CLEAN_INVALID}
 
 
@@ -325,6 +328,58 @@ def resp_err_faults(comp, allowed):
             faults.append(f"{where}: CompData beats carry {'/'.join(err.name for err in beats)}, "
                           f"expected {names}")
     return faults
+
+
+# -----------------------------------------------------------------------------
+# Exclusive monitors
+# -----------------------------------------------------------------------------
+
+EXCL_READS = {Req.READ_NO_SNP, Req.READ_CLEAN, Req.READ_SHARED, Req.READ_NOT_SHARED_DIRTY}
+EXCL_STORES = {Req.CLEAN_UNIQUE, Req.WRITE_NO_SNP_FULL, Req.WRITE_NO_SNP_PTL}
+EXCL_CLEARING = {Req.WRITE_NO_SNP_FULL, Req.WRITE_NO_SNP_PTL, Req.WRITE_UNIQUE_FULL,
+                 Req.WRITE_UNIQUE_PTL, Req.READ_UNIQUE, Req.CLEAN_UNIQUE, Req.MAKE_UNIQUE,
+                 Req.MAKE_INVALID} | ATOMICS
+
+
+def excl_monitor(port, op, fields):
+    """The monitor an exclusive request uses, or None where excl is ignored."""
+    if not fields.get("excl") or port >= NUM_RNF or op not in EXCL_READS | EXCL_STORES:
+        return None
+    return (port, fields.get("lp_id", 0))
+
+
+def with_exok(err):
+    """RespErr of a completion that also reports an exclusive success."""
+    return worst(err, Err.EXOK)
+
+
+class ExclusiveHistory:
+    """Sets and clears of each monitor in time, for the monitors of section 6.11.
+
+    A monitor's own history decides which line it was last set to before a
+    store was sent. Which monitors still hold a line is decided in the line's
+    serial order by the home model."""
+
+    def __init__(self):
+        self.events = {}
+
+    def reset(self):
+        self.events.clear()
+
+    def set(self, monitor, line, cycle):
+        self.events.setdefault(monitor, []).append((cycle, line))
+
+    def disconnect(self, port, cycle):
+        for monitor in list(self.events):
+            if monitor[0] == port:
+                self.events[monitor].append((cycle, None))
+
+    def line_before(self, monitor, cycle):
+        line = None
+        for when, value in self.events.get(monitor, []):
+            if when < cycle:
+                line = value
+        return line
 
 
 class SfEntry:
@@ -428,6 +483,10 @@ class HomeModel:
         self.applied = 0
         # Nodes between SYSCOREQ falling and reconnecting, whose snoops are neither required nor barred
         self.optional = 0
+        self.excl_history = ExclusiveHistory()
+        self.excl_holders = {}
+        self.excl_passed = 0
+        self.excl_failed = 0
 
     def reset(self):
         self.sf.clear()
@@ -436,12 +495,17 @@ class HomeModel:
         self.held.clear()
         self.damaged.clear()
         self.outstanding.clear()
+        self.excl_history.reset()
+        self.excl_holders.clear()
 
     def set_of(self, line):
         return line % self.sf_sets
 
-    def leave(self, rnf):
+    def leave(self, rnf, cycle=0):
         """SYSCOREQ fell: the node's presence bits are masked at once."""
+        self.excl_history.disconnect(rnf, cycle)
+        for holders in self.excl_holders.values():
+            holders -= {monitor for monitor in holders if monitor[0] == rnf}
         bit = 1 << rnf
         self.optional |= bit
         for line in list(self.sf):
@@ -510,6 +574,8 @@ class HomeModel:
         self._bi_close(comp.line)
         # Take the snoops now, because the context can be reused on this line
         comp.snoops = self.snoops.pop((comp.line, comp.ctx), [])
+        if comp.excl is not None and comp.op in EXCL_READS:
+            self.excl_history.set(comp.excl, comp.line, comp.cycle)
         self._check_resp_err(comp, comp.snoops)
         self.held.setdefault(comp.line, []).append(comp)
         self._drain(comp.line)
@@ -518,6 +584,12 @@ class HomeModel:
         read_err, write_err = self.memory_errors(comp.line)
         allowed = expected_resp_err(comp.op, snoops, read_err, write_err,
                                     bad=comp.bad or comp.expect_bad)
+        if comp.excl is not None and not comp.bad:
+            # A failing store ends with OK. Whether it should have failed is
+            # decided in line order.
+            allowed = {with_exok(err) for err in allowed}
+            if comp.op in EXCL_STORES:
+                allowed.add(Err.OK)
         for message in resp_err_faults(comp, allowed):
             self.errors.error(message)
 
@@ -542,20 +614,29 @@ class HomeModel:
             orders = [list(p) for p in itertools.permutations(comps)]
         first_errors = None
         for order in orders:
-            errors, end = self._run(line, start, order)
+            errors, end, holders = self._run(line, start, order)
             if not errors:
-                self._commit(line, order, end)
+                self._commit(line, order, end, holders)
                 return
             if first_errors is None:
                 first_errors = errors
         for message in first_errors:
             self.errors.error(message)
-        _, end = self._run(line, start, comps)
-        self._commit(line, comps, end)
+        _, end, holders = self._run(line, start, comps)
+        self._commit(line, comps, end, holders)
 
-    def _commit(self, line, order, end):
+    def _commit(self, line, order, end, holders):
         for comp in order:
             self.applied += 1
+            if comp.excl is not None and comp.op in EXCL_STORES:
+                if comp.resp_err == Err.OK:
+                    self.excl_failed += 1
+                else:
+                    self.excl_passed += 1
+        if holders:
+            self.excl_holders[line] = holders
+        else:
+            self.excl_holders.pop(line, None)
         if end.presence:
             self.sf[line] = end
         else:
@@ -563,10 +644,42 @@ class HomeModel:
 
     def _run(self, line, start, order):
         entry = SfEntry(start.presence, start.uniq)
+        holders = set(self.excl_holders.get(line, ()))
         errors = []
         for comp in order:
+            if not self._exclusive(line, comp, holders, errors):
+                continue
             entry = self._apply(line, entry, comp, errors)
-        return errors, entry
+        return errors, entry, holders
+
+    def _exclusive(self, line, comp, holders, errors):
+        """Monitor rules of one completion in line order. False for a failing
+        CleanUnique, which sends no snoop and leaves the SF as it was."""
+        where = f"{comp.op.name} from port {comp.port} line {line:#x}"
+        if comp.excl is not None and comp.op in EXCL_READS:
+            holders.add(comp.excl)
+            return True
+        if comp.excl is not None and comp.op in EXCL_STORES:
+            should_pass = comp.excl in holders and \
+                self.excl_history.line_before(comp.excl, comp.sent_cycle) == line
+            passed = comp.resp_err != Err.OK
+            if passed != should_pass:
+                errors.append(f"{where}: exclusive store of monitor {comp.excl} "
+                              f"{'passed' if passed else 'failed'}, expected the opposite")
+            if not passed:
+                if comp.op == Req.CLEAN_UNIQUE:
+                    if comp.snoops:
+                        errors.append(f"{where}: failing exclusive CleanUnique sent snoops")
+                    if comp.resp_state is not None and comp.resp_state != CState.SC:
+                        errors.append(f"{where}: failing exclusive CleanUnique got Comp "
+                                      f"{CState(comp.resp_state).name}, expected SC")
+                    return False
+                return True
+            holders.intersection_update({comp.excl})
+            return True
+        if comp.op in EXCL_CLEARING and not comp.bad:
+            holders.clear()
+        return True
 
     def _apply(self, line, entry, comp, errors):
         requester = comp.port if comp.port < NUM_RNF else None
