@@ -346,6 +346,15 @@ module kh_pocq
   logic          [NUM_TRK-1:0] excl_skip;
   logic          [NUM_TRK-1:0] excl_done_hit;
 
+  logic          [NUM_TRK-1:0] ord_pred_valid;
+  logic          [  TRK_W-1:0] ord_pred           [NUM_TRK];
+  logic          [  TRK_W-1:0] entry_pred         [NUM_TRK];
+  logic          [NUM_TRK-1:0] ord_wr_done;
+  logic          [NUM_TRK-1:0] ord_comp_done;
+  logic          [NUM_TRK-1:0] pred_wr_done;
+  logic          [NUM_TRK-1:0] pred_comp_done;
+  logic          [NUM_TRK-1:0] pred_release;
+
   kh_pocq_plan_t               entry_plan         [NUM_TRK];
   logic          [NUM_TRK-1:0] entry_direct_ok;
 
@@ -425,8 +434,91 @@ module kh_pocq
         .i_excl_skip     (excl_skip[i]),
         .i_excl_done     (excl_done_hit[i]),
         .i_excl_pass     (i_excl_done.pass),
+        .i_ord_pred_valid(ord_pred_valid[i]),
+        .i_ord_pred      (ord_pred[i]),
+        .o_ord_pred      (entry_pred[i]),
+        .i_pred_wr_done  (pred_wr_done[i]),
+        .i_pred_comp_done(pred_comp_done[i]),
+        .i_pred_release  (pred_release[i]),
+        .o_ord_wr_done   (ord_wr_done[i]),
+        .o_ord_comp_done (ord_comp_done[i]),
         .o_cg_en         (o_entry_cg_en[i])
     );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Ordered write streams
+  // ---------------------------------------------------------------------------
+
+  // The last ordered write allocated in each RN-I stream, which the next one
+  // of the stream follows. A tail that releases is forgotten, and so is one
+  // that releases in the cycle its follower is allocated.
+  localparam int RNI_W        = $clog2(NUM_RNI);
+  localparam int NUM_STREAMS  = NUM_RNI << STREAM_W;
+  localparam int STREAM_IDX_W = RNI_W + STREAM_W;
+
+  logic [NUM_STREAMS-1:0] tail_valid_r;
+  logic [      TRK_W-1:0] tail_r           [NUM_STREAMS];
+  logic [NUM_STREAMS-1:0] tail_valid_nxt;
+  logic [            1:0] lane_ordered;
+  logic [STREAM_IDX_W-1:0] lane_stream     [2];
+  logic [            1:0] lane_pred_valid;
+  logic [      TRK_W-1:0] lane_pred        [2];
+
+  always_comb begin
+    for (int l = 0; l < 2; l++) begin
+      lane_ordered[l] = i_alloc_valid[l] && int'(i_alloc[l].port) >= NUM_RNF &&
+                        i_alloc[l].req.order && kh_pocq_ordered_write(i_alloc[l].req.opcode);
+      lane_stream[l] = {RNI_W'(i_alloc[l].port - RN_W'(NUM_RNF)), i_alloc[l].req.stream_id};
+      lane_pred[l] = tail_r[lane_stream[l]];
+      lane_pred_valid[l] = lane_ordered[l] && tail_valid_r[lane_stream[l]] &&
+                           !entry_release[tail_r[lane_stream[l]]];
+    end
+    // Lane 1 follows lane 0 when both carry one stream
+    if (lane_ordered[0] && lane_ordered[1] && lane_stream[0] == lane_stream[1]) begin
+      lane_pred[1]       = alloc_ctx[0][TRK_W-1:0];
+      lane_pred_valid[1] = 1'b1;
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      tail_valid_nxt[s] = tail_valid_r[s] && !entry_release[tail_r[s]];
+    end
+    for (int l = 0; l < 2; l++) begin
+      if (lane_ordered[l]) tail_valid_nxt[lane_stream[l]] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tail_valid_r <= '0;
+    end else begin
+      tail_valid_r <= tail_valid_nxt;
+    end
+  end
+
+  // Lane 1 is written last, so it wins when both lanes carry one stream
+  always_ff @(posedge i_clk) begin
+    for (int l = 0; l < 2; l++) begin
+      if (lane_ordered[l]) tail_r[lane_stream[l]] <= alloc_ctx[l][TRK_W-1:0];
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < NUM_TRK; i++) begin
+      ord_pred_valid[i] = 1'b0;
+      ord_pred[i]       = '0;
+      for (int l = 0; l < 2; l++) begin
+        if (entry_alloc[i] && lane_pred_valid[l] && alloc_ctx[l] == kh_ctx_t'(i)) begin
+          ord_pred_valid[i] = 1'b1;
+          ord_pred[i]       = lane_pred[l];
+        end
+      end
+      pred_wr_done[i]   = ord_wr_done[entry_pred[i]];
+      pred_comp_done[i] = ord_comp_done[entry_pred[i]];
+      pred_release[i]   = entry_release[entry_pred[i]];
+    end
   end
 
   // ---------------------------------------------------------------------------

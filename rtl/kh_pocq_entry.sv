@@ -93,6 +93,15 @@ module kh_pocq_entry
     input  logic         i_excl_done,
     input  logic         i_excl_pass,
 
+    input  logic               i_ord_pred_valid,
+    input  logic [TRK_W-1:0]   i_ord_pred,
+    output logic [TRK_W-1:0]   o_ord_pred,
+    input  logic               i_pred_wr_done,
+    input  logic               i_pred_comp_done,
+    input  logic               i_pred_release,
+    output logic               o_ord_wr_done,
+    output logic               o_ord_comp_done,
+
     output logic o_cg_en
 );
 
@@ -145,6 +154,14 @@ module kh_pocq_entry
   // other flow when its snoops are answered
   assign clear_ready = atomic ? st_r.excl_seen : work_done;
 
+  // Ordered stream. A write waits for the write before it in its stream to
+  // be answered by the SN-F, to send its Comp and to release.
+  logic pred_wr_wait;
+  logic pred_comp_wait;
+
+  assign pred_wr_wait   = st_r.ord_pred_valid && !i_pred_wr_done;
+  assign pred_comp_wait = st_r.ord_pred_valid && !i_pred_comp_done;
+
   // ---------------------------------------------------------------------------
   // Requests
   // ---------------------------------------------------------------------------
@@ -160,23 +177,25 @@ module kh_pocq_entry
   // Atomic Comp waits for the snoops, and for a far store also for the SN-F
   assign amo_comp_ready = snoop_quiet && !st_r.dbid_todo &&
                           (!st_r.far_exec || (!st_r.fwd_todo && !st_r.wr_comp_wait));
-  assign comp_ready = st_r.comp_todo && !store_wait && (atomic ? amo_comp_ready : work_done);
+  assign comp_ready = st_r.comp_todo && !store_wait && !pred_comp_wait &&
+                      (atomic ? amo_comp_ready : work_done);
 
   // A far atomic goes to the SN-F after the snoop data write has its Comp
   assign fwd_ready = st_r.fwd_todo && st_r.buf_held && data_in && snoop_quiet && !st_r.wr_todo &&
                      !st_r.wr_sent_wait && !st_r.wr_comp_wait;
 
   assign o_lkup_req = st_r.valid && i_active && st_r.lkup_todo && !store_wait;
-  assign o_rd_req = st_r.valid && i_active && st_r.rd_todo && !(atomic && !st_r.buf_held);
+  assign o_rd_req = st_r.valid && i_active && st_r.rd_todo && !(atomic && !st_r.buf_held) &&
+                    !st_r.rcpt_todo;
   assign o_dec_req = st_r.valid && st_r.dec_todo && st_r.rd_spec_out;
   assign o_snp_req = st_r.valid && i_active && st_r.snp_todo && !st_r.buf_todo;
   assign o_buf_req = st_r.valid && i_active && st_r.buf_todo;
   assign o_free_req = st_r.valid && st_r.buf_held && buffer_idle;
   assign o_send_req = st_r.valid && st_r.send_todo && (!atomic || (st_r.init_in && snoop_quiet));
   assign o_wr_req = st_r.valid && ((st_r.wr_todo && st_r.buf_held && data_in && snoop_quiet &&
-                                    !store_wait) || fwd_ready);
+                                    !store_wait && !pred_wr_wait) || fwd_ready);
   assign o_amo_req = st_r.valid && st_r.amo_todo && st_r.init_in && data_in && snoop_quiet;
-  assign o_rsp_req = st_r.valid && i_active && (dbid_ready || comp_ready);
+  assign o_rsp_req = st_r.valid && ((i_active && (dbid_ready || comp_ready)) || st_r.rcpt_todo);
   assign o_err_req = st_r.valid && st_r.err_todo;
   assign o_excl_req = st_r.valid && i_active && st_r.excl_todo &&
                       (st_r.excl_op != EXCL_CLEAR || clear_ready);
@@ -186,7 +205,7 @@ module kh_pocq_entry
                      !st_r.buf_todo && !st_r.buf_held && !st_r.send_todo && !st_r.send_wait &&
                      !st_r.wr_todo && !st_r.wr_sent_wait && !st_r.wr_comp_wait && data_in &&
                      !st_r.dbid_todo && !st_r.comp_todo && !st_r.ack_wait && !st_r.err_todo &&
-                     !amo_busy && !excl_busy;
+                     !amo_busy && !excl_busy && !st_r.ord_pred_valid && !st_r.rcpt_todo;
 
   // The line's new value is visible from the SN-F's answer to the NewData
   // write, or to the far atomic itself
@@ -196,6 +215,9 @@ module kh_pocq_entry
                          (st_r.far_exec ? !st_r.fwd_todo : !st_r.amo_todo && !st_r.amo_wait);
 
   assign o_valid = st_r.valid;
+  assign o_ord_pred = st_r.ord_pred;
+  assign o_ord_wr_done = st_r.valid && !st_r.wr_todo && !st_r.wr_sent_wait && !st_r.wr_comp_wait;
+  assign o_ord_comp_done = st_r.valid && !st_r.comp_todo;
   assign o_high = st_r.high;
   assign o_ack_wait = st_r.valid && st_r.ack_wait;
   assign o_replay_wait = st_r.valid && st_r.replay_wait;
@@ -285,7 +307,9 @@ module kh_pocq_entry
     o_rsp.tgt_id      = kh_node_id_t'(st_r.port);
     o_rsp.txn_id      = st_r.txn_id;
     o_rsp.dbid        = kh_txn_id_t'(IDX);
-    if (st_r.dbid_todo) begin
+    if (st_r.rcpt_todo) begin
+      o_rsp.opcode = RSP_READ_RECEIPT;
+    end else if (st_r.dbid_todo) begin
       o_rsp.opcode = (st_r.flow == FLOW_COPY_BACK || st_r.comp_merged) ? RSP_COMP_DBID_RESP
                                                                         : RSP_DBID_RESP;
     end else begin
@@ -401,7 +425,9 @@ module kh_pocq_entry
       if (!st_r.wr_todo) st_nxt.fwd_todo = 1'b0;
     end
     if (i_rsp_gnt) begin
-      if (st_r.dbid_todo) begin
+      if (st_r.rcpt_todo) begin
+        st_nxt.rcpt_todo = 1'b0;
+      end else if (st_r.dbid_todo) begin
         st_nxt.dbid_todo = 1'b0;
         if (st_r.comp_merged) st_nxt.comp_todo = 1'b0;
       end else begin
@@ -438,6 +464,7 @@ module kh_pocq_entry
       end
     end
     if (o_amo_visible) st_nxt.excl_seen = 1'b1;
+    if (i_pred_release) st_nxt.ord_pred_valid = 1'b0;
 
     // Lookup replay
     if (st_r.replay_wait && i_wake) begin
@@ -610,6 +637,10 @@ module kh_pocq_entry
       st_nxt.err_todo = kh_needs_comp_ack(st_nxt.opcode) && !i_alloc_data.req.exp_comp_ack;
       st_nxt.err_kind = EVT_ERR_NO_COMP_ACK;
       st_nxt.lp_id = i_alloc_data.req.lp_id;
+      st_nxt.ord_pred_valid = i_ord_pred_valid;
+      st_nxt.ord_pred = i_ord_pred;
+      st_nxt.rcpt_todo = int'(i_alloc_data.port) >= NUM_RNF && i_alloc_data.req.order &&
+          kh_pocq_ordered_read(st_nxt.opcode);
       if (i_alloc_data.req.excl && int'(i_alloc_data.port) < NUM_RNF &&
           kh_pocq_excl_read(st_nxt.opcode)) begin
         st_nxt.excl_op   = EXCL_SET;
@@ -647,7 +678,7 @@ module kh_pocq_entry
                    i_sent_evt_valid || i_comp_ack || i_lkup_gnt || i_rd_gnt || i_dec_gnt ||
                    i_wr_gnt || i_snp_gnt || i_buf_gnt || i_free_gnt || i_send_gnt || i_rsp_gnt ||
                    i_err_gnt || i_amo_gnt || i_amo_done || i_excl_gnt || i_excl_skip ||
-                   i_excl_done;
+                   i_excl_done || (st_r.ord_pred_valid && i_pred_release);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -679,6 +710,9 @@ module kh_pocq_entry
   a_sent_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_sent_evt_valid |-> ((i_sent_evt.dest == SENT_TO_RN) ? st_r.send_wait : st_r.wr_sent_wait));
+  a_pred_not_self :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    st_r.valid && st_r.ord_pred_valid |-> st_r.ord_pred != TRK_W'(IDX));
   a_excl_done_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_excl_done |-> st_r.excl_wait);
   a_excl_granted_once :

@@ -167,6 +167,16 @@ package kh_pocq_pkg;
                       REQ_ATOMIC_COMPARE};
   endfunction
 
+  // Ordered requests of RN-I streams
+  function automatic logic kh_pocq_ordered_write(input kh_req_op_e op);
+    return op inside {REQ_WRITE_NO_SNP_FULL, REQ_WRITE_NO_SNP_PTL, REQ_WRITE_UNIQUE_FULL,
+                      REQ_WRITE_UNIQUE_PTL};
+  endfunction
+
+  function automatic logic kh_pocq_ordered_read(input kh_req_op_e op);
+    return op inside {REQ_READ_NO_SNP, REQ_READ_ONCE};
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Tracker entry state
   // ---------------------------------------------------------------------------
@@ -236,6 +246,10 @@ package kh_pocq_pkg;
     logic                  excl_ok;
     logic                  excl_seen;
     logic [LPID_W-1:0]     lp_id;
+    // ordered streams
+    logic                  ord_pred_valid;
+    logic [TRK_W-1:0]      ord_pred;
+    logic                  rcpt_todo;
   } kh_pocq_entry_t;
 
   // ---------------------------------------------------------------------------
