@@ -14,7 +14,7 @@ SN_SLOTS = 32
 
 class SnWrite:
     __slots__ = ("slot", "line", "full", "dbid", "beats", "be", "data", "poison",
-                 "comp_sent", "dbid_sent", "cycle")
+                 "comp_sent", "dbid_sent", "delay", "cycle")
 
     def __init__(self, slot, line, full, dbid, cycle):
         self.slot = slot
@@ -27,6 +27,7 @@ class SnWrite:
         self.poison = 0
         self.comp_sent = False
         self.dbid_sent = False
+        self.delay = 0
         self.cycle = cycle
 
 
@@ -109,6 +110,9 @@ class SnfModel:
         self.beat_gap = 0
         self.swap_beats = 0.0
         self.write_resp = "random"
+        # Extra cycles, up to this many, before each write response, so
+        # responses of writes come back out of order
+        self.write_jitter = 0
         self.read_err = {}
         self.read_poison = {}
         self.write_err = {}
@@ -196,18 +200,20 @@ class SnfModel:
             self.slots[flit.txn_id] = ("write", write)
             self.writes_by_dbid[dbid] = write
             self.writes_total += 1
+            extra = self.rng.randint(0, self.write_jitter) if self.write_jitter else 0
+            write.delay = extra
             mode = self.write_resp
             if mode == "random":
                 mode = self.rng.choice(("combined", "split", "comp_first"))
             if mode == "combined":
-                self._send_rsp(Rsp.COMP_DBID_RESP, write, cycle + 1, self.write_err.get(line, Err.OK))
+                self._send_rsp(Rsp.COMP_DBID_RESP, write, cycle + 1 + extra, self.write_err.get(line, Err.OK))
                 write.comp_sent = write.dbid_sent = True
             elif mode == "comp_first":
-                self._send_rsp(Rsp.COMP, write, cycle + 1, self.write_err.get(line, Err.OK))
-                self._send_rsp(Rsp.DBID_RESP, write, cycle + 3, Err.OK)
+                self._send_rsp(Rsp.COMP, write, cycle + 1 + extra, self.write_err.get(line, Err.OK))
+                self._send_rsp(Rsp.DBID_RESP, write, cycle + 3 + extra, Err.OK)
                 write.comp_sent = write.dbid_sent = True
             else:
-                self._send_rsp(Rsp.DBID_RESP, write, cycle + 1, Err.OK)
+                self._send_rsp(Rsp.DBID_RESP, write, cycle + 1 + extra, Err.OK)
                 write.dbid_sent = True
         elif flit.opcode in ATOMICS:
             dbid = self._new_dbid()
@@ -302,7 +308,7 @@ class SnfModel:
         self.env.mem_written(self.index, write.line, data, poison, cycle, write.be)
         del self.writes_by_dbid[write.dbid]
         if not write.comp_sent:
-            self._send_rsp(Rsp.COMP, write, cycle + 1, self.write_err.get(write.line, Err.OK))
+            self._send_rsp(Rsp.COMP, write, cycle + 1 + write.delay, self.write_err.get(write.line, Err.OK))
         if self.slots.get(write.slot, (None, None))[1] is write:
             del self.slots[write.slot]
 

@@ -72,6 +72,7 @@ class Txn:
         self.dbid = None
         self.comp = False
         self.dbid_seen = False
+        self.receipt = None
         self.data_sent = False
         self.done = False
         self.bad = False
@@ -479,7 +480,40 @@ class RniModel(Requester):
     def on_read_data(self, txn, data, poison, cycle):
         if txn.resp_state != CState.I:
             self.errors.error(f"{self.name()}: {txn} got CompData {txn.resp_state.name}, expected I")
+        if ordered_read(txn) and txn.receipt is None:
+            self.errors.error(f"{self.name()}: ordered {txn} got CompData before ReadReceipt")
         super().on_read_data(txn, data, poison, cycle)
+
+    # Ordered streams: the next ordered read waits for the ReadReceipt of the
+    # one before, and the next ordered write for its DBIDResp
+    def ready(self, txn):
+        if not txn.fields.get("order"):
+            return True
+        stream = txn.fields.get("stream_id", 0)
+        for other in self.outstanding.values():
+            if not other.fields.get("order") or other.fields.get("stream_id", 0) != stream:
+                continue
+            if ordered_read(txn) and ordered_read(other) and other.receipt is None:
+                return False
+            if ordered_write(txn) and ordered_write(other) and not other.dbid_seen:
+                return False
+        return True
+
+    def on_response(self, txn, flit, cycle):
+        if flit.opcode == Rsp.READ_RECEIPT:
+            if not ordered_read(txn) or txn.receipt is not None or txn.beats:
+                self.errors.error(f"{self.name()}: ReadReceipt for {txn} not expected")
+            txn.receipt = cycle
+            return
+        super().on_response(txn, flit, cycle)
+
+
+def ordered_read(txn):
+    return bool(txn.fields.get("order")) and txn.op in (Req.READ_NO_SNP, Req.READ_ONCE)
+
+
+def ordered_write(txn):
+    return bool(txn.fields.get("order")) and txn.op in NCB_WRITES
 
 
 # -----------------------------------------------------------------------------

@@ -342,3 +342,94 @@ class RandomLoops(ExclusiveTest):
         failed = self.counts(bench)[1] - before[1]
         print(f"exclusive_passed={passed} exclusive_failed={failed}")
         assert passed > 20 and failed > 20, f"{passed} passed and {failed} failed, too few of either"
+
+
+# -----------------------------------------------------------------------------
+# Ordered write streams
+# -----------------------------------------------------------------------------
+
+ORDERED_WRITES = (Req.WRITE_NO_SNP_FULL, Req.WRITE_NO_SNP_PTL, Req.WRITE_UNIQUE_FULL,
+                  Req.WRITE_UNIQUE_PTL)
+
+
+def ordered(op, line, stream, **options):
+    fields = dict(options.pop("fields", {}))
+    fields.update(order=1, stream_id=stream)
+    return Txn(op, line << 6, fields=fields, **options)
+
+
+class MemoryWrites:
+    """Cycle of the first memory write of each line at the SN-F models."""
+
+    def __init__(self, bench):
+        self.first = {}
+        self.inner = bench.mem_written
+        bench.mem_written = self
+
+    def __call__(self, sn, line, data, poison, cycle, be):
+        self.first.setdefault(line, cycle)
+        self.inner(sn, line, data, poison, cycle, be)
+
+
+@pyuvm.test()
+class OrderedWriteStreams(KhTest):
+    """Streams of ordered writes, with SN-F write responses held for random
+    times so that they return out of order. Each stream's writes must reach
+    memory and complete in issue order."""
+
+    async def body(self, bench):
+        rng = random.Random(13)
+        for sn in bench.sn:
+            sn.write_jitter = 40
+        writes = MemoryWrites(bench)
+        streams = {}
+        line = BASE + 0x10000
+        for port in range(RNI, RNI + 4):
+            for stream in (3, 12):
+                txns = []
+                for _ in range(12):
+                    op = rng.choice(ORDERED_WRITES)
+                    size = 6 if op in (Req.WRITE_NO_SNP_FULL, Req.WRITE_UNIQUE_FULL) else 4
+                    txns.append(ordered(op, line, stream, size=size))
+                    line += 1
+                streams[(port, stream)] = txns
+        # The two streams of a port interleave in its queue
+        for port in range(RNI, RNI + 4):
+            for pair in zip(streams[(port, 3)], streams[(port, 12)]):
+                for txn in pair:
+                    bench.rn[port].submit(txn)
+        every = [txn for txns in streams.values() for txn in txns]
+        await bench.wait_for(lambda: all(txn.done for txn in every), 60000, "the ordered streams")
+        await bench.settle()
+
+        crossings = 0
+        for key, txns in streams.items():
+            cycles = [writes.first.get(txn.line) for txn in txns]
+            assert None not in cycles, f"stream {key}: a write never reached memory"
+            assert cycles == sorted(cycles) and len(set(cycles)) == len(cycles), \
+                f"stream {key}: memory writes at cycles {cycles}, not in issue order"
+            done = [txn.done_cycle for txn in txns]
+            assert done == sorted(done), f"stream {key}: completions at cycles {done}, not in issue order"
+            crossings += sum(bench.sn_of(a.line) != bench.sn_of(b.line) for a, b in zip(txns, txns[1:]))
+        for sn in bench.sn:
+            sn.write_jitter = 0
+        print(f"ordered_writes={len(every)} sn_port_changes={crossings}")
+
+
+@pyuvm.test()
+class OrderedReadsGetReceipt(KhTest):
+    async def body(self, bench):
+        line = BASE + 0x11000
+        reads = []
+        for number in range(16):
+            op = Req.READ_ONCE if number % 2 else Req.READ_NO_SNP
+            reads.append((RNI + number % 4, ordered(op, line + number, number % 3)))
+        await run_all(bench, reads, "ordered reads")
+        for _, txn in reads:
+            assert txn.receipt is not None and txn.receipt < txn.done_cycle, \
+                f"{txn} got no ReadReceipt before its data"
+        # Unordered reads and RN-F reads get none, which the port models check
+        plain = [(RNI, Txn(Req.READ_NO_SNP, (line + 20) << 6)),
+                 (0, ordered(Req.READ_NO_SNP, line + 21, 1))]
+        await run_all(bench, plain, "reads without receipt")
+        assert all(txn.receipt is None for _, txn in plain)
