@@ -22,6 +22,7 @@ module kh_pocq_entry
     output logic      o_ack_wait,
     output logic      o_replay_wait,
     output logic      o_release,
+    output logic      o_closing,
 
     output logic        o_lkup_req,
     output kh_sf_lkup_t o_lkup,
@@ -174,11 +175,13 @@ module kh_pocq_entry
   // An AtomicStore learns from its lookup whether Comp rides on the DBIDResp
   assign dbid_ready = st_r.dbid_todo && st_r.buf_held && (!(atomic && amo_store) || lkup_done);
 
-  // Atomic Comp waits for the snoops, and for a far store also for the SN-F
+  // Atomic Comp waits for the snoops, and for a far store also for the SN-F.
+  // An Evict needs nothing from its lookup to complete, so its Comp goes out
+  // beside the lookup. The entry still holds the line until the SF is updated.
   assign amo_comp_ready = snoop_quiet && !st_r.dbid_todo &&
                           (!st_r.far_exec || (!st_r.fwd_todo && !st_r.wr_comp_wait));
   assign comp_ready = st_r.comp_todo && !store_wait && !pred_comp_wait &&
-                      (atomic ? amo_comp_ready : work_done);
+                      (atomic ? amo_comp_ready : (work_done || st_r.flow == FLOW_EVICT));
 
   // A far atomic goes to the SN-F after the snoop data write has its Comp
   assign fwd_ready = st_r.fwd_todo && st_r.buf_held && data_in && snoop_quiet && !st_r.wr_todo &&
@@ -200,12 +203,16 @@ module kh_pocq_entry
   assign o_excl_req = st_r.valid && i_active && st_r.excl_todo &&
                       (st_r.excl_op != EXCL_CLEAR || clear_ready);
 
-  assign o_release = st_r.valid && i_active && lkup_done && !st_r.rd_todo && !st_r.rd_spec_out &&
+  // Closing: every message to the requester has left and only its CompAck is
+  // awaited, which the home node always accepts
+  assign o_closing = st_r.valid && i_active && lkup_done && !st_r.rd_todo && !st_r.rd_spec_out &&
                      !st_r.dec_todo && !st_r.rd_done_wait && !st_r.snp_todo && !st_r.snp_wait &&
                      !st_r.buf_todo && !st_r.buf_held && !st_r.send_todo && !st_r.send_wait &&
                      !st_r.wr_todo && !st_r.wr_sent_wait && !st_r.wr_comp_wait && data_in &&
-                     !st_r.dbid_todo && !st_r.comp_todo && !st_r.ack_wait && !st_r.err_todo &&
-                     !amo_busy && !excl_busy && !st_r.ord_pred_valid && !st_r.rcpt_todo;
+                     !st_r.dbid_todo && !st_r.comp_todo && !st_r.err_todo && !amo_busy &&
+                     !excl_busy && !st_r.ord_pred_valid && !st_r.rcpt_todo;
+  // The CompAck frees the entry in the cycle it arrives
+  assign o_release = o_closing && (!st_r.ack_wait || i_comp_ack);
 
   // The line's new value is visible from the SN-F's answer to the NewData
   // write, or to the far atomic itself
@@ -589,6 +596,11 @@ module kh_pocq_entry
         FLOW_ATOMIC: begin
           if (st_r.far_exec) begin
             st_nxt.wr_todo = snp_dirty;
+            // The SN-F's CompData cannot carry it, so it is logged
+            if (i_snp_done.resp_err != ERR_OK && !amo_store) begin
+              st_nxt.err_todo = 1'b1;
+              st_nxt.err_kind = EVT_ERR_SN_RESP;
+            end
           end else if (snp_got) begin
             st_nxt.init_in    = 1'b1;
             st_nxt.dec_todo   = st_r.rd_todo || st_r.rd_spec_out;
@@ -705,6 +717,8 @@ module kh_pocq_entry
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_res_valid |-> st_r.lkup_wait);
   a_snoop_done_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_snp_done_valid |-> st_r.snp_wait);
+  a_closing_until_release :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_closing && !o_release) |=> o_closing);
   a_release_when_active :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_release |-> !i_alloc);
   a_sent_expected :

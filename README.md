@@ -59,7 +59,9 @@ The features below are built and tested at the top level.
 - Snoop multicast to the presence vector and response collection, with dirty
   data written to memory or handed to the requester.
 - Speculative ReadNoSnp at allocation, direct memory transfer to the
-  requester, and WriteNoSnp with DBID handling on both SN-F ports.
+  requester, and WriteNoSnp with DBID handling on both SN-F ports. SN-F read
+  data is never held back by a requester that withholds its DAT credits,
+  because its beats are parked per slot (`test_slow_consumer`).
 - 32 line buffers with byte masks, merge priority (requester over snoop
   over memory data) and poison per 64 bits.
 - Clock-enable outputs per tracker entry, per line buffer and per pipeline.
@@ -78,7 +80,7 @@ The targets are those of the requirements and apply to the full build.
 
 | Target | Requirement | Measured | Test |
 |---|---|---|---|
-| Read bandwidth, all RN-F random ReadShared to uncached lines, SN-F latency 40 | at least 85% of the two ports | 83.3% (missed, see known issues) | `test_bandwidth.ReadBandwidth` |
+| Read bandwidth, all RN-F random ReadShared to uncached lines, SN-F latency 40 | at least 85% of the two ports | 85.7% | `test_bandwidth.ReadBandwidth` |
 | SF miss to ReadNoSnp at the SN-F port, unloaded | within 6 cycles | 4 cycles | `test_latency.LatencySfMiss` |
 | Single-owner hit to its snoop at the RN-F port, unloaded | within 8 cycles | 7 cycles | `test_latency.LatencySingleOwnerHit` |
 | SF macro enables per request, mixed trace at quarter load, 16 ways | at most 4.5 | 3.04 | `test_sf_activity.SfActivity16Ways` |
@@ -124,8 +126,6 @@ and synthesis tools (see `tools/README.rst`), and the Python packages of
 These features are specified in `doc/interface.rst` and not built. The ports
 that belong to them are driven to the inactive values given there.
 
-- Atomics (the atomic ALU and the near and far atomic flows). Atomic requests
-  are completed with NDERR.
 - The exclusive monitor and RN-I ordered write streams. `excl`, `order` and
   `stream_id` are ignored.
 - Forwarding snoops (direct cache transfer). Snoop data passes through the
@@ -142,12 +142,6 @@ Each line gives the issue and its reason or the figure measured. Failing
 tests listed here are also in `dv/known_failures.txt`, so CI reports them
 without failing.
 
-- Read bandwidth misses its target: 83.3% of the two SN-F ports' read data
-  bandwidth against 85%, with random ReadShared to uncached lines at SN-F
-  latency 40 (`test_bandwidth.ReadBandwidth`). Each read holds a tracker
-  entry from allocation to its CompAck, across the SN-F latency, so the 64
-  entries bound the rate when the random addresses load one port more than
-  the other.
 - `CNT_CG_PIPE` differs by a few counts from the testbench's own sum in
   `test_counters.CountersMatchTraffic` and `RetryCounted`. The testbench
   samples the pipeline enables, some of which follow the input ports
@@ -170,8 +164,10 @@ without failing.
   yet.
 - kh_mem's request-hold assertion fired once in an early random run and has
   not been reproduced since.
-- The protocol models leave out speculative reads, far atomics, correctable
-  errors, sweeps and the two admission lanes (`doc/protocol_model.rst`).
+- The protocol models leave out the speculative reads of plain reads,
+  correctable errors, sweeps and the two admission lanes
+  (`doc/protocol_model.rst`). The message model with near atomics ran in
+  263 s of its 300 s limit on a heavily loaded host.
 - Four of the 30 mutants are not killed by a test. M20 and M24 extend a
   loop one step past an array and are proved equivalent to the design by
   eqy, a proof that `make mutants` repeats. M27 (when a replayed lookup is
