@@ -8,9 +8,9 @@ module kh_excl
     input logic i_clk,
     input logic i_rst_n,
 
-    input  logic         i_req_valid,
-    input  kh_excl_req_t i_req,
-    output logic         o_done_valid,
+    input  logic          i_req_valid,
+    input  kh_excl_req_t  i_req,
+    output logic          o_done_valid,
     output kh_excl_done_t o_done,
 
     input  kh_rnf_vec_t i_connected,

@@ -624,10 +624,10 @@ package kh_pkg;
   } kh_excl_op_e;
 
   typedef struct packed {
-    kh_ctx_t                 ctx;
-    kh_excl_op_e             op;
-    logic [EXCL_MON_W-1:0]   monitor;
-    kh_line_t                line;
+    kh_ctx_t               ctx;
+    kh_excl_op_e           op;
+    logic [EXCL_MON_W-1:0] monitor;
+    kh_line_t              line;
   } kh_excl_req_t;
 
   typedef struct packed {

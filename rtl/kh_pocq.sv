@@ -485,19 +485,26 @@ module kh_pocq
   // ---------------------------------------------------------------------------
 
   // The last ordered write allocated in each RN-I stream, which the next one
-  // of the stream follows. A tail that releases is forgotten, and so is one
-  // that releases in the cycle its follower is allocated.
+  // of the stream follows. Releases are seen a cycle late to keep them off
+  // the CompAck path. A released entry is free and reports nothing done in
+  // that cycle, so a follower only waits one cycle longer.
   localparam int RNI_W        = $clog2(NUM_RNI);
   localparam int NUM_STREAMS  = NUM_RNI << STREAM_W;
   localparam int STREAM_IDX_W = RNI_W + STREAM_W;
 
-  logic [NUM_STREAMS-1:0] tail_valid_r;
-  logic [      TRK_W-1:0] tail_r           [NUM_STREAMS];
-  logic [NUM_STREAMS-1:0] tail_valid_nxt;
-  logic [            1:0] lane_ordered;
+  logic [ NUM_STREAMS-1:0] tail_valid_r;
+  logic [       TRK_W-1:0] tail_r          [NUM_STREAMS];
+  logic [ NUM_STREAMS-1:0] tail_valid_nxt;
+  logic [             1:0] lane_ordered;
   logic [STREAM_IDX_W-1:0] lane_stream     [2];
-  logic [            1:0] lane_pred_valid;
-  logic [      TRK_W-1:0] lane_pred        [2];
+  logic [             1:0] lane_pred_valid;
+  logic [       TRK_W-1:0] lane_pred       [2];
+  logic [     NUM_TRK-1:0] release_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) release_r <= '0;
+    else release_r <= entry_release;
+  end
 
   always_comb begin
     for (int l = 0; l < 2; l++) begin
@@ -506,7 +513,7 @@ module kh_pocq
       lane_stream[l] = {RNI_W'(i_alloc[l].port - RN_W'(NUM_RNF)), i_alloc[l].req.stream_id};
       lane_pred[l] = tail_r[lane_stream[l]];
       lane_pred_valid[l] = lane_ordered[l] && tail_valid_r[lane_stream[l]] &&
-                           !entry_release[tail_r[lane_stream[l]]];
+                           !release_r[tail_r[lane_stream[l]]];
     end
     // Lane 1 follows lane 0 when both carry one stream
     if (lane_ordered[0] && lane_ordered[1] && lane_stream[0] == lane_stream[1]) begin
@@ -517,7 +524,7 @@ module kh_pocq
 
   always_comb begin
     for (int s = 0; s < NUM_STREAMS; s++) begin
-      tail_valid_nxt[s] = tail_valid_r[s] && !entry_release[tail_r[s]];
+      tail_valid_nxt[s] = tail_valid_r[s] && !release_r[tail_r[s]];
     end
     for (int l = 0; l < 2; l++) begin
       if (lane_ordered[l]) tail_valid_nxt[lane_stream[l]] = 1'b1;
@@ -551,7 +558,7 @@ module kh_pocq
       end
       pred_wr_done[i]   = ord_wr_done[entry_pred[i]];
       pred_comp_done[i] = ord_comp_done[entry_pred[i]];
-      pred_release[i]   = entry_release[entry_pred[i]];
+      pred_release[i]   = release_r[entry_pred[i]];
     end
   end
 

@@ -94,14 +94,14 @@ module kh_pocq_entry
     input  logic         i_excl_done,
     input  logic         i_excl_pass,
 
-    input  logic               i_ord_pred_valid,
-    input  logic [TRK_W-1:0]   i_ord_pred,
-    output logic [TRK_W-1:0]   o_ord_pred,
-    input  logic               i_pred_wr_done,
-    input  logic               i_pred_comp_done,
-    input  logic               i_pred_release,
-    output logic               o_ord_wr_done,
-    output logic               o_ord_comp_done,
+    input  logic             i_ord_pred_valid,
+    input  logic [TRK_W-1:0] i_ord_pred,
+    output logic [TRK_W-1:0] o_ord_pred,
+    input  logic             i_pred_wr_done,
+    input  logic             i_pred_comp_done,
+    input  logic             i_pred_release,
+    output logic             o_ord_wr_done,
+    output logic             o_ord_comp_done,
 
     output logic o_cg_en
 );
