@@ -52,13 +52,13 @@ Unit           Owns
 =============  ===========================================================================
 kh_link        Channels, credit counters, ingress FIFOs, egress merging, link states
 kh_admit       Arbitration over 12 request ports, QoS classes, retry and protocol credits
-kh_pocq        Tracker entries, hazard CAM, wait lists, flow engines, hand-over, release
+kh_pocq        Tracker entries, hazard CAM, wait lists, flow engines, ordered streams, release
 kh_sf          Four bank pipelines, SF macros, SECDED, pseudo-LRU, victim buffer, sweeps
 kh_snp         Snoop groups, multicast issue, response counting, DCT routing
 kh_mem         Two SN-F requesters, 32 slots each, speculative reads, DMT return
 kh_dbuf        32 line buffers with byte masks and poison, merging, beat order
 kh_amo         Atomic ALU and near or far choice
-kh_excl        Exclusive monitor, RN-I ordered streams, maintenance decode
+kh_excl        Exclusive monitors of the 64 RN-F logical processors
 kh_pwr         Connect and disconnect, way shutdown, clock-gate enables, Q-Channel
 kh_regs        APB registers, error syndrome log, event counters, interrupt
 =============  ===========================================================================
@@ -71,9 +71,10 @@ and a smaller one to flops.
 The design contains the request path through kh_link, kh_admit,
 kh_pocq, kh_sf, kh_snp, kh_mem and kh_dbuf, with non-forwarding snoops,
 back-invalidation, SF error handling, coherency connect, near and far
-atomics (kh_amo) and the register block (kh_regs). Exclusives and ordered
-streams (kh_excl), forwarding snoops, disconnect, way shutdown and the Q-Channel follow, and the
-interface specification says what the design does in their place.
+atomics (kh_amo), the exclusive monitors (kh_excl), RN-I ordered streams and
+the register block (kh_regs). Forwarding snoops, disconnect, way shutdown and
+the Q-Channel follow, and the interface specification says what the design
+does in their place.
 
 3 Links and flits
 =================
@@ -455,11 +456,45 @@ cancelled. A far atomic holds the same three buffers, writes passed-dirty
 snoop data from the InitialData buffer, and after that write's Comp sends the
 atomic with the TxnData buffer.
 
-**kh_excl.** One monitor per RN-F port and LPID holds a line address. It
-also records, for each RN-I ordered write, the tracker entry of the previous
-ordered write of its port and stream, which gates when the later one makes
-its data visible. Cache maintenance requests are decoded here into their
-snoop type and write-back rule.
+**kh_excl.** One monitor per RN-F port and LPID holds a valid bit and a
+line address, 64 in all, in flops. The tracker sends one operation a cycle:
+set a monitor (exclusive read), test a monitor and on a pass clear the other
+monitors of the line (exclusive store), or clear every monitor of a line.
+The operation is registered on entry, all 64 line compares and the update
+are made in the next cycle, and the result is registered again, so the
+compares sit between two registers and the answer returns two cycles after
+the grant. A monitor of a node that is not connected is cleared in every
+cycle. ``o_any_valid`` lets the tracker finish a clear at once, without an
+operation, while no monitor is set, so the unit sees no traffic from a
+workload without exclusives.
+
+Each tracker entry holds its monitor operation as state. An exclusive read
+asks to set its monitor when it becomes active and goes on with its flow.
+An exclusive store asks when it becomes active and waits for the answer
+before its lookup, its memory write and its Comp. A failing CleanUnique
+drops its lookup and completes with Comp SC, and a failing WriteNoSnp drops
+its memory write and frees its buffer when its data is in. A clearing request
+asks once its new value is visible: an atomic from ``o_amo_visible``, which
+the entry latches, a write once its SN-F write has its Comp, and any other
+flow once its snoops are answered. No entry releases with an operation
+outstanding. EXOK is merged into ``resp_err`` with ``kh_worst_err`` on every
+path a completion can take (direct memory transfer, decided speculative
+read, line buffer, Comp), so DERR and NDERR outrank it.
+
+**Ordered streams.** kh_pocq keeps, for each of the 64 RN-I streams, the
+entry of the last ordered write allocated and whether it is still
+allocated. An ordered write takes that entry as its predecessor, and lane 1
+takes lane 0's entry when both carry one stream. The entry reads three bits
+of its predecessor through a 64 to 1 select: write done (data sent and the
+SN-F's Comp received), Comp sent, and released. It holds its memory write,
+its Comp and its release behind them, and forgets the predecessor in the
+cycle after it releases. Releases are registered before they reach the
+stream state, which keeps this logic off the CompAck path. In that cycle the
+freed entry reports nothing done, so the follower waits one cycle more and
+never sees the entry's next occupant. Streams wait only on their own
+predecessors, so independent streams proceed in parallel. An ordered
+ReadNoSnp or ReadOnce from an RN-I sends ReadReceipt as its first response,
+which needs no active line, and issues its memory read after it.
 
 9 Unit interfaces
 =================
@@ -745,8 +780,8 @@ turn at the write ingress like any other source. kh_pocq gains
 ``o_amo_req_*``, ``i_amo_done_*`` and ``o_amo_visible[NUM_TRK]``, which is
 high for an entry in the cycle in which the SN-F's answer to its NewData
 write, or to its far atomic, arrives. That is the cycle in which the line's
-new value becomes visible, and the exclusive monitor will clear its monitors
-of the line then.
+new value becomes visible, and the entry asks kh_excl to clear the
+monitors of the line from then on.
 kh_admit sets ``kh_alloc_t.far_exec`` from ``kh_amo_is_far`` and the atomic
 region fields of ``kh_cfg_t``. A far atomic reaches kh_mem as a
 ``kh_mem_wr_t`` with ``atomic`` set, carrying the request fields and the
@@ -754,6 +789,22 @@ requester's port and TxnID. kh_mem sends the SN-F's CompData to the
 requester as CompData I and reports ``MEM_EVT_AMO_DATA`` on its read event
 bus, and reports the SN-F's Comp of a far AtomicStore as ``MEM_EVT_WR_COMP``
 on its write event bus.
+
+**kh_excl** (exclusive monitors):
+
+* ``i_req_valid``, ``i_req`` (``kh_excl_req_t``, event): one operation a
+  cycle from kh_pocq, with the context, ``kh_excl_op_e``, the monitor index
+  ``{port, lp_id}`` and the line
+* ``o_done_valid``, ``o_done`` (``kh_excl_done_t``, event): two cycles after
+  the request, with the context and, for ``EXCL_STORE``, whether it passed
+* ``i_connected[NUM_RNF]``: from kh_pwr, monitors of nodes not connected
+  are cleared
+* ``o_any_valid``: some monitor is set or a set is in flight
+
+kh_pocq gains ``o_excl_req_valid``, ``o_excl_req``, ``i_excl_done_valid``,
+``i_excl_done`` and ``i_excl_any``. Its entries request operations through a
+round-robin arbiter of their own, and a clear while ``i_excl_any`` is low
+completes in the cycle it is asked for.
 
 **kh_pwr** (power manager):
 

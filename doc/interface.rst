@@ -1401,21 +1401,17 @@ an error in its snoop responses is logged as ``EVT_ERR_SN_RESP``.
 6.11 Exclusive accesses
 -----------------------
 
-The exclusive monitor is not built yet. Until it is, ``excl`` is
-ignored and every exclusive request is an ordinary one with ``resp_err`` OK,
-never EXOK.
-
-Once built, one monitor per RN-F port and ``lp_id`` (64 in all) holds a line
-address or nothing. ``excl`` is honoured on ReadClean, ReadShared,
-ReadNotSharedDirty, CleanUnique, ReadNoSnp, WriteNoSnpFull and WriteNoSnpPtl
-from RN-F ports, and ignored on every other opcode and on RN-I ports. The
-rules follow:
+One monitor per RN-F port and ``lp_id`` (64 in all) holds a line address or
+nothing. ``excl`` is honoured on ReadClean, ReadShared, ReadNotSharedDirty,
+CleanUnique, ReadNoSnp, WriteNoSnpFull and WriteNoSnpPtl from RN-F ports, and
+ignored on every other opcode and on RN-I ports. The rules follow:
 
 * An exclusive read sets the requester's monitor to its line and returns
-  CompData with ``resp_err`` EXOK, unless the data carries DERR.
+  CompData with ``resp_err`` EXOK, unless the data carries DERR or NDERR.
 * An exclusive CleanUnique or WriteNoSnp passes when the requester's
   monitor holds its line. A passing request runs its normal flow, completes
-  with ``resp_err`` EXOK and clears every other monitor on the line.
+  with ``resp_err`` EXOK (or the worse error of its flow) and clears every
+  other monitor on the line. The requester's own monitor stays set.
 * A failing exclusive CleanUnique sends no snoop, leaves the SF unchanged and
   receives Comp SC with ``resp_err`` OK. The RN-F keeps the state it had and
   must not write.
@@ -1423,29 +1419,49 @@ rules follow:
   dropped, no memory write is made, and Comp carries ``resp_err`` OK.
 * Any non-exclusive WriteNoSnp, WriteUnique, ReadUnique, CleanUnique,
   MakeUnique, MakeInvalid or atomic to a line clears every monitor on it.
-  CopyBacks, Evict, reads, CleanShared and CleanInvalid leave monitors
-  unchanged.
+  A request whose ``excl`` is ignored counts as non-exclusive. CopyBacks,
+  Evict, reads, CleanShared, CleanInvalid and failing exclusive stores leave
+  monitors unchanged.
 * A disconnect of an RN-F clears all its monitors, and a reset clears all.
+  The monitors of a node are cleared within three cycles of its SYSCOREQ
+  falling (section 9.1) and stay clear until it is connected again.
 
-The order in which two exclusive stores to one line pass is their order on
-the line (section 5.5). The first passes if its monitor is set, and the
-second then fails.
+An exclusive store is decided, and an exclusive read sets its monitor, when
+the request becomes active on its line (section 5.5). A clearing request
+clears the monitors of its line once its new value is visible: an atomic
+when the SN-F answers its NewData write or its far atomic, a write when the
+SN-F answers its write, and any other request when its snoops have been
+answered. Every one of these points comes before the request releases its
+line, so the order of monitor updates on a line is the order of its
+requests. Two exclusive stores to one line therefore pass in their order on
+the line. The first passes if its monitor is set, and the second then
+fails.
 
 6.12 Ordered write streams
 --------------------------
 
-Ordered streams are not built yet. Until they are, ``order`` and
-``stream_id`` are ignored.
+A WriteNoSnp or WriteUnique from an RN-I with ``order`` set belongs to
+stream (port, ``stream_id``), and follows the previous ordered write of its
+stream that is still allocated. The later write never makes its data
+visible before the earlier one, because it waits for the earlier one at
+three points:
 
-Once built, a WriteNoSnp or WriteUnique from an RN-I with ``order`` set
-belongs to stream (port, ``stream_id``). It does not make its data visible
-before the previous ordered write of its stream has. The SN-F write of a
-later write is issued, its Comp sent and its line released only after the
-earlier write has reached the same point. An RN-I sends the next ordered
-write of a stream only after DBIDResp for the previous one. A ReadNoSnp or
-ReadOnce from an RN-I with ``order`` set receives ``RSP_READ_RECEIPT`` once it
-is allocated, before its data, and the RN-I sends its next ordered read only
-after it. ``order`` on RN-F requests is ignored.
+* Its SN-F write is issued only after the earlier write has sent its data to
+  the SN-F and received the SN-F's Comp.
+* Its Comp to the RN-I is sent only after the earlier write's Comp.
+* It releases its line only after the earlier write has released.
+
+Writes of different streams are not ordered with each other, and a stream
+never waits for another. An RN-I sends the next ordered write of a stream
+only after DBIDResp for the previous one. ``order`` on RN-F requests and on
+other opcodes of RN-I ports is ignored, apart from the reads below.
+
+A ReadNoSnp or ReadOnce from an RN-I with ``order`` set receives
+``RSP_READ_RECEIPT`` once it is allocated. Its memory read is issued only
+after the ReadReceipt has been passed to the port's RSP channel, so the
+ReadReceipt arrives before the data unless the RN-I withholds its RSP
+credits for longer than the SN-F read latency. The RN-I sends its next
+ordered read only after the ReadReceipt.
 
 6.13 Back-invalidation
 ----------------------
@@ -2540,10 +2556,6 @@ what the design does instead.
 
    * - Feature
      - Current behaviour
-   * - Exclusive monitor (section 6.11)
-     - ``excl`` ignored, ``resp_err`` never EXOK
-   * - Ordered write streams (section 6.12)
-     - ``order`` and ``stream_id`` ignored, no ReadReceipt
    * - Direct cache transfer (section 6.8)
      - Non-forwarding snoops, data through the home node
    * - Clock gates (section 9.3)

@@ -64,6 +64,13 @@ The features below are built and tested at the top level.
   because its beats are parked per slot (`test_slow_consumer`).
 - 32 line buffers with byte masks, merge priority (requester over snoop
   over memory data) and poison per 64 bits.
+- An exclusive monitor for each of the 64 RN-F logical processors, with
+  EXOK on exclusive reads and passing stores, quiet failing CleanUnique and
+  WriteNoSnp, and clearing by plain stores, atomics and disconnect
+  (`test_exclusive`).
+- Ordered write streams from the RN-I ports, which become visible and
+  complete in issue order whatever order the SN-F answers in, and
+  ReadReceipt for ordered reads (`test_exclusive`).
 - Clock-enable outputs per tracker entry, per line buffer and per pipeline.
 
 The APB register block holds the configuration fields, live status, a
@@ -126,8 +133,6 @@ and synthesis tools (see `tools/README.rst`), and the Python packages of
 These features are specified in `doc/interface.rst` and not built. The ports
 that belong to them are driven to the inactive values given there.
 
-- The exclusive monitor and RN-I ordered write streams. `excl`, `order` and
-  `stream_id` are ignored.
 - Forwarding snoops (direct cache transfer). Snoop data passes through the
   home node.
 - Clock-gate cells. The units drive their clock enables, which the testbench
