@@ -468,6 +468,12 @@ cycle. ``o_any_valid`` lets the tracker finish a clear at once, without an
 operation, while no monitor is set, so the unit sees no traffic from a
 workload without exclusives.
 
+Synthesized alone at the slow corner, kh_excl meets the 2.78 ns clock with a
+worst slack of 1,102 ps in 10,986 cells, 2,567 of them flops (``make synth
+CFG=full SYN_TOP=kh_excl SYN_FILES="rtl/kh_pkg.sv rtl/kh_excl.sv"
+SYN_OUT=build/syn/excl``). The worst path runs from the request register
+through the line compares to the monitor valid bits.
+
 Each tracker entry holds its monitor operation as state. An exclusive read
 asks to set its monitor when it becomes active and goes on with its flow.
 An exclusive store asks when it becomes active and waits for the answer
