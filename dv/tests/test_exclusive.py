@@ -262,6 +262,26 @@ class DisconnectClears(ExclusiveTest):
             assert exok(kept), f"RN-F 5 lp {lp} store failed"
 
 
+@pyuvm.test()
+class ResetClearsInTraffic(ExclusiveTest):
+    """A home-node reset while exclusive loops run: every monitor is gone after it."""
+
+    async def body(self, bench):
+        lines = {(p, lp): BASE + 0x6800 + 8 * p + lp for p in range(NUM_RNF) for lp in (0, 7)}
+        reads = [(p, excl(Req.READ_NO_SNP, line, lp)) for (p, lp), line in lines.items()]
+        await run_all(bench, reads, "exclusive reads before the reset")
+        busy = [(p, excl(Req.READ_NO_SNP, line + 0x100, lp)) for (p, lp), line in lines.items()]
+        for port, txn in busy:
+            bench.rn[port].submit(txn)
+        await bench.cycles(6)
+        await bench.reset(3)
+        await bench.wait_connected()
+        stores = [(p, excl(Req.WRITE_NO_SNP_FULL, line, lp)) for (p, lp), line in lines.items()]
+        await run_all(bench, stores, "exclusive stores after the reset")
+        passed = [txn for _, txn in stores if exok(txn)]
+        assert not passed, f"{len(passed)} stores passed on monitors set before the reset"
+
+
 # -----------------------------------------------------------------------------
 # Exclusives meeting atomics
 # -----------------------------------------------------------------------------
