@@ -71,6 +71,12 @@ module kh_pocq
     input  kh_ctx_t            i_amo_done_ctx,
     output logic [NUM_TRK-1:0] o_amo_visible,
 
+    output logic          o_excl_req_valid,
+    output kh_excl_req_t  o_excl_req,
+    input  logic          i_excl_done_valid,
+    input  kh_excl_done_t i_excl_done,
+    input  logic          i_excl_any,
+
     output logic               o_busy,
     output logic [NUM_TRK-1:0] o_entry_cg_en,
     output logic [NUM_TRK-1:0] o_entry_valid,
@@ -367,6 +373,21 @@ module kh_pocq
   kh_amo_req_t                 amo_pay            [NUM_TRK];
   logic          [NUM_TRK-1:0] amo_gnt;
 
+  logic          [NUM_TRK-1:0] excl_req;
+  kh_excl_req_t                excl_pay           [NUM_TRK];
+  logic          [NUM_TRK-1:0] excl_gnt;
+  logic          [NUM_TRK-1:0] excl_skip;
+  logic          [NUM_TRK-1:0] excl_done_hit;
+
+  logic          [NUM_TRK-1:0] ord_pred_valid;
+  logic          [  TRK_W-1:0] ord_pred           [NUM_TRK];
+  logic          [  TRK_W-1:0] entry_pred         [NUM_TRK];
+  logic          [NUM_TRK-1:0] ord_wr_done;
+  logic          [NUM_TRK-1:0] ord_comp_done;
+  logic          [NUM_TRK-1:0] pred_wr_done;
+  logic          [NUM_TRK-1:0] pred_comp_done;
+  logic          [NUM_TRK-1:0] pred_release;
+
   kh_pocq_plan_t               entry_plan         [NUM_TRK];
   logic          [NUM_TRK-1:0] entry_direct_ok;
 
@@ -441,8 +462,104 @@ module kh_pocq
         .i_amo_gnt       (amo_gnt[i]),
         .i_amo_done      (amo_done_hit[i]),
         .o_amo_visible   (o_amo_visible[i]),
+        .o_excl_req      (excl_req[i]),
+        .o_excl          (excl_pay[i]),
+        .i_excl_gnt      (excl_gnt[i]),
+        .i_excl_skip     (excl_skip[i]),
+        .i_excl_done     (excl_done_hit[i]),
+        .i_excl_pass     (i_excl_done.pass),
+        .i_ord_pred_valid(ord_pred_valid[i]),
+        .i_ord_pred      (ord_pred[i]),
+        .o_ord_pred      (entry_pred[i]),
+        .i_pred_wr_done  (pred_wr_done[i]),
+        .i_pred_comp_done(pred_comp_done[i]),
+        .i_pred_release  (pred_release[i]),
+        .o_ord_wr_done   (ord_wr_done[i]),
+        .o_ord_comp_done (ord_comp_done[i]),
         .o_cg_en         (o_entry_cg_en[i])
     );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Ordered write streams
+  // ---------------------------------------------------------------------------
+
+  // The last ordered write allocated in each RN-I stream, which the next one
+  // of the stream follows. Releases are seen a cycle late to keep them off
+  // the CompAck path. A released entry is free and reports nothing done in
+  // that cycle, so a follower only waits one cycle longer.
+  localparam int RNI_W        = $clog2(NUM_RNI);
+  localparam int NUM_STREAMS  = NUM_RNI << STREAM_W;
+  localparam int STREAM_IDX_W = RNI_W + STREAM_W;
+
+  logic [ NUM_STREAMS-1:0] tail_valid_r;
+  logic [       TRK_W-1:0] tail_r          [NUM_STREAMS];
+  logic [ NUM_STREAMS-1:0] tail_valid_nxt;
+  logic [             1:0] lane_ordered;
+  logic [STREAM_IDX_W-1:0] lane_stream     [2];
+  logic [             1:0] lane_pred_valid;
+  logic [       TRK_W-1:0] lane_pred       [2];
+  logic [     NUM_TRK-1:0] release_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) release_r <= '0;
+    else release_r <= entry_release;
+  end
+
+  always_comb begin
+    for (int l = 0; l < 2; l++) begin
+      lane_ordered[l] = i_alloc_valid[l] && int'(i_alloc[l].port) >= NUM_RNF &&
+                        i_alloc[l].req.order && kh_pocq_ordered_write(i_alloc[l].req.opcode);
+      lane_stream[l] = {RNI_W'(i_alloc[l].port - RN_W'(NUM_RNF)), i_alloc[l].req.stream_id};
+      lane_pred[l] = tail_r[lane_stream[l]];
+      lane_pred_valid[l] = lane_ordered[l] && tail_valid_r[lane_stream[l]] &&
+                           !release_r[tail_r[lane_stream[l]]];
+    end
+    // Lane 1 follows lane 0 when both carry one stream
+    if (lane_ordered[0] && lane_ordered[1] && lane_stream[0] == lane_stream[1]) begin
+      lane_pred[1]       = alloc_ctx[0][TRK_W-1:0];
+      lane_pred_valid[1] = 1'b1;
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      tail_valid_nxt[s] = tail_valid_r[s] && !release_r[tail_r[s]];
+    end
+    for (int l = 0; l < 2; l++) begin
+      if (lane_ordered[l]) tail_valid_nxt[lane_stream[l]] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tail_valid_r <= '0;
+    end else begin
+      tail_valid_r <= tail_valid_nxt;
+    end
+  end
+
+  // Lane 1 is written last, so it wins when both lanes carry one stream
+  always_ff @(posedge i_clk) begin
+    for (int l = 0; l < 2; l++) begin
+      if (lane_ordered[l]) tail_r[lane_stream[l]] <= alloc_ctx[l][TRK_W-1:0];
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < NUM_TRK; i++) begin
+      ord_pred_valid[i] = 1'b0;
+      ord_pred[i]       = '0;
+      for (int l = 0; l < 2; l++) begin
+        if (entry_alloc[i] && lane_pred_valid[l] && alloc_ctx[l] == kh_ctx_t'(i)) begin
+          ord_pred_valid[i] = 1'b1;
+          ord_pred[i]       = lane_pred[l];
+        end
+      end
+      pred_wr_done[i]   = ord_wr_done[entry_pred[i]];
+      pred_comp_done[i] = ord_comp_done[entry_pred[i]];
+      pred_release[i]   = release_r[entry_pred[i]];
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -903,6 +1020,40 @@ module kh_pocq
 
   assign o_amo_req = amo_pay[amo_idx];
   assign amo_gnt   = i_amo_req_ready ? amo_arb_gnt : '0;
+
+  // ---------------------------------------------------------------------------
+  // Exclusive monitor requests
+  // ---------------------------------------------------------------------------
+
+  // With no monitor set a clear has nothing to do, so it finishes at once
+  // and the monitor sees no traffic
+  logic [NUM_TRK-1:0] excl_arb_req;
+  logic [  TRK_W-1:0] excl_idx;
+
+  always_comb begin
+    for (int i = 0; i < NUM_TRK; i++) begin
+      excl_skip[i]     = excl_req[i] && (excl_pay[i].op == EXCL_CLEAR) && !i_excl_any;
+      excl_done_hit[i] = i_excl_done_valid && (i_excl_done.ctx == kh_ctx_t'(i));
+    end
+  end
+
+  assign excl_arb_req = excl_req & ~excl_skip;
+
+  kh_pocq_arb #(
+      .N   (NUM_TRK),
+      .HOLD(1'b0)
+  ) u_excl_arb (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_req    (excl_arb_req),
+      .i_first  ('0),
+      .i_ready  (1'b1),
+      .o_valid  (o_excl_req_valid),
+      .o_gnt    (excl_gnt),
+      .o_gnt_idx(excl_idx)
+  );
+
+  assign o_excl_req = excl_pay[excl_idx];
 
   // ---------------------------------------------------------------------------
   // Responses

@@ -87,6 +87,22 @@ module kh_pocq_entry
     input  logic        i_amo_done,
     output logic        o_amo_visible,
 
+    output logic         o_excl_req,
+    output kh_excl_req_t o_excl,
+    input  logic         i_excl_gnt,
+    input  logic         i_excl_skip,
+    input  logic         i_excl_done,
+    input  logic         i_excl_pass,
+
+    input  logic             i_ord_pred_valid,
+    input  logic [TRK_W-1:0] i_ord_pred,
+    output logic [TRK_W-1:0] o_ord_pred,
+    input  logic             i_pred_wr_done,
+    input  logic             i_pred_comp_done,
+    input  logic             i_pred_release,
+    output logic             o_ord_wr_done,
+    output logic             o_ord_comp_done,
+
     output logic o_cg_en
 );
 
@@ -124,6 +140,29 @@ module kh_pocq_entry
   assign work_done   = snoop_quiet && data_in && !st_r.wr_todo && !st_r.wr_comp_wait &&
                        !st_r.dbid_todo;
 
+  // Exclusive monitor
+  logic         excl_busy;
+  logic         store_wait;
+  logic         clear_ready;
+  kh_resp_err_e exok;
+
+  assign excl_busy  = st_r.excl_todo || st_r.excl_wait;
+  assign store_wait = excl_busy && (st_r.excl_op == EXCL_STORE);
+  assign exok       = st_r.excl_ok ? ERR_EXOK : ERR_OK;
+
+  // A clearing request clears the monitors of its line once its new value is
+  // visible: an atomic at its visibility mark, a write at the SN-F Comp, any
+  // other flow when its snoops are answered
+  assign clear_ready = atomic ? st_r.excl_seen : work_done;
+
+  // Ordered stream. A write waits for the write before it in its stream to
+  // be answered by the SN-F, to send its Comp and to release.
+  logic pred_wr_wait;
+  logic pred_comp_wait;
+
+  assign pred_wr_wait   = st_r.ord_pred_valid && !i_pred_wr_done;
+  assign pred_comp_wait = st_r.ord_pred_valid && !i_pred_comp_done;
+
   // ---------------------------------------------------------------------------
   // Requests
   // ---------------------------------------------------------------------------
@@ -142,25 +181,28 @@ module kh_pocq_entry
 
   // An Evict needs nothing from its lookup to complete, so its Comp goes out
   // beside the lookup. The entry still holds the line until the SF is updated.
-  assign comp_ready = st_r.comp_todo &&
+  assign comp_ready = st_r.comp_todo && !store_wait && !pred_comp_wait &&
                       (atomic ? amo_comp_ready : (work_done || st_r.flow == FLOW_EVICT));
 
   // A far atomic goes to the SN-F after the snoop data write has its Comp
   assign fwd_ready = st_r.fwd_todo && st_r.buf_held && data_in && snoop_quiet && !st_r.wr_todo &&
                      !st_r.wr_sent_wait && !st_r.wr_comp_wait;
 
-  assign o_lkup_req = st_r.valid && i_active && st_r.lkup_todo;
-  assign o_rd_req = st_r.valid && i_active && st_r.rd_todo && !(atomic && !st_r.buf_held);
+  assign o_lkup_req = st_r.valid && i_active && st_r.lkup_todo && !store_wait;
+  assign o_rd_req = st_r.valid && i_active && st_r.rd_todo && !(atomic && !st_r.buf_held) &&
+                    !st_r.rcpt_todo;
   assign o_dec_req = st_r.valid && st_r.dec_todo && st_r.rd_spec_out;
   assign o_snp_req = st_r.valid && i_active && st_r.snp_todo && !st_r.buf_todo;
   assign o_buf_req = st_r.valid && i_active && st_r.buf_todo;
   assign o_free_req = st_r.valid && st_r.buf_held && buffer_idle;
   assign o_send_req = st_r.valid && st_r.send_todo && (!atomic || (st_r.init_in && snoop_quiet));
-  assign o_wr_req = st_r.valid && ((st_r.wr_todo && st_r.buf_held && data_in && snoop_quiet) ||
-                                   fwd_ready);
+  assign o_wr_req = st_r.valid && ((st_r.wr_todo && st_r.buf_held && data_in && snoop_quiet &&
+                                    !store_wait && !pred_wr_wait) || fwd_ready);
   assign o_amo_req = st_r.valid && st_r.amo_todo && st_r.init_in && data_in && snoop_quiet;
-  assign o_rsp_req = st_r.valid && i_active && (dbid_ready || comp_ready);
+  assign o_rsp_req = st_r.valid && ((i_active && (dbid_ready || comp_ready)) || st_r.rcpt_todo);
   assign o_err_req = st_r.valid && st_r.err_todo;
+  assign o_excl_req = st_r.valid && i_active && st_r.excl_todo &&
+                      (st_r.excl_op != EXCL_CLEAR || clear_ready);
 
   // Closing: every message to the requester has left and only its CompAck is
   // awaited, which the home node always accepts
@@ -168,7 +210,8 @@ module kh_pocq_entry
                      !st_r.dec_todo && !st_r.rd_done_wait && !st_r.snp_todo && !st_r.snp_wait &&
                      !st_r.buf_todo && !st_r.buf_held && !st_r.send_todo && !st_r.send_wait &&
                      !st_r.wr_todo && !st_r.wr_sent_wait && !st_r.wr_comp_wait && data_in &&
-                     !st_r.dbid_todo && !st_r.comp_todo && !st_r.err_todo && !amo_busy;
+                     !st_r.dbid_todo && !st_r.comp_todo && !st_r.err_todo && !amo_busy &&
+                     !excl_busy && !st_r.ord_pred_valid && !st_r.rcpt_todo;
   // The CompAck frees the entry in the cycle it arrives
   assign o_release = o_closing && (!st_r.ack_wait || i_comp_ack);
 
@@ -180,6 +223,9 @@ module kh_pocq_entry
                          (st_r.far_exec ? !st_r.fwd_todo : !st_r.amo_todo && !st_r.amo_wait);
 
   assign o_valid = st_r.valid;
+  assign o_ord_pred = st_r.ord_pred;
+  assign o_ord_wr_done = st_r.valid && !st_r.wr_todo && !st_r.wr_sent_wait && !st_r.wr_comp_wait;
+  assign o_ord_comp_done = st_r.valid && !st_r.comp_todo;
   assign o_high = st_r.high;
   assign o_ack_wait = st_r.valid && st_r.ack_wait;
   assign o_replay_wait = st_r.valid && st_r.replay_wait;
@@ -215,13 +261,13 @@ module kh_pocq_entry
     // The state is only meaningful on a decided read, and a speculative read
     // must hold its payload while the lookup result changes the state
     o_rd.resp.state   = (st_r.rd_mode == RD_SPEC) ? CS_I : st_r.rd_state;
-    o_rd.resp_err     = (st_r.rd_mode == RD_SPEC) ? ERR_OK : st_r.snp_err;
+    o_rd.resp_err     = (st_r.rd_mode == RD_SPEC) ? ERR_OK : kh_worst_err(st_r.snp_err, exok);
 
     o_dec             = '0;
     o_dec.ctx         = CTX;
     o_dec.action      = st_r.dec_action;
     o_dec.resp.state  = st_r.rd_state;
-    o_dec.resp_err    = st_r.snp_err;
+    o_dec.resp_err    = kh_worst_err(st_r.snp_err, exok);
 
     o_wr              = '0;
     o_wr.ctx          = CTX;
@@ -260,7 +306,8 @@ module kh_pocq_entry
     o_send.port       = st_r.port;
     o_send.txn_id     = st_r.txn_id;
     o_send.resp       = st_r.send_resp;
-    o_send.resp_err   = kh_worst_err(kh_worst_err(st_r.snp_err, st_r.rd_err), st_r.wr_err);
+    o_send.resp_err   = kh_worst_err(kh_worst_err(st_r.snp_err, st_r.rd_err),
+                                     kh_worst_err(st_r.wr_err, exok));
 
     o_rsp_port        = st_r.port;
     o_rsp             = '0;
@@ -268,13 +315,15 @@ module kh_pocq_entry
     o_rsp.tgt_id      = kh_node_id_t'(st_r.port);
     o_rsp.txn_id      = st_r.txn_id;
     o_rsp.dbid        = kh_txn_id_t'(IDX);
-    if (st_r.dbid_todo) begin
+    if (st_r.rcpt_todo) begin
+      o_rsp.opcode = RSP_READ_RECEIPT;
+    end else if (st_r.dbid_todo) begin
       o_rsp.opcode = (st_r.flow == FLOW_COPY_BACK || st_r.comp_merged) ? RSP_COMP_DBID_RESP
                                                                         : RSP_DBID_RESP;
     end else begin
       o_rsp.opcode     = RSP_COMP;
       o_rsp.resp.state = st_r.comp_state;
-      o_rsp.resp_err   = kh_worst_err(st_r.wr_err, st_r.snp_err);
+      o_rsp.resp_err   = kh_worst_err(kh_worst_err(st_r.wr_err, st_r.snp_err), exok);
     end
 
     o_amo        = '0;
@@ -284,6 +333,12 @@ module kh_pocq_entry
     o_amo.size   = st_r.size;
     o_amo.offset = st_r.offset;
     o_amo.endian = st_r.endian;
+
+    o_excl         = '0;
+    o_excl.ctx     = CTX;
+    o_excl.op      = st_r.excl_op;
+    o_excl.monitor = {st_r.port[RNF_W-1:0], st_r.lp_id};
+    o_excl.line    = i_line;
 
     o_err      = '0;
     o_err.kind = st_r.err_kind;
@@ -378,7 +433,9 @@ module kh_pocq_entry
       if (!st_r.wr_todo) st_nxt.fwd_todo = 1'b0;
     end
     if (i_rsp_gnt) begin
-      if (st_r.dbid_todo) begin
+      if (st_r.rcpt_todo) begin
+        st_nxt.rcpt_todo = 1'b0;
+      end else if (st_r.dbid_todo) begin
         st_nxt.dbid_todo = 1'b0;
         if (st_r.comp_merged) st_nxt.comp_todo = 1'b0;
       end else begin
@@ -395,6 +452,27 @@ module kh_pocq_entry
     end
     if (i_err_gnt) st_nxt.err_todo = 1'b0;
     if (i_comp_ack) st_nxt.ack_wait = 1'b0;
+
+    // Exclusive monitor. A failing store keeps its DBIDResp and data but
+    // makes no lookup and no memory write.
+    if (i_excl_skip) st_nxt.excl_todo = 1'b0;
+    if (i_excl_gnt) begin
+      st_nxt.excl_todo = 1'b0;
+      st_nxt.excl_wait = 1'b1;
+    end
+    if (i_excl_done) begin
+      st_nxt.excl_wait = 1'b0;
+      if (st_r.excl_op == EXCL_STORE) begin
+        st_nxt.excl_ok = i_excl_pass;
+        if (!i_excl_pass && st_r.flow == FLOW_CLEAN_UNIQUE) begin
+          st_nxt.lkup_todo  = 1'b0;
+          st_nxt.comp_state = CS_SC;
+        end
+        if (!i_excl_pass && st_r.flow == FLOW_WRITE_NO_SNP) st_nxt.wr_todo = 1'b0;
+      end
+    end
+    if (o_amo_visible) st_nxt.excl_seen = 1'b1;
+    if (i_pred_release) st_nxt.ord_pred_valid = 1'b0;
 
     // Lookup replay
     if (st_r.replay_wait && i_wake) begin
@@ -571,6 +649,24 @@ module kh_pocq_entry
           (kh_needs_comp_ack(st_nxt.opcode) || kh_pocq_is_read(st_nxt.opcode));
       st_nxt.err_todo = kh_needs_comp_ack(st_nxt.opcode) && !i_alloc_data.req.exp_comp_ack;
       st_nxt.err_kind = EVT_ERR_NO_COMP_ACK;
+      st_nxt.lp_id = i_alloc_data.req.lp_id;
+      st_nxt.ord_pred_valid = i_ord_pred_valid;
+      st_nxt.ord_pred = i_ord_pred;
+      st_nxt.rcpt_todo = int'(i_alloc_data.port) >= NUM_RNF && i_alloc_data.req.order &&
+          kh_pocq_ordered_read(st_nxt.opcode);
+      if (i_alloc_data.req.excl && int'(i_alloc_data.port) < NUM_RNF &&
+          kh_pocq_excl_read(st_nxt.opcode)) begin
+        st_nxt.excl_op   = EXCL_SET;
+        st_nxt.excl_todo = 1'b1;
+        st_nxt.excl_ok   = 1'b1;
+      end else if (i_alloc_data.req.excl && int'(i_alloc_data.port) < NUM_RNF &&
+                   kh_pocq_excl_store(st_nxt.opcode)) begin
+        st_nxt.excl_op   = EXCL_STORE;
+        st_nxt.excl_todo = 1'b1;
+      end else if (kh_pocq_excl_clears(st_nxt.opcode)) begin
+        st_nxt.excl_op   = EXCL_CLEAR;
+        st_nxt.excl_todo = 1'b1;
+      end
       if (st_nxt.flow == FLOW_ATOMIC) begin
         st_nxt.amo_op    = i_alloc_data.req.amo_op;
         st_nxt.size      = i_alloc_data.req.size;
@@ -594,7 +690,8 @@ module kh_pocq_entry
                    i_rd_evt_valid || i_wr_evt_valid || i_snp_done_valid || i_dat_evt_valid ||
                    i_sent_evt_valid || i_comp_ack || i_lkup_gnt || i_rd_gnt || i_dec_gnt ||
                    i_wr_gnt || i_snp_gnt || i_buf_gnt || i_free_gnt || i_send_gnt || i_rsp_gnt ||
-                   i_err_gnt || i_amo_gnt || i_amo_done;
+                   i_err_gnt || i_amo_gnt || i_amo_done || i_excl_gnt || i_excl_skip ||
+                   i_excl_done || (st_r.ord_pred_valid && i_pred_release);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -628,6 +725,16 @@ module kh_pocq_entry
   a_sent_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_sent_evt_valid |-> ((i_sent_evt.dest == SENT_TO_RN) ? st_r.send_wait : st_r.wr_sent_wait));
+  a_pred_not_self :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    st_r.valid && st_r.ord_pred_valid |-> st_r.ord_pred != TRK_W'(IDX));
+  a_excl_done_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_excl_done |-> st_r.excl_wait);
+  a_excl_granted_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_excl_gnt || i_excl_skip) |-> o_excl_req && !(i_excl_gnt && i_excl_skip));
+  a_excl_store_before_lookup :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_lkup_gnt |-> !store_wait);
   a_amo_done_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_amo_done |-> st_r.amo_wait);
   a_amo_granted_once :
