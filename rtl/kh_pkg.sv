@@ -517,6 +517,10 @@ package kh_pkg;
 
   typedef logic [NUM_RN-1:0][DMT_CNT_W-1:0] kh_dmt_count_t;
 
+  // Beats in each RN port's egress FIFO of forwarded data
+  localparam int FWD_DEPTH = 2 * BEATS;
+  localparam int FWD_CNT_W = $clog2(FWD_DEPTH + 1);
+
   // ---------------------------------------------------------------------------
   // Line buffers
   // ---------------------------------------------------------------------------
@@ -669,6 +673,10 @@ package kh_pkg;
   function automatic logic kh_needs_comp_ack(input kh_req_op_e op);
     return op inside {REQ_READ_CLEAN, REQ_READ_SHARED, REQ_READ_NOT_SHARED_DIRTY,
                       REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE, REQ_MAKE_UNIQUE};
+  endfunction
+
+  function automatic logic kh_is_fwd_snoop(input kh_snp_op_e op);
+    return op inside {SNP_ONCE_FWD, SNP_NOT_SHARED_DIRTY_FWD, SNP_UNIQUE_FWD};
   endfunction
 
   function automatic logic kh_is_atomic(input kh_req_op_e op);
