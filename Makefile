@@ -61,7 +61,7 @@ $(BUILD)/test/%/results.xml: FORCE
 	-$(SIM_COCOTB) $(TB_F) $(TB_TOP) $* $(BUILD)/test/$* $(SEED) \
 	  $(if $(filter $*,$(RANDOM_INIT_TESTS)),$(call SIM_RANDOM_INIT,$(SEED))) \
 	  $(if $(filter $*,$(REDUCED_TESTS)),$(call SIM_DEFINE,KH_CFG_REDUCED)) \
-	  $(if $(filter $*,$(REGISTER_TESTS)),$(call SIM_DEFINE,KH_TB_WAYS_FROM_REGISTER))
+	  $(if $(filter $*,$(REGISTER_TESTS)),$(call SIM_DEFINE,KH_TB_CFG_FROM_REGISTER))
 
 FORCE:
 

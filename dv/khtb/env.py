@@ -9,7 +9,7 @@ from collections import Counter
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge
+from cocotb.triggers import FallingEdge, RisingEdge
 from pyuvm import uvm_env, uvm_test
 
 from .flits import (NUM_RN, NUM_RNF, NUM_SNF, DatFlit, Dat, Err, ErrEvent, ReqFlit, Req, RspFlit,
@@ -261,6 +261,7 @@ class KhBench:
         cocotb.start_soon(Clock(self.dut.i_clk, CLOCK_NS, unit="ns").start())
         self.running = True
         cocotb.start_soon(self._loop())
+        cocotb.start_soon(self._edge_counts())
         await self.reset(reset_cycles, on_release)
 
     async def reset(self, cycles=5, on_release=None):
@@ -327,6 +328,18 @@ class KhBench:
                 self.dirty_discarded(line, self.cycle)
         self.model.reset()
         self.inflight_writes.clear()
+
+    async def _edge_counts(self):
+        """Clock enables counted as the rising edge takes them.
+
+        Some pipeline enables follow the port inputs, which the partners change
+        on the falling edge, so they are read at the rising edge, before it
+        updates any flop, and only in cycles the edge samples out of reset."""
+        while self.running:
+            await RisingEdge(self.dut.i_clk)
+            if self.count_cg and read_int(self.dut.i_rst_n)[0]:
+                for index, handle in enumerate(self.cg_count_nets):
+                    self.cg_counts[index] += read_int(handle)[0]
 
     async def _loop(self):
         while self.running:
@@ -511,9 +524,6 @@ class KhBench:
         if self.count_sf:
             macro, _ = read_int(self.sf_macro_en)
             self.sf_macro_count += bin(macro).count("1")
-        if self.count_cg:
-            for index, handle in enumerate(self.cg_count_nets):
-                self.cg_counts[index] += read_int(handle)[0]
         if self.count_cycles:
             self.events["cycles"] += 1
 
