@@ -37,9 +37,9 @@ module kh_snp
     output kh_err_evt_t o_err
 );
 
-  // Queue entry is {ctx, line, opcode}
+  // Queue entry is {ctx, line, opcode, forward port, forward TxnID}
   localparam int OP_W = $bits(kh_snp_op_e);
-  localparam int ENTRY_W = CTX_W + LINE_ADDR_W + OP_W;
+  localparam int ENTRY_W = CTX_W + LINE_ADDR_W + OP_W + RN_W + TXN_ID_W;
   localparam int COUNT_W = $clog2(QUEUE_DEPTH + 1);
 
   // Response sources per context: the RN-F RSP ports, then the data event
@@ -116,6 +116,8 @@ module kh_snp
   kh_ctx_t    [NUM_RNF-1:0]              head_ctx;
   kh_line_t   [NUM_RNF-1:0]              head_line;
   kh_snp_op_e [NUM_RNF-1:0]              head_op;
+  logic       [NUM_RNF-1:0][   RN_W-1:0] head_fwd_port;
+  kh_txn_id_t [NUM_RNF-1:0]              head_fwd_txn_id;
 
   for (genvar n = 0; n < NUM_RNF; n++) begin : g_target
     assign queue_push[n] = req_accept && req_targets[n];
@@ -128,7 +130,7 @@ module kh_snp
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
         .i_push (queue_push[n]),
-        .i_data ({i_req.ctx, i_req.line, i_req.opcode}),
+        .i_data ({i_req.ctx, i_req.line, i_req.opcode, i_req.fwd_port, i_req.fwd_txn_id}),
         .i_pop  (queue_pop[n]),
         .o_data (queue_head[n]),
         .o_empty(queue_empty[n]),
@@ -136,17 +138,18 @@ module kh_snp
         .o_count(queue_count[n])
     );
 
-    assign {head_ctx[n], head_line[n], head_op[n]} = queue_head[n];
+    assign {head_ctx[n], head_line[n], head_op[n], head_fwd_port[n], head_fwd_txn_id[n]} =
+        queue_head[n];
 
-    // Forwarding snoops are not built yet, so the forward fields go out as zero
+    // Forward fields are zero on every other snoop
     assign o_snp_valid[n] = !queue_empty[n];
     assign o_snp_flit[n] = '{
             src_id: NODE_HN,
             txn_id: TXN_ID_W'(head_ctx[n]),
             opcode: head_op[n],
             addr: head_line[n],
-            fwd_nid: '0,
-            fwd_txn_id: '0
+            fwd_nid: kh_is_fwd_snoop(head_op[n]) ? kh_node_id_t'(head_fwd_port[n]) : '0,
+            fwd_txn_id: kh_is_fwd_snoop(head_op[n]) ? head_fwd_txn_id[n] : '0
         };
 
     assign o_outstanding[n] = !queue_empty[n] || (node_column(waiting_r, RNF_W'(n)) != '0);
@@ -499,6 +502,12 @@ module kh_snp
 
   a_req_ctx_range :
   assert property (disable iff (!i_rst_n) req_accept |-> (req_hit != '0));
+
+  // A forward goes to the single owner, never back to the requester
+  a_fwd_one_owner :
+  assert property (disable iff (!i_rst_n)
+    (req_accept && kh_is_fwd_snoop(i_req.opcode)) |-> $onehot0(i_req.targets) &&
+    ((int'(i_req.fwd_port) >= NUM_RNF) || !i_req.targets[i_req.fwd_port[RNF_W-1:0]]));
 
   a_one_group :
   assert property (disable iff (!i_rst_n) req_accept |-> ((req_hit & open_r & ~done_hit) == '0));
