@@ -119,6 +119,7 @@ module kh_hnf
   logic         [NUM_SNF-1:0] mem_dat_valid;
   kh_dat_flit_t [NUM_SNF-1:0] mem_dat_flit;
   kh_dmt_count_t [NUM_SNF-1:0] mem_dat_count;
+  logic          [ NUM_RN-1:0] fwd_pop;
   logic                       buf_dat_valid;
   kh_dat_flit_t               buf_dat_flit;
   logic                       buf_dat_ready;
@@ -350,6 +351,7 @@ module kh_hnf
     .i_mem_dat_valid      (mem_dat_valid),
     .i_mem_dat_flit       (mem_dat_flit),
     .o_mem_dat_count      (mem_dat_count),
+    .o_fwd_pop            (fwd_pop),
     .i_buf_dat_valid      (buf_dat_valid),
     .i_buf_dat_flit       (buf_dat_flit),
     .o_buf_dat_ready      (buf_dat_ready),
@@ -443,6 +445,7 @@ module kh_hnf
     .i_snp_req_ready    (snp_req_ready),
     .i_snp_done_valid   (snp_done_valid),
     .i_snp_done         (snp_done),
+    .i_fwd_pop          (fwd_pop),
     .o_buf_alloc_valid  (buf_alloc_valid),
     .o_buf_alloc        (buf_alloc),
     .i_buf_alloc_gnt    (buf_alloc_gnt),

@@ -91,6 +91,7 @@ module kh_link
     input  logic         [NUM_SNF-1:0] i_mem_dat_valid,
     input  kh_dat_flit_t [NUM_SNF-1:0] i_mem_dat_flit,
     output kh_dmt_count_t [NUM_SNF-1:0] o_mem_dat_count,
+    output logic          [ NUM_RN-1:0] o_fwd_pop,
     input  logic                       i_buf_dat_valid,
     input  kh_dat_flit_t               i_buf_dat_flit,
     output logic                       o_buf_dat_ready,
@@ -153,6 +154,9 @@ module kh_link
   kh_dat_flit_t [     NUM_RN-1:0]         merge_out_flit;
   logic         [     NUM_RN-1:0]         merge_out_pop;
   logic                                   merge_busy;
+  logic         [    NUM_RNF-1:0]         fwd_valid;
+  kh_dat_flit_t [    NUM_RNF-1:0]         fwd_flit;
+  logic         [    NUM_RNF-1:0]         fwd_ready;
 
   // ---------------------------------------------------------------------------
   // RN ports
@@ -229,6 +233,11 @@ module kh_link
         .o_busy       (rx_busy[1])
     );
 
+    logic         rx_dat_valid;
+    kh_dat_flit_t rx_dat_flit;
+    logic         rx_dat_ready;
+    logic         rx_dat_fwd;
+
     kh_link_rx_chan #(
         .WIDTH($bits(kh_dat_flit_t))
     ) u_rx_dat (
@@ -239,14 +248,28 @@ module kh_link
         .i_flit       (i_rn_rxdat_flit[n]),
         .i_lcrd_return(i_rn_rxdat_flit[n].opcode == DAT_LCRD_RETURN),
         .o_lcrdv      (o_rn_rxdat_lcrdv[n]),
-        .o_valid      (o_dat_valid[n]),
-        .o_flit       (o_dat_flit[n]),
-        .i_ready      (i_dat_ready[n]),
+        .o_valid      (rx_dat_valid),
+        .o_flit       (rx_dat_flit),
+        .i_ready      (rx_dat_ready),
         .o_push       (rx_push[2]),
         .o_no_credit  (rx_no_credit[2]),
         .o_crd_clear  (rx_crd_clear[2]),
         .o_busy       (rx_busy[2])
     );
+
+    // CompData from an RN-F is a forward and leaves unchanged for its target
+    assign rx_dat_fwd = IS_RNF && (rx_dat_flit.opcode == DAT_COMP_DATA) &&
+                        (rx_dat_flit.tgt_id < NODE_ID_W'(NUM_RN));
+    assign o_dat_valid[n] = rx_dat_valid && !rx_dat_fwd;
+    assign o_dat_flit[n]  = rx_dat_flit;
+
+    if (IS_RNF) begin : g_fwd
+      assign fwd_valid[n]  = rx_dat_valid && rx_dat_fwd;
+      assign fwd_flit[n]   = rx_dat_flit;
+      assign rx_dat_ready  = rx_dat_fwd ? fwd_ready[n] : i_dat_ready[n];
+    end else begin : g_no_fwd
+      assign rx_dat_ready = i_dat_ready[n];
+    end
 
     assign rn_rx_held[n] = |rx_busy;
     assign rn_rx_active[n] = rx_ctl_busy || (rx_busy != '0) || i_rn_rxreq_flitv[n] ||
@@ -449,6 +472,10 @@ module kh_link
       .i_dir_valid(i_mem_dat_valid),
       .i_dir_flit (i_mem_dat_flit),
       .o_dir_count(o_mem_dat_count),
+      .i_fwd_valid(fwd_valid),
+      .i_fwd_flit (fwd_flit),
+      .o_fwd_ready(fwd_ready),
+      .o_fwd_pop  (o_fwd_pop),
       .o_valid    (merge_out_valid),
       .o_flit     (merge_out_flit),
       .i_pop      (merge_out_pop),
@@ -671,7 +698,7 @@ module kh_link
   assign o_idle = (rn_rx_held == '0) && (sn_rx_held == '0) && !merge_busy;
   assign o_cg_en_ingress = (rn_rx_active != '0) || (sn_rx_active != '0) || err_busy;
   assign o_cg_en_egress  = (rn_tx_active != '0) || (sn_tx_active != '0) || merge_busy ||
-                           i_buf_dat_valid ||
+                           i_buf_dat_valid || (fwd_valid != '0) ||
                            (i_mem_dat_valid != '0);
 
   // ---------------------------------------------------------------------------

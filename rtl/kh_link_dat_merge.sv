@@ -7,7 +7,9 @@ module kh_link_dat_merge #(
     parameter  int DIRECT  = kh_pkg::NUM_SNF,
     parameter  int PORTS   = kh_pkg::NUM_RN,
     parameter  int DEPTH   = kh_pkg::BEATS,
-    localparam int CNT_W   = $clog2(DEPTH + 1)
+    parameter  int FORWARD   = kh_pkg::NUM_RNF,
+    parameter  int FWD_DEPTH = kh_pkg::FWD_DEPTH,
+    localparam int CNT_W     = $clog2(DEPTH + 1)
 ) (
     input  logic                                                     i_clk,
     input  logic                                                     i_rst_n,
@@ -17,6 +19,10 @@ module kh_link_dat_merge #(
     input  logic                 [ DIRECT-1:0]                       i_dir_valid,
     input  kh_pkg::kh_dat_flit_t [ DIRECT-1:0]                       i_dir_flit,
     output logic                 [ DIRECT-1:0][PORTS-1:0][CNT_W-1:0] o_dir_count,
+    input  logic                 [FORWARD-1:0]                       i_fwd_valid,
+    input  kh_pkg::kh_dat_flit_t [FORWARD-1:0]                       i_fwd_flit,
+    output logic                 [FORWARD-1:0]                       o_fwd_ready,
+    output logic                 [  PORTS-1:0]                       o_fwd_pop,
     output logic                 [  PORTS-1:0]                       o_valid,
     output kh_pkg::kh_dat_flit_t [  PORTS-1:0]                       o_flit,
     input  logic                 [  PORTS-1:0]                       i_pop,
@@ -27,8 +33,11 @@ module kh_link_dat_merge #(
 
   localparam int FLIT_W = $bits(kh_dat_flit_t);
   localparam int SRC_W = (SOURCES > 1) ? $clog2(SOURCES) : 1;
-  localparam int QUEUES = 1 + DIRECT;
+  localparam int QUEUES = 2 + DIRECT;
   localparam int QUEUE_W = $clog2(QUEUES);
+  localparam int QUEUE_FWD = QUEUES - 1;
+  localparam int FWD_W = (FORWARD > 1) ? $clog2(FORWARD) : 1;
+  localparam int FWD_FILL_W = $clog2(FWD_DEPTH + 1);
 
   // A direct source pushes only into a FIFO of its own that it has counted
   // room in, so it is never stalled by another source or by a slow port.
@@ -42,11 +51,34 @@ module kh_link_dat_merge #(
   logic [PORTS-1:0]              port_push;
   logic [PORTS-1:0]              port_full;
   logic [PORTS-1:0][ QUEUES-1:0] queue_valid;
+  logic [PORTS-1:0][FORWARD-1:0] fwd_req;
+  logic [PORTS-1:0][FORWARD-1:0] fwd_gnt;
+  logic [PORTS-1:0]              fwd_push;
+  logic [PORTS-1:0]              fwd_full;
 
   always_comb begin
     for (int p = 0; p < PORTS; p++) begin
       for (int s = 0; s < SOURCES; s++) begin
         port_req[p][s] = i_valid[s] && (i_flit[s].tgt_id == NODE_ID_W'(p));
+      end
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < PORTS; p++) begin
+      for (int f = 0; f < FORWARD; f++) begin
+        fwd_req[p][f] = i_fwd_valid[f] && (i_fwd_flit[f].tgt_id == NODE_ID_W'(p));
+      end
+    end
+  end
+
+  // The tracker reserves room before it forwards, so a full FIFO is only seen
+  // with a stray forwarded beat, which then waits
+  always_comb begin
+    o_fwd_ready = '0;
+    for (int p = 0; p < PORTS; p++) begin
+      for (int f = 0; f < FORWARD; f++) begin
+        if (fwd_gnt[p][f] && !fwd_full[p]) o_fwd_ready[f] = 1'b1;
       end
     end
   end
@@ -151,6 +183,50 @@ module kh_link_dat_merge #(
 `endif
     end
 
+    // Forwarded data, one owner a cycle, each owner's beats in order
+    logic         [     FWD_W-1:0] fwd_idx;
+    logic         [FWD_FILL_W-1:0] fwd_count;
+    kh_dat_flit_t                  fwd_in;
+
+    assign fwd_push[p] = (fwd_req[p] != '0) && !fwd_full[p];
+
+    kh_rr_arb #(
+        .N(FORWARD)
+    ) u_fwd_arb (
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
+        .i_req    (fwd_req[p]),
+        .i_advance(fwd_push[p]),
+        .o_gnt    (fwd_gnt[p]),
+        .o_gnt_idx(fwd_idx)
+    );
+
+    always_comb begin
+      fwd_in = '0;
+      for (int f = 0; f < FORWARD; f++) begin
+        if (fwd_gnt[p][f]) fwd_in = fwd_in | i_fwd_flit[f];
+      end
+    end
+
+    kh_fifo #(
+        .WIDTH(FLIT_W),
+        .DEPTH(FWD_DEPTH)
+    ) u_fwd_fifo (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_push (fwd_push[p]),
+        .i_data (fwd_in),
+        .i_pop  (queue_pop[QUEUE_FWD]),
+        .o_data (queue_head[QUEUE_FWD]),
+        .o_empty(queue_empty[QUEUE_FWD]),
+        .o_full (fwd_full[p]),
+        .o_count(fwd_count)
+    );
+
+    logic unused_fwd;
+    assign unused_fwd   = ^{fwd_idx, fwd_count};
+    assign o_fwd_pop[p] = queue_pop[QUEUE_FWD];
+
     // Output
     assign queue_valid[p] = ~queue_empty;
 
@@ -205,6 +281,11 @@ module kh_link_dat_merge #(
     a_dir_target_is_rn :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_dir_valid[d] |-> (i_dir_flit[d].tgt_id < NODE_ID_W'(PORTS)));
+  end
+  for (genvar f = 0; f < FORWARD; f++) begin : g_fwd_check
+    a_fwd_target_is_rn :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_fwd_valid[f] |-> (i_fwd_flit[f].tgt_id < NODE_ID_W'(PORTS)));
   end
   for (genvar p = 0; p < PORTS; p++) begin : g_port_check
     a_pop_valid :

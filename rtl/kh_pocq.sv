@@ -44,6 +44,7 @@ module kh_pocq
     input  logic         i_snp_req_ready,
     input  logic         i_snp_done_valid,
     input  kh_snp_done_t i_snp_done,
+    input  logic         [NUM_RN-1:0] i_fwd_pop,
 
     output logic          o_buf_alloc_valid,
     output kh_buf_alloc_t o_buf_alloc,
@@ -369,6 +370,8 @@ module kh_pocq
 
   kh_pocq_plan_t               entry_plan         [NUM_TRK];
   logic          [NUM_TRK-1:0] entry_direct_ok;
+  logic          [NUM_TRK-1:0] entry_fwd_take;
+  logic          [NUM_TRK-1:0] entry_fwd_cancel;
 
   // ---------------------------------------------------------------------------
   // Tracker entries
@@ -414,6 +417,8 @@ module kh_pocq
         .i_snp_gnt       (snp_gnt[i]),
         .o_plan          (entry_plan[i]),
         .o_direct_ok     (entry_direct_ok[i]),
+        .i_fwd_take      (entry_fwd_take[i]),
+        .o_fwd_cancel    (entry_fwd_cancel[i]),
         .i_snp_done_valid(snp_done_hit[i]),
         .i_snp_done      (i_snp_done),
         .o_buf_req       (buf_req[i]),
@@ -689,6 +694,9 @@ module kh_pocq
   logic                          direct_buf_on;
   logic                          direct_snp_on;
   logic                          snp_direct;
+  logic           [    RN_W-1:0] direct_port;
+  logic                          direct_fwd;
+  logic           [  NUM_RN-1:0] fwd_room;
 
   always_comb begin
     for (int b = 0; b < SF_BANKS; b++) begin
@@ -706,12 +714,21 @@ module kh_pocq
   assign direct_snp = kh_pocq_snoop(entry_plan[direct_idx], direct_res);
   assign direct_any = (direct_cand != '0) && entry_direct_ok[direct_idx] && direct_snp.snoop;
 
+  // A forward is chosen only here, where one result a cycle can reserve room
+  // in the requester's forward FIFO. Every other snoop of a read is the
+  // non-forwarding one.
+  assign direct_port = snp_pay[kh_ctx_t'(direct_idx)].fwd_port;
+  assign direct_fwd  = direct_snp.fwd && fwd_room[direct_port];
+
   always_comb begin
     direct_pay                           = '0;
     direct_pay.ctx                       = kh_ctx_t'(direct_idx);
     direct_pay.line                      = ctx_line[direct_idx];
-    direct_pay.opcode                    = direct_snp.opcode;
+    direct_pay.opcode                    = direct_fwd ? entry_plan[direct_idx].op_fwd
+                                                          : direct_snp.opcode;
     direct_pay.targets                   = direct_snp.targets;
+    direct_pay.fwd_port                  = direct_port;
+    direct_pay.fwd_txn_id                = snp_pay[kh_ctx_t'(direct_idx)].fwd_txn_id;
     direct_onehot                        = '0;
     direct_onehot[kh_ctx_t'(direct_idx)] = 1'b1;
   end
@@ -739,6 +756,61 @@ module kh_pocq
       snp_hold_r  <= o_snp_req_valid && !i_snp_req_ready;
       snp_yield_r <= snp_direct && (snp_req != '0);
       buf_yield_r <= direct_buf_on && (buf_req != '0);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Forward FIFO room
+  // ---------------------------------------------------------------------------
+
+  // Each forward reserves a line in the requester's forward FIFO of the link,
+  // so forwarded beats never wait there and never hold the owner's DAT
+  // channel. The room returns as the beats leave, or all at once on a decline.
+  localparam int FWD_SUM_W = FWD_CNT_W + 1;
+
+  logic [NUM_RN-1:0][FWD_CNT_W-1:0] fwd_used_r;
+  logic [NUM_RN-1:0]                fwd_take_port;
+  logic [NUM_RN-1:0]                fwd_cancel_port;
+  logic                             fwd_take_any;
+  logic                             fwd_cancel_any;
+  logic [  RN_W-1:0]                fwd_cancel_idx;
+
+  assign fwd_take_any = snp_direct && direct_fwd;
+
+  always_comb begin
+    entry_fwd_take = '0;
+    if (fwd_take_any) entry_fwd_take[direct_idx] = 1'b1;
+  end
+
+  // Snoop outcomes arrive one a cycle, so at most one entry cancels
+  always_comb begin
+    fwd_cancel_any = entry_fwd_cancel != '0;
+    fwd_cancel_idx = '0;
+    for (int i = 0; i < NUM_TRK; i++) begin
+      fwd_cancel_idx = fwd_cancel_idx | (entry_fwd_cancel[i] ? snp_pay[i].fwd_port : '0);
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NUM_RN; p++) begin
+      fwd_room[p]        = int'(fwd_used_r[p]) <= FWD_DEPTH - BEATS;
+      fwd_take_port[p]   = fwd_take_any && (direct_port == RN_W'(p));
+      fwd_cancel_port[p] = fwd_cancel_any && (fwd_cancel_idx == RN_W'(p));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fwd_used_r <= '0;
+    end else begin
+      // A stray forwarded beat from a faulty owner must not wrap the count
+      for (int p = 0; p < NUM_RN; p++) begin
+        logic [FWD_SUM_W-1:0] held;
+        logic [FWD_SUM_W-1:0] gone;
+        held = FWD_SUM_W'(fwd_used_r[p]) + (fwd_take_port[p] ? FWD_SUM_W'(BEATS) : '0);
+        gone = (fwd_cancel_port[p] ? FWD_SUM_W'(BEATS) : '0) + FWD_SUM_W'(i_fwd_pop[p]);
+        fwd_used_r[p] <= (held > gone) ? FWD_CNT_W'(held - gone) : '0;
+      end
     end
   end
 
@@ -1101,6 +1173,12 @@ module kh_pocq
     a_result_for_entry :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_sf_res_valid[b] |-> int'(i_sf_res[b].ctx) < NUM_TRK);
+  end
+  a_fwd_one_cancel :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(entry_fwd_cancel));
+  for (genvar p = 0; p < NUM_RN; p++) begin : g_fwd_assert
+    a_fwd_room_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(fwd_used_r[p]) <= FWD_DEPTH);
   end
   a_direct_buffer_granted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) direct_buf_on |-> i_buf_alloc_gnt);

@@ -52,6 +52,8 @@ module kh_pocq_entry
     input  logic          i_snp_gnt,
     output kh_pocq_plan_t o_plan,
     output logic          o_direct_ok,
+    input  logic          i_fwd_take,
+    output logic          o_fwd_cancel,
     input  logic          i_snp_done_valid,
     input  kh_snp_done_t  i_snp_done,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -248,6 +250,8 @@ module kh_pocq_entry
     o_snp.line        = i_line;
     o_snp.opcode      = st_r.snp_opcode;
     o_snp.targets     = st_r.snp_targets;
+    o_snp.fwd_port    = st_r.port;
+    o_snp.fwd_txn_id  = st_r.txn_id;
 
     o_buf             = '0;
     o_buf.ctx         = CTX;
@@ -341,7 +345,14 @@ module kh_pocq_entry
 
   logic snp_got;
   logic snp_dirty;
+  logic snp_fwd;
+  logic fwded;
   logic last_beat;
+
+  // A declined forward hands its reserved forward FIFO room back
+  assign snp_fwd      = kh_is_fwd_snoop(st_r.snp_opcode);
+  assign fwded        = snp_fwd && i_snp_done.fwded;
+  assign o_fwd_cancel = i_snp_done_valid && snp_fwd && !i_snp_done.fwded;
 
   assign snp_got   = i_snp_done.got_data && st_r.buf_held;
   assign snp_dirty = snp_got && i_snp_done.pass_dirty;
@@ -450,7 +461,7 @@ module kh_pocq_entry
       end else begin
         st_nxt.snp_targets = res_snp.targets;
         st_nxt.snp_todo    = res_snp.snoop;
-        st_nxt.snp_opcode  = res_snp.opcode;
+        st_nxt.snp_opcode  = i_fwd_take ? plan.op_fwd : res_snp.opcode;
         if (res_snp.buffer) st_nxt.buf_todo = 1'b1;
         if (res_confirm) begin
           st_nxt.dec_todo   = 1'b1;
@@ -497,8 +508,12 @@ module kh_pocq_entry
       unique case (st_r.flow)
         FLOW_READ_ONCE, FLOW_READ_SHARED, FLOW_READ_UNIQUE: begin
           st_nxt.dec_todo   = 1'b1;
-          st_nxt.dec_action = snp_got ? DEC_CANCEL : DEC_CONFIRM;
-          if (snp_got) begin
+          st_nxt.dec_action = (snp_got || fwded) ? DEC_CANCEL : DEC_CONFIRM;
+          // The owner sent the line to the requester, and data passed back
+          // with the forward is dirty and goes to memory
+          if (fwded) begin
+            st_nxt.wr_todo = snp_dirty;
+          end else if (snp_got) begin
             st_nxt.send_todo       = 1'b1;
             st_nxt.send_resp       = '0;
             st_nxt.send_resp.state = st_r.rd_state;
@@ -618,6 +633,12 @@ module kh_pocq_entry
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_free_gnt |-> st_r.buf_held);
   a_result_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_res_valid |-> st_r.lkup_wait);
+  a_fwd_take_on_result :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_fwd_take |-> i_res_valid && !i_res.replay && res_snp.fwd && o_direct_ok);
+  a_fwd_read_flows :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    snp_fwd |-> st_r.flow inside {FLOW_READ_ONCE, FLOW_READ_SHARED, FLOW_READ_UNIQUE});
   a_snoop_done_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_snp_done_valid |-> st_r.snp_wait);
   a_closing_until_release :

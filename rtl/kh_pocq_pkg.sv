@@ -55,6 +55,8 @@ package kh_pocq_pkg;
     kh_snp_op_e  op_u;
     kh_snp_op_e  op_s;
     kh_snp_op_e  op_damaged;
+    logic        fwd_u;
+    kh_snp_op_e  op_fwd;
     logic        buf_u;
     kh_rnf_vec_t others;
   } kh_pocq_plan_t;
@@ -64,6 +66,7 @@ package kh_pocq_pkg;
     kh_snp_op_e  opcode;
     kh_rnf_vec_t targets;
     logic        buffer;
+    logic        fwd;
   } kh_pocq_snoop_t;
 
   function automatic kh_pocq_plan_t kh_pocq_plan(
@@ -83,6 +86,8 @@ package kh_pocq_pkg;
         plan.on_u       = 1'b1;
         plan.op_u       = (flow == FLOW_READ_ONCE) ? SNP_ONCE : SNP_NOT_SHARED_DIRTY;
         plan.op_damaged = SNP_CLEAN_INVALID;
+        plan.fwd_u      = 1'b1;
+        plan.op_fwd     = (flow == FLOW_READ_ONCE) ? SNP_ONCE_FWD : SNP_NOT_SHARED_DIRTY_FWD;
         plan.buf_u      = 1'b1;
       end
       FLOW_READ_UNIQUE, FLOW_CLEAN_UNIQUE: begin
@@ -91,6 +96,8 @@ package kh_pocq_pkg;
         plan.op_u       = (flow == FLOW_READ_UNIQUE) ? SNP_UNIQUE : SNP_CLEAN_INVALID;
         plan.op_s       = SNP_CLEAN_INVALID;
         plan.op_damaged = plan.op_u;
+        plan.fwd_u      = flow == FLOW_READ_UNIQUE;
+        plan.op_fwd     = SNP_UNIQUE_FWD;
         plan.buf_u      = 1'b1;
       end
       FLOW_MAKE_UNIQUE, FLOW_WRITE_UNIQUE, FLOW_MAINTENANCE: begin
@@ -136,6 +143,8 @@ package kh_pocq_pkg;
     snoop.opcode = res.damaged ? plan.op_damaged : u_other ? plan.op_u : plan.op_s;
     snoop.targets = others;
     snoop.buffer = plan.buf_u && u_other;
+    // The buffer stays, for data passed back by the owner or by a decline
+    snoop.fwd = plan.fwd_u && u_other && !res.damaged;
     return snoop;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */

@@ -56,6 +56,8 @@ module tb_pocq;
   logic                        snp_req_ready;
   logic                        snp_done_valid;
   kh_snp_done_t                snp_done;
+  logic [NUM_RN-1:0]           fwd_pop;
+  assign fwd_pop = '0;
   logic                        buf_alloc_valid;
   kh_buf_alloc_t               buf_alloc;
   logic                        buf_alloc_gnt;
@@ -118,6 +120,7 @@ module tb_pocq;
     .i_snp_req_ready    (snp_req_ready),
     .i_snp_done_valid   (snp_done_valid),
     .i_snp_done         (snp_done),
+    .i_fwd_pop          (fwd_pop),
     .o_buf_alloc_valid  (buf_alloc_valid),
     .o_buf_alloc        (buf_alloc),
     .i_buf_alloc_gnt    (buf_alloc_gnt),

@@ -130,7 +130,7 @@ task automatic t_read_shared_u_other(input bit got, input bit dirty);
   snp_dirty[l]   = dirty;
   issue(4, REQ_READ_NOT_SHARED_DIRTY, 1, l);
   end_test(name);
-  check(snp_log.size() == 1 && snp_log[0].op == SNP_NOT_SHARED_DIRTY &&
+  check(snp_log.size() == 1 && snp_log[0].op == SNP_NOT_SHARED_DIRTY_FWD &&
         snp_log[0].targets == bit_of(3), {name, ": snoop"});
   check(buf_log.size() == 1 && snp_log.size() == 1 && buf_log[0].cyc == snp_log[0].cyc,
         {name, ": buffer not bound with the snoop"});
@@ -173,8 +173,8 @@ task automatic t_read_unique_u(input bit dirty);
   snp_dirty[l]   = dirty;
   issue(6, REQ_READ_UNIQUE, 1, l);
   end_test(name);
-  check(snp_log.size() == 1 && snp_log[0].op == SNP_UNIQUE && snp_log[0].targets == bit_of(4),
-        {name, ": SnpUnique"});
+  check(snp_log.size() == 1 && snp_log[0].op == SNP_UNIQUE_FWD && snp_log[0].targets == bit_of(4),
+        {name, ": SnpUniqueFwd, declined"});
   check(dec_log.size() == 1 && dec_log[0].action == DEC_CANCEL, {name, ": cancel"});
   check(send_log.size() == 1 && send_log[0].resp.state == (dirty ? CS_UD : CS_UC) &&
         send_log[0].resp.pass_dirty == dirty, {name, ": data state"});
@@ -191,8 +191,8 @@ task automatic t_read_once_u_other();
   snp_dirty[l]   = 1'b1;
   issue(7, REQ_READ_ONCE, 6, l);
   end_test("read_once_u_other");
-  check(snp_log.size() == 1 && snp_log[0].op == SNP_ONCE && snp_log[0].targets == bit_of(3),
-        "SnpOnce");
+  check(snp_log.size() == 1 && snp_log[0].op == SNP_ONCE_FWD && snp_log[0].targets == bit_of(3),
+        "SnpOnceFwd, declined");
   check(send_log.size() == 1 && send_log[0].resp.state == CS_I, "CompData I from the buffer");
   check(wr_log.size() == 1 && wr_log[0].full, "dirty data written");
   check(dec_log.size() == 1 && dec_log[0].action == DEC_CANCEL, "speculative read cancelled");
