@@ -13,7 +13,7 @@ from cocotb.triggers import FallingEdge, RisingEdge
 from pyuvm import uvm_env, uvm_test
 
 from .flits import (NUM_RN, NUM_RNF, NUM_SNF, DatFlit, Dat, Err, ErrEvent, ReqFlit, Req, RspFlit,
-                    Rsp, SnpFlit, CState)
+                    Rsp, Snp, SnpFlit, CState)
 from .amo import new_line
 from .errlog import ErrorLog
 from .link import Backpressure, LinkPort
@@ -593,6 +593,10 @@ class KhBench:
                 pass  # draining: snoops sent or queued before SYSCOREQ fell
             elif flit.txn_id < self.num_trk or rnf.left_cycle is not None:
                 self.errors.error(f"RN-F {rnf.port} snooped while not connected ({flit})")
+        if flit.opcode in (Snp.ONCE_FWD, Snp.NOT_SHARED_DIRTY_FWD, Snp.UNIQUE_FWD):
+            self.events["fwd_snoop"] += 1
+            if outcome.get("fwded"):
+                self.events["fwd_made"] += 1
         self.model.snoop_seen(rnf.port, flit, outcome, cycle)
 
     # -------------------------------------------------------------------------

@@ -29,10 +29,18 @@ SNOOP_RESPONSES = {
 }
 SNOOP_RESPONSES[Snp.CLEAN] = SNOOP_RESPONSES[Snp.NOT_SHARED_DIRTY]
 SNOOP_RESPONSES[Snp.SHARED] = SNOOP_RESPONSES[Snp.NOT_SHARED_DIRTY]
-# Forwarding snoops are answered without a forward, which the specification permits
+# A forwarding snoop may be declined with a response of its non-forwarding snoop
 SNOOP_RESPONSES[Snp.ONCE_FWD] = SNOOP_RESPONSES[Snp.ONCE]
 SNOOP_RESPONSES[Snp.NOT_SHARED_DIRTY_FWD] = SNOOP_RESPONSES[Snp.NOT_SHARED_DIRTY]
 SNOOP_RESPONSES[Snp.UNIQUE_FWD] = SNOOP_RESPONSES[Snp.UNIQUE]
+
+# Forwards an owner may make: (data passed back, state after, pass_dirty, state given)
+FORWARDS = {
+    Snp.ONCE_FWD: {UC: [(0, UC, 0, I)], UD: [(0, UD, 0, I), (1, I, 1, I)]},
+    Snp.NOT_SHARED_DIRTY_FWD: {UC: [(0, SC, 0, SC), (0, I, 0, SC)],
+                               UD: [(1, SC, 1, SC), (1, I, 1, SC)]},
+    Snp.UNIQUE_FWD: {UC: [(0, I, 0, UC)], UD: [(0, I, 0, UD)]},
+}
 
 
 class Txn:
@@ -69,6 +77,7 @@ class Txn:
         self.done_cycle = None
         self.retries = 0
         self.beats = {}
+        self.forwarded_by = None
         self.resp_state = None
         self.resp_err = Err.OK
         self.dbid = None
@@ -281,8 +290,13 @@ class Requester:
         if txn.op not in READS and txn.op not in (Req.ATOMIC_LOAD, Req.ATOMIC_SWAP, Req.ATOMIC_COMPARE):
             self.errors.error(f"{self.name()}: CompData for {txn}")
             return
-        if flit.src_id != NODE_HN or flit.tgt_id != self.node or flit.home_nid != NODE_HN:
+        # A forward from an owner keeps the owner's src_id
+        forwarded = flit.src_id < NUM_RNF and flit.src_id != self.node
+        if (flit.src_id != NODE_HN and not forwarded) or flit.tgt_id != self.node or \
+                flit.home_nid != NODE_HN:
             self.errors.error(f"{self.name()}: CompData src_id {flit.src_id} tgt_id {flit.tgt_id} home_nid {flit.home_nid}")
+        if forwarded:
+            txn.forwarded_by = flit.src_id
         if flit.data_id in txn.beats:
             self.errors.error(f"{self.name()}: beat {flit.data_id} of {txn} received twice")
             return
@@ -348,7 +362,8 @@ class Requester:
         self.env.model.request_done((self.port, txn.uid))
         self.env.model.completion(Completion(self.port, txn.op, txn.line, txn.dbid, txn.resp_state,
                                              txn.resp_err, cycle, txn.sent_cycle,
-                                             expect_bad=txn.expect_bad, flit_errs=txn.flit_errs))
+                                             expect_bad=txn.expect_bad, flit_errs=txn.flit_errs,
+                                             forwarded_by=txn.forwarded_by))
 
     def finish(self, txn, cycle):
         txn.done = True
@@ -492,6 +507,8 @@ class RnfModel(Requester):
         self.capacity = None
         self.silent_evict = 0.3
         self.snoop_choice = "random"
+        # Chance that an owner makes a forward it is asked for
+        self.forward = 0.75
         self.syscoreq = 1
         self.syscoack = 0
         self.connected = False
@@ -791,7 +808,21 @@ class RnfModel(Requester):
         entry = self.cache.get(line)
         before = entry.state if entry else I
         options = SNOOP_RESPONSES[op][before]
+        forwards = FORWARDS.get(op, {}).get(before, [])
+        # A line whose CopyBack is in flight is never forwarded (section 6.8)
+        busy = self.busy_lines.get(line)
+        if busy is not None and busy.op in COPYBACKS:
+            forwards = []
         plan = self.snoop_plan.pop(line, {})
+        if plan.get("forward") is not None:
+            forward = bool(plan["forward"]) and bool(forwards)
+        elif "choice" in plan:
+            # A planned answer names a forward by its given state
+            forward = len(plan["choice"]) == 4
+        else:
+            forward = bool(forwards) and self.rng.random() < self.forward
+        if forward:
+            options = forwards
         if "choice" in plan:
             choice = plan["choice"]
             if choice not in options:
@@ -803,12 +834,20 @@ class RnfModel(Requester):
             choice = options[-1]
         else:
             choice = self.rng.choice(options)
-        with_data, after, pass_dirty = choice
+        with_data, after, pass_dirty = choice[:3]
         resp_err = plan.get("resp_err", Err.OK)
         fields = plan.get("fields", {})
         outcome = {"before": before, "after": after, "data": with_data, "pass_dirty": pass_dirty,
                    "resp_err": resp_err}
         self.snoop_log.append((cycle, op, line, flit.txn_id, outcome))
+        if forward:
+            outcome["fwded"] = True
+            outcome["fwd_state"] = choice[3]
+            self._forward(flit, entry, choice, plan, cycle)
+            if after != before:
+                self.set_state(line, after)
+            self.env.snoop_seen(self, flit, outcome, cycle)
+            return
         if with_data:
             for beat in (0, 1):
                 answer = DatFlit(src_id=self.node, tgt_id=NODE_HN, txn_id=flit.txn_id,
@@ -829,3 +868,36 @@ class RnfModel(Requester):
         if after != before:
             self.set_state(line, after)
         self.env.snoop_seen(self, flit, outcome, cycle)
+
+    def _forward(self, flit, entry, choice, plan, cycle):
+        """Send the line to the requester and answer the home node."""
+        with_data, after, pass_dirty, given = choice
+        resp_err = plan.get("resp_err", Err.OK)
+        fwd_fields = plan.get("fwd_fields", {})
+        fields = plan.get("fields", {})
+        when = cycle + self.snoop_delay
+        # The response may leave before, with or after the forwarded data
+        rsp_when = when + plan.get("rsp_delay", self.rng.choice((0, 0, 1, 4)))
+        for beat in (0, 1):
+            data = DatFlit(src_id=self.node, tgt_id=flit.fwd_nid, txn_id=flit.fwd_txn_id,
+                           opcode=Dat.COMP_DATA, home_nid=NODE_HN, dbid=flit.txn_id, state=given,
+                           pass_dirty=1 if given == UD else 0, data_id=beat, be=0xFFFFFFFF,
+                           resp_err=resp_err, data=beat_of(entry.data, beat),
+                           poison=(entry.poison >> (4 * beat)) & 0xF)
+            self.link.send("dat", data.copy(**fwd_fields), when)
+        if with_data:
+            for beat in (0, 1):
+                answer = DatFlit(src_id=self.node, tgt_id=NODE_HN, txn_id=flit.txn_id,
+                                 opcode=Dat.SNP_RESP_DATA_FWDED, state=after, pass_dirty=pass_dirty,
+                                 data_id=beat, be=0xFFFFFFFF, resp_err=resp_err,
+                                 data=beat_of(entry.data, beat),
+                                 poison=(entry.poison >> (4 * beat)) & 0xF)
+                self.link.send("dat", answer.copy(**fields), rsp_when)
+        else:
+            answer = RspFlit(src_id=self.node, tgt_id=NODE_HN, txn_id=flit.txn_id,
+                             opcode=Rsp.SNP_RESP_FWDED, state=after, fwd_state=given,
+                             resp_err=resp_err)
+            self.link.send("rsp", answer.copy(**fields), rsp_when)
+        if resp_err == Err.DERR and (pass_dirty or given == UD):
+            # The dirty line now exists only as data sent with DERR, so it is poisoned
+            self.env.oracle.store(flit.addr, entry.data, 0xFF, cycle)

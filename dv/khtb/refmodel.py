@@ -231,7 +231,7 @@ class Completion:
     the request other than RetryAck, in arrival order."""
 
     def __init__(self, port, op, line, ctx, resp_state, resp_err, cycle, sent_cycle,
-                 bad=False, expect_bad=False, flit_errs=()):
+                 bad=False, expect_bad=False, flit_errs=(), forwarded_by=None):
         self.port = port
         self.op = op
         self.line = line
@@ -243,6 +243,7 @@ class Completion:
         self.bad = bad
         self.expect_bad = expect_bad
         self.flit_errs = list(flit_errs)
+        self.forwarded_by = forwarded_by
 
 
 # -----------------------------------------------------------------------------
@@ -268,10 +269,11 @@ def expected_resp_err(op, snoops, read_err, write_err, bad=False):
     if op in COPYBACKS or op == Req.EVICT:
         return {Err.OK}
     snoop_err = Err.OK
-    with_data = passed_dirty = False
+    with_data = passed_dirty = forwarded = False
     for _, _, outcome in snoops:
         if not outcome:
             continue
+        forwarded = forwarded or bool(outcome.get("fwded"))
         snoop_err = worst(snoop_err, Err(outcome.get("resp_err", Err.OK)))
         if outcome.get("data"):
             with_data = True
@@ -279,6 +281,9 @@ def expected_resp_err(op, snoops, read_err, write_err, bad=False):
     if op == Req.READ_NO_SNP:
         return {read_err}
     if op in READS:
+        if forwarded:
+            # The owner's CompData carries its own RespErr, and nothing else reaches the requester
+            return {snoop_err}
         if not with_data:
             return {worst(snoop_err, read_err)}
         # The discarded speculative read may or may not pass its error on
@@ -402,6 +407,11 @@ def expected_flow(op, requester, presence, uniq, damaged, connected):
         everyone = others if damaged and miss else presence
         return (Snp.UNIQUE if everyone else None), everyone, {CState.I}, (0, False)
     raise ValueError(f"no flow for {op}")
+
+
+# Forwarding snoop that may replace each non-forwarding one (section 6.8)
+FORWARDING = {Snp.ONCE: Snp.ONCE_FWD, Snp.NOT_SHARED_DIRTY: Snp.NOT_SHARED_DIRTY_FWD,
+              Snp.UNIQUE: Snp.UNIQUE_FWD}
 
 
 class HomeModel:
@@ -594,13 +604,28 @@ class HomeModel:
         seen = comp.snoops
         seen_targets = 0
         passed_dirty = False
+        gave_ud = False
+        forwarder = None
+        # A single U owner outside a damaged set may get the forwarding snoop
+        damaged_miss = damaged and not entry.presence & connected
+        allowed = {snoop_op}
+        if comp.op in READS and snoop_op in FORWARDING and not damaged_miss and \
+                bin(targets).count("1") == 1:
+            allowed.add(FORWARDING[snoop_op])
         for rnf, op, outcome in seen:
             seen_targets |= 1 << rnf
-            if op != snoop_op:
+            if op not in allowed:
                 errors.append(f"{comp.op.name} from port {comp.port} line {line:#x}: "
                               f"snoop {op.name} to RN-F {rnf}, expected {snoop_op.name if snoop_op else 'none'}")
             if outcome and outcome.get("pass_dirty"):
                 passed_dirty = True
+            if outcome and outcome.get("fwded"):
+                forwarder = rnf
+                gave_ud = outcome.get("fwd_state") == CState.UD
+        if comp.resp_state is not None and forwarder != comp.forwarded_by:
+            errors.append(f"{comp.op.name} from port {comp.port} line {line:#x}: CompData from "
+                          f"{'RN-F %d' % comp.forwarded_by if comp.forwarded_by is not None else 'the home node'}, "
+                          f"forward made by {'RN-F %d' % forwarder if forwarder is not None else 'no owner'}")
         if self.strict and seen_targets != targets:
             errors.append(f"{comp.op.name} from port {comp.port} line {line:#x}: "
                           f"snooped {bits(seen_targets)}, expected {bits(targets)}")
@@ -612,7 +637,7 @@ class HomeModel:
                           f"response state {CState(comp.resp_state).name}, "
                           f"expected {'/'.join(s.name for s in sorted(states))}")
         if comp.op == Req.READ_UNIQUE and comp.resp_state is not None:
-            want_ud = passed_dirty and snoop_op in (Snp.UNIQUE,)
+            want_ud = (passed_dirty and snoop_op in (Snp.UNIQUE,) and forwarder is None) or gave_ud
             if want_ud != (comp.resp_state == CState.UD) and comp.resp_state in (CState.UC, CState.UD):
                 errors.append(f"ReadUnique from port {comp.port} line {line:#x}: "
                               f"state {CState(comp.resp_state).name} after passed_dirty={passed_dirty}")
