@@ -59,7 +59,7 @@ class ReadOnceMissSharedOwned(KhTest):
             await bench.make_state(2, line, UD)
             mark = bench.cycle
             txn = await bench.op(RNI + 1, Req.READ_ONCE, line)
-            assert bench.snoops_to(2, line, mark) == [Snp.ONCE], "ReadOnce of a UD line did not send SnpOnce"
+            assert bench.snoops_to(2, line, mark) == [Snp.ONCE_FWD], "ReadOnce of a UD line did not send SnpOnceFwd"
             assert txn.resp_state == I
 
 
@@ -76,7 +76,7 @@ class ReadSharedFlows(KhTest):
             assert txn.resp_state == UC, f"{op.name} after Evict got {txn.resp_state.name}"
 
             txn = await bench.op(1, op, base)
-            assert txn.resp_state == SC and bench.snoops_to(0, base) == [Snp.NOT_SHARED_DIRTY]
+            assert txn.resp_state == SC and bench.snoops_to(0, base) == [Snp.NOT_SHARED_DIRTY_FWD]
             txn = await bench.op(2, op, base)
             assert txn.resp_state == SC, f"{op.name} of an S line got {txn.resp_state.name}"
 
@@ -85,7 +85,7 @@ class ReadSharedFlows(KhTest):
                 bench.rnf[3].snoop_choice = choice
                 await bench.make_state(3, line, UD)
                 txn = await bench.op(4, op, line)
-                assert txn.resp_state == SC and bench.snoops_to(3, line) == [Snp.NOT_SHARED_DIRTY]
+                assert txn.resp_state == SC and bench.snoops_to(3, line) == [Snp.NOT_SHARED_DIRTY_FWD]
                 assert await settled_memory(bench, line) == bench.rnf[4].cache[line].data, \
                     "passed-dirty data was not written to memory"
 
@@ -99,7 +99,7 @@ class ReadSharedSilentOwner(KhTest):
         await bench.make_state(0, line, UC)
         assert bench.rnf[0].silent_drop(line)
         txn = await bench.op(1, Req.READ_SHARED, line)
-        assert txn.resp_state == SC and bench.snoops_to(0, line) == [Snp.NOT_SHARED_DIRTY]
+        assert txn.resp_state == SC and bench.snoops_to(0, line) == [Snp.NOT_SHARED_DIRTY_FWD]
 
 
 @pyuvm.test()
@@ -123,14 +123,14 @@ class ReadUniqueFlows(KhTest):
         await bench.make_state(0, line, UD)
         txn = await bench.op(1, Req.READ_UNIQUE, line)
         assert txn.resp_state == UD and txn.beats[0].pass_dirty, "dirty snoop data must pass as UD"
-        assert bench.snoops_to(0, line) == [Snp.UNIQUE]
+        assert bench.snoops_to(0, line) == [Snp.UNIQUE_FWD]
 
         for choice in ("first", "last"):
             line += 1
             bench.rnf[4].snoop_choice = choice
             await bench.make_state(4, line, UC)
             txn = await bench.op(5, Req.READ_UNIQUE, line)
-            assert txn.resp_state == UC and bench.snoops_to(4, line) == [Snp.UNIQUE]
+            assert txn.resp_state == UC and bench.snoops_to(4, line) == [Snp.UNIQUE_FWD]
 
         line += 1
         await bench.make_state(6, line, UC)
@@ -192,7 +192,7 @@ class CopyBacksAndEvict(KhTest):
         await bench.op(2, Req.WRITE_CLEAN_FULL, line)
         assert bench.rnf[2].state_of(line) == UC and await settled_memory(bench, line) == data
         txn = await bench.op(3, Req.READ_SHARED, line)
-        assert txn.resp_state == SC and bench.snoops_to(2, line) == [Snp.NOT_SHARED_DIRTY]
+        assert txn.resp_state == SC and bench.snoops_to(2, line) == [Snp.NOT_SHARED_DIRTY_FWD]
 
         line += 1
         await bench.make_state(4, line, UC)

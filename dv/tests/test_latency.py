@@ -5,7 +5,7 @@
 import pyuvm
 
 from khtb.env import KhTest
-from khtb.flits import CState, Req
+from khtb.flits import CState, Req, Snp
 
 MISS_LIMIT = 6
 HIT_LIMIT = 8
@@ -41,6 +41,8 @@ class LatencySingleOwnerHit(KhTest):
         await bench.op(1, Req.READ_SHARED, line)
         sent = bench.req_sent_cycle[1]
         latency = bench.rnf[0].snoop_log[mark][0] - sent
+        opcode = bench.rnf[0].snoop_log[mark][1]
+        assert opcode == Snp.NOT_SHARED_DIRTY_FWD, f"single-owner hit sent {opcode.name}, not the forwarding snoop"
         bench.log.info(f"latency_owner_hit_cycles={latency}")
         print(f"latency_owner_hit_cycles={latency}")
         assert latency <= HIT_LIMIT, f"single-owner hit reached its snoop in {latency} cycles, limit {HIT_LIMIT}"

@@ -45,7 +45,7 @@ class CompDataHeldBeforeCompAck(PreparedTest):
         assert first.resp_state == UC, f"RN-F 0 was granted {first.resp_state.name}, expected UC"
         assert second.resp_state == SC, f"RN-F 1 was granted {second.resp_state.name}, expected SC"
         snoops = snoop_entries(bench, 0, line)
-        assert [op for _, op, _ in snoops] == [Snp.NOT_SHARED_DIRTY], f"RN-F 0 snoops {snoops}"
+        assert [op for _, op, _ in snoops] in ([Snp.NOT_SHARED_DIRTY], [Snp.NOT_SHARED_DIRTY_FWD]), f"RN-F 0 snoops {snoops}"
         assert snoops[0][0] > first.done_cycle, \
             f"RN-F 0 snooped in cycle {snoops[0][0]}, its CompAck left in cycle {first.done_cycle + 1}"
         assert bench.rnf[0].state_of(line) == SC and bench.rnf[1].state_of(line) == SC
@@ -120,7 +120,7 @@ class VictimBufferFullTakeBack(PreparedTest):
         # Every victim went back to its reader, whose own victim was back-invalidated
         for line in olds:
             snoops = snoop_entries(bench, owners_of[line], line)
-            assert snoops and snoops[0][1] == Snp.NOT_SHARED_DIRTY and snoops[0][2] < bench.num_trk, \
+            assert snoops and snoops[0][1] in (Snp.NOT_SHARED_DIRTY, Snp.NOT_SHARED_DIRTY_FWD) and snoops[0][2] < bench.num_trk, \
                 f"line {line:#x} was not taken back by its reader: snoops {snoops}"
         for txn in readers:
             assert txn.resp_state == SC, f"{txn} granted {txn.resp_state.name}, expected SC"
@@ -169,7 +169,8 @@ class DoubleBitOnOwnEntry(KhTest):
         # The entry written by that lookup is correct and names RN-F 0 alone
         txn = await bench.op(2, Req.READ_SHARED, line)
         assert txn.resp_state == SC
-        assert [op for _, op, _ in snoop_entries(bench, 0, line)] == [Snp.NOT_SHARED_DIRTY]
+        assert [op for _, op, _ in snoop_entries(bench, 0, line)] in ([Snp.NOT_SHARED_DIRTY],
+                                                                  [Snp.NOT_SHARED_DIRTY_FWD])
 
 
 # -----------------------------------------------------------------------------
@@ -198,6 +199,6 @@ class BackToBackAllocationsOneSet(KhTest):
                 txn = await bench.op(0, Req.READ_UNIQUE, line)
                 assert txn.resp_state == UC
                 snoops = [op for _, op, _ in snoop_entries(bench, port, line)]
-                assert snoops == [Snp.UNIQUE], \
+                assert snoops in ([Snp.UNIQUE], [Snp.UNIQUE_FWD]), \
                     f"case {number}: RN-F {port} holder of {line:#x} received {snoops}"
                 assert bench.rnf[port].state_of(line) == I

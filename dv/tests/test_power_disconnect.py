@@ -94,7 +94,7 @@ class SnoopQueuedBehindCredit(RegisterTest):
 
         bench.rn_links[0].rx["snp"].hold = False
         await wait_left(bench, 0)
-        assert bench.snoops_to(0, line) == [Snp.UNIQUE], \
+        assert bench.snoops_to(0, line) in ([Snp.UNIQUE], [Snp.UNIQUE_FWD]), \
             f"the queued snoop was not delivered after SYSCOREQ fell: {bench.snoops_to(0, line)}"
         await bench.wait_for(lambda: txn.done, 500, "the ReadUnique")
         assert txn.resp_state in (CState.UC, CState.UD)

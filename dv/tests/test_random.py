@@ -39,7 +39,9 @@ class RandomBase(KhTest):
         await bench.wait_for(lambda: all(node.workload.remaining <= 0 for node in bench.rn),
                              self.limit, "the random streams to finish")
         total = sum(node.completed for node in bench.rn)
-        self.bench.log.info(f"requests_completed={total} cycles={bench.cycle}")
+        self.bench.log.info(f"requests_completed={total} cycles={bench.cycle} "
+                            f"forwarding_snoops={bench.events['fwd_snoop']} "
+                            f"forwards_made={bench.events['fwd_made']}")
         assert total > 0.5 * (8 * self.per_rnf * 0.4 + 4 * self.per_rni)
 
 

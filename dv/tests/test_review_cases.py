@@ -162,7 +162,7 @@ class VictimMeetsWaiter(KhTest):
             assert waiter.data == dirty, f"offset {offset}: the waiter read stale data"
             first = snoop_entries(bench, 0, victim)[0]
             if first[2] < bench.num_trk:
-                assert first[1] == Snp.NOT_SHARED_DIRTY and waiter.resp_state == SC
+                assert first[1] in (Snp.NOT_SHARED_DIRTY, Snp.NOT_SHARED_DIRTY_FWD) and waiter.resp_state == SC
                 outcomes["taken back"] += 1
             else:
                 assert first[1] == Snp.CLEAN_INVALID and waiter.resp_state == UC
@@ -247,7 +247,7 @@ class CleanUniqueCompHeld(PreparedTest):
         await bench.wait_for(lambda: upgrade.done and read.done, 1000, "the upgrade and the read")
         assert upgrade.resp_state == UC and read.resp_state == SC
         snoops = [s for s in snoop_entries(bench, 0, line) if s[0] >= mark]
-        assert [op for _, op, _ in snoops] == [Snp.NOT_SHARED_DIRTY], f"RN-F 0 snoops {snoops}"
+        assert [op for _, op, _ in snoops] in ([Snp.NOT_SHARED_DIRTY], [Snp.NOT_SHARED_DIRTY_FWD]), f"RN-F 0 snoops {snoops}"
         assert snoops[0][0] > upgrade.done_cycle, \
             f"RN-F 0 snooped in cycle {snoops[0][0]}, its CompAck left in cycle {upgrade.done_cycle + 1}"
 

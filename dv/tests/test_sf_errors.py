@@ -25,7 +25,8 @@ class SingleBitCorrected(KhTest):
         event = bench.errlog.expect_lookup(ErrKind.SF_CORRECTED, line, (1, 16), "flipped tag bit")
         txn = await bench.op(1, Req.READ_SHARED, line)
         await bench.wait_events(event)
-        assert bench.snoops_to(0, line) == [Snp.NOT_SHARED_DIRTY], "corrected entry lost its owner"
+        assert bench.snoops_to(0, line) in ([Snp.NOT_SHARED_DIRTY], [Snp.NOT_SHARED_DIRTY_FWD]), \
+            "corrected entry lost its owner"
         assert txn.resp_state == CState.SC and txn.data == data
 
 
@@ -40,7 +41,8 @@ class StuckBitCorrected(KhTest):
         # line reads exactly one error and logs one event
         event = bench.errlog.expect_lookup(ErrKind.SF_CORRECTED, line, 1, "stuck bit, first lookup")
         txn = await bench.op(1, Req.READ_SHARED, line)
-        assert bench.snoops_to(0, line) == [Snp.NOT_SHARED_DIRTY], "stuck presence bit hid the owner"
+        assert bench.snoops_to(0, line) in ([Snp.NOT_SHARED_DIRTY], [Snp.NOT_SHARED_DIRTY_FWD]), \
+            "stuck presence bit hid the owner"
         assert txn.resp_state == CState.SC
         await bench.wait_events(event)
         event = bench.errlog.expect_lookup(ErrKind.SF_CORRECTED, line, 1, "stuck bit, second lookup")

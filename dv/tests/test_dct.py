@@ -1,0 +1,218 @@
+# =============================================================================
+# test_dct.py  Direct cache transfer from a single owner
+# =============================================================================
+
+import pyuvm
+
+from khtb.env import KhTest
+from khtb.flits import CState, Err, Req, Snp
+from khtb.nodes import Txn
+
+I, SC, UC, UD = CState.I, CState.SC, CState.UC, CState.UD
+RNI = 8
+LINE = 0x6000
+
+FORWARD_OF = {Req.READ_ONCE: Snp.ONCE_FWD, Req.READ_CLEAN: Snp.NOT_SHARED_DIRTY_FWD,
+              Req.READ_SHARED: Snp.NOT_SHARED_DIRTY_FWD,
+              Req.READ_NOT_SHARED_DIRTY: Snp.NOT_SHARED_DIRTY_FWD, Req.READ_UNIQUE: Snp.UNIQUE_FWD}
+
+# State the requester is given for each read and owner state
+GIVEN = {Req.READ_ONCE: {UC: I, UD: I}, Req.READ_UNIQUE: {UC: UC, UD: UD}}
+
+
+def memory_of(bench, line):
+    return bench.sn[bench.sn_of(line)].line_value(line)[0]
+
+
+def given_state(op, owner_state):
+    return GIVEN.get(op, {}).get(owner_state, SC)
+
+
+# -----------------------------------------------------------------------------
+# Forwards
+# -----------------------------------------------------------------------------
+
+@pyuvm.test()
+class ForwardEachRead(KhTest):
+    """Every read type from an RN-F, and ReadOnce from an RN-I, served by the owner."""
+
+    async def body(self, bench):
+        line = LINE
+        cases = [(op, 1) for op in FORWARD_OF] + [(Req.READ_ONCE, RNI)]
+        for op, requester in cases:
+            for owner_state in (UC, UD):
+                for choice in ("first", "last"):
+                    line += 1
+                    owner = bench.rnf[0]
+                    owner.snoop_choice = choice
+                    await bench.make_state(0, line, owner_state)
+                    data = owner.cache[line].data
+                    owner.snoop_plan[line] = {"forward": True}
+                    txn = await bench.op(requester, op, line)
+                    what = f"{op.name} from port {requester}, owner {owner_state.name} ({choice})"
+                    assert bench.snoops_to(0, line) == [FORWARD_OF[op]], \
+                        f"{what}: snoops {bench.snoops_to(0, line)}"
+                    assert txn.forwarded_by == 0, f"{what}: CompData came from the home node"
+                    assert txn.data == data, f"{what}: forwarded data differs from the owner's line"
+                    want = given_state(op, owner_state)
+                    assert txn.resp_state == want, f"{what}: given {txn.resp_state.name}, expected {want.name}"
+                    assert txn.beats[0].pass_dirty == (want == UD), f"{what}: pass_dirty on the forward"
+                    outcome = owner.snoop_log[-1][4]
+                    if outcome["pass_dirty"]:
+                        await bench.settle()
+                        assert memory_of(bench, line) == data, f"{what}: passed-dirty data not in memory"
+                    if op == Req.READ_UNIQUE:
+                        assert owner.state_of(line) == I, f"{what}: owner kept the line"
+        owner.snoop_choice = "random"
+
+
+@pyuvm.test()
+class OwnerDeclines(KhTest):
+    """The owner answers without a forward, or no longer holds the line."""
+
+    async def body(self, bench):
+        line = LINE + 0x100
+        owner = bench.rnf[2]
+        for op in FORWARD_OF:
+            for owner_state in (UC, UD):
+                line += 1
+                await bench.make_state(2, line, owner_state)
+                data = owner.cache[line].data
+                owner.snoop_plan[line] = {"forward": False}
+                txn = await bench.op(3, op, line)
+                what = f"{op.name}, owner {owner_state.name} declining"
+                assert bench.snoops_to(2, line) == [FORWARD_OF[op]], what
+                assert txn.forwarded_by is None, f"{what}: CompData came from the owner"
+                assert txn.data == data, f"{what}: wrong line"
+
+            # An owner that dropped its clean copy answers Resp I, and memory serves the read
+            line += 1
+            await bench.make_state(2, line, UC)
+            assert owner.silent_drop(line)
+            txn = await bench.op(3, op, line)
+            assert bench.snoops_to(2, line) == [FORWARD_OF[op]]
+            assert txn.forwarded_by is None and txn.data == memory_of(bench, line)
+            expected = {Req.READ_ONCE: I, Req.READ_UNIQUE: UC}.get(op, SC)
+            assert txn.resp_state == expected, f"{op.name} after a silent drop got {txn.resp_state.name}"
+
+
+@pyuvm.test()
+class CopyBackCrossesForward(KhTest):
+    """The owner's WriteBackFull or WriteCleanFull meets the forwarding snoop."""
+
+    async def body(self, bench):
+        crossed = 0
+        for n in range(16):
+            line = LINE + 0x200 + n
+            await bench.make_state(0, line, UD)
+            copyback = Req.WRITE_BACK_FULL if n % 3 else Req.WRITE_CLEAN_FULL
+            first = Txn(copyback, line << 6)
+            second = Txn((Req.READ_UNIQUE, Req.READ_SHARED, Req.READ_ONCE)[n % 3], line << 6)
+            bench.rnf[0].submit(first)
+            await bench.cycles(n % 4)
+            bench.rnf[1].submit(second)
+            await bench.wait_for(lambda: first.done and second.done, 3000, "the crossing pair")
+            snoops = bench.snoops_to(0, line)
+            if snoops and first.cb_state == I:
+                crossed += 1
+                assert second.forwarded_by is None, "an owner with a CopyBack in flight forwarded"
+        bench.log.info(f"dct_copybacks_crossed={crossed}")
+        assert crossed > 0, "no CopyBack completed with data in state I after a forwarding snoop"
+
+
+# -----------------------------------------------------------------------------
+# Errors in forwarded data
+# -----------------------------------------------------------------------------
+
+@pyuvm.test()
+class ForwardPoisonAndDerr(KhTest):
+    async def body(self, bench):
+        owner = bench.rnf[4]
+        line = LINE + 0x300
+
+        # Poisoned chunks travel with the forwarded beats
+        for op in (Req.READ_SHARED, Req.READ_UNIQUE, Req.READ_ONCE):
+            line += 1
+            await bench.make_state(4, line, UD)
+            entry = owner.cache[line]
+            entry.poison = 0x81
+            bench.oracle.store(line, entry.data, entry.poison, bench.cycle)
+            owner.snoop_plan[line] = {"forward": True}
+            txn = await bench.op(5, op, line)
+            assert txn.forwarded_by == 4
+            assert txn.poison == 0x81, f"{op.name}: poison {txn.poison:#x} after the forward"
+            assert txn.resp_err == Err.OK
+
+        # DERR on the forward reaches the requester as sent. The cases leave no
+        # clean copy behind that differs from the poisoned one.
+        derr_cases = ((Req.READ_UNIQUE, 5, UD, None), (Req.READ_SHARED, 5, UD, (1, I, 1, SC)),
+                      (Req.READ_ONCE, RNI, UC, None))
+        for op, requester, owner_state, choice in derr_cases:
+            line += 1
+            await bench.make_state(4, line, owner_state)
+            owner.snoop_plan[line] = {"forward": True, "resp_err": Err.DERR}
+            if choice:
+                owner.snoop_plan[line]["choice"] = choice
+            txn = await bench.op(requester, op, line, comp_err_ok=True)
+            assert txn.forwarded_by == 4
+            assert txn.resp_err == Err.DERR, f"{op.name}: forwarded DERR arrived as {txn.resp_err.name}"
+
+
+# -----------------------------------------------------------------------------
+# Requester withholding DAT credits
+# -----------------------------------------------------------------------------
+
+@pyuvm.test()
+class RequesterHoldsCredits(KhTest):
+    """Forwards to a requester that holds its DAT credits never stall the owner."""
+
+    async def body(self, bench):
+        owner = bench.rnf[0]
+        owner.forward = 1.0
+        base = LINE + 0x400
+        lines = [base + n for n in range(6)]
+        for line in lines:
+            await bench.make_state(0, line, UD if line % 2 else UC)
+        own_line = base + 0x40
+        await bench.make_state(0, own_line, UD)
+        other_line = base + 0x41
+        await bench.make_state(0, other_line, UD)
+
+        # The requester spends its DAT credits and then holds them
+        dat = bench.rn_links[1].rx["dat"]
+        dat.hold = True
+        bench.rnf[1].max_outstanding = 32
+        spend = [Txn(Req.READ_SHARED, (base + 0x80 + n) << 6) for n in range(10)]
+        for txn in spend:
+            bench.rnf[1].submit(txn)
+        await bench.wait_for(lambda: dat.granted == 0, 2000, "the requester to spend its DAT credits")
+
+        reads = [Txn(Req.READ_UNIQUE if n % 2 else Req.READ_SHARED, line << 6)
+                 for n, line in enumerate(lines)]
+        for txn in reads:
+            bench.rnf[1].submit(txn)
+        await bench.cycles(200)
+        forwarded = sum(1 for entry in owner.snoop_log if entry[2] in lines and entry[4].get("fwded"))
+        seen = [(hex(entry[2]), entry[1].name) for entry in owner.snoop_log if entry[2] in lines]
+        assert forwarded > 0, f"no forward was made while the requester held its credits: {seen}, " \
+            f"{sum(1 for t in reads if t.sent_cycle)} reads sent"
+
+        # The owner's DAT channel still moves: its CopyBack and a forward to another reader.
+        # Line-buffer data to the other reader could wait behind the held requester's
+        # (section 14), so that reader is served by a forward too.
+        owner.snoop_plan[other_line] = {"forward": True}
+        writeback = Txn(Req.WRITE_BACK_FULL, own_line << 6)
+        owner.submit(writeback)
+        await bench.wait_for(lambda: writeback.done, 2000, "the owner's CopyBack while the requester holds credits")
+        other = Txn(Req.READ_UNIQUE, other_line << 6)
+        bench.rnf[2].submit(other)
+        await bench.wait_for(lambda: other.done, 2000, "another reader while the requester holds credits")
+        assert other.forwarded_by == 0, "the other reader was not served by a forward"
+        assert not all(t.done for t in reads), "every forwarded read finished with the credits held"
+
+        dat.hold = False
+        await bench.wait_for(lambda: all(t.done for t in reads + spend), 5000, "every read after the release")
+        for txn in reads:
+            assert txn.resp_state in (SC, UC, UD)
+        bench.log.info(f"dct_forwards_during_hold={forwarded}/{len(reads)}")
+        owner.forward = 0.75
