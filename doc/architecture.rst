@@ -50,11 +50,11 @@ below.
 =============  ===========================================================================
 Unit           Owns
 =============  ===========================================================================
-kh_link        Channels, credit counters, ingress FIFOs, egress merging, link states
+kh_link        Channels, credits, ingress FIFOs, egress merging, DCT routing, link states
 kh_admit       Arbitration over 12 request ports, QoS classes, retry and protocol credits
 kh_pocq        Tracker entries, hazard CAM, wait lists, flow engines, hand-over, release
 kh_sf          Four bank pipelines, SF macros, SECDED, pseudo-LRU, victim buffer, sweeps
-kh_snp         Snoop groups, multicast issue, response counting, DCT routing
+kh_snp         Snoop groups, multicast issue, response counting, forward fields
 kh_mem         Two SN-F requesters, 32 slots each, speculative reads, DMT return
 kh_dbuf        32 line buffers with byte masks and poison, merging, beat order
 kh_amo         Atomic ALU and near or far choice
@@ -69,10 +69,10 @@ models. A RAM wrapper maps an array of more than 4,096 bits to a PDK macro
 and a smaller one to flops.
 
 The design contains the request path through kh_link, kh_admit,
-kh_pocq, kh_sf, kh_snp, kh_mem and kh_dbuf, with non-forwarding snoops,
+kh_pocq, kh_sf, kh_snp, kh_mem and kh_dbuf, with direct cache transfer,
 back-invalidation, SF error handling, coherency connect, near and far
 atomics (kh_amo) and the register block (kh_regs). Exclusives and ordered
-streams (kh_excl), forwarding snoops, disconnect, way shutdown and the Q-Channel follow, and the
+streams (kh_excl), disconnect, way shutdown and the Q-Channel follow, and the
 interface specification says what the design does in their place.
 
 3 Links and flits
@@ -85,13 +85,23 @@ per ingress slot, and only in RUN. It holds up to 15 credits per transmit
 channel. A transmitter in DEACTIVATE returns its credits as flits with
 opcode 0, and the receiver lowers its acknowledge once all have come back.
 
-Each outgoing RN DAT channel has three two-beat egress FIFOs, one for each
-SN-F port's read returns (DMT) and one shared by kh_dbuf and DCT forwards,
-drained round-robin. kh_mem counts the room in its own FIFOs and sends a
-beat only where it has room, so its beats never wait at the egress. A beat
-from kh_dbuf waits while its port's shared FIFO is full. RN ports must
-accept read data and return DAT credits independently of other channels, so
-such a beat is delayed and never deadlocked.
+Each outgoing RN DAT channel has four egress FIFOs, drained round-robin:
+one of two beats for each SN-F port's read returns (DMT), one of two beats
+for kh_dbuf, and one of ``FWD_DEPTH`` (4) beats for forwarded CompData.
+kh_mem counts the room in its own FIFOs and sends a beat only where it has
+room, so its beats never wait at the egress. A beat from kh_dbuf waits while
+its port's FIFO is full. RN ports must accept read data and return DAT
+credits independently of other channels, so such a beat is delayed and never
+deadlocked.
+
+A ``DAT_COMP_DATA`` beat received from an RN-F with an RN port as
+``tgt_id`` is a forward. It leaves the owner's ingress FIFO for the forward
+FIFO of its target, chosen round-robin among the owners in each cycle, and
+is never seen by kh_dbuf. kh_pocq reserves the room for both beats before it
+sends the forwarding snoop and is told by kh_link (``o_fwd_pop``) as each
+beat leaves, so a forwarded beat never waits at the forward FIFO and the
+owner's ingress never stalls behind a requester that holds its DAT
+credits.
 
 4 Request pipeline and latency
 ==============================
@@ -126,7 +136,11 @@ cycle from its queue.
 The first snoop of a flow is issued straight from the lookup result into
 kh_snp, with priority over flow-engine requests. Its line buffer, when one is
 needed, is bound in the same cycle, and this path is taken only while a
-buffer is free. Later snoops go through the flow engine.
+buffer is free. Later snoops go through the flow engine. A read's forwarding
+snoop is chosen only on this path, and only while the requester's forward
+FIFO has room for a line, because one result a cycle can then reserve that
+room without a race. A read whose snoop goes through the flow engine uses
+the non-forwarding snoop.
 
 4.1 Read bandwidth
 ------------------
@@ -350,10 +364,13 @@ per-target queues in one cycle and each SNP channel drains its queue
 independently. kh_snp counts responses, steers snoop data beats into the
 group's buffer and reports whether data arrived, whether it was passed
 dirty, whether the target kept a copy and whether a forward was made. A
-forwarding snoop goes only to a single U owner, whose CompData is routed to
-the requester's DAT output without buffering. An owner whose line crossed
-its own CopyBack declines, and the flow then uses the snoop data or the
-memory read.
+forwarding snoop goes only to a single U owner and carries the requester's
+node and TxnID, which the per-target queues hold with the snoop. The owner's
+CompData is routed by kh_link to the requester's DAT output and never enters
+a line buffer. A forward cancels the speculative read and sends passed-back
+dirty data to memory. An owner whose line crossed its own CopyBack declines,
+the flow then uses the snoop data or the memory read, and kh_pocq returns
+the forward FIFO room it reserved.
 
 **kh_mem.** The SN-F port is line-address bit 0 XOR bit 8. Each port has 32
 slots, four of them kept for writes, and the slot is the SN-F TxnID. Read
@@ -549,6 +566,8 @@ Egress from the core, each a handshake:
   port given by ``tgt_id``, no ready), ``o_mem_dat_count[NUM_SNF]``
   (``kh_dmt_count_t``, beats in each RN port's FIFO of that SN-F port)
 * ``i_buf_dat_valid``, ``i_buf_dat_flit``, ``o_buf_dat_ready`` (routed by ``tgt_id``)
+* ``o_fwd_pop[NUM_RN]`` (event, to ``kh_pocq``): a forwarded beat left the
+  port's forward FIFO
 * ``i_snp_valid[NUM_RNF]``, ``i_snp_flit[NUM_RNF]``, ``o_snp_ready[NUM_RNF]``
 * ``i_sn_req_valid[NUM_SNF]``, ``i_sn_req_flit[NUM_SNF]``, ``o_sn_req_ready[NUM_SNF]``
 * ``i_sn_dat_valid[NUM_SNF]``, ``i_sn_dat_flit[NUM_SNF]``, ``o_sn_dat_ready[NUM_SNF]``
@@ -604,6 +623,8 @@ Snoops:
 
 * ``o_snp_req_valid``, ``o_snp_req`` (``kh_snp_req_t``), ``i_snp_req_ready``
 * ``i_snp_done_valid``, ``i_snp_done`` (``kh_snp_done_t``, event)
+* ``i_fwd_pop[NUM_RN]`` (event, from ``kh_link``): a forwarded beat left the
+  port's forward FIFO and its reserved place is free
 
 Line buffers:
 

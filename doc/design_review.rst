@@ -98,7 +98,8 @@ not built.
        handed to the requester as UD.
      - ``test_review_cases.CleanUniqueTakesDirtyData``,
        ``test_flows.ReadOnceMissSharedOwned`` and ``CacheMaintenance``.
-       DCT not built.
+       ``test_dct.OwnerDeclines`` and ``CopyBackCrossesForward`` for the
+       declined SnpOnceFwd.
    * - O3
      - A CleanUnique releases without CompAck, and the next ReadShared's
        snoop overtakes the Comp still in RN-F 0's egress. RN-F 0 upgrades

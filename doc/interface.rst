@@ -1099,8 +1099,9 @@ exception and include the requester (section 6.10).
 A lookup that finds no entry where a snoop is listed sends no snoop. "SF
 after" is decided by the lookup alone. A presence bit may outlive the copy
 it covers (silent eviction, or a snoop that left the node in I), and the
-testbench must accept the extra snoops this causes. When forwarding snoops
-are built (section 6.8), the three "U other" read rows use them instead.
+testbench must accept the extra snoops this causes. The three "U other" read
+rows use the forwarding snoops of section 6.8 instead, except where that
+section falls back to the snoops listed here.
 
 A lookup in a set recorded as damaged (section 11.2) that finds no entry is a
 damaged-set miss. It is treated as a U hit held by every connected RN-F, and
@@ -1263,10 +1264,9 @@ a line it holds in I.
 6.8 Direct cache transfer
 -------------------------
 
-Direct cache transfer (DCT) is not built yet. Until it is, the
-"U other" read rows use the snoops of section 6.2. Once built, a ReadOnce,
-ReadClean, ReadShared, ReadNotSharedDirty or ReadUnique that finds a single
-U holder other than the requester, outside a damaged set, runs these steps:
+A ReadOnce, ReadClean, ReadShared, ReadNotSharedDirty or ReadUnique that
+finds a single U holder other than the requester, outside a damaged set,
+uses direct cache transfer (DCT) and runs these steps:
 
 1. The home node sends the forwarding snoop to the owner with ``fwd_nid``
    the requester and ``fwd_txn_id`` the request's ``txn_id``. The snoop is
@@ -1275,17 +1275,35 @@ U holder other than the requester, outside a damaged set, runs these steps:
 2. An owner that forwards sends two ``DAT_COMP_DATA`` beats on its own DAT
    channel with ``tgt_id`` the requester, ``txn_id`` the request's
    ``txn_id``, ``dbid`` the snoop's ``txn_id`` and ``home_nid`` 12. The home
-   node passes the beats unchanged to the requester's DAT output, without
-   buffering.
+   node passes the beats unchanged to the requester's DAT output through a
+   forward FIFO of that port, never through a line buffer.
 3. The owner answers the home node with ``RSP_SNP_RESP_FWDED`` (``resp`` its
    new state, ``fwd_state`` the state it gave), or with two
    ``DAT_SNP_RESP_DATA_FWDED`` beats when it passes dirty data back. Such
-   data is written to memory.
+   data is written to memory, and the entry waits for that write's Comp.
 4. The speculative read is cancelled, and the requester sends CompAck when
-   the request expects one.
+   the request expects one. The entry releases once the snoop response, any
+   memory write Comp and any CompAck have arrived.
 
 The forwarded states are CompData I for SnpOnceFwd, SC for
 SnpNotSharedDirtyFwd, and UC, or UD with ``pass_dirty``, for SnpUniqueFwd.
+The forwarded beats carry the owner's ``resp_err`` and ``poison``, and
+nothing else of the transfer reaches the requester. The SF is updated as in
+the "U other" rows of section 6.2, from the lookup alone.
+
+The forward FIFO of each RN port holds ``FWD_DEPTH`` (4) beats, and every
+forwarding snoop reserves two of them for its requester when it is chosen.
+A beat that leaves for the requester returns its place, and a declined
+forward returns both. Forwarded beats therefore never wait at the home node
+for room, and a requester that withholds its DAT credits holds up only the
+forwards to itself, never the owner's DAT channel. The home node sends the
+non-forwarding snoop of section 6.2 instead when, at the lookup result, the
+requester's forward FIFO has no room for another line, or the snoop does not
+leave directly with the lookup result because another snoop or a line-buffer
+allocation held the path. The egress of each RN port
+serves its forward FIFO, its two DMT FIFOs and the line-buffer data in
+round-robin order.
+
 An owner may decline to forward, in particular when its line has crossed its
 own CopyBack. It then answers with a response of the non-forwarding snoop of
 section 7 (no Fwded opcode), and the flow continues as the "U other" row of
@@ -2316,8 +2334,9 @@ request. Cycle 0 is the cycle in which the REQ flit is valid on
 ReadNoSnp of a ReadShared to a line in no cache is valid on
 ``o_sn_txreq_flitv``. The single-owner hit latency is the number of cycles
 until the snoop of a ReadShared from RN-F 1, to a line that RN-F 0 holds in
-UC, is valid on ``o_rnf_txsnp_flitv[0]``. Until forwarding snoops are built,
-that snoop is SnpNotSharedDirty and the same limit applies to it.
+UC, is valid on ``o_rnf_txsnp_flitv[0]``. That snoop is
+SnpNotSharedDirtyFwd (section 6.8), measured by ``make test
+TESTS=test_latency``.
 
 12.4 Snoop-filter activity and the mixed trace
 ----------------------------------------------
@@ -2544,8 +2563,6 @@ what the design does instead.
      - ``excl`` ignored, ``resp_err`` never EXOK
    * - Ordered write streams (section 6.12)
      - ``order`` and ``stream_id`` ignored, no ReadReceipt
-   * - Direct cache transfer (section 6.8)
-     - Non-forwarding snoops, data through the home node
    * - Clock gates (section 9.3)
      - The enables are derived and observed, but no clock gate is placed,
        so every register is clocked in every cycle
