@@ -610,12 +610,13 @@ class HomeModel:
         """True while a request that may have released first is outstanding.
 
         A request that has already snooped the line is ordered before a
-        CopyBack whose completion arrives first, so the CopyBack waits for it."""
+        CopyBack or Evict of the snooped node whose completion arrives first,
+        so that completion waits for it."""
         last = comps[-1].cycle
         for op, req_line, sent in self.outstanding.values():
             if req_line == line and op not in COMP_ACK_REQUIRED and sent <= last:
                 return True
-        copyback_ports = {comp.port for comp in comps if comp.op in COPYBACKS}
+        copyback_ports = {comp.port for comp in comps if comp.op in COPYBACKS or comp.op == Req.EVICT}
         for (snooped_line, _), seen in self.snoops.items():
             if snooped_line == line and any(rnf in copyback_ports for rnf, _, _ in seen):
                 return True
