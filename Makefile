@@ -81,7 +81,7 @@ SYN_FILES := $(shell grep -v '^ *\(#\|$$\)' $(RTL_F))
 synth:
 	@case "$(CFG)" in full|reduced) ;; *) echo "CFG must be full or reduced"; exit 1;; esac
 	@mkdir -p $(SYN_OUT)
-	@rm -f $(SYN_OUT)/timing.rpt $(SYN_OUT)/paths.rpt
+	@rm -f $(SYN_OUT)/*.rpt $(SYN_OUT)/*.v $(SYN_OUT)/synth.log
 	SYN_TOP="$(SYN_TOP)" SYN_FILES="$(SYN_FILES)" SYN_DEFINES="$(SYN_DEFINES)" \
 	  SYN_LIBS="$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS)" SYN_DONT_USE="$(SYN_DONT_USE)" \
 	  SYN_SDC="$(SYN_SDC)" SYN_OUT="$(SYN_OUT)" SYN_THREADS="$(SYN_THREADS)" \
