@@ -882,3 +882,129 @@ one address, with one model of the messages and one of the SF bank pipeline
 with the tracker CAM, run by ``make model``. Ordering, exclusive ownership,
 loss and duplication and bounded progress are proved with SymbiYosys at small
 sizes, and each property is also a concurrent assertion in simulation.
+
+13 Synthesis and timing
+=======================
+
+The core is synthesized onto the ASAP7 regular-threshold standard cells at
+the slow corner (SS, NLDM) with one clock of 2,780 ps (360 MHz). ``make
+synth`` runs the full build and ``make synth CFG=reduced`` the reduced build
+that the layout uses. Both read the same constraints, ``syn/kh_hnf.sdc``,
+and the settings in ``syn/syn.mk``. The constraints are listed below.
+
+==========================  =============================================
+Constraint                  Value
+==========================  =============================================
+Clock period                2,780 ps
+Clock uncertainty           100 ps
+Clock transition            20 ps
+Input delay, max and min    834 ps and 139 ps (30% and 5% of the period)
+Output delay, max and min   834 ps and 56 ps (30% and 2% of the period)
+Output load                 5 fF
+``i_rst_n``                 false path
+==========================  =============================================
+
+The reset net is unbuffered until placement builds its tree, so synthesis
+does not time it. Every other input is timed with its minimum and maximum
+delay.
+
+13.1 RAM macros
+---------------
+
+With ``KH_RAM_MACROS`` defined, which synthesis does, the RAM wrappers place
+an array over 4,096 bits in the platform's macros and keep smaller arrays in
+flops. A one-port array uses ``fakeram7_64x256`` up to 64 rows and
+``fakeram7_256x256`` above, and a 1R1W array uses ``fakeregfile_64x64``. An
+array is split in depth and width into as many macros as it needs, and the
+read data of a depth split is chosen by the registered row bits. The
+one-port macros have no write mask, and the wrappers write whole rows in
+both kinds. The mapping is shown in the table below.
+
+==========================  =========  ==========  =======================================
+Array                       Build      Size        Macros
+==========================  =========  ==========  =======================================
+SF macro (16 per build)     full       512 x 176   2 x ``fakeram7_256x256`` each, 32 in all
+SF macro (16 per build)     reduced    64 x 188    1 x ``fakeram7_64x256`` each, 16 in all
+Line-buffer data            both       64 x 256    4 x ``fakeregfile_64x64``
+SN-F park buffer (2)        both       64 x 260    5 x ``fakeregfile_64x64`` each, 10 in all
+==========================  =========  ==========  =======================================
+
+Simulation keeps the flop arrays by default, with the error-injection tasks
+and the power-state model of ``kh_ram_sp``. The simulation models in
+``syn/models`` let the macro build run too (``-DKH_RAM_MACROS`` with the
+three model files), and ``test_flows`` passes on it. Error injection and the
+off state reach only the flop array, so the error tests run on the default
+build.
+
+13.2 Results
+------------
+
+Timing is static timing of the synthesized netlist, with wire loads estimated
+from the area and no buffering beyond that of synthesis. Synthesis also
+reports an estimate that adds the buffering of layout, which is less strict
+and is not quoted. The figures below were measured by ``make synth`` and
+``make synth CFG=reduced``. Areas include the macros.
+
+==========================  ===============  ===============
+Figure                      Full             Reduced
+==========================  ===============  ===============
+Cells                       564,625          410,255
+Registers                   98,766           81,536
+Area (um2)                  166,403          83,883
+Macro area (um2)            91,271           27,489
+Worst setup slack (ps)      -488             -196
+Total negative slack (ps)   -1,813,896       -26,594
+Failing endpoints           13,736           488
+==========================  ===============  ===============
+
+The clock is not met. Paths in units that a change did not touch moved by
+up to about 150 ps from one build to the next, so a slack within that margin
+is no firm pass or fail. The failing endpoints of the full build are grouped
+in the table below by the unit where each path starts and the unit where it
+ends.
+
+==============  ==============  =========  ===============
+Start unit      End unit        Failing    Worst (ps)
+==============  ==============  =========  ===============
+kh_mem          kh_mem          142        -488
+kh_sf           kh_pocq         6,146      -410
+kh_sf           kh_dbuf         5,674      -307
+kh_regs         kh_admit        17         -200
+kh_sf           kh_regs         61         -189
+kh_sf           kh_sf           52         -186
+kh_sf           kh_snp          1,396      -159
+kh_pocq         kh_mem          239        -102
+kh_pocq         kh_sf           9          -15
+==============  ==============  =========  ===============
+
+Paths from ``kh_sf`` into other units start at the registered lookup result
+and run through the tracker's direct snoop path, which picks the result's
+entry state and payload by context number in the same cycle. The paths
+inside ``kh_sf`` are the L2 decision of a bank, through the victim-buffer
+compare and the victim grant shared by the four banks, to the victim buffer
+and the L3 registers. The reduced build fails 488 endpoints, with its worst
+paths in kh_admit (-196 ps), kh_mem (-144 ps) and the same kh_sf loop
+(-120 ps).
+
+13.3 Timing changes
+-------------------
+
+The changes below were made to close timing. Each keeps the unloaded
+latencies of section 4.
+
+* The SF bank chooses its L3 bypass a cycle ahead from registered state, and
+  the compare takes the changed way from its own select flop. The row compare
+  and the merge were in front of the tag compare.
+* The flop pseudo-LRU tree of a set and the occupancy count are written a
+  cycle after the lookup that changes them. The next lookup reads a pending
+  tree update from its holding register.
+* The victim buffer sets an entry valid with the grant and writes the line,
+  presence and state a cycle later. In that cycle the take-back compare reads
+  the pending copy. The victim is picked by AND-OR on the one-hot grant.
+* ``kh_rr_arb`` builds its lowest-request pick and its pointer update from a
+  log-depth prefix OR instead of subtracts.
+* The request FIFO of each port holds its head in a register (``kh_fifo``
+  with ``REG_OUT``), so the admission arbiter starts from a flop.
+* ``kh_snp`` takes its request ready from the target queues alone. A full
+  queue of one connected node holds back snoops to the others until it
+  drains.

@@ -73,8 +73,9 @@ tests.
 
 ## Measured results
 
-Each figure below was measured by the named test, which `make test` runs.
-The targets are those of the requirements and apply to the full build.
+Each figure below was measured by the named test, which `make test` runs,
+or by the named make target. The targets are those of the requirements and
+apply to the full build.
 
 | Target | Requirement | Measured | Test |
 |---|---|---|---|
@@ -84,6 +85,7 @@ The targets are those of the requirements and apply to the full build.
 | SF macro enables per request, mixed trace at quarter load, 16 ways | at most 4.5 | 3.04 | `test_sf_activity.SfActivity16Ways` |
 | SF macro enables per request, mixed trace at quarter load, 4 ways | at most 1.3 | 1.13 | `test_sf_activity.SfActivity4Ways` |
 | Tracker, buffer and pipeline clock enables low after the last completion | within 32 cycles | met in every test | checked at the end of every test |
+| Worst setup slack at 360 MHz (2.78 ns), ASAP7 slow corner, after synthesis | no negative slack | -488 ps, 13,736 failing endpoints (missed, see known issues) | `make synth` |
 
 The 4-way figure is taken with the way count held at 4 from reset through
 the configuration net.
@@ -103,6 +105,10 @@ the elaborated design for latches, loops and undriven or multiply driven
 nets, and `make mutants` runs the deliberate test bugs of
 `dv/mutants/mutants.tsv` against their tests. `make test TESTS=test_flows`
 runs one module. `make model` runs the two protocol models, outside CI.
+`make synth` synthesizes the full build onto ASAP7 at the slow corner and
+prints the worst setup slack and the ten worst paths, and `make synth
+CFG=reduced` does the same for the reduced build. It fails while the slack
+is negative.
 
 The tools needed are Verilator, slang, Yosys with eqy, the team's simulator
 and synthesis tools (see `tools/README.rst`), and the Python packages of
@@ -117,6 +123,7 @@ and synthesis tools (see `tools/README.rst`), and the Python packages of
 | `model/` | Murphi models of the protocol and of the snoop-filter pipeline |
 | `doc/` | Interface specification, microarchitecture, design review, protocol models |
 | `sw/` | Register header |
+| `syn/` | Synthesis constraints and settings, simulation models of the RAM macros |
 | `tools/` | Commands of the team's tools |
 
 ## Not yet built
@@ -132,9 +139,8 @@ that belong to them are driven to the inactive values given there.
   home node.
 - Clock-gate cells. The units drive their clock enables, which the testbench
   checks, but no clock is gated yet.
-- The mapping of the RAM wrappers onto ASAP7 macros, synthesis and layout
-  scripts (`make synth`, `make pnr`), equivalence of a routed netlist, line
-  and branch coverage and formal proofs.
+- Layout scripts (`make pnr`), equivalence of a routed netlist, line and
+  branch coverage and formal proofs.
 
 ## Known issues
 
@@ -153,10 +159,15 @@ without failing.
   samples the pipeline enables, some of which follow the input ports
   combinationally, at the falling edge, while the counter samples them at
   the rising edge.
-- No timing figure is claimed. Synthesis and timing are not scripted yet,
-  the snoop-filter L2 stage (design-review B5) has no timing run, and an
-  unscripted trial synthesis of the reduced tracker suggested that its
-  critical path may not meet 2.78 ns at every optimization goal.
+- The clock is missed after synthesis (`make synth`): the full build's
+  worst setup slack is -488 ps with 13,736 failing endpoints, and the
+  reduced build's -196 ps with 488. The worst paths run inside the memory
+  requester's park logic, from the snoop-filter result through the
+  tracker's direct snoop path into the tracker, line buffers and snoop
+  unit, and through a snoop-filter bank's L2 decision and the victim grant
+  that the four banks share (-186 ps). The figures come from the
+  synthesized netlist before any layout buffering, and unchanged paths
+  moved by up to about 150 ps between builds (microarchitecture section 13).
 - Lookups of one snoop-filter bank are granted to the lowest tracker entry
   first. Under sustained traffic to one bank a high entry waited about 120
   cycles in `test_model_cases.VictimBufferFullTakeBack`. The specification
