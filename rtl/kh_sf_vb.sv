@@ -26,6 +26,8 @@ module kh_sf_vb
     output logic [NUM_VB-1:0] o_valid
 );
 
+  logic        [  NUM_VB-1:0]             stored_r;
+  logic        [  NUM_VB-1:0]             taken_r;
   logic        [  NUM_VB-1:0]             valid_r;
   kh_line_t                               line_r    [NUM_VB];
   kh_rnf_vec_t                            presence_r[NUM_VB];
@@ -97,10 +99,20 @@ module kh_sf_vb
   end
 
   // A swap rewrites the entry it takes back, so the write wins over the release
+  // The grant and the take-back arrive late, so they are registered first
+  // (pend_entry_r, taken_r) and folded into the stored bits a cycle later.
+  // valid_r is the current view, equal to applying them at once.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) valid_r <= '0;
-    else valid_r <= (valid_r & ~take_free & ~done_free) | write_mask;
+    if (!i_rst_n) begin
+      stored_r <= '0;
+      taken_r  <= '0;
+    end else begin
+      stored_r <= (stored_r & ~taken_r & ~done_free) | pend_entry_r;
+      taken_r  <= take_free;
+    end
   end
+
+  assign valid_r = (stored_r & ~taken_r) | pend_entry_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -142,6 +154,8 @@ module kh_sf_vb
   a_pending_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     pend_r |-> valid_r[pend_wr_r.vb] && (pend_entry_r == (NUM_VB'(1) << pend_wr_r.vb)));
+  a_no_release_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (done_free & pend_entry_r) == '0);
   a_release_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_free_valid |-> valid_r[i_free] && i_busy[i_free]);
