@@ -1015,7 +1015,7 @@ Array                       Build      Size        Macros
 SF macro (16 per build)     full       512 x 176   2 x ``fakeram7_256x256`` each, 32 in all
 SF macro (16 per build)     reduced    64 x 188    1 x ``fakeram7_64x256`` each, 16 in all
 Line-buffer data            both       64 x 256    4 x ``fakeregfile_64x64``
-SN-F park buffer (2)        both       64 x 260    5 x ``fakeregfile_64x64`` each, 10 in all
+SN-F park buffer (2)        both       64 x 256    4 x ``fakeregfile_64x64`` each, 8 in all
 ==========================  =========  ==========  =======================================
 
 Simulation keeps the flop arrays by default, with the error-injection tasks
@@ -1037,13 +1037,13 @@ and is not quoted. The figures below were measured by ``make synth`` and
 ==========================  ===============  ===============
 Figure                      Full             Reduced
 ==========================  ===============  ===============
-Cells                       564,625          410,255
-Registers                   98,766           81,536
-Area (um2)                  166,403          83,883
-Macro area (um2)            91,271           27,489
-Worst setup slack (ps)      -488             -196
-Total negative slack (ps)   -1,813,896       -26,594
-Failing endpoints           13,736           488
+Cells                       559,379          409,491
+Registers                   99,244           82,048
+Area (um2)                  165,623          83,540
+Macro area (um2)            90,812           27,030
+Worst setup slack (ps)      -389             -276
+Total negative slack (ps)   -1,751,304       -772,902
+Failing endpoints           14,000           6,220
 ==========================  ===============  ===============
 
 The clock is not met. Paths in units that a change did not touch moved by
@@ -1055,25 +1055,28 @@ ends.
 ==============  ==============  =========  ===============
 Start unit      End unit        Failing    Worst (ps)
 ==============  ==============  =========  ===============
-kh_mem          kh_mem          142        -488
-kh_sf           kh_pocq         6,146      -410
-kh_sf           kh_dbuf         5,674      -307
-kh_regs         kh_admit        17         -200
-kh_sf           kh_regs         61         -189
-kh_sf           kh_sf           52         -186
-kh_sf           kh_snp          1,396      -159
-kh_pocq         kh_mem          239        -102
-kh_pocq         kh_sf           9          -15
+kh_sf           kh_pocq         4,022      -389
+kh_pocq         kh_mem          1,701      -370
+kh_sf           kh_snp          2,260      -356
+kh_admit        kh_link         826        -288
+kh_dbuf         kh_dbuf         2,212      -245
+kh_sf           kh_dbuf         2,800      -219
+kh_admit        kh_admit        78         -185
+kh_sf           kh_regs         8          -124
+kh_mem          kh_mem          65         -60
+kh_pocq         kh_regs         20         -28
+kh_pocq         kh_sf           8          -9
 ==============  ==============  =========  ===============
 
 Paths from ``kh_sf`` into other units start at the registered lookup result
 and run through the tracker's direct snoop path, which picks the result's
-entry state and payload by context number in the same cycle. The paths
-inside ``kh_sf`` are the L2 decision of a bank, through the victim-buffer
-compare and the victim grant shared by the four banks, to the victim buffer
-and the L3 registers. The reduced build fails 488 endpoints, with its worst
-paths in kh_admit (-196 ps), kh_mem (-144 ps) and the same kh_sf loop
-(-120 ps).
+entry state and payload by context number in the same cycle. No path inside
+``kh_sf`` fails in this build. The worst of them, the L2 decision of a bank
+through the victim-buffer compare and the victim grant shared by the four
+banks, has 68 ps of slack and missed by up to 191 ps in earlier builds. The reduced build fails
+6,220 endpoints. Its worst paths run from the line buffers into the atomic
+unit (-276 ps), from kh_admit into kh_link (-240 ps) and inside the line
+buffers (-238 ps), and its kh_sf L2 decision misses by 10 ps.
 
 13.3 Timing changes
 -------------------
@@ -1087,9 +1090,11 @@ latencies of section 4.
 * The flop pseudo-LRU tree of a set and the occupancy count are written a
   cycle after the lookup that changes them. The next lookup reads a pending
   tree update from its holding register.
-* The victim buffer sets an entry valid with the grant and writes the line,
-  presence and state a cycle later. In that cycle the take-back compare reads
-  the pending copy. The victim is picked by AND-OR on the one-hot grant.
+* The victim buffer registers the grant and the take-back before they change
+  its valid bits, and writes the line, presence and state a cycle after the
+  grant. Until then the take-back compare reads the pending copy and the
+  valid view is formed from the registered events. The victim is picked by
+  AND-OR on the one-hot grant.
 * ``kh_rr_arb`` builds its lowest-request pick and its pointer update from a
   log-depth prefix OR instead of subtracts.
 * The request FIFO of each port holds its head in a register (``kh_fifo``

@@ -164,10 +164,11 @@ not built.
      - Encode and merge moved to L3. Free-way and victim choice run in
        parallel with the compare. After synthesis, the bypass choice, the
        changed-way select, the tree and occupancy updates and the
-       victim-buffer data write were moved off the L2 path (microarchitecture
+       victim-buffer writes were moved off the L2 path (microarchitecture
        section 13.3).
-     - ``make synth``: the L2 decision through the shared victim grant still
-       misses by 186 ps in the full build and 120 ps in the reduced build
+     - ``make synth``: the L2 decision through the shared victim grant has
+       68 ps of slack in the full build
+       and misses by 10 ps in the reduced build
 
 2 Further cases
 ===============

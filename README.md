@@ -87,7 +87,7 @@ apply to the full build.
 | SF macro enables per request, mixed trace at quarter load, 16 ways | at most 4.5 | 3.04 | `test_sf_activity.SfActivity16Ways` |
 | SF macro enables per request, mixed trace at quarter load, 4 ways | at most 1.3 | 1.13 | `test_sf_activity.SfActivity4Ways` |
 | Tracker, buffer and pipeline clock enables low after the last completion | within 32 cycles | met in every test | checked at the end of every test |
-| Worst setup slack at 360 MHz (2.78 ns), ASAP7 slow corner, after synthesis | no negative slack | -488 ps, 13,736 failing endpoints (missed, see known issues) | `make synth` |
+| Worst setup slack at 360 MHz (2.78 ns), ASAP7 slow corner, after synthesis | no negative slack | -389 ps, 14,000 failing endpoints (missed, see known issues) | `make synth` |
 
 The 4-way figure is taken with the way count held at 4 from reset through
 the configuration net.
@@ -154,14 +154,14 @@ without failing.
   combinationally, at the falling edge, while the counter samples them at
   the rising edge.
 - The clock is missed after synthesis (`make synth`): the full build's
-  worst setup slack is -488 ps with 13,736 failing endpoints, and the
-  reduced build's -196 ps with 488. The worst paths run inside the memory
-  requester's park logic, from the snoop-filter result through the
-  tracker's direct snoop path into the tracker, line buffers and snoop
-  unit, and through a snoop-filter bank's L2 decision and the victim grant
-  that the four banks share (-186 ps). The figures come from the
-  synthesized netlist before any layout buffering, and unchanged paths
-  moved by up to about 150 ps between builds (microarchitecture section 13).
+  worst setup slack is -389 ps with 14,000 failing endpoints, and the
+  reduced build's -276 ps with 6,220. The worst paths run from the
+  snoop-filter result through the tracker's direct snoop path into the
+  tracker, snoop unit and line buffers, from the tracker into the memory
+  requester, from admission into the links, and inside the line buffers.
+  The figures come from the synthesized netlist before any layout
+  buffering, and unchanged paths moved by up to about 150 ps between builds
+  (microarchitecture section 13).
 - Lookups of one snoop-filter bank are granted to the lowest tracker entry
   first. Under sustained traffic to one bank a high entry waited about 120
   cycles in `test_model_cases.VictimBufferFullTakeBack`. The specification
