@@ -119,6 +119,7 @@ module kh_hnf
   logic         [NUM_SNF-1:0] mem_dat_valid;
   kh_dat_flit_t [NUM_SNF-1:0] mem_dat_flit;
   kh_dmt_count_t [NUM_SNF-1:0] mem_dat_count;
+  logic          [ NUM_RN-1:0] fwd_pop;
   logic                       buf_dat_valid;
   kh_dat_flit_t               buf_dat_flit;
   logic                       buf_dat_ready;
@@ -258,6 +259,11 @@ module kh_hnf
   // Cycle in which an atomic's new line value becomes visible, per entry,
   // for the exclusive monitor
   logic        [NUM_TRK-1:0]     amo_visible;
+  logic                          excl_req_valid;
+  kh_excl_req_t                  excl_req;
+  logic                          excl_done_valid;
+  kh_excl_done_t                 excl_done;
+  logic                          excl_any;
 
   // Power and link status for the register block and counters
   logic                          quiesce;
@@ -350,6 +356,7 @@ module kh_hnf
     .i_mem_dat_valid      (mem_dat_valid),
     .i_mem_dat_flit       (mem_dat_flit),
     .o_mem_dat_count      (mem_dat_count),
+    .o_fwd_pop            (fwd_pop),
     .i_buf_dat_valid      (buf_dat_valid),
     .i_buf_dat_flit       (buf_dat_flit),
     .o_buf_dat_ready      (buf_dat_ready),
@@ -443,6 +450,7 @@ module kh_hnf
     .i_snp_req_ready    (snp_req_ready),
     .i_snp_done_valid   (snp_done_valid),
     .i_snp_done         (snp_done),
+    .i_fwd_pop          (fwd_pop),
     .o_buf_alloc_valid  (buf_alloc_valid),
     .o_buf_alloc        (buf_alloc),
     .i_buf_alloc_gnt    (buf_alloc_gnt),
@@ -466,12 +474,32 @@ module kh_hnf
     .i_amo_done_valid   (amo_done_valid),
     .i_amo_done_ctx     (amo_done_ctx),
     .o_amo_visible      (amo_visible),
+    .o_excl_req_valid   (excl_req_valid),
+    .o_excl_req         (excl_req),
+    .i_excl_done_valid  (excl_done_valid),
+    .i_excl_done        (excl_done),
+    .i_excl_any         (excl_any),
     .o_busy             (pocq_busy),
     .o_entry_cg_en      (cg_en_trk),
     .o_entry_valid      (trk_valid),
     .o_lkup_req         (trk_lkup_req),
     .o_err_valid        (err_valid[2]),
     .o_err              (err[2])
+  );
+
+  // ---------------------------------------------------------------------------
+  // Exclusive monitor
+  // ---------------------------------------------------------------------------
+
+  kh_excl u_excl (
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_req_valid (excl_req_valid),
+    .i_req       (excl_req),
+    .o_done_valid(excl_done_valid),
+    .o_done      (excl_done),
+    .i_connected (connected),
+    .o_any_valid (excl_any)
   );
 
   // ---------------------------------------------------------------------------
@@ -810,9 +838,9 @@ module kh_hnf
     !sf_ready |-> (alloc_valid == '0));
 
   // Lookup wait. Round robin puts at most NUM_TRK - 1 other lookups ahead of an
-  // entry, behind a full bank queue, and a bank takes at most four cycles per
-  // lookup when it repairs a row.
-  localparam int LKUP_WAIT_MAX = 4 * (NUM_TRK + kh_sf_pkg::SF_QUEUE_DEPTH);
+  // entry, behind a full bank queue. A bank takes at most four cycles per
+  // lookup when it repairs a row, and a sweep step takes one slot in five.
+  localparam int LKUP_WAIT_MAX = 5 * (NUM_TRK + kh_sf_pkg::SF_QUEUE_DEPTH);
 
   logic [$clog2(LKUP_WAIT_MAX+1)-1:0] lkup_wait_r [NUM_TRK];
   logic [NUM_TRK-1:0]                 lkup_taken;

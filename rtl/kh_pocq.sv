@@ -44,6 +44,7 @@ module kh_pocq
     input  logic         i_snp_req_ready,
     input  logic         i_snp_done_valid,
     input  kh_snp_done_t i_snp_done,
+    input  logic         [NUM_RN-1:0] i_fwd_pop,
 
     output logic          o_buf_alloc_valid,
     output kh_buf_alloc_t o_buf_alloc,
@@ -70,6 +71,12 @@ module kh_pocq
     input  logic               i_amo_done_valid,
     input  kh_ctx_t            i_amo_done_ctx,
     output logic [NUM_TRK-1:0] o_amo_visible,
+
+    output logic          o_excl_req_valid,
+    output kh_excl_req_t  o_excl_req,
+    input  logic          i_excl_done_valid,
+    input  kh_excl_done_t i_excl_done,
+    input  logic          i_excl_any,
 
     output logic               o_busy,
     output logic [NUM_TRK-1:0] o_entry_cg_en,
@@ -367,8 +374,25 @@ module kh_pocq
   kh_amo_req_t                 amo_pay            [NUM_TRK];
   logic          [NUM_TRK-1:0] amo_gnt;
 
+  logic          [NUM_TRK-1:0] excl_req;
+  kh_excl_req_t                excl_pay           [NUM_TRK];
+  logic          [NUM_TRK-1:0] excl_gnt;
+  logic          [NUM_TRK-1:0] excl_skip;
+  logic          [NUM_TRK-1:0] excl_done_hit;
+
+  logic          [NUM_TRK-1:0] ord_pred_valid;
+  logic          [  TRK_W-1:0] ord_pred           [NUM_TRK];
+  logic          [  TRK_W-1:0] entry_pred         [NUM_TRK];
+  logic          [NUM_TRK-1:0] ord_wr_done;
+  logic          [NUM_TRK-1:0] ord_comp_done;
+  logic          [NUM_TRK-1:0] pred_wr_done;
+  logic          [NUM_TRK-1:0] pred_comp_done;
+  logic          [NUM_TRK-1:0] pred_release;
+
   kh_pocq_plan_t               entry_plan         [NUM_TRK];
   logic          [NUM_TRK-1:0] entry_direct_ok;
+  logic          [NUM_TRK-1:0] entry_fwd_take;
+  logic          [NUM_TRK-1:0] entry_fwd_cancel;
 
   // ---------------------------------------------------------------------------
   // Tracker entries
@@ -414,6 +438,8 @@ module kh_pocq
         .i_snp_gnt       (snp_gnt[i]),
         .o_plan          (entry_plan[i]),
         .o_direct_ok     (entry_direct_ok[i]),
+        .i_fwd_take      (entry_fwd_take[i]),
+        .o_fwd_cancel    (entry_fwd_cancel[i]),
         .i_snp_done_valid(snp_done_hit[i]),
         .i_snp_done      (i_snp_done),
         .o_buf_req       (buf_req[i]),
@@ -441,8 +467,104 @@ module kh_pocq
         .i_amo_gnt       (amo_gnt[i]),
         .i_amo_done      (amo_done_hit[i]),
         .o_amo_visible   (o_amo_visible[i]),
+        .o_excl_req      (excl_req[i]),
+        .o_excl          (excl_pay[i]),
+        .i_excl_gnt      (excl_gnt[i]),
+        .i_excl_skip     (excl_skip[i]),
+        .i_excl_done     (excl_done_hit[i]),
+        .i_excl_pass     (i_excl_done.pass),
+        .i_ord_pred_valid(ord_pred_valid[i]),
+        .i_ord_pred      (ord_pred[i]),
+        .o_ord_pred      (entry_pred[i]),
+        .i_pred_wr_done  (pred_wr_done[i]),
+        .i_pred_comp_done(pred_comp_done[i]),
+        .i_pred_release  (pred_release[i]),
+        .o_ord_wr_done   (ord_wr_done[i]),
+        .o_ord_comp_done (ord_comp_done[i]),
         .o_cg_en         (o_entry_cg_en[i])
     );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Ordered write streams
+  // ---------------------------------------------------------------------------
+
+  // The last ordered write allocated in each RN-I stream, which the next one
+  // of the stream follows. Releases are seen a cycle late to keep them off
+  // the CompAck path. A released entry is free and reports nothing done in
+  // that cycle, so a follower only waits one cycle longer.
+  localparam int RNI_W        = $clog2(NUM_RNI);
+  localparam int NUM_STREAMS  = NUM_RNI << STREAM_W;
+  localparam int STREAM_IDX_W = RNI_W + STREAM_W;
+
+  logic [ NUM_STREAMS-1:0] tail_valid_r;
+  logic [       TRK_W-1:0] tail_r          [NUM_STREAMS];
+  logic [ NUM_STREAMS-1:0] tail_valid_nxt;
+  logic [             1:0] lane_ordered;
+  logic [STREAM_IDX_W-1:0] lane_stream     [2];
+  logic [             1:0] lane_pred_valid;
+  logic [       TRK_W-1:0] lane_pred       [2];
+  logic [     NUM_TRK-1:0] release_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) release_r <= '0;
+    else release_r <= entry_release;
+  end
+
+  always_comb begin
+    for (int l = 0; l < 2; l++) begin
+      lane_ordered[l] = i_alloc_valid[l] && int'(i_alloc[l].port) >= NUM_RNF &&
+                        i_alloc[l].req.order && kh_pocq_ordered_write(i_alloc[l].req.opcode);
+      lane_stream[l] = {RNI_W'(i_alloc[l].port - RN_W'(NUM_RNF)), i_alloc[l].req.stream_id};
+      lane_pred[l] = tail_r[lane_stream[l]];
+      lane_pred_valid[l] = lane_ordered[l] && tail_valid_r[lane_stream[l]] &&
+                           !release_r[tail_r[lane_stream[l]]];
+    end
+    // Lane 1 follows lane 0 when both carry one stream
+    if (lane_ordered[0] && lane_ordered[1] && lane_stream[0] == lane_stream[1]) begin
+      lane_pred[1]       = alloc_ctx[0][TRK_W-1:0];
+      lane_pred_valid[1] = 1'b1;
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      tail_valid_nxt[s] = tail_valid_r[s] && !release_r[tail_r[s]];
+    end
+    for (int l = 0; l < 2; l++) begin
+      if (lane_ordered[l]) tail_valid_nxt[lane_stream[l]] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tail_valid_r <= '0;
+    end else begin
+      tail_valid_r <= tail_valid_nxt;
+    end
+  end
+
+  // Lane 1 is written last, so it wins when both lanes carry one stream
+  always_ff @(posedge i_clk) begin
+    for (int l = 0; l < 2; l++) begin
+      if (lane_ordered[l]) tail_r[lane_stream[l]] <= alloc_ctx[l][TRK_W-1:0];
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < NUM_TRK; i++) begin
+      ord_pred_valid[i] = 1'b0;
+      ord_pred[i]       = '0;
+      for (int l = 0; l < 2; l++) begin
+        if (entry_alloc[i] && lane_pred_valid[l] && alloc_ctx[l] == kh_ctx_t'(i)) begin
+          ord_pred_valid[i] = 1'b1;
+          ord_pred[i]       = lane_pred[l];
+        end
+      end
+      pred_wr_done[i]   = ord_wr_done[entry_pred[i]];
+      pred_comp_done[i] = ord_comp_done[entry_pred[i]];
+      pred_release[i]   = release_r[entry_pred[i]];
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -689,6 +811,9 @@ module kh_pocq
   logic                          direct_buf_on;
   logic                          direct_snp_on;
   logic                          snp_direct;
+  logic           [    RN_W-1:0] direct_port;
+  logic                          direct_fwd;
+  logic           [  NUM_RN-1:0] fwd_room;
 
   always_comb begin
     for (int b = 0; b < SF_BANKS; b++) begin
@@ -706,12 +831,21 @@ module kh_pocq
   assign direct_snp = kh_pocq_snoop(entry_plan[direct_idx], direct_res);
   assign direct_any = (direct_cand != '0) && entry_direct_ok[direct_idx] && direct_snp.snoop;
 
+  // A forward is chosen only here, where one result a cycle can reserve room
+  // in the requester's forward FIFO. Every other snoop of a read is the
+  // non-forwarding one.
+  assign direct_port = snp_pay[kh_ctx_t'(direct_idx)].fwd_port;
+  assign direct_fwd  = direct_snp.fwd && fwd_room[direct_port];
+
   always_comb begin
     direct_pay                           = '0;
     direct_pay.ctx                       = kh_ctx_t'(direct_idx);
     direct_pay.line                      = ctx_line[direct_idx];
-    direct_pay.opcode                    = direct_snp.opcode;
+    direct_pay.opcode                    = direct_fwd ? entry_plan[direct_idx].op_fwd
+                                                          : direct_snp.opcode;
     direct_pay.targets                   = direct_snp.targets;
+    direct_pay.fwd_port                  = direct_port;
+    direct_pay.fwd_txn_id                = snp_pay[kh_ctx_t'(direct_idx)].fwd_txn_id;
     direct_onehot                        = '0;
     direct_onehot[kh_ctx_t'(direct_idx)] = 1'b1;
   end
@@ -739,6 +873,61 @@ module kh_pocq
       snp_hold_r  <= o_snp_req_valid && !i_snp_req_ready;
       snp_yield_r <= snp_direct && (snp_req != '0);
       buf_yield_r <= direct_buf_on && (buf_req != '0);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Forward FIFO room
+  // ---------------------------------------------------------------------------
+
+  // Each forward reserves a line in the requester's forward FIFO of the link,
+  // so forwarded beats never wait there and never hold the owner's DAT
+  // channel. The room returns as the beats leave, or all at once on a decline.
+  localparam int FWD_SUM_W = FWD_CNT_W + 1;
+
+  logic [NUM_RN-1:0][FWD_CNT_W-1:0] fwd_used_r;
+  logic [NUM_RN-1:0]                fwd_take_port;
+  logic [NUM_RN-1:0]                fwd_cancel_port;
+  logic                             fwd_take_any;
+  logic                             fwd_cancel_any;
+  logic [  RN_W-1:0]                fwd_cancel_idx;
+
+  assign fwd_take_any = snp_direct && direct_fwd;
+
+  always_comb begin
+    entry_fwd_take = '0;
+    if (fwd_take_any) entry_fwd_take[direct_idx] = 1'b1;
+  end
+
+  // Snoop outcomes arrive one a cycle, so at most one entry cancels
+  always_comb begin
+    fwd_cancel_any = entry_fwd_cancel != '0;
+    fwd_cancel_idx = '0;
+    for (int i = 0; i < NUM_TRK; i++) begin
+      fwd_cancel_idx = fwd_cancel_idx | (entry_fwd_cancel[i] ? snp_pay[i].fwd_port : '0);
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NUM_RN; p++) begin
+      fwd_room[p]        = int'(fwd_used_r[p]) <= FWD_DEPTH - BEATS;
+      fwd_take_port[p]   = fwd_take_any && (direct_port == RN_W'(p));
+      fwd_cancel_port[p] = fwd_cancel_any && (fwd_cancel_idx == RN_W'(p));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fwd_used_r <= '0;
+    end else begin
+      // A stray forwarded beat from a faulty owner must not wrap the count
+      for (int p = 0; p < NUM_RN; p++) begin
+        logic [FWD_SUM_W-1:0] held;
+        logic [FWD_SUM_W-1:0] gone;
+        held = FWD_SUM_W'(fwd_used_r[p]) + (fwd_take_port[p] ? FWD_SUM_W'(BEATS) : '0);
+        gone = (fwd_cancel_port[p] ? FWD_SUM_W'(BEATS) : '0) + FWD_SUM_W'(i_fwd_pop[p]);
+        fwd_used_r[p] <= (held > gone) ? FWD_CNT_W'(held - gone) : '0;
+      end
     end
   end
 
@@ -903,6 +1092,40 @@ module kh_pocq
 
   assign o_amo_req = amo_pay[amo_idx];
   assign amo_gnt   = i_amo_req_ready ? amo_arb_gnt : '0;
+
+  // ---------------------------------------------------------------------------
+  // Exclusive monitor requests
+  // ---------------------------------------------------------------------------
+
+  // With no monitor set a clear has nothing to do, so it finishes at once
+  // and the monitor sees no traffic
+  logic [NUM_TRK-1:0] excl_arb_req;
+  logic [  TRK_W-1:0] excl_idx;
+
+  always_comb begin
+    for (int i = 0; i < NUM_TRK; i++) begin
+      excl_skip[i]     = excl_req[i] && (excl_pay[i].op == EXCL_CLEAR) && !i_excl_any;
+      excl_done_hit[i] = i_excl_done_valid && (i_excl_done.ctx == kh_ctx_t'(i));
+    end
+  end
+
+  assign excl_arb_req = excl_req & ~excl_skip;
+
+  kh_pocq_arb #(
+      .N   (NUM_TRK),
+      .HOLD(1'b0)
+  ) u_excl_arb (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_req    (excl_arb_req),
+      .i_first  ('0),
+      .i_ready  (1'b1),
+      .o_valid  (o_excl_req_valid),
+      .o_gnt    (excl_gnt),
+      .o_gnt_idx(excl_idx)
+  );
+
+  assign o_excl_req = excl_pay[excl_idx];
 
   // ---------------------------------------------------------------------------
   // Responses
@@ -1101,6 +1324,12 @@ module kh_pocq
     a_result_for_entry :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_sf_res_valid[b] |-> int'(i_sf_res[b].ctx) < NUM_TRK);
+  end
+  a_fwd_one_cancel :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(entry_fwd_cancel));
+  for (genvar p = 0; p < NUM_RN; p++) begin : g_fwd_assert
+    a_fwd_room_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(fwd_used_r[p]) <= FWD_DEPTH);
   end
   a_direct_buffer_granted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) direct_buf_on |-> i_buf_alloc_gnt);
