@@ -1048,3 +1048,134 @@ one address, with one model of the messages and one of the SF bank pipeline
 with the tracker CAM, run by ``make model``. Ordering, exclusive ownership,
 loss and duplication and bounded progress are proved with SymbiYosys at small
 sizes, and each property is also a concurrent assertion in simulation.
+
+13 Synthesis and timing
+=======================
+
+The core is synthesized onto the ASAP7 regular-threshold standard cells at
+the slow corner (SS, NLDM) with one clock of 2,780 ps (360 MHz). ``make
+synth`` runs the full build and ``make synth CFG=reduced`` the reduced build
+that the layout uses. Both read the same constraints, ``syn/kh_hnf.sdc``,
+and the settings in ``syn/syn.mk``. The constraints are listed below.
+
+==========================  =============================================
+Constraint                  Value
+==========================  =============================================
+Clock period                2,780 ps
+Clock uncertainty           100 ps
+Clock transition            20 ps
+Input delay, max and min    834 ps and 139 ps (30% and 5% of the period)
+Output delay, max and min   834 ps and 56 ps (30% and 2% of the period)
+Output load                 5 fF
+``i_rst_n``                 false path
+==========================  =============================================
+
+The reset net is unbuffered until placement builds its tree, so synthesis
+does not time it. Every other input is timed with its minimum and maximum
+delay.
+
+13.1 RAM macros
+---------------
+
+With ``KH_RAM_MACROS`` defined, which synthesis does, the RAM wrappers place
+an array over 4,096 bits in the platform's macros and keep smaller arrays in
+flops. A one-port array uses ``fakeram7_64x256`` up to 64 rows and
+``fakeram7_256x256`` above, and a 1R1W array uses ``fakeregfile_64x64``. An
+array is split in depth and width into as many macros as it needs, and the
+read data of a depth split is chosen by the registered row bits. The
+one-port macros have no write mask, and the wrappers write whole rows in
+both kinds. The mapping is shown in the table below.
+
+==========================  =========  ==========  =======================================
+Array                       Build      Size        Macros
+==========================  =========  ==========  =======================================
+SF macro (16 per build)     full       512 x 176   2 x ``fakeram7_256x256`` each, 32 in all
+SF macro (16 per build)     reduced    64 x 188    1 x ``fakeram7_64x256`` each, 16 in all
+Line-buffer data            both       64 x 256    4 x ``fakeregfile_64x64``
+SN-F park buffer (2)        both       64 x 256    4 x ``fakeregfile_64x64`` each, 8 in all
+==========================  =========  ==========  =======================================
+
+Simulation keeps the flop arrays by default, with the error-injection tasks
+and the power-state model of ``kh_ram_sp``. The simulation models in
+``syn/models`` let the macro build run too (``-DKH_RAM_MACROS`` with the
+three model files), and ``test_flows`` passes on it. Error injection and the
+off state reach only the flop array, so the error tests run on the default
+build.
+
+13.2 Results
+------------
+
+Timing is static timing of the synthesized netlist, with wire loads estimated
+from the area and no buffering beyond that of synthesis. Synthesis also
+reports an estimate that adds the buffering of layout, which is less strict
+and is not quoted. The figures below were measured by ``make synth`` and
+``make synth CFG=reduced``. Areas include the macros.
+
+==========================  ===============  ===============
+Figure                      Full             Reduced
+==========================  ===============  ===============
+Cells                       559,379          409,491
+Registers                   99,244           82,048
+Area (um2)                  165,623          83,540
+Macro area (um2)            90,812           27,030
+Worst setup slack (ps)      -389             -276
+Total negative slack (ps)   -1,751,304       -772,902
+Failing endpoints           14,000           6,220
+==========================  ===============  ===============
+
+The clock is not met. Paths in units that a change did not touch moved by
+up to about 150 ps from one build to the next, so a slack within that margin
+is no firm pass or fail. The failing endpoints of the full build are grouped
+in the table below by the unit where each path starts and the unit where it
+ends.
+
+==============  ==============  =========  ===============
+Start unit      End unit        Failing    Worst (ps)
+==============  ==============  =========  ===============
+kh_sf           kh_pocq         4,022      -389
+kh_pocq         kh_mem          1,701      -370
+kh_sf           kh_snp          2,260      -356
+kh_admit        kh_link         826        -288
+kh_dbuf         kh_dbuf         2,212      -245
+kh_sf           kh_dbuf         2,800      -219
+kh_admit        kh_admit        78         -185
+kh_sf           kh_regs         8          -124
+kh_mem          kh_mem          65         -60
+kh_pocq         kh_regs         20         -28
+kh_pocq         kh_sf           8          -9
+==============  ==============  =========  ===============
+
+Paths from ``kh_sf`` into other units start at the registered lookup result
+and run through the tracker's direct snoop path, which picks the result's
+entry state and payload by context number in the same cycle. No path inside
+``kh_sf`` fails in this build. The worst of them, the L2 decision of a bank
+through the victim-buffer compare and the victim grant shared by the four
+banks, has 68 ps of slack and missed by up to 191 ps in earlier builds. The reduced build fails
+6,220 endpoints. Its worst paths run from the line buffers into the atomic
+unit (-276 ps), from kh_admit into kh_link (-240 ps) and inside the line
+buffers (-238 ps), and its kh_sf L2 decision misses by 10 ps.
+
+13.3 Timing changes
+-------------------
+
+The changes below were made to close timing. Each keeps the unloaded
+latencies of section 4.
+
+* The SF bank chooses its L3 bypass a cycle ahead from registered state, and
+  the compare takes the changed way from its own select flop. The row compare
+  and the merge were in front of the tag compare.
+* The flop pseudo-LRU tree of a set and the occupancy count are written a
+  cycle after the lookup that changes them. The next lookup reads a pending
+  tree update from its holding register.
+* The victim buffer registers the grant and the take-back before they change
+  its valid bits, and writes the line, presence and state a cycle after the
+  grant. Until then the take-back compare reads the pending copy and the
+  valid view is formed from the registered events. The victim is picked by
+  AND-OR on the one-hot grant.
+* ``kh_rr_arb`` builds its lowest-request pick and its pointer update from a
+  log-depth prefix OR instead of subtracts.
+* The request FIFO of each port holds its head in a register (``kh_fifo``
+  with ``REG_OUT``), so the admission arbiter starts from a flop.
+* ``kh_snp`` takes its request ready from the target queues alone. A full
+  queue of one connected node holds back snoops to the others until it
+  drains.
