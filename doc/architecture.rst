@@ -50,15 +50,15 @@ below.
 =============  ===========================================================================
 Unit           Owns
 =============  ===========================================================================
-kh_link        Channels, credit counters, ingress FIFOs, egress merging, link states
+kh_link        Channels, credits, ingress FIFOs, egress merging, DCT routing, link states
 kh_admit       Arbitration over 12 request ports, QoS classes, retry and protocol credits
-kh_pocq        Tracker entries, hazard CAM, wait lists, flow engines, hand-over, release
+kh_pocq        Tracker entries, hazard CAM, wait lists, flow engines, ordered streams, release
 kh_sf          Four bank pipelines, SF macros, SECDED, pseudo-LRU, victim buffer, sweeps
-kh_snp         Snoop groups, multicast issue, response counting, DCT routing
+kh_snp         Snoop groups, multicast issue, response counting, forward fields
 kh_mem         Two SN-F requesters, 32 slots each, speculative reads, DMT return
 kh_dbuf        32 line buffers with byte masks and poison, merging, beat order
 kh_amo         Atomic ALU and near or far choice
-kh_excl        Exclusive monitor, RN-I ordered streams, maintenance decode
+kh_excl        Exclusive monitors of the 64 RN-F logical processors
 kh_pwr         Connect and disconnect, way shutdown, clock-gate enables, Q-Channel
 kh_regs        APB registers, error syndrome log, event counters, interrupt
 =============  ===========================================================================
@@ -68,12 +68,12 @@ and the synchronizer (``kh_sync``) are wrappers with their own simulation
 models. A RAM wrapper maps an array of more than 4,096 bits to a PDK macro
 and a smaller one to flops.
 
-The design contains the request path through kh_link, kh_admit,
-kh_pocq, kh_sf, kh_snp, kh_mem and kh_dbuf, with non-forwarding snoops,
-back-invalidation, SF error handling, coherency connect, near and far
-atomics (kh_amo) and the register block (kh_regs). Exclusives and ordered
-streams (kh_excl), forwarding snoops, disconnect, way shutdown and the Q-Channel follow, and the
-interface specification says what the design does in their place.
+Every unit is built. The request path runs through kh_link, kh_admit,
+kh_pocq, kh_sf, kh_snp, kh_mem and kh_dbuf, with direct cache transfer,
+back-invalidation and SF error handling. Near and far atomics (kh_amo), the
+exclusive monitors and RN-I ordered streams (kh_excl), coherency connect and
+disconnect, way shutdown and the Q-Channel (kh_pwr), and the register block
+(kh_regs) are attached to it.
 
 3 Links and flits
 =================
@@ -85,13 +85,23 @@ per ingress slot, and only in RUN. It holds up to 15 credits per transmit
 channel. A transmitter in DEACTIVATE returns its credits as flits with
 opcode 0, and the receiver lowers its acknowledge once all have come back.
 
-Each outgoing RN DAT channel has three two-beat egress FIFOs, one for each
-SN-F port's read returns (DMT) and one shared by kh_dbuf and DCT forwards,
-drained round-robin. kh_mem counts the room in its own FIFOs and sends a
-beat only where it has room, so its beats never wait at the egress. A beat
-from kh_dbuf waits while its port's shared FIFO is full. RN ports must
-accept read data and return DAT credits independently of other channels, so
-such a beat is delayed and never deadlocked.
+Each outgoing RN DAT channel has four egress FIFOs, drained round-robin:
+one of two beats for each SN-F port's read returns (DMT), one of two beats
+for kh_dbuf, and one of ``FWD_DEPTH`` (4) beats for forwarded CompData.
+kh_mem counts the room in its own FIFOs and sends a beat only where it has
+room, so its beats never wait at the egress. A beat from kh_dbuf waits while
+its port's FIFO is full. RN ports must accept read data and return DAT
+credits independently of other channels, so such a beat is delayed and never
+deadlocked.
+
+A ``DAT_COMP_DATA`` beat received from an RN-F with an RN port as
+``tgt_id`` is a forward. It leaves the owner's ingress FIFO for the forward
+FIFO of its target, chosen round-robin among the owners in each cycle, and
+is never seen by kh_dbuf. kh_pocq reserves the room for both beats before it
+sends the forwarding snoop and is told by kh_link (``o_fwd_pop``) as each
+beat leaves, so a forwarded beat never waits at the forward FIFO and the
+owner's ingress never stalls behind a requester that holds its DAT
+credits.
 
 4 Request pipeline and latency
 ==============================
@@ -126,7 +136,11 @@ cycle from its queue.
 The first snoop of a flow is issued straight from the lookup result into
 kh_snp, with priority over flow-engine requests. Its line buffer, when one is
 needed, is bound in the same cycle, and this path is taken only while a
-buffer is free. Later snoops go through the flow engine.
+buffer is free. Later snoops go through the flow engine. A read's forwarding
+snoop is chosen only on this path, and only while the requester's forward
+FIFO has room for a line, because one result a cycle can then reserve that
+room without a race. A read whose snoop goes through the flow engine uses
+the non-forwarding snoop.
 
 4.1 Read bandwidth
 ------------------
@@ -350,10 +364,13 @@ per-target queues in one cycle and each SNP channel drains its queue
 independently. kh_snp counts responses, steers snoop data beats into the
 group's buffer and reports whether data arrived, whether it was passed
 dirty, whether the target kept a copy and whether a forward was made. A
-forwarding snoop goes only to a single U owner, whose CompData is routed to
-the requester's DAT output without buffering. An owner whose line crossed
-its own CopyBack declines, and the flow then uses the snoop data or the
-memory read.
+forwarding snoop goes only to a single U owner and carries the requester's
+node and TxnID, which the per-target queues hold with the snoop. The owner's
+CompData is routed by kh_link to the requester's DAT output and never enters
+a line buffer. A forward cancels the speculative read and sends passed-back
+dirty data to memory. An owner whose line crossed its own CopyBack declines,
+the flow then uses the snoop data or the memory read, and kh_pocq returns
+the forward FIFO room it reserved.
 
 **kh_mem.** The SN-F port is line-address bit 0 XOR bit 8. Each port has 32
 slots, four of them kept for writes, and the slot is the SN-F TxnID. Read
@@ -455,11 +472,51 @@ cancelled. A far atomic holds the same three buffers, writes passed-dirty
 snoop data from the InitialData buffer, and after that write's Comp sends the
 atomic with the TxnData buffer.
 
-**kh_excl.** One monitor per RN-F port and LPID holds a line address. It
-also records, for each RN-I ordered write, the tracker entry of the previous
-ordered write of its port and stream, which gates when the later one makes
-its data visible. Cache maintenance requests are decoded here into their
-snoop type and write-back rule.
+**kh_excl.** One monitor per RN-F port and LPID holds a valid bit and a
+line address, 64 in all, in flops. The tracker sends one operation a cycle:
+set a monitor (exclusive read), test a monitor and on a pass clear the other
+monitors of the line (exclusive store), or clear every monitor of a line.
+The operation is registered on entry, all 64 line compares and the update
+are made in the next cycle, and the result is registered again, so the
+compares sit between two registers and the answer returns two cycles after
+the grant. A monitor of a node that is not connected is cleared in every
+cycle. ``o_any_valid`` lets the tracker finish a clear at once, without an
+operation, while no monitor is set, so the unit sees no traffic from a
+workload without exclusives.
+
+Synthesized alone at the slow corner, kh_excl meets the 2.78 ns clock with a
+worst slack of 1,102 ps in 10,986 cells, 2,567 of them flops (``make synth
+CFG=full SYN_TOP=kh_excl SYN_FILES="rtl/kh_pkg.sv rtl/kh_excl.sv"
+SYN_OUT=build/syn/excl``). The worst path runs from the request register
+through the line compares to the monitor valid bits.
+
+Each tracker entry holds its monitor operation as state. An exclusive read
+asks to set its monitor when it becomes active and goes on with its flow.
+An exclusive store asks when it becomes active and waits for the answer
+before its lookup, its memory write and its Comp. A failing CleanUnique
+drops its lookup and completes with Comp SC, and a failing WriteNoSnp drops
+its memory write and frees its buffer when its data is in. A clearing request
+asks once its new value is visible: an atomic from ``o_amo_visible``, which
+the entry latches, a write once its SN-F write has its Comp, and any other
+flow once its snoops are answered. No entry releases with an operation
+outstanding. EXOK is merged into ``resp_err`` with ``kh_worst_err`` on every
+path a completion can take (direct memory transfer, decided speculative
+read, line buffer, Comp), so DERR and NDERR outrank it.
+
+**Ordered streams.** kh_pocq keeps, for each of the 64 RN-I streams, the
+entry of the last ordered write allocated and whether it is still
+allocated. An ordered write takes that entry as its predecessor, and lane 1
+takes lane 0's entry when both carry one stream. The entry reads three bits
+of its predecessor through a 64 to 1 select: write done (data sent and the
+SN-F's Comp received), Comp sent, and released. It holds its memory write,
+its Comp and its release behind them, and forgets the predecessor in the
+cycle after it releases. Releases are registered before they reach the
+stream state, which keeps this logic off the CompAck path. In that cycle the
+freed entry reports nothing done, so the follower waits one cycle more and
+never sees the entry's next occupant. Streams wait only on their own
+predecessors, so independent streams proceed in parallel. An ordered
+ReadNoSnp or ReadOnce from an RN-I sends ReadReceipt as its first response,
+which needs no active line, and issues its memory read after it.
 
 9 Unit interfaces
 =================
@@ -549,6 +606,8 @@ Egress from the core, each a handshake:
   port given by ``tgt_id``, no ready), ``o_mem_dat_count[NUM_SNF]``
   (``kh_dmt_count_t``, beats in each RN port's FIFO of that SN-F port)
 * ``i_buf_dat_valid``, ``i_buf_dat_flit``, ``o_buf_dat_ready`` (routed by ``tgt_id``)
+* ``o_fwd_pop[NUM_RN]`` (event, to ``kh_pocq``): a forwarded beat left the
+  port's forward FIFO
 * ``i_snp_valid[NUM_RNF]``, ``i_snp_flit[NUM_RNF]``, ``o_snp_ready[NUM_RNF]``
 * ``i_sn_req_valid[NUM_SNF]``, ``i_sn_req_flit[NUM_SNF]``, ``o_sn_req_ready[NUM_SNF]``
 * ``i_sn_dat_valid[NUM_SNF]``, ``i_sn_dat_flit[NUM_SNF]``, ``o_sn_dat_ready[NUM_SNF]``
@@ -604,6 +663,8 @@ Snoops:
 
 * ``o_snp_req_valid``, ``o_snp_req`` (``kh_snp_req_t``), ``i_snp_req_ready``
 * ``i_snp_done_valid``, ``i_snp_done`` (``kh_snp_done_t``, event)
+* ``i_fwd_pop[NUM_RN]`` (event, from ``kh_link``): a forwarded beat left the
+  port's forward FIFO and its reserved place is free
 
 Line buffers:
 
@@ -745,8 +806,8 @@ turn at the write ingress like any other source. kh_pocq gains
 ``o_amo_req_*``, ``i_amo_done_*`` and ``o_amo_visible[NUM_TRK]``, which is
 high for an entry in the cycle in which the SN-F's answer to its NewData
 write, or to its far atomic, arrives. That is the cycle in which the line's
-new value becomes visible, and the exclusive monitor will clear its monitors
-of the line then.
+new value becomes visible, and the entry asks kh_excl to clear the
+monitors of the line from then on.
 kh_admit sets ``kh_alloc_t.far_exec`` from ``kh_amo_is_far`` and the atomic
 region fields of ``kh_cfg_t``. A far atomic reaches kh_mem as a
 ``kh_mem_wr_t`` with ``atomic`` set, carrying the request fields and the
@@ -754,6 +815,22 @@ requester's port and TxnID. kh_mem sends the SN-F's CompData to the
 requester as CompData I and reports ``MEM_EVT_AMO_DATA`` on its read event
 bus, and reports the SN-F's Comp of a far AtomicStore as ``MEM_EVT_WR_COMP``
 on its write event bus.
+
+**kh_excl** (exclusive monitors):
+
+* ``i_req_valid``, ``i_req`` (``kh_excl_req_t``, event): one operation a
+  cycle from kh_pocq, with the context, ``kh_excl_op_e``, the monitor index
+  ``{port, lp_id}`` and the line
+* ``o_done_valid``, ``o_done`` (``kh_excl_done_t``, event): two cycles after
+  the request, with the context and, for ``EXCL_STORE``, whether it passed
+* ``i_connected[NUM_RNF]``: from kh_pwr, monitors of nodes not connected
+  are cleared
+* ``o_any_valid``: some monitor is set or a set is in flight
+
+kh_pocq gains ``o_excl_req_valid``, ``o_excl_req``, ``i_excl_done_valid``,
+``i_excl_done`` and ``i_excl_any``. Its entries request operations through a
+round-robin arbiter of their own, and a clear while ``i_excl_any`` is low
+completes in the cycle it is asked for.
 
 **kh_pwr** (power manager):
 
@@ -973,3 +1050,134 @@ one address, with one model of the messages and one of the SF bank pipeline
 with the tracker CAM, run by ``make model``. Ordering, exclusive ownership,
 loss and duplication and bounded progress are proved with SymbiYosys at small
 sizes, and each property is also a concurrent assertion in simulation.
+
+13 Synthesis and timing
+=======================
+
+The core is synthesized onto the ASAP7 regular-threshold standard cells at
+the slow corner (SS, NLDM) with one clock of 2,780 ps (360 MHz). ``make
+synth`` runs the full build and ``make synth CFG=reduced`` the reduced build
+that the layout uses. Both read the same constraints, ``syn/kh_hnf.sdc``,
+and the settings in ``syn/syn.mk``. The constraints are listed below.
+
+==========================  =============================================
+Constraint                  Value
+==========================  =============================================
+Clock period                2,780 ps
+Clock uncertainty           100 ps
+Clock transition            20 ps
+Input delay, max and min    834 ps and 139 ps (30% and 5% of the period)
+Output delay, max and min   834 ps and 56 ps (30% and 2% of the period)
+Output load                 5 fF
+``i_rst_n``                 false path
+==========================  =============================================
+
+The reset net is unbuffered until placement builds its tree, so synthesis
+does not time it. Every other input is timed with its minimum and maximum
+delay.
+
+13.1 RAM macros
+---------------
+
+With ``KH_RAM_MACROS`` defined, which synthesis does, the RAM wrappers place
+an array over 4,096 bits in the platform's macros and keep smaller arrays in
+flops. A one-port array uses ``fakeram7_64x256`` up to 64 rows and
+``fakeram7_256x256`` above, and a 1R1W array uses ``fakeregfile_64x64``. An
+array is split in depth and width into as many macros as it needs, and the
+read data of a depth split is chosen by the registered row bits. The
+one-port macros have no write mask, and the wrappers write whole rows in
+both kinds. The mapping is shown in the table below.
+
+==========================  =========  ==========  =======================================
+Array                       Build      Size        Macros
+==========================  =========  ==========  =======================================
+SF macro (16 per build)     full       512 x 176   2 x ``fakeram7_256x256`` each, 32 in all
+SF macro (16 per build)     reduced    64 x 188    1 x ``fakeram7_64x256`` each, 16 in all
+Line-buffer data            both       64 x 256    4 x ``fakeregfile_64x64``
+SN-F park buffer (2)        both       64 x 256    4 x ``fakeregfile_64x64`` each, 8 in all
+==========================  =========  ==========  =======================================
+
+Simulation keeps the flop arrays by default, with the error-injection tasks
+and the power-state model of ``kh_ram_sp``. The simulation models in
+``syn/models`` let the macro build run too (``-DKH_RAM_MACROS`` with the
+three model files), and ``test_flows`` passes on it. Error injection and the
+off state reach only the flop array, so the error tests run on the default
+build.
+
+13.2 Results
+------------
+
+Timing is static timing of the synthesized netlist, with wire loads estimated
+from the area and no buffering beyond that of synthesis. Synthesis also
+reports an estimate that adds the buffering of layout, which is less strict
+and is not quoted. The figures below were measured by ``make synth`` and
+``make synth CFG=reduced``. Areas include the macros.
+
+==========================  ===============  ===============
+Figure                      Full             Reduced
+==========================  ===============  ===============
+Cells                       559,379          409,491
+Registers                   99,244           82,048
+Area (um2)                  165,623          83,540
+Macro area (um2)            90,812           27,030
+Worst setup slack (ps)      -389             -276
+Total negative slack (ps)   -1,751,304       -772,902
+Failing endpoints           14,000           6,220
+==========================  ===============  ===============
+
+The clock is not met. Paths in units that a change did not touch moved by
+up to about 150 ps from one build to the next, so a slack within that margin
+is no firm pass or fail. The failing endpoints of the full build are grouped
+in the table below by the unit where each path starts and the unit where it
+ends.
+
+==============  ==============  =========  ===============
+Start unit      End unit        Failing    Worst (ps)
+==============  ==============  =========  ===============
+kh_sf           kh_pocq         4,022      -389
+kh_pocq         kh_mem          1,701      -370
+kh_sf           kh_snp          2,260      -356
+kh_admit        kh_link         826        -288
+kh_dbuf         kh_dbuf         2,212      -245
+kh_sf           kh_dbuf         2,800      -219
+kh_admit        kh_admit        78         -185
+kh_sf           kh_regs         8          -124
+kh_mem          kh_mem          65         -60
+kh_pocq         kh_regs         20         -28
+kh_pocq         kh_sf           8          -9
+==============  ==============  =========  ===============
+
+Paths from ``kh_sf`` into other units start at the registered lookup result
+and run through the tracker's direct snoop path, which picks the result's
+entry state and payload by context number in the same cycle. No path inside
+``kh_sf`` fails in this build. The worst of them, the L2 decision of a bank
+through the victim-buffer compare and the victim grant shared by the four
+banks, has 68 ps of slack and missed by up to 191 ps in earlier builds. The reduced build fails
+6,220 endpoints. Its worst paths run from the line buffers into the atomic
+unit (-276 ps), from kh_admit into kh_link (-240 ps) and inside the line
+buffers (-238 ps), and its kh_sf L2 decision misses by 10 ps.
+
+13.3 Timing changes
+-------------------
+
+The changes below were made to close timing. Each keeps the unloaded
+latencies of section 4.
+
+* The SF bank chooses its L3 bypass a cycle ahead from registered state, and
+  the compare takes the changed way from its own select flop. The row compare
+  and the merge were in front of the tag compare.
+* The flop pseudo-LRU tree of a set and the occupancy count are written a
+  cycle after the lookup that changes them. The next lookup reads a pending
+  tree update from its holding register.
+* The victim buffer registers the grant and the take-back before they change
+  its valid bits, and writes the line, presence and state a cycle after the
+  grant. Until then the take-back compare reads the pending copy and the
+  valid view is formed from the registered events. The victim is picked by
+  AND-OR on the one-hot grant.
+* ``kh_rr_arb`` builds its lowest-request pick and its pointer update from a
+  log-depth prefix OR instead of subtracts.
+* The request FIFO of each port holds its head in a register (``kh_fifo``
+  with ``REG_OUT``), so the admission arbiter starts from a flop.
+* ``kh_snp`` takes its request ready from the target queues alone. A full
+  queue of one connected node holds back snoops to the others until it
+  drains.

@@ -98,7 +98,8 @@ not built.
        handed to the requester as UD.
      - ``test_review_cases.CleanUniqueTakesDirtyData``,
        ``test_flows.ReadOnceMissSharedOwned`` and ``CacheMaintenance``.
-       DCT not built.
+       ``test_dct.OwnerDeclines`` and ``CopyBackCrossesForward`` for the
+       declined SnpOnceFwd.
    * - O3
      - A CleanUnique releases without CompAck, and the next ReadShared's
        snoop overtakes the Comp still in RN-F 0's egress. RN-F 0 upgrades
@@ -162,8 +163,13 @@ not built.
        takes about 2.7 ns against a 2.78 ns cycle.
      - medium
      - Encode and merge moved to L3. Free-way and victim choice run in
-       parallel with the compare.
-     - No run yet, because synthesis with timing is not yet scripted
+       parallel with the compare. After synthesis, the bypass choice, the
+       changed-way select, the tree and occupancy updates and the
+       victim-buffer writes were moved off the L2 path (microarchitecture
+       section 13.3).
+     - ``make synth``: the L2 decision through the shared victim grant has
+       68 ps of slack in the full build
+       and misses by 10 ps in the reduced build
 
 2 Further cases
 ===============

@@ -52,6 +52,8 @@ module kh_pocq_entry
     input  logic          i_snp_gnt,
     output kh_pocq_plan_t o_plan,
     output logic          o_direct_ok,
+    input  logic          i_fwd_take,
+    output logic          o_fwd_cancel,
     input  logic          i_snp_done_valid,
     input  kh_snp_done_t  i_snp_done,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -86,6 +88,22 @@ module kh_pocq_entry
     input  logic        i_amo_gnt,
     input  logic        i_amo_done,
     output logic        o_amo_visible,
+
+    output logic         o_excl_req,
+    output kh_excl_req_t o_excl,
+    input  logic         i_excl_gnt,
+    input  logic         i_excl_skip,
+    input  logic         i_excl_done,
+    input  logic         i_excl_pass,
+
+    input  logic             i_ord_pred_valid,
+    input  logic [TRK_W-1:0] i_ord_pred,
+    output logic [TRK_W-1:0] o_ord_pred,
+    input  logic             i_pred_wr_done,
+    input  logic             i_pred_comp_done,
+    input  logic             i_pred_release,
+    output logic             o_ord_wr_done,
+    output logic             o_ord_comp_done,
 
     output logic o_cg_en
 );
@@ -124,6 +142,29 @@ module kh_pocq_entry
   assign work_done   = snoop_quiet && data_in && !st_r.wr_todo && !st_r.wr_comp_wait &&
                        !st_r.dbid_todo;
 
+  // Exclusive monitor
+  logic         excl_busy;
+  logic         store_wait;
+  logic         clear_ready;
+  kh_resp_err_e exok;
+
+  assign excl_busy  = st_r.excl_todo || st_r.excl_wait;
+  assign store_wait = excl_busy && (st_r.excl_op == EXCL_STORE);
+  assign exok       = st_r.excl_ok ? ERR_EXOK : ERR_OK;
+
+  // A clearing request clears the monitors of its line once its new value is
+  // visible: an atomic at its visibility mark, a write at the SN-F Comp, any
+  // other flow when its snoops are answered
+  assign clear_ready = atomic ? st_r.excl_seen : work_done;
+
+  // Ordered stream. A write waits for the write before it in its stream to
+  // be answered by the SN-F, to send its Comp and to release.
+  logic pred_wr_wait;
+  logic pred_comp_wait;
+
+  assign pred_wr_wait   = st_r.ord_pred_valid && !i_pred_wr_done;
+  assign pred_comp_wait = st_r.ord_pred_valid && !i_pred_comp_done;
+
   // ---------------------------------------------------------------------------
   // Requests
   // ---------------------------------------------------------------------------
@@ -136,30 +177,34 @@ module kh_pocq_entry
   // An AtomicStore learns from its lookup whether Comp rides on the DBIDResp
   assign dbid_ready = st_r.dbid_todo && st_r.buf_held && (!(atomic && amo_store) || lkup_done);
 
-  // Atomic Comp waits for the snoops, and for a far store also for the SN-F.
-  // An Evict needs nothing from its lookup to complete, so its Comp goes out
-  // beside the lookup. The entry still holds the line until the SF is updated.
+  // Atomic Comp waits for the snoops, and for a far store also for the SN-F
   assign amo_comp_ready = snoop_quiet && !st_r.dbid_todo &&
                           (!st_r.far_exec || (!st_r.fwd_todo && !st_r.wr_comp_wait));
-  assign comp_ready = st_r.comp_todo &&
+
+  // An Evict needs nothing from its lookup to complete, so its Comp goes out
+  // beside the lookup. The entry still holds the line until the SF is updated.
+  assign comp_ready = st_r.comp_todo && !store_wait && !pred_comp_wait &&
                       (atomic ? amo_comp_ready : (work_done || st_r.flow == FLOW_EVICT));
 
   // A far atomic goes to the SN-F after the snoop data write has its Comp
   assign fwd_ready = st_r.fwd_todo && st_r.buf_held && data_in && snoop_quiet && !st_r.wr_todo &&
                      !st_r.wr_sent_wait && !st_r.wr_comp_wait;
 
-  assign o_lkup_req = st_r.valid && i_active && st_r.lkup_todo;
-  assign o_rd_req = st_r.valid && i_active && st_r.rd_todo && !(atomic && !st_r.buf_held);
+  assign o_lkup_req = st_r.valid && i_active && st_r.lkup_todo && !store_wait;
+  assign o_rd_req = st_r.valid && i_active && st_r.rd_todo && !(atomic && !st_r.buf_held) &&
+                    !st_r.rcpt_todo;
   assign o_dec_req = st_r.valid && st_r.dec_todo && st_r.rd_spec_out;
   assign o_snp_req = st_r.valid && i_active && st_r.snp_todo && !st_r.buf_todo;
   assign o_buf_req = st_r.valid && i_active && st_r.buf_todo;
   assign o_free_req = st_r.valid && st_r.buf_held && buffer_idle;
   assign o_send_req = st_r.valid && st_r.send_todo && (!atomic || (st_r.init_in && snoop_quiet));
-  assign o_wr_req = st_r.valid && ((st_r.wr_todo && st_r.buf_held && data_in && snoop_quiet) ||
-                                   fwd_ready);
+  assign o_wr_req = st_r.valid && ((st_r.wr_todo && st_r.buf_held && data_in && snoop_quiet &&
+                                    !store_wait && !pred_wr_wait) || fwd_ready);
   assign o_amo_req = st_r.valid && st_r.amo_todo && st_r.init_in && data_in && snoop_quiet;
-  assign o_rsp_req = st_r.valid && i_active && (dbid_ready || comp_ready);
+  assign o_rsp_req = st_r.valid && ((i_active && (dbid_ready || comp_ready)) || st_r.rcpt_todo);
   assign o_err_req = st_r.valid && st_r.err_todo;
+  assign o_excl_req = st_r.valid && i_active && st_r.excl_todo &&
+                      (st_r.excl_op != EXCL_CLEAR || clear_ready);
 
   // Closing: every message to the requester has left and only its CompAck is
   // awaited, which the home node always accepts
@@ -167,7 +212,8 @@ module kh_pocq_entry
                      !st_r.dec_todo && !st_r.rd_done_wait && !st_r.snp_todo && !st_r.snp_wait &&
                      !st_r.buf_todo && !st_r.buf_held && !st_r.send_todo && !st_r.send_wait &&
                      !st_r.wr_todo && !st_r.wr_sent_wait && !st_r.wr_comp_wait && data_in &&
-                     !st_r.dbid_todo && !st_r.comp_todo && !st_r.err_todo && !amo_busy;
+                     !st_r.dbid_todo && !st_r.comp_todo && !st_r.err_todo && !amo_busy &&
+                     !excl_busy && !st_r.ord_pred_valid && !st_r.rcpt_todo;
   // The CompAck frees the entry in the cycle it arrives
   assign o_release = o_closing && (!st_r.ack_wait || i_comp_ack);
 
@@ -179,6 +225,9 @@ module kh_pocq_entry
                          (st_r.far_exec ? !st_r.fwd_todo : !st_r.amo_todo && !st_r.amo_wait);
 
   assign o_valid = st_r.valid;
+  assign o_ord_pred = st_r.ord_pred;
+  assign o_ord_wr_done = st_r.valid && !st_r.wr_todo && !st_r.wr_sent_wait && !st_r.wr_comp_wait;
+  assign o_ord_comp_done = st_r.valid && !st_r.comp_todo;
   assign o_high = st_r.high;
   assign o_ack_wait = st_r.valid && st_r.ack_wait;
   assign o_replay_wait = st_r.valid && st_r.replay_wait;
@@ -214,13 +263,13 @@ module kh_pocq_entry
     // The state is only meaningful on a decided read, and a speculative read
     // must hold its payload while the lookup result changes the state
     o_rd.resp.state   = (st_r.rd_mode == RD_SPEC) ? CS_I : st_r.rd_state;
-    o_rd.resp_err     = (st_r.rd_mode == RD_SPEC) ? ERR_OK : st_r.snp_err;
+    o_rd.resp_err     = (st_r.rd_mode == RD_SPEC) ? ERR_OK : kh_worst_err(st_r.snp_err, exok);
 
     o_dec             = '0;
     o_dec.ctx         = CTX;
     o_dec.action      = st_r.dec_action;
     o_dec.resp.state  = st_r.rd_state;
-    o_dec.resp_err    = st_r.snp_err;
+    o_dec.resp_err    = kh_worst_err(st_r.snp_err, exok);
 
     o_wr              = '0;
     o_wr.ctx          = CTX;
@@ -248,6 +297,8 @@ module kh_pocq_entry
     o_snp.line        = i_line;
     o_snp.opcode      = st_r.snp_opcode;
     o_snp.targets     = st_r.snp_targets;
+    o_snp.fwd_port    = st_r.port;
+    o_snp.fwd_txn_id  = st_r.txn_id;
 
     o_buf             = '0;
     o_buf.ctx         = CTX;
@@ -259,7 +310,8 @@ module kh_pocq_entry
     o_send.port       = st_r.port;
     o_send.txn_id     = st_r.txn_id;
     o_send.resp       = st_r.send_resp;
-    o_send.resp_err   = kh_worst_err(kh_worst_err(st_r.snp_err, st_r.rd_err), st_r.wr_err);
+    o_send.resp_err   = kh_worst_err(kh_worst_err(st_r.snp_err, st_r.rd_err),
+                                     kh_worst_err(st_r.wr_err, exok));
 
     o_rsp_port        = st_r.port;
     o_rsp             = '0;
@@ -267,13 +319,15 @@ module kh_pocq_entry
     o_rsp.tgt_id      = kh_node_id_t'(st_r.port);
     o_rsp.txn_id      = st_r.txn_id;
     o_rsp.dbid        = kh_txn_id_t'(IDX);
-    if (st_r.dbid_todo) begin
+    if (st_r.rcpt_todo) begin
+      o_rsp.opcode = RSP_READ_RECEIPT;
+    end else if (st_r.dbid_todo) begin
       o_rsp.opcode = (st_r.flow == FLOW_COPY_BACK || st_r.comp_merged) ? RSP_COMP_DBID_RESP
                                                                         : RSP_DBID_RESP;
     end else begin
       o_rsp.opcode     = RSP_COMP;
       o_rsp.resp.state = st_r.comp_state;
-      o_rsp.resp_err   = kh_worst_err(st_r.wr_err, st_r.snp_err);
+      o_rsp.resp_err   = kh_worst_err(kh_worst_err(st_r.wr_err, st_r.snp_err), exok);
     end
 
     o_amo        = '0;
@@ -283,6 +337,12 @@ module kh_pocq_entry
     o_amo.size   = st_r.size;
     o_amo.offset = st_r.offset;
     o_amo.endian = st_r.endian;
+
+    o_excl         = '0;
+    o_excl.ctx     = CTX;
+    o_excl.op      = st_r.excl_op;
+    o_excl.monitor = {st_r.port[RNF_W-1:0], st_r.lp_id};
+    o_excl.line    = i_line;
 
     o_err      = '0;
     o_err.kind = st_r.err_kind;
@@ -341,7 +401,14 @@ module kh_pocq_entry
 
   logic snp_got;
   logic snp_dirty;
+  logic snp_fwd;
+  logic fwded;
   logic last_beat;
+
+  // A declined forward hands its reserved forward FIFO room back
+  assign snp_fwd      = kh_is_fwd_snoop(st_r.snp_opcode);
+  assign fwded        = snp_fwd && i_snp_done.fwded;
+  assign o_fwd_cancel = i_snp_done_valid && snp_fwd && !i_snp_done.fwded;
 
   assign snp_got   = i_snp_done.got_data && st_r.buf_held;
   assign snp_dirty = snp_got && i_snp_done.pass_dirty;
@@ -377,7 +444,9 @@ module kh_pocq_entry
       if (!st_r.wr_todo) st_nxt.fwd_todo = 1'b0;
     end
     if (i_rsp_gnt) begin
-      if (st_r.dbid_todo) begin
+      if (st_r.rcpt_todo) begin
+        st_nxt.rcpt_todo = 1'b0;
+      end else if (st_r.dbid_todo) begin
         st_nxt.dbid_todo = 1'b0;
         if (st_r.comp_merged) st_nxt.comp_todo = 1'b0;
       end else begin
@@ -394,6 +463,27 @@ module kh_pocq_entry
     end
     if (i_err_gnt) st_nxt.err_todo = 1'b0;
     if (i_comp_ack) st_nxt.ack_wait = 1'b0;
+
+    // Exclusive monitor. A failing store keeps its DBIDResp and data but
+    // makes no lookup and no memory write.
+    if (i_excl_skip) st_nxt.excl_todo = 1'b0;
+    if (i_excl_gnt) begin
+      st_nxt.excl_todo = 1'b0;
+      st_nxt.excl_wait = 1'b1;
+    end
+    if (i_excl_done) begin
+      st_nxt.excl_wait = 1'b0;
+      if (st_r.excl_op == EXCL_STORE) begin
+        st_nxt.excl_ok = i_excl_pass;
+        if (!i_excl_pass && st_r.flow == FLOW_CLEAN_UNIQUE) begin
+          st_nxt.lkup_todo  = 1'b0;
+          st_nxt.comp_state = CS_SC;
+        end
+        if (!i_excl_pass && st_r.flow == FLOW_WRITE_NO_SNP) st_nxt.wr_todo = 1'b0;
+      end
+    end
+    if (o_amo_visible) st_nxt.excl_seen = 1'b1;
+    if (i_pred_release) st_nxt.ord_pred_valid = 1'b0;
 
     // Lookup replay
     if (st_r.replay_wait && i_wake) begin
@@ -450,7 +540,7 @@ module kh_pocq_entry
       end else begin
         st_nxt.snp_targets = res_snp.targets;
         st_nxt.snp_todo    = res_snp.snoop;
-        st_nxt.snp_opcode  = res_snp.opcode;
+        st_nxt.snp_opcode  = i_fwd_take ? plan.op_fwd : res_snp.opcode;
         if (res_snp.buffer) st_nxt.buf_todo = 1'b1;
         if (res_confirm) begin
           st_nxt.dec_todo   = 1'b1;
@@ -497,8 +587,12 @@ module kh_pocq_entry
       unique case (st_r.flow)
         FLOW_READ_ONCE, FLOW_READ_SHARED, FLOW_READ_UNIQUE: begin
           st_nxt.dec_todo   = 1'b1;
-          st_nxt.dec_action = snp_got ? DEC_CANCEL : DEC_CONFIRM;
-          if (snp_got) begin
+          st_nxt.dec_action = (snp_got || fwded) ? DEC_CANCEL : DEC_CONFIRM;
+          // The owner sent the line to the requester, and data passed back
+          // with the forward is dirty and goes to memory
+          if (fwded) begin
+            st_nxt.wr_todo = snp_dirty;
+          end else if (snp_got) begin
             st_nxt.send_todo       = 1'b1;
             st_nxt.send_resp       = '0;
             st_nxt.send_resp.state = st_r.rd_state;
@@ -570,6 +664,24 @@ module kh_pocq_entry
           (kh_needs_comp_ack(st_nxt.opcode) || kh_pocq_is_read(st_nxt.opcode));
       st_nxt.err_todo = kh_needs_comp_ack(st_nxt.opcode) && !i_alloc_data.req.exp_comp_ack;
       st_nxt.err_kind = EVT_ERR_NO_COMP_ACK;
+      st_nxt.lp_id = i_alloc_data.req.lp_id;
+      st_nxt.ord_pred_valid = i_ord_pred_valid;
+      st_nxt.ord_pred = i_ord_pred;
+      st_nxt.rcpt_todo = int'(i_alloc_data.port) >= NUM_RNF && i_alloc_data.req.order &&
+          kh_pocq_ordered_read(st_nxt.opcode);
+      if (i_alloc_data.req.excl && int'(i_alloc_data.port) < NUM_RNF &&
+          kh_pocq_excl_read(st_nxt.opcode)) begin
+        st_nxt.excl_op   = EXCL_SET;
+        st_nxt.excl_todo = 1'b1;
+        st_nxt.excl_ok   = 1'b1;
+      end else if (i_alloc_data.req.excl && int'(i_alloc_data.port) < NUM_RNF &&
+                   kh_pocq_excl_store(st_nxt.opcode)) begin
+        st_nxt.excl_op   = EXCL_STORE;
+        st_nxt.excl_todo = 1'b1;
+      end else if (kh_pocq_excl_clears(st_nxt.opcode)) begin
+        st_nxt.excl_op   = EXCL_CLEAR;
+        st_nxt.excl_todo = 1'b1;
+      end
       if (st_nxt.flow == FLOW_ATOMIC) begin
         st_nxt.amo_op    = i_alloc_data.req.amo_op;
         st_nxt.size      = i_alloc_data.req.size;
@@ -593,7 +705,8 @@ module kh_pocq_entry
                    i_rd_evt_valid || i_wr_evt_valid || i_snp_done_valid || i_dat_evt_valid ||
                    i_sent_evt_valid || i_comp_ack || i_lkup_gnt || i_rd_gnt || i_dec_gnt ||
                    i_wr_gnt || i_snp_gnt || i_buf_gnt || i_free_gnt || i_send_gnt || i_rsp_gnt ||
-                   i_err_gnt || i_amo_gnt || i_amo_done;
+                   i_err_gnt || i_amo_gnt || i_amo_done || i_excl_gnt || i_excl_skip ||
+                   i_excl_done || (st_r.ord_pred_valid && i_pred_release);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -618,6 +731,12 @@ module kh_pocq_entry
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_free_gnt |-> st_r.buf_held);
   a_result_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_res_valid |-> st_r.lkup_wait);
+  a_fwd_take_on_result :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_fwd_take |-> i_res_valid && !i_res.replay && res_snp.fwd && o_direct_ok);
+  a_fwd_read_flows :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    snp_fwd |-> st_r.flow inside {FLOW_READ_ONCE, FLOW_READ_SHARED, FLOW_READ_UNIQUE});
   a_snoop_done_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_snp_done_valid |-> st_r.snp_wait);
   a_closing_until_release :
@@ -627,6 +746,16 @@ module kh_pocq_entry
   a_sent_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_sent_evt_valid |-> ((i_sent_evt.dest == SENT_TO_RN) ? st_r.send_wait : st_r.wr_sent_wait));
+  a_pred_not_self :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    st_r.valid && st_r.ord_pred_valid |-> st_r.ord_pred != TRK_W'(IDX));
+  a_excl_done_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_excl_done |-> st_r.excl_wait);
+  a_excl_granted_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_excl_gnt || i_excl_skip) |-> o_excl_req && !(i_excl_gnt && i_excl_skip));
+  a_excl_store_before_lookup :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_lkup_gnt |-> !store_wait);
   a_amo_done_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_amo_done |-> st_r.amo_wait);
   a_amo_granted_once :
