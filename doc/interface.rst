@@ -1099,8 +1099,9 @@ exception and include the requester (section 6.10).
 A lookup that finds no entry where a snoop is listed sends no snoop. "SF
 after" is decided by the lookup alone. A presence bit may outlive the copy
 it covers (silent eviction, or a snoop that left the node in I), and the
-testbench must accept the extra snoops this causes. When forwarding snoops
-are built (section 6.8), the three "U other" read rows use them instead.
+testbench must accept the extra snoops this causes. The three "U other" read
+rows use the forwarding snoops of section 6.8 instead, except where that
+section falls back to the snoops listed here.
 
 A lookup in a set recorded as damaged (section 11.2) that finds no entry is a
 damaged-set miss. It is treated as a U hit held by every connected RN-F, and
@@ -1263,10 +1264,9 @@ a line it holds in I.
 6.8 Direct cache transfer
 -------------------------
 
-Direct cache transfer (DCT) is not built yet. Until it is, the
-"U other" read rows use the snoops of section 6.2. Once built, a ReadOnce,
-ReadClean, ReadShared, ReadNotSharedDirty or ReadUnique that finds a single
-U holder other than the requester, outside a damaged set, runs these steps:
+A ReadOnce, ReadClean, ReadShared, ReadNotSharedDirty or ReadUnique that
+finds a single U holder other than the requester, outside a damaged set,
+uses direct cache transfer (DCT) and runs these steps:
 
 1. The home node sends the forwarding snoop to the owner with ``fwd_nid``
    the requester and ``fwd_txn_id`` the request's ``txn_id``. The snoop is
@@ -1275,17 +1275,35 @@ U holder other than the requester, outside a damaged set, runs these steps:
 2. An owner that forwards sends two ``DAT_COMP_DATA`` beats on its own DAT
    channel with ``tgt_id`` the requester, ``txn_id`` the request's
    ``txn_id``, ``dbid`` the snoop's ``txn_id`` and ``home_nid`` 12. The home
-   node passes the beats unchanged to the requester's DAT output, without
-   buffering.
+   node passes the beats unchanged to the requester's DAT output through a
+   forward FIFO of that port, never through a line buffer.
 3. The owner answers the home node with ``RSP_SNP_RESP_FWDED`` (``resp`` its
    new state, ``fwd_state`` the state it gave), or with two
    ``DAT_SNP_RESP_DATA_FWDED`` beats when it passes dirty data back. Such
-   data is written to memory.
+   data is written to memory, and the entry waits for that write's Comp.
 4. The speculative read is cancelled, and the requester sends CompAck when
-   the request expects one.
+   the request expects one. The entry releases once the snoop response, any
+   memory write Comp and any CompAck have arrived.
 
 The forwarded states are CompData I for SnpOnceFwd, SC for
 SnpNotSharedDirtyFwd, and UC, or UD with ``pass_dirty``, for SnpUniqueFwd.
+The forwarded beats carry the owner's ``resp_err`` and ``poison``, and
+nothing else of the transfer reaches the requester. The SF is updated as in
+the "U other" rows of section 6.2, from the lookup alone.
+
+The forward FIFO of each RN port holds ``FWD_DEPTH`` (4) beats, and every
+forwarding snoop reserves two of them for its requester when it is chosen.
+A beat that leaves for the requester returns its place, and a declined
+forward returns both. Forwarded beats therefore never wait at the home node
+for room, and a requester that withholds its DAT credits holds up only the
+forwards to itself, never the owner's DAT channel. The home node sends the
+non-forwarding snoop of section 6.2 instead when, at the lookup result, the
+requester's forward FIFO has no room for another line, or the snoop does not
+leave directly with the lookup result because another snoop or a line-buffer
+allocation held the path. The egress of each RN port
+serves its forward FIFO, its two DMT FIFOs and the line-buffer data in
+round-robin order.
+
 An owner may decline to forward, in particular when its line has crossed its
 own CopyBack. It then answers with a response of the non-forwarding snoop of
 section 7 (no Fwded opcode), and the flow continues as the "U other" row of
@@ -1401,21 +1419,17 @@ an error in its snoop responses is logged as ``EVT_ERR_SN_RESP``.
 6.11 Exclusive accesses
 -----------------------
 
-The exclusive monitor is not built yet. Until it is, ``excl`` is
-ignored and every exclusive request is an ordinary one with ``resp_err`` OK,
-never EXOK.
-
-Once built, one monitor per RN-F port and ``lp_id`` (64 in all) holds a line
-address or nothing. ``excl`` is honoured on ReadClean, ReadShared,
-ReadNotSharedDirty, CleanUnique, ReadNoSnp, WriteNoSnpFull and WriteNoSnpPtl
-from RN-F ports, and ignored on every other opcode and on RN-I ports. The
-rules follow:
+One monitor per RN-F port and ``lp_id`` (64 in all) holds a line address or
+nothing. ``excl`` is honoured on ReadClean, ReadShared, ReadNotSharedDirty,
+CleanUnique, ReadNoSnp, WriteNoSnpFull and WriteNoSnpPtl from RN-F ports, and
+ignored on every other opcode and on RN-I ports. The rules follow:
 
 * An exclusive read sets the requester's monitor to its line and returns
-  CompData with ``resp_err`` EXOK, unless the data carries DERR.
+  CompData with ``resp_err`` EXOK, unless the data carries DERR or NDERR.
 * An exclusive CleanUnique or WriteNoSnp passes when the requester's
   monitor holds its line. A passing request runs its normal flow, completes
-  with ``resp_err`` EXOK and clears every other monitor on the line.
+  with ``resp_err`` EXOK (or the worse error of its flow) and clears every
+  other monitor on the line. The requester's own monitor stays set.
 * A failing exclusive CleanUnique sends no snoop, leaves the SF unchanged and
   receives Comp SC with ``resp_err`` OK. The RN-F keeps the state it had and
   must not write.
@@ -1423,29 +1437,49 @@ rules follow:
   dropped, no memory write is made, and Comp carries ``resp_err`` OK.
 * Any non-exclusive WriteNoSnp, WriteUnique, ReadUnique, CleanUnique,
   MakeUnique, MakeInvalid or atomic to a line clears every monitor on it.
-  CopyBacks, Evict, reads, CleanShared and CleanInvalid leave monitors
-  unchanged.
+  A request whose ``excl`` is ignored counts as non-exclusive. CopyBacks,
+  Evict, reads, CleanShared, CleanInvalid and failing exclusive stores leave
+  monitors unchanged.
 * A disconnect of an RN-F clears all its monitors, and a reset clears all.
+  The monitors of a node are cleared within three cycles of its SYSCOREQ
+  falling (section 9.1) and stay clear until it is connected again.
 
-The order in which two exclusive stores to one line pass is their order on
-the line (section 5.5). The first passes if its monitor is set, and the
-second then fails.
+An exclusive store is decided, and an exclusive read sets its monitor, when
+the request becomes active on its line (section 5.5). A clearing request
+clears the monitors of its line once its new value is visible: an atomic
+when the SN-F answers its NewData write or its far atomic, a write when the
+SN-F answers its write, and any other request when its snoops have been
+answered. Every one of these points comes before the request releases its
+line, so the order of monitor updates on a line is the order of its
+requests. Two exclusive stores to one line therefore pass in their order on
+the line. The first passes if its monitor is set, and the second then
+fails.
 
 6.12 Ordered write streams
 --------------------------
 
-Ordered streams are not built yet. Until they are, ``order`` and
-``stream_id`` are ignored.
+A WriteNoSnp or WriteUnique from an RN-I with ``order`` set belongs to
+stream (port, ``stream_id``), and follows the previous ordered write of its
+stream that is still allocated. The later write never makes its data
+visible before the earlier one, because it waits for the earlier one at
+three points:
 
-Once built, a WriteNoSnp or WriteUnique from an RN-I with ``order`` set
-belongs to stream (port, ``stream_id``). It does not make its data visible
-before the previous ordered write of its stream has. The SN-F write of a
-later write is issued, its Comp sent and its line released only after the
-earlier write has reached the same point. An RN-I sends the next ordered
-write of a stream only after DBIDResp for the previous one. A ReadNoSnp or
-ReadOnce from an RN-I with ``order`` set receives ``RSP_READ_RECEIPT`` once it
-is allocated, before its data, and the RN-I sends its next ordered read only
-after it. ``order`` on RN-F requests is ignored.
+* Its SN-F write is issued only after the earlier write has sent its data to
+  the SN-F and received the SN-F's Comp.
+* Its Comp to the RN-I is sent only after the earlier write's Comp.
+* It releases its line only after the earlier write has released.
+
+Writes of different streams are not ordered with each other, and a stream
+never waits for another. An RN-I sends the next ordered write of a stream
+only after DBIDResp for the previous one. ``order`` on RN-F requests and on
+other opcodes of RN-I ports is ignored, apart from the reads below.
+
+A ReadNoSnp or ReadOnce from an RN-I with ``order`` set receives
+``RSP_READ_RECEIPT`` once it is allocated. Its memory read is issued only
+after the ReadReceipt has been passed to the port's RSP channel, so the
+ReadReceipt arrives before the data unless the RN-I withholds its RSP
+credits for longer than the SN-F read latency. The RN-I sends its next
+ordered read only after the ReadReceipt.
 
 6.13 Back-invalidation
 ----------------------
@@ -2316,8 +2350,9 @@ request. Cycle 0 is the cycle in which the REQ flit is valid on
 ReadNoSnp of a ReadShared to a line in no cache is valid on
 ``o_sn_txreq_flitv``. The single-owner hit latency is the number of cycles
 until the snoop of a ReadShared from RN-F 1, to a line that RN-F 0 holds in
-UC, is valid on ``o_rnf_txsnp_flitv[0]``. Until forwarding snoops are built,
-that snoop is SnpNotSharedDirty and the same limit applies to it.
+UC, is valid on ``o_rnf_txsnp_flitv[0]``. That snoop is
+SnpNotSharedDirtyFwd (section 6.8), measured by ``make test
+TESTS=test_latency``.
 
 12.4 Snoop-filter activity and the mixed trace
 ----------------------------------------------
@@ -2540,12 +2575,6 @@ what the design does instead.
 
    * - Feature
      - Current behaviour
-   * - Exclusive monitor (section 6.11)
-     - ``excl`` ignored, ``resp_err`` never EXOK
-   * - Ordered write streams (section 6.12)
-     - ``order`` and ``stream_id`` ignored, no ReadReceipt
-   * - Direct cache transfer (section 6.8)
-     - Non-forwarding snoops, data through the home node
    * - Clock gates (section 9.3)
      - The enables are derived and observed, but no clock gate is placed,
        so every register is clocked in every cycle

@@ -55,6 +55,8 @@ package kh_pocq_pkg;
     kh_snp_op_e  op_u;
     kh_snp_op_e  op_s;
     kh_snp_op_e  op_damaged;
+    logic        fwd_u;
+    kh_snp_op_e  op_fwd;
     logic        buf_u;
     kh_rnf_vec_t others;
   } kh_pocq_plan_t;
@@ -64,6 +66,7 @@ package kh_pocq_pkg;
     kh_snp_op_e  opcode;
     kh_rnf_vec_t targets;
     logic        buffer;
+    logic        fwd;
   } kh_pocq_snoop_t;
 
   function automatic kh_pocq_plan_t kh_pocq_plan(
@@ -83,6 +86,8 @@ package kh_pocq_pkg;
         plan.on_u       = 1'b1;
         plan.op_u       = (flow == FLOW_READ_ONCE) ? SNP_ONCE : SNP_NOT_SHARED_DIRTY;
         plan.op_damaged = SNP_CLEAN_INVALID;
+        plan.fwd_u      = 1'b1;
+        plan.op_fwd     = (flow == FLOW_READ_ONCE) ? SNP_ONCE_FWD : SNP_NOT_SHARED_DIRTY_FWD;
         plan.buf_u      = 1'b1;
       end
       FLOW_READ_UNIQUE, FLOW_CLEAN_UNIQUE: begin
@@ -91,6 +96,8 @@ package kh_pocq_pkg;
         plan.op_u       = (flow == FLOW_READ_UNIQUE) ? SNP_UNIQUE : SNP_CLEAN_INVALID;
         plan.op_s       = SNP_CLEAN_INVALID;
         plan.op_damaged = plan.op_u;
+        plan.fwd_u      = flow == FLOW_READ_UNIQUE;
+        plan.op_fwd     = SNP_UNIQUE_FWD;
         plan.buf_u      = 1'b1;
       end
       FLOW_MAKE_UNIQUE, FLOW_WRITE_UNIQUE, FLOW_MAINTENANCE: begin
@@ -136,6 +143,8 @@ package kh_pocq_pkg;
     snoop.opcode = res.damaged ? plan.op_damaged : u_other ? plan.op_u : plan.op_s;
     snoop.targets = others;
     snoop.buffer = plan.buf_u && u_other;
+    // The buffer stays, for data passed back by the owner or by a decline
+    snoop.fwd = plan.fwd_u && u_other && !res.damaged;
     return snoop;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -144,6 +153,37 @@ package kh_pocq_pkg;
   function automatic logic kh_pocq_is_read(input kh_req_op_e op);
     return op inside {REQ_READ_NO_SNP, REQ_READ_ONCE, REQ_READ_CLEAN, REQ_READ_SHARED,
                       REQ_READ_NOT_SHARED_DIRTY, REQ_READ_UNIQUE};
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Exclusive monitor use
+  // ---------------------------------------------------------------------------
+
+  // excl is honoured on RN-F reads and stores of the listed opcodes. Every
+  // other request that can change the line clears its monitors.
+  function automatic logic kh_pocq_excl_read(input kh_req_op_e op);
+    return op inside {REQ_READ_NO_SNP, REQ_READ_CLEAN, REQ_READ_SHARED, REQ_READ_NOT_SHARED_DIRTY};
+  endfunction
+
+  function automatic logic kh_pocq_excl_store(input kh_req_op_e op);
+    return op inside {REQ_CLEAN_UNIQUE, REQ_WRITE_NO_SNP_FULL, REQ_WRITE_NO_SNP_PTL};
+  endfunction
+
+  function automatic logic kh_pocq_excl_clears(input kh_req_op_e op);
+    return op inside {REQ_WRITE_NO_SNP_FULL, REQ_WRITE_NO_SNP_PTL, REQ_WRITE_UNIQUE_FULL,
+                      REQ_WRITE_UNIQUE_PTL, REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE, REQ_MAKE_UNIQUE,
+                      REQ_MAKE_INVALID, REQ_ATOMIC_STORE, REQ_ATOMIC_LOAD, REQ_ATOMIC_SWAP,
+                      REQ_ATOMIC_COMPARE};
+  endfunction
+
+  // Ordered requests of RN-I streams
+  function automatic logic kh_pocq_ordered_write(input kh_req_op_e op);
+    return op inside {REQ_WRITE_NO_SNP_FULL, REQ_WRITE_NO_SNP_PTL, REQ_WRITE_UNIQUE_FULL,
+                      REQ_WRITE_UNIQUE_PTL};
+  endfunction
+
+  function automatic logic kh_pocq_ordered_read(input kh_req_op_e op);
+    return op inside {REQ_READ_NO_SNP, REQ_READ_ONCE};
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -208,6 +248,17 @@ package kh_pocq_pkg;
     logic                  amo_wait;
     logic                  fwd_todo;
     logic                  comp_merged;
+    // exclusive monitor
+    kh_excl_op_e           excl_op;
+    logic                  excl_todo;
+    logic                  excl_wait;
+    logic                  excl_ok;
+    logic                  excl_seen;
+    logic [LPID_W-1:0]     lp_id;
+    // ordered streams
+    logic                  ord_pred_valid;
+    logic [TRK_W-1:0]      ord_pred;
+    logic                  rcpt_todo;
   } kh_pocq_entry_t;
 
   // ---------------------------------------------------------------------------

@@ -231,7 +231,8 @@ class Completion:
     the request other than RetryAck, in arrival order."""
 
     def __init__(self, port, op, line, ctx, resp_state, resp_err, cycle, sent_cycle,
-                 bad=False, expect_bad=False, flit_errs=()):
+                 bad=False, expect_bad=False, flit_errs=(), excl=None,
+                 forwarded_by=None):
         self.port = port
         self.op = op
         self.line = line
@@ -243,13 +244,17 @@ class Completion:
         self.bad = bad
         self.expect_bad = expect_bad
         self.flit_errs = list(flit_errs)
+        # None, or the (port, lp_id) monitor of an exclusive request honoured
+        # as one
+        self.excl = excl
+        self.forwarded_by = forwarded_by
 
 
 # -----------------------------------------------------------------------------
 # Expected RespErr of a completion
 # -----------------------------------------------------------------------------
 
-ERR_RANK = {Err.OK: 0, Err.DERR: 1, Err.NDERR: 2}
+ERR_RANK = {Err.OK: 0, Err.EXOK: 1, Err.DERR: 2, Err.NDERR: 3}
 CLEANING = {Req.CLEAN_UNIQUE, Req.CLEAN_SHARED, Req.CLEAN_INVALID}
 
 
@@ -268,10 +273,11 @@ def expected_resp_err(op, snoops, read_err, write_err, bad=False):
     if op in COPYBACKS or op == Req.EVICT:
         return {Err.OK}
     snoop_err = Err.OK
-    with_data = passed_dirty = False
+    with_data = passed_dirty = forwarded = False
     for _, _, outcome in snoops:
         if not outcome:
             continue
+        forwarded = forwarded or bool(outcome.get("fwded"))
         snoop_err = worst(snoop_err, Err(outcome.get("resp_err", Err.OK)))
         if outcome.get("data"):
             with_data = True
@@ -279,6 +285,9 @@ def expected_resp_err(op, snoops, read_err, write_err, bad=False):
     if op == Req.READ_NO_SNP:
         return {read_err}
     if op in READS:
+        if forwarded:
+            # The owner's CompData carries its own RespErr, and nothing else reaches the requester
+            return {snoop_err}
         if not with_data:
             return {worst(snoop_err, read_err)}
         # The discarded speculative read may or may not pass its error on
@@ -325,6 +334,58 @@ def resp_err_faults(comp, allowed):
             faults.append(f"{where}: CompData beats carry {'/'.join(err.name for err in beats)}, "
                           f"expected {names}")
     return faults
+
+
+# -----------------------------------------------------------------------------
+# Exclusive monitors
+# -----------------------------------------------------------------------------
+
+EXCL_READS = {Req.READ_NO_SNP, Req.READ_CLEAN, Req.READ_SHARED, Req.READ_NOT_SHARED_DIRTY}
+EXCL_STORES = {Req.CLEAN_UNIQUE, Req.WRITE_NO_SNP_FULL, Req.WRITE_NO_SNP_PTL}
+EXCL_CLEARING = {Req.WRITE_NO_SNP_FULL, Req.WRITE_NO_SNP_PTL, Req.WRITE_UNIQUE_FULL,
+                 Req.WRITE_UNIQUE_PTL, Req.READ_UNIQUE, Req.CLEAN_UNIQUE, Req.MAKE_UNIQUE,
+                 Req.MAKE_INVALID} | ATOMICS
+
+
+def excl_monitor(port, op, fields):
+    """The monitor an exclusive request uses, or None where excl is ignored."""
+    if not fields.get("excl") or port >= NUM_RNF or op not in EXCL_READS | EXCL_STORES:
+        return None
+    return (port, fields.get("lp_id", 0))
+
+
+def with_exok(err):
+    """RespErr of a completion that also reports an exclusive success."""
+    return worst(err, Err.EXOK)
+
+
+class ExclusiveHistory:
+    """Sets and clears of each monitor in time, for the monitors of section 6.11.
+
+    A monitor's own history decides which line it was last set to before a
+    store was sent. Which monitors still hold a line is decided in the line's
+    serial order by the home model."""
+
+    def __init__(self):
+        self.events = {}
+
+    def reset(self):
+        self.events.clear()
+
+    def set(self, monitor, line, cycle):
+        self.events.setdefault(monitor, []).append((cycle, line))
+
+    def disconnect(self, port, cycle):
+        for monitor in list(self.events):
+            if monitor[0] == port:
+                self.events[monitor].append((cycle, None))
+
+    def line_before(self, monitor, cycle):
+        line = None
+        for when, value in self.events.get(monitor, []):
+            if when < cycle:
+                line = value
+        return line
 
 
 class SfEntry:
@@ -404,6 +465,11 @@ def expected_flow(op, requester, presence, uniq, damaged, connected):
     raise ValueError(f"no flow for {op}")
 
 
+# Forwarding snoop that may replace each non-forwarding one (section 6.8)
+FORWARDING = {Snp.ONCE: Snp.ONCE_FWD, Snp.NOT_SHARED_DIRTY: Snp.NOT_SHARED_DIRTY_FWD,
+              Snp.UNIQUE: Snp.UNIQUE_FWD}
+
+
 class HomeModel:
     """Snoop filter of the home node as the specification defines it.
 
@@ -428,6 +494,10 @@ class HomeModel:
         self.applied = 0
         # Nodes between SYSCOREQ falling and reconnecting, whose snoops are neither required nor barred
         self.optional = 0
+        self.excl_history = ExclusiveHistory()
+        self.excl_holders = {}
+        self.excl_passed = 0
+        self.excl_failed = 0
 
     def reset(self):
         self.sf.clear()
@@ -436,13 +506,19 @@ class HomeModel:
         self.held.clear()
         self.damaged.clear()
         self.outstanding.clear()
+        self.excl_history.reset()
+        self.excl_holders.clear()
 
     def set_of(self, line):
         return line % self.sf_sets
 
-    def leave(self, rnf):
-        """SYSCOREQ fell: lookups mask the node through connected, and its snoops become optional."""
+    def leave(self, rnf, cycle=0):
+        """SYSCOREQ fell: lookups mask the node through connected, its snoops become optional
+        and its exclusive monitors are cleared."""
         self.optional |= 1 << rnf
+        self.excl_history.disconnect(rnf, cycle)
+        for holders in self.excl_holders.values():
+            holders -= {monitor for monitor in holders if monitor[0] == rnf}
 
     def join(self, rnf):
         """The clean-up sweep has cleared the node's presence bits before its reconnect."""
@@ -511,6 +587,8 @@ class HomeModel:
         self._bi_close(comp.line)
         # Take the snoops now, because the context can be reused on this line
         comp.snoops = self.snoops.pop((comp.line, comp.ctx), [])
+        if comp.excl is not None and comp.op in EXCL_READS:
+            self.excl_history.set(comp.excl, comp.line, comp.cycle)
         self._check_resp_err(comp, comp.snoops)
         self.held.setdefault(comp.line, []).append(comp)
         self._drain(comp.line)
@@ -519,14 +597,28 @@ class HomeModel:
         read_err, write_err = self.memory_errors(comp.line)
         allowed = expected_resp_err(comp.op, snoops, read_err, write_err,
                                     bad=comp.bad or comp.expect_bad)
+        if comp.excl is not None and not comp.bad:
+            # A failing store ends with OK. Whether it should have failed is
+            # decided in line order.
+            allowed = {with_exok(err) for err in allowed}
+            if comp.op in EXCL_STORES:
+                allowed.add(Err.OK)
         for message in resp_err_faults(comp, allowed):
             self.errors.error(message)
 
     def _blocking(self, line, comps):
-        """True while a request that may have released first is outstanding."""
+        """True while a request that may have released first is outstanding.
+
+        A request that has already snooped the line is ordered before a
+        CopyBack or Evict of the snooped node whose completion arrives first,
+        so that completion waits for it."""
         last = comps[-1].cycle
         for op, req_line, sent in self.outstanding.values():
             if req_line == line and op not in COMP_ACK_REQUIRED and sent <= last:
+                return True
+        copyback_ports = {comp.port for comp in comps if comp.op in COPYBACKS or comp.op == Req.EVICT}
+        for (snooped_line, _), seen in self.snoops.items():
+            if snooped_line == line and any(rnf in copyback_ports for rnf, _, _ in seen):
                 return True
         return False
 
@@ -543,20 +635,29 @@ class HomeModel:
             orders = [list(p) for p in itertools.permutations(comps)]
         first_errors = None
         for order in orders:
-            errors, end = self._run(line, start, order)
+            errors, end, holders = self._run(line, start, order)
             if not errors:
-                self._commit(line, order, end)
+                self._commit(line, order, end, holders)
                 return
             if first_errors is None:
                 first_errors = errors
         for message in first_errors:
             self.errors.error(message)
-        _, end = self._run(line, start, comps)
-        self._commit(line, comps, end)
+        _, end, holders = self._run(line, start, comps)
+        self._commit(line, comps, end, holders)
 
-    def _commit(self, line, order, end):
+    def _commit(self, line, order, end, holders):
         for comp in order:
             self.applied += 1
+            if comp.excl is not None and comp.op in EXCL_STORES:
+                if comp.resp_err == Err.OK:
+                    self.excl_failed += 1
+                else:
+                    self.excl_passed += 1
+        if holders:
+            self.excl_holders[line] = holders
+        else:
+            self.excl_holders.pop(line, None)
         if end.presence:
             self.sf[line] = end
         else:
@@ -564,10 +665,42 @@ class HomeModel:
 
     def _run(self, line, start, order):
         entry = SfEntry(start.presence, start.uniq)
+        holders = set(self.excl_holders.get(line, ()))
         errors = []
         for comp in order:
+            if not self._exclusive(line, comp, holders, errors):
+                continue
             entry = self._apply(line, entry, comp, errors)
-        return errors, entry
+        return errors, entry, holders
+
+    def _exclusive(self, line, comp, holders, errors):
+        """Monitor rules of one completion in line order. False for a failing
+        CleanUnique, which sends no snoop and leaves the SF as it was."""
+        where = f"{comp.op.name} from port {comp.port} line {line:#x}"
+        if comp.excl is not None and comp.op in EXCL_READS:
+            holders.add(comp.excl)
+            return True
+        if comp.excl is not None and comp.op in EXCL_STORES:
+            should_pass = comp.excl in holders and \
+                self.excl_history.line_before(comp.excl, comp.sent_cycle) == line
+            passed = comp.resp_err != Err.OK
+            if passed != should_pass:
+                errors.append(f"{where}: exclusive store of monitor {comp.excl} "
+                              f"{'passed' if passed else 'failed'}, expected the opposite")
+            if not passed:
+                if comp.op == Req.CLEAN_UNIQUE:
+                    if comp.snoops:
+                        errors.append(f"{where}: failing exclusive CleanUnique sent snoops")
+                    if comp.resp_state is not None and comp.resp_state != CState.SC:
+                        errors.append(f"{where}: failing exclusive CleanUnique got Comp "
+                                      f"{CState(comp.resp_state).name}, expected SC")
+                    return False
+                return True
+            holders.intersection_update({comp.excl})
+            return True
+        if comp.op in EXCL_CLEARING and not comp.bad:
+            holders.clear()
+        return True
 
     def _apply(self, line, entry, comp, errors):
         """The flow as the SF saw it: a node that has lowered SYSCOREQ may or may not have counted."""
@@ -594,13 +727,28 @@ class HomeModel:
         seen = comp.snoops
         seen_targets = 0
         passed_dirty = False
+        gave_ud = False
+        forwarder = None
+        # A single U owner outside a damaged set may get the forwarding snoop
+        damaged_miss = damaged and not entry.presence & connected
+        allowed = {snoop_op}
+        if comp.op in READS and snoop_op in FORWARDING and not damaged_miss and \
+                bin(targets).count("1") == 1:
+            allowed.add(FORWARDING[snoop_op])
         for rnf, op, outcome in seen:
             seen_targets |= 1 << rnf
-            if op != snoop_op:
+            if op not in allowed:
                 errors.append(f"{comp.op.name} from port {comp.port} line {line:#x}: "
                               f"snoop {op.name} to RN-F {rnf}, expected {snoop_op.name if snoop_op else 'none'}")
             if outcome and outcome.get("pass_dirty"):
                 passed_dirty = True
+            if outcome and outcome.get("fwded"):
+                forwarder = rnf
+                gave_ud = outcome.get("fwd_state") == CState.UD
+        if comp.resp_state is not None and forwarder != comp.forwarded_by:
+            errors.append(f"{comp.op.name} from port {comp.port} line {line:#x}: CompData from "
+                          f"{'RN-F %d' % comp.forwarded_by if comp.forwarded_by is not None else 'the home node'}, "
+                          f"forward made by {'RN-F %d' % forwarder if forwarder is not None else 'no owner'}")
         if self.strict and seen_targets != targets:
             errors.append(f"{comp.op.name} from port {comp.port} line {line:#x}: "
                           f"snooped {bits(seen_targets)}, expected {bits(targets)}")
@@ -612,7 +760,7 @@ class HomeModel:
                           f"response state {CState(comp.resp_state).name}, "
                           f"expected {'/'.join(s.name for s in sorted(states))}")
         if comp.op == Req.READ_UNIQUE and comp.resp_state is not None:
-            want_ud = passed_dirty and snoop_op in (Snp.UNIQUE,)
+            want_ud = (passed_dirty and snoop_op in (Snp.UNIQUE,) and forwarder is None) or gave_ud
             if want_ud != (comp.resp_state == CState.UD) and comp.resp_state in (CState.UC, CState.UD):
                 errors.append(f"ReadUnique from port {comp.port} line {line:#x}: "
                               f"state {CState(comp.resp_state).name} after passed_dirty={passed_dirty}")

@@ -56,6 +56,8 @@ module tb_pocq;
   logic                        snp_req_ready;
   logic                        snp_done_valid;
   kh_snp_done_t                snp_done;
+  logic [NUM_RN-1:0]           fwd_pop;
+  assign fwd_pop = '0;
   logic                        buf_alloc_valid;
   kh_buf_alloc_t               buf_alloc;
   logic                        buf_alloc_gnt;
@@ -76,6 +78,11 @@ module tb_pocq;
   logic                        amo_req_valid;
   kh_amo_req_t                 amo_req;
   logic [NUM_TRK-1:0]          amo_visible;
+  logic                        excl_req_valid;
+  kh_excl_req_t                excl_req;
+  logic                        excl_done_valid;
+  kh_excl_done_t               excl_done;
+  logic                        excl_any;
   logic                        busy;
   logic [NUM_TRK-1:0]          entry_cg_en;
   logic [NUM_TRK-1:0]          entry_valid;
@@ -118,6 +125,7 @@ module tb_pocq;
     .i_snp_req_ready    (snp_req_ready),
     .i_snp_done_valid   (snp_done_valid),
     .i_snp_done         (snp_done),
+    .i_fwd_pop          (fwd_pop),
     .o_buf_alloc_valid  (buf_alloc_valid),
     .o_buf_alloc        (buf_alloc),
     .i_buf_alloc_gnt    (buf_alloc_gnt),
@@ -141,12 +149,29 @@ module tb_pocq;
     .i_amo_done_valid   (1'b0),
     .i_amo_done_ctx     ('0),
     .o_amo_visible      (amo_visible),
+    .o_excl_req_valid   (excl_req_valid),
+    .o_excl_req         (excl_req),
+    .i_excl_done_valid  (excl_done_valid),
+    .i_excl_done        (excl_done),
+    .i_excl_any         (excl_any),
     .o_busy             (busy),
     .o_entry_cg_en      (entry_cg_en),
     .o_entry_valid      (entry_valid),
     .o_lkup_req         (lkup_req),
     .o_err_valid        (err_valid),
     .o_err              (err)
+  );
+
+  // Every node stays connected in this testbench
+  kh_excl u_excl (
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_req_valid (excl_req_valid),
+    .i_req       (excl_req),
+    .o_done_valid(excl_done_valid),
+    .o_done      (excl_done),
+    .i_connected ('1),
+    .o_any_valid (excl_any)
   );
 
   // ---------------------------------------------------------------------------

@@ -64,6 +64,13 @@ The features below are built and tested at the top level.
   because its beats are parked per slot (`test_slow_consumer`).
 - 32 line buffers with byte masks, merge priority (requester over snoop
   over memory data) and poison per 64 bits.
+- An exclusive monitor for each of the 64 RN-F logical processors, with
+  EXOK on exclusive reads and passing stores, quiet failing CleanUnique and
+  WriteNoSnp, and clearing by plain stores, atomics and disconnect
+  (`test_exclusive`).
+- Ordered write streams from the RN-I ports, which become visible and
+  complete in issue order whatever order the SN-F answers in, and
+  ReadReceipt for ordered reads (`test_exclusive`).
 - Clock-enable outputs per tracker entry, per line buffer and per pipeline.
 
 The APB register block holds the configuration fields, live status, a
@@ -75,17 +82,19 @@ tests.
 
 ## Measured results
 
-Each figure below was measured by the named test, which `make test` runs.
-The targets are those of the requirements and apply to the full build.
+Each figure below was measured by the named test, which `make test` runs,
+or by the named make target. The targets are those of the requirements and
+apply to the full build.
 
 | Target | Requirement | Measured | Test |
 |---|---|---|---|
 | Read bandwidth, all RN-F random ReadShared to uncached lines, SN-F latency 40 | at least 85% of the two ports | 85.7% | `test_bandwidth.ReadBandwidth` |
 | SF miss to ReadNoSnp at the SN-F port, unloaded | within 6 cycles | 4 cycles | `test_latency.LatencySfMiss` |
 | Single-owner hit to its snoop at the RN-F port, unloaded | within 8 cycles | 7 cycles | `test_latency.LatencySingleOwnerHit` |
-| SF macro enables per request, mixed trace at quarter load, 16 ways | at most 4.5 | 3.04 | `test_sf_activity.SfActivity16Ways` |
-| SF macro enables per request, mixed trace at quarter load, 4 ways | at most 1.3 | 1.13 | `test_sf_activity.SfActivity4Ways` |
+| SF macro enables per request, mixed trace at quarter load, 16 ways | at most 4.5 | 3.08 | `test_sf_activity.SfActivity16Ways` |
+| SF macro enables per request, mixed trace at quarter load, 4 ways | at most 1.3 | 1.14 | `test_sf_activity.SfActivity4Ways` |
 | Tracker, buffer and pipeline clock enables low after the last completion | within 32 cycles | met in every test | checked at the end of every test |
+| Worst setup slack at 360 MHz (2.78 ns), ASAP7 slow corner, after synthesis | no negative slack | -389 ps, 14,000 failing endpoints (missed, see known issues) | `make synth` |
 
 The 4-way figure is taken with the way count held at 4 from reset through
 the configuration net.
@@ -105,6 +114,10 @@ the elaborated design for latches, loops and undriven or multiply driven
 nets, and `make mutants` runs the deliberate test bugs of
 `dv/mutants/mutants.tsv` against their tests. `make test TESTS=test_flows`
 runs one module. `make model` runs the two protocol models, outside CI.
+`make synth` synthesizes the full build onto ASAP7 at the slow corner and
+prints the worst setup slack and the ten worst paths, and `make synth
+CFG=reduced` does the same for the reduced build. It fails while the slack
+is negative.
 
 The tools needed are Verilator, slang, Yosys with eqy, the team's simulator
 and synthesis tools (see `tools/README.rst`), and the Python packages of
@@ -119,6 +132,7 @@ and synthesis tools (see `tools/README.rst`), and the Python packages of
 | `model/` | Murphi models of the protocol and of the snoop-filter pipeline |
 | `doc/` | Interface specification, microarchitecture, design review, protocol models |
 | `sw/` | Register header |
+| `syn/` | Synthesis constraints and settings, simulation models of the RAM macros |
 | `tools/` | Commands of the team's tools |
 
 ## Not yet built
@@ -126,15 +140,12 @@ and synthesis tools (see `tools/README.rst`), and the Python packages of
 These features are specified in `doc/interface.rst` and not built. The ports
 that belong to them are driven to the inactive values given there.
 
-- The exclusive monitor and RN-I ordered write streams. `excl`, `order` and
-  `stream_id` are ignored.
 - Forwarding snoops (direct cache transfer). Snoop data passes through the
   home node.
 - Clock-gate cells. The units drive their clock enables, which the testbench
   checks, but no clock is gated yet.
-- The mapping of the RAM wrappers onto ASAP7 macros, synthesis and layout
-  scripts (`make synth`, `make pnr`), equivalence of a routed netlist, line
-  and branch coverage and formal proofs.
+- Layout scripts (`make pnr`), equivalence of a routed netlist, line and
+  branch coverage and formal proofs.
 
 ## Known issues
 
@@ -147,10 +158,15 @@ without failing.
   samples the pipeline enables, some of which follow the input ports
   combinationally, at the falling edge, while the counter samples them at
   the rising edge.
-- No timing figure is claimed. Synthesis and timing are not scripted yet,
-  the snoop-filter L2 stage (design-review B5) has no timing run, and an
-  unscripted trial synthesis of the reduced tracker suggested that its
-  critical path may not meet 2.78 ns at every optimization goal.
+- The clock is missed after synthesis (`make synth`): the full build's
+  worst setup slack is -389 ps with 14,000 failing endpoints, and the
+  reduced build's -276 ps with 6,220. The worst paths run from the
+  snoop-filter result through the tracker's direct snoop path into the
+  tracker, snoop unit and line buffers, from the tracker into the memory
+  requester, from admission into the links, and inside the line buffers.
+  The figures come from the synthesized netlist before any layout
+  buffering, and unchanged paths moved by up to about 150 ps between builds
+  (microarchitecture section 13).
 - Lookups of one snoop-filter bank are granted to the lowest tracker entry
   first. Under sustained traffic to one bank a high entry waited about 120
   cycles in `test_model_cases.VictimBufferFullTakeBack`. The specification
@@ -159,15 +175,18 @@ without failing.
   requester that withholds its DAT credits delays line-buffer data for every
   other requester until the credits return. Memory data sent directly is not
   affected.
-- Disconnect, way shutdown and the Q-Channel are checked only by the
-  snoop-filter unit testbench and assertions. No top-level test runs them
-  yet.
+- The random disconnect test fails on the testbench's reference model,
+  which judges a flow's snoops with the set of connected RN-Fs at completion
+  rather than when the snoops were sent (`dv/known_failures.txt`).
+- No clock-gate cell is placed. The enables are derived and checked, but
+  every register is clocked in every cycle.
 - kh_mem's request-hold assertion fired once in an early random run and has
   not been reproduced since.
 - The protocol models leave out the speculative reads of plain reads,
-  correctable errors, sweeps and the two admission lanes
-  (`doc/protocol_model.rst`). The message model with near atomics ran in
-  263 s of its 300 s limit on a heavily loaded host.
+  correctable errors, node and clear sweeps and the two admission lanes,
+  and the way-shutdown run has no injected error (`doc/protocol_model.rst`).
+  The message model with near atomics ran in 263 s of its 300 s limit on a
+  heavily loaded host.
 - Four of the 30 mutants are not killed by a test. M20 and M24 extend a
   loop one step past an array and are proved equivalent to the design by
   eqy, a proof that `make mutants` repeats. M27 (when a replayed lookup is
