@@ -872,7 +872,10 @@ class KhTest(uvm_test):
     async def run_phase(self):
         self.raise_objection()
         dut = cocotb.top
-        bench = self.env.attach(dut, self.seed)
+        # SEED of the Makefile moves every test to other stimulus, and SEED 1
+        # keeps each test's own seed
+        seed_offset = int(os.environ.get("COCOTB_RANDOM_SEED", "1")) - 1
+        bench = self.env.attach(dut, self.seed + 1000 * seed_offset)
         self.bench = bench
         await bench.start()
         await bench.wait_connected()

@@ -5,9 +5,8 @@
 # Usage: seed_sweep.sh FIRST_SEED LAST_SEED [JOBS] [MODULES...]
 # Runs from a snapshot of HEAD so that edits in the working tree do not reach
 # a run half way. Each commit has its own folder, build/sweep_COMMIT, and one
-# line per run goes to its summary.tsv. Note that the testbench draws its
-# traffic from each test's own seed, so SEED changes only the simulator's
-# seed and the random start state of test_random_init.
+# line per run goes to its summary.tsv. SEED moves every test's own seed
+# by 1000 per step, so each seed draws other traffic.
 set -euo pipefail
 
 first=$1

@@ -211,6 +211,11 @@ class CleanUniquePassAndFail(ExclusiveTest):
         for p in (0, 1):
             read = await bench.run_txn(bench.rn[p], excl(Req.READ_SHARED, line, 0))
             assert exok(read), f"exclusive ReadShared ended {read.resp_err.name}"
+
+        # A forwarding snoop may leave the first reader in I. A plain read
+        # brings the line back and leaves the monitors as they are.
+        if bench.rnf[0].state_of(line) != CState.SC:
+            await bench.op(0, Req.READ_SHARED, line)
         assert bench.rnf[0].state_of(line) == CState.SC and bench.rnf[1].state_of(line) == CState.SC
 
         # Monitor (1, 3) was never set, so its CleanUnique fails quietly

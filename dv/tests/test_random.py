@@ -71,3 +71,9 @@ class BackpressureEveryChannel(RandomBase):
     send_stall = 0.4
     credit_stall = 0.5
     credit_limit = 2
+
+
+# Seed found by a sweep of the random modules with varied stimulus
+@pyuvm.test()
+class BackpressureEveryChannelSeed20004(BackpressureEveryChannel):
+    seed = 20004
