@@ -9,7 +9,8 @@ import pyuvm
 from khtb.amo import SIZES, legal_offsets, new_line
 from khtb.directed import MemoryReads
 from khtb.env import KhTest
-from khtb.flits import ATOMICS, CState, Dat, Err, ErrKind, Req, Snp, sn_port
+from khtb.flits import ATOMICS, CState, Dat, Err, ErrKind, Req, Rsp, Snp, sn_port
+from khtb.memory import SnWrite
 from khtb.nodes import Txn
 from khtb.workload import CpuWorkload, IoWorkload, random_atomic
 
@@ -360,3 +361,84 @@ class PoisonAndDerr(AtomicTest):
             await bench.settle()
             assert txn.resp_err == Err.DERR, f"InitialData read with DERR completed {txn.resp_err.name}"
             del sn.read_err[line]
+
+
+class HeldWriteComp:
+    """Holds back the SN-F's Comp of WriteNoSnpFull to one line and logs the SN-F flits of that line."""
+
+    def __init__(self, bench, line):
+        self.line = line
+        self.sn = bench.sn[sn_port(line)]
+        self.sn.write_resp = "split"
+        self.send = self.sn._send_rsp
+        self.sn._send_rsp = self.respond
+        self.holding = True
+        self.held = []
+        self.write_ids = set()
+        self.order = []
+
+    def respond(self, opcode, write, when, err):
+        if self.holding and opcode == Rsp.COMP and isinstance(write, SnWrite) and write.line == self.line:
+            self.held.append((write, err))
+            return
+        self.send(opcode, write, when, err)
+
+    def release(self, cycle):
+        self.holding = False
+        for write, err in self.held:
+            self.send(Rsp.COMP, write, cycle + 1, err)
+        self.held = []
+
+    def __call__(self, cycle, where, flit):
+        kind = type(flit).__name__
+        if where.startswith("HN>SN") and kind == "ReqFlit" and flit.addr >> 6 == self.line:
+            if flit.opcode == Req.WRITE_NO_SNP_FULL:
+                self.write_ids.add(flit.txn_id)
+            self.order.append((cycle, flit.op_name()))
+        elif where.startswith("SN") and kind == "RspFlit" and flit.opcode == Rsp.COMP \
+                and flit.txn_id in self.write_ids:
+            self.write_ids.discard(flit.txn_id)
+            self.order.append((cycle, "COMP"))
+
+    def cycles_of(self, name):
+        return [cycle for cycle, what in self.order if what == name]
+
+
+@pyuvm.test()
+class FarAtomicWaitsForWriteComp(AtomicTest):
+    """Protocol model case C7: a far atomic meets a UD owner whose data write has its Comp held."""
+
+    async def body(self, bench):
+        line = FAR_LINE + 0xB00
+        hold = 300
+        far_region(bench)
+        await bench.make_state(0, line, CState.UC)
+        assert bench.rnf[0].store(line, bench.cycle), "RN-F 0 could not store to its UC line"
+        dirty = bench.rnf[0].cache[line].data
+
+        held = HeldWriteComp(bench, line)
+        bench.watchers.append(held)
+        txn = atomic(Req.ATOMIC_LOAD, line, 8, 3, amo_op=0, data=random.Random(71).getrandbits(512))
+        bench.rn[1].submit(txn)
+        await bench.wait_for(lambda: held.held, TXN_LIMIT, "the SN-F to receive RN-F 0's dirty data")
+        stalled = bench.cycle
+        await bench.cycles(hold)
+        early = [cycle for cycle, what in held.order if what != "WRITE_NO_SNP_FULL"]
+        assert not early, f"{held.order} reached the SN-F while the write's Comp was held since cycle {stalled}"
+        assert not txn.done, f"{txn} completed while the snoop data write had no Comp"
+        held.release(bench.cycle)
+        await bench.wait_for(lambda: txn.done, TXN_LIMIT, "the far atomic after the released Comp")
+        await bench.settle()
+        bench.watchers.remove(held)
+
+        writes = held.cycles_of("WRITE_NO_SNP_FULL")
+        comps = held.cycles_of("COMP")
+        atomics = held.cycles_of("ATOMIC_LOAD")
+        print(f"c7_order={held.order}")
+        assert len(writes) == 1 and len(comps) == 1 and len(atomics) == 1, \
+            f"SN-F flits of line {line:#x}: {held.order}, expected WriteNoSnpFull, Comp, AtomicLoad"
+        assert writes[0] < comps[0] < atomics[0], f"SN-F flits of line {line:#x} in the order {held.order}"
+        assert bench.snoops_to(0, line) == [Snp.UNIQUE], f"RN-F 0 got {bench.snoops_to(0, line)}"
+        assert bench.rnf[0].state_of(line) == CState.I
+        assert txn.resp_state == CState.I, f"{txn} completed with CompData {txn.resp_state.name}"
+        check_isolated(bench, txn, dirty, 0)
