@@ -17,7 +17,7 @@ RANDOM_INIT_TESTS := test_random_init
 REDUCED_TESTS     := test_reduced test_regs_reduced
 # Modules whose way count comes from SF_WAY_CTRL instead of the testbench
 REGISTER_TESTS    := test_regs test_regs_reduced test_errlog test_counters test_power_ways \
-                     test_power_disconnect test_power_qchannel test_reset
+                     test_power_disconnect test_power_qchannel test_reset test_all_flows
 LINT_FLAGS := --lint-only -Wall --top-module $(TOP)
 
 .PHONY: all lint lint-quick test test-top test-units elab synth mutants model tool-versions clean
