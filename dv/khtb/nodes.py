@@ -633,6 +633,17 @@ class RnfModel(Requester):
     def rejoin(self):
         self.leaving = False
 
+    def submit(self, txn):
+        # A follow-up queued while leaving (a store's ReadUnique after its
+        # CleanUnique) would block the queue head and keep SYSCOREQ high
+        if self.leaving and txn.snoopable and txn.op not in (Req.WRITE_BACK_FULL, Req.EVICT) \
+                and not txn.unconnected_ok:
+            txn.node_ref = self
+            txn.done = True
+            txn.result = "dropped"
+            return txn
+        return super().submit(txn)
+
     def _leave_step(self, cycle):
         for line, entry in list(self.cache.items()):
             if line in self.busy_lines or line in self.leave_queued:

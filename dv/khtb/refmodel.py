@@ -576,6 +576,10 @@ class HomeModel:
         self._bi_close(comp.line)
         # Take the snoops now, because the context can be reused on this line
         comp.snoops = self.snoops.pop((comp.line, comp.ctx), [])
+        # The lookup came before the completion, so a node that leaves while
+        # the completion is held still counted for it
+        comp.connected = self.connected
+        comp.optional = self.optional
         if comp.excl is not None and comp.op in EXCL_READS:
             self.excl_history.set(comp.excl, comp.line, comp.cycle)
         self._check_resp_err(comp, comp.snoops)
@@ -685,16 +689,18 @@ class HomeModel:
 
     def _apply(self, line, entry, comp, errors):
         """The flow as the SF saw it: a node that has lowered SYSCOREQ may or may not have counted."""
+        connected = getattr(comp, "connected", self.connected)
+        optional = getattr(comp, "optional", self.optional)
         seen_optional = 0
         for rnf, _, _ in comp.snoops:
-            seen_optional |= (1 << rnf) & self.optional
-        if not self.optional:
-            return self._apply_with(line, entry, comp, errors, self.connected)
+            seen_optional |= (1 << rnf) & optional
+        if not optional:
+            return self._apply_with(line, entry, comp, errors, connected)
         first = []
-        result = self._apply_with(line, entry, comp, first, self.connected)
+        result = self._apply_with(line, entry, comp, first, connected)
         if first:
             alternative = []
-            other = self._apply_with(line, entry, comp, alternative, self.connected | seen_optional)
+            other = self._apply_with(line, entry, comp, alternative, connected | seen_optional)
             if not alternative:
                 return other
         errors.extend(first)
