@@ -23,9 +23,14 @@ module kh_sf_vb
     input logic            i_free_valid,
     input logic [VB_W-1:0] i_free,
 
+    input logic        i_clear_valid,
+    input kh_rnf_vec_t i_clear_nodes,
+
     output logic [NUM_VB-1:0] o_valid
 );
 
+  logic        [  NUM_VB-1:0]             stored_r;
+  logic        [  NUM_VB-1:0]             taken_r;
   logic        [  NUM_VB-1:0]             valid_r;
   kh_line_t                               line_r    [NUM_VB];
   kh_rnf_vec_t                            presence_r[NUM_VB];
@@ -97,10 +102,20 @@ module kh_sf_vb
   end
 
   // A swap rewrites the entry it takes back, so the write wins over the release
+  // The grant and the take-back arrive late, so they are registered first
+  // (pend_entry_r, taken_r) and folded into the stored bits a cycle later.
+  // valid_r is the current view, equal to applying them at once.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) valid_r <= '0;
-    else valid_r <= (valid_r & ~take_free & ~done_free) | write_mask;
+    if (!i_rst_n) begin
+      stored_r <= '0;
+      taken_r  <= '0;
+    end else begin
+      stored_r <= (stored_r & ~taken_r & ~done_free) | pend_entry_r;
+      taken_r  <= take_free;
+    end
   end
+
+  assign valid_r = (stored_r & ~taken_r) | pend_entry_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -116,11 +131,19 @@ module kh_sf_vb
     if (i_wr_valid) pend_wr_r <= i_wr;
   end
 
+  // A node clean-up also removes the nodes from the held victims, so that a
+  // take-back after the node reconnects brings back none of its old bits
   always_ff @(posedge i_clk) begin
+    for (int v = 0; v < NUM_VB; v++) begin
+      if (pend_r && (pend_wr_r.vb == VB_W'(v))) begin
+        presence_r[v] <= pend_wr_r.presence & ~(i_clear_valid ? i_clear_nodes : '0);
+      end else if (i_clear_valid) begin
+        presence_r[v] <= presence_r[v] & ~i_clear_nodes;
+      end
+    end
     if (pend_r) begin
-      line_r[pend_wr_r.vb]     <= pend_wr_r.line;
-      presence_r[pend_wr_r.vb] <= pend_wr_r.presence;
-      uniq_r[pend_wr_r.vb]     <= pend_wr_r.uniq;
+      line_r[pend_wr_r.vb] <= pend_wr_r.line;
+      uniq_r[pend_wr_r.vb] <= pend_wr_r.uniq;
     end
   end
 
@@ -142,6 +165,8 @@ module kh_sf_vb
   a_pending_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     pend_r |-> valid_r[pend_wr_r.vb] && (pend_entry_r == (NUM_VB'(1) << pend_wr_r.vb)));
+  a_no_release_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (done_free & pend_entry_r) == '0);
   a_release_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_free_valid |-> valid_r[i_free] && i_busy[i_free]);
