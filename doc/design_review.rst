@@ -14,8 +14,7 @@ it, recomputing its budgets, and reporting only faults that could be shown.
 Each finding below was fixed in the plan before the RTL was written. IDs
 beginning with L concern limits, errors and mode changes, O ordinary
 operation and B budgets. The last column names the top-level tests
-(module and test) and the runs that cover each case, and the parts that are
-not built.
+(module and test) and the runs that cover each case.
 
 .. list-table::
    :header-rows: 1
@@ -76,7 +75,7 @@ not built.
      - ``test_snoop_errors.SnoopDataDerr``,
        ``test_data_errors.DerrAndRespErr`` and
        ``BackInvalidationWriteError``, ``test_atomics.PoisonAndDerr``,
-       ``make test-amo``. The interrupt not built.
+       ``make test-amo``, ``test_errlog.InterruptCauses``.
    * - L5
      - A reset in mid-traffic leaves RN-F 0 with stale REQ credits, waiting
        for SNP credits that never return. After reset it overflows an
@@ -86,8 +85,9 @@ not built.
        and abandon their transactions. The Q-Channel accepts only with every
        link stopped and its credits returned, and acknowledges no
        activation while quiesced.
-     - ``test_reset.ResetMidTraffic`` and ``ResetDropsSyscoack``. The
-       Q-Channel is built and has no top-level test yet.
+     - ``test_reset.ResetMidTraffic`` and ``ResetDropsSyscoack``,
+       ``test_power_qchannel.AcceptWhenIdle``, ``ActivationWhileQuiesced``
+       and ``ResetWhileQuiesced``.
    * - O2
      - RN-F 0 holds a line dirty after its CleanUnique. RN-F 1's
        CleanUnique snoops it, receives the dirty data and drops it. A
@@ -156,8 +156,11 @@ not built.
        enables are high only when state can change.
      - ``test_review_cases.IdleAfterFinalWriteBack`` and the idle check
        that ends every top-level test. The end of a sweep is the
-       ``sweep_done`` event (section 13.1 of the interface specification),
-       and no top-level test runs a disconnect or a way change yet.
+       ``sweep_done`` event (section 13.1 of the interface specification).
+       ``test_power_disconnect`` and ``test_power_ways`` run disconnects
+       and way changes and end with the same idle check. The testbench
+       takes SYSCOACK rising as the end of a clean-up sweep and does not
+       read ``sweep_done`` yet.
    * - B5
      - The SF L2 stage (bypass, compare, select, new state, encode, merge)
        takes about 2.7 ns against a 2.78 ns cycle.

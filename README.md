@@ -15,7 +15,8 @@ flows are specified in `doc/interface.rst`, the microarchitecture in
        |   ^ SNP   |   ^                                         ^      |
        v   |       v   |                                         |      v
  +-----------------------------------------------------------------------------+
- | kh_link   credited channels, link activation, ingress FIFOs, egress merge   |
+ | kh_link   credited channels, link activation, ingress FIFOs, egress merge,  |
+ |           forward FIFOs for direct cache transfer                           |
  +-----------------------------------------------------------------------------+
        | REQ          | CompAck, SnpResp      | data             ^ REQ   | RSP, DAT
        v              v                       v                  |       v
@@ -23,17 +24,24 @@ flows are specified in `doc/interface.rst`, the microarchitecture in
  | kh_admit  |->| kh_pocq            |->| kh_dbuf     |<->| kh_mem          |
  | QoS,      |  | 64 entries, hazard |  | 32 line     |   | 2 x 32 slots,   |
  | retry,    |  | CAM, wait lists,   |  | buffers,    |   | speculative     |
- | PCrdGrant |  | flow engines,      |  | byte merge, |   | reads, DMT      |
- +-----------+  | victim contexts    |  | poison      |   +-----------------+
-                +--------------------+  +-------------+
-                   |            ^   |
-                   v            |   v
-        +---------------------+  +----------------------+
-        | kh_sf               |  | kh_snp               |
-        | 4 banks x 4 macros, |  | multicast snoops,    |
-        | SECDED, pseudo-LRU, |  | response collection  |
-        | 16-entry victim buf |  +----------------------+
-        +---------------------+
+ | PCrdGrant |  | flow engines,      |  | byte merge, |   | reads, DMT,     |
+ +-----------+  | victim contexts    |  | poison      |   | far atomics     |
+                +--------------------+  +-------------+   +-----------------+
+                 |   |      ^    |  |          ^
+                 |   v      |    v  v          |
+                 | +-----------+ +---------+ +---------+
+                 | | kh_sf     | | kh_snp  | | kh_amo  |
+                 | | 4 banks,  | | snoops, | | atomic  |
+                 | | SECDED,   | | fwd     | | ALU     |
+                 | | victims,  | | snoops  | +---------+
+                 | | sweeps    | +---------+
+                 | +-----------+
+                 v
+          +-----------+   +---------------------+   +---------------------+
+          | kh_excl   |   | kh_pwr              |   | kh_regs             |
+          | monitors, |   | disconnect, ways,   |   | APB, error log,     |
+          | streams   |   | macro power, Q-Chan |   | counters, interrupt |
+          +-----------+   +---------------------+   +---------------------+
 ```
 
 ## Features
@@ -44,41 +52,45 @@ The features below are built and tested at the top level.
   activation and deactivation handshake, credit return, and reset as a link
   abort.
 - Admission over twelve request ports in two lanes, two QoS classes, a cap
-  on the low class, RetryAck and fair PCrdGrant, and NDERR completion of bad
-  requests.
+  on the low class, RetryAck, and PCrdGrant sent as soon as an entry is
+  free or only awaits its CompAck (`test_retry`, `test_bandwidth`).
 - A 64-entry tracker with a two-port hazard CAM, same-line wait lists in
-  arrival order, and one flow engine per entry for ReadNoSnp, ReadOnce,
-  ReadClean, ReadShared, ReadNotSharedDirty, ReadUnique, CleanUnique,
-  MakeUnique, Evict, WriteBackFull, WriteCleanFull, WriteNoSnpFull and Ptl,
-  WriteUniqueFull and Ptl, CleanShared, CleanInvalid and MakeInvalid.
+  arrival order, round-robin lookups in each snoop-filter bank with a stated
+  wait bound (`test_fairness`), and one flow engine per entry for every
+  read, CopyBack, write, maintenance and atomic request of the
+  specification.
 - A 32,768-entry, 16-way inclusive snoop filter in four banks of four
   single-port macros, with a three-stage lookup pipeline, a bypass of pending
-  row writes, SECDED per entry, a damaged-set table for uncorrectable
-  errors, pseudo-LRU victims and a 16-entry victim buffer with
-  back-invalidation and take-back.
-- Snoop multicast to the presence vector and response collection, with dirty
-  data written to memory or handed to the requester.
-- Speculative ReadNoSnp at allocation, direct memory transfer to the
-  requester, and WriteNoSnp with DBID handling on both SN-F ports. SN-F read
-  data is never held back by a requester that withholds its DAT credits,
-  because its beats are parked per slot (`test_slow_consumer`).
+  row writes, SECDED per entry, a damaged-set table, pseudo-LRU victims, a
+  16-entry victim buffer with back-invalidation and take-back, and
+  background sweeps for node clean-up and way changes.
+- Snoop multicast to the presence vector, response collection, and direct
+  cache transfer: a read that finds a single U owner is forwarded by
+  SnpOnceFwd, SnpNotSharedDirtyFwd or SnpUniqueFwd, and the owner's data
+  passes to the requester without buffering (`test_dct`).
+- Speculative ReadNoSnp at allocation, direct memory transfer, and WriteNoSnp
+  with DBID handling on both SN-F ports. SN-F read data is never held back
+  by a requester that withholds its DAT credits, because its beats are
+  parked per slot (`test_slow_consumer`).
 - 32 line buffers with byte masks, merge priority (requester over snoop
-  over memory data) and poison per 64 bits.
-- An exclusive monitor for each of the 64 RN-F logical processors, with
-  EXOK on exclusive reads and passing stores, quiet failing CleanUnique and
-  WriteNoSnp, and clearing by plain stores, atomics and disconnect
+  over memory data), poison per 64 bits, and three buffers per atomic so
+  that InitialData, TxnData and NewData stay apart.
+- Near and far AtomicStore, AtomicLoad, AtomicSwap and AtomicCompare in
+  both byte orders, executed by a four-stage atomic ALU or forwarded to the
+  SN-F by region (`test_atomics`, `make test-amo`).
+- An exclusive monitor for each of the 64 RN-F logical processors, and
+  ordered write streams and ReadReceipt for the RN-I ports
   (`test_exclusive`).
-- Ordered write streams from the RN-I ports, which become visible and
-  complete in issue order whatever order the SN-F answers in, and
-  ReadReceipt for ordered reads (`test_exclusive`).
+- Coherency connect and disconnect with a snoop drain and a clean-up sweep,
+  snoop-filter way shutdown from 16 to 8 to 4 ways and back, forced or
+  driven by occupancy, with macro retention or off states, and the
+  Q-Channel (`test_power_disconnect`, `test_power_ways`,
+  `test_power_qchannel`).
+- The APB register block with the configuration fields, live status, a
+  first-error log with a saturating count per error kind in which no error
+  is lost, event counters and the interrupt (`test_regs`, `test_errlog`,
+  `test_counters`).
 - Clock-enable outputs per tracker entry, per line buffer and per pipeline.
-
-The APB register block holds the configuration fields, live status, a
-first-error log with a saturating count per error kind in which no error is
-lost, event counters for requests, retries, snoops, SF macro enables and
-clock enables, and the interrupt. It is tested by its own unit testbench
-(`make test-regs`) and by the top-level register, error-log and counter
-tests.
 
 ## Measured results
 
@@ -90,14 +102,17 @@ apply to the full build.
 |---|---|---|---|
 | Read bandwidth, all RN-F random ReadShared to uncached lines, SN-F latency 40 | at least 85% of the two ports | 85.7% | `test_bandwidth.ReadBandwidth` |
 | SF miss to ReadNoSnp at the SN-F port, unloaded | within 6 cycles | 4 cycles | `test_latency.LatencySfMiss` |
-| Single-owner hit to its snoop at the RN-F port, unloaded | within 8 cycles | 7 cycles | `test_latency.LatencySingleOwnerHit` |
+| Single-owner hit to its forwarding snoop at the RN-F port, unloaded | within 8 cycles | 7 cycles | `test_latency.LatencySingleOwnerHit` |
 | SF macro enables per request, mixed trace at quarter load, 16 ways | at most 4.5 | 3.08 | `test_sf_activity.SfActivity16Ways` |
-| SF macro enables per request, mixed trace at quarter load, 4 ways | at most 1.3 | 1.14 | `test_sf_activity.SfActivity4Ways` |
+| SF macro enables per request, mixed trace at quarter load, 4 ways held from reset | at most 1.3 | 1.14 | `test_sf_activity.SfActivity4Ways` |
+| SF macro enables per request, mixed trace at quarter load, after a forced shrink from 16 to 4 ways through `SF_WAY_CTRL` | at most 1.3 | 1.14 | `test_power_ways.ActivityAfterShrink` |
 | Tracker, buffer and pipeline clock enables low after the last completion | within 32 cycles | met in every test | checked at the end of every test |
 | Worst setup slack at 360 MHz (2.78 ns), ASAP7 slow corner, after synthesis | no negative slack | -389 ps, 14,000 failing endpoints (missed, see known issues) | `make synth` |
 
-The 4-way figure is taken with the way count held at 4 from reset through
-the configuration net.
+The single-owner hit is measured on the forwarding snoop. The first 4-way
+figure is taken with the way count held at 4 from reset through the
+configuration net, the second after the power manager has shrunk the
+snoop filter during the test.
 
 ## Running
 
@@ -108,12 +123,15 @@ make lint test elab mutants
 ```
 
 `make lint` runs Verilator (`-Wall`) and slang on both builds, `make test`
-runs the snoop-filter, tracker, memory-requester and register unit
-testbenches and every top-level module under `dv/tests`, `make elab` checks
+runs the unit testbenches under `dv/unit` (snoop filter, tracker, memory
+requester with the line buffers, atomic unit, exclusive monitor, power
+manager, register block) and every top-level module under `dv/tests`, `make elab` checks
 the elaborated design for latches, loops and undriven or multiply driven
 nets, and `make mutants` runs the deliberate test bugs of
 `dv/mutants/mutants.tsv` against their tests. `make test TESTS=test_flows`
-runs one module. `make model` runs the two protocol models, outside CI.
+runs one module, and `SEED=N` moves every test to other random stimulus.
+`make model` runs the two protocol models, outside CI, and
+`dv/scripts/seed_sweep.sh` runs the random modules over many seeds.
 `make synth` synthesizes the full build onto ASAP7 at the slow corner and
 prints the worst setup slack and the ten worst paths, and `make synth
 CFG=reduced` does the same for the reduced build. It fails while the slack
@@ -137,61 +155,70 @@ and synthesis tools (see `tools/README.rst`), and the Python packages of
 
 ## Not yet built
 
-These features are specified in `doc/interface.rst` and not built. The ports
-that belong to them are driven to the inactive values given there.
+These parts are specified in `doc/interface.rst` and not built.
 
-- Forwarding snoops (direct cache transfer). Snoop data passes through the
-  home node.
 - Clock-gate cells. The units drive their clock enables, which the testbench
-  checks, but no clock is gated yet.
-- Layout scripts (`make pnr`), equivalence of a routed netlist, line and
-  branch coverage and formal proofs.
+  checks at the end of every test, but no clock is gated yet, so every
+  register is clocked in every cycle.
+- Layout (`make pnr`), equivalence of a synthesized or routed netlist,
+  simulation of the netlist, line and branch coverage and formal proofs.
 
 ## Known issues
 
 Each line gives the issue and its reason or the figure measured. Failing
-tests listed here are also in `dv/known_failures.txt`, so CI reports them
-without failing.
+tests would be listed in `dv/known_failures.txt`, so that CI reports them
+without failing, and none is listed.
 
-- `CNT_CG_PIPE` differs by a few counts from the testbench's own sum in
-  `test_counters.CountersMatchTraffic` and `RetryCounted`. The testbench
-  samples the pipeline enables, some of which follow the input ports
-  combinationally, at the falling edge, while the counter samples them at
-  the rising edge.
 - The clock is missed after synthesis (`make synth`): the full build's
   worst setup slack is -389 ps with 14,000 failing endpoints, and the
   reduced build's -276 ps with 6,220. The worst paths run from the
   snoop-filter result through the tracker's direct snoop path into the
-  tracker, snoop unit and line buffers, from the tracker into the memory
-  requester, from admission into the links, and inside the line buffers.
-  The figures come from the synthesized netlist before any layout
-  buffering, and unchanged paths moved by up to about 150 ps between builds
-  (microarchitecture section 13).
-- Lookups of one snoop-filter bank are granted to the lowest tracker entry
-  first. Under sustained traffic to one bank a high entry waited about 120
-  cycles in `test_model_cases.VictimBufferFullTakeBack`. The specification
-  does not order lookups across lines, but a high entry could be starved.
+  tracker, the snoop unit and the line buffers, from the tracker into the
+  memory requester, from admission into the links, and inside the line
+  buffers. Registering the lookup result costs every Evict a cycle, about
+  1.4% of read bandwidth against a margin of 0.7%. The figures come from the
+  synthesized netlist before any layout buffering, and unchanged paths moved
+  by up to about 150 ps between builds (microarchitecture section 13).
+- The read bandwidth margin is small: 85.7% against 85%, on seed 1 only.
 - Data sent from a line buffer leaves in the order it was sent, so a
   requester that withholds its DAT credits delays line-buffer data for every
-  other requester until the credits return. Memory data sent directly is not
-  affected.
-- The random disconnect test fails on the testbench's reference model,
-  which judges a flow's snoops with the set of connected RN-Fs at completion
-  rather than when the snoops were sent (`dv/known_failures.txt`).
-- No clock-gate cell is placed. The enables are derived and checked, but
-  every register is clocked in every cycle.
+  other requester until the credits return. Memory data sent directly and
+  forwarded data are not affected.
+- A credited resend may wait at the head of its REQ ingress queue until an
+  entry's CompAck arrives, which also holds the port's later requests, high
+  class included. No bound is asserted, because the wait is the requesters'
+  CompAck delay (design review R2).
+- Direct cache transfer is chosen only when the snoop leaves directly with
+  the lookup result and the requester has room for a line in its forward
+  FIFO. Other single-owner reads use the non-forwarding snoop. CompData from
+  an RN-F that no forward asked for is passed to its target without being
+  logged as stray, and a forward whose beats never arrive holds its FIFO
+  room until reset.
+- The architecture changes of direct cache transfer, the exclusive monitor
+  with ordered streams and the power manager have not had the independent
+  design review that the read-bandwidth change had.
 - kh_mem's request-hold assertion fired once in an early random run and has
-  not been reproduced since.
+  not been reproduced. Until now `SEED` did not change the random modules'
+  stimulus, so only `test_random_init` varied. 46 to 47 runs of each random
+  module and 16 to 17 runs on a later build passed, and 30 seeds with varied
+  stimulus on each module found one failure (a snoop-target mismatch with
+  class seed 20004), which passes on the current design and is kept as
+  `test_random.BackpressureEveryChannelSeed20004`.
+- A back-invalidation's snoop list is fixed when its victim is evicted, so a
+  node that reconnects before the snoop leaves receives an extra
+  SnpCleanInvalid, which it answers with I.
+- The snoop-filter occupancy is counted from the stored presence bits, so it
+  can drift after an uncorrectable entry, and it lags by one cycle.
+- A far atomic whose snoop response and dirty-data write both carry errors
+  logs one `EVT_ERR_SN_RESP`.
+- `ERR_COUNT` saturation is not reached in simulation. Counter wrap is
+  tested only by preloading a counter in the register unit testbench.
 - The protocol models leave out the speculative reads of plain reads,
-  correctable errors, node and clear sweeps and the two admission lanes,
-  and the way-shutdown run has no injected error (`doc/protocol_model.rst`).
-  The message model with near atomics ran in 263 s of its 300 s limit on a
-  heavily loaded host.
-- Four of the 30 mutants are not killed by a test. M20 and M24 extend a
-  loop one step past an array and are proved equivalent to the design by
-  eqy, a proof that `make mutants` repeats. M27 (when a replayed lookup is
-  woken) and M28 (another loop one step past an array) are waived in
-  `dv/mutants/waived.txt` with their reasons.
+  correctable errors, node and clear sweeps, forwarding snoops, exclusives
+  and the two admission lanes, and the way-shutdown run has no injected
+  error (`doc/protocol_model.rst`). The message model with near atomics
+  ran in 139 s to 263 s of its 300 s limit on a loaded host.
 - Tests of the full build assume 64 tracker entries, and the bandwidth target
-  cannot be met by the reduced build's 16 entries. Only `test_reduced` runs
-  on the reduced build in CI.
+  cannot be met by the reduced build's 16 entries. Only `test_reduced` and
+  `test_regs_reduced` run on the reduced build in CI.
+@@MUTANTS@@
