@@ -196,7 +196,11 @@ class SrcIdMismatch(KhTest):
 
 @pyuvm.test()
 class StrayResponses(KhTest):
-    """CompAck and snoop responses that name no transaction are dropped and logged."""
+    """CompAck and snoop responses that name no transaction are dropped and logged.
+
+    RN-I ports are never snooped, so their snoop responses are stray whatever
+    TxnID they carry.
+    """
 
     async def body(self, bench):
         log = bench.errlog
@@ -206,6 +210,8 @@ class StrayResponses(KhTest):
             (2, 7, Rsp.SNP_RESP),
             (3, bench.num_trk + 3, Rsp.SNP_RESP),
             (9, 4, Rsp.COMP_ACK),
+            (10, 6, Rsp.SNP_RESP),
+            (11, bench.num_trk, Rsp.SNP_RESP_FWDED),
         )
         for port, txn_id, opcode in cases:
             event = log.expect(ErrKind.STRAY_RSP, port, what=f"{opcode.name} txn_id {txn_id}")
