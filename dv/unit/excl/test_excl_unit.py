@@ -146,6 +146,12 @@ class Bench:
         assert bool(int(self.dut.o_any_valid.value)) == self.model.any(), \
             "any-valid output disagrees with the monitors"
 
+    async def expect_none_set(self, cycles):
+        for _ in range(cycles):
+            await ReadOnly()
+            assert not int(self.dut.o_any_valid.value), "any-valid high with no monitor set"
+            await RisingEdge(self.dut.i_clk)
+
     async def disconnect(self, port):
         await FallingEdge(self.dut.i_clk)
         mask = (1 << NUM_RNF) - 1
@@ -266,6 +272,26 @@ async def reset_clears_all(dut):
         await bench.issue(STORE, m, m)
     await bench.drain()
     assert bench.fails == len(range(0, NUM_MON, 3))
+
+
+@cocotb.test()
+async def any_valid_low_from_reset(dut):
+    bench = Bench(dut)
+    await bench.start()
+    await bench.expect_none_set(4)
+    for m in range(0, NUM_MON, 5):
+        await bench.issue(SET, m, 0)
+    await bench.drain()
+
+    # Line 0 is what an unwritten monitor would hold, so a monitor left set by
+    # reset would pass these stores
+    await bench.reset()
+    await bench.expect_none_set(4)
+    for m in range(0, NUM_MON, 5):
+        await bench.issue(STORE, m, 0)
+    await bench.issue(STORE, mon_of(7, 7), 0)
+    await bench.drain()
+    assert bench.passes == 0 and bench.fails == len(range(0, NUM_MON, 5)) + 1
 
 
 async def random_traffic(bench, rng, count, lines, back_to_back):
