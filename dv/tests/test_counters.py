@@ -76,3 +76,31 @@ class RetryCounted(RegisterTest):
         await window.stop()
         await window.compare("full tracker")
         assert bench.events["retry"] > 0, "the tracker never filled, so no RetryAck was counted"
+
+
+@pyuvm.test()
+class ClearInTraffic(RegisterTest):
+    """CLEAR with ENABLE clear in mid-traffic leaves every counter at zero."""
+
+    async def body(self, bench):
+        regs = bench.regs
+        for sn in bench.sn:
+            sn.strict_slot_reuse = False
+        await wait_idle_enables(bench)
+        window = CounterWindow(bench)
+        await window.start()
+        traffic(bench, 80)
+        await bench.cycles(400)
+
+        # Events of the write's own cycle and earlier are dropped, and none
+        # are counted after it, so nothing may reach a counter from here on
+        requests = bench.events["req"]
+        await bench.apb.write_ok(regs.offset("CNT_CTRL"), regs.h["KH_CNT_CLEAR"])
+        await bench.drain(40000)
+        await wait_idle_enables(bench)
+        assert requests > 0 and bench.events["req"] > requests, "the CLEAR write did not fall in traffic"
+        cleared = await window.read()
+        for name, value in cleared.items():
+            if value:
+                bench.errors.error(f"{name} reads {value} after CLEAR in traffic")
+        await bench.apb.write_ok(regs.offset("CNT_CTRL"), regs["CNT_CTRL"].reset)
