@@ -505,8 +505,9 @@ read, line buffer, Comp), so DERR and NDERR outrank it.
 
 **Ordered streams.** kh_pocq keeps, for each of the 64 RN-I streams, the
 entry of the last ordered write allocated and whether it is still
-allocated. An ordered write takes that entry as its predecessor, and lane 1
-takes lane 0's entry when both carry one stream. The entry reads three bits
+allocated. An ordered write takes that entry as its predecessor. Ordered
+writes are WriteNoSnp and WriteUnique, which only lane 0 carries, so two
+writes of one stream never arrive in one cycle. The entry reads three bits
 of its predecessor through a 64 to 1 select: write done (data sent and the
 SN-F's Comp received), Comp sent, and released. It holds its memory write,
 its Comp and its release behind them, and forgets the predecessor in the

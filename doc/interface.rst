@@ -1830,7 +1830,8 @@ The registers are reached through an APB port with a 12-bit byte address and
 high whenever the block is out of reset, except in the first cycle after
 ``i_rst_n`` rises, so an access phase in that cycle is extended by one cycle.
 It is low while ``i_rst_n`` is low, and no transfer completes in reset.
-``o_prdata`` and ``o_pslverr`` are valid in the access phase. A read returns
+``o_prdata`` and ``o_pslverr`` are valid in the access phase. In every
+cycle that follows a cycle with ``i_psel`` low, both are low. A read returns
 the register as it was at the end of the setup phase.
 
 An offset that is not in the map, or an address with bits [1:0] not zero,

@@ -520,11 +520,6 @@ module kh_pocq
       lane_pred_valid[l] = lane_ordered[l] && tail_valid_r[lane_stream[l]] &&
                            !release_r[tail_r[lane_stream[l]]];
     end
-    // Lane 1 follows lane 0 when both carry one stream
-    if (lane_ordered[0] && lane_ordered[1] && lane_stream[0] == lane_stream[1]) begin
-      lane_pred[1]       = alloc_ctx[0][TRK_W-1:0];
-      lane_pred_valid[1] = 1'b1;
-    end
   end
 
   always_comb begin
@@ -544,7 +539,7 @@ module kh_pocq
     end
   end
 
-  // Lane 1 is written last, so it wins when both lanes carry one stream
+  // Ordered writes arrive on lane 0 only (a_ordered_lane0)
   always_ff @(posedge i_clk) begin
     for (int l = 0; l < 2; l++) begin
       if (lane_ordered[l]) tail_r[lane_stream[l]] <= alloc_ctx[l][TRK_W-1:0];
@@ -1279,6 +1274,8 @@ module kh_pocq
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
+  a_ordered_lane0 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !lane_ordered[1]);
   // A held port is served within 2 * NUM_RN cycles, one stray a cycle each
   for (genvar p = 0; p < NUM_RN; p++) begin : g_stray_check
     a_stray_count_no_wrap :

@@ -3,6 +3,7 @@
 # =============================================================================
 
 import pyuvm
+from cocotb.triggers import FallingEdge
 
 from khtb.flits import CState, Req
 from khtb.link import RUN, STOP
@@ -121,6 +122,29 @@ class UnmappedAddresses(RegisterTest):
             result = await apb.transfer(regs.offset("ID"), False, prot=prot)
             check(bench, result.data == regs["ID"].reset and not result.slverr,
                   f"ID read with PPROT {prot} gave {result.data:#010x} slverr {result.slverr}")
+
+
+@pyuvm.test()
+class IdleOutputsLow(RegisterTest):
+    """PRDATA and PSLVERR low after every cycle with PSEL low, also after an error."""
+
+    async def body(self, bench):
+        regs = bench.regs
+        apb = bench.apb
+        dut = bench.dut
+        await idle(bench)
+        for addr in (UNMAPPED[0], regs.offset("ID"), MISALIGNED[0]):
+            result = await apb.read(addr)
+            check(bench, result.slverr == int(addr not in regs.by_offset),
+                  f"read of {addr:#05x}: slverr {result.slverr}")
+            await FallingEdge(dut.i_clk)
+            for cycle in range(8):
+                await FallingEdge(dut.i_clk)
+                slverr = int(dut.o_pslverr.value)
+                rdata = int(dut.o_prdata.value)
+                check(bench, slverr == 0 and rdata == 0,
+                      f"idle cycle {cycle} after the read of {addr:#05x}: "
+                      f"PSLVERR {slverr} PRDATA {rdata:#010x}, expected 0 and 0")
 
 
 # -----------------------------------------------------------------------------
