@@ -363,7 +363,13 @@ module kh_pocq_entry
   logic           res_confirm;
   kh_cstate_e     res_state;
 
-  assign plan    = kh_pocq_plan(st_r.flow, st_r.opcode, st_r.port);
+  // An exclusive read is never forwarded, because EXOK is added only to data
+  // that the home node sends
+  always_comb begin
+    plan = kh_pocq_plan(st_r.flow, st_r.opcode, st_r.port);
+    if (st_r.excl_ok && (st_r.excl_op == EXCL_SET)) plan.fwd_u = 1'b0;
+  end
+
   assign res_snp = kh_pocq_snoop(plan, i_res);
 
   // A read without a snoop confirms its speculative read

@@ -241,6 +241,19 @@ class CleanUniquePassAndFail(ExclusiveTest):
         assert not bench.snoops_to(0, line, mark)
 
 
+@pyuvm.test()
+class ExclusiveReadFromDirtyOwner(ExclusiveTest):
+    """An exclusive read of a line another RN-F holds dirty still returns EXOK."""
+
+    async def body(self, bench):
+        for index in range(8):
+            line = BASE + 0x5800 + index
+            await bench.op(1, Req.READ_UNIQUE, line)
+            assert bench.rnf[1].store(line, bench.cycle)
+            read = await bench.run_txn(bench.rn[0], excl(Req.READ_SHARED, line, index % LPS))
+            assert exok(read), f"exclusive ReadShared of a dirty line ended {read.resp_err.name}"
+
+
 # -----------------------------------------------------------------------------
 # Disconnect
 # -----------------------------------------------------------------------------
