@@ -310,3 +310,68 @@ design as shown. IDs begin with R.
      - Evicts are not counted as closing. Their Comp is instead sent beside
        the lookup, which shortens the time they hold an entry.
      - ``test_bandwidth.ReadBandwidth``, tracker unit testbench (``evict``)
+
+4 Findings on forwarding, exclusives and power
+==============================================
+
+Direct cache transfer, the exclusive monitor with ordered streams and the
+power manager were reviewed after their RTL was written, from the
+specification and the microarchitecture. IDs begin with X for exclusives,
+D for forwarding and ordered reads and P for power. Findings without a fix
+are listed in the README's known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 30 7 28 28
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix or reason
+     - Test or run
+   * - X1
+     - An exclusive ReadShared meets a line that another RN-F holds UD.
+       The read is forwarded, and the owner's CompData reaches the
+       requester unchanged with ``resp_err`` OK, so the exclusive read ends
+       without EXOK.
+     - high
+     - An exclusive read is never forwarded. Its data is sent by the home
+       node, which adds EXOK (interface section 6.8).
+     - ``test_exclusive.ExclusiveReadFromDirtyOwner``
+   * - P1
+     - A lookup decided in the cycle in which a node's SYSCOREQ is first
+       seen low still counts the node. In the next cycle the snoop unit
+       masks the group's targets with the connected set, so the node is
+       not snooped, and the flow goes on without its answer. The node
+       holds no line by then, so no data is lost.
+     - low
+     - Not fixed. The specification promises the snoop.
+     - none
+   * - D1
+     - An ordered ReadOnce from an RN-I whose RSP credits are short for a
+       few cycles is forwarded by a U owner. The forwarded data reaches the
+       RN-I before its ReadReceipt.
+     - low
+     - Not fixed. The ordering of section 6.12 holds for memory data only.
+     - none
+   * - D2
+     - A SnpOnceFwd that crosses the owner's WriteBackFull leaves the owner
+       in UD. The CopyBack then carries UD data, which must be written,
+       while section 6.8 said it completes with data in state I.
+     - low
+     - The statement is limited to SnpUniqueFwd and SnpNotSharedDirtyFwd.
+     - none
+   * - P2
+     - The Q-Channel accepts while an APB write to ``SF_WAY_CTRL`` or a
+       SYSCOREQ change starts a way change or a clean-up sweep, whose
+       back-invalidations then wait behind stopped links.
+     - low
+     - Not fixed. Way steps and sweeps are not held while quiesced.
+     - none
+   * - D3
+     - CompData from an RN-F that no forward asked for is passed to its
+       ``tgt_id`` instead of being dropped and logged, and it takes room
+       reserved for another forward.
+     - low
+     - Not fixed. Listed with direct cache transfer in the known issues.
+     - none

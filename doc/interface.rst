@@ -1307,8 +1307,14 @@ round-robin order.
 An owner may decline to forward, in particular when its line has crossed its
 own CopyBack. It then answers with a response of the non-forwarding snoop of
 section 7 (no Fwded opcode), and the flow continues as the "U other" row of
-section 6.2 does for that response. A CopyBack that crossed the forward later
-completes with data in state I, which is dropped.
+section 6.2 does for that response. A CopyBack that crossed a SnpUniqueFwd
+or SnpNotSharedDirtyFwd later completes with data in state I, which is
+dropped. A CopyBack that crossed a SnpOnceFwd carries the state the owner
+still holds, and UD data is written to memory as section 6.6 gives.
+
+An exclusive read (section 6.11) is never forwarded. Its data is sent by the
+home node, which adds EXOK, so a single U owner receives the non-forwarding
+snoop.
 
 6.9 Cache maintenance
 ---------------------

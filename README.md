@@ -194,9 +194,13 @@ without failing, and none is listed.
   an RN-F that no forward asked for is passed to its target without being
   logged as stray, and a forward whose beats never arrive holds its FIFO
   room until reset.
-- The architecture changes of direct cache transfer, the exclusive monitor
-  with ordered streams and the power manager have not had the independent
-  design review that the read-bandwidth change had.
+- Open findings of the review of forwarding, exclusives and power
+  (`doc/design_review.rst` section 4): a lookup decided in the cycle a node's
+  SYSCOREQ is first seen low drops that node's promised snoop (P1), a
+  forwarded ordered ReadOnce can reach an RN-I short of RSP credits before
+  its ReadReceipt (D1), and the Q-Channel can accept while an APB write or
+  a SYSCOREQ change starts a way change or a clean-up sweep (P2). That
+  review was made after the RTL was written.
 - kh_mem's request-hold assertion fired once in an early random run and has
   not been reproduced. Until now `SEED` did not change the random modules'
   stimulus, so only `test_random_init` varied. 46 to 47 runs of each random
