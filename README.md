@@ -225,18 +225,15 @@ without failing, and none is listed.
 - Tests of the full build assume 64 tracker entries, and the bandwidth target
   cannot be met by the reduced build's 16 entries. Only `test_reduced` and
   `test_regs_reduced` run on the reduced build in CI.
-- The mutant table holds the 30 rows of the first draw and 19 rows drawn
-  for the atomic unit, the register block, the power manager, the
-  exclusive monitor, the snoop unit and the tracker. M20, M24, M36, M37 and
+- The mutant table holds 26 rows of the first draw and 19 rows drawn for
+  the atomic unit, the register block, the power manager, the exclusive
+  monitor, the snoop unit and the tracker. M10, M11, M14 and M28 left the
+  table because the timing and bandwidth changes removed their lines, and
+  M52 because its line, which handled two ordered writes of one stream on
+  both admission lanes, could never be reached and was removed with an
+  assertion that lane 1 carries no ordered write. M20, M24, M36, M37 and
   M48 extend a loop one step past an array and are proved equivalent to the
   design by eqy, a proof that `make mutants` repeats. M27 (when a replayed
-  lookup is woken) and M28 (another loop one step past an array) are waived
-  in `dv/mutants/waived.txt` with their reasons. M52 left the table because
-  its line, which handled two ordered writes of one stream on both
-  admission lanes, could never be reached and was removed, with an
-  assertion that lane 1 carries no ordered write.
-- The power manager's mutants do not run in CI. M45 changes the reset value
-  of the record of macros whose contents were lost, which the first way
-  change overwrites before anything reads it. No test can see it, and eqy
-  cannot prove it equivalent, because the argument depends on states that
-  cannot be reached.
+  lookup is woken) and M45 (the reset value of the power manager's record
+  of lost macro contents, overwritten by the first way change before it is
+  read) are waived in `dv/mutants/waived.txt` with their reasons.
