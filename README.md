@@ -222,6 +222,9 @@ without failing, and none is listed.
   and the two admission lanes, and the way-shutdown run has no injected
   error (`doc/protocol_model.rst`). The message model with near atomics
   ran in 139 s to 263 s of its 300 s limit on a loaded host.
+- kh_pocq.sv holds about 1,400 lines, and kh_mem_port.sv, kh_sf_bank.sv,
+  kh_dbuf.sv and kh_hnf.sv about 900 each, past the house limit of about
+  600 lines of logic per file. They are still to be split.
 - Tests of the full build assume 64 tracker entries, and the bandwidth target
   cannot be met by the reduced build's 16 entries. Only `test_reduced` and
   `test_regs_reduced` run on the reduced build in CI.
