@@ -116,8 +116,11 @@ def run_one(row):
         return row, "no-build", build.stdout[-400:] + build.stderr[-400:]
 
     env = dict(os.environ)
-    result = subprocess.run(command_for(row["test"]), cwd=work, capture_output=True, text=True,
-                            env=env, timeout=900)
+    try:
+        result = subprocess.run(command_for(row["test"]), cwd=work, capture_output=True,
+                                text=True, env=env, timeout=900)
+    except subprocess.TimeoutExpired:
+        return row, "time-out", "test ran past 900 s of wall-clock time"
     log = result.stdout + result.stderr
     (work / "mutant.log").write_text(log)
     if result.returncode == 0:

@@ -179,9 +179,14 @@ module tb_kh_sf;
     n = '{default: 0};
   endfunction
 
+  // Stop once the run has clearly failed, so that a broken design ends in
+  // seconds rather than at the time-out
+  localparam int MAX_ERRORS = 20;
+
   function automatic void fail(string msg);
     errors++;
     $error("cycle %0d: %s", cycle, msg);
+    if (errors >= MAX_ERRORS) $fatal(1, "TB FAIL: %0d errors, stopping", errors);
   endfunction
 
   // ---------------------------------------------------------------------------
