@@ -235,9 +235,6 @@ module kh_sf_bank
 
   assign chg_ecc = kh_sf_ecc_encode(s3_chg_entry_r);
 
-  // The changed way is held one-hot, so the merge and the L2 bypass that reads
-  // it start from flops rather than from a decoder
-
   // Sweep row, with every changed way encoded again
   kh_sf_row_t sw_wrow;
 
@@ -249,6 +246,8 @@ module kh_sf_bank
     if (s3_sw_zero_r) sw_wrow = '0;
   end
 
+  // The changed way is held one-hot, so the merge and the L2 bypass that reads
+  // it start from flops rather than from a decoder
   always_comb begin
     for (int m = 0; m < SF_MACROS; m++) begin
       chg_plru[m] = s3_rows_r[m].plru;
