@@ -951,8 +951,13 @@ buffer and per pipeline (admission, each SF bank, kh_snp, each kh_mem port,
 kh_amo, link ingress, link egress). Each is low within 32 cycles of the last
 completion, defined as the last message of any transaction at any port (a
 Comp, CompData beat or RetryAck sent, a CompAck received, an SN-F Comp
-received for a write) or the end of a sweep. No clock gate is placed on
-them yet.
+received for a write) or the end of a sweep.
+
+**Clock gates.** Each unit places its own ``kh_clkgate`` cells, one per
+enable, with the enable ORed with reset. The unit's registers move to the
+gated clock and an assertion labelled ``a_cg_hold_*`` at the end of the
+module checks that none of them would change while the enable is low. The
+synthesis build maps the wrapper to the PDK's integrated clock-gate cell.
 
 11 Errors and reset
 ===================

@@ -1750,14 +1750,24 @@ have disconnected is counted until the clean-up sweep clears it. An entry
 dropped as uncorrectable is counted out if its stored presence bits were not
 all zero.
 
-9.3 Clock enables
------------------
+9.3 Clock enables and clock gates
+---------------------------------
 
 The home node derives a clock enable for each tracker entry, each line
 buffer and each pipeline. An entry's enable is high only in cycles in which
 its state can change. A sweep is work, and its last row and last
 back-invalidation count as completions. The enables are observed by the
-testbench (section 13.1). No clock gate is placed yet (section 14).
+testbench (section 13.1).
+
+Each enable drives one integrated clock gate (``kh_clkgate``), and the
+registers of that entry, buffer or pipeline are clocked by the gated clock.
+The gate is also open while ``i_rst_n`` is low, so the synchronous reset
+reaches every gated register. A register whose next value differs from its
+present value while its enable is low is an error, and every gated unit
+asserts that it never happens. The registers behind each gate, and those
+left on the free-running clock with the reason, are listed in the
+architecture description. The gates' test enable is tied low, because the
+design has no scan mode.
 
 9.4 Q-Channel
 -------------

@@ -1,5 +1,5 @@
 // =============================================================================
-// kh_clkgate.sv  Latch-based clock gate model
+// kh_clkgate.sv  Integrated clock-gate wrapper
 // =============================================================================
 
 module kh_clkgate (
@@ -9,8 +9,19 @@ module kh_clkgate (
     output logic o_gclk
 );
 
-  // The one latch of the design. Synthesis keeps this module as a black box
-  // and the layout build puts the PDK's integrated clock-gate cell here.
+`ifdef KH_CLKGATE_CELL
+
+  // Cell build
+  ICGx1_ASAP7_75t_R u_icg (
+      .CLK (i_clk),
+      .ENA (i_en),
+      .SE  (i_test_en),
+      .GCLK(o_gclk)
+  );
+
+`else
+
+  // Latch model, transparent while the clock is low
   logic en_latch;
 
   always_latch begin
@@ -18,5 +29,7 @@ module kh_clkgate (
   end
 
   assign o_gclk = i_clk && en_latch;
+
+`endif
 
 endmodule

@@ -19,12 +19,12 @@ SYN_MACRO_LIBS := $(foreach m,$(SYN_MACROS),$(SYN_LIB_DIR)/$(m).lib)
 SYN_MACRO_LEFS := $(foreach m,$(SYN_MACROS),$(SYN_PLATFORM_DIR)/lef/$(m).lef)
 
 # The platform's own exclusions: fractional drive strengths, scan flops and
-# clock gates (the clock-gate wrapper picks its cell itself)
+# clock gates (the clock-gate wrapper instantiates its cell itself)
 SYN_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
 SYN_SDC     := syn/kh_hnf.sdc
 SYN_TOP     := $(TOP)
-SYN_DEFINES := KH_RAM_MACROS $(if $(filter reduced,$(CFG)),KH_CFG_REDUCED)
+SYN_DEFINES := KH_RAM_MACROS KH_CLKGATE_CELL $(if $(filter reduced,$(CFG)),KH_CFG_REDUCED)
 SYN_THREADS ?= 4
 SYN_EFFORT  ?= medium
 SYN_OUT     := $(BUILD)/syn/$(CFG)
