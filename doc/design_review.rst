@@ -366,8 +366,9 @@ are listed in the README's known issues.
        SYSCOREQ change starts a way change or a clean-up sweep, whose
        back-invalidations then wait behind stopped links.
      - low
-     - Not fixed. Way steps and sweeps are not held while quiesced.
-     - none
+     - No sweep starts while the node is stopping or quiesced. The waiting
+       request holds ``o_qactive`` high (interface section 9.4).
+     - ``test_power_qchannel.WayChangeWhileQuiesced``
    * - D3
      - CompData from an RN-F that no forward asked for is passed to its
        ``tgt_id`` instead of being dropped and logged, and it takes room

@@ -1784,8 +1784,12 @@ the home node lowers its transmit link requests, returns its credits, and
 lowers ``o_qacceptn`` once every transmit link is in STOP. Otherwise it
 raises ``o_qdeny``, and lowers it after ``i_qreqn`` rises. While the
 transmit links stop and while quiesced (``i_qreqn`` and ``o_qacceptn`` low),
-no receive link activation is acknowledged. When ``i_qreqn`` rises the home
-node raises ``o_qacceptn`` and its transmit link requests again. The node
+no receive link activation is acknowledged. No sweep starts in that time.
+A way change written to ``SF_WAY_CTRL``, a threshold crossing or a fall of
+``i_rnf_syscoreq`` is taken, but its sweep waits, and ``o_qactive`` is high
+until it has run, so the controller is asked to end the quiesced state.
+When ``i_qreqn`` rises the home node raises ``o_qacceptn`` and its transmit
+link requests again. The node
 leaves reset in the running state, so the controller must hold ``i_qreqn``
 high across a home-node reset.
 

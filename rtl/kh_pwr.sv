@@ -126,13 +126,15 @@ module kh_pwr
   // ---------------------------------------------------------------------------
 
   // One sweep runs at a time. A node clean-up goes ahead of a way change,
-  // because a reconnect waits for it.
+  // because a reconnect waits for it. No sweep starts while the node is
+  // stopping or quiesced, since its back-invalidations could not leave
+  // through the stopped links. The waiting request keeps QACTIVE high.
   logic sweep_run_r;
   logic sweep_coh_r;
   logic sweep_gnt;
 
   always_comb begin
-    o_sweep_valid = !sweep_run_r && (coh_sweep_req || way_sweep_req);
+    o_sweep_valid = !sweep_run_r && !o_quiesce && (coh_sweep_req || way_sweep_req);
     o_sweep       = way_sweep;
     if (coh_sweep_req) begin
       o_sweep        = '0;
@@ -160,7 +162,7 @@ module kh_pwr
     end
   end
 
-  assign o_sweep_busy = sweep_run_r || o_sweep_valid;
+  assign o_sweep_busy = sweep_run_r || coh_sweep_req || way_sweep_req;
 
   // ---------------------------------------------------------------------------
   // Q-Channel
@@ -212,6 +214,8 @@ module kh_pwr
   a_sweep_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_sweep_valid && !i_sweep_ready |=> o_sweep_valid);
+  a_no_sweep_quiesced :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_quiesce |-> !sweep_gnt);
   a_done_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sweep_done |-> sweep_run_r);
   a_connected_acked :

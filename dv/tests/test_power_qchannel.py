@@ -11,12 +11,15 @@ from khtb.flits import CState, Req
 from khtb.link import RUN, STOP
 from khtb.nodes import Txn
 from khtb.regtest import RegisterTest
+from khtb.ways import check_back_invalidated, fill_set, wait_ways, write_ways
 
 ACCEPT_LIMIT = 200
 DENY_LIMIT = 20
 EXIT_LIMIT = 20
 NS_LINE = 0x100_0B00
 LINE = 0xD800
+WAY_LINE = 0xE400
+HOLD_CYCLES = 300
 
 
 class QMonitor:
@@ -168,6 +171,34 @@ class ActivationWhileQuiesced(QTest):
         start_receive_links(bench)
         await bench.wait_for(lambda: link.tx_state == RUN, 50, "RN 3 link to run after the exit")
         await bench.op(3, Req.READ_SHARED, LINE + 1)
+
+
+@pyuvm.test()
+class WayChangeWhileQuiesced(QTest):
+    """A shrink to 4 ways written while quiesced waits, with QACTIVE high, until the exit."""
+
+    async def body(self, bench):
+        monitor = self.monitor
+        lines = await fill_set(bench, WAY_LINE)
+        await bench.drain()
+        await stop_receive_links(bench)
+        await quiesce(bench, monitor)
+
+        since = bench.cycle
+        enables = []
+        watch = lambda cycle: enables.append(cycle) if bench.enables_any else None
+        bench.hooks.append(watch)
+        await write_ways(bench, 4)
+        await bench.cycles(HOLD_CYCLES)
+        bench.hooks.remove(watch)
+        assert not monitor.acceptn, "QACCEPTn rose while QREQn stayed low"
+        assert monitor.active, "QACTIVE low while a way change waits"
+        assert not enables, f"a clock enable was high while quiesced, first at cycle {enables[0]}"
+
+        await leave_quiesce(bench, monitor)
+        start_receive_links(bench)
+        await wait_ways(bench, 4)
+        check_back_invalidated(bench, lines, range(4, 16), since, "shrink written while quiesced")
 
 
 # -----------------------------------------------------------------------------
