@@ -47,6 +47,19 @@ module kh_snp
   localparam int SRC_DAT = NUM_RNF;
 
   // ---------------------------------------------------------------------------
+  // Clock gate
+  // ---------------------------------------------------------------------------
+
+  logic gclk;
+
+  kh_clkgate u_cg (
+      .i_clk    (i_clk),
+      .i_en     (o_cg_en || !i_rst_n),
+      .i_test_en(1'b0),
+      .o_gclk   (gclk)
+  );
+
+  // ---------------------------------------------------------------------------
   // Group state
   // ---------------------------------------------------------------------------
 
@@ -127,7 +140,7 @@ module kh_snp
         .WIDTH(ENTRY_W),
         .DEPTH(QUEUE_DEPTH)
     ) u_queue (
-        .i_clk  (i_clk),
+        .i_clk  (gclk),
         .i_rst_n(i_rst_n),
         .i_push (queue_push[n]),
         .i_data ({i_req.ctx, i_req.line, i_req.opcode, i_req.fwd_port, i_req.fwd_txn_id}),
@@ -292,6 +305,7 @@ module kh_snp
   logic         [NUM_CTX-1:0] done_gnt;
   kh_ctx_t                    done_idx;
   logic                       done_valid_r;
+  logic                       done_valid_nxt;
   kh_snp_done_t               done_r;
   kh_snp_done_t               done_nxt;
 
@@ -305,7 +319,7 @@ module kh_snp
   kh_rr_arb #(
       .N(NUM_CTX)
   ) u_done_arb (
-      .i_clk    (i_clk),
+      .i_clk    (gclk),
       .i_rst_n  (i_rst_n),
       .i_req    (finished),
       .i_advance(1'b1),
@@ -328,16 +342,18 @@ module kh_snp
     done_nxt.resp_err = kh_resp_err_e'(resp_err);
   end
 
-  always_ff @(posedge i_clk) begin
+  assign done_valid_nxt = (finished != '0);
+
+  always_ff @(posedge gclk) begin
     if (!i_rst_n) begin
       done_valid_r <= 1'b0;
     end else begin
-      done_valid_r <= (finished != '0);
+      done_valid_r <= done_valid_nxt;
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (finished != '0) done_r <= done_nxt;
+  always_ff @(posedge gclk) begin
+    if (done_valid_nxt) done_r <= done_nxt;
   end
 
   assign o_done_valid = done_valid_r;
@@ -360,7 +376,7 @@ module kh_snp
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge gclk) begin
     if (!i_rst_n) begin
       active_r  <= '0;
       queued_r  <= '0;
@@ -374,7 +390,7 @@ module kh_snp
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge gclk) begin
     got_data_r   <= got_data_nxt;
     pass_dirty_r <= pass_dirty_nxt;
     kept_copy_r  <= kept_copy_nxt;
@@ -415,7 +431,7 @@ module kh_snp
   kh_rr_arb #(
       .N(SLOTS)
   ) u_err_arb (
-      .i_clk    (i_clk),
+      .i_clk    (gclk),
       .i_rst_n  (i_rst_n),
       .i_req    (stray_pend_r),
       .i_advance(1'b1),
@@ -423,7 +439,7 @@ module kh_snp
       .o_gnt_idx(err_idx)
   );
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge gclk) begin
     if (!i_rst_n) begin
       stray_pend_r <= '0;
       err_valid_r  <= 1'b0;
@@ -445,14 +461,18 @@ module kh_snp
     for (int s = 0; s < SLOTS; s++) err_count = err_count | (err_gnt[s] ? stray_cnt_r[s] : '0);
   end
 
+  kh_err_evt_t err_nxt;
+
   // A stray carries no line, so its address is zero by definition
-  always_ff @(posedge i_clk) begin
-    if (stray_pend_r != '0) begin
-      err_r.count <= err_count;
-      err_r.kind  <= (int'(err_idx) >= NUM_RN) ? EVT_ERR_STRAY_DAT : EVT_ERR_STRAY_RSP;
-      err_r.port  <= (RN_W + 1)'(int'(err_idx) % NUM_RN);
-      err_r.addr  <= '0;
-    end
+  always_comb begin
+    err_nxt.count = err_count;
+    err_nxt.kind  = (int'(err_idx) >= NUM_RN) ? EVT_ERR_STRAY_DAT : EVT_ERR_STRAY_RSP;
+    err_nxt.port  = (RN_W + 1)'(int'(err_idx) % NUM_RN);
+    err_nxt.addr  = '0;
+  end
+
+  always_ff @(posedge gclk) begin
+    if (stray_pend_r != '0) err_r <= err_nxt;
   end
 
   assign o_err_valid = err_valid_r;
@@ -549,6 +569,44 @@ module kh_snp
     a_done_reported :
     assert property (disable iff (!i_rst_n) finished[c] |-> ##[0:NUM_CTX-1] done_gnt[c]);
   end
+
+  // Gated registers hold while the enable is low
+  a_cg_hold_queue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((queue_push != '0) || (queue_pop != '0)) |-> o_cg_en)
+  else $error("snoop unit target queue moves with its clock enable low");
+
+  a_cg_hold_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ({active_nxt, queued_nxt, waiting_nxt, half_nxt} != {active_r, queued_r, waiting_r, half_r})
+      |-> o_cg_en)
+  else $error("snoop unit group state changes with its clock enable low");
+
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_cg_ctx
+    a_cg_hold_outcome :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ({got_data_nxt[c], pass_dirty_nxt[c], kept_copy_nxt[c], fwded_nxt[c], resp_err_nxt[c]} !=
+       {got_data_r[c], pass_dirty_r[c], kept_copy_r[c], fwded_r[c], resp_err_r[c]}) |-> o_cg_en)
+    else $error("snoop unit outcome of context %0d changes with its clock enable low", c);
+
+    a_cg_hold_half :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (dat_first[c] && ({dat_node, i_dat_evt.data_id} != {half_node_r[c], half_beat_r[c]}))
+        |-> o_cg_en)
+    else $error("snoop unit first beat of context %0d changes with its clock enable low", c);
+  end
+
+  // A pick loads the report and moves the completion arbiter
+  a_cg_hold_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((done_valid_nxt != done_valid_r) || done_valid_nxt) |-> o_cg_en)
+  else $error("snoop unit completion changes with its clock enable low");
+
+  // A new stray or a grant moves the slots, the error arbiter and the report
+  a_cg_hold_stray :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((stray_new != '0) || (err_gnt != '0) || (err_valid_r != (stray_pend_r != '0))) |-> o_cg_en)
+  else $error("snoop unit stray slots change with their clock enable low");
 `endif
 
 endmodule
