@@ -48,6 +48,19 @@ module kh_amo
   } phase_e;
 
   // ---------------------------------------------------------------------------
+  // Clock gate
+  // ---------------------------------------------------------------------------
+
+  logic gclk;
+
+  kh_clkgate u_cg (
+      .i_clk    (i_clk),
+      .i_en     (o_cg_en || !i_rst_n),
+      .i_test_en(1'b0),
+      .o_gclk   (gclk)
+  );
+
+  // ---------------------------------------------------------------------------
   // Request intake
   // ---------------------------------------------------------------------------
 
@@ -73,7 +86,7 @@ module kh_amo
       .WIDTH(REQ_W),
       .DEPTH(REQ_DEPTH)
   ) u_pend (
-      .i_clk  (i_clk),
+      .i_clk  (gclk),
       .i_rst_n(i_rst_n),
       .i_push (req_fire),
       .i_data (i_req),
@@ -109,7 +122,7 @@ module kh_amo
     endcase
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge gclk) begin
     if (!i_rst_n) begin
       issue_valid_r <= 1'b0;
       issue_phase_r <= PHASE_TXN;
@@ -125,14 +138,14 @@ module kh_amo
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge gclk) begin
     if (req_fire) begin
       issue_ctx_r  <= i_req.ctx;
       issue_beat_r <= i_req.offset[LINE_OFS_W-1];
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge gclk) begin
     if (!i_rst_n) begin
       credit_r <= CREDIT_W'(WR_DEPTH);
     end else begin
@@ -152,7 +165,7 @@ module kh_amo
   assign alu_valid = i_rd_data_valid && (ret_phase_r != PHASE_TXN);
   assign pend_pop  = i_rd_data_valid && (ret_phase_r == PHASE_COPY);
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge gclk) begin
     if (!i_rst_n) begin
       ret_phase_r <= PHASE_TXN;
     end else if (i_rd_data_valid) begin
@@ -160,7 +173,7 @@ module kh_amo
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge gclk) begin
     if (i_rd_data_valid && (ret_phase_r == PHASE_TXN)) begin
       txn_data_r   <= i_rd_data.data;
       txn_poison_r <= i_rd_data.poison;
@@ -177,6 +190,7 @@ module kh_amo
   kh_amo_alu u_alu (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
+      .i_cg_en      (o_cg_en),
       .i_valid      (alu_valid),
       .i_copy       (ret_phase_r == PHASE_COPY),
       .i_req        (pend_req),
@@ -211,7 +225,7 @@ module kh_amo
       .WIDTH(WR_W),
       .DEPTH(WR_DEPTH)
   ) u_wr (
-      .i_clk  (i_clk),
+      .i_clk  (gclk),
       .i_rst_n(i_rst_n),
       .i_push (alu_out_valid),
       .i_data ({alu_out_last, alu_out_ref, alu_out_beat}),
@@ -274,6 +288,28 @@ module kh_amo
 
   a_pend_count :
   assert property (disable iff (!i_rst_n) pend_count <= REQ_CNT_W'(REQ_DEPTH));
+
+  // Gated registers hold while the enable is low
+  a_cg_hold_pend :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (req_fire || pend_pop) |-> o_cg_en)
+  else $error("atomic unit request queue moves with its clock enable low");
+
+  // A request or a read always moves the valid flag or the phase
+  a_cg_hold_issue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (req_fire || rd_fire) |-> o_cg_en)
+  else $error("atomic unit read issue changes with its clock enable low");
+
+  a_cg_hold_credit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (credit_take != credit_give) |-> o_cg_en)
+  else $error("atomic unit write credits change with their clock enable low");
+
+  a_cg_hold_return :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_data_valid |-> o_cg_en)
+  else $error("atomic unit read data taken with its clock enable low");
+
+  a_cg_hold_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (alu_out_valid || wr_pop) |-> o_cg_en)
+  else $error("atomic unit NewData queue moves with its clock enable low");
 `endif
 
 endmodule

@@ -7,6 +7,7 @@ module kh_amo_alu
 (
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_cg_en,
 
     // InitialData beat, with the TxnData beat of the same request
     input logic                       i_valid,
@@ -38,6 +39,19 @@ module kh_amo_alu
 
   typedef logic [CHUNK_W-1:0] word_t;
   typedef logic [BYTES-1:0] byte_mask_t;
+
+  // ---------------------------------------------------------------------------
+  // Clock gate
+  // ---------------------------------------------------------------------------
+
+  logic gclk;
+
+  kh_clkgate u_cg (
+      .i_clk    (i_clk),
+      .i_en     (i_cg_en || !i_rst_n),
+      .i_test_en(1'b0),
+      .o_gclk   (gclk)
+  );
 
   // ---------------------------------------------------------------------------
   // Byte helpers
@@ -187,7 +201,7 @@ module kh_amo_alu
   word_t                         s1_init_r;
   word_t                         s1_txn_r;
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge gclk) begin
     if (!i_rst_n) begin
       s1_valid_r <= 1'b0;
     end else begin
@@ -196,7 +210,7 @@ module kh_amo_alu
   end
 
   // A copied beat passes through unchanged and marks no operand byte
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge gclk) begin
     if (i_valid) begin
       s1_copy_r <= i_copy;
       s1_arith_r <= is_arith && !i_copy;
@@ -246,7 +260,7 @@ module kh_amo_alu
   logic                          s2_carry_r;
   logic                          s2_less_low_r;
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge gclk) begin
     if (!i_rst_n) begin
       s2_valid_r <= 1'b0;
     end else begin
@@ -254,7 +268,7 @@ module kh_amo_alu
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge gclk) begin
     if (s1_valid_r) begin
       s2_copy_r      <= s1_copy_r;
       s2_arith_r     <= s1_arith_r;
@@ -322,7 +336,7 @@ module kh_amo_alu
   logic        [   POISON_W-1:0] s3_poison_r;
   word_t                         s3_result_r;
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge gclk) begin
     if (!i_rst_n) begin
       s3_valid_r <= 1'b0;
     end else begin
@@ -330,7 +344,7 @@ module kh_amo_alu
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge gclk) begin
     if (s2_valid_r) begin
       s3_copy_r      <= s2_copy_r;
       s3_arith_r     <= s2_arith_r;
@@ -403,6 +417,24 @@ module kh_amo_alu
   assert property (disable iff (!i_rst_n) s3_valid_r && s3_arith_r |-> ($countones(
       chunks_of(s3_mask_r)
   ) == 1));
+
+  // Gated registers hold while the enable is low
+  a_cg_hold_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ({i_valid, s1_valid_r, s2_valid_r} != {s1_valid_r, s2_valid_r, s3_valid_r}) |-> i_cg_en)
+  else $error("atomic ALU valid flags change with their clock enable low");
+
+  a_cg_hold_stage1 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> i_cg_en)
+  else $error("atomic ALU stage 1 loads with its clock enable low");
+
+  a_cg_hold_stage2 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s1_valid_r |-> i_cg_en)
+  else $error("atomic ALU stage 2 loads with its clock enable low");
+
+  a_cg_hold_stage3 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s2_valid_r |-> i_cg_en)
+  else $error("atomic ALU stage 3 loads with its clock enable low");
 `endif
 
 endmodule
