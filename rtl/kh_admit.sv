@@ -117,6 +117,27 @@ module kh_admit
   logic  [ NUM_RN-1:0][CLASSES-1:0] retry_r;
   logic  [CLASSES-1:0][        1:0] consumed_prev;
 
+  owed_t [ NUM_RN-1:0][CLASSES-1:0] owed_nxt;
+  owed_t [ NUM_RN-1:0][CLASSES-1:0] granted_nxt;
+  logic  [CLASSES-1:0][  CNT_W-1:0] reserved_nxt;
+  logic  [  SUM_W-1:0]              period_cnt_nxt;
+  logic  [  SUM_W-1:0]              freed_nxt;
+  logic  [ NUM_RN-1:0][CLASSES-1:0] consume_nxt;
+  logic  [ NUM_RN-1:0][CLASSES-1:0] retry_nxt;
+
+  // ---------------------------------------------------------------------------
+  // Clock gate
+  // ---------------------------------------------------------------------------
+
+  logic gclk;
+
+  kh_clkgate u_cg (
+      .i_clk    (i_clk),
+      .i_en     (o_cg_en || !i_rst_n),
+      .i_test_en(1'b0),
+      .o_gclk   (gclk)
+  );
+
   // ---------------------------------------------------------------------------
   // Head decode
   // ---------------------------------------------------------------------------
@@ -317,7 +338,7 @@ module kh_admit
       kh_rr_arb #(
           .N(NUM_RN)
       ) u_arb (
-          .i_clk    (i_clk),
+          .i_clk    (gclk),
           .i_rst_n  (i_rst_n),
           .i_req    (lane_cand[l][c]),
           .i_advance(lane_advance[l][c]),
@@ -355,7 +376,7 @@ module kh_admit
     kh_rr_arb #(
         .N(NUM_RN)
     ) u_arb (
-        .i_clk    (i_clk),
+        .i_clk    (gclk),
         .i_rst_n  (i_rst_n),
         .i_req    (grant_cand[c]),
         .i_advance(grant_fire[c]),
@@ -405,7 +426,7 @@ module kh_admit
   kh_rr_arb #(
       .N(NUM_RN)
   ) u_reject_arb (
-      .i_clk    (i_clk),
+      .i_clk    (gclk),
       .i_rst_n  (i_rst_n),
       .i_req    (reject_cand),
       .i_advance(reject_fire),
@@ -422,17 +443,21 @@ module kh_admit
   // A PCrdGrant to an empty FIFO goes straight to the egress and is queued
   // only if the egress does not take it. Grants depend on registers alone, so
   // the bypass keeps the request flits off the egress.
+  logic [NUM_RN-1:0] rsp_push;
+  logic [NUM_RN-1:0] rsp_pop;
+
   for (genvar n = 0; n < NUM_RN; n++) begin : g_rsp
     kh_rsp_flit_t                             rsp;
     kh_rsp_flit_t                             grant_flit;
     kh_rsp_flit_t                             queued_flit;
-    logic                                     push;
     logic                                     empty;
     logic                                     bypass;
     logic         [$clog2(RSP_DEPTH + 1)-1:0] count;
 
     assign bypass = empty && grant_here[n];
-    assign push   = (grant_here[n] && !(bypass && i_rsp_ready[n])) || retry[n] || reject_gnt[n];
+    assign rsp_push[n] = (grant_here[n] && !(bypass && i_rsp_ready[n])) || retry[n] ||
+                         reject_gnt[n];
+    assign rsp_pop[n]  = !empty && i_rsp_ready[n];
 
     always_comb begin
       grant_flit           = '0;
@@ -464,11 +489,11 @@ module kh_admit
         .WIDTH($bits(kh_rsp_flit_t)),
         .DEPTH(RSP_DEPTH)
     ) u_fifo (
-        .i_clk  (i_clk),
+        .i_clk  (gclk),
         .i_rst_n(i_rst_n),
-        .i_push (push),
+        .i_push (rsp_push[n]),
         .i_data (rsp),
-        .i_pop  (!empty && i_rsp_ready[n]),
+        .i_pop  (rsp_pop[n]),
         .o_data (queued_flit),
         .o_empty(empty),
         .o_full (rsp_full[n]),
@@ -504,7 +529,23 @@ module kh_admit
   // A RetryAck owes its credit from the next cycle and a spent credit leaves
   // the counters in the next cycle. Both are registered first to keep the
   // request flits off the counter adders.
-  always_ff @(posedge i_clk) begin
+  always_comb begin
+    for (int n = 0; n < NUM_RN; n++) begin
+      for (int c = 0; c < CLASSES; c++) begin
+        consume_nxt[n][c] = consume[n] && (high[n] == 1'(c));
+        retry_nxt[n][c]   = retry[n] && (high[n] == 1'(c));
+        owed_nxt[n][c]    = owed_r[n][c] + OWED_W'(retry_r[n][c]) -
+                            OWED_W'(grant_fire[c] && grant_gnt[c][n]);
+        granted_nxt[n][c] = granted_r[n][c] + OWED_W'(grant_fire[c] && grant_gnt[c][n]) -
+                            OWED_W'(consume_r[n][c]);
+      end
+    end
+    for (int c = 0; c < CLASSES; c++) begin
+      reserved_nxt[c] = reserved_r[c] + CNT_W'(grant_fire[c]) - CNT_W'(consumed_prev[c]);
+    end
+  end
+
+  always_ff @(posedge gclk) begin
     if (!i_rst_n) begin
       owed_r     <= '0;
       granted_r  <= '0;
@@ -512,19 +553,11 @@ module kh_admit
       consume_r  <= '0;
       retry_r    <= '0;
     end else begin
-      for (int n = 0; n < NUM_RN; n++) begin
-        for (int c = 0; c < CLASSES; c++) begin
-          consume_r[n][c] <= consume[n] && (high[n] == 1'(c));
-          retry_r[n][c]   <= retry[n] && (high[n] == 1'(c));
-          owed_r[n][c] <= owed_r[n][c] + OWED_W'(retry_r[n][c]) -
-                          OWED_W'(grant_fire[c] && grant_gnt[c][n]);
-          granted_r[n][c] <= granted_r[n][c] + OWED_W'(grant_fire[c] && grant_gnt[c][n]) -
-                             OWED_W'(consume_r[n][c]);
-        end
-      end
-      for (int c = 0; c < CLASSES; c++) begin
-        reserved_r[c] <= reserved_r[c] + CNT_W'(grant_fire[c]) - CNT_W'(consumed_prev[c]);
-      end
+      owed_r     <= owed_nxt;
+      granted_r  <= granted_nxt;
+      reserved_r <= reserved_nxt;
+      consume_r  <= consume_nxt;
+      retry_r    <= retry_nxt;
     end
   end
 
@@ -538,6 +571,7 @@ module kh_admit
   logic                    low_demand;
   logic                    low_alloc;
   logic                    token_nxt;
+  logic                    period_clear;
 
   // Entries released last cycle: the change in the free count plus the
   // allocations it had not yet counted
@@ -557,7 +591,15 @@ module kh_admit
   assign low_alloc = (lane_pick[0] && !lane_high[0]) || (lane_pick[1] && !lane_high[1]);
   assign token_nxt = low_demand && ((token_r && !low_alloc) || period_wrap);
 
-  always_ff @(posedge i_clk) begin
+  // The period count can move with nothing freed. It wraps again while it
+  // still holds a whole period, and it clears once the period is written to
+  // zero, so both cases keep the clock running.
+  assign period_clear   = (i_cfg.low_grant_period == '0) && (period_cnt_r != '0);
+  assign period_cnt_nxt = period_wrap ? (period_sum - SUM_W'(i_cfg.low_grant_period)) :
+                          (i_cfg.low_grant_period == '0) ? '0 : period_sum;
+  assign freed_nxt      = (freed > 0) ? SUM_W'(freed) : '0;
+
+  always_ff @(posedge gclk) begin
     if (!i_rst_n) begin
       token_r      <= 1'b0;
       period_cnt_r <= '0;
@@ -565,12 +607,11 @@ module kh_admit
       alloc_prev_r <= '0;
       freed_r      <= '0;
     end else begin
-      token_r <= token_nxt;
-      period_cnt_r <= period_wrap ? (period_sum - SUM_W'(i_cfg.low_grant_period)) :
-                      (i_cfg.low_grant_period == '0) ? '0 : period_sum;
-      free_prev_r <= i_free_cnt;
+      token_r      <= token_nxt;
+      period_cnt_r <= period_cnt_nxt;
+      free_prev_r  <= i_free_cnt;
       alloc_prev_r <= inflight;
-      freed_r <= (freed > 0) ? SUM_W'(freed) : '0;
+      freed_r      <= freed_nxt;
     end
   end
 
@@ -578,7 +619,7 @@ module kh_admit
   // Allocation and error outputs
   // ---------------------------------------------------------------------------
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge gclk) begin
     if (!i_rst_n) begin
       o_alloc_valid <= '0;
       o_err_valid   <= 1'b0;
@@ -594,6 +635,8 @@ module kh_admit
   kh_req_flit_t [ LANES-1:0] lane_flit;
   logic         [ LANES-1:0] lane_resend;
   logic         [ LANES-1:0] lane_far;
+  kh_alloc_t    [ LANES-1:0] lane_alloc;
+  kh_err_evt_t               reject_err;
 
   always_comb begin
     for (int n = 0; n < NUM_RN; n++) far[n] = kh_amo_is_far(i_cfg.amo_region, i_req_flit[n].addr);
@@ -611,22 +654,25 @@ module kh_admit
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_comb begin
     for (int l = 0; l < LANES; l++) begin
-      if (lane_pick[l]) begin
-        o_alloc[l].req      <= lane_flit[l];
-        o_alloc[l].port     <= lane_port[l];
-        o_alloc[l].high     <= lane_high[l];
-        o_alloc[l].credited <= lane_resend[l];
-        o_alloc[l].far_exec <= lane_far[l];
-      end
+      lane_alloc[l].req      = lane_flit[l];
+      lane_alloc[l].port     = lane_port[l];
+      lane_alloc[l].high     = lane_high[l];
+      lane_alloc[l].credited = lane_resend[l];
+      lane_alloc[l].far_exec = lane_far[l];
     end
-    if (reject_fire) begin
-      o_err.count <= ERR_CNT_W'(1);
-      o_err.kind <= legal[reject_idx] ? EVT_ERR_NO_PCRD : EVT_ERR_BAD_REQ;
-      o_err.port <= (RN_W + 1)'(reject_idx);
-      o_err.addr <= i_req_flit[reject_idx].addr;
+    reject_err.count = ERR_CNT_W'(1);
+    reject_err.kind  = legal[reject_idx] ? EVT_ERR_NO_PCRD : EVT_ERR_BAD_REQ;
+    reject_err.port  = (RN_W + 1)'(reject_idx);
+    reject_err.addr  = i_req_flit[reject_idx].addr;
+  end
+
+  always_ff @(posedge gclk) begin
+    for (int l = 0; l < LANES; l++) begin
+      if (lane_pick[l]) o_alloc[l] <= lane_alloc[l];
     end
+    if (reject_fire) o_err <= reject_err;
   end
 
   // ---------------------------------------------------------------------------
@@ -639,7 +685,7 @@ module kh_admit
   assign o_cg_en = (head != '0) || (o_rsp_valid != '0) || (o_alloc_valid != '0) ||
                    (alloc_prev_r != '0) || (freed_r != '0) || (i_free_cnt != free_prev_r) ||
                    (grant_fire != '0) || (token_nxt != token_r) || (retry_r != '0) ||
-                   (consume_r != '0);
+                   (consume_r != '0) || period_wrap || period_clear;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -701,6 +747,38 @@ module kh_admit
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (owed_r[n][LOW] != '1) && (owed_r[n][HIGH] != '1));
   end
+
+  // Gated registers hold while the enable is low
+  logic [LANES-1:0] alloc_load;
+
+  always_comb begin
+    for (int l = 0; l < LANES; l++) alloc_load[l] = lane_pick[l] && (lane_alloc[l] != o_alloc[l]);
+  end
+
+  a_cg_hold_credit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((owed_nxt != owed_r) || (granted_nxt != granted_r) || (reserved_nxt != reserved_r) ||
+     (consume_nxt != consume_r) || (retry_nxt != retry_r)) |-> o_cg_en)
+  else $error("admission credit counters change with the clock enable low");
+  a_cg_hold_token :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((token_nxt != token_r) || (period_cnt_nxt != period_cnt_r) ||
+     (i_free_cnt != free_prev_r) || (inflight != alloc_prev_r) || (freed_nxt != freed_r)) |->
+    o_cg_en)
+  else $error("admission low-class token state changes with the clock enable low");
+  a_cg_hold_output :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((lane_pick != o_alloc_valid) || (reject_fire != o_err_valid) || (alloc_load != '0) ||
+     (reject_fire && (reject_err != o_err))) |-> o_cg_en)
+  else $error("admission outputs change with the clock enable low");
+  a_cg_hold_arb :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((lane_advance != '0) || (grant_fire != '0) || reject_fire) |-> o_cg_en)
+  else $error("admission arbiter pointers move with the clock enable low");
+  a_cg_hold_rsp_fifo :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((rsp_push != '0) || (rsp_pop != '0)) |-> o_cg_en)
+  else $error("admission response FIFOs change with the clock enable low");
 `endif
 
 endmodule
