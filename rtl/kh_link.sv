@@ -150,6 +150,9 @@ module kh_link
   logic         [     NUM_RN-1:0]         rn_rx_held;
   logic         [    NUM_SNF-1:0]         sn_rx_held;
 
+  logic                                   gclk_ingress;
+  logic                                   gclk_egress;
+
   logic         [     NUM_RN-1:0]         merge_out_valid;
   kh_dat_flit_t [     NUM_RN-1:0]         merge_out_flit;
   logic         [     NUM_RN-1:0]         merge_out_pop;
@@ -180,6 +183,8 @@ module kh_link
         .CHANNELS(RN_CHANNELS)
     ) u_rx_ctl (
         .i_clk      (i_clk),
+        .i_gclk     (gclk_ingress),
+        .i_cg_en    (o_cg_en_ingress),
         .i_rst_n    (i_rst_n),
         .i_req      (i_rn_rxlinkactivereq[n]),
         .i_hold     (i_quiesce),
@@ -198,6 +203,8 @@ module kh_link
         .REG_OUT(1'b1)
     ) u_rx_req (
         .i_clk        (i_clk),
+        .i_gclk       (gclk_ingress),
+        .i_cg_en      (o_cg_en_ingress),
         .i_rst_n      (i_rst_n),
         .i_run        (rx_run),
         .i_flitv      (i_rn_rxreq_flitv[n]),
@@ -218,6 +225,8 @@ module kh_link
         .EVENT(1'b1)
     ) u_rx_rsp (
         .i_clk        (i_clk),
+        .i_gclk       (gclk_ingress),
+        .i_cg_en      (o_cg_en_ingress),
         .i_rst_n      (i_rst_n),
         .i_run        (rx_run),
         .i_flitv      (i_rn_rxrsp_flitv[n]),
@@ -242,6 +251,8 @@ module kh_link
         .WIDTH($bits(kh_dat_flit_t))
     ) u_rx_dat (
         .i_clk        (i_clk),
+        .i_gclk       (gclk_ingress),
+        .i_cg_en      (o_cg_en_ingress),
         .i_rst_n      (i_rst_n),
         .i_run        (rx_run),
         .i_flitv      (i_rn_rxdat_flitv[n]),
@@ -299,6 +310,7 @@ module kh_link
     logic                 tx_ctl_busy;
     logic           [2:0] tx_crd_clear;
     logic           [2:0] tx_return;
+    logic           [2:0] tx_busy;
     logic                 rsp_ready;
     logic                 rsp_flitv;
     logic                 dat_ready;
@@ -306,6 +318,8 @@ module kh_link
 
     kh_link_tx_ctl u_tx_ctl (
         .i_clk  (i_clk),
+        .i_gclk (gclk_egress),
+        .i_cg_en(o_cg_en_egress),
         .i_rst_n(i_rst_n),
         .i_stop (i_quiesce),
         .i_ack  (i_rn_txlinkactiveack[n]),
@@ -324,7 +338,7 @@ module kh_link
     kh_rr_arb #(
         .N(2)
     ) u_rsp_arb (
-        .i_clk    (i_clk),
+        .i_clk    (gclk_egress),
         .i_rst_n  (i_rst_n),
         .i_req    (rsp_req),
         .i_advance(rsp_ready),
@@ -334,6 +348,8 @@ module kh_link
 
     kh_link_tx_chan u_tx_rsp (
         .i_clk      (i_clk),
+        .i_gclk     (gclk_egress),
+        .i_cg_en    (o_cg_en_egress),
         .i_rst_n    (i_rst_n),
         .i_state    (tx_state),
         .i_lcrdv    (i_rn_txrsp_lcrdv[n]),
@@ -341,7 +357,8 @@ module kh_link
         .o_ready    (rsp_ready),
         .o_flitv    (rsp_flitv),
         .o_return   (tx_return[0]),
-        .o_crd_clear(tx_crd_clear[0])
+        .o_crd_clear(tx_crd_clear[0]),
+        .o_busy     (tx_busy[0])
     );
 
     assign o_admit_rsp_ready[n] = rsp_gnt[0] && rsp_ready;
@@ -362,6 +379,8 @@ module kh_link
     // DAT egress from the merge FIFO
     kh_link_tx_chan u_tx_dat (
         .i_clk      (i_clk),
+        .i_gclk     (gclk_egress),
+        .i_cg_en    (o_cg_en_egress),
         .i_rst_n    (i_rst_n),
         .i_state    (tx_state),
         .i_lcrdv    (i_rn_txdat_lcrdv[n]),
@@ -369,7 +388,8 @@ module kh_link
         .o_ready    (dat_ready),
         .o_flitv    (dat_flitv),
         .o_return   (tx_return[1]),
-        .o_crd_clear(tx_crd_clear[1])
+        .o_crd_clear(tx_crd_clear[1]),
+        .o_busy     (tx_busy[1])
     );
 
     assign merge_out_pop[n]    = merge_out_valid[n] && dat_ready;
@@ -392,6 +412,8 @@ module kh_link
 
       kh_link_tx_chan u_tx_snp (
           .i_clk      (i_clk),
+          .i_gclk     (gclk_egress),
+          .i_cg_en    (o_cg_en_egress),
           .i_rst_n    (i_rst_n),
           .i_state    (tx_state),
           .i_lcrdv    (i_rnf_txsnp_lcrdv[n]),
@@ -399,7 +421,8 @@ module kh_link
           .o_ready    (snp_ready),
           .o_flitv    (o_rnf_txsnp_flitv[n]),
           .o_return   (tx_return[2]),
-          .o_crd_clear(tx_crd_clear[2])
+          .o_crd_clear(tx_crd_clear[2]),
+          .o_busy     (tx_busy[2])
       );
 
       assign o_snp_ready[n] = snp_ready;
@@ -424,15 +447,17 @@ module kh_link
     end else begin : g_no_snp
       assign tx_return[2]    = 1'b0;
       assign tx_crd_clear[2] = 1'b1;
+      assign tx_busy[2]      = 1'b0;
     end
 
     assign o_rn_rx_link[n]  = rx_state;
     assign o_rn_tx_link[n]  = tx_state;
     assign rn_tx_stopped[n] = !o_rn_txlinkactivereq[n] && !i_rn_txlinkactiveack[n] &&
                               (tx_crd_clear == '1);
-    assign rn_tx_active[n]  = tx_ctl_busy || (tx_return != '0) || i_rn_txrsp_lcrdv[n] ||
-                              i_rn_txdat_lcrdv[n] || (rsp_req != '0) ||
-                              (IS_RNF && i_rnf_txsnp_lcrdv[n % NUM_RNF]);
+    assign rn_tx_active[n]  = tx_ctl_busy || (tx_busy != '0) || (tx_return != '0) ||
+                              i_rn_txrsp_lcrdv[n] || i_rn_txdat_lcrdv[n] || (rsp_req != '0) ||
+                              (IS_RNF && (i_rnf_txsnp_lcrdv[n % NUM_RNF] ||
+                                          i_snp_valid[n % NUM_RNF]));
 
 `ifndef SYNTHESIS
     a_admit_rsp_held :
@@ -450,6 +475,10 @@ module kh_link
     a_rx_state_legal :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (rx_state == LINK_STOP) |-> (rx_crd_clear == '1));
+    a_cg_hold_rsp_arb :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (rsp_ready && (rsp_req != '0)) |-> o_cg_en_egress)
+    else $error("response egress arbiter moves with the egress clock enable low");
 `endif
   end
 
@@ -465,6 +494,8 @@ module kh_link
       .DEPTH  (DMT_DEPTH)
   ) u_dat_merge (
       .i_clk      (i_clk),
+      .i_gclk     (gclk_egress),
+      .i_cg_en    (o_cg_en_egress),
       .i_rst_n    (i_rst_n),
       .i_valid    (i_buf_dat_valid),
       .i_flit     (i_buf_dat_flit),
@@ -503,6 +534,8 @@ module kh_link
         .CHANNELS(SN_CHANNELS)
     ) u_rx_ctl (
         .i_clk      (i_clk),
+        .i_gclk     (gclk_ingress),
+        .i_cg_en    (o_cg_en_ingress),
         .i_rst_n    (i_rst_n),
         .i_req      (i_sn_rxlinkactivereq[k]),
         .i_hold     (i_quiesce),
@@ -519,6 +552,8 @@ module kh_link
         .EVENT(1'b1)
     ) u_rx_rsp (
         .i_clk        (i_clk),
+        .i_gclk       (gclk_ingress),
+        .i_cg_en      (o_cg_en_ingress),
         .i_rst_n      (i_rst_n),
         .i_run        (rx_run),
         .i_flitv      (i_sn_rxrsp_flitv[k]),
@@ -538,6 +573,8 @@ module kh_link
         .WIDTH($bits(kh_dat_flit_t))
     ) u_rx_dat (
         .i_clk        (i_clk),
+        .i_gclk       (gclk_ingress),
+        .i_cg_en      (o_cg_en_ingress),
         .i_rst_n      (i_rst_n),
         .i_run        (rx_run),
         .i_flitv      (i_sn_rxdat_flitv[k]),
@@ -575,11 +612,14 @@ module kh_link
     logic                 tx_ctl_busy;
     logic           [1:0] tx_crd_clear;
     logic           [1:0] tx_return;
+    logic           [1:0] tx_busy;
     logic                 req_ready;
     logic                 dat_ready;
 
     kh_link_tx_ctl u_tx_ctl (
         .i_clk  (i_clk),
+        .i_gclk (gclk_egress),
+        .i_cg_en(o_cg_en_egress),
         .i_rst_n(i_rst_n),
         .i_stop (i_quiesce),
         .i_ack  (i_sn_txlinkactiveack[k]),
@@ -592,6 +632,8 @@ module kh_link
     // on the way, to hold the read latency budget.
     kh_link_tx_chan u_tx_req (
         .i_clk      (i_clk),
+        .i_gclk     (gclk_egress),
+        .i_cg_en    (o_cg_en_egress),
         .i_rst_n    (i_rst_n),
         .i_state    (tx_state),
         .i_lcrdv    (i_sn_txreq_lcrdv[k]),
@@ -599,7 +641,8 @@ module kh_link
         .o_ready    (req_ready),
         .o_flitv    (o_sn_txreq_flitv[k]),
         .o_return   (tx_return[0]),
-        .o_crd_clear(tx_crd_clear[0])
+        .o_crd_clear(tx_crd_clear[0]),
+        .o_busy     (tx_busy[0])
     );
 
     assign o_sn_req_ready[k] = req_ready;
@@ -616,6 +659,8 @@ module kh_link
 
     kh_link_tx_chan u_tx_dat (
         .i_clk      (i_clk),
+        .i_gclk     (gclk_egress),
+        .i_cg_en    (o_cg_en_egress),
         .i_rst_n    (i_rst_n),
         .i_state    (tx_state),
         .i_lcrdv    (i_sn_txdat_lcrdv[k]),
@@ -623,7 +668,8 @@ module kh_link
         .o_ready    (dat_ready),
         .o_flitv    (o_sn_txdat_flitv[k]),
         .o_return   (tx_return[1]),
-        .o_crd_clear(tx_crd_clear[1])
+        .o_crd_clear(tx_crd_clear[1]),
+        .o_busy     (tx_busy[1])
     );
 
     assign o_sn_dat_ready[k] = dat_ready;
@@ -643,8 +689,9 @@ module kh_link
     assign o_sn_tx_link[k]  = tx_state;
     assign sn_tx_stopped[k] = !o_sn_txlinkactivereq[k] && !i_sn_txlinkactiveack[k] &&
                               (tx_crd_clear == '1);
-    assign sn_tx_active[k]  = tx_ctl_busy || (tx_return != '0) || i_sn_txreq_lcrdv[k] ||
-                              i_sn_txdat_lcrdv[k] || i_sn_req_valid[k] || i_sn_dat_valid[k];
+    assign sn_tx_active[k]  = tx_ctl_busy || (tx_busy != '0) || (tx_return != '0) ||
+                              i_sn_txreq_lcrdv[k] || i_sn_txdat_lcrdv[k] || i_sn_req_valid[k] ||
+                              i_sn_dat_valid[k];
 
 `ifndef SYNTHESIS
     a_sn_req_held :
@@ -670,7 +717,7 @@ module kh_link
   kh_link_err #(
       .N(NUM_ERR)
   ) u_err (
-      .i_clk      (i_clk),
+      .i_clk      (gclk_ingress),
       .i_rst_n    (i_rst_n),
       .i_evt      (err_evt),
       .i_src_id   (err_src_id),
@@ -679,6 +726,24 @@ module kh_link
       .o_err_valid(o_err_valid),
       .o_err      (o_err),
       .o_busy     (err_busy)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Clock gates
+  // ---------------------------------------------------------------------------
+
+  kh_clkgate u_cg_ingress (
+      .i_clk    (i_clk),
+      .i_en     (o_cg_en_ingress || !i_rst_n),
+      .i_test_en(1'b0),
+      .o_gclk   (gclk_ingress)
+  );
+
+  kh_clkgate u_cg_egress (
+      .i_clk    (i_clk),
+      .i_en     (o_cg_en_egress || !i_rst_n),
+      .i_test_en(1'b0),
+      .o_gclk   (gclk_egress)
   );
 
   // ---------------------------------------------------------------------------
@@ -711,6 +776,13 @@ module kh_link
     (i_buf_dat_valid && !o_buf_dat_ready) |=> (i_buf_dat_valid && $stable(
       i_buf_dat_flit
   )));
+  // The collector's registers move only on a new error, a held report or a
+  // report leaving. Its port list is shared with its unit testbench, so its
+  // report flag is read from here.
+  a_cg_hold_err :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((err_evt != '0) || u_err.report || o_err_valid) |-> o_cg_en_ingress)
+  else $error("link error collector changes with the ingress clock enable low");
   a_no_output_in_reset :
   assert property (@(posedge i_clk)
     !i_rst_n |=> (o_rn_rxlinkactiveack == '0) && (o_rn_txlinkactivereq == '0) &&

@@ -12,6 +12,8 @@ module kh_link_dat_merge #(
     localparam int CNT_W     = $clog2(DEPTH + 1)
 ) (
     input  logic                                                     i_clk,
+    input  logic                                                     i_gclk,
+    input  logic                                                     i_cg_en,
     input  logic                                                     i_rst_n,
     input  logic                 [SOURCES-1:0]                       i_valid,
     input  kh_pkg::kh_dat_flit_t [SOURCES-1:0]                       i_flit,
@@ -55,6 +57,7 @@ module kh_link_dat_merge #(
   logic [PORTS-1:0][FORWARD-1:0] fwd_gnt;
   logic [PORTS-1:0]              fwd_push;
   logic [PORTS-1:0]              fwd_full;
+  logic [PORTS-1:0][ DIRECT-1:0] dir_push;
 
   always_comb begin
     for (int p = 0; p < PORTS; p++) begin
@@ -113,7 +116,7 @@ module kh_link_dat_merge #(
       kh_rr_arb #(
           .N(SOURCES)
       ) u_arb (
-          .i_clk    (i_clk),
+          .i_clk    (i_gclk),
           .i_rst_n  (i_rst_n),
           .i_req    (port_req[p]),
           .i_advance(port_push[p]),
@@ -139,7 +142,7 @@ module kh_link_dat_merge #(
         .WIDTH(FLIT_W),
         .DEPTH(DEPTH)
     ) u_fifo (
-        .i_clk  (i_clk),
+        .i_clk  (i_gclk),
         .i_rst_n(i_rst_n),
         .i_push (port_push[p]),
         .i_data (port_in),
@@ -155,17 +158,15 @@ module kh_link_dat_merge #(
 
     // Direct FIFOs
     for (genvar d = 0; d < DIRECT; d++) begin : g_direct
-      logic push;
-
-      assign push = i_dir_valid[d] && (i_dir_flit[d].tgt_id == NODE_ID_W'(p));
+      assign dir_push[p][d] = i_dir_valid[d] && (i_dir_flit[d].tgt_id == NODE_ID_W'(p));
 
       kh_fifo #(
           .WIDTH(FLIT_W),
           .DEPTH(DEPTH)
       ) u_dir_fifo (
-          .i_clk(i_clk),
+          .i_clk(i_gclk),
           .i_rst_n(i_rst_n),
-          .i_push(push),
+          .i_push(dir_push[p][d]),
           .i_data(i_dir_flit[d]),
           .i_pop(queue_pop[1+d]),
           .o_data(queue_head[1+d]),
@@ -179,7 +180,7 @@ module kh_link_dat_merge #(
 `ifndef SYNTHESIS
       a_dir_room :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        push |-> o_dir_count[d][p] < CNT_W'(DEPTH));
+        dir_push[p][d] |-> o_dir_count[d][p] < CNT_W'(DEPTH));
 `endif
     end
 
@@ -193,7 +194,7 @@ module kh_link_dat_merge #(
     kh_rr_arb #(
         .N(FORWARD)
     ) u_fwd_arb (
-        .i_clk    (i_clk),
+        .i_clk    (i_gclk),
         .i_rst_n  (i_rst_n),
         .i_req    (fwd_req[p]),
         .i_advance(fwd_push[p]),
@@ -212,7 +213,7 @@ module kh_link_dat_merge #(
         .WIDTH(FLIT_W),
         .DEPTH(FWD_DEPTH)
     ) u_fwd_fifo (
-        .i_clk  (i_clk),
+        .i_clk  (i_gclk),
         .i_rst_n(i_rst_n),
         .i_push (fwd_push[p]),
         .i_data (fwd_in),
@@ -235,7 +236,7 @@ module kh_link_dat_merge #(
     kh_rr_arb #(
         .N(QUEUES)
     ) u_out_arb (
-        .i_clk    (i_clk),
+        .i_clk    (i_gclk),
         .i_rst_n  (i_rst_n),
         .i_req    (queue_valid[p]),
         .i_advance(i_pop[p]),
@@ -290,6 +291,12 @@ module kh_link_dat_merge #(
   for (genvar p = 0; p < PORTS; p++) begin : g_port_check
     a_pop_valid :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop[p] |-> o_valid[p]);
+
+    // Every FIFO and arbiter of the port moves only on a push or a pop
+    a_cg_hold_queue :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (port_push[p] || (dir_push[p] != '0) || fwd_push[p] || i_pop[p]) |-> i_cg_en)
+    else $error("data egress queues change with the egress clock enable low");
   end
 `endif
 

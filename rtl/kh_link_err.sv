@@ -101,7 +101,8 @@ module kh_link_err #(
     if (report) o_err <= report_evt;
   end
 
-  assign o_busy = report;
+  // Busy until the report register has dropped again
+  assign o_busy = report || o_err_valid;
 
   // ---------------------------------------------------------------------------
   // Assertions

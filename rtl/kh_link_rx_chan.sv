@@ -10,6 +10,8 @@ module kh_link_rx_chan #(
     localparam int CNT_W = $clog2(DEPTH + 1)
 ) (
     input  logic             i_clk,
+    input  logic             i_gclk,
+    input  logic             i_cg_en,
     input  logic             i_rst_n,
     input  logic             i_run,
     input  logic             i_flitv,
@@ -47,10 +49,13 @@ module kh_link_rx_chan #(
   assign crd_out_nxt = crd_out_r + CNT_W'(o_lcrdv) - CNT_W'(take);
   assign offer_nxt   = (crd_out_nxt + occupancy_nxt) < CNT_W'(DEPTH);
 
-  always_ff @(posedge i_clk) begin
+  // The offer resets to its value for an empty channel with no credit out.
+  // Reset low, it would rise in the first idle cycle after reset with the
+  // clock gated off.
+  always_ff @(posedge i_gclk) begin
     if (!i_rst_n) begin
       crd_out_r <= '0;
-      offer_r   <= 1'b0;
+      offer_r   <= 1'b1;
     end else begin
       crd_out_r <= crd_out_nxt;
       offer_r   <= offer_nxt;
@@ -68,7 +73,7 @@ module kh_link_rx_chan #(
       logic             valid_r;
       logic [WIDTH-1:0] flit_r;
 
-      always_ff @(posedge i_clk) begin
+      always_ff @(posedge i_gclk) begin
         if (!i_rst_n) begin
           valid_r <= 1'b0;
         end else begin
@@ -76,7 +81,7 @@ module kh_link_rx_chan #(
         end
       end
 
-      always_ff @(posedge i_clk) begin
+      always_ff @(posedge i_gclk) begin
         if (o_push) flit_r <= i_flit;
       end
 
@@ -92,6 +97,10 @@ module kh_link_rx_chan #(
 `ifndef SYNTHESIS
       a_event_taken :
       assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> i_ready);
+      a_cg_hold_event :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        ((o_push != valid_r) || (o_push && (i_flit != flit_r))) |-> i_cg_en)
+      else $error("receive event stage changes with the ingress clock enable low");
 `endif
     end else begin : g_fifo
       logic empty;
@@ -103,7 +112,7 @@ module kh_link_rx_chan #(
           .DEPTH  (DEPTH),
           .REG_OUT(REG_OUT)
       ) u_fifo (
-          .i_clk  (i_clk),
+          .i_clk  (i_gclk),
           .i_rst_n(i_rst_n),
           .i_push (o_push),
           .i_data (i_flit),
@@ -128,6 +137,9 @@ module kh_link_rx_chan #(
         (o_valid && !i_ready) |=> (o_valid && $stable(
           o_flit
       )));
+      a_cg_hold_fifo :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_push || pop) |-> i_cg_en)
+      else $error("receive buffer changes with the ingress clock enable low");
 `endif
     end
   endgenerate
@@ -142,6 +154,10 @@ module kh_link_rx_chan #(
     (crd_out_r + occupancy) <= CNT_W'(DEPTH));
   a_lcrdv_in_run :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_lcrdv |-> i_run);
+  a_cg_hold_credit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((crd_out_nxt != crd_out_r) || (offer_nxt != offer_r)) |-> i_cg_en)
+  else $error("receive credit count changes with the ingress clock enable low");
 `endif
 
 endmodule

@@ -6,6 +6,8 @@ module kh_link_rx_ctl #(
     parameter int CHANNELS = 1
 ) (
     input  logic                                  i_clk,
+    input  logic                                  i_gclk,
+    input  logic                                  i_cg_en,
     input  logic                                  i_rst_n,
     input  logic                                  i_req,
     input  logic                                  i_hold,
@@ -22,6 +24,7 @@ module kh_link_rx_ctl #(
   logic ack_r;
   logic ack_nxt;
   logic run_r;
+  logic run_nxt;
   logic all_clear;
 
   assign all_clear = &i_crd_clear;
@@ -42,19 +45,23 @@ module kh_link_rx_ctl #(
   // Credits follow the registered RUN state, so no port input reaches lcrdv
   // through logic. A credit given in the first DEACTIVATE cycle is returned
   // by the partner like any other unused credit.
-  always_ff @(posedge i_clk) begin
+  assign run_nxt = i_req && ack_r;
+
+  always_ff @(posedge i_gclk) begin
     if (!i_rst_n) begin
       ack_r <= 1'b0;
       run_r <= 1'b0;
     end else begin
       ack_r <= ack_nxt;
-      run_r <= i_req && ack_r;
+      run_r <= run_nxt;
     end
   end
 
+  // RUN is entered one cycle after the handshake completes, so the clock is
+  // kept for that cycle too
   assign o_ack  = ack_r;
   assign o_run  = run_r;
-  assign o_busy = i_req != ack_r;
+  assign o_busy = (i_req != ack_r) || (run_nxt != run_r);
   always_comb begin
     unique case ({
       i_req, ack_r
@@ -80,6 +87,10 @@ module kh_link_rx_ctl #(
   a_ack_follows_req :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (!i_req && ack_r && !all_clear) |=> ack_r);
+  a_cg_hold_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((ack_nxt != ack_r) || (run_nxt != run_r)) |-> i_cg_en)
+  else $error("receive link state changes with the ingress clock enable low");
 `endif
 
 endmodule

@@ -4,6 +4,8 @@
 
 module kh_link_tx_ctl (
     input  logic                   i_clk,
+    input  logic                   i_gclk,
+    input  logic                   i_cg_en,
     input  logic                   i_rst_n,
     input  logic                   i_stop,
     input  logic                   i_ack,
@@ -41,7 +43,7 @@ module kh_link_tx_ctl (
     endcase
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge i_gclk) begin
     if (!i_rst_n) begin
       req_r <= 1'b0;
     end else begin
@@ -51,5 +53,15 @@ module kh_link_tx_ctl (
 
   assign o_req  = req_r;
   assign o_busy = (req_nxt != req_r) || (req_r != i_ack);
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  a_cg_hold_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (req_nxt != req_r) |-> i_cg_en)
+  else $error("transmit link request changes with the egress clock enable low");
+`endif
 
 endmodule
