@@ -66,10 +66,10 @@ module kh_link_tx_chan (
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_return |-> (i_state != LINK_RUN));
   a_valid_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_valid && !o_ready) |=> i_valid);
-  a_cg_hold_credit :
+  a_cg_hold_channel :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ((crd_nxt != crd_r) || (i_state != state_r)) |-> i_cg_en)
-  else $error("transmit credit count changes with the egress clock enable low");
+  else $error("transmit channel state changes with the egress clock enable low");
 `endif
 
 endmodule
