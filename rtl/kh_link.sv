@@ -732,6 +732,8 @@ module kh_link
   // Clock gates
   // ---------------------------------------------------------------------------
 
+  // Sub-blocks run their registers on a gated clock and their hold checks on
+  // the free-running one, so they take both
   kh_clkgate u_cg_ingress (
       .i_clk    (i_clk),
       .i_en     (o_cg_en_ingress || !i_rst_n),
