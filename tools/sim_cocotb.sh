@@ -30,7 +30,8 @@ rm -f "$outdir/results.xml" "$outdir/assertions.tsv"
 cd "$root"
 status=0
 poppy sim --timescale 1ns/1ps -f "$filelist" --top "$toplevel" --seed "$seed" \
-  -vpi "$(cocotb-config --lib-name-path vpi icarus)" "$@" > "$outdir/sim.log" 2>&1 || status=$?
+  -vpi "$(cocotb-config --lib-name-path vpi icarus)" \
+  ${SIM_ERROR_LIMIT:+--stop-after-errors "$SIM_ERROR_LIMIT"} "$@" > "$outdir/sim.log" 2>&1 || status=$?
 
 # Every failed assertion or error the simulator reports is charged to the test
 # that was running, so the verdict sees it even when the test itself passed

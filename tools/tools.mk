@@ -11,8 +11,11 @@ SIM_RANDOM_INIT = -initreg random:$(1)
 # Simulator: a preprocessor define
 SIM_DEFINE = -D$(1)
 
+# Simulator: SIM_ERROR_LIMIT, when set, ends a run at that many errors
+SIM_STOP    = $(if $(SIM_ERROR_LIMIT),--stop-after-errors $(SIM_ERROR_LIMIT))
+
 # Simulator: plain SystemVerilog testbench with assertions
-SIM_SV      = poppy sim --timescale 1ns/1ps -f $(1) --top $(2) --seed $(3)
+SIM_SV      = poppy sim --timescale 1ns/1ps -f $(1) --top $(2) --seed $(3) $(SIM_STOP)
 
 # Elaboration check: latches, loops, undriven and multiply driven nets
 ELAB_CHECK  = gatesyn lint --top $(2) --rules chip --no-latches --blackbox kh_clkgate -f $(1)
