@@ -90,11 +90,11 @@ synth:
 	$(TIMING_REPORT) $(SYN_OUT)/timing.rpt $(SYN_OUT)/synth.log
 
 # -----------------------------------------------------------------------------
-# Mutants of the units whose own tests pass (deliberate test bugs)
+# Mutants of the units whose own tests pass, then the clock-enable faults
 # -----------------------------------------------------------------------------
 
 mutants:
-	python3 dv/mutants/run.py
+	python3 dv/mutants/run.py; status=$$?; python3 dv/mutants/gating.py || status=1; exit $$status
 
 # -----------------------------------------------------------------------------
 # Protocol models, outside CI

@@ -13,6 +13,7 @@ import argparse
 import difflib
 import os
 import shutil
+import signal
 import subprocess
 import sys
 from concurrent.futures import ThreadPoolExecutor
@@ -23,6 +24,7 @@ ROOT = HERE.parents[1]
 TABLE = HERE / "mutants.tsv"
 UNITS = HERE / "units_in_ci.txt"
 WAIVED = HERE / "waived.txt"
+TIME_LIMIT = 900
 
 
 def read_rows():
@@ -95,37 +97,71 @@ def command_for(test):
     return ["make", "-s", test, "SF_SEEDS=1", "POCQ_SEEDS=1"]
 
 
+def apply_row(row, work, find):
+    """Copy the tree to work and change the line that find picks; False if none."""
+    make_copy(work)
+    path = work / row["file"]
+    if not path.is_file():
+        return False
+    lines = path.read_text().split("\n")
+    index = find(lines, row)
+    if index is None:
+        return False
+    lines[index] = lines[index].replace(row["old"], row["new"], 1)
+    path.write_text("\n".join(lines))
+    return True
+
+
+def build_error(work):
+    """Compiler output if the changed copy does not compile, else None."""
+    build = subprocess.run(["make", "-s", "lint-quick"], cwd=work, capture_output=True, text=True)
+    if build.returncode == 0:
+        return None
+    return build.stdout[-400:] + build.stderr[-400:]
+
+
+def run_test(work, test, log_name, env=None, limit=TIME_LIMIT):
+    """Exit status and output of the test in the copy; status None on a time-out."""
+    # The test runs in a session of its own, so a time-out also stops the
+    # simulators that make started
+    process = subprocess.Popen(command_for(test), cwd=work, stdout=subprocess.PIPE,
+                               stderr=subprocess.STDOUT, text=True,
+                               env=env or dict(os.environ), start_new_session=True)
+    try:
+        log, _ = process.communicate(timeout=limit)
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        process.communicate()
+        return None, ""
+    (work / log_name).write_text(log)
+    return process.returncode, log
+
+
+def unfinished(log):
+    """A cocotb run that left no results file without the watchdog firing."""
+    return "no results file" in log and "watchdog" not in log
+
+
 def run_one(row):
     if row["test"] == "equivalent":
         import prove
         proved = prove.prove(row, jobs=max(1, (os.cpu_count() or 2) // 2))
         return row, "proved" if proved else "not proved", ""
     work = ROOT / "build" / "mutants" / row["id"]
-    make_copy(work)
-    path = work / row["file"]
-    lines = path.read_text().split("\n")
-    index = locate(lines, row)
-    if index is None:
+    if not apply_row(row, work, locate):
         return row, "gone", "drawn text no longer in the file"
-    lines[index] = lines[index].replace(row["old"], row["new"], 1)
-    path.write_text("\n".join(lines))
 
     # A mutant that does not compile is no kill
-    build = subprocess.run(["make", "-s", "lint-quick"], cwd=work, capture_output=True, text=True)
-    if build.returncode != 0:
-        return row, "no-build", build.stdout[-400:] + build.stderr[-400:]
+    error = build_error(work)
+    if error is not None:
+        return row, "no-build", error
 
-    env = dict(os.environ)
-    try:
-        result = subprocess.run(command_for(row["test"]), cwd=work, capture_output=True,
-                                text=True, env=env, timeout=900)
-    except subprocess.TimeoutExpired:
-        return row, "time-out", "test ran past 900 s of wall-clock time"
-    log = result.stdout + result.stderr
-    (work / "mutant.log").write_text(log)
-    if result.returncode == 0:
+    status, log = run_test(work, row["test"], "mutant.log")
+    if status is None:
+        return row, "time-out", f"test ran past {TIME_LIMIT} s of wall-clock time"
+    if status == 0:
         return row, "survived", ""
-    if "no results file" in log and "watchdog" not in log:
+    if unfinished(log):
         return row, "no-result", "simulation did not finish"
     return row, "killed", ""
 

@@ -128,7 +128,8 @@ requester with the line buffers, atomic unit, exclusive monitor, power
 manager, register block) and every top-level module under `dv/tests`, `make elab` checks
 the elaborated design for latches, loops and undriven or multiply driven
 nets, and `make mutants` runs the deliberate test bugs of
-`dv/mutants/mutants.tsv` against their tests. `make test TESTS=test_flows`
+`dv/mutants/mutants.tsv` against their tests and the clock-enable faults of
+`dv/mutants/gating.tsv` against their hold assertions. `make test TESTS=test_flows`
 runs one module, and `SEED=N` moves every test to other random stimulus.
 `make model` runs the two protocol models, outside CI, and
 `dv/scripts/seed_sweep.sh` runs the random modules over many seeds.
