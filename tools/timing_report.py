@@ -4,8 +4,9 @@
 # =============================================================================
 """Reads the endpoint report that tools/synth.tcl writes and prints the worst
 setup slack, the ten worst endpoints with their start points, and a count of
-failing endpoints per unit. Exits 1 on a missing file or a line it cannot
-read, and 2 when the worst slack is negative."""
+failing endpoints per unit. Exits 1 on a missing file, a line it cannot read
+or registers that no clock reaches (SDC-003 in the log), and 2 when the worst
+slack is negative."""
 
 import re
 import sys
@@ -16,6 +17,7 @@ TNS_RE = re.compile(r"^tns (-?\d+(?:\.\d+)?)$")
 END_RE = re.compile(r"^Endpoint (\S+), slack (-?\d+(?:\.\d+)?), from (\S+)$")
 SIZE_RE = re.compile(
     r"\[FLOW-040\] (\d+) cells, (\d+) of them registers, area ([\d.]+)")
+UNCLOCKED_RE = re.compile(r"\[SDC-003\] (.*)")
 LISTED = 20000
 SHOWN = 10
 
@@ -57,16 +59,22 @@ def read_report(path):
     return worst, tns, ends
 
 
-def read_size(path):
+def read_log(path):
+    """Cell count of the log, and its lines on registers that no clock reaches."""
+    size = None
+    unclocked = []
     try:
         with open(path, encoding="utf-8") as log:
             for line in log:
                 if match := SIZE_RE.search(line):
-                    return match.groups()
+                    size = size or match.groups()
+                elif match := UNCLOCKED_RE.search(line):
+                    unclocked.append(match.group(1))
     except OSError as error:
         fail(f"cannot read {path}: {error}")
-    fail(f"{path}: no cell count")
-    return None
+    if size is None:
+        fail(f"{path}: no cell count")
+    return size, unclocked
 
 
 def main():
@@ -80,8 +88,9 @@ def main():
     print(f"total negative     {tns:10.1f} ps")
     more = "+" if len(failing) == len(ends) and len(ends) >= LISTED else ""
     print(f"failing endpoints  {len(failing)}{more}")
+    unclocked = []
     if len(sys.argv) == 3:
-        cells, registers, area = read_size(sys.argv[2])
+        (cells, registers, area), unclocked = read_log(sys.argv[2])
         print(f"cells              {cells} ({registers} registers)")
         print(f"cell area          {area} um2 (macros included)")
 
@@ -99,6 +108,12 @@ def main():
         for (start, end), slacks in sorted(by_unit.items(), key=lambda item: min(item[1])):
             print(f"{start:<12}  {end:<12}  {len(slacks):8d}  {min(slacks):10.1f}")
 
+    # Registers behind a clock gate that the clock does not pass are left
+    # untimed, which would hide their paths from the slack above
+    for message in unclocked:
+        print(f"timing_report: untimed registers: {message}", file=sys.stderr)
+    if unclocked:
+        sys.exit(1)
     sys.exit(2 if worst < 0 else 0)
 
 
