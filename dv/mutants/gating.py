@@ -105,8 +105,8 @@ def run_one(row, limit):
     labels = sorted({scope.rsplit(".", 1)[-1] for _, scope, _ in found})
     if labels:
         return row, "other", "failed assertions " + " ".join(labels[:6])
-    last = [line for line in log.splitlines() if line.strip()][-1:]
-    return row, "other", "no failed assertion; " + " ".join(last)
+    last = [line.strip() for line in log.splitlines() if line.strip()][-3:]
+    return row, "other", "no failed assertion; " + " | ".join(last)
 
 
 def main():
