@@ -705,8 +705,9 @@ module kh_pocq_entry
   // Registers
   // ---------------------------------------------------------------------------
 
-  // The enable covers every cause of a state change, and the register takes
-  // its next value only when enabled, as it will once the clock is gated
+  logic gclk;
+
+  // Clock enable and gate
   assign o_cg_en = i_alloc || o_release || i_res_valid || (st_r.replay_wait && i_wake) ||
                    i_rd_evt_valid || i_wr_evt_valid || i_snp_done_valid || i_dat_evt_valid ||
                    i_sent_evt_valid || i_comp_ack || i_lkup_gnt || i_rd_gnt || i_dec_gnt ||
@@ -714,10 +715,17 @@ module kh_pocq_entry
                    i_err_gnt || i_amo_gnt || i_amo_done || i_excl_gnt || i_excl_skip ||
                    i_excl_done || (st_r.ord_pred_valid && i_pred_release);
 
-  always_ff @(posedge i_clk) begin
+  kh_clkgate u_cg (
+      .i_clk    (i_clk),
+      .i_en     (o_cg_en || !i_rst_n),
+      .i_test_en(1'b0),
+      .o_gclk   (gclk)
+  );
+
+  always_ff @(posedge gclk) begin
     if (!i_rst_n) begin
       st_r <= '0;
-    end else if (o_cg_en) begin
+    end else begin
       st_r <= st_nxt;
     end
   end
@@ -727,8 +735,9 @@ module kh_pocq_entry
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  a_enable_covers_change :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (st_nxt != st_r) |-> o_cg_en);
+  a_cg_hold_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (st_nxt != st_r) |-> o_cg_en)
+  else $error("tracker entry state changes with its clock enable low");
   a_alloc_when_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc |-> !st_r.valid);
   a_no_double_buffer :

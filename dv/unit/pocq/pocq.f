@@ -1,6 +1,7 @@
 rtl/kh_pkg.sv
 rtl/kh_pocq_pkg.sv
 rtl/kh_rr_arb.sv
+rtl/kh_clkgate.sv
 rtl/kh_excl.sv
 rtl/kh_pocq_arb.sv
 rtl/kh_pocq_cam.sv

@@ -296,6 +296,7 @@ module tb_pocq;
   int       ctx_txn [int];
   kh_line_t ctx_line [int];
   int       held_bufs;
+  int       held_seen;
   bit       buf_held [int];
   bit       spec_open [int];
 
@@ -506,8 +507,10 @@ module tb_pocq;
   end
 
   // Line buffers as the real unit grants them: all or nothing, keeping the
-  // reserve for the requests that may use it
-  assign buf_alloc_gnt = buf_alloc_valid && (NUM_DBUF - held_bufs >= int'(buf_alloc.count) +
+  // reserve for the requests that may use it. The grant reads the count as
+  // registered at the last edge, because the monitor updates held_bufs at the
+  // edge itself and a gated register in the tracker samples a delta later.
+  assign buf_alloc_gnt = buf_alloc_valid && (NUM_DBUF - held_seen >= int'(buf_alloc.count) +
                                              (buf_alloc.use_reserve ? 0 : DBUF_RESERVE));
 
   function automatic bit wants_ack(input int t);
@@ -712,6 +715,7 @@ module tb_pocq;
       if (vb_free_valid) vb_log.push_back('{cycle, int'(vb_free)});
       if (sf_victim_valid) victim_cycles.push_back(cycle);
     end
+    held_seen <= held_bufs;
   end
 
   // ---------------------------------------------------------------------------
