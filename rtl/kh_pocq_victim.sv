@@ -55,6 +55,7 @@ module kh_pocq_victim
   kh_pocq_victim_t st_r;
   kh_pocq_victim_t st_nxt;
   logic            cg_en;
+  logic            gclk;
 
   // ---------------------------------------------------------------------------
   // Requests
@@ -158,10 +159,17 @@ module kh_pocq_victim
                    i_wr_gnt || i_err_gnt || i_snp_done_valid || i_sent_evt_valid ||
                    i_wr_evt_valid;
 
-  always_ff @(posedge i_clk) begin
+  kh_clkgate u_cg (
+      .i_clk    (i_clk),
+      .i_en     (cg_en || !i_rst_n),
+      .i_test_en(1'b0),
+      .o_gclk   (gclk)
+  );
+
+  always_ff @(posedge gclk) begin
     if (!i_rst_n) begin
       st_r <= '0;
-    end else if (cg_en) begin
+    end else begin
       st_r <= st_nxt;
     end
   end
@@ -171,8 +179,9 @@ module kh_pocq_victim
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  a_enable_covers_change :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (st_nxt != st_r) |-> cg_en);
+  a_cg_hold_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (st_nxt != st_r) |-> cg_en)
+  else $error("victim context state changes with its clock enable low");
   a_load_when_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_load |-> (!st_r.valid || i_remove));
   a_remove_only_waiting :
