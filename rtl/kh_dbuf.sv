@@ -227,8 +227,8 @@ module kh_dbuf
   // Merge stage: byte priority and poison
   // ---------------------------------------------------------------------------
 
-  logic         [BE_W*LEVEL_W-1:0] level_r       [ROWS];
-  logic         [    POISON_W-1:0] poison_r      [ROWS];
+  logic         [BE_W*LEVEL_W-1:0] line_level    [ROWS];
+  logic         [    POISON_W-1:0] line_poison   [ROWS];
 
   logic                            in_valid_r;
   logic         [       SRC_W-1:0] in_src_r;
@@ -308,7 +308,7 @@ module kh_dbuf
   assign in_buf = ctx_buf_r[in_ctx][in_sel];
   assign in_row = {in_buf, in_flit_r.data_id};
 
-  assign in_old_level = level_r[in_row];
+  assign in_old_level = line_level[in_row];
 
   // A byte is taken when enabled and at least as strong as what it replaces
   always_comb begin
@@ -326,9 +326,9 @@ module kh_dbuf
       if (&in_win[c*CHUNK_BYTES+:CHUNK_BYTES]) begin
         in_new_poison[c] = in_flit_r.poison[c] || in_derr;
       end else if (|in_win[c*CHUNK_BYTES+:CHUNK_BYTES]) begin
-        in_new_poison[c] = poison_r[in_row][c] || in_flit_r.poison[c] || in_derr;
+        in_new_poison[c] = line_poison[in_row][c] || in_flit_r.poison[c] || in_derr;
       end else begin
-        in_new_poison[c] = poison_r[in_row][c];
+        in_new_poison[c] = line_poison[in_row][c];
       end
     end
   end
@@ -337,16 +337,47 @@ module kh_dbuf
   assign in_write = |in_win;
   assign in_read  = in_write && (|in_keep);
 
-  always_ff @(posedge i_clk) begin
+  // Byte levels and poison, one clock gate per buffer
+  logic [BE_W*LEVEL_W-1:0] level_nxt [ROWS];
+  logic [    POISON_W-1:0] poison_nxt[ROWS];
+
+  always_comb begin
     for (int r = 0; r < ROWS; r++) begin
+      level_nxt[r]  = line_level[r];
+      poison_nxt[r] = line_poison[r];
       if (alloc_mask[r/BEATS]) begin
-        level_r[r]  <= '0;
-        poison_r[r] <= '0;
+        level_nxt[r]  = '0;
+        poison_nxt[r] = '0;
       end
     end
     if (in_write) begin
-      level_r[in_row]  <= in_new_level;
-      poison_r[in_row] <= in_new_poison;
+      level_nxt[in_row]  = in_new_level;
+      poison_nxt[in_row] = in_new_poison;
+    end
+  end
+
+  for (genvar b = 0; b < NUM_DBUF; b++) begin : g_line
+    logic                    gclk;
+    logic [BE_W*LEVEL_W-1:0] level_r [BEATS];
+    logic [    POISON_W-1:0] poison_r[BEATS];
+
+    kh_clkgate u_cg (
+        .i_clk    (i_clk),
+        .i_en     (o_cg_en[b] || !i_rst_n),
+        .i_test_en(1'b0),
+        .o_gclk   (gclk)
+    );
+
+    always_ff @(posedge gclk) begin
+      for (int k = 0; k < BEATS; k++) begin
+        level_r[k]  <= level_nxt[b*BEATS+k];
+        poison_r[k] <= poison_nxt[b*BEATS+k];
+      end
+    end
+
+    for (genvar k = 0; k < BEATS; k++) begin : g_beat
+      assign line_level[b*BEATS+k]  = level_r[k];
+      assign line_poison[b*BEATS+k] = poison_r[k];
     end
   end
 
@@ -514,7 +545,7 @@ module kh_dbuf
   always_ff @(posedge i_clk) begin
     if (amo_rd_go) begin
       amo_rd_bypass_r <= ram_we && (wr_row_r == amo_rd_row);
-      amo_rd_poison_r <= poison_r[amo_rd_row];
+      amo_rd_poison_r <= line_poison[amo_rd_row];
     end
   end
 
@@ -622,7 +653,7 @@ module kh_dbuf
       rd_hdr[d].src_id   = NODE_HN;
       rd_hdr[d].home_nid = NODE_HN;
       rd_hdr[d].data_id  = cmd_beat_r[d];
-      rd_hdr[d].poison   = poison_r[rd_row[d]];
+      rd_hdr[d].poison   = line_poison[rd_row[d]];
     end
 
     rd_hdr[0].opcode   = DAT_COMP_DATA;
@@ -638,7 +669,7 @@ module kh_dbuf
       rd_hdr[1+p].tgt_id = kh_sn_node(SNF_W'(p));
       rd_hdr[1+p].txn_id = sn_head[p].dbid;
       for (int b = 0; b < BE_W; b++) begin
-        rd_hdr[1+p].be[b] = (level_r[rd_row[1+p]][b*LEVEL_W+:LEVEL_W] != LEVEL_EMPTY);
+        rd_hdr[1+p].be[b] = (line_level[rd_row[1+p]][b*LEVEL_W+:LEVEL_W] != LEVEL_EMPTY);
       end
     end
   end
@@ -872,6 +903,14 @@ module kh_dbuf
     o_rn_dat_valid && !i_rn_dat_ready |=> o_rn_dat_valid && $stable(
       o_rn_dat_flit
   ));
+
+  // Case inequality, because a line is unknown until its first allocation
+  for (genvar r = 0; r < ROWS; r++) begin : g_row_check
+    a_cg_hold_line :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ((level_nxt[r] !== line_level[r]) || (poison_nxt[r] !== line_poison[r])) |-> o_cg_en[r/BEATS])
+    else $error("line buffer levels or poison change with the clock enable low");
+  end
 
   a_free_not_sending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
