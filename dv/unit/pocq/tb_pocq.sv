@@ -250,11 +250,16 @@ module tb_pocq;
   vb_log_t   vb_log [$];
   res_log_t  res_log [$];
 
+  // A broken tracker fails every later check and floods the log with its
+  // assertions until each test times out, so the run ends at this count
+  localparam int MAX_FAILS = 20;
+
   task automatic check(input bit cond, input string msg);
     checks++;
     if (!cond) begin
       fails++;
       $display("FAIL [cycle %0d]: %s", cycle, msg);
+      if (fails >= MAX_FAILS) $fatal(1, "pocq unit testbench: stopped after %0d failed checks", fails);
     end
   endtask
 
