@@ -105,6 +105,7 @@ module kh_sf_bank
 
   logic                       sw_go;
   logic                       sw_active_r;
+  logic                       sw_draining_r;
   kh_sweep_kind_e             sw_kind_r;
   kh_rnf_vec_t                sw_nodes_r;
   logic       [SF_MACROS-1:0] sw_macros_r;
@@ -136,6 +137,7 @@ module kh_sf_bank
       .o_macros     (sw_macros_r),
       .o_row        (sw_row_r),
       .o_macro      (sw_macro_r),
+      .o_draining   (sw_draining_r),
       .o_done       (o_sweep_done)
   );
 
@@ -831,7 +833,7 @@ module kh_sf_bank
   // ---------------------------------------------------------------------------
 
   assign o_busy = !ready_r || !q_empty || s2_valid_r || s3_valid_r || res_valid_r ||
-                  (err_pend_r != '0) || sw_active_r || o_sweep_done;
+                  (err_pend_r != '0) || sw_active_r || sw_draining_r || o_sweep_done;
   assign o_cg_en = o_busy || i_lkup_valid || i_sweep_start;
 
   // ---------------------------------------------------------------------------

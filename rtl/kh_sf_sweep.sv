@@ -25,6 +25,7 @@ module kh_sf_sweep
     output logic        [SF_MACROS-1:0] o_macros,
     output logic        [ SF_ROW_W-1:0] o_row,
     output logic       [SF_MACRO_W-1:0] o_macro,
+    output logic                        o_draining,
     output logic                        o_done
 );
 
@@ -33,13 +34,17 @@ module kh_sf_sweep
   typedef logic [SF_ROW_W-1:0] row_t;
 
   logic                       active_r;
+  logic                       active_nxt;
   kh_sweep_kind_e             kind_r;
   kh_rnf_vec_t                nodes_r;
   logic       [SF_MACROS-1:0] macros_r;
   row_t                       row_r;
+  row_t                       row_nxt;
   logic      [SF_MACRO_W-1:0] macro_r;
+  logic      [SF_MACRO_W-1:0] macro_nxt;
   logic      [SF_MACRO_W-1:0] first_macro_r;
   logic        [STARVE_W-1:0] starve_r;
+  logic        [STARVE_W-1:0] starve_nxt;
   logic                       last;
   logic                       next_any;
   logic      [SF_MACRO_W-1:0] next_macro;
@@ -77,23 +82,34 @@ module kh_sf_sweep
   // A clear step writes the row of every listed macro at once
   assign last = (row_r == row_t'(SF_ROWS - 1)) && ((kind_r == SWEEP_CLEAR) || !next_any);
 
+  always_comb begin
+    active_nxt = active_r;
+    row_nxt    = row_r;
+    macro_nxt  = macro_r;
+    if (i_start) begin
+      active_nxt = (i_sweep.macros != '0);
+      row_nxt    = '0;
+      macro_nxt  = first_macro;
+    end else if (advance) begin
+      if (last) active_nxt = 1'b0;
+      if ((kind_r == SWEEP_CLEAR) || !next_any) begin
+        row_nxt   = row_r + 1'b1;
+        macro_nxt = first_macro_r;
+      end else begin
+        macro_nxt = next_macro;
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       active_r <= 1'b0;
       row_r    <= '0;
       macro_r  <= '0;
-    end else if (i_start) begin
-      active_r <= (i_sweep.macros != '0);
-      row_r    <= '0;
-      macro_r  <= first_macro;
-    end else if (advance) begin
-      if (last) active_r <= 1'b0;
-      if ((kind_r == SWEEP_CLEAR) || !next_any) begin
-        row_r   <= row_r + 1'b1;
-        macro_r <= first_macro_r;
-      end else begin
-        macro_r <= next_macro;
-      end
+    end else begin
+      active_r <= active_nxt;
+      row_r    <= row_nxt;
+      macro_r  <= macro_nxt;
     end
   end
 
@@ -111,10 +127,15 @@ module kh_sf_sweep
   // ---------------------------------------------------------------------------
 
   // Lookups that went ahead of a waiting step
+  always_comb begin
+    starve_nxt = starve_r;
+    if (o_go || !active_r) starve_nxt = '0;
+    else if (i_lookup_go && (starve_r != STARVE_W'(SF_SWEEP_SLOT))) starve_nxt = starve_r + 1'b1;
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) starve_r <= '0;
-    else if (o_go || !active_r) starve_r <= '0;
-    else if (i_lookup_go && (starve_r != STARVE_W'(SF_SWEEP_SLOT))) starve_r <= starve_r + 1'b1;
+    else starve_r <= starve_nxt;
   end
 
   assign o_go = i_slot_free && active_r && !(evict && i_step_in_l2) &&
@@ -123,29 +144,37 @@ module kh_sf_sweep
   // An evict sweep is done when its last step is decided. A node or clear
   // sweep is done once its last step, issued earlier, has left L2.
   logic draining_r;
+  logic draining_nxt;
+  logic done_r;
+  logic done_nxt;
+
+  always_comb begin
+    draining_nxt = draining_r;
+    if (!evict && o_go && last) draining_nxt = 1'b1;
+    else if (!i_step_in_l2) draining_nxt = 1'b0;
+  end
+
+  assign done_nxt = (evict && advance && last) || (draining_r && !i_step_in_l2) ||
+                    (i_start && (i_sweep.macros == '0));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       draining_r <= 1'b0;
-    end else if (!evict && o_go && last) begin
-      draining_r <= 1'b1;
-    end else if (!i_step_in_l2) begin
-      draining_r <= 1'b0;
+      done_r     <= 1'b0;
+    end else begin
+      draining_r <= draining_nxt;
+      done_r     <= done_nxt;
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) o_done <= 1'b0;
-    else o_done <= (evict && advance && last) || (draining_r && !i_step_in_l2) ||
-                   (i_start && (i_sweep.macros == '0));
-  end
-
-  assign o_active = active_r;
-  assign o_kind   = kind_r;
-  assign o_nodes  = nodes_r;
-  assign o_macros = macros_r;
-  assign o_row    = row_r;
-  assign o_macro  = macro_r;
+  assign o_active   = active_r;
+  assign o_kind     = kind_r;
+  assign o_nodes    = nodes_r;
+  assign o_macros   = macros_r;
+  assign o_row      = row_r;
+  assign o_macro    = macro_r;
+  assign o_draining = draining_r;
+  assign o_done     = done_r;
 
   // ---------------------------------------------------------------------------
   // Assertions
