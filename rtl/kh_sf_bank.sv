@@ -54,6 +54,19 @@ module kh_sf_bank
   typedef logic [SF_WAY_W-1:0] way_t;
 
   // ---------------------------------------------------------------------------
+  // Clock gate
+  // ---------------------------------------------------------------------------
+
+  logic gclk;
+
+  kh_clkgate u_cg (
+      .i_clk    (i_clk),
+      .i_en     (o_cg_en || !i_rst_n),
+      .i_test_en(1'b0),
+      .o_gclk   (gclk)
+  );
+
+  // ---------------------------------------------------------------------------
   // Input queue
   // ---------------------------------------------------------------------------
 
@@ -63,16 +76,18 @@ module kh_sf_bank
   logic        [$clog2(SF_QUEUE_DEPTH+1)-1:0] q_count;
   logic                                       ready_r;
   logic                                       l1_go;
+  logic                                       queue_push;
 
   assign o_lkup_ready = ready_r && !q_full;
+  assign queue_push   = i_lkup_valid && o_lkup_ready;
 
   kh_fifo #(
       .WIDTH($bits(kh_sf_lkup_t)),
       .DEPTH(SF_QUEUE_DEPTH)
   ) u_queue (
-      .i_clk  (i_clk),
+      .i_clk  (gclk),
       .i_rst_n(i_rst_n),
-      .i_push (i_lkup_valid && o_lkup_ready),
+      .i_push (queue_push),
       .i_data (i_lkup),
       .i_pop  (l1_go),
       .o_data (q_head),
@@ -87,7 +102,7 @@ module kh_sf_bank
 
   row_t sweep_row_r;
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge gclk) begin
     if (!i_rst_n) begin
       ready_r     <= 1'b0;
       sweep_row_r <= '0;
@@ -120,7 +135,7 @@ module kh_sf_bank
 
   // A step waits until its previous step has left L2
   kh_sf_sweep u_sweep (
-      .i_clk        (i_clk),
+      .i_clk        (gclk),
       .i_rst_n      (i_rst_n),
       .i_start      (i_sweep_start),
       .i_sweep      (i_sweep),
@@ -517,27 +532,31 @@ module kh_sf_bank
   // L2 to L3
   // ---------------------------------------------------------------------------
 
+  logic s2_valid_nxt;
+  logic s2_sw_nxt;
+  logic s3_valid_nxt;
+
+  assign s2_valid_nxt = l1_go || sw_go || l2_hold;
+  assign s2_sw_nxt    = (l1_go || sw_go) ? sw_go : s2_sw_r;
+  assign s3_valid_nxt = err_any || do_write || sw_write;
+
   // Hits that change nothing leave the in-row tree alone to save a macro
   // write. Only the flop tree sees them.
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge gclk) begin
     if (!i_rst_n) begin
       s2_valid_r <= 1'b0;
       s2_sw_r    <= 1'b0;
       s3_valid_r <= 1'b0;
       s3_sw_r    <= 1'b0;
     end else begin
-      if (l1_go || sw_go) begin
-        s2_valid_r <= 1'b1;
-        s2_sw_r    <= sw_go;
-      end else if (!l2_hold) begin
-        s2_valid_r <= 1'b0;
-      end
-      s3_valid_r <= err_any || do_write || sw_write;
+      s2_valid_r <= s2_valid_nxt;
+      s2_sw_r    <= s2_sw_nxt;
+      s3_valid_r <= s3_valid_nxt;
       s3_sw_r    <= sw_write;
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge gclk) begin
     if (l1_go) begin
       s2_lkup_r  <= q_head;
       s2_mask_r  <= i_macro_read;
@@ -552,38 +571,47 @@ module kh_sf_bank
       s2_alloc_r                             <= '0;
       s2_sw_macro_r                          <= sw_macro_r;
     end
-    s3_row_r  <= s2_row;
-    s3_mask_r <= (s2_sw_r && (sw_kind_r == SWEEP_CLEAR)) ? sw_macros_r : s2_mask_r;
-    if (err_any) begin
-      s3_we_r  <= err_macro;
-      s3_chg_r <= 1'b0;
-      for (int m = 0; m < SF_MACROS; m++) begin
-        s3_rows_r[m] <= view_row[m];
-        for (int w = 0; w < WAYS_W; w++) begin
-          if (dbe[m*WAYS_W+w]) s3_rows_r[m].way[w] <= '0;
-          else if (sbe[m*WAYS_W+w]) s3_rows_r[m].way[w] <= check[m*WAYS_W+w].fixed;
+  end
+
+  // L3 copies are taken only from a valid L2. Without the condition a change
+  // of i_connected would reach them while the clock gate is closed.
+  always_ff @(posedge gclk) begin
+    if (s2_valid_r) begin
+      s3_row_r  <= s2_row;
+      s3_mask_r <= (s2_sw_r && (sw_kind_r == SWEEP_CLEAR)) ? sw_macros_r : s2_mask_r;
+      if (err_any) begin
+        s3_we_r  <= err_macro;
+        s3_chg_r <= 1'b0;
+        for (int m = 0; m < SF_MACROS; m++) begin
+          s3_rows_r[m] <= view_row[m];
+          for (int w = 0; w < WAYS_W; w++) begin
+            if (dbe[m*WAYS_W+w]) s3_rows_r[m].way[w] <= '0;
+            else if (sbe[m*WAYS_W+w]) s3_rows_r[m].way[w] <= check[m*WAYS_W+w].fixed;
+          end
         end
+      end else if (s2_sw_r) begin
+        s3_we_r      <= (sw_kind_r == SWEEP_CLEAR) ? sw_macros_r : SF_MACROS'(1) << s2_sw_macro_r;
+        s3_chg_r     <= 1'b0;
+        s3_sw_row_r  <= sw_row_new;
+        s3_sw_fix_r  <= sw_fix;
+        s3_sw_zero_r <= sw_zero;
+      end else begin
+        s3_we_r        <= SF_MACROS'(1) << target_idx[SF_WAY_W-1-:SF_MACRO_W];
+        s3_chg_r       <= 1'b1;
+        s3_chg_inrow_r <= target_idx[SF_INROW_W-1:0];
+        s3_chg_way_r   <= target_way;
+        s3_chg_entry_r <= new_entry;
+        s3_touch_r     <= new_valid;
+        for (int m = 0; m < SF_MACROS; m++) s3_rows_r[m] <= view_row[m];
       end
-    end else if (s2_sw_r) begin
-      s3_we_r      <= (sw_kind_r == SWEEP_CLEAR) ? sw_macros_r : SF_MACROS'(1) << s2_sw_macro_r;
-      s3_chg_r     <= 1'b0;
-      s3_sw_row_r  <= sw_row_new;
-      s3_sw_fix_r  <= sw_fix;
-      s3_sw_zero_r <= sw_zero;
-    end else begin
-      s3_we_r        <= SF_MACROS'(1) << target_idx[SF_WAY_W-1-:SF_MACRO_W];
-      s3_chg_r       <= 1'b1;
-      s3_chg_inrow_r <= target_idx[SF_INROW_W-1:0];
-      s3_chg_way_r   <= target_way;
-      s3_chg_entry_r <= new_entry;
-      s3_touch_r     <= new_valid;
-      for (int m = 0; m < SF_MACROS; m++) s3_rows_r[m] <= view_row[m];
     end
   end
 
   // A repair is read back by the same operation. A new lookup or sweep step
   // reads the row written by the one ahead of it only if their rows match.
   logic [SF_MACROS-1:0] bypass_nxt;
+  logic [SF_MACROS-1:0] bypass_sw_nxt;
+  logic [  SF_WAYS-1:0] bypass_chg_nxt;
   logic [SF_MACROS-1:0] s3_mask_nxt;
   logic [  SF_ROW_W-1:0] next_row;
 
@@ -599,27 +627,33 @@ module kh_sf_bank
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  assign bypass_sw_nxt = (!err_any && s2_sw_r) ? bypass_nxt : '0;
+
+  always_comb begin
+    for (int m = 0; m < SF_MACROS; m++) begin
+      for (int w = 0; w < WAYS_W; w++) begin
+        bypass_chg_nxt[m*WAYS_W+w] = !err_any && !s2_sw_r && bypass_nxt[m]
+                                     && target_way[m*WAYS_W+w];
+      end
+    end
+  end
+
+  always_ff @(posedge gclk) begin
     if (!i_rst_n) begin
       bypass_r     <= '0;
       bypass_chg_r <= '0;
       bypass_sw_r  <= '0;
     end else begin
-      bypass_r    <= bypass_nxt;
-      bypass_sw_r <= (!err_any && s2_sw_r) ? bypass_nxt : '0;
-      for (int m = 0; m < SF_MACROS; m++) begin
-        for (int w = 0; w < WAYS_W; w++) begin
-          bypass_chg_r[m*WAYS_W+w] <= !err_any && !s2_sw_r && bypass_nxt[m]
-                                      && target_way[m*WAYS_W+w];
-        end
-      end
+      bypass_r     <= bypass_nxt;
+      bypass_sw_r  <= bypass_sw_nxt;
+      bypass_chg_r <= bypass_chg_nxt;
     end
   end
 
   // Flop tree of every set. The update is written a cycle late to keep the
   // row decode off the L2 path, and the next lookup reads it from the
   // pending copy.
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge gclk) begin
     if (!i_rst_n) begin
       plru_wr_r <= 1'b0;
     end else begin
@@ -627,12 +661,14 @@ module kh_sf_bank
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    plru_wr_row_r   <= s2_row;
-    plru_wr_value_r <= kh_sf_plru_touch(top_plru, target_idx[SF_WAY_W-1-:SF_MACRO_W]);
+  always_ff @(posedge gclk) begin
+    if (s2_valid_r) begin
+      plru_wr_row_r   <= s2_row;
+      plru_wr_value_r <= kh_sf_plru_touch(top_plru, target_idx[SF_WAY_W-1-:SF_MACRO_W]);
+    end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge gclk) begin
     if (!i_rst_n) begin
       for (int r = 0; r < SF_ROWS; r++) top_plru_r[r] <= '0;
     end else if (plru_wr_r) begin
@@ -661,7 +697,7 @@ module kh_sf_bank
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge gclk) begin
     if (!i_rst_n) begin
       dmg_valid_r <= '0;
       dmg_all_r   <= 1'b0;
@@ -671,7 +707,7 @@ module kh_sf_bank
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge gclk) begin
     if (dbe_any && !damaged_set && dmg_free_any) dmg_row_r[dmg_free_idx] <= s2_row;
   end
 
@@ -685,12 +721,12 @@ module kh_sf_bank
   logic       res_valid_r;
   kh_sf_res_t res_r;
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge gclk) begin
     if (!i_rst_n) res_valid_r <= 1'b0;
     else res_valid_r <= l2_done;
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge gclk) begin
     if (l2_done) begin
       res_r     <= '0;
       res_r.ctx <= s2_lkup_r.ctx;
@@ -720,6 +756,7 @@ module kh_sf_bank
   localparam int KIND_UNCORR = 1;
 
   logic        [1:0]          err_pend_r;
+  logic        [1:0]          err_pend_nxt;
   kh_err_evt_t [1:0]          err_r;
   logic        [1:0]          err_new;
   logic        [1:0]          err_taken;
@@ -734,18 +771,19 @@ module kh_sf_bank
   // Offer the slot not offered last, when both wait
   assign err_offer = (err_pend_r == 2'b11) ? !err_offer_r : err_pend_r[KIND_UNCORR];
   assign err_taken = i_err_ack ? (err_offer ? 2'b10 : 2'b01) : 2'b00;
+  assign err_pend_nxt = (err_pend_r & ~err_taken) | err_new;
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge gclk) begin
     if (!i_rst_n) begin
       err_pend_r  <= '0;
       err_offer_r <= 1'b0;
     end else begin
-      err_pend_r <= (err_pend_r & ~err_taken) | err_new;
+      err_pend_r <= err_pend_nxt;
       if (i_err_ack) err_offer_r <= err_offer;
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge gclk) begin
     for (int k = 0; k < 2; k++) begin
       if (err_new[k] && (!err_pend_r[k] || err_taken[k])) begin
         err_r[k].count <= ERR_CNT_W'(1);
@@ -807,7 +845,7 @@ module kh_sf_bank
     for (int w = 0; w < WAYS_W; w++) occ_dec = occ_dec + DROP_W'(occ_gone_r[w]);
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge gclk) begin
     if (!i_rst_n) begin
       occ_inc_r  <= 1'b0;
       occ_drop_r <= 1'b0;
@@ -901,6 +939,47 @@ module kh_sf_bank
   a_victim_when_full :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_victim_req |-> !free_any && !hit && (o_victim.presence != '0));
+
+  // Clock-gate hold checks, on the free clock
+  a_cg_hold_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !ready_r |-> o_cg_en)
+  else $error("SF bank initialization sweep runs with its clock enable low");
+  a_cg_hold_queue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (queue_push || l1_go) |-> o_cg_en)
+  else $error("SF bank queue changes with its clock enable low");
+  a_cg_hold_sweep :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) u_sweep.state_changes |-> o_cg_en)
+  else $error("SF bank sweep sequencer changes with its clock enable low");
+  a_cg_hold_pipe :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ({s2_valid_nxt, s2_sw_nxt, s3_valid_nxt, sw_write, bypass_nxt, bypass_sw_nxt, bypass_chg_nxt}
+     != {s2_valid_r, s2_sw_r, s3_valid_r, s3_sw_r, bypass_r, bypass_sw_r, bypass_chg_r})
+    |-> o_cg_en)
+  else $error("SF bank pipeline control changes with its clock enable low");
+  a_cg_hold_stage2 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (l1_go || sw_go) |-> o_cg_en)
+  else $error("SF bank L2 registers change with their clock enable low");
+  a_cg_hold_stage3 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s2_valid_r |-> o_cg_en)
+  else $error("SF bank L3 registers change with their clock enable low");
+  a_cg_hold_plru :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (touch || plru_wr_r) |-> o_cg_en)
+  else $error("SF bank flop tree changes with its clock enable low");
+  a_cg_hold_damage :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (dbe_any && !damaged_set) |-> o_cg_en)
+  else $error("SF bank damaged-set list changes with its clock enable low");
+  a_cg_hold_result :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (l2_done || res_valid_r) |-> o_cg_en)
+  else $error("SF bank result changes with its clock enable low");
+  a_cg_hold_error :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((err_pend_nxt != err_pend_r) || i_err_ack || (err_new != '0)) |-> o_cg_en)
+  else $error("SF bank error report changes with its clock enable low");
+  a_cg_hold_occupancy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (({occ_inc, occ_drop, occ_dbe, occ_gone} != {occ_inc_r, occ_drop_r, occ_dbe_r, occ_gone_r})
+     || occ_inc_r || (occ_dec != '0)) |-> o_cg_en)
+  else $error("SF bank occupancy count changes with its clock enable low");
 `endif
 
 endmodule

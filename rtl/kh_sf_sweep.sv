@@ -190,6 +190,14 @@ module kh_sf_sweep
   a_no_starve :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (starve_r == STARVE_W'(SF_SWEEP_SLOT)) && i_slot_free |-> o_go);
+
+  // The bank's clock-gate hold check reads this, because the sequencer itself
+  // only sees the gated clock
+  logic state_changes;
+
+  assign state_changes = i_start ||
+      ({active_nxt, row_nxt, macro_nxt, starve_nxt, draining_nxt, done_nxt} !=
+       {active_r, row_r, macro_r, starve_r, draining_r, done_r});
 `endif
 
 endmodule

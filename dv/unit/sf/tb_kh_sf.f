@@ -3,6 +3,7 @@ rtl/kh_sf_pkg.sv
 rtl/kh_fifo.sv
 rtl/kh_rr_arb.sv
 rtl/kh_ram_sp.sv
+rtl/kh_clkgate.sv
 rtl/kh_sf_vb.sv
 rtl/kh_sf_sweep.sv
 rtl/kh_sf_bank.sv
