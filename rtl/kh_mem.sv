@@ -158,6 +158,8 @@ module kh_mem
 
   logic [ERR_W-1:0] err_pick;
 
+  // Both ports share this arbiter and neither port's enable covers it. It
+  // stays on the free-running clock.
   kh_rr_arb #(
       .N(NUM_ERR)
   ) u_err_arb (

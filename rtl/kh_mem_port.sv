@@ -89,6 +89,20 @@ module kh_mem_port
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Clock gate
+  // ---------------------------------------------------------------------------
+
+  logic gclk;
+
+  // Held open in reset for the synchronous reset of the gated registers
+  kh_clkgate u_cg (
+      .i_clk    (i_clk),
+      .i_en     (o_cg_en || !i_rst_n),
+      .i_test_en(1'b0),
+      .o_gclk   (gclk)
+  );
+
+  // ---------------------------------------------------------------------------
   // Slot state
   // ---------------------------------------------------------------------------
 
@@ -166,7 +180,7 @@ module kh_mem_port
       .WIDTH(SLOT_W),
       .DEPTH(SN_SLOTS)
   ) u_req_q (
-      .i_clk  (i_clk),
+      .i_clk  (gclk),
       .i_rst_n(i_rst_n),
       .i_push (alloc),
       .i_data (alloc_slot),
@@ -187,7 +201,7 @@ module kh_mem_port
   assign o_sn_req_valid = !queue_empty && (!head_cancelled || presenting_r);
   assign queue_pop      = (o_sn_req_valid && i_sn_req_ready) || head_removed;
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge gclk) begin
     if (!i_rst_n) begin
       presenting_r <= 1'b0;
     end else begin
@@ -345,7 +359,7 @@ module kh_mem_port
   kh_rr_arb #(
       .N(SN_SLOTS)
   ) u_drain_arb (
-      .i_clk    (i_clk),
+      .i_clk    (gclk),
       .i_rst_n  (i_rst_n),
       .i_req    (slot_ready),
       .i_advance(drain_pick),
@@ -372,7 +386,7 @@ module kh_mem_port
       .WIDTH(DATA_W),
       .DEPTH(SN_SLOTS * BEATS)
   ) u_park (
-      .i_clk  (i_clk),
+      .i_clk  (gclk),
       .i_re   (drain_pick),
       .i_raddr(ROW_W'({drain_slot, drain_beat})),
       .o_rdata(park_rdata),
@@ -381,7 +395,7 @@ module kh_mem_port
       .i_wdata(dat.data)
   );
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge gclk) begin
     if (!i_rst_n) begin
       drain_valid_r <= 1'b0;
     end else if (drain_pick) begin
@@ -391,7 +405,7 @@ module kh_mem_port
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge gclk) begin
     if (drain_pick) begin
       drain_slot_r   <= drain_slot;
       drain_beat_r   <= drain_beat;
@@ -467,7 +481,7 @@ module kh_mem_port
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge gclk) begin
     if (!i_rst_n) begin
       out_valid_r <= 1'b0;
     end else if (out_load) begin
@@ -477,7 +491,7 @@ module kh_mem_port
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge gclk) begin
     if (out_load) begin
       out_to_buf_r <= (action_r[out_slot] == DEC_TO_BUF);
       out_rn_r     <= rn_port_r[out_slot];
@@ -535,7 +549,7 @@ module kh_mem_port
   assign buf_rd_pick = lowest_index(buf_rd_pend_r);
   assign buf_rd_load = (|buf_rd_pend_r) && (!buf_rd_valid_r || i_buf_rd_ready);
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge gclk) begin
     if (!i_rst_n) begin
       buf_rd_valid_r <= 1'b0;
     end else if (buf_rd_load) begin
@@ -545,7 +559,7 @@ module kh_mem_port
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge gclk) begin
     if (buf_rd_load) begin
       buf_rd_r.ctx  <= ctx_r[buf_rd_pick];
       buf_rd_r.sel  <= sel_r[buf_rd_pick];
@@ -593,7 +607,7 @@ module kh_mem_port
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge gclk) begin
     if (!i_rst_n) begin
       busy_r        <= '0;
       queued_r      <= '0;
@@ -661,7 +675,7 @@ module kh_mem_port
   end
 
   // Payload, written only by the slot owner
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge gclk) begin
     if (alloc) begin
       write_r[alloc_slot] <= i_wr_take;
       got_r[alloc_slot]   <= '0;
@@ -739,7 +753,7 @@ module kh_mem_port
   // RD_DONE or AMO_DATA goes out the cycle after delivery and RD_DROPPED
   // takes the gaps.
   // A dropped read keeps its slot until its event has gone out.
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge gclk) begin
     if (!i_rst_n) begin
       done_valid_r   <= 1'b0;
       wr_evt_valid_r <= 1'b0;
@@ -749,7 +763,7 @@ module kh_mem_port
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge gclk) begin
     if (out_taken && out_last_r) begin
       done_r.ctx      <= out_ctx_r;
       done_r.kind     <= out_amo_r ? MEM_EVT_AMO_DATA : MEM_EVT_RD_DONE;
@@ -796,7 +810,7 @@ module kh_mem_port
   assign rsp_err_load = rsp_err_new && (!rsp_err_valid_r || i_rsp_err_taken);
   assign dat_err_new  = dat_take && !dat_known;
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge gclk) begin
     if (!i_rst_n) begin
       rsp_err_valid_r <= 1'b0;
       dat_err_valid_r <= 1'b0;
@@ -814,7 +828,7 @@ module kh_mem_port
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge gclk) begin
     if (rsp_err_load) begin
       rsp_err_r.count <= ERR_CNT_W'(1);
       rsp_err_r.port  <= (RN_W + 1)'(SN_NODE);
@@ -920,6 +934,44 @@ module kh_mem_port
   a_delivered_decided :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     dat_take && dat_known && dat_deliver |-> decided_r[dat_slot]);
+
+  // Clock-gate hold
+  logic slot_write;
+  assign slot_write = alloc || (retire != '0) || queue_pop || head_removed || (dec_hit != '0)
+                   || drop_emit || dat_drop_first || park || drain_pick || (out_load && out_last)
+                   || rsp_comp || rsp_dbid || buf_rd_load || (sent_hit != '0);
+
+  a_cg_hold_slots :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) slot_write |-> o_cg_en)
+  else $error("memory port slot state changes with its clock enable low");
+  a_cg_hold_payload :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    alloc || (dec_hit != '0) || (dat_take && dat_known) || park || rsp_dbid |-> o_cg_en)
+  else $error("memory port slot payload written with its clock enable low");
+  a_cg_hold_queue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    alloc || queue_pop || ((o_sn_req_valid && !i_sn_req_ready) != presenting_r) |-> o_cg_en)
+  else $error("memory port request queue changes with its clock enable low");
+  a_cg_hold_drain :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    park || drain_pick || drain_load |-> o_cg_en)
+  else $error("memory port parking rows change with its clock enable low");
+  a_cg_hold_out :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) out_load || out_taken |-> o_cg_en)
+  else $error("memory port outgoing beat changes with its clock enable low");
+  a_cg_hold_buf_rd :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    buf_rd_load || (buf_rd_valid_r && i_buf_rd_ready) |-> o_cg_en)
+  else $error("memory port buffer read request changes with its clock enable low");
+  a_cg_hold_events :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (out_taken && out_last_r) || done_valid_r || rsp_comp || wr_evt_valid_r |-> o_cg_en)
+  else $error("memory port event registers change with its clock enable low");
+  a_cg_hold_errors :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rsp_err_new || dat_err_new || (rsp_err_valid_r && i_rsp_err_taken)
+    || (dat_err_valid_r && i_dat_err_taken) |-> o_cg_en)
+  else $error("memory port error registers change with its clock enable low");
 `endif
 
 endmodule

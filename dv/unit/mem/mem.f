@@ -2,6 +2,7 @@ rtl/kh_pkg.sv
 rtl/kh_rr_arb.sv
 rtl/kh_fifo.sv
 rtl/kh_ram_1r1w.sv
+rtl/kh_clkgate.sv
 rtl/kh_mem_port.sv
 rtl/kh_mem.sv
 rtl/kh_dbuf.sv
