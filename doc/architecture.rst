@@ -953,11 +953,68 @@ completion, defined as the last message of any transaction at any port (a
 Comp, CompData beat or RetryAck sent, a CompAck received, an SN-F Comp
 received for a write) or the end of a sweep.
 
-**Clock gates.** Each unit places its own ``kh_clkgate`` cells, one per
-enable, with the enable ORed with reset. The unit's registers move to the
-gated clock and an assertion labelled ``a_cg_hold_*`` at the end of the
-module checks that none of them would change while the enable is low. The
-synthesis build maps the wrapper to the PDK's integrated clock-gate cell.
+**Clock gates.** Each unit places its own ``kh_clkgate`` cells, with the
+enable ORed with ``!i_rst_n`` so that the synchronous reset reaches the gated
+registers. The test enable is tied low. The synthesis build maps the wrapper
+to the PDK's integrated clock-gate cell (``ICGx1``), through which the clock
+is propagated, so the gated registers and the enable's setup at the cell are
+both timed. The gates and the registers behind them are listed below.
+
+=====================  ==================  ===========================================
+Gate                   Enable              Registers behind the gate
+=====================  ==================  ===========================================
+Tracker entry (64)     entry enable        The entry's whole state
+Victim context (16)    context enable      The context's whole state
+Line buffer (32)       buffer enable       Byte levels and poison of its two rows
+Admission              admission enable    Credit counters, low-class token state,
+                                           arbiters, response FIFOs, outputs to
+                                           the tracker
+SF bank (4)            bank enable         Initialization and sweep sequencers,
+                                           lookup queue, L2 and L3 stages, bypass,
+                                           pseudo-LRU writes, damaged sets, result,
+                                           error report, occupancy
+kh_snp                 snoop enable        Target queues, arbiters, group state,
+                                           outcomes, completions, stray responses
+kh_mem port (2)        port enable         Request queue, slots and payloads, drain
+                                           and parking RAM, output, events, errors
+kh_amo, ALU            atomic enable       Request and write queues, issue and
+                                           credits, the three ALU stages (one gate
+                                           in each module, both on the one enable)
+Link ingress           ingress enable      Receive link state machines, receive
+                                           credits, FIFOs and event stages, error
+                                           collector
+Link egress            egress enable       Transmit link requests, transmit
+                                           credits and channel state, response
+                                           arbiters, the data egress merge
+=====================  ==================  ===========================================
+
+Some registers stay on the free-running clock because no single enable
+covers them: kh_dbuf's allocation map, merge, read and sent-event stages,
+queues and arbiters, which serve all 32 buffers; kh_sf's victim buffer,
+sweep control and arbiters, which serve all four banks and hold victims
+while every bank is idle; kh_mem's error arbiter, shared by the two ports;
+and the tracker's shared logic, kh_excl, kh_pwr and kh_regs, which are not
+among the gated structures of the specification. The RAMs keep the free
+clock and their own chip enables.
+
+Each gated module ends with assertions labelled ``a_cg_hold_*`` that check,
+on the free-running clock, that no gated register would change while its
+enable is low. Registers written in ``_nxt``/``_r`` form compare the two, and
+stage and payload registers check their load condition, which is stricter.
+``make mutants`` shows that the assertions catch a missing enable term:
+``dv/mutants/gating.tsv`` lists, as deliberate test bugs, one fault per
+gated module that drops a term of its enable, and each must fail its test
+through the named hold assertion.
+
+A few enables gained terms when the gates were placed, because a register
+changed with the enable low: the admission enable covers a wrap or clear of
+the low-grant period, the link ingress enable the cycle in which a receive
+link enters RUN and the cycle in which an error report drops, the egress
+enable a snoop flit leaving and a transmit channel following its link
+state, and the SF bank enable a node sweep draining its last step. The
+link's transmit flit valids are ANDed with ``i_rst_n``, as its receive
+credits already were, because the gate's latch is unknown until the first
+low clock phase, so the first reset edge may not reach the gated registers.
 
 11 Errors and reset
 ===================

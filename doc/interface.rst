@@ -2596,9 +2596,6 @@ what the design does instead.
 
    * - Feature
      - Current behaviour
-   * - Clock gates (section 9.3)
-     - The enables are derived and observed, but no clock gate is placed,
-       so every register is clocked in every cycle
    * - Requester isolation of data sent from line buffers (section 6.1)
      - Line-buffer data leaves in the order it was sent, so data for a
        requester that withholds its DAT credits delays line-buffer data for

@@ -90,7 +90,11 @@ The features below are built and tested at the top level.
   first-error log with a saturating count per error kind in which no error
   is lost, event counters and the interrupt (`test_regs`, `test_errlog`,
   `test_counters`).
-- Clock-enable outputs per tracker entry, per line buffer and per pipeline.
+- Clock gates per tracker entry, victim context, line buffer and pipeline,
+  each driven by its clock enable, with assertions that no gated register
+  changes while its enable is low. `make mutants` shows that dropping a term
+  of each unit's enable is caught by those assertions
+  (`dv/mutants/gating.tsv`).
 
 ## Measured results
 
@@ -161,9 +165,13 @@ and synthesis tools (see `tools/README.rst`), and the Python packages of
 
 These parts are specified in `doc/interface.rst` and not built.
 
-- Clock-gate cells. The units drive their clock enables, which the testbench
-  checks at the end of every test, but no clock is gated yet, so every
-  register is clocked in every cycle.
+- Requester isolation of data sent from line buffers (interface section
+  14). Line-buffer data leaves in the order it was sent, so a requester that
+  withholds its DAT credits delays line-buffer data for every other
+  requester until the credits return. Memory data sent directly and
+  forwarded data are not affected. Isolation needs a send queue per RN port
+  in the line buffers and a send grant in the tracker that passes over
+  requesters without room at the link, which have not been built.
 - Layout (`make pnr`), equivalence of a synthesized or routed netlist,
   simulation of the netlist, line and branch coverage and formal proofs.
 
@@ -184,10 +192,6 @@ without failing, and none is listed.
   synthesized netlist before any layout buffering, and unchanged paths moved
   by up to about 150 ps between builds (microarchitecture section 13).
 - The read bandwidth margin is small: 85.7% against 85%, on seed 1 only.
-- Data sent from a line buffer leaves in the order it was sent, so a
-  requester that withholds its DAT credits delays line-buffer data for every
-  other requester until the credits return. Memory data sent directly and
-  forwarded data are not affected.
 - A credited resend may wait at the head of its REQ ingress queue until an
   entry's CompAck arrives, which also holds the port's later requests, high
   class included. No bound is asserted, because the wait is the requesters'
@@ -200,11 +204,10 @@ without failing, and none is listed.
   room until reset.
 - Open findings of the review of forwarding, exclusives and power
   (`doc/design_review.rst` section 4): a lookup decided in the cycle a node's
-  SYSCOREQ is first seen low drops that node's promised snoop (P1), a
+  SYSCOREQ is first seen low drops that node's promised snoop (P1), and a
   forwarded ordered ReadOnce can reach an RN-I short of RSP credits before
-  its ReadReceipt (D1), and the Q-Channel can accept while an APB write or
-  a SYSCOREQ change starts a way change or a clean-up sweep (P2). That
-  review was made after the RTL was written.
+  its ReadReceipt (D1). That review was made after the RTL was written. P2
+  (a Q-Channel accept while a way change or clean-up sweep starts) is fixed.
 - kh_mem's request-hold assertion fired once in an early random run and has
   not been reproduced. Until now `SEED` did not change the random modules'
   stimulus, so only `test_random_init` varied. 46 to 47 runs of each random
