@@ -14,7 +14,9 @@ module kh_excl
     output kh_excl_done_t o_done,
 
     input  kh_rnf_vec_t i_connected,
-    output logic        o_any_valid
+    output logic        o_any_valid,
+
+    output logic o_cg_en
 );
 
   // ---------------------------------------------------------------------------
@@ -24,8 +26,9 @@ module kh_excl
   logic         req_valid_r;
   kh_excl_req_t req_r;
   kh_rnf_vec_t  connected_r;
+  logic         gclk;
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge gclk) begin
     if (!i_rst_n) begin
       req_valid_r <= 1'b0;
       req_r       <= '0;
@@ -37,13 +40,6 @@ module kh_excl
     end
   end
 
-  // ---------------------------------------------------------------------------
-  // Monitors
-  // ---------------------------------------------------------------------------
-
-  // Every monitor is compared with the registered request line in one stage,
-  // and the result is registered into the monitors and the done flop. There
-  // is no other path through the compares.
   logic     [NUM_EXCL_MON-1:0] mon_valid_r;
   logic     [NUM_EXCL_MON-1:0] mon_valid_nxt;
   kh_line_t                    mon_line_r    [NUM_EXCL_MON];
@@ -96,7 +92,7 @@ module kh_excl
   logic          done_valid_r;
   kh_excl_done_t done_r;
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge gclk) begin
     if (!i_rst_n) begin
       done_valid_r <= 1'b0;
       done_r       <= '0;
@@ -116,6 +112,20 @@ module kh_excl
   assign o_any_valid  = (mon_valid_r != '0) || set;
 
   // ---------------------------------------------------------------------------
+  // Clock gate
+  // ---------------------------------------------------------------------------
+
+  assign o_cg_en = i_req_valid || req_valid_r || done_valid_r || (i_connected != connected_r) ||
+                   (mon_valid_nxt != mon_valid_r);
+
+  kh_clkgate u_cg (
+      .i_clk    (i_clk),
+      .i_en     (o_cg_en || !i_rst_n),
+      .i_test_en(1'b0),
+      .o_gclk   (gclk)
+  );
+
+  // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
 
@@ -133,6 +143,18 @@ module kh_excl
   a_passing_store_alone_on_line :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     pass |=> (mon_valid_r & $past(match)) == ($past(own) & $past(~detached)));
+  a_cg_hold_request :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_req_valid || req_valid_r || (i_connected != connected_r)) |-> o_cg_en)
+  else $error("exclusive monitor request stage changes with its clock enable low");
+  a_cg_hold_monitors :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((mon_valid_nxt != mon_valid_r) || set) |-> o_cg_en)
+  else $error("exclusive monitors change with their clock enable low");
+  a_cg_hold_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (req_valid_r || done_valid_r) |-> o_cg_en)
+  else $error("exclusive monitor result changes with its clock enable low");
   c_store_passes :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) pass);
   c_store_fails :

@@ -245,6 +245,7 @@ module kh_hnf
   logic                            snp_cg_en;
   logic [NUM_SNF-1:0]              mem_cg_en;
   logic                            amo_cg_en;
+  logic                            excl_cg_en;
   logic                            amo_busy;
   logic                            admit_busy;
   logic                            pocq_busy;
@@ -286,7 +287,7 @@ module kh_hnf
   /* verilator lint_on UNUSEDSIGNAL */
 
 
-  assign cg_en_pipe = {cg_en_egress, cg_en_ingress, amo_cg_en, mem_cg_en, snp_cg_en, sf_cg_en_bank,
+  assign cg_en_pipe = {excl_cg_en, cg_en_egress, cg_en_ingress, amo_cg_en, mem_cg_en, snp_cg_en, sf_cg_en_bank,
                        admit_cg_en};
 
   // ---------------------------------------------------------------------------
@@ -499,7 +500,8 @@ module kh_hnf
     .o_done_valid(excl_done_valid),
     .o_done      (excl_done),
     .i_connected (connected),
-    .o_any_valid (excl_any)
+    .o_any_valid (excl_any),
+    .o_cg_en     (excl_cg_en)
   );
 
   // ---------------------------------------------------------------------------

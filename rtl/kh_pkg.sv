@@ -43,7 +43,7 @@ package kh_pkg;
 
   // Pipeline clock enables: admission, SF banks, snoop unit, SN-F requesters,
   // atomic unit, link ingress, link egress
-  localparam int NUM_PIPE_CG = 1 + SF_BANKS + 1 + NUM_SNF + 1 + 2;
+  localparam int NUM_PIPE_CG = 1 + SF_BANKS + 1 + NUM_SNF + 1 + 2 + 1;
 
   // Error sources: links, admission, tracker, SF, snoop unit, memory
   // requester, line buffers

@@ -19,7 +19,8 @@ module tb_excl
     output logic             o_done_pass,
 
     input  logic [NUM_RNF-1:0] i_connected,
-    output logic               o_any_valid
+    output logic               o_any_valid,
+    output logic               o_cg_en
 );
 
   kh_excl_req_t  req;
@@ -40,7 +41,8 @@ module tb_excl
       .o_done_valid(o_done_valid),
       .o_done      (done),
       .i_connected (i_connected),
-      .o_any_valid (o_any_valid)
+      .o_any_valid (o_any_valid),
+      .o_cg_en     (o_cg_en)
   );
 
   assign o_done_ctx  = done.ctx;
