@@ -32,4 +32,14 @@ module kh_clkgate (
 
 `endif
 
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  a_enable_known :
+  assert property (@(posedge i_clk) !$isunknown(i_en))
+  else $error("clock-gate enable unknown at a clock edge");
+`endif
+
 endmodule

@@ -43,8 +43,10 @@ set_load 5.0 [all_outputs]
 # -----------------------------------------------------------------------------
 
 # The reset reaches every flop through an unbuffered net until placement builds
-# its tree, so its timing before then means nothing. It is held a false path
-# here and timed by the layout build once the tree is in.
+# its tree, so its timing into the registers means nothing before then. Those
+# paths are false here and timed by the layout build once the tree is in. Its
+# paths into the clock-gate enables stay timed, because a gate that misses the
+# reset edge keeps the registers behind it out of reset.
 set_input_delay -max $in_delay_max -clock core_clk [get_ports i_rst_n]
 set_input_delay -min $in_delay_min -clock core_clk [get_ports i_rst_n]
-set_false_path -from [get_ports i_rst_n]
+set_false_path -from [get_ports i_rst_n] -to [all_registers -data_pins]

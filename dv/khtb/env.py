@@ -258,7 +258,7 @@ class KhBench:
     async def start(self, reset_cycles=5, on_release=None):
         self.dut.i_rst_n.value = 0
         self._drive_idle()
-        cocotb.start_soon(Clock(self.dut.i_clk, CLOCK_NS, unit="ns").start())
+        cocotb.start_soon(Clock(self.dut.i_clk, CLOCK_NS, unit="ns").start(start_high=False))
         self.running = True
         cocotb.start_soon(self._loop())
         cocotb.start_soon(self._edge_counts())

@@ -203,7 +203,7 @@ class Bench:
 
 
 async def start(dut):
-    cocotb.start_soon(Clock(dut.i_clk, 10, unit="ns").start())
+    cocotb.start_soon(Clock(dut.i_clk, 10, unit="ns").start(start_high=False))
     dut.i_rst_n.value = 0
     dut.i_req_valid.value = 0
     dut.i_rd_ready.value = 0

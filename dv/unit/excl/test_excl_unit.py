@@ -69,7 +69,7 @@ class Bench:
         self.fails = 0
 
     async def start(self):
-        cocotb.start_soon(Clock(self.dut.i_clk, 2, unit="ns").start())
+        cocotb.start_soon(Clock(self.dut.i_clk, 2, unit="ns").start(start_high=False))
         self.idle_inputs()
         self.dut.i_connected.value = (1 << NUM_RNF) - 1
         await self.reset()
