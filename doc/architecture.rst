@@ -59,7 +59,7 @@ kh_mem         Two SN-F requesters, 32 slots each, speculative reads, DMT return
 kh_dbuf        32 line buffers with byte masks and poison, merging, beat order
 kh_amo         Atomic ALU and near or far choice
 kh_excl        Exclusive monitors of the 64 RN-F logical processors
-kh_pwr         Connect and disconnect, way shutdown, clock-gate enables, Q-Channel
+kh_pwr         Connect and disconnect, way shutdown, macro power states, Q-Channel
 kh_regs        APB registers, error syndrome log, event counters, interrupt
 =============  ===========================================================================
 
@@ -986,6 +986,8 @@ Link ingress           ingress enable      Receive link state machines, receive
 Link egress            egress enable       Transmit link requests, transmit
                                            credits and channel state, response
                                            arbiters, the data egress merge
+kh_excl                monitor enable      Request and result stages, connected
+                                           set, monitor valid bits and lines
 =====================  ==================  ===========================================
 
 Some registers stay on the free-running clock because no single enable
@@ -993,18 +995,23 @@ covers them: kh_dbuf's allocation map, merge, read and sent-event stages,
 queues and arbiters, which serve all 32 buffers; kh_sf's victim buffer,
 sweep control and arbiters, which serve all four banks and hold victims
 while every bank is idle; kh_mem's error arbiter, shared by the two ports;
-and the tracker's shared logic, kh_excl, kh_pwr and kh_regs, which are not
-among the gated structures of the specification. The RAMs keep the free
-clock and their own chip enables.
+and the tracker's shared logic (free list, CAM, arbiters), kh_pwr and
+kh_regs, which are small beside the gated structures and hold state that
+changes while every unit is idle (power states, registers, counters). The
+SF macros and the line-buffer RAM keep the free clock and their own chip
+enables. kh_mem's parking RAM is on its port's gated clock, and its write is
+covered by the port's hold assertion. The exclusive monitor's enable is bit
+11 of ``cg_en_pipe``.
 
 Each gated module ends with assertions labelled ``a_cg_hold_*`` that check,
 on the free-running clock, that no gated register would change while its
 enable is low. Registers written in ``_nxt``/``_r`` form compare the two, and
 stage and payload registers check their load condition, which is stricter.
-``make mutants`` shows that the assertions catch a missing enable term:
 ``dv/mutants/gating.tsv`` lists, as deliberate test bugs, one fault per
-gated module that drops a term of its enable, and each must fail its test
-through the named hold assertion.
+gated unit that drops a term of its enable, and ``make mutants`` checks that
+each fails its test through the named hold assertion. The rows show that
+the assertions can fail; they were chosen by hand and do not cover every
+term of every enable.
 
 A few enables gained terms when the gates were placed, because a register
 changed with the enable low: the admission enable covers a wrap or clear of
@@ -1132,12 +1139,14 @@ Clock transition            20 ps
 Input delay, max and min    834 ps and 139 ps (30% and 5% of the period)
 Output delay, max and min   834 ps and 56 ps (30% and 2% of the period)
 Output load                 5 fF
-``i_rst_n``                 false path
+``i_rst_n``                 Input delays as above, false path to register
+                            data pins
 ==========================  =============================================
 
 The reset net is unbuffered until placement builds its tree, so synthesis
-does not time it. Every other input is timed with its minimum and maximum
-delay.
+does not time it into the registers. Its paths into the clock-gate enables
+are timed, because a gate that misses the reset edge keeps its registers out
+of reset. Every other input is timed with its minimum and maximum delay.
 
 13.1 RAM macros
 ---------------

@@ -376,3 +376,100 @@ are listed in the README's known issues.
      - low
      - Not fixed. Listed with direct cache transfer in the known issues.
      - none
+
+5 Findings on clock gates
+=========================
+
+The clock-gate scheme was reviewed after the gates were placed, from the
+specification, the microarchitecture and the gate wrapper. IDs begin with G.
+Findings without a fix are listed in the README's known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 30 7 28 28
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix or reason
+     - Test or run
+   * - G1
+     - Reset is held for one edge in mid-traffic. Its path into the gate
+       enables was a false path, so after the clock tree a gate could miss
+       the edge, and the registers behind it (a receive link in RUN, a
+       tracker entry still valid) would stay out of reset.
+     - high
+     - The false path now ends at register data pins only, so the reset
+       into every gate enable is timed (microarchitecture section 13).
+     - ``make synth`` (reset paths into the enables reported)
+   * - G2
+     - A victim context's enable stays high after its back-invalidation.
+       The victim-context enables were not among the observed nets, so the
+       idle check and ``CNT_CG_TRK`` did not see them.
+     - low
+     - Not fixed. The victim contexts are gated, but their enables are not
+       observed.
+     - none
+   * - G3
+     - The clock starts high at power-up with reset low for one edge. The
+       gates' latches are unknown until the first low phase, so that edge
+       does not reach the gated registers.
+     - low
+     - The specification requires the first reset edge after power-up to
+       follow a low phase of the clock, the testbench clocks start low, and
+       the gate asserts that its enable is known at every edge.
+     - every test (``a_enable_known``)
+   * - G4
+     - After the clock tree is built, an enable must arrive earlier by the
+       gate's insertion delay. The line-buffer enables already miss from
+       the SF lookup result, and one ingress gate drives every receive
+       FIFO, so it is open whenever any port receives a flit.
+     - low
+     - Not fixed. Layout has not been run, and the ingress gate is not
+       split per port.
+     - none
+   * - G5
+     - The exclusive monitor's 64 line registers and valid bits were clocked
+       every idle cycle.
+     - low
+     - kh_excl has its own gate, with its enable as bit 11 of
+       ``cg_en_pipe``. The registers that stay on the free clock are listed
+       with the reason (microarchitecture section 10).
+     - ``dv/mutants/gating.tsv`` G15, every test (idle check)
+   * - G6
+     - The idle window is not checked while quiesced, after a clean
+       back-invalidation, or after a stray flit, because no completion
+       starts it.
+     - check
+     - The quiesced case is checked by the Q-Channel tests. The others are
+       left to the per-test idle check.
+     - ``test_power_qchannel.AcceptWhenIdle``,
+       ``test_power_qchannel.WayChangeWhileQuiesced``
+   * - G7
+     - The gates' test enable is tied low inside each unit, so scan
+       insertion must reach every gate.
+     - check
+     - The specification states that the design has no scan mode.
+     - none
+   * - G8
+     - Which view of the gate each step reads was not stated.
+     - minor
+     - Lint and simulation read the latch model, the elaboration check
+       keeps the wrapper as a black box, and synthesis maps it to the
+       cell (``tools/README.rst``).
+     - ``make lint``, ``make elab``, ``make synth``
+   * - G9
+     - The documents placed kh_mem's parking RAM behind its port's gate
+       while stating that the RAMs keep the free clock, and gave kh_pwr the
+       clock-gate enables.
+     - minor
+     - Both statements corrected. The parking RAM's write is covered by
+       the port's hold assertion.
+     - ``dv/mutants/gating.tsv`` G14
+   * - G10
+     - One hand-picked enable term per unit shows that the hold assertions
+       can fail, not that every term is needed or present.
+     - minor
+     - The documents say so. A formal proof of the hold properties is not
+       done.
+     - none

@@ -653,7 +653,9 @@ Link requests and acknowledges             0
 Flits, credit pulses and APB accesses presented while ``i_rst_n`` is low are
 ignored, and an APB access in progress when reset is asserted is abandoned.
 Reset needs to be held low for only one rising edge of ``i_clk``, and may be
-asserted in any cycle, including in the middle of traffic.
+asserted in any cycle, including in the middle of traffic. After power-up,
+that edge must follow a low phase of ``i_clk``, because the clock gates take
+their enable while the clock is low.
 
 A partner that sees the abort (every acknowledge and request from the home
 node low) zeroes its credits in both directions and abandons every
@@ -2450,8 +2452,9 @@ specification and are kept under these names.
    * - ``cg_en_pipe``
      - Pipeline enables: bit 0 admission, bits 4 to 1 SF banks 0 to 3,
        bit 5 snoop unit, bits 7 and 6 SN-F requesters 1 and 0, bit 8
-       atomic unit, bit 9 link ingress, bit 10 link egress. The testbench
-       checks the whole vector, whatever its width.
+       atomic unit, bit 9 link ingress, bit 10 link egress, bit 11
+       exclusive monitor. The testbench checks the whole vector, whatever
+       its width.
    * - ``sf_macro_ce[SF_BANKS*SF_MACROS-1:0]``
      - Bit ``4*b + m`` is high in each cycle in which macro ``m`` of bank
        ``b`` is enabled
