@@ -1188,13 +1188,14 @@ and is not quoted. The figures below were measured by ``make synth`` and
 ==========================  ===============  ===============
 Figure                      Full             Reduced
 ==========================  ===============  ===============
-Cells                       559,379          409,491
-Registers                   99,244           82,048
-Area (um2)                  165,623          83,540
+Cells                       688,879          513,704
+Registers                   122,688          104,212
+Clock gates                 125              77
+Area (um2)                  183,749          98,598
 Macro area (um2)            90,812           27,030
-Worst setup slack (ps)      -389             -276
-Total negative slack (ps)   -1,751,304       -772,902
-Failing endpoints           14,000           6,220
+Worst setup slack (ps)      -375             -169
+Total negative slack (ps)   -1,391,393       -106,060
+Failing endpoints           10,685           3,048
 ==========================  ===============  ===============
 
 The clock is not met. Paths in units that a change did not touch moved by
@@ -1206,28 +1207,28 @@ ends.
 ==============  ==============  =========  ===============
 Start unit      End unit        Failing    Worst (ps)
 ==============  ==============  =========  ===============
-kh_sf           kh_pocq         4,022      -389
-kh_pocq         kh_mem          1,701      -370
-kh_sf           kh_snp          2,260      -356
-kh_admit        kh_link         826        -288
-kh_dbuf         kh_dbuf         2,212      -245
-kh_sf           kh_dbuf         2,800      -219
-kh_admit        kh_admit        78         -185
-kh_sf           kh_regs         8          -124
-kh_mem          kh_mem          65         -60
-kh_pocq         kh_regs         20         -28
-kh_pocq         kh_sf           8          -9
+kh_sf           kh_snp          2,798      -375
+kh_sf           kh_dbuf         5,128      -272
+kh_sf           kh_pocq         312        -215
+kh_admit        kh_link         438        -182
+kh_mem          kh_mem          130        -181
+kh_dbuf         kh_dbuf         469        -156
+kh_sf           kh_regs         43         -126
+kh_pocq         kh_mem          1,323      -122
+kh_dbuf         kh_amo          4          -85
+kh_pocq         kh_dbuf         18         -73
+kh_admit        kh_admit        22         -72
 ==============  ==============  =========  ===============
 
 Paths from ``kh_sf`` into other units start at the registered lookup result
 and run through the tracker's direct snoop path, which picks the result's
-entry state and payload by context number in the same cycle. No path inside
-``kh_sf`` fails in this build. The worst of them, the L2 decision of a bank
-through the victim-buffer compare and the victim grant shared by the four
-banks, has 68 ps of slack and missed by up to 191 ps in earlier builds. The reduced build fails
-6,220 endpoints. Its worst paths run from the line buffers into the atomic
-unit (-276 ps), from kh_admit into kh_link (-240 ps) and inside the line
-buffers (-238 ps), and its kh_sf L2 decision misses by 10 ps.
+entry state and payload by context number in the same cycle. Among the
+failing endpoints of the full build are 70 clock-gate enables of line
+buffers, reached from the lookup result through the buffer allocation. No
+path inside ``kh_sf`` fails, and no endpoint's worst path starts at the
+reset. The reduced build fails 3,048 endpoints. Its worst paths run
+from the lookup result into the line buffers (-169 ps), inside kh_mem
+(-118 ps) and inside the line buffers (-20 ps).
 
 13.3 Timing changes
 -------------------

@@ -111,7 +111,7 @@ apply to the full build.
 | SF macro enables per request, mixed trace at quarter load, 4 ways held from reset | at most 1.3 | 1.14 | `test_sf_activity.SfActivity4Ways` |
 | SF macro enables per request, mixed trace at quarter load, after a forced shrink from 16 to 4 ways through `SF_WAY_CTRL` | at most 1.3 | 1.14 | `test_power_ways.ActivityAfterShrink` |
 | Tracker, buffer and pipeline clock enables low after the last completion | within 32 cycles | met in every test | checked at the end of every test |
-| Worst setup slack at 360 MHz (2.78 ns), ASAP7 slow corner, after synthesis | no negative slack | -389 ps, 14,000 failing endpoints (missed, see known issues) | `make synth` |
+| Worst setup slack at 360 MHz (2.78 ns), ASAP7 slow corner, after synthesis | no negative slack | -375 ps, 10,685 failing endpoints (missed, see known issues) | `make synth` |
 
 The single-owner hit is measured on the forwarding snoop. The first 4-way
 figure is taken with the way count held at 4 from reset through the
@@ -182,15 +182,27 @@ tests would be listed in `dv/known_failures.txt`, so that CI reports them
 without failing, and none is listed.
 
 - The clock is missed after synthesis (`make synth`): the full build's
-  worst setup slack is -389 ps with 14,000 failing endpoints, and the
-  reduced build's -276 ps with 6,220. The worst paths run from the
+  worst setup slack is -375 ps with 10,685 failing endpoints, and the
+  reduced build's -169 ps with 3,048. The worst paths run from the
   snoop-filter result through the tracker's direct snoop path into the
-  tracker, the snoop unit and the line buffers, from the tracker into the
-  memory requester, from admission into the links, and inside the line
-  buffers. Registering the lookup result costs every Evict a cycle, about
-  1.4% of read bandwidth against a margin of 0.7%. The figures come from the
-  synthesized netlist before any layout buffering, and unchanged paths moved
+  snoop unit, the line buffers (70 of their clock-gate enables among them)
+  and the tracker, from admission into the links, inside the memory
+  requester and from the tracker into it. Registering the lookup result
+  costs every Evict a cycle, about 1.4% of read bandwidth against a margin
+  of 0.7%. The figures come from the synthesized netlist before any layout
+  buffering and with ideal clocks, so the clock-gate enables lose the
+  insertion delay of their gates' clock trees later. Unchanged paths moved
   by up to about 150 ps between builds (microarchitecture section 13).
+- One clock gate serves the receive side of every link, so it is open
+  whenever any port receives a flit, and the line-buffer and snoop-filter
+  victim-buffer bookkeeping, the tracker's shared logic, the power manager
+  and the register block stay on the free-running clock (microarchitecture
+  section 10). The victim contexts' enables are gated but not among the
+  observed enables, so the idle check does not cover them (design review
+  G2).
+- `make elab` prints one warning (SV-258) for each register that feeds a
+  clock-gate enable, because the check keeps the gate wrapper as a black
+  box (`tools/README.rst`). The check passes.
 - The read bandwidth margin is small: 85.7% against 85%, on seed 1 only.
 - A credited resend may wait at the head of its REQ ingress queue until an
   entry's CompAck arrives, which also holds the port's later requests, high
