@@ -93,114 +93,34 @@ module kh_pocq
   // Free list
   // ---------------------------------------------------------------------------
 
-  logic      [NUM_TRK-1:0] free_r;
-  logic      [NUM_TRK-1:0] free_nxt;
-  logic      [  TRK_W-1:0] first_free_r;
-  logic      [  TRK_W-1:0] last_free_r;
-  logic      [  TRK_W-1:0] first_free_nxt;
-  logic      [  TRK_W-1:0] last_free_nxt;
-  logic      [    TRK_W:0] free_cnt_r;
-  logic      [    TRK_W:0] low_cnt_r;
-  logic      [    TRK_W:0] free_cnt_nxt;
-  logic      [    TRK_W:0] low_cnt_nxt;
   logic      [NUM_TRK-1:0] entry_alloc;
   logic      [NUM_TRK-1:0] entry_release;
   logic      [NUM_TRK-1:0] entry_valid;
   logic      [NUM_TRK-1:0] entry_high;
+  logic      [NUM_TRK-1:0] entry_closing;
   kh_ctx_t   [        1:0] alloc_ctx;
   kh_line_t  [        1:0] alloc_line;
-  kh_alloc_t               entry_alloc_data[NUM_TRK];
+  kh_alloc_t [NUM_TRK-1:0] entry_alloc_data;
 
-  // Lane 0 takes the lowest free entry and lane 1 the highest, so two
-  // allocations in one cycle never collide while two entries are free
-  assign alloc_ctx[0]  = kh_ctx_t'(first_free_r);
-  assign alloc_ctx[1]  = kh_ctx_t'(last_free_r);
   assign alloc_line[0] = i_alloc[0].req.addr[PA_W-1:LINE_OFS_W];
   assign alloc_line[1] = i_alloc[1].req.addr[PA_W-1:LINE_OFS_W];
 
-  always_comb begin
-    for (int i = 0; i < NUM_TRK; i++) begin
-      entry_alloc[i]      = 1'b0;
-      entry_alloc_data[i] = i_alloc[0];
-      if (i_alloc_valid[0] && first_free_r == TRK_W'(i)) entry_alloc[i] = 1'b1;
-      if (i_alloc_valid[1] && last_free_r == TRK_W'(i)) begin
-        entry_alloc[i]      = 1'b1;
-        entry_alloc_data[i] = i_alloc[1];
-      end
-    end
-  end
-
-  always_comb begin
-    free_nxt       = (free_r & ~entry_alloc) | entry_release;
-    first_free_nxt = '0;
-    last_free_nxt  = '0;
-    for (int i = NUM_TRK - 1; i >= 0; i--) begin
-      if (free_nxt[i]) first_free_nxt = TRK_W'(i);
-    end
-    for (int i = 0; i < NUM_TRK; i++) begin
-      if (free_nxt[i]) last_free_nxt = TRK_W'(i);
-    end
-  end
-
-  // Counts move by this cycle's allocations and releases, so the allocation
-  // only adds a small term after the release counts
-  logic [TRK_W:0] released;
-  logic [TRK_W:0] released_low;
-  logic [    1:0] allocated;
-  logic [    1:0] allocated_low;
-
-  always_comb begin
-    released     = '0;
-    released_low = '0;
-    for (int i = 0; i < NUM_TRK; i++) begin
-      released     = released + (TRK_W + 1)'(entry_release[i]);
-      released_low = released_low + (TRK_W + 1)'(entry_release[i] && !entry_high[i]);
-    end
-    allocated     = 2'(i_alloc_valid[0]) + 2'(i_alloc_valid[1]);
-    allocated_low = 2'(i_alloc_valid[0] && !i_alloc[0].high) +
-                    2'(i_alloc_valid[1] && !i_alloc[1].high);
-    free_cnt_nxt  = free_cnt_r + released - (TRK_W + 1)'(allocated);
-    low_cnt_nxt   = low_cnt_r + (TRK_W + 1)'(allocated_low) - released_low;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      free_r       <= '1;
-      first_free_r <= '0;
-      last_free_r  <= TRK_W'(NUM_TRK - 1);
-      free_cnt_r   <= (TRK_W + 1)'(NUM_TRK);
-      low_cnt_r    <= '0;
-    end else begin
-      free_r       <= free_nxt;
-      first_free_r <= first_free_nxt;
-      last_free_r  <= last_free_nxt;
-      free_cnt_r   <= free_cnt_nxt;
-      low_cnt_r    <= low_cnt_nxt;
-    end
-  end
-
-  assign o_free_cnt = free_cnt_r;
-  assign o_low_cnt  = low_cnt_r;
-
-  // Closing entries, counted from the same state as the free count so that an
-  // entry released this cycle is counted once, as free
-  logic [NUM_TRK-1:0] entry_closing;
-  logic [  TRK_W:0]   closing_cnt_r;
-  logic [  TRK_W:0]   closing_cnt_nxt;
-
-  always_comb begin
-    closing_cnt_nxt = '0;
-    for (int i = 0; i < NUM_TRK; i++) begin
-      closing_cnt_nxt = closing_cnt_nxt + (TRK_W + 1)'(entry_closing[i] && !entry_release[i]);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) closing_cnt_r <= '0;
-    else closing_cnt_r <= closing_cnt_nxt;
-  end
-
-  assign o_closing_cnt = closing_cnt_r;
+  kh_pocq_free u_free (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_alloc_valid(i_alloc_valid),
+      .i_alloc      (i_alloc),
+      .i_release    (entry_release),
+      .i_closing    (entry_closing),
+      .i_high       (entry_high),
+      .i_valid      (entry_valid),
+      .o_alloc_ctx  (alloc_ctx),
+      .o_alloc      (entry_alloc),
+      .o_alloc_data (entry_alloc_data),
+      .o_free_cnt   (o_free_cnt),
+      .o_low_cnt    (o_low_cnt),
+      .o_closing_cnt(o_closing_cnt)
+  );
 
   // ---------------------------------------------------------------------------
   // Hazard CAM
@@ -1299,24 +1219,6 @@ module kh_pocq
     assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(age_r[i]) < RELEASE_BOUND);
   end
 
-  a_alloc_has_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    int'(free_cnt_r) >= int'(i_alloc_valid[0]) + int'(i_alloc_valid[1]));
-  a_alloc_entries_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (entry_alloc & ~free_r) == '0);
-  a_no_double_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (entry_release & free_r) == '0);
-  a_closing_not_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    int'(closing_cnt_r) + int'(free_cnt_r) <= NUM_TRK);
-  a_free_count_matches :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    int'(free_cnt_r) == $countones(free_r));
-  a_low_count_matches :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    int'(low_cnt_r) == $countones(~free_r & ~entry_high));
-  a_free_list_matches :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) free_r == ~entry_valid);
   for (genvar b = 0; b < SF_BANKS; b++) begin : g_res_assert
     a_result_for_entry :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -1397,8 +1299,6 @@ module kh_pocq
       (lkup_req[i] && !lkup_gnt[i] && i_sf_lkup_ready[kh_sf_bank(ctx_line[i])]) |->
         (lkup_passed_r[i] != TRK_W'(NUM_TRK - 1)));
   end
-  c_entry_reused :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) entry_release[0] ##1 entry_alloc[0]);
 `endif
 
 endmodule
