@@ -301,8 +301,8 @@ module kh_pocq
   logic          [NUM_TRK-1:0] excl_done_hit;
 
   logic          [NUM_TRK-1:0] ord_pred_valid;
-  logic          [  TRK_W-1:0] ord_pred           [NUM_TRK];
-  logic          [  TRK_W-1:0] entry_pred         [NUM_TRK];
+  logic          [NUM_TRK-1:0][TRK_W-1:0] ord_pred;
+  logic          [NUM_TRK-1:0][TRK_W-1:0] entry_pred;
   logic          [NUM_TRK-1:0] ord_wr_done;
   logic          [NUM_TRK-1:0] ord_comp_done;
   logic          [NUM_TRK-1:0] pred_wr_done;
@@ -409,78 +409,23 @@ module kh_pocq
   // Ordered write streams
   // ---------------------------------------------------------------------------
 
-  // The last ordered write allocated in each RN-I stream, which the next one
-  // of the stream follows. Releases are seen a cycle late to keep them off
-  // the CompAck path. A released entry is free and reports nothing done in
-  // that cycle, so a follower only waits one cycle longer.
-  localparam int RNI_W        = $clog2(NUM_RNI);
-  localparam int NUM_STREAMS  = NUM_RNI << STREAM_W;
-  localparam int STREAM_IDX_W = RNI_W + STREAM_W;
-
-  logic [ NUM_STREAMS-1:0] tail_valid_r;
-  logic [       TRK_W-1:0] tail_r          [NUM_STREAMS];
-  logic [ NUM_STREAMS-1:0] tail_valid_nxt;
-  logic [             1:0] lane_ordered;
-  logic [STREAM_IDX_W-1:0] lane_stream     [2];
-  logic [             1:0] lane_pred_valid;
-  logic [       TRK_W-1:0] lane_pred       [2];
-  logic [     NUM_TRK-1:0] release_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) release_r <= '0;
-    else release_r <= entry_release;
-  end
-
-  always_comb begin
-    for (int l = 0; l < 2; l++) begin
-      lane_ordered[l] = i_alloc_valid[l] && int'(i_alloc[l].port) >= NUM_RNF &&
-                        i_alloc[l].req.order && kh_pocq_ordered_write(i_alloc[l].req.opcode);
-      lane_stream[l] = {RNI_W'(i_alloc[l].port - RN_W'(NUM_RNF)), i_alloc[l].req.stream_id};
-      lane_pred[l] = tail_r[lane_stream[l]];
-      lane_pred_valid[l] = lane_ordered[l] && tail_valid_r[lane_stream[l]] &&
-                           !release_r[tail_r[lane_stream[l]]];
-    end
-  end
-
-  always_comb begin
-    for (int s = 0; s < NUM_STREAMS; s++) begin
-      tail_valid_nxt[s] = tail_valid_r[s] && !release_r[tail_r[s]];
-    end
-    for (int l = 0; l < 2; l++) begin
-      if (lane_ordered[l]) tail_valid_nxt[lane_stream[l]] = 1'b1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      tail_valid_r <= '0;
-    end else begin
-      tail_valid_r <= tail_valid_nxt;
-    end
-  end
-
-  // Ordered writes arrive on lane 0 only (a_ordered_lane0)
-  always_ff @(posedge i_clk) begin
-    for (int l = 0; l < 2; l++) begin
-      if (lane_ordered[l]) tail_r[lane_stream[l]] <= alloc_ctx[l][TRK_W-1:0];
-    end
-  end
-
-  always_comb begin
-    for (int i = 0; i < NUM_TRK; i++) begin
-      ord_pred_valid[i] = 1'b0;
-      ord_pred[i]       = '0;
-      for (int l = 0; l < 2; l++) begin
-        if (entry_alloc[i] && lane_pred_valid[l] && alloc_ctx[l] == kh_ctx_t'(i)) begin
-          ord_pred_valid[i] = 1'b1;
-          ord_pred[i]       = lane_pred[l];
-        end
-      end
-      pred_wr_done[i]   = ord_wr_done[entry_pred[i]];
-      pred_comp_done[i] = ord_comp_done[entry_pred[i]];
-      pred_release[i]   = release_r[entry_pred[i]];
-    end
-  end
+  kh_pocq_order u_order (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_alloc_valid     (i_alloc_valid),
+      .i_alloc           (i_alloc),
+      .i_alloc_ctx       (alloc_ctx),
+      .i_entry_alloc     (entry_alloc),
+      .i_release         (entry_release),
+      .i_entry_pred      (entry_pred),
+      .i_wr_done         (ord_wr_done),
+      .i_comp_done       (ord_comp_done),
+      .o_alloc_pred_valid(ord_pred_valid),
+      .o_alloc_pred      (ord_pred),
+      .o_pred_wr_done    (pred_wr_done),
+      .o_pred_comp_done  (pred_comp_done),
+      .o_pred_release    (pred_release)
+  );
 
   // ---------------------------------------------------------------------------
   // Victim contexts
@@ -1194,8 +1139,6 @@ module kh_pocq
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  a_ordered_lane0 :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !lane_ordered[1]);
   // A held port is served within 2 * NUM_RN cycles, one stray a cycle each
   for (genvar p = 0; p < NUM_RN; p++) begin : g_stray_check
     a_stray_count_no_wrap :
