@@ -22,6 +22,7 @@ rtl/kh_pocq_entry.sv
 rtl/kh_pocq_victim.sv
 rtl/kh_pocq_free.sv
 rtl/kh_pocq_order.sv
+rtl/kh_pocq_err.sv
 rtl/kh_pocq.sv
 rtl/kh_sf_vb.sv
 rtl/kh_sf_sweep.sv
