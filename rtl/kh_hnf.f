@@ -24,6 +24,7 @@ rtl/kh_pocq_free.sv
 rtl/kh_pocq_order.sv
 rtl/kh_pocq_err.sv
 rtl/kh_pocq_direct.sv
+rtl/kh_pocq_issue.sv
 rtl/kh_pocq.sv
 rtl/kh_sf_vb.sv
 rtl/kh_sf_sweep.sv

@@ -178,6 +178,7 @@ module kh_pocq
   logic        [NUM_CTX-1:0] snp_done_hit;
   logic        [NUM_TRK-1:0] dat_evt_hit;
   logic        [NUM_TRK-1:0] amo_done_hit;
+  logic        [NUM_TRK-1:0] excl_done_hit;
   logic        [NUM_CTX-1:0] sent_evt_hit;
   logic        [NUM_TRK-1:0] comp_ack_hit;
   logic        [NUM_TRK-1:0] entry_ack_wait;
@@ -201,8 +202,9 @@ module kh_pocq
           rd_evt_sel[i] = i_mem_rd_evt[s];
         end
       end
-      dat_evt_hit[i] = i_dat_evt_valid && i_dat_evt.ctx == kh_ctx_t'(i);
-      amo_done_hit[i] = i_amo_done_valid && i_amo_done_ctx == kh_ctx_t'(i);
+      dat_evt_hit[i]   = i_dat_evt_valid && i_dat_evt.ctx == kh_ctx_t'(i);
+      amo_done_hit[i]  = i_amo_done_valid && i_amo_done_ctx == kh_ctx_t'(i);
+      excl_done_hit[i] = i_excl_done_valid && i_excl_done.ctx == kh_ctx_t'(i);
     end
 
     for (int c = 0; c < NUM_CTX; c++) begin
@@ -256,63 +258,62 @@ module kh_pocq
   // Context requests
   // ---------------------------------------------------------------------------
 
-  logic          [NUM_TRK-1:0] lkup_req;
-  kh_sf_lkup_t                 lkup_pay           [NUM_TRK];
-  logic          [NUM_TRK-1:0] lkup_gnt;
-  logic          [NUM_TRK-1:0] rd_req;
-  kh_mem_rd_t                  rd_pay             [NUM_TRK];
-  logic          [NUM_TRK-1:0] rd_gnt;
-  logic          [NUM_TRK-1:0] dec_req;
-  kh_mem_dec_t                 dec_pay            [NUM_TRK];
-  logic          [NUM_TRK-1:0] dec_gnt;
-  logic          [NUM_TRK-1:0] send_req;
-  kh_buf_send_t                send_pay           [NUM_TRK];
-  logic          [NUM_TRK-1:0] send_gnt;
-  logic          [NUM_TRK-1:0] rsp_req;
-  logic          [   RN_W-1:0] rsp_port           [NUM_TRK];
-  kh_rsp_flit_t                rsp_pay            [NUM_TRK];
-  logic          [NUM_TRK-1:0] rsp_gnt;
+  logic          [NUM_TRK-1:0]            lkup_req;
+  kh_sf_lkup_t   [NUM_TRK-1:0]            lkup_pay;
+  logic          [NUM_TRK-1:0]            lkup_gnt;
+  logic          [NUM_TRK-1:0]            rd_req;
+  kh_mem_rd_t    [NUM_TRK-1:0]            rd_pay;
+  logic          [NUM_TRK-1:0]            rd_gnt;
+  logic          [NUM_TRK-1:0]            dec_req;
+  kh_mem_dec_t   [NUM_TRK-1:0]            dec_pay;
+  logic          [NUM_TRK-1:0]            dec_gnt;
+  logic          [NUM_TRK-1:0]            send_req;
+  kh_buf_send_t  [NUM_TRK-1:0]            send_pay;
+  logic          [NUM_TRK-1:0]            send_gnt;
+  logic          [NUM_TRK-1:0]            rsp_req;
+  logic          [NUM_TRK-1:0][ RN_W-1:0] rsp_port;
+  kh_rsp_flit_t  [NUM_TRK-1:0]            rsp_pay;
+  logic          [NUM_TRK-1:0]            rsp_gnt;
 
-  logic          [NUM_CTX-1:0] wr_req;
-  kh_mem_wr_t                  wr_pay             [NUM_CTX];
-  logic          [NUM_CTX-1:0] wr_gnt;
-  logic          [NUM_CTX-1:0] snp_req;
-  kh_snp_req_t   [NUM_CTX-1:0] snp_pay;
-  logic          [NUM_CTX-1:0] snp_gnt;
-  logic          [NUM_CTX-1:0] buf_req;
-  kh_buf_alloc_t [NUM_CTX-1:0] buf_pay;
-  logic          [NUM_CTX-1:0] buf_gnt;
-  logic          [NUM_CTX-1:0] free_req;
-  logic          [NUM_CTX-1:0] free_gnt;
-  logic          [NUM_CTX-1:0] err_req;
-  kh_err_evt_t   [NUM_CTX-1:0] err_pay;
-  logic          [NUM_CTX-1:0] err_gnt;
+  logic          [NUM_CTX-1:0]            wr_req;
+  kh_mem_wr_t    [NUM_CTX-1:0]            wr_pay;
+  logic          [NUM_CTX-1:0]            wr_gnt;
+  logic          [NUM_CTX-1:0]            snp_req;
+  kh_snp_req_t   [NUM_CTX-1:0]            snp_pay;
+  logic          [NUM_CTX-1:0]            snp_gnt;
+  logic          [NUM_CTX-1:0]            buf_req;
+  kh_buf_alloc_t [NUM_CTX-1:0]            buf_pay;
+  logic          [NUM_CTX-1:0]            buf_gnt;
+  logic          [NUM_CTX-1:0]            free_req;
+  logic          [NUM_CTX-1:0]            free_gnt;
+  logic          [NUM_CTX-1:0]            err_req;
+  kh_err_evt_t   [NUM_CTX-1:0]            err_pay;
+  logic          [NUM_CTX-1:0]            err_gnt;
 
-  logic          [ NUM_VB-1:0] victim_release_req;
+  logic          [ NUM_VB-1:0]            victim_release_req;
 
-  logic          [NUM_TRK-1:0] amo_req;
-  kh_amo_req_t                 amo_pay            [NUM_TRK];
-  logic          [NUM_TRK-1:0] amo_gnt;
+  logic          [NUM_TRK-1:0]            amo_req;
+  kh_amo_req_t   [NUM_TRK-1:0]            amo_pay;
+  logic          [NUM_TRK-1:0]            amo_gnt;
 
-  logic          [NUM_TRK-1:0] excl_req;
-  kh_excl_req_t                excl_pay           [NUM_TRK];
-  logic          [NUM_TRK-1:0] excl_gnt;
-  logic          [NUM_TRK-1:0] excl_skip;
-  logic          [NUM_TRK-1:0] excl_done_hit;
+  logic          [NUM_TRK-1:0]            excl_req;
+  kh_excl_req_t  [NUM_TRK-1:0]            excl_pay;
+  logic          [NUM_TRK-1:0]            excl_gnt;
+  logic          [NUM_TRK-1:0]            excl_skip;
 
-  logic          [NUM_TRK-1:0] ord_pred_valid;
+  logic          [NUM_TRK-1:0]            ord_pred_valid;
   logic          [NUM_TRK-1:0][TRK_W-1:0] ord_pred;
   logic          [NUM_TRK-1:0][TRK_W-1:0] entry_pred;
-  logic          [NUM_TRK-1:0] ord_wr_done;
-  logic          [NUM_TRK-1:0] ord_comp_done;
-  logic          [NUM_TRK-1:0] pred_wr_done;
-  logic          [NUM_TRK-1:0] pred_comp_done;
-  logic          [NUM_TRK-1:0] pred_release;
+  logic          [NUM_TRK-1:0]            ord_wr_done;
+  logic          [NUM_TRK-1:0]            ord_comp_done;
+  logic          [NUM_TRK-1:0]            pred_wr_done;
+  logic          [NUM_TRK-1:0]            pred_comp_done;
+  logic          [NUM_TRK-1:0]            pred_release;
 
-  kh_pocq_plan_t [NUM_TRK-1:0] entry_plan;
-  logic          [NUM_TRK-1:0] entry_direct_ok;
-  logic          [NUM_TRK-1:0] entry_fwd_take;
-  logic          [NUM_TRK-1:0] entry_fwd_cancel;
+  kh_pocq_plan_t [NUM_TRK-1:0]            entry_plan;
+  logic          [NUM_TRK-1:0]            entry_direct_ok;
+  logic          [NUM_TRK-1:0]            entry_fwd_take;
+  logic          [NUM_TRK-1:0]            entry_fwd_cancel;
 
   // ---------------------------------------------------------------------------
   // Tracker entries
@@ -531,127 +532,63 @@ module kh_pocq
   end
 
   // ---------------------------------------------------------------------------
-  // Snoop filter lookups
+  // Request arbiters
   // ---------------------------------------------------------------------------
 
-  logic [SF_BANKS-1:0][NUM_TRK-1:0] lkup_bank_gnt;
-
-  for (genvar b = 0; b < SF_BANKS; b++) begin : g_lkup
-    logic [NUM_TRK-1:0] bank_req;
-    logic [  TRK_W-1:0] bank_idx;
-
-    always_comb begin
-      for (int i = 0; i < NUM_TRK; i++) begin
-        bank_req[i] = lkup_req[i] && kh_sf_bank(ctx_line[i]) == SF_BANK_W'(b);
-      end
-    end
-
-    kh_pocq_arb #(
-        .N(NUM_TRK)
-    ) u_arb (
-        .i_clk    (i_clk),
-        .i_rst_n  (i_rst_n),
-        .i_req    (bank_req),
-        .i_first  ('0),
-        .i_ready  (i_sf_lkup_ready[b]),
-        .o_valid  (o_sf_lkup_valid[b]),
-        .o_gnt    (lkup_bank_gnt[b]),
-        .o_gnt_idx(bank_idx)
-    );
-
-    // One-hot select on the grant, which keeps the index encoder off the path
-    always_comb begin
-      o_sf_lkup[b] = '0;
-      for (int i = 0; i < NUM_TRK; i++) begin
-        if (lkup_bank_gnt[b][i]) o_sf_lkup[b] = o_sf_lkup[b] | lkup_pay[i];
-      end
-    end
-
-`ifndef SYNTHESIS
-    a_lkup_select :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_sf_lkup_valid[b] |-> (o_sf_lkup[b] == lkup_pay[bank_idx]));
-`endif
-  end
-
-  always_comb begin
-    lkup_gnt = '0;
-    for (int b = 0; b < SF_BANKS; b++) begin
-      if (i_sf_lkup_ready[b]) lkup_gnt = lkup_gnt | lkup_bank_gnt[b];
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Memory requests
-  // ---------------------------------------------------------------------------
-
-  logic [NUM_TRK-1:0] rd_arb_gnt;
-  logic [  TRK_W-1:0] rd_idx;
-  logic [NUM_TRK-1:0] dec_arb_gnt;
-  logic [  TRK_W-1:0] dec_idx;
-  logic [NUM_CTX-1:0] wr_arb_gnt;
-  logic [  CTX_W-1:0] wr_idx;
-
-  kh_pocq_arb #(
-      .N(NUM_TRK)
-  ) u_rd_arb (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_req    (rd_req),
-      .i_first  ('0),
-      .i_ready  (i_mem_rd_ready),
-      .o_valid  (o_mem_rd_valid),
-      .o_gnt    (rd_arb_gnt),
-      .o_gnt_idx(rd_idx)
+  kh_pocq_issue u_issue (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_lkup_req      (lkup_req),
+      .i_lkup_pay      (lkup_pay),
+      .i_line          (ctx_line[NUM_TRK-1:0]),
+      .o_lkup_gnt      (lkup_gnt),
+      .o_sf_lkup_valid (o_sf_lkup_valid),
+      .o_sf_lkup       (o_sf_lkup),
+      .i_sf_lkup_ready (i_sf_lkup_ready),
+      .i_rd_req        (rd_req),
+      .i_rd_pay        (rd_pay),
+      .o_rd_gnt        (rd_gnt),
+      .o_mem_rd_valid  (o_mem_rd_valid),
+      .o_mem_rd        (o_mem_rd),
+      .i_mem_rd_ready  (i_mem_rd_ready),
+      .i_dec_req       (dec_req),
+      .i_dec_pay       (dec_pay),
+      .o_dec_gnt       (dec_gnt),
+      .o_mem_dec_valid (o_mem_dec_valid),
+      .o_mem_dec       (o_mem_dec),
+      .i_wr_req        (wr_req),
+      .i_wr_pay        (wr_pay),
+      .o_wr_gnt        (wr_gnt),
+      .o_mem_wr_valid  (o_mem_wr_valid),
+      .o_mem_wr        (o_mem_wr),
+      .i_mem_wr_ready  (i_mem_wr_ready),
+      .i_send_req      (send_req),
+      .i_send_pay      (send_pay),
+      .o_send_gnt      (send_gnt),
+      .o_buf_send_valid(o_buf_send_valid),
+      .o_buf_send      (o_buf_send),
+      .i_buf_send_ready(i_buf_send_ready),
+      .i_amo_req       (amo_req),
+      .i_amo_pay       (amo_pay),
+      .o_amo_gnt       (amo_gnt),
+      .o_amo_req_valid (o_amo_req_valid),
+      .o_amo_req       (o_amo_req),
+      .i_amo_req_ready (i_amo_req_ready),
+      .i_excl_req      (excl_req),
+      .i_excl_pay      (excl_pay),
+      .o_excl_gnt      (excl_gnt),
+      .o_excl_skip     (excl_skip),
+      .o_excl_req_valid(o_excl_req_valid),
+      .o_excl_req      (o_excl_req),
+      .i_excl_any      (i_excl_any),
+      .i_rsp_req       (rsp_req),
+      .i_rsp_port      (rsp_port),
+      .i_rsp_pay       (rsp_pay),
+      .o_rsp_gnt       (rsp_gnt),
+      .o_rsp_valid     (o_rsp_valid),
+      .o_rsp_flit      (o_rsp_flit),
+      .i_rsp_ready     (i_rsp_ready)
   );
-
-  always_comb begin
-    o_mem_rd = '0;
-    for (int i = 0; i < NUM_TRK; i++) begin
-      if (rd_arb_gnt[i]) o_mem_rd = o_mem_rd | rd_pay[i];
-    end
-  end
-
-  assign rd_gnt   = i_mem_rd_ready ? rd_arb_gnt : '0;
-
-  kh_pocq_arb #(
-      .N   (NUM_TRK),
-      .HOLD(1'b0)
-  ) u_dec_arb (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_req    (dec_req),
-      .i_first  ('0),
-      .i_ready  (1'b1),
-      .o_valid  (o_mem_dec_valid),
-      .o_gnt    (dec_arb_gnt),
-      .o_gnt_idx(dec_idx)
-  );
-
-  assign o_mem_dec = dec_pay[dec_idx];
-  assign dec_gnt   = dec_arb_gnt;
-
-  kh_pocq_arb #(
-      .N(NUM_CTX)
-  ) u_wr_arb (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_req    (wr_req),
-      .i_first  ('0),
-      .i_ready  (i_mem_wr_ready),
-      .o_valid  (o_mem_wr_valid),
-      .o_gnt    (wr_arb_gnt),
-      .o_gnt_idx(wr_idx)
-  );
-
-  always_comb begin
-    o_mem_wr = '0;
-    for (int c = 0; c < NUM_CTX; c++) begin
-      if (wr_arb_gnt[c]) o_mem_wr = o_mem_wr | wr_pay[c];
-    end
-  end
-
-  assign wr_gnt   = i_mem_wr_ready ? wr_arb_gnt : '0;
 
   // ---------------------------------------------------------------------------
   // Direct snoops and line buffers
@@ -685,136 +622,6 @@ module kh_pocq
       .o_buf_free_valid (o_buf_free_valid),
       .o_buf_free_ctx   (o_buf_free_ctx)
   );
-
-  // ---------------------------------------------------------------------------
-  // Line buffer reads
-  // ---------------------------------------------------------------------------
-
-  logic [NUM_TRK-1:0] send_arb_gnt;
-  logic [  TRK_W-1:0] send_idx;
-
-  kh_pocq_arb #(
-      .N(NUM_TRK)
-  ) u_send_arb (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_req    (send_req),
-      .i_first  ('0),
-      .i_ready  (i_buf_send_ready),
-      .o_valid  (o_buf_send_valid),
-      .o_gnt    (send_arb_gnt),
-      .o_gnt_idx(send_idx)
-  );
-
-  assign o_buf_send = send_pay[send_idx];
-  assign send_gnt   = i_buf_send_ready ? send_arb_gnt : '0;
-
-  // ---------------------------------------------------------------------------
-  // Atomic unit requests
-  // ---------------------------------------------------------------------------
-
-  logic [NUM_TRK-1:0] amo_arb_gnt;
-  logic [  TRK_W-1:0] amo_idx;
-
-  kh_pocq_arb #(
-      .N(NUM_TRK)
-  ) u_amo_arb (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_req    (amo_req),
-      .i_first  ('0),
-      .i_ready  (i_amo_req_ready),
-      .o_valid  (o_amo_req_valid),
-      .o_gnt    (amo_arb_gnt),
-      .o_gnt_idx(amo_idx)
-  );
-
-  assign o_amo_req = amo_pay[amo_idx];
-  assign amo_gnt   = i_amo_req_ready ? amo_arb_gnt : '0;
-
-  // ---------------------------------------------------------------------------
-  // Exclusive monitor requests
-  // ---------------------------------------------------------------------------
-
-  // With no monitor set a clear has nothing to do, so it finishes at once
-  // and the monitor sees no traffic
-  logic [NUM_TRK-1:0] excl_arb_req;
-  logic [  TRK_W-1:0] excl_idx;
-
-  always_comb begin
-    for (int i = 0; i < NUM_TRK; i++) begin
-      excl_skip[i]     = excl_req[i] && (excl_pay[i].op == EXCL_CLEAR) && !i_excl_any;
-      excl_done_hit[i] = i_excl_done_valid && (i_excl_done.ctx == kh_ctx_t'(i));
-    end
-  end
-
-  assign excl_arb_req = excl_req & ~excl_skip;
-
-  kh_pocq_arb #(
-      .N   (NUM_TRK),
-      .HOLD(1'b0)
-  ) u_excl_arb (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_req    (excl_arb_req),
-      .i_first  ('0),
-      .i_ready  (1'b1),
-      .o_valid  (o_excl_req_valid),
-      .o_gnt    (excl_gnt),
-      .o_gnt_idx(excl_idx)
-  );
-
-  assign o_excl_req = excl_pay[excl_idx];
-
-  // ---------------------------------------------------------------------------
-  // Responses
-  // ---------------------------------------------------------------------------
-
-  logic [NUM_RN-1:0][NUM_TRK-1:0] rsp_port_gnt;
-
-  for (genvar p = 0; p < NUM_RN; p++) begin : g_rsp
-    logic [NUM_TRK-1:0] port_req;
-    logic [  TRK_W-1:0] port_idx;
-
-    always_comb begin
-      for (int i = 0; i < NUM_TRK; i++) begin
-        port_req[i] = rsp_req[i] && rsp_port[i] == RN_W'(p);
-      end
-    end
-
-    kh_pocq_arb #(
-        .N(NUM_TRK)
-    ) u_arb (
-        .i_clk    (i_clk),
-        .i_rst_n  (i_rst_n),
-        .i_req    (port_req),
-        .i_first  ('0),
-        .i_ready  (i_rsp_ready[p]),
-        .o_valid  (o_rsp_valid[p]),
-        .o_gnt    (rsp_port_gnt[p]),
-        .o_gnt_idx(port_idx)
-    );
-
-    always_comb begin
-      o_rsp_flit[p] = '0;
-      for (int i = 0; i < NUM_TRK; i++) begin
-        if (rsp_port_gnt[p][i]) o_rsp_flit[p] = o_rsp_flit[p] | rsp_pay[i];
-      end
-    end
-
-`ifndef SYNTHESIS
-    a_rsp_select :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_rsp_valid[p] |-> (o_rsp_flit[p] == rsp_pay[port_idx]));
-`endif
-  end
-
-  always_comb begin
-    rsp_gnt = '0;
-    for (int p = 0; p < NUM_RN; p++) begin
-      if (i_rsp_ready[p]) rsp_gnt = rsp_gnt | rsp_port_gnt[p];
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Error log
@@ -870,61 +677,6 @@ module kh_pocq
   end
   a_one_victim_per_cycle_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(victim_release));
-  for (genvar b = 0; b < SF_BANKS; b++) begin : g_hold_assert
-    a_lkup_held :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_sf_lkup_valid[b] && !i_sf_lkup_ready[b]) |=> (o_sf_lkup_valid[b] && $stable(
-        o_sf_lkup[b]
-    )));
-  end
-  a_rd_select :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_mem_rd_valid |-> (o_mem_rd == rd_pay[rd_idx]));
-  a_wr_select :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_mem_wr_valid |-> (o_mem_wr == wr_pay[wr_idx]));
-  a_rd_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_mem_rd_valid && !i_mem_rd_ready) |=> (o_mem_rd_valid && $stable(
-      o_mem_rd
-  )));
-  a_wr_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_mem_wr_valid && !i_mem_wr_ready) |=> (o_mem_wr_valid && $stable(
-      o_mem_wr
-  )));
-  a_send_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_buf_send_valid && !i_buf_send_ready) |=> (o_buf_send_valid && $stable(
-      o_buf_send
-  )));
-  for (genvar p = 0; p < NUM_RN; p++) begin : g_rsp_assert
-    a_rsp_held :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_rsp_valid[p] && !i_rsp_ready[p]) |=> (o_rsp_valid[p] && $stable(
-        o_rsp_flit[p]
-    )));
-  end
-  // Round robin per bank: while a lookup waits, every other entry of its bank
-  // is granted at most once
-  logic [TRK_W-1:0] lkup_passed_r[NUM_TRK];
-
-  always_ff @(posedge i_clk) begin
-    for (int i = 0; i < NUM_TRK; i++) begin
-      if (!i_rst_n || !lkup_req[i] || lkup_gnt[i]) begin
-        lkup_passed_r[i] <= '0;
-      end else if (i_sf_lkup_ready[kh_sf_bank(ctx_line[i])]) begin
-        lkup_passed_r[i] <= lkup_passed_r[i] + 1'b1;
-      end
-    end
-  end
-
-  for (genvar i = 0; i < NUM_TRK; i++) begin : g_lkup_assert
-    a_lkup_fair :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (lkup_req[i] && !lkup_gnt[i] && i_sf_lkup_ready[kh_sf_bank(ctx_line[i])]) |->
-        (lkup_passed_r[i] != TRK_W'(NUM_TRK - 1)));
-  end
 `endif
 
 endmodule

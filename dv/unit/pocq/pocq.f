@@ -10,6 +10,7 @@ rtl/kh_pocq_free.sv
 rtl/kh_pocq_order.sv
 rtl/kh_pocq_err.sv
 rtl/kh_pocq_direct.sv
+rtl/kh_pocq_issue.sv
 rtl/kh_pocq.sv
 +incdir+dv/unit/pocq
 dv/unit/pocq/tb_pocq.sv
