@@ -215,9 +215,30 @@ that the bank does not accept is held until it is, so a waiting lookup sees
 every other entry accepted at most once before its own. The arbiter adds no
 register to the lookup path. The resulting bound on the wait, and the nets
 that show it, are given in interface section 13.1. Two assertions check it:
-``a_lkup_fair`` in kh_pocq counts the other grants and holds whatever the
-bank does, and ``a_lkup_wait_bound`` in kh_hnf counts the cycles against
+``a_lkup_fair`` in kh_pocq_issue counts the other grants and holds whatever
+the bank does, and ``a_lkup_wait_bound`` in kh_hnf counts the cycles against
 the real banks.
+
+5.1 Modules
+-----------
+
+The tracker top, kh_pocq, decodes the completion events, instantiates the
+entries and victim contexts, and connects the modules listed below. Each
+resource that the entries share is granted by its own ``kh_pocq_arb``.
+
+================  ==================================================================
+Module            Holds
+================  ==================================================================
+kh_pocq_entry     Request, flow state and release rules of one tracker entry
+kh_pocq_victim    Back-invalidation of one victim-buffer line
+kh_pocq_cam       Line hazard CAM and same-line wait lists
+kh_pocq_free      Free list, entry allocation, free, low-class and closing counts
+kh_pocq_order     RN-I ordered write stream tails and the status of each predecessor
+kh_pocq_direct    Direct snoop path, forward FIFO room, snoop and buffer arbiters
+kh_pocq_issue     Lookup, memory, buffer read, atomic, monitor and response arbiters
+kh_pocq_err       Error report arbiter and per-port stray CompAck counts
+kh_pocq_arb       Round-robin arbiter with a first request and an optional hold
+================  ==================================================================
 
 6 Admission, QoS and retry
 ==========================
