@@ -93,114 +93,34 @@ module kh_pocq
   // Free list
   // ---------------------------------------------------------------------------
 
-  logic      [NUM_TRK-1:0] free_r;
-  logic      [NUM_TRK-1:0] free_nxt;
-  logic      [  TRK_W-1:0] first_free_r;
-  logic      [  TRK_W-1:0] last_free_r;
-  logic      [  TRK_W-1:0] first_free_nxt;
-  logic      [  TRK_W-1:0] last_free_nxt;
-  logic      [    TRK_W:0] free_cnt_r;
-  logic      [    TRK_W:0] low_cnt_r;
-  logic      [    TRK_W:0] free_cnt_nxt;
-  logic      [    TRK_W:0] low_cnt_nxt;
   logic      [NUM_TRK-1:0] entry_alloc;
   logic      [NUM_TRK-1:0] entry_release;
   logic      [NUM_TRK-1:0] entry_valid;
   logic      [NUM_TRK-1:0] entry_high;
+  logic      [NUM_TRK-1:0] entry_closing;
   kh_ctx_t   [        1:0] alloc_ctx;
   kh_line_t  [        1:0] alloc_line;
-  kh_alloc_t               entry_alloc_data[NUM_TRK];
+  kh_alloc_t [NUM_TRK-1:0] entry_alloc_data;
 
-  // Lane 0 takes the lowest free entry and lane 1 the highest, so two
-  // allocations in one cycle never collide while two entries are free
-  assign alloc_ctx[0]  = kh_ctx_t'(first_free_r);
-  assign alloc_ctx[1]  = kh_ctx_t'(last_free_r);
   assign alloc_line[0] = i_alloc[0].req.addr[PA_W-1:LINE_OFS_W];
   assign alloc_line[1] = i_alloc[1].req.addr[PA_W-1:LINE_OFS_W];
 
-  always_comb begin
-    for (int i = 0; i < NUM_TRK; i++) begin
-      entry_alloc[i]      = 1'b0;
-      entry_alloc_data[i] = i_alloc[0];
-      if (i_alloc_valid[0] && first_free_r == TRK_W'(i)) entry_alloc[i] = 1'b1;
-      if (i_alloc_valid[1] && last_free_r == TRK_W'(i)) begin
-        entry_alloc[i]      = 1'b1;
-        entry_alloc_data[i] = i_alloc[1];
-      end
-    end
-  end
-
-  always_comb begin
-    free_nxt       = (free_r & ~entry_alloc) | entry_release;
-    first_free_nxt = '0;
-    last_free_nxt  = '0;
-    for (int i = NUM_TRK - 1; i >= 0; i--) begin
-      if (free_nxt[i]) first_free_nxt = TRK_W'(i);
-    end
-    for (int i = 0; i < NUM_TRK; i++) begin
-      if (free_nxt[i]) last_free_nxt = TRK_W'(i);
-    end
-  end
-
-  // Counts move by this cycle's allocations and releases, so the allocation
-  // only adds a small term after the release counts
-  logic [TRK_W:0] released;
-  logic [TRK_W:0] released_low;
-  logic [    1:0] allocated;
-  logic [    1:0] allocated_low;
-
-  always_comb begin
-    released     = '0;
-    released_low = '0;
-    for (int i = 0; i < NUM_TRK; i++) begin
-      released     = released + (TRK_W + 1)'(entry_release[i]);
-      released_low = released_low + (TRK_W + 1)'(entry_release[i] && !entry_high[i]);
-    end
-    allocated     = 2'(i_alloc_valid[0]) + 2'(i_alloc_valid[1]);
-    allocated_low = 2'(i_alloc_valid[0] && !i_alloc[0].high) +
-                    2'(i_alloc_valid[1] && !i_alloc[1].high);
-    free_cnt_nxt  = free_cnt_r + released - (TRK_W + 1)'(allocated);
-    low_cnt_nxt   = low_cnt_r + (TRK_W + 1)'(allocated_low) - released_low;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      free_r       <= '1;
-      first_free_r <= '0;
-      last_free_r  <= TRK_W'(NUM_TRK - 1);
-      free_cnt_r   <= (TRK_W + 1)'(NUM_TRK);
-      low_cnt_r    <= '0;
-    end else begin
-      free_r       <= free_nxt;
-      first_free_r <= first_free_nxt;
-      last_free_r  <= last_free_nxt;
-      free_cnt_r   <= free_cnt_nxt;
-      low_cnt_r    <= low_cnt_nxt;
-    end
-  end
-
-  assign o_free_cnt = free_cnt_r;
-  assign o_low_cnt  = low_cnt_r;
-
-  // Closing entries, counted from the same state as the free count so that an
-  // entry released this cycle is counted once, as free
-  logic [NUM_TRK-1:0] entry_closing;
-  logic [  TRK_W:0]   closing_cnt_r;
-  logic [  TRK_W:0]   closing_cnt_nxt;
-
-  always_comb begin
-    closing_cnt_nxt = '0;
-    for (int i = 0; i < NUM_TRK; i++) begin
-      closing_cnt_nxt = closing_cnt_nxt + (TRK_W + 1)'(entry_closing[i] && !entry_release[i]);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) closing_cnt_r <= '0;
-    else closing_cnt_r <= closing_cnt_nxt;
-  end
-
-  assign o_closing_cnt = closing_cnt_r;
+  kh_pocq_free u_free (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_alloc_valid(i_alloc_valid),
+      .i_alloc      (i_alloc),
+      .i_release    (entry_release),
+      .i_closing    (entry_closing),
+      .i_high       (entry_high),
+      .i_valid      (entry_valid),
+      .o_alloc_ctx  (alloc_ctx),
+      .o_alloc      (entry_alloc),
+      .o_alloc_data (entry_alloc_data),
+      .o_free_cnt   (o_free_cnt),
+      .o_low_cnt    (o_low_cnt),
+      .o_closing_cnt(o_closing_cnt)
+  );
 
   // ---------------------------------------------------------------------------
   // Hazard CAM
@@ -258,6 +178,7 @@ module kh_pocq
   logic        [NUM_CTX-1:0] snp_done_hit;
   logic        [NUM_TRK-1:0] dat_evt_hit;
   logic        [NUM_TRK-1:0] amo_done_hit;
+  logic        [NUM_TRK-1:0] excl_done_hit;
   logic        [NUM_CTX-1:0] sent_evt_hit;
   logic        [NUM_TRK-1:0] comp_ack_hit;
   logic        [NUM_TRK-1:0] entry_ack_wait;
@@ -281,8 +202,9 @@ module kh_pocq
           rd_evt_sel[i] = i_mem_rd_evt[s];
         end
       end
-      dat_evt_hit[i] = i_dat_evt_valid && i_dat_evt.ctx == kh_ctx_t'(i);
-      amo_done_hit[i] = i_amo_done_valid && i_amo_done_ctx == kh_ctx_t'(i);
+      dat_evt_hit[i]   = i_dat_evt_valid && i_dat_evt.ctx == kh_ctx_t'(i);
+      amo_done_hit[i]  = i_amo_done_valid && i_amo_done_ctx == kh_ctx_t'(i);
+      excl_done_hit[i] = i_excl_done_valid && i_excl_done.ctx == kh_ctx_t'(i);
     end
 
     for (int c = 0; c < NUM_CTX; c++) begin
@@ -336,63 +258,62 @@ module kh_pocq
   // Context requests
   // ---------------------------------------------------------------------------
 
-  logic          [NUM_TRK-1:0] lkup_req;
-  kh_sf_lkup_t                 lkup_pay           [NUM_TRK];
-  logic          [NUM_TRK-1:0] lkup_gnt;
-  logic          [NUM_TRK-1:0] rd_req;
-  kh_mem_rd_t                  rd_pay             [NUM_TRK];
-  logic          [NUM_TRK-1:0] rd_gnt;
-  logic          [NUM_TRK-1:0] dec_req;
-  kh_mem_dec_t                 dec_pay            [NUM_TRK];
-  logic          [NUM_TRK-1:0] dec_gnt;
-  logic          [NUM_TRK-1:0] send_req;
-  kh_buf_send_t                send_pay           [NUM_TRK];
-  logic          [NUM_TRK-1:0] send_gnt;
-  logic          [NUM_TRK-1:0] rsp_req;
-  logic          [   RN_W-1:0] rsp_port           [NUM_TRK];
-  kh_rsp_flit_t                rsp_pay            [NUM_TRK];
-  logic          [NUM_TRK-1:0] rsp_gnt;
+  logic          [NUM_TRK-1:0]            lkup_req;
+  kh_sf_lkup_t   [NUM_TRK-1:0]            lkup_pay;
+  logic          [NUM_TRK-1:0]            lkup_gnt;
+  logic          [NUM_TRK-1:0]            rd_req;
+  kh_mem_rd_t    [NUM_TRK-1:0]            rd_pay;
+  logic          [NUM_TRK-1:0]            rd_gnt;
+  logic          [NUM_TRK-1:0]            dec_req;
+  kh_mem_dec_t   [NUM_TRK-1:0]            dec_pay;
+  logic          [NUM_TRK-1:0]            dec_gnt;
+  logic          [NUM_TRK-1:0]            send_req;
+  kh_buf_send_t  [NUM_TRK-1:0]            send_pay;
+  logic          [NUM_TRK-1:0]            send_gnt;
+  logic          [NUM_TRK-1:0]            rsp_req;
+  logic          [NUM_TRK-1:0][ RN_W-1:0] rsp_port;
+  kh_rsp_flit_t  [NUM_TRK-1:0]            rsp_pay;
+  logic          [NUM_TRK-1:0]            rsp_gnt;
 
-  logic          [NUM_CTX-1:0] wr_req;
-  kh_mem_wr_t                  wr_pay             [NUM_CTX];
-  logic          [NUM_CTX-1:0] wr_gnt;
-  logic          [NUM_CTX-1:0] snp_req;
-  kh_snp_req_t                 snp_pay            [NUM_CTX];
-  logic          [NUM_CTX-1:0] snp_gnt;
-  logic          [NUM_CTX-1:0] buf_req;
-  kh_buf_alloc_t               buf_pay            [NUM_CTX];
-  logic          [NUM_CTX-1:0] buf_gnt;
-  logic          [NUM_CTX-1:0] free_req;
-  logic          [NUM_CTX-1:0] free_gnt;
-  logic          [NUM_CTX-1:0] err_req;
-  kh_err_evt_t                 err_pay            [NUM_CTX];
-  logic          [NUM_CTX-1:0] err_gnt;
+  logic          [NUM_CTX-1:0]            wr_req;
+  kh_mem_wr_t    [NUM_CTX-1:0]            wr_pay;
+  logic          [NUM_CTX-1:0]            wr_gnt;
+  logic          [NUM_CTX-1:0]            snp_req;
+  kh_snp_req_t   [NUM_CTX-1:0]            snp_pay;
+  logic          [NUM_CTX-1:0]            snp_gnt;
+  logic          [NUM_CTX-1:0]            buf_req;
+  kh_buf_alloc_t [NUM_CTX-1:0]            buf_pay;
+  logic          [NUM_CTX-1:0]            buf_gnt;
+  logic          [NUM_CTX-1:0]            free_req;
+  logic          [NUM_CTX-1:0]            free_gnt;
+  logic          [NUM_CTX-1:0]            err_req;
+  kh_err_evt_t   [NUM_CTX-1:0]            err_pay;
+  logic          [NUM_CTX-1:0]            err_gnt;
 
-  logic          [ NUM_VB-1:0] victim_release_req;
+  logic          [ NUM_VB-1:0]            victim_release_req;
 
-  logic          [NUM_TRK-1:0] amo_req;
-  kh_amo_req_t                 amo_pay            [NUM_TRK];
-  logic          [NUM_TRK-1:0] amo_gnt;
+  logic          [NUM_TRK-1:0]            amo_req;
+  kh_amo_req_t   [NUM_TRK-1:0]            amo_pay;
+  logic          [NUM_TRK-1:0]            amo_gnt;
 
-  logic          [NUM_TRK-1:0] excl_req;
-  kh_excl_req_t                excl_pay           [NUM_TRK];
-  logic          [NUM_TRK-1:0] excl_gnt;
-  logic          [NUM_TRK-1:0] excl_skip;
-  logic          [NUM_TRK-1:0] excl_done_hit;
+  logic          [NUM_TRK-1:0]            excl_req;
+  kh_excl_req_t  [NUM_TRK-1:0]            excl_pay;
+  logic          [NUM_TRK-1:0]            excl_gnt;
+  logic          [NUM_TRK-1:0]            excl_skip;
 
-  logic          [NUM_TRK-1:0] ord_pred_valid;
-  logic          [  TRK_W-1:0] ord_pred           [NUM_TRK];
-  logic          [  TRK_W-1:0] entry_pred         [NUM_TRK];
-  logic          [NUM_TRK-1:0] ord_wr_done;
-  logic          [NUM_TRK-1:0] ord_comp_done;
-  logic          [NUM_TRK-1:0] pred_wr_done;
-  logic          [NUM_TRK-1:0] pred_comp_done;
-  logic          [NUM_TRK-1:0] pred_release;
+  logic          [NUM_TRK-1:0]            ord_pred_valid;
+  logic          [NUM_TRK-1:0][TRK_W-1:0] ord_pred;
+  logic          [NUM_TRK-1:0][TRK_W-1:0] entry_pred;
+  logic          [NUM_TRK-1:0]            ord_wr_done;
+  logic          [NUM_TRK-1:0]            ord_comp_done;
+  logic          [NUM_TRK-1:0]            pred_wr_done;
+  logic          [NUM_TRK-1:0]            pred_comp_done;
+  logic          [NUM_TRK-1:0]            pred_release;
 
-  kh_pocq_plan_t               entry_plan         [NUM_TRK];
-  logic          [NUM_TRK-1:0] entry_direct_ok;
-  logic          [NUM_TRK-1:0] entry_fwd_take;
-  logic          [NUM_TRK-1:0] entry_fwd_cancel;
+  kh_pocq_plan_t [NUM_TRK-1:0]            entry_plan;
+  logic          [NUM_TRK-1:0]            entry_direct_ok;
+  logic          [NUM_TRK-1:0]            entry_fwd_take;
+  logic          [NUM_TRK-1:0]            entry_fwd_cancel;
 
   // ---------------------------------------------------------------------------
   // Tracker entries
@@ -489,78 +410,22 @@ module kh_pocq
   // Ordered write streams
   // ---------------------------------------------------------------------------
 
-  // The last ordered write allocated in each RN-I stream, which the next one
-  // of the stream follows. Releases are seen a cycle late to keep them off
-  // the CompAck path. A released entry is free and reports nothing done in
-  // that cycle, so a follower only waits one cycle longer.
-  localparam int RNI_W        = $clog2(NUM_RNI);
-  localparam int NUM_STREAMS  = NUM_RNI << STREAM_W;
-  localparam int STREAM_IDX_W = RNI_W + STREAM_W;
-
-  logic [ NUM_STREAMS-1:0] tail_valid_r;
-  logic [       TRK_W-1:0] tail_r          [NUM_STREAMS];
-  logic [ NUM_STREAMS-1:0] tail_valid_nxt;
-  logic [             1:0] lane_ordered;
-  logic [STREAM_IDX_W-1:0] lane_stream     [2];
-  logic [             1:0] lane_pred_valid;
-  logic [       TRK_W-1:0] lane_pred       [2];
-  logic [     NUM_TRK-1:0] release_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) release_r <= '0;
-    else release_r <= entry_release;
-  end
-
-  always_comb begin
-    for (int l = 0; l < 2; l++) begin
-      lane_ordered[l] = i_alloc_valid[l] && int'(i_alloc[l].port) >= NUM_RNF &&
-                        i_alloc[l].req.order && kh_pocq_ordered_write(i_alloc[l].req.opcode);
-      lane_stream[l] = {RNI_W'(i_alloc[l].port - RN_W'(NUM_RNF)), i_alloc[l].req.stream_id};
-      lane_pred[l] = tail_r[lane_stream[l]];
-      lane_pred_valid[l] = lane_ordered[l] && tail_valid_r[lane_stream[l]] &&
-                           !release_r[tail_r[lane_stream[l]]];
-    end
-  end
-
-  always_comb begin
-    for (int s = 0; s < NUM_STREAMS; s++) begin
-      tail_valid_nxt[s] = tail_valid_r[s] && !release_r[tail_r[s]];
-    end
-    for (int l = 0; l < 2; l++) begin
-      if (lane_ordered[l]) tail_valid_nxt[lane_stream[l]] = 1'b1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      tail_valid_r <= '0;
-    end else begin
-      tail_valid_r <= tail_valid_nxt;
-    end
-  end
-
-  // Ordered writes arrive on lane 0 only (a_ordered_lane0)
-  always_ff @(posedge i_clk) begin
-    for (int l = 0; l < 2; l++) begin
-      if (lane_ordered[l]) tail_r[lane_stream[l]] <= alloc_ctx[l][TRK_W-1:0];
-    end
-  end
-
-  always_comb begin
-    for (int i = 0; i < NUM_TRK; i++) begin
-      ord_pred_valid[i] = 1'b0;
-      ord_pred[i]       = '0;
-      for (int l = 0; l < 2; l++) begin
-        if (entry_alloc[i] && lane_pred_valid[l] && alloc_ctx[l] == kh_ctx_t'(i)) begin
-          ord_pred_valid[i] = 1'b1;
-          ord_pred[i]       = lane_pred[l];
-        end
-      end
-      pred_wr_done[i]   = ord_wr_done[entry_pred[i]];
-      pred_comp_done[i] = ord_comp_done[entry_pred[i]];
-      pred_release[i]   = release_r[entry_pred[i]];
-    end
-  end
+  kh_pocq_order u_order (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_alloc_valid     (i_alloc_valid),
+      .i_alloc           (i_alloc),
+      .i_alloc_idx       (alloc_ctx[0][TRK_W-1:0]),
+      .i_release         (entry_release),
+      .i_entry_pred      (entry_pred),
+      .i_wr_done         (ord_wr_done),
+      .i_comp_done       (ord_comp_done),
+      .o_alloc_pred_valid(ord_pred_valid),
+      .o_alloc_pred      (ord_pred),
+      .o_pred_wr_done    (pred_wr_done),
+      .o_pred_comp_done  (pred_comp_done),
+      .o_pred_release    (pred_release)
+  );
 
   // ---------------------------------------------------------------------------
   // Victim contexts
@@ -666,606 +531,120 @@ module kh_pocq
   end
 
   // ---------------------------------------------------------------------------
-  // Snoop filter lookups
+  // Request arbiters
   // ---------------------------------------------------------------------------
 
-  logic [SF_BANKS-1:0][NUM_TRK-1:0] lkup_bank_gnt;
-
-  for (genvar b = 0; b < SF_BANKS; b++) begin : g_lkup
-    logic [NUM_TRK-1:0] bank_req;
-    logic [  TRK_W-1:0] bank_idx;
-
-    always_comb begin
-      for (int i = 0; i < NUM_TRK; i++) begin
-        bank_req[i] = lkup_req[i] && kh_sf_bank(ctx_line[i]) == SF_BANK_W'(b);
-      end
-    end
-
-    kh_pocq_arb #(
-        .N(NUM_TRK)
-    ) u_arb (
-        .i_clk    (i_clk),
-        .i_rst_n  (i_rst_n),
-        .i_req    (bank_req),
-        .i_first  ('0),
-        .i_ready  (i_sf_lkup_ready[b]),
-        .o_valid  (o_sf_lkup_valid[b]),
-        .o_gnt    (lkup_bank_gnt[b]),
-        .o_gnt_idx(bank_idx)
-    );
-
-    // One-hot select on the grant, which keeps the index encoder off the path
-    always_comb begin
-      o_sf_lkup[b] = '0;
-      for (int i = 0; i < NUM_TRK; i++) begin
-        if (lkup_bank_gnt[b][i]) o_sf_lkup[b] = o_sf_lkup[b] | lkup_pay[i];
-      end
-    end
-
-`ifndef SYNTHESIS
-    a_lkup_select :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_sf_lkup_valid[b] |-> (o_sf_lkup[b] == lkup_pay[bank_idx]));
-`endif
-  end
-
-  always_comb begin
-    lkup_gnt = '0;
-    for (int b = 0; b < SF_BANKS; b++) begin
-      if (i_sf_lkup_ready[b]) lkup_gnt = lkup_gnt | lkup_bank_gnt[b];
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Memory requests
-  // ---------------------------------------------------------------------------
-
-  logic [NUM_TRK-1:0] rd_arb_gnt;
-  logic [  TRK_W-1:0] rd_idx;
-  logic [NUM_TRK-1:0] dec_arb_gnt;
-  logic [  TRK_W-1:0] dec_idx;
-  logic [NUM_CTX-1:0] wr_arb_gnt;
-  logic [  CTX_W-1:0] wr_idx;
-
-  kh_pocq_arb #(
-      .N(NUM_TRK)
-  ) u_rd_arb (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_req    (rd_req),
-      .i_first  ('0),
-      .i_ready  (i_mem_rd_ready),
-      .o_valid  (o_mem_rd_valid),
-      .o_gnt    (rd_arb_gnt),
-      .o_gnt_idx(rd_idx)
+  kh_pocq_issue u_issue (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_lkup_req      (lkup_req),
+      .i_lkup_pay      (lkup_pay),
+      .i_line          (ctx_line[NUM_TRK-1:0]),
+      .o_lkup_gnt      (lkup_gnt),
+      .o_sf_lkup_valid (o_sf_lkup_valid),
+      .o_sf_lkup       (o_sf_lkup),
+      .i_sf_lkup_ready (i_sf_lkup_ready),
+      .i_rd_req        (rd_req),
+      .i_rd_pay        (rd_pay),
+      .o_rd_gnt        (rd_gnt),
+      .o_mem_rd_valid  (o_mem_rd_valid),
+      .o_mem_rd        (o_mem_rd),
+      .i_mem_rd_ready  (i_mem_rd_ready),
+      .i_dec_req       (dec_req),
+      .i_dec_pay       (dec_pay),
+      .o_dec_gnt       (dec_gnt),
+      .o_mem_dec_valid (o_mem_dec_valid),
+      .o_mem_dec       (o_mem_dec),
+      .i_wr_req        (wr_req),
+      .i_wr_pay        (wr_pay),
+      .o_wr_gnt        (wr_gnt),
+      .o_mem_wr_valid  (o_mem_wr_valid),
+      .o_mem_wr        (o_mem_wr),
+      .i_mem_wr_ready  (i_mem_wr_ready),
+      .i_send_req      (send_req),
+      .i_send_pay      (send_pay),
+      .o_send_gnt      (send_gnt),
+      .o_buf_send_valid(o_buf_send_valid),
+      .o_buf_send      (o_buf_send),
+      .i_buf_send_ready(i_buf_send_ready),
+      .i_amo_req       (amo_req),
+      .i_amo_pay       (amo_pay),
+      .o_amo_gnt       (amo_gnt),
+      .o_amo_req_valid (o_amo_req_valid),
+      .o_amo_req       (o_amo_req),
+      .i_amo_req_ready (i_amo_req_ready),
+      .i_excl_req      (excl_req),
+      .i_excl_pay      (excl_pay),
+      .o_excl_gnt      (excl_gnt),
+      .o_excl_skip     (excl_skip),
+      .o_excl_req_valid(o_excl_req_valid),
+      .o_excl_req      (o_excl_req),
+      .i_excl_any      (i_excl_any),
+      .i_rsp_req       (rsp_req),
+      .i_rsp_port      (rsp_port),
+      .i_rsp_pay       (rsp_pay),
+      .o_rsp_gnt       (rsp_gnt),
+      .o_rsp_valid     (o_rsp_valid),
+      .o_rsp_flit      (o_rsp_flit),
+      .i_rsp_ready     (i_rsp_ready)
   );
 
-  always_comb begin
-    o_mem_rd = '0;
-    for (int i = 0; i < NUM_TRK; i++) begin
-      if (rd_arb_gnt[i]) o_mem_rd = o_mem_rd | rd_pay[i];
-    end
-  end
+  // ---------------------------------------------------------------------------
+  // Direct snoops and line buffers
+  // ---------------------------------------------------------------------------
 
-  assign rd_gnt   = i_mem_rd_ready ? rd_arb_gnt : '0;
-
-  kh_pocq_arb #(
-      .N   (NUM_TRK),
-      .HOLD(1'b0)
-  ) u_dec_arb (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_req    (dec_req),
-      .i_first  ('0),
-      .i_ready  (1'b1),
-      .o_valid  (o_mem_dec_valid),
-      .o_gnt    (dec_arb_gnt),
-      .o_gnt_idx(dec_idx)
+  kh_pocq_direct u_direct (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_sf_res_valid   (i_sf_res_valid),
+      .i_sf_res         (i_sf_res),
+      .i_plan           (entry_plan),
+      .i_direct_ok      (entry_direct_ok),
+      .i_line           (ctx_line[NUM_TRK-1:0]),
+      .i_snp_req        (snp_req),
+      .i_snp_pay        (snp_pay),
+      .o_snp_gnt        (snp_gnt),
+      .o_snp_req_valid  (o_snp_req_valid),
+      .o_snp_req        (o_snp_req),
+      .i_snp_req_ready  (i_snp_req_ready),
+      .o_fwd_take       (entry_fwd_take),
+      .i_fwd_cancel     (entry_fwd_cancel),
+      .i_fwd_pop        (i_fwd_pop),
+      .i_buf_req        (buf_req),
+      .i_buf_pay        (buf_pay),
+      .o_buf_gnt        (buf_gnt),
+      .o_buf_alloc_valid(o_buf_alloc_valid),
+      .o_buf_alloc      (o_buf_alloc),
+      .i_buf_alloc_gnt  (i_buf_alloc_gnt),
+      .i_free_req       (free_req),
+      .o_free_gnt       (free_gnt),
+      .o_buf_free_valid (o_buf_free_valid),
+      .o_buf_free_ctx   (o_buf_free_ctx)
   );
-
-  assign o_mem_dec = dec_pay[dec_idx];
-  assign dec_gnt   = dec_arb_gnt;
-
-  kh_pocq_arb #(
-      .N(NUM_CTX)
-  ) u_wr_arb (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_req    (wr_req),
-      .i_first  ('0),
-      .i_ready  (i_mem_wr_ready),
-      .o_valid  (o_mem_wr_valid),
-      .o_gnt    (wr_arb_gnt),
-      .o_gnt_idx(wr_idx)
-  );
-
-  always_comb begin
-    o_mem_wr = '0;
-    for (int c = 0; c < NUM_CTX; c++) begin
-      if (wr_arb_gnt[c]) o_mem_wr = o_mem_wr | wr_pay[c];
-    end
-  end
-
-  assign wr_gnt   = i_mem_wr_ready ? wr_arb_gnt : '0;
-
-  // ---------------------------------------------------------------------------
-  // Direct snoop path
-  // ---------------------------------------------------------------------------
-
-  // One lookup result a cycle may send its first snoop and bind its buffer at
-  // once, ahead of the engine requests. The bank is chosen from the result
-  // alone, so the entry state is read through one mux.
-  logic           [SF_BANKS-1:0] direct_cand;
-  logic           [SF_BANKS-1:0] direct_bank;
-  kh_sf_res_t                    direct_res;
-  logic           [   TRK_W-1:0] direct_idx;
-  kh_pocq_snoop_t                direct_snp;
-  kh_snp_req_t                   direct_pay;
-  logic           [ NUM_CTX-1:0] direct_onehot;
-  logic                          direct_any;
-  logic                          direct_buf_on;
-  logic                          direct_snp_on;
-  logic                          snp_direct;
-  logic           [    RN_W-1:0] direct_port;
-  logic                          direct_fwd;
-  logic           [  NUM_RN-1:0] fwd_room;
-
-  always_comb begin
-    for (int b = 0; b < SF_BANKS; b++) begin
-      direct_cand[b] = i_sf_res_valid[b] && !i_sf_res[b].replay &&
-                       (i_sf_res[b].damaged || i_sf_res[b].presence != '0);
-    end
-    direct_bank = direct_cand & (~direct_cand + 1'b1);
-    direct_res  = i_sf_res[0];
-    for (int b = 0; b < SF_BANKS; b++) begin
-      if (direct_bank[b]) direct_res = i_sf_res[b];
-    end
-  end
-
-  assign direct_idx = direct_res.ctx[TRK_W-1:0];
-  assign direct_snp = kh_pocq_snoop(entry_plan[direct_idx], direct_res);
-  assign direct_any = (direct_cand != '0) && entry_direct_ok[direct_idx] && direct_snp.snoop;
-
-  // A forward is chosen only here, where one result a cycle can reserve room
-  // in the requester's forward FIFO. Every other snoop of a read is the
-  // non-forwarding one.
-  assign direct_port = snp_pay[kh_ctx_t'(direct_idx)].fwd_port;
-  assign direct_fwd  = direct_snp.fwd && fwd_room[direct_port];
-
-  always_comb begin
-    direct_pay                           = '0;
-    direct_pay.ctx                       = kh_ctx_t'(direct_idx);
-    direct_pay.line                      = ctx_line[direct_idx];
-    direct_pay.opcode                    = direct_fwd ? entry_plan[direct_idx].op_fwd
-                                                          : direct_snp.opcode;
-    direct_pay.targets                   = direct_snp.targets;
-    direct_pay.fwd_port                  = direct_port;
-    direct_pay.fwd_txn_id                = snp_pay[kh_ctx_t'(direct_idx)].fwd_txn_id;
-    direct_onehot                        = '0;
-    direct_onehot[kh_ctx_t'(direct_idx)] = 1'b1;
-  end
-
-  // The snoop goes with its buffer without waiting for the buffer grant. The
-  // tracker is the only allocator, so it counts the buffers in use itself and
-  // asks only when the grant is certain. After a cycle in which the direct
-  // path passed over waiting engine requests it stands aside for one cycle, so
-  // a stream of results cannot starve a back-invalidation.
-  logic snp_hold_r;
-  logic snp_yield_r;
-  logic buf_yield_r;
-  logic buf_room_r;
-
-  assign direct_buf_on = direct_any && direct_snp.buffer && buf_room_r && !buf_yield_r;
-  assign direct_snp_on = direct_any && !snp_yield_r && (!direct_snp.buffer || direct_buf_on);
-  assign snp_direct    = direct_snp_on && !snp_hold_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      snp_hold_r  <= 1'b0;
-      snp_yield_r <= 1'b0;
-      buf_yield_r <= 1'b0;
-    end else begin
-      snp_hold_r  <= o_snp_req_valid && !i_snp_req_ready;
-      snp_yield_r <= snp_direct && (snp_req != '0);
-      buf_yield_r <= direct_buf_on && (buf_req != '0);
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Forward FIFO room
-  // ---------------------------------------------------------------------------
-
-  // Each forward reserves a line in the requester's forward FIFO of the link,
-  // so forwarded beats never wait there and never hold the owner's DAT
-  // channel. The room returns as the beats leave, or all at once on a decline.
-  localparam int FWD_SUM_W = FWD_CNT_W + 1;
-
-  logic [NUM_RN-1:0][FWD_CNT_W-1:0] fwd_used_r;
-  logic [NUM_RN-1:0]                fwd_take_port;
-  logic [NUM_RN-1:0]                fwd_cancel_port;
-  logic                             fwd_take_any;
-  logic                             fwd_cancel_any;
-  logic [  RN_W-1:0]                fwd_cancel_idx;
-
-  assign fwd_take_any = snp_direct && direct_fwd;
-
-  always_comb begin
-    entry_fwd_take = '0;
-    if (fwd_take_any) entry_fwd_take[direct_idx] = 1'b1;
-  end
-
-  // Snoop outcomes arrive one a cycle, so at most one entry cancels
-  always_comb begin
-    fwd_cancel_any = entry_fwd_cancel != '0;
-    fwd_cancel_idx = '0;
-    for (int i = 0; i < NUM_TRK; i++) begin
-      fwd_cancel_idx = fwd_cancel_idx | (entry_fwd_cancel[i] ? snp_pay[i].fwd_port : '0);
-    end
-  end
-
-  always_comb begin
-    for (int p = 0; p < NUM_RN; p++) begin
-      fwd_room[p]        = int'(fwd_used_r[p]) <= FWD_DEPTH - BEATS;
-      fwd_take_port[p]   = fwd_take_any && (direct_port == RN_W'(p));
-      fwd_cancel_port[p] = fwd_cancel_any && (fwd_cancel_idx == RN_W'(p));
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      fwd_used_r <= '0;
-    end else begin
-      // A stray forwarded beat from a faulty owner must not wrap the count
-      for (int p = 0; p < NUM_RN; p++) begin
-        logic [FWD_SUM_W-1:0] held;
-        logic [FWD_SUM_W-1:0] gone;
-        held = FWD_SUM_W'(fwd_used_r[p]) + (fwd_take_port[p] ? FWD_SUM_W'(BEATS) : '0);
-        gone = (fwd_cancel_port[p] ? FWD_SUM_W'(BEATS) : '0) + FWD_SUM_W'(i_fwd_pop[p]);
-        fwd_used_r[p] <= (held > gone) ? FWD_CNT_W'(held - gone) : '0;
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Snoop requests
-  // ---------------------------------------------------------------------------
-
-  logic [NUM_CTX-1:0] snp_arb_gnt;
-  logic [  CTX_W-1:0] snp_idx;
-  logic [NUM_CTX-1:0] snp_first;
-
-  assign snp_first = snp_direct ? direct_onehot : '0;
-
-  kh_pocq_arb #(
-      .N(NUM_CTX)
-  ) u_snp_arb (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_req    (snp_req),
-      .i_first  (snp_first),
-      .i_ready  (i_snp_req_ready),
-      .o_valid  (o_snp_req_valid),
-      .o_gnt    (snp_arb_gnt),
-      .o_gnt_idx(snp_idx)
-  );
-
-  // A held grant beats the direct snoop, which then goes through the engine
-  assign o_snp_req = snp_direct ? direct_pay : snp_pay[snp_idx];
-  assign snp_gnt   = i_snp_req_ready ? snp_arb_gnt : '0;
-
-  // ---------------------------------------------------------------------------
-  // Line buffers
-  // ---------------------------------------------------------------------------
-
-  // A refused allocation still moves the pointer, so a request that may use
-  // the reserve is never stuck behind one that may not
-  logic [NUM_CTX-1:0] buf_arb_gnt;
-  logic [  CTX_W-1:0] buf_idx;
-  logic [NUM_CTX-1:0] free_arb_gnt;
-  logic [  CTX_W-1:0] free_idx;
-  logic [NUM_TRK-1:0] send_arb_gnt;
-  logic [  TRK_W-1:0] send_idx;
-
-  logic [NUM_CTX-1:0] buf_first;
-
-  assign buf_first = direct_buf_on ? direct_onehot : '0;
-
-  kh_pocq_arb #(
-      .N   (NUM_CTX),
-      .HOLD(1'b0)
-  ) u_buf_arb (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_req    (buf_req),
-      .i_first  (buf_first),
-      .i_ready  (1'b1),
-      .o_valid  (o_buf_alloc_valid),
-      .o_gnt    (buf_arb_gnt),
-      .o_gnt_idx(buf_idx)
-  );
-
-  always_comb begin
-    o_buf_alloc = buf_pay[buf_idx];
-    if (direct_buf_on) begin
-      o_buf_alloc       = '0;
-      o_buf_alloc.ctx   = kh_ctx_t'(direct_idx);
-      o_buf_alloc.count = 2'd1;
-    end
-  end
-
-  assign buf_gnt = i_buf_alloc_gnt ? buf_arb_gnt : '0;
-
-  // Buffers in use, counted as the line buffers count them. An atomic holds
-  // three buffers, every other context one at most, and a free returns them
-  // in the next cycle.
-  localparam int BUF_CNT_W     = 2;
-  localparam int BUF_DELTA_MAX = 3;
-
-  logic [   DBUF_W:0] buf_used_r;
-  logic [   DBUF_W:0] buf_used_nxt;
-  logic               buf_taken;
-  logic [BUF_CNT_W-1:0] buf_take_cnt;
-  logic [BUF_CNT_W-1:0] buf_free_cnt;
-
-  assign buf_taken    = o_buf_alloc_valid && i_buf_alloc_gnt;
-  assign buf_take_cnt = buf_taken ? o_buf_alloc.count : '0;
-  assign buf_free_cnt = o_buf_free_valid ? buf_pay[free_idx].count : '0;
-  assign buf_used_nxt = buf_used_r + (DBUF_W + 1)'(buf_take_cnt) - (DBUF_W + 1)'(buf_free_cnt);
-
-  // The room after this cycle is chosen among seven compares of the count,
-  // so the late grant only drives a mux
-  localparam int ROOM_MAX = NUM_DBUF - 1 - DBUF_RESERVE;
-
-  logic [2*BUF_DELTA_MAX:0] room_at;
-
-  for (genvar d = 0; d <= 2 * BUF_DELTA_MAX; d++) begin : g_room
-    assign room_at[d] = int'(buf_used_r) + d - BUF_DELTA_MAX <= ROOM_MAX;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      buf_used_r <= '0;
-      buf_room_r <= 1'b1;
-    end else begin
-      buf_used_r <= buf_used_nxt;
-      buf_room_r <= room_at[BUF_DELTA_MAX+int'(buf_take_cnt)-int'(buf_free_cnt)];
-    end
-  end
-
-  kh_pocq_arb #(
-      .N   (NUM_CTX),
-      .HOLD(1'b0)
-  ) u_free_arb (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_req    (free_req),
-      .i_first  ('0),
-      .i_ready  (1'b1),
-      .o_valid  (o_buf_free_valid),
-      .o_gnt    (free_arb_gnt),
-      .o_gnt_idx(free_idx)
-  );
-
-  assign o_buf_free_ctx = kh_ctx_t'(free_idx);
-  assign free_gnt       = free_arb_gnt;
-
-  kh_pocq_arb #(
-      .N(NUM_TRK)
-  ) u_send_arb (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_req    (send_req),
-      .i_first  ('0),
-      .i_ready  (i_buf_send_ready),
-      .o_valid  (o_buf_send_valid),
-      .o_gnt    (send_arb_gnt),
-      .o_gnt_idx(send_idx)
-  );
-
-  assign o_buf_send = send_pay[send_idx];
-  assign send_gnt   = i_buf_send_ready ? send_arb_gnt : '0;
-
-  // ---------------------------------------------------------------------------
-  // Atomic unit requests
-  // ---------------------------------------------------------------------------
-
-  logic [NUM_TRK-1:0] amo_arb_gnt;
-  logic [  TRK_W-1:0] amo_idx;
-
-  kh_pocq_arb #(
-      .N(NUM_TRK)
-  ) u_amo_arb (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_req    (amo_req),
-      .i_first  ('0),
-      .i_ready  (i_amo_req_ready),
-      .o_valid  (o_amo_req_valid),
-      .o_gnt    (amo_arb_gnt),
-      .o_gnt_idx(amo_idx)
-  );
-
-  assign o_amo_req = amo_pay[amo_idx];
-  assign amo_gnt   = i_amo_req_ready ? amo_arb_gnt : '0;
-
-  // ---------------------------------------------------------------------------
-  // Exclusive monitor requests
-  // ---------------------------------------------------------------------------
-
-  // With no monitor set a clear has nothing to do, so it finishes at once
-  // and the monitor sees no traffic
-  logic [NUM_TRK-1:0] excl_arb_req;
-  logic [  TRK_W-1:0] excl_idx;
-
-  always_comb begin
-    for (int i = 0; i < NUM_TRK; i++) begin
-      excl_skip[i]     = excl_req[i] && (excl_pay[i].op == EXCL_CLEAR) && !i_excl_any;
-      excl_done_hit[i] = i_excl_done_valid && (i_excl_done.ctx == kh_ctx_t'(i));
-    end
-  end
-
-  assign excl_arb_req = excl_req & ~excl_skip;
-
-  kh_pocq_arb #(
-      .N   (NUM_TRK),
-      .HOLD(1'b0)
-  ) u_excl_arb (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_req    (excl_arb_req),
-      .i_first  ('0),
-      .i_ready  (1'b1),
-      .o_valid  (o_excl_req_valid),
-      .o_gnt    (excl_gnt),
-      .o_gnt_idx(excl_idx)
-  );
-
-  assign o_excl_req = excl_pay[excl_idx];
-
-  // ---------------------------------------------------------------------------
-  // Responses
-  // ---------------------------------------------------------------------------
-
-  logic [NUM_RN-1:0][NUM_TRK-1:0] rsp_port_gnt;
-
-  for (genvar p = 0; p < NUM_RN; p++) begin : g_rsp
-    logic [NUM_TRK-1:0] port_req;
-    logic [  TRK_W-1:0] port_idx;
-
-    always_comb begin
-      for (int i = 0; i < NUM_TRK; i++) begin
-        port_req[i] = rsp_req[i] && rsp_port[i] == RN_W'(p);
-      end
-    end
-
-    kh_pocq_arb #(
-        .N(NUM_TRK)
-    ) u_arb (
-        .i_clk    (i_clk),
-        .i_rst_n  (i_rst_n),
-        .i_req    (port_req),
-        .i_first  ('0),
-        .i_ready  (i_rsp_ready[p]),
-        .o_valid  (o_rsp_valid[p]),
-        .o_gnt    (rsp_port_gnt[p]),
-        .o_gnt_idx(port_idx)
-    );
-
-    always_comb begin
-      o_rsp_flit[p] = '0;
-      for (int i = 0; i < NUM_TRK; i++) begin
-        if (rsp_port_gnt[p][i]) o_rsp_flit[p] = o_rsp_flit[p] | rsp_pay[i];
-      end
-    end
-
-`ifndef SYNTHESIS
-    a_rsp_select :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_rsp_valid[p] |-> (o_rsp_flit[p] == rsp_pay[port_idx]));
-`endif
-  end
-
-  always_comb begin
-    rsp_gnt = '0;
-    for (int p = 0; p < NUM_RN; p++) begin
-      if (i_rsp_ready[p]) rsp_gnt = rsp_gnt | rsp_port_gnt[p];
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Error log
   // ---------------------------------------------------------------------------
 
-  // Each port holds its stray CompAcks in a slot with a count, so none is
-  // lost when several ports send one at once or a flow error is reported.
-  // Ports are served in round robin and take turns with the flow errors. The
-  // strays are registered first to keep the slots off the CompAck match path.
-  logic [  NUM_CTX-1:0] err_arb_gnt;
-  logic [    CTX_W-1:0] err_idx;
-  logic                 err_any;
-  logic                 stray_take;
-  logic                 stray_turn_r;
-  logic [   NUM_RN-1:0] stray_in_r;
-  logic [   NUM_RN-1:0] stray_pend_r;
-  logic [ERR_CNT_W-1:0] stray_cnt_r   [NUM_RN];
-  logic [   NUM_RN-1:0] stray_gnt;
-  logic [   NUM_RN-1:0] stray_taken;
-  /* verilator lint_off UNUSEDSIGNAL */  // the report is taken from the one-hot grant
-  logic [     RN_W-1:0] stray_gnt_idx;
-  /* verilator lint_on UNUSEDSIGNAL */
-  kh_err_evt_t          stray_evt;
+  logic err_busy;
 
-  assign stray_take  = (stray_pend_r != '0) && (!err_any || stray_turn_r);
-  assign stray_taken = stray_take ? stray_gnt : '0;
-
-  kh_pocq_arb #(
-      .N   (NUM_CTX),
-      .HOLD(1'b1)
-  ) u_err_arb (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_req    (err_req),
-      .i_first  ('0),
-      .i_ready  (!stray_take),
-      .o_valid  (err_any),
-      .o_gnt    (err_arb_gnt),
-      .o_gnt_idx(err_idx)
+  kh_pocq_err u_err (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_comp_ack_stray(comp_ack_stray),
+      .i_err_req       (err_req),
+      .i_err_pay       (err_pay),
+      .o_err_gnt       (err_gnt),
+      .o_err_valid     (o_err_valid),
+      .o_err           (o_err),
+      .o_busy          (err_busy)
   );
-
-  assign err_gnt = stray_take ? '0 : err_arb_gnt;
-
-  kh_rr_arb #(
-      .N(NUM_RN)
-  ) u_stray_arb (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_req    (stray_pend_r),
-      .i_advance(stray_take),
-      .o_gnt    (stray_gnt),
-      .o_gnt_idx(stray_gnt_idx)
-  );
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      stray_in_r   <= '0;
-      stray_pend_r <= '0;
-      stray_turn_r <= 1'b0;
-      for (int p = 0; p < NUM_RN; p++) stray_cnt_r[p] <= '0;
-    end else begin
-      stray_in_r   <= comp_ack_stray;
-      stray_pend_r <= (stray_pend_r & ~stray_taken) | stray_in_r;
-      for (int p = 0; p < NUM_RN; p++) begin
-        if (stray_taken[p]) stray_cnt_r[p] <= ERR_CNT_W'(stray_in_r[p]);
-        else if (stray_in_r[p]) stray_cnt_r[p] <= stray_cnt_r[p] + 1'b1;
-      end
-      if ((stray_pend_r != '0) && err_any) stray_turn_r <= !stray_turn_r;
-    end
-  end
-
-  always_comb begin
-    stray_evt      = '0;
-    stray_evt.kind = EVT_ERR_STRAY_RSP;
-    for (int p = 0; p < NUM_RN; p++) begin
-      if (stray_gnt[p]) begin
-        stray_evt.count = stray_evt.count | stray_cnt_r[p];
-        stray_evt.port  = stray_evt.port | (RN_W + 1)'(p);
-      end
-    end
-  end
-
-  always_comb begin
-    o_err_valid = err_any || (stray_pend_r != '0);
-    o_err       = err_pay[err_idx];
-    o_err.count = ERR_CNT_W'(1);
-    if (stray_take) o_err = stray_evt;
-  end
 
   // ---------------------------------------------------------------------------
   // Status
   // ---------------------------------------------------------------------------
 
-  assign o_busy        = (ctx_valid != '0) || vb_free_valid_r || (stray_in_r != '0) ||
-                         (stray_pend_r != '0);
+  assign o_busy        = (ctx_valid != '0) || vb_free_valid_r || err_busy;
   assign o_entry_valid = entry_valid;
   assign o_lkup_req    = lkup_req;
 
@@ -1274,15 +653,6 @@ module kh_pocq
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  a_ordered_lane0 :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !lane_ordered[1]);
-  // A held port is served within 2 * NUM_RN cycles, one stray a cycle each
-  for (genvar p = 0; p < NUM_RN; p++) begin : g_stray_check
-    a_stray_count_no_wrap :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      stray_pend_r[p] |-> (stray_cnt_r[p] <= ERR_CNT_W'(2 * NUM_RN + 1)));
-  end
-
   localparam int RELEASE_BOUND = 4096;
 
   logic [15:0] age_r[NUM_TRK];
@@ -1299,106 +669,13 @@ module kh_pocq
     assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(age_r[i]) < RELEASE_BOUND);
   end
 
-  a_alloc_has_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    int'(free_cnt_r) >= int'(i_alloc_valid[0]) + int'(i_alloc_valid[1]));
-  a_alloc_entries_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (entry_alloc & ~free_r) == '0);
-  a_no_double_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (entry_release & free_r) == '0);
-  a_closing_not_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    int'(closing_cnt_r) + int'(free_cnt_r) <= NUM_TRK);
-  a_free_count_matches :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    int'(free_cnt_r) == $countones(free_r));
-  a_low_count_matches :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    int'(low_cnt_r) == $countones(~free_r & ~entry_high));
-  a_free_list_matches :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) free_r == ~entry_valid);
   for (genvar b = 0; b < SF_BANKS; b++) begin : g_res_assert
     a_result_for_entry :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_sf_res_valid[b] |-> int'(i_sf_res[b].ctx) < NUM_TRK);
   end
-  a_fwd_one_cancel :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(entry_fwd_cancel));
-  for (genvar p = 0; p < NUM_RN; p++) begin : g_fwd_assert
-    a_fwd_room_bound :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(fwd_used_r[p]) <= FWD_DEPTH);
-  end
-  a_direct_buffer_granted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) direct_buf_on |-> i_buf_alloc_gnt);
-  a_buffer_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_buf_alloc_valid |-> o_buf_alloc.count inside {2'd1, 2'd2, 2'd3});
-  a_buffers_counted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(buf_used_r) <= NUM_DBUF);
   a_one_victim_per_cycle_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(victim_release));
-  for (genvar b = 0; b < SF_BANKS; b++) begin : g_hold_assert
-    a_lkup_held :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_sf_lkup_valid[b] && !i_sf_lkup_ready[b]) |=> (o_sf_lkup_valid[b] && $stable(
-        o_sf_lkup[b]
-    )));
-  end
-  a_rd_select :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_mem_rd_valid |-> (o_mem_rd == rd_pay[rd_idx]));
-  a_wr_select :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_mem_wr_valid |-> (o_mem_wr == wr_pay[wr_idx]));
-  a_rd_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_mem_rd_valid && !i_mem_rd_ready) |=> (o_mem_rd_valid && $stable(
-      o_mem_rd
-  )));
-  a_wr_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_mem_wr_valid && !i_mem_wr_ready) |=> (o_mem_wr_valid && $stable(
-      o_mem_wr
-  )));
-  a_snp_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_snp_req_valid && !i_snp_req_ready) |=> (o_snp_req_valid && $stable(
-      o_snp_req
-  )));
-  a_send_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_buf_send_valid && !i_buf_send_ready) |=> (o_buf_send_valid && $stable(
-      o_buf_send
-  )));
-  for (genvar p = 0; p < NUM_RN; p++) begin : g_rsp_assert
-    a_rsp_held :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_rsp_valid[p] && !i_rsp_ready[p]) |=> (o_rsp_valid[p] && $stable(
-        o_rsp_flit[p]
-    )));
-  end
-  // Round robin per bank: while a lookup waits, every other entry of its bank
-  // is granted at most once
-  logic [TRK_W-1:0] lkup_passed_r[NUM_TRK];
-
-  always_ff @(posedge i_clk) begin
-    for (int i = 0; i < NUM_TRK; i++) begin
-      if (!i_rst_n || !lkup_req[i] || lkup_gnt[i]) begin
-        lkup_passed_r[i] <= '0;
-      end else if (i_sf_lkup_ready[kh_sf_bank(ctx_line[i])]) begin
-        lkup_passed_r[i] <= lkup_passed_r[i] + 1'b1;
-      end
-    end
-  end
-
-  for (genvar i = 0; i < NUM_TRK; i++) begin : g_lkup_assert
-    a_lkup_fair :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (lkup_req[i] && !lkup_gnt[i] && i_sf_lkup_ready[kh_sf_bank(ctx_line[i])]) |->
-        (lkup_passed_r[i] != TRK_W'(NUM_TRK - 1)));
-  end
-  c_entry_reused :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) entry_release[0] ##1 entry_alloc[0]);
 `endif
 
 endmodule
