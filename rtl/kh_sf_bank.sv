@@ -48,7 +48,6 @@ module kh_sf_bank
 );
 
   localparam int WAYS_W = SF_WAYS_PER_MACRO;
-  localparam int DMG_W = $clog2(SF_DAMAGED_SETS);
 
   typedef logic [SF_ROW_W-1:0] row_t;
   typedef logic [SF_WAY_W-1:0] way_t;
@@ -381,11 +380,7 @@ module kh_sf_bank
   kh_sf_entry_t                  hit_entry;
   logic                          free_any;
   way_t                          free_idx;
-  logic         [ SF_PLRU_W-1:0] top_plru_r   [SF_ROWS];
   logic         [ SF_PLRU_W-1:0] top_plru;
-  logic                          plru_wr_r;
-  row_t                          plru_wr_row_r;
-  logic         [ SF_PLRU_W-1:0] plru_wr_value_r;
   logic         [ SF_PLRU_W-1:0] inrow_plru;
   logic         [SF_MACRO_W-1:0] victim_macro;
   way_t                          victim_idx;
@@ -430,8 +425,6 @@ module kh_sf_bank
   end
 
   // Victim: the flop tree picks the macro, the in-row tree picks the way
-  assign top_plru     = (plru_wr_r && (plru_wr_row_r == s2_row)) ? plru_wr_value_r
-                                                                  : top_plru_r[s2_row];
   assign victim_macro = kh_sf_macro_victim(top_plru, s2_alloc_r);
 
   always_comb begin
@@ -467,18 +460,6 @@ module kh_sf_bank
   logic         [        SF_WAYS-1:0] target_way;
   logic                               touch;
 
-  logic         [SF_DAMAGED_SETS-1:0] dmg_valid_r;
-  row_t                               dmg_row_r   [SF_DAMAGED_SETS];
-  logic                               dmg_all_r;
-  logic         [SF_DAMAGED_SETS-1:0] dmg_match;
-
-  always_comb begin
-    for (int k = 0; k < SF_DAMAGED_SETS; k++) begin
-      dmg_match[k] = dmg_valid_r[k] && (dmg_row_r[k] == s2_row);
-    end
-  end
-
-  assign damaged_set = dmg_all_r || (dmg_match != '0);
   assign take        = i_vb_take.valid;
   // A node that is not connected gets no presence bit
   assign own = s2_lkup_r.req_is_rnf ? (kh_rnf_vec_t'(1) << s2_lkup_r.rnf) & i_connected : '0;
@@ -650,69 +631,29 @@ module kh_sf_bank
     end
   end
 
-  // Flop tree of every set. The update is written a cycle late to keep the
-  // row decode off the L2 path, and the next lookup reads it from the
-  // pending copy.
-  always_ff @(posedge gclk) begin
-    if (!i_rst_n) begin
-      plru_wr_r <= 1'b0;
-    end else begin
-      plru_wr_r <= touch;
-    end
-  end
-
-  always_ff @(posedge gclk) begin
-    if (s2_valid_r) begin
-      plru_wr_row_r   <= s2_row;
-      plru_wr_value_r <= kh_sf_plru_touch(top_plru, target_idx[SF_WAY_W-1-:SF_MACRO_W]);
-    end
-  end
-
-  always_ff @(posedge gclk) begin
-    if (!i_rst_n) begin
-      for (int r = 0; r < SF_ROWS; r++) top_plru_r[r] <= '0;
-    end else if (plru_wr_r) begin
-      top_plru_r[plru_wr_row_r] <= plru_wr_value_r;
-    end
-  end
-
   // ---------------------------------------------------------------------------
-  // Damaged sets
+  // Flop tree and damaged sets
   // ---------------------------------------------------------------------------
 
-  logic             dbe_any;
-  logic             dmg_free_any;
-  logic [DMG_W-1:0] dmg_free_idx;
+  logic dbe_any;
 
   assign dbe_any = s2_valid_r && (dbe != '0);
 
-  always_comb begin
-    dmg_free_any = 1'b0;
-    dmg_free_idx = '0;
-    for (int k = SF_DAMAGED_SETS - 1; k >= 0; k--) begin
-      if (!dmg_valid_r[k]) begin
-        dmg_free_any = 1'b1;
-        dmg_free_idx = DMG_W'(k);
-      end
-    end
-  end
-
-  always_ff @(posedge gclk) begin
-    if (!i_rst_n) begin
-      dmg_valid_r <= '0;
-      dmg_all_r   <= 1'b0;
-    end else if (dbe_any && !damaged_set) begin
-      if (dmg_free_any) dmg_valid_r[dmg_free_idx] <= 1'b1;
-      else dmg_all_r <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge gclk) begin
-    if (dbe_any && !damaged_set && dmg_free_any) dmg_row_r[dmg_free_idx] <= s2_row;
-  end
-
-  assign o_damaged_used = 3'($countones(dmg_valid_r));
-  assign o_damaged_bank = dmg_all_r;
+  kh_sf_set_state u_set_state (
+      .i_clk         (i_clk),
+      .i_gclk        (gclk),
+      .i_cg_en       (o_cg_en),
+      .i_rst_n       (i_rst_n),
+      .i_valid       (s2_valid_r),
+      .i_row         (s2_row),
+      .i_touch       (touch),
+      .i_touch_macro (target_idx[SF_WAY_W-1-:SF_MACRO_W]),
+      .i_dbe         (dbe_any),
+      .o_top_plru    (top_plru),
+      .o_damaged     (damaged_set),
+      .o_damaged_used(o_damaged_used),
+      .o_damaged_bank(o_damaged_bank)
+  );
 
   // ---------------------------------------------------------------------------
   // Result
@@ -962,12 +903,6 @@ module kh_sf_bank
   a_cg_hold_stage3 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) s2_valid_r |-> o_cg_en)
   else $error("SF bank L3 registers change with their clock enable low");
-  a_cg_hold_plru :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (touch || plru_wr_r) |-> o_cg_en)
-  else $error("SF bank flop tree changes with its clock enable low");
-  a_cg_hold_damage :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (dbe_any && !damaged_set) |-> o_cg_en)
-  else $error("SF bank damaged-set list changes with its clock enable low");
   a_cg_hold_result :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (l2_done || res_valid_r) |-> o_cg_en)
   else $error("SF bank result changes with its clock enable low");
