@@ -24,6 +24,7 @@ rtl/kh_pocq.sv
 rtl/kh_sf_vb.sv
 rtl/kh_sf_sweep.sv
 rtl/kh_sf_set_state.sv
+rtl/kh_sf_report.sv
 rtl/kh_sf_bank.sv
 rtl/kh_sf.sv
 rtl/kh_snp.sv

@@ -688,74 +688,19 @@ module kh_sf_bank
   assign o_res       = res_r;
 
   // ---------------------------------------------------------------------------
-  // Error report
+  // Error report and occupancy
   // ---------------------------------------------------------------------------
-
-  // Corrected and uncorrectable errors are held apart, each with a count that
-  // later errors of its kind add to. When both wait they are offered in turn.
-  localparam int KIND_CORR = 0;
-  localparam int KIND_UNCORR = 1;
-
-  logic        [1:0]          err_pend_r;
-  logic        [1:0]          err_pend_nxt;
-  kh_err_evt_t [1:0]          err_r;
-  logic        [1:0]          err_new;
-  logic        [1:0]          err_taken;
-  logic                       err_offer_r;
-  logic                       err_offer;
-  kh_addr_t                   err_addr;
-
-  assign err_new[KIND_CORR]   = err_any && !dbe_any;
-  assign err_new[KIND_UNCORR] = dbe_any;
-  assign err_addr             = {s2_lkup_r.line, LINE_OFS_W'(0)};
-
-  // Offer the slot not offered last, when both wait
-  assign err_offer = (err_pend_r == 2'b11) ? !err_offer_r : err_pend_r[KIND_UNCORR];
-  assign err_taken = i_err_ack ? (err_offer ? 2'b10 : 2'b01) : 2'b00;
-  assign err_pend_nxt = (err_pend_r & ~err_taken) | err_new;
-
-  always_ff @(posedge gclk) begin
-    if (!i_rst_n) begin
-      err_pend_r  <= '0;
-      err_offer_r <= 1'b0;
-    end else begin
-      err_pend_r <= err_pend_nxt;
-      if (i_err_ack) err_offer_r <= err_offer;
-    end
-  end
-
-  always_ff @(posedge gclk) begin
-    for (int k = 0; k < 2; k++) begin
-      if (err_new[k] && (!err_pend_r[k] || err_taken[k])) begin
-        err_r[k].count <= ERR_CNT_W'(1);
-        err_r[k].kind  <= (k == KIND_UNCORR) ? EVT_ERR_SF_UNCORRECTED : EVT_ERR_SF_CORRECTED;
-        err_r[k].port  <= (RN_W + 1)'(NODE_HN);
-        err_r[k].addr  <= err_addr;
-      end else if (err_new[k]) begin
-        err_r[k].count <= err_r[k].count + 1'b1;
-      end
-    end
-  end
-
-  assign o_err_valid = (err_pend_r != '0);
-  assign o_err = err_r[err_offer];
-
-  // ---------------------------------------------------------------------------
-  // Occupancy
-  // ---------------------------------------------------------------------------
-
-  // Entries with any presence bit set, counted from the raw bits so that an
-  // entry masked by a disconnect is counted until its sweep clears it. An
-  // uncorrectable entry is counted out if its raw bits showed a presence.
-  localparam int DROP_W = $clog2(SF_WAYS + 1);
 
   logic                lk_old_used;
   logic                occ_inc;
   logic                occ_drop;
   logic [ SF_WAYS-1:0] occ_dbe;
   logic [  WAYS_W-1:0] occ_gone;
-  logic [SF_OCC_W-1:0] occ_r;
+  logic [         1:0] err_pend_r;
 
+  // Entries with any presence bit set, counted from the raw bits so that an
+  // entry masked by a disconnect is counted until its sweep clears it. An
+  // uncorrectable entry is counted out if its raw bits showed a presence.
   assign lk_old_used = way_entry[target_idx].presence != '0;
   assign occ_inc     = do_write && new_valid && !lk_old_used;
   assign occ_drop    = do_write && !new_valid && lk_old_used;
@@ -772,40 +717,24 @@ module kh_sf_bank
     end
   end
 
-  // The events are registered and counted a cycle late, to keep the count's
-  // adders off the L2 path. The count is a statistic, so the lag is harmless.
-  logic                occ_inc_r;
-  logic                occ_drop_r;
-  logic [ SF_WAYS-1:0] occ_dbe_r;
-  logic [  WAYS_W-1:0] occ_gone_r;
-  logic [  DROP_W-1:0] occ_dec;
-
-  always_comb begin
-    occ_dec = DROP_W'(occ_drop_r);
-    for (int i = 0; i < SF_WAYS; i++) occ_dec = occ_dec + DROP_W'(occ_dbe_r[i]);
-    for (int w = 0; w < WAYS_W; w++) occ_dec = occ_dec + DROP_W'(occ_gone_r[w]);
-  end
-
-  always_ff @(posedge gclk) begin
-    if (!i_rst_n) begin
-      occ_inc_r  <= 1'b0;
-      occ_drop_r <= 1'b0;
-      occ_dbe_r  <= '0;
-      occ_gone_r <= '0;
-      occ_r      <= '0;
-    end else begin
-      occ_inc_r  <= occ_inc;
-      occ_drop_r <= occ_drop;
-      occ_dbe_r  <= occ_dbe;
-      occ_gone_r <= occ_gone;
-      if (occ_inc_r || (occ_dec != '0)) begin
-        if (SF_OCC_W'(occ_dec) > occ_r + SF_OCC_W'(occ_inc_r)) occ_r <= '0;
-        else occ_r <= occ_r + SF_OCC_W'(occ_inc_r) - SF_OCC_W'(occ_dec);
-      end
-    end
-  end
-
-  assign o_occupancy = occ_r;
+  kh_sf_report u_report (
+      .i_clk      (i_clk),
+      .i_gclk     (gclk),
+      .i_cg_en    (o_cg_en),
+      .i_rst_n    (i_rst_n),
+      .i_line     (s2_lkup_r.line),
+      .i_err      (err_any),
+      .i_dbe      (dbe_any),
+      .o_err_pend (err_pend_r),
+      .o_err_valid(o_err_valid),
+      .o_err      (o_err),
+      .i_err_ack  (i_err_ack),
+      .i_occ_inc  (occ_inc),
+      .i_occ_drop (occ_drop),
+      .i_occ_dbe  (occ_dbe),
+      .i_occ_gone (occ_gone),
+      .o_occupancy(o_occupancy)
+  );
 
   // ---------------------------------------------------------------------------
   // Status
@@ -872,11 +801,6 @@ module kh_sf_bank
   a_read_or_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ready_r && (ram_we != '0) |-> (ram_ce == ram_we));
-  for (genvar k = 0; k < 2; k++) begin : g_err_check
-    a_err_count_no_wrap :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      err_pend_r[k] |-> (err_r[k].count < ERR_CNT_W'(4 * SF_BANKS)));
-  end
   a_victim_when_full :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_victim_req |-> !free_any && !hit && (o_victim.presence != '0));
@@ -906,15 +830,6 @@ module kh_sf_bank
   a_cg_hold_result :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (l2_done || res_valid_r) |-> o_cg_en)
   else $error("SF bank result changes with its clock enable low");
-  a_cg_hold_error :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ((err_pend_nxt != err_pend_r) || i_err_ack || (err_new != '0)) |-> o_cg_en)
-  else $error("SF bank error report changes with its clock enable low");
-  a_cg_hold_occupancy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (({occ_inc, occ_drop, occ_dbe, occ_gone} != {occ_inc_r, occ_drop_r, occ_dbe_r, occ_gone_r})
-     || occ_inc_r || (occ_dec != '0)) |-> o_cg_en)
-  else $error("SF bank occupancy count changes with its clock enable low");
 `endif
 
 endmodule

@@ -7,6 +7,7 @@ rtl/kh_clkgate.sv
 rtl/kh_sf_vb.sv
 rtl/kh_sf_sweep.sv
 rtl/kh_sf_set_state.sv
+rtl/kh_sf_report.sv
 rtl/kh_sf_bank.sv
 rtl/kh_sf.sv
 dv/unit/sf/tb_kh_sf.sv
