@@ -63,6 +63,11 @@ kh_pwr         Connect and disconnect, way shutdown, macro power states, Q-Chann
 kh_regs        APB registers, error syndrome log, event counters, interrupt
 =============  ===========================================================================
 
+kh_sf contains four bank pipelines (``kh_sf_bank``) and the victim buffer
+(``kh_sf_vb``). Each bank places its own sweep sequencer (``kh_sf_sweep``),
+its flop tree and damaged-set table (``kh_sf_set_state``), and its error
+report and occupancy count (``kh_sf_report``).
+
 The RAMs (``kh_ram_sp``, ``kh_ram_1r1w``), the clock gate (``kh_clkgate``)
 and the synchronizer (``kh_sync``) are wrappers with their own simulation
 models. A RAM wrapper maps an array of more than 4,096 bits to a PDK macro
