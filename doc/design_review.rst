@@ -407,9 +407,10 @@ Findings without a fix are listed in the README's known issues.
        The victim-context enables were not among the observed nets, so the
        idle check and ``CNT_CG_TRK`` did not see them.
      - low
-     - Not fixed. The victim contexts are gated, but their enables are not
-       observed.
-     - none
+     - ``cg_en_trk`` now holds the victim contexts' enables after the
+       entries' (interface section 13.1), so the idle check and
+       ``CNT_CG_TRK`` cover them.
+     - every test (idle check), ``test_counters``
    * - G3
      - The clock starts high at power-up with reset low for one edge. The
        gates' latches are unknown until the first low phase, so that edge

@@ -2445,8 +2445,9 @@ specification and are kept under these names.
 
    * - Net
      - Meaning
-   * - ``cg_en_trk[NUM_TRK-1:0]``
-     - Clock enable of each tracker entry
+   * - ``cg_en_trk[NUM_CTX-1:0]``
+     - Clock enable of each tracker context: the entries in bits
+       ``NUM_TRK-1`` to 0, then the 16 victim contexts
    * - ``cg_en_buf[NUM_DBUF-1:0]``
      - Clock enable of each line buffer
    * - ``cg_en_pipe``

@@ -229,7 +229,7 @@ module kh_hnf
   // Status and observation. The power manager and register block will read
   // these, and the testbench reads the enables today.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [NUM_TRK-1:0]              cg_en_trk;
+  logic [NUM_CTX-1:0]              cg_en_trk;
   logic [NUM_TRK-1:0]              trk_valid;
   logic [NUM_TRK-1:0]              trk_lkup_req;
   logic [NUM_DBUF-1:0]             cg_en_buf;

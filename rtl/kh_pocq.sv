@@ -79,7 +79,7 @@ module kh_pocq
     input  logic          i_excl_any,
 
     output logic               o_busy,
-    output logic [NUM_TRK-1:0] o_entry_cg_en,
+    output logic [NUM_CTX-1:0] o_entry_cg_en,
     output logic [NUM_TRK-1:0] o_entry_valid,
     output logic [NUM_TRK-1:0] o_lkup_req,
 
@@ -478,7 +478,8 @@ module kh_pocq
         .i_sent_evt      (i_sent_evt),
         .o_err_req       (err_req[C]),
         .o_err           (err_pay[C]),
-        .i_err_gnt       (err_gnt[C])
+        .i_err_gnt       (err_gnt[C]),
+        .o_cg_en         (o_entry_cg_en[C])
     );
 
   end

@@ -47,14 +47,15 @@ module kh_pocq_victim
 
     output logic        o_err_req,
     output kh_err_evt_t o_err,
-    input  logic        i_err_gnt
+    input  logic        i_err_gnt,
+
+    output logic o_cg_en
 );
 
   localparam kh_ctx_t CTX = kh_ctx_t'(NUM_TRK + VB);
 
   kh_pocq_victim_t st_r;
   kh_pocq_victim_t st_nxt;
-  logic            cg_en;
   logic            gclk;
 
   // ---------------------------------------------------------------------------
@@ -155,13 +156,13 @@ module kh_pocq_victim
   // Registers
   // ---------------------------------------------------------------------------
 
-  assign cg_en = i_load || i_remove || i_release_gnt || i_buf_gnt || i_free_gnt || i_snp_gnt ||
+  assign o_cg_en = i_load || i_remove || i_release_gnt || i_buf_gnt || i_free_gnt || i_snp_gnt ||
                    i_wr_gnt || i_err_gnt || i_snp_done_valid || i_sent_evt_valid ||
                    i_wr_evt_valid;
 
   kh_clkgate u_cg (
       .i_clk    (i_clk),
-      .i_en     (cg_en || !i_rst_n),
+      .i_en     (o_cg_en || !i_rst_n),
       .i_test_en(1'b0),
       .o_gclk   (gclk)
   );
@@ -180,7 +181,7 @@ module kh_pocq_victim
 
 `ifndef SYNTHESIS
   a_cg_hold_state :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (st_nxt != st_r) |-> cg_en)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (st_nxt != st_r) |-> o_cg_en)
   else $error("victim context state changes with its clock enable low");
   a_load_when_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_load |-> (!st_r.valid || i_remove));

@@ -33,7 +33,7 @@ module kh_regs
     input logic [SF_BANKS*SF_MACROS-1:0] i_evt_sf_ce,
     input logic                          i_evt_way_change,
     input logic                          i_evt_sn_err,
-    input logic [           NUM_TRK-1:0] i_evt_cg_trk,
+    input logic [           NUM_CTX-1:0] i_evt_cg_trk,
     input logic [          NUM_DBUF-1:0] i_evt_cg_buf,
     input logic [       NUM_PIPE_CG-1:0] i_evt_cg_pipe,
 

@@ -18,7 +18,7 @@ module kh_regs_cnt
     input logic [           NUM_RNF-1:0] i_evt_snp,
     input logic [SF_BANKS*SF_MACROS-1:0] i_evt_sf_ce,
     input logic                          i_evt_way_change,
-    input logic [           NUM_TRK-1:0] i_evt_cg_trk,
+    input logic [           NUM_CTX-1:0] i_evt_cg_trk,
     input logic [          NUM_DBUF-1:0] i_evt_cg_buf,
     input logic [       NUM_PIPE_CG-1:0] i_evt_cg_pipe,
 
@@ -36,7 +36,7 @@ module kh_regs_cnt
   localparam int CNT_CG_BUF = 7;
   localparam int CNT_CG_PIPE = 8;
 
-  localparam int SUM_MAX = (NUM_TRK > NUM_DBUF) ? NUM_TRK : NUM_DBUF;
+  localparam int SUM_MAX = (NUM_CTX > NUM_DBUF) ? NUM_CTX : NUM_DBUF;
   localparam int SUM_W = $clog2(SUM_MAX + 1);
 
   logic [NUM_CNT-1:0][SUM_W-1:0] sum;
@@ -110,7 +110,7 @@ module kh_regs_cnt
   );
 
   kh_regs_evt_sum #(
-      .N    (NUM_TRK),
+      .N    (NUM_CTX),
       .OUT_W(SUM_W)
   ) u_sum_cg_trk (
       .i_clk   (i_clk),

@@ -84,7 +84,7 @@ module tb_pocq;
   kh_excl_done_t               excl_done;
   logic                        excl_any;
   logic                        busy;
-  logic [NUM_TRK-1:0]          entry_cg_en;
+  logic [NUM_CTX-1:0]          entry_cg_en;
   logic [NUM_TRK-1:0]          entry_valid;
   logic [NUM_TRK-1:0]          lkup_req;
   logic                        err_valid;

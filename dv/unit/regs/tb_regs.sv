@@ -126,7 +126,7 @@ module tb_regs;
   logic [SF_BANKS*SF_MACROS-1:0]     evt_sf_ce;
   logic                              evt_way_change;
   logic                              evt_sn_err;
-  logic [NUM_TRK-1:0]                evt_cg_trk;
+  logic [NUM_CTX-1:0]                evt_cg_trk;
   logic [NUM_DBUF-1:0]               evt_cg_buf;
   logic [NUM_PIPE_CG-1:0]            evt_cg_pipe;
   logic                              irq;
@@ -639,7 +639,7 @@ module tb_regs;
     expect_rd('h310, 32'(4 * k), "CNT_SNP");
     expect_rd('h314, 32'(16 * k), "CNT_SF_CE");
     expect_rd('h318, 32'(k), "CNT_WAY_CHANGE");
-    expect_rd('h31C, 32'(NUM_TRK * k), "CNT_CG_TRK");
+    expect_rd('h31C, 32'(NUM_CTX * k), "CNT_CG_TRK");
     expect_rd('h320, 32'(2 * k), "CNT_CG_BUF");
     expect_rd('h324, 32'(NUM_PIPE_CG * k), "CNT_CG_PIPE");
     // Disabled: nothing counts
@@ -648,11 +648,11 @@ module tb_regs;
     repeat (20) @(negedge i_clk);
     evt_cg_trk = '0;
     settle();
-    expect_rd('h31C, 32'(NUM_TRK * k), "CNT_CG_TRK holds while disabled");
+    expect_rd('h31C, 32'(NUM_CTX * k), "CNT_CG_TRK holds while disabled");
     // A clear under traffic drops what came before it and counts what follows
     wr('h300, 32'h0000_0001);
     @(negedge i_clk);
-    evt_cg_trk = NUM_TRK'(3);
+    evt_cg_trk = NUM_CTX'(3);
     repeat (10) @(negedge i_clk);
     wr('h300, 32'h0000_0003);
     on_cycle = done_cycle;
@@ -681,7 +681,7 @@ module tb_regs;
     evt_cg_trk = '0;
     settle();
     wr('h300, 32'h0000_0000);
-    expect_rd('h31C, 32'(NUM_TRK - 16), "CNT_CG_TRK wraps");
+    expect_rd('h31C, 32'(NUM_CTX - 16), "CNT_CG_TRK wraps");
   endtask
 
   task automatic test_reset_midway();

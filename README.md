@@ -197,9 +197,7 @@ without failing, and none is listed.
   whenever any port receives a flit, and the line-buffer and snoop-filter
   victim-buffer bookkeeping, the tracker's shared logic, the power manager
   and the register block stay on the free-running clock (microarchitecture
-  section 10). The victim contexts' enables are gated but not among the
-  observed enables, so the idle check does not cover them (design review
-  G2).
+  section 10).
 - `make elab` prints one warning (SV-258) for each register that feeds a
   clock-gate enable, because the check keeps the gate wrapper as a black
   box (`tools/README.rst`). The check passes.
