@@ -26,6 +26,7 @@ rtl/kh_sf_sweep.sv
 rtl/kh_sf_bank.sv
 rtl/kh_sf.sv
 rtl/kh_snp.sv
+rtl/kh_mem_drain.sv
 rtl/kh_mem_port.sv
 rtl/kh_mem.sv
 rtl/kh_dbuf.sv

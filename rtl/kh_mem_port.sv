@@ -125,12 +125,6 @@ module kh_mem_port
   logic         [  SN_SLOTS-1:0] buf_rd_pend_r;
   logic         [  SN_SLOTS-1:0] sending_r;
 
-  // Parked read beats
-  logic         [     BEATS-1:0] parked_r      [SN_SLOTS];
-  logic         [    BEAT_W-1:0] first_id_r    [SN_SLOTS];
-  kh_resp_err_e                  beat_err_r    [SN_SLOTS] [BEATS];
-  logic         [  POISON_W-1:0] beat_poison_r [SN_SLOTS] [BEATS];
-
   // Far atomics; amo_data_r marks one that returns CompData
   logic         [  SN_SLOTS-1:0] amo_r;
   logic         [  SN_SLOTS-1:0] amo_data_r;
@@ -148,7 +142,6 @@ module kh_mem_port
   kh_txn_id_t                    dbid_r        [SN_SLOTS];
   kh_resp_t                      resp_r        [SN_SLOTS];
   kh_resp_err_e                  snp_err_r     [SN_SLOTS];
-  kh_resp_err_e                  err_r         [SN_SLOTS];
 
   // ---------------------------------------------------------------------------
   // Slot allocation
@@ -253,7 +246,7 @@ module kh_mem_port
   // room is parked in the slot's rows, so a requester that holds its DAT
   // credits never stalls the SN-F or the reads of other requesters.
 
-  // Routing fields of the SN-F beat are not used
+  // Only the slot, opcode and DataID of the SN-F beat are read here
   /* verilator lint_off UNUSEDSIGNAL */
   kh_dat_flit_t dat;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -261,7 +254,6 @@ module kh_mem_port
   logic         dat_known;
   logic         dat_first;
   logic         dat_deliver;
-  logic         dat_to_buf;
   logic         dat_take;
   logic         dat_in;
   logic         dat_drop_first;
@@ -281,7 +273,6 @@ module kh_mem_port
   assign dat_first = (got_r[dat_slot] == '0);
   assign dat_deliver = dat_first ? (decided_r[dat_slot] && (action_r[dat_slot] != DEC_CANCEL))
                                  : !dropped_r[dat_slot];
-  assign dat_to_buf = (action_r[dat_slot] == DEC_TO_BUF);
 
   assign o_sn_dat_ready = dat_known || !dat_err_valid_r;
 
@@ -290,223 +281,73 @@ module kh_mem_port
   assign dat_drop_first = dat_take && dat_known && dat_first && !dat_deliver;
 
   // ---------------------------------------------------------------------------
-  // Requester room
+  // Parking, drain and outgoing beat
   // ---------------------------------------------------------------------------
 
-  logic               out_valid_r;
-  logic               out_to_buf_r;
-  logic [   RN_W-1:0] out_rn_r;
-  logic               drain_valid_r;
-  logic               drain_to_buf_r;
-  logic [   RN_W-1:0] drain_rn_r;
-  logic [2**RN_W-1:0] rn_room;
-
-  // Beats already picked for a port count against its FIFO until pushed. Port
-  // numbers past the last RN have no room.
-  always_comb begin
-    rn_room = '0;
-    for (int n = 0; n < NUM_RN; n++) begin
-      rn_room[n] = (32'(i_rn_dat_count[n])
-                  + 32'(out_valid_r && !out_to_buf_r && (out_rn_r == RN_W'(n)))
-                  + 32'(drain_valid_r && !drain_to_buf_r && (drain_rn_r == RN_W'(n))))
-                 < DMT_DEPTH;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Parking and drain
-  // ---------------------------------------------------------------------------
-
-  // Poison stays in flops beside the beat's RespErr, so the rows are exactly
-  // as wide as the RAM macros
-  localparam int ROW_W = SLOT_W + BEAT_W;
-
-  logic  [SN_SLOTS-1:0] slot_parked;
-  logic  [SN_SLOTS-1:0] slot_ready;
-  logic                 drain_want;
-  logic                 drain_free;
-  logic                 drain_load;
-  logic                 drain_pick;
-  slot_t                drain_slot;
-  logic  [  BEAT_W-1:0] drain_beat;
-  logic                 drain_last;
-  logic                 out_free;
-  logic                 out_taken;
-  logic                 cut;
-  logic                 park;
-
-  slot_t                drain_slot_r;
-  logic  [  BEAT_W-1:0] drain_beat_r;
-  logic                 drain_last_r;
-  logic  [  DATA_W-1:0] park_rdata;
+  logic         [SN_SLOTS-1:0]           slot_to_buf;
+  logic         [SN_SLOTS-1:0][RN_W-1:0] slot_rn;
+  logic         [SN_SLOTS-1:0]           slot_complete;
+  logic         [SN_SLOTS-1:0]           slot_parked;
+  slot_t                                 out_slot;
+  logic                                  out_last_load;
+  kh_ctx_t                               out_ctx;
+  kh_txn_id_t                            out_txn;
+  kh_resp_t                              out_resp;
+  kh_resp_err_e                          out_snp_err;
+  logic                                  out_amo;
+  logic                                  drain_busy;
+  logic                                  rd_done;
+  kh_ctx_t                               rd_done_ctx;
+  logic                                  rd_done_amo;
+  kh_resp_err_e                          rd_done_err;
 
   always_comb begin
     for (int s = 0; s < SN_SLOTS; s++) begin
-      slot_parked[s] = (parked_r[s] != '0);
-      slot_ready[s]  = slot_parked[s] && ((action_r[s] == DEC_TO_BUF) || rn_room[rn_port_r[s]]);
+      slot_to_buf[s]   = (action_r[s] == DEC_TO_BUF);
+      slot_rn[s]       = rn_port_r[s];
+      slot_complete[s] = &got_r[s];
     end
   end
 
-  // While a parked beat can go, the output is fed from the parking rows
-  // alone and new beats park behind it, so the backlog drains at full rate.
-  // Slots take turns, so a busy low slot cannot hold back a high one.
-  logic [SN_SLOTS-1:0] drain_gnt;
-
-  assign drain_want = (slot_ready != '0);
-  assign drain_free = !drain_valid_r || drain_load;
-  assign drain_pick = drain_want && drain_free;
-
-  kh_rr_arb #(
-      .N(SN_SLOTS)
-  ) u_drain_arb (
-      .i_clk    (gclk),
-      .i_rst_n  (i_rst_n),
-      .i_req    (slot_ready),
-      .i_advance(drain_pick),
-      .o_gnt    (drain_gnt),
-      .o_gnt_idx(drain_slot)
+  kh_mem_drain u_drain (
+      .i_clk          (i_clk),
+      .i_gclk         (gclk),
+      .i_cg_en        (o_cg_en),
+      .i_rst_n        (i_rst_n),
+      .i_dat_taken    (dat_take && dat_known),
+      .i_dat_first    (dat_first),
+      .i_dat_deliver  (dat_in),
+      .i_dat_flit     (i_sn_dat_flit),
+      .i_slot_to_buf  (slot_to_buf),
+      .i_slot_rn      (slot_rn),
+      .i_slot_complete(slot_complete),
+      .o_out_slot     (out_slot),
+      .i_out_ctx      (out_ctx),
+      .i_out_txn      (out_txn),
+      .i_out_resp     (out_resp),
+      .i_out_snp_err  (out_snp_err),
+      .i_out_amo      (out_amo),
+      .o_out_last_load(out_last_load),
+      .o_slot_parked  (slot_parked),
+      .o_done         (rd_done),
+      .o_done_ctx     (rd_done_ctx),
+      .o_done_amo     (rd_done_amo),
+      .o_done_err     (rd_done_err),
+      .o_rn_dat_valid (o_rn_dat_valid),
+      .o_rn_dat_flit  (o_rn_dat_flit),
+      .i_rn_dat_count (i_rn_dat_count),
+      .o_buf_wr_valid (o_buf_wr_valid),
+      .o_buf_wr_flit  (o_buf_wr_flit),
+      .i_buf_wr_ready (i_buf_wr_ready),
+      .o_busy         (drain_busy)
   );
 
-  logic unused_drain_gnt;
-  assign unused_drain_gnt = ^drain_gnt;
-  assign drain_beat = parked_r[drain_slot][first_id_r[drain_slot]] ? first_id_r[drain_slot]
-                                                                   : ~first_id_r[drain_slot];
-  assign drain_last = (&got_r[drain_slot]) && !parked_r[drain_slot][~drain_beat];
-
-  assign out_taken = out_valid_r && (!out_to_buf_r || i_buf_wr_ready);
-  assign out_free = !out_valid_r || out_taken;
-  assign drain_load = drain_valid_r && out_free;
-
-  // A beat passes straight through only behind every parked beat of its slot
-  assign cut = dat_in && !drain_want && out_free && !drain_valid_r
-            && !slot_parked[dat_slot] && (dat_to_buf || rn_room[rn_port_r[dat_slot]]);
-  assign park = dat_in && !cut;
-
-  kh_ram_1r1w #(
-      .WIDTH(DATA_W),
-      .DEPTH(SN_SLOTS * BEATS)
-  ) u_park (
-      .i_clk  (gclk),
-      .i_re   (drain_pick),
-      .i_raddr(ROW_W'({drain_slot, drain_beat})),
-      .o_rdata(park_rdata),
-      .i_we   (park),
-      .i_waddr(ROW_W'({dat_slot, dat.data_id})),
-      .i_wdata(dat.data)
-  );
-
-  always_ff @(posedge gclk) begin
-    if (!i_rst_n) begin
-      drain_valid_r <= 1'b0;
-    end else if (drain_pick) begin
-      drain_valid_r <= 1'b1;
-    end else if (drain_load) begin
-      drain_valid_r <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge gclk) begin
-    if (drain_pick) begin
-      drain_slot_r   <= drain_slot;
-      drain_beat_r   <= drain_beat;
-      drain_last_r   <= drain_last;
-      drain_to_buf_r <= (action_r[drain_slot] == DEC_TO_BUF);
-      drain_rn_r     <= rn_port_r[drain_slot];
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Outgoing beat
-  // ---------------------------------------------------------------------------
-
-  logic                        out_load;
-  slot_t                       out_slot;
-  logic                        out_last;
-  logic         [  BEAT_W-1:0] out_beat;
-  kh_resp_err_e                out_beat_err;
-  logic         [  DATA_W-1:0] out_data;
-  logic         [POISON_W-1:0] out_poison;
-  kh_resp_err_e                out_done_err;
-  kh_dat_flit_t                out_flit_nxt;
-
-  logic                        out_last_r;
-  logic                        out_amo_r;
-  kh_ctx_t                     out_ctx_r;
-  kh_resp_err_e                out_err_r;
-  kh_dat_flit_t                out_flit_r;
-
-  assign out_load = drain_load || cut;
-
-  always_comb begin
-    if (drain_load) begin
-      out_slot     = drain_slot_r;
-      out_last     = drain_last_r;
-      out_beat     = drain_beat_r;
-      out_beat_err = beat_err_r[drain_slot_r][drain_beat_r];
-      out_poison   = beat_poison_r[drain_slot_r][drain_beat_r];
-      out_data     = park_rdata;
-    end else begin
-      out_slot     = dat_slot;
-      out_last     = !dat_first;
-      out_beat     = dat.data_id;
-      out_beat_err = dat.resp_err;
-      out_poison   = dat.poison;
-      out_data     = dat.data;
-    end
-  end
-
-  // The first beat to arrive with an error names the error of the read
-  assign out_done_err = (out_last && (err_r[out_slot] != ERR_OK)) ? err_r[out_slot] : out_beat_err;
-
-  always_comb begin
-    out_flit_nxt          = '0;
-    out_flit_nxt.src_id   = NODE_HN;
-    out_flit_nxt.opcode   = DAT_COMP_DATA;
-    out_flit_nxt.home_nid = NODE_HN;
-    out_flit_nxt.resp_err = out_beat_err;
-    out_flit_nxt.data_id  = out_beat;
-    out_flit_nxt.be       = '1;
-    out_flit_nxt.data     = out_data;
-    out_flit_nxt.poison   = out_poison | {POISON_W{out_beat_err == ERR_DERR}};
-    if (action_r[out_slot] == DEC_TO_BUF) begin
-      out_flit_nxt.tgt_id = NODE_HN;
-      out_flit_nxt.txn_id = kh_txn_id_t'(ctx_r[out_slot]);
-    end else begin
-      out_flit_nxt.tgt_id = kh_node_id_t'(rn_port_r[out_slot]);
-      out_flit_nxt.txn_id = rn_txn_r[out_slot];
-      out_flit_nxt.dbid = kh_txn_id_t'(ctx_r[out_slot]);
-      out_flit_nxt.resp = resp_r[out_slot];
-      // A snoop error of the flow outranks a clean memory response
-      out_flit_nxt.resp_err = kh_worst_err(out_beat_err, snp_err_r[out_slot]);
-    end
-  end
-
-  always_ff @(posedge gclk) begin
-    if (!i_rst_n) begin
-      out_valid_r <= 1'b0;
-    end else if (out_load) begin
-      out_valid_r <= 1'b1;
-    end else if (out_taken) begin
-      out_valid_r <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge gclk) begin
-    if (out_load) begin
-      out_to_buf_r <= (action_r[out_slot] == DEC_TO_BUF);
-      out_rn_r     <= rn_port_r[out_slot];
-      out_last_r   <= out_last;
-      out_amo_r    <= amo_r[out_slot];
-      out_ctx_r    <= ctx_r[out_slot];
-      out_err_r    <= out_done_err;
-      out_flit_r   <= out_flit_nxt;
-    end
-  end
-
-  assign o_rn_dat_valid = out_valid_r && !out_to_buf_r;
-  assign o_buf_wr_valid = out_valid_r && out_to_buf_r;
-  assign o_rn_dat_flit  = out_flit_r;
-  assign o_buf_wr_flit  = out_flit_r;
+  // Slot fields of the outgoing beat
+  assign out_ctx     = ctx_r[out_slot];
+  assign out_txn     = rn_txn_r[out_slot];
+  assign out_resp    = resp_r[out_slot];
+  assign out_snp_err = snp_err_r[out_slot];
+  assign out_amo     = amo_r[out_slot];
 
   // ---------------------------------------------------------------------------
   // Write responses
@@ -618,7 +459,6 @@ module kh_mem_port
       have_comp_r   <= '0;
       buf_rd_pend_r <= '0;
       sending_r     <= '0;
-      parked_r      <= '{default: '0};
     end else begin
       busy_r <= busy_r & ~retire;
 
@@ -650,9 +490,7 @@ module kh_mem_port
 
       // Read beats
       if (dat_drop_first) dropped_r[dat_slot] <= 1'b1;
-      if (park) parked_r[dat_slot][dat.data_id] <= 1'b1;
-      if (drain_pick) parked_r[drain_slot][drain_beat] <= 1'b0;
-      if (out_load && out_last) begin
+      if (out_last_load) begin
         if (write_r[out_slot]) begin
           have_comp_r[out_slot] <= 1'b1;
         end else begin
@@ -721,17 +559,7 @@ module kh_mem_port
       end
     end
 
-    if (dat_take && dat_known) begin
-      got_r[dat_slot][dat.data_id] <= 1'b1;
-      if (dat_first) begin
-        err_r[dat_slot]      <= dat.resp_err;
-        first_id_r[dat_slot] <= dat.data_id;
-      end
-    end
-    if (park) begin
-      beat_err_r[dat_slot][dat.data_id]    <= dat.resp_err;
-      beat_poison_r[dat_slot][dat.data_id] <= dat.poison;
-    end
+    if (dat_take && dat_known) got_r[dat_slot][dat.data_id] <= 1'b1;
 
     // An error on a far atomic's DBIDResp reaches its requester on CompData
     if (rsp_dbid) begin
@@ -758,16 +586,16 @@ module kh_mem_port
       done_valid_r   <= 1'b0;
       wr_evt_valid_r <= 1'b0;
     end else begin
-      done_valid_r   <= out_taken && out_last_r;
+      done_valid_r   <= rd_done;
       wr_evt_valid_r <= rsp_comp;
     end
   end
 
   always_ff @(posedge gclk) begin
-    if (out_taken && out_last_r) begin
-      done_r.ctx      <= out_ctx_r;
-      done_r.kind     <= out_amo_r ? MEM_EVT_AMO_DATA : MEM_EVT_RD_DONE;
-      done_r.resp_err <= out_err_r;
+    if (rd_done) begin
+      done_r.ctx      <= rd_done_ctx;
+      done_r.kind     <= rd_done_amo ? MEM_EVT_AMO_DATA : MEM_EVT_RD_DONE;
+      done_r.resp_err <= rd_done_err;
     end
     if (rsp_comp) begin
       wr_evt_r.ctx      <= ctx_r[rsp_slot];
@@ -856,10 +684,9 @@ module kh_mem_port
 
   logic pending_work;
 
-  assign pending_work = !queue_empty || out_valid_r || done_valid_r || wr_evt_valid_r
+  assign pending_work = !queue_empty || drain_busy || done_valid_r || wr_evt_valid_r
                      || (|drop_evt_r) || (|buf_rd_pend_r) || buf_rd_valid_r || (|retire)
-                     || rsp_err_valid_r || dat_err_valid_r || presenting_r
-                     || (slot_parked != '0) || drain_valid_r;
+                     || rsp_err_valid_r || dat_err_valid_r || presenting_r;
 
   assign o_busy = (|busy_r) || pending_work;
   assign o_cg_en = pending_work || alloc || i_dec_valid || i_sn_rsp_valid || i_sn_dat_valid
@@ -902,30 +729,14 @@ module kh_mem_port
     o_sn_req_valid && !i_sn_req_ready |=> o_sn_req_valid && $stable(
       o_sn_req_flit
   ));
-  a_rn_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_rn_dat_valid |-> i_rn_dat_count[out_rn_r] < DMT_CNT_W'(DMT_DEPTH));
   a_sn_dat_taken :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_sn_dat_valid && dat_known |-> o_sn_dat_ready);
-  a_park_free_row :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    park |-> !parked_r[dat_slot][dat.data_id]);
   a_park_read_only :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (slot_parked & ~(busy_r & (~write_r | amo_data_r))) == '0);
-  a_park_no_collision :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    drain_pick && park |-> (drain_slot != dat_slot) || (drain_beat != dat.data_id));
-  a_drain_one_stage :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(drain_load && cut));
   a_atomic_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (amo_r & ~write_r & busy_r) == '0);
-  a_buf_wr_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_buf_wr_valid && !i_buf_wr_ready |=> o_buf_wr_valid && $stable(
-      o_buf_wr_flit
-  ));
   a_buf_rd_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_buf_rd_valid && !i_buf_rd_ready |=> o_buf_rd_valid && $stable(
@@ -938,7 +749,7 @@ module kh_mem_port
   // Clock-gate hold
   logic slot_write;
   assign slot_write = alloc || (retire != '0) || queue_pop || head_removed || (dec_hit != '0)
-                   || drop_emit || dat_drop_first || park || drain_pick || (out_load && out_last)
+                   || drop_emit || dat_drop_first || out_last_load
                    || rsp_comp || rsp_dbid || buf_rd_load || (sent_hit != '0);
 
   a_cg_hold_slots :
@@ -946,26 +757,19 @@ module kh_mem_port
   else $error("memory port slot state changes with its clock enable low");
   a_cg_hold_payload :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    alloc || (dec_hit != '0) || (dat_take && dat_known) || park || rsp_dbid |-> o_cg_en)
+    alloc || (dec_hit != '0) || (dat_take && dat_known) || rsp_dbid |-> o_cg_en)
   else $error("memory port slot payload written with its clock enable low");
   a_cg_hold_queue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     alloc || queue_pop || ((o_sn_req_valid && !i_sn_req_ready) != presenting_r) |-> o_cg_en)
   else $error("memory port request queue changes with its clock enable low");
-  a_cg_hold_drain :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    park || drain_pick || drain_load |-> o_cg_en)
-  else $error("memory port parking rows change with its clock enable low");
-  a_cg_hold_out :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) out_load || out_taken |-> o_cg_en)
-  else $error("memory port outgoing beat changes with its clock enable low");
   a_cg_hold_buf_rd :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     buf_rd_load || (buf_rd_valid_r && i_buf_rd_ready) |-> o_cg_en)
   else $error("memory port buffer read request changes with its clock enable low");
   a_cg_hold_events :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (out_taken && out_last_r) || done_valid_r || rsp_comp || wr_evt_valid_r |-> o_cg_en)
+    rd_done || done_valid_r || rsp_comp || wr_evt_valid_r |-> o_cg_en)
   else $error("memory port event registers change with its clock enable low");
   a_cg_hold_errors :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -3,6 +3,7 @@ rtl/kh_rr_arb.sv
 rtl/kh_fifo.sv
 rtl/kh_ram_1r1w.sv
 rtl/kh_clkgate.sv
+rtl/kh_mem_drain.sv
 rtl/kh_mem_port.sv
 rtl/kh_mem.sv
 rtl/kh_dbuf.sv

@@ -1,0 +1,358 @@
+// =============================================================================
+// kh_mem_drain.sv  Read beat parking, drain and output stage
+// =============================================================================
+
+module kh_mem_drain
+  import kh_pkg::*;
+(
+    input logic i_clk,
+    input logic i_gclk,
+    input logic i_cg_en,
+    input logic i_rst_n,
+
+    // Beat taken from the SN-F
+    input logic         i_dat_taken,
+    input logic         i_dat_first,
+    input logic         i_dat_deliver,
+    input kh_dat_flit_t i_dat_flit,
+
+    // Slot table
+    input  logic         [SN_SLOTS-1:0]           i_slot_to_buf,
+    input  logic         [SN_SLOTS-1:0][RN_W-1:0] i_slot_rn,
+    input  logic         [SN_SLOTS-1:0]           i_slot_complete,
+    output logic         [  SLOT_W-1:0]           o_out_slot,
+    input  kh_ctx_t                               i_out_ctx,
+    input  kh_txn_id_t                            i_out_txn,
+    input  kh_resp_t                              i_out_resp,
+    input  kh_resp_err_e                          i_out_snp_err,
+    input  logic                                  i_out_amo,
+    output logic                                  o_out_last_load,
+    output logic         [SN_SLOTS-1:0]           o_slot_parked,
+
+    // Last beat of a read sent
+    output logic         o_done,
+    output kh_ctx_t      o_done_ctx,
+    output logic         o_done_amo,
+    output kh_resp_err_e o_done_err,
+
+    // Read data out
+    output logic          o_rn_dat_valid,
+    output kh_dat_flit_t  o_rn_dat_flit,
+    input  kh_dmt_count_t i_rn_dat_count,
+    output logic          o_buf_wr_valid,
+    output kh_dat_flit_t  o_buf_wr_flit,
+    input  logic          i_buf_wr_ready,
+
+    output logic o_busy
+);
+
+  typedef logic [SLOT_W-1:0] slot_t;
+
+  // Routing fields of the SN-F beat are not used
+  /* verilator lint_off UNUSEDSIGNAL */
+  kh_dat_flit_t dat;
+  /* verilator lint_on UNUSEDSIGNAL */
+  slot_t        dat_slot;
+  logic         dat_to_buf;
+
+  assign dat        = i_dat_flit;
+  assign dat_slot   = dat.txn_id[SLOT_W-1:0];
+  assign dat_to_buf = i_slot_to_buf[dat_slot];
+
+  // ---------------------------------------------------------------------------
+  // Parked beat state
+  // ---------------------------------------------------------------------------
+
+  logic         [   BEATS-1:0] parked_r       [SN_SLOTS];
+  logic         [  BEAT_W-1:0] first_id_r     [SN_SLOTS];
+  kh_resp_err_e                err_r          [SN_SLOTS];
+  kh_resp_err_e                beat_err_r     [SN_SLOTS] [BEATS];
+  logic         [POISON_W-1:0] beat_poison_r  [SN_SLOTS] [BEATS];
+
+  // ---------------------------------------------------------------------------
+  // Requester room
+  // ---------------------------------------------------------------------------
+
+  logic                        out_valid_r;
+  logic                        out_to_buf_r;
+  logic         [    RN_W-1:0] out_rn_r;
+  logic                        drain_valid_r;
+  logic                        drain_to_buf_r;
+  logic         [    RN_W-1:0] drain_rn_r;
+  logic         [ 2**RN_W-1:0] rn_room;
+
+  // Beats already picked for a port count against its FIFO until pushed. Port
+  // numbers past the last RN have no room.
+  always_comb begin
+    rn_room = '0;
+    for (int n = 0; n < NUM_RN; n++) begin
+      rn_room[n] = (32'(i_rn_dat_count[n])
+                  + 32'(out_valid_r && !out_to_buf_r && (out_rn_r == RN_W'(n)))
+                  + 32'(drain_valid_r && !drain_to_buf_r && (drain_rn_r == RN_W'(n))))
+                 < DMT_DEPTH;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Parking and drain
+  // ---------------------------------------------------------------------------
+
+  // Poison stays in flops beside the beat's RespErr, so the rows are exactly
+  // as wide as the RAM macros
+  localparam int ROW_W = SLOT_W + BEAT_W;
+
+  logic  [SN_SLOTS-1:0] slot_parked;
+  logic  [SN_SLOTS-1:0] slot_ready;
+  logic                 drain_want;
+  logic                 drain_free;
+  logic                 drain_load;
+  logic                 drain_pick;
+  slot_t                drain_slot;
+  logic  [  BEAT_W-1:0] drain_beat;
+  logic                 drain_last;
+  logic                 out_free;
+  logic                 out_taken;
+  logic                 cut;
+  logic                 park;
+
+  slot_t                drain_slot_r;
+  logic  [  BEAT_W-1:0] drain_beat_r;
+  logic                 drain_last_r;
+  logic  [  DATA_W-1:0] park_rdata;
+
+  always_comb begin
+    for (int s = 0; s < SN_SLOTS; s++) begin
+      slot_parked[s] = (parked_r[s] != '0);
+      slot_ready[s]  = slot_parked[s] && (i_slot_to_buf[s] || rn_room[i_slot_rn[s]]);
+    end
+  end
+
+  // While a parked beat can go, the output is fed from the parking rows
+  // alone and new beats park behind it, so the backlog drains at full rate.
+  // Slots take turns, so a busy low slot cannot hold back a high one.
+  logic [SN_SLOTS-1:0] drain_gnt;
+
+  assign drain_want = (slot_ready != '0);
+  assign drain_free = !drain_valid_r || drain_load;
+  assign drain_pick = drain_want && drain_free;
+
+  kh_rr_arb #(
+      .N(SN_SLOTS)
+  ) u_drain_arb (
+      .i_clk    (i_gclk),
+      .i_rst_n  (i_rst_n),
+      .i_req    (slot_ready),
+      .i_advance(drain_pick),
+      .o_gnt    (drain_gnt),
+      .o_gnt_idx(drain_slot)
+  );
+
+  logic unused_drain_gnt;
+  assign unused_drain_gnt = ^drain_gnt;
+  assign drain_beat = parked_r[drain_slot][first_id_r[drain_slot]] ? first_id_r[drain_slot]
+                                                                   : ~first_id_r[drain_slot];
+  assign drain_last = i_slot_complete[drain_slot] && !parked_r[drain_slot][~drain_beat];
+
+  assign out_taken = out_valid_r && (!out_to_buf_r || i_buf_wr_ready);
+  assign out_free = !out_valid_r || out_taken;
+  assign drain_load = drain_valid_r && out_free;
+
+  // A beat passes straight through only behind every parked beat of its slot
+  assign cut = i_dat_deliver && !drain_want && out_free && !drain_valid_r
+            && !slot_parked[dat_slot] && (dat_to_buf || rn_room[i_slot_rn[dat_slot]]);
+  assign park = i_dat_deliver && !cut;
+
+  kh_ram_1r1w #(
+      .WIDTH(DATA_W),
+      .DEPTH(SN_SLOTS * BEATS)
+  ) u_park (
+      .i_clk  (i_gclk),
+      .i_re   (drain_pick),
+      .i_raddr(ROW_W'({drain_slot, drain_beat})),
+      .o_rdata(park_rdata),
+      .i_we   (park),
+      .i_waddr(ROW_W'({dat_slot, dat.data_id})),
+      .i_wdata(dat.data)
+  );
+
+  always_ff @(posedge i_gclk) begin
+    if (!i_rst_n) begin
+      parked_r <= '{default: '0};
+    end else begin
+      if (park) parked_r[dat_slot][dat.data_id] <= 1'b1;
+      if (drain_pick) parked_r[drain_slot][drain_beat] <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_gclk) begin
+    if (i_dat_taken && i_dat_first) begin
+      err_r[dat_slot]      <= dat.resp_err;
+      first_id_r[dat_slot] <= dat.data_id;
+    end
+    if (park) begin
+      beat_err_r[dat_slot][dat.data_id]    <= dat.resp_err;
+      beat_poison_r[dat_slot][dat.data_id] <= dat.poison;
+    end
+  end
+
+  always_ff @(posedge i_gclk) begin
+    if (!i_rst_n) begin
+      drain_valid_r <= 1'b0;
+    end else if (drain_pick) begin
+      drain_valid_r <= 1'b1;
+    end else if (drain_load) begin
+      drain_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_gclk) begin
+    if (drain_pick) begin
+      drain_slot_r   <= drain_slot;
+      drain_beat_r   <= drain_beat;
+      drain_last_r   <= drain_last;
+      drain_to_buf_r <= i_slot_to_buf[drain_slot];
+      drain_rn_r     <= i_slot_rn[drain_slot];
+    end
+  end
+
+  assign o_slot_parked = slot_parked;
+
+  // ---------------------------------------------------------------------------
+  // Outgoing beat
+  // ---------------------------------------------------------------------------
+
+  logic                        out_load;
+  slot_t                       out_slot;
+  logic                        out_last;
+  logic         [  BEAT_W-1:0] out_beat;
+  kh_resp_err_e                out_beat_err;
+  logic         [  DATA_W-1:0] out_data;
+  logic         [POISON_W-1:0] out_poison;
+  kh_resp_err_e                out_done_err;
+  kh_dat_flit_t                out_flit_nxt;
+
+  logic                        out_last_r;
+  logic                        out_amo_r;
+  kh_ctx_t                     out_ctx_r;
+  kh_resp_err_e                out_err_r;
+  kh_dat_flit_t                out_flit_r;
+
+  assign out_load = drain_load || cut;
+
+  always_comb begin
+    if (drain_load) begin
+      out_slot     = drain_slot_r;
+      out_last     = drain_last_r;
+      out_beat     = drain_beat_r;
+      out_beat_err = beat_err_r[drain_slot_r][drain_beat_r];
+      out_poison   = beat_poison_r[drain_slot_r][drain_beat_r];
+      out_data     = park_rdata;
+    end else begin
+      out_slot     = dat_slot;
+      out_last     = !i_dat_first;
+      out_beat     = dat.data_id;
+      out_beat_err = dat.resp_err;
+      out_poison   = dat.poison;
+      out_data     = dat.data;
+    end
+  end
+
+  // The first beat to arrive with an error names the error of the read
+  assign out_done_err = (out_last && (err_r[out_slot] != ERR_OK)) ? err_r[out_slot] : out_beat_err;
+
+  always_comb begin
+    out_flit_nxt          = '0;
+    out_flit_nxt.src_id   = NODE_HN;
+    out_flit_nxt.opcode   = DAT_COMP_DATA;
+    out_flit_nxt.home_nid = NODE_HN;
+    out_flit_nxt.resp_err = out_beat_err;
+    out_flit_nxt.data_id  = out_beat;
+    out_flit_nxt.be       = '1;
+    out_flit_nxt.data     = out_data;
+    out_flit_nxt.poison   = out_poison | {POISON_W{out_beat_err == ERR_DERR}};
+    if (i_slot_to_buf[out_slot]) begin
+      out_flit_nxt.tgt_id = NODE_HN;
+      out_flit_nxt.txn_id = kh_txn_id_t'(i_out_ctx);
+    end else begin
+      out_flit_nxt.tgt_id = kh_node_id_t'(i_slot_rn[out_slot]);
+      out_flit_nxt.txn_id = i_out_txn;
+      out_flit_nxt.dbid = kh_txn_id_t'(i_out_ctx);
+      out_flit_nxt.resp = i_out_resp;
+      // A snoop error of the flow outranks a clean memory response
+      out_flit_nxt.resp_err = kh_worst_err(out_beat_err, i_out_snp_err);
+    end
+  end
+
+  always_ff @(posedge i_gclk) begin
+    if (!i_rst_n) begin
+      out_valid_r <= 1'b0;
+    end else if (out_load) begin
+      out_valid_r <= 1'b1;
+    end else if (out_taken) begin
+      out_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_gclk) begin
+    if (out_load) begin
+      out_to_buf_r <= i_slot_to_buf[out_slot];
+      out_rn_r     <= i_slot_rn[out_slot];
+      out_last_r   <= out_last;
+      out_amo_r    <= i_out_amo;
+      out_ctx_r    <= i_out_ctx;
+      out_err_r    <= out_done_err;
+      out_flit_r   <= out_flit_nxt;
+    end
+  end
+
+  assign o_out_slot      = out_slot;
+  assign o_out_last_load = out_load && out_last;
+
+  assign o_rn_dat_valid  = out_valid_r && !out_to_buf_r;
+  assign o_buf_wr_valid  = out_valid_r && out_to_buf_r;
+  assign o_rn_dat_flit   = out_flit_r;
+  assign o_buf_wr_flit   = out_flit_r;
+
+  assign o_done          = out_taken && out_last_r;
+  assign o_done_ctx      = out_ctx_r;
+  assign o_done_amo      = out_amo_r;
+  assign o_done_err      = out_err_r;
+
+  assign o_busy          = out_valid_r || (slot_parked != '0) || drain_valid_r;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  a_rn_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_rn_dat_valid |-> i_rn_dat_count[out_rn_r] < DMT_CNT_W'(DMT_DEPTH));
+  a_park_free_row :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    park |-> !parked_r[dat_slot][dat.data_id]);
+  a_park_no_collision :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    drain_pick && park |-> (drain_slot != dat_slot) || (drain_beat != dat.data_id));
+  a_drain_one_stage :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(drain_load && cut));
+  a_buf_wr_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_buf_wr_valid && !i_buf_wr_ready |=> o_buf_wr_valid && $stable(
+      o_buf_wr_flit
+  ));
+
+  // Clock-gate hold
+  a_cg_hold_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_dat_taken && i_dat_first |-> i_cg_en)
+  else $error("memory port first-beat record written with its clock enable low");
+  a_cg_hold_drain :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    park || drain_pick || drain_load |-> i_cg_en)
+  else $error("memory port parking rows change with its clock enable low");
+  a_cg_hold_out :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) out_load || out_taken |-> i_cg_en)
+  else $error("memory port outgoing beat changes with its clock enable low");
+`endif
+
+endmodule
