@@ -55,7 +55,8 @@ kh_admit       Arbitration over 12 request ports, QoS classes, retry and protoco
 kh_pocq        Tracker entries, hazard CAM, wait lists, flow engines, ordered streams, release
 kh_sf          Four bank pipelines, SF macros, SECDED, pseudo-LRU, victim buffer, sweeps
 kh_snp         Snoop groups, multicast issue, response counting, forward fields
-kh_mem         Two SN-F requesters, 32 slots each, speculative reads, DMT return
+kh_mem         Two SN-F requesters (kh_mem_port), 32 slots each, speculative reads,
+               DMT return, read beats parked and drained by kh_mem_drain
 kh_dbuf        32 line buffers with byte masks and poison, merging, beat order
 kh_amo         Atomic ALU and near or far choice
 kh_excl        Exclusive monitors of the 64 RN-F logical processors
