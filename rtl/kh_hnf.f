@@ -33,6 +33,7 @@ rtl/kh_sf_report.sv
 rtl/kh_sf_bank.sv
 rtl/kh_sf.sv
 rtl/kh_snp.sv
+rtl/kh_mem_drain.sv
 rtl/kh_mem_port.sv
 rtl/kh_mem.sv
 rtl/kh_dbuf.sv
