@@ -170,7 +170,8 @@ CompAck to the entry's release                                  2.0
 Release to the entry's next allocation                          7.2
 RetryAck to PCrdGrant                                           36.9
 PCrdGrant to the re-sent request                                1.1
-==============================================================  ===
+==============================================================  ==========
+
 5 Tracker
 =========
 
