@@ -28,6 +28,7 @@ rtl/kh_sf.sv
 rtl/kh_snp.sv
 rtl/kh_mem_port.sv
 rtl/kh_mem.sv
+rtl/kh_dbuf_rd.sv
 rtl/kh_dbuf.sv
 rtl/kh_amo_alu.sv
 rtl/kh_amo.sv

@@ -5,5 +5,6 @@ rtl/kh_ram_1r1w.sv
 rtl/kh_clkgate.sv
 rtl/kh_mem_port.sv
 rtl/kh_mem.sv
+rtl/kh_dbuf_rd.sv
 rtl/kh_dbuf.sv
 dv/unit/mem/tb_mem.sv
