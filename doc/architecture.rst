@@ -63,6 +63,10 @@ kh_pwr         Connect and disconnect, way shutdown, macro power states, Q-Chann
 kh_regs        APB registers, error syndrome log, event counters, interrupt
 =============  ===========================================================================
 
+The read commands, read issue, output queues and sent events of kh_dbuf are
+placed in a module of their own, kh_dbuf_rd, which reads the buffer map, byte
+levels and poison held in kh_dbuf.
+
 The RAMs (``kh_ram_sp``, ``kh_ram_1r1w``), the clock gate (``kh_clkgate``)
 and the synchronizer (``kh_sync``) are wrappers with their own simulation
 models. A RAM wrapper maps an array of more than 4,096 bits to a PDK macro
