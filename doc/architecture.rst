@@ -69,6 +69,10 @@ kh_sf contains four bank pipelines (``kh_sf_bank``) and the victim buffer
 its flop tree and damaged-set table (``kh_sf_set_state``), and its error
 report and occupancy count (``kh_sf_report``).
 
+The read commands, read issue, output queues and sent events of kh_dbuf are
+placed in a module of their own (``kh_dbuf_rd``), which reads the buffer map, byte
+levels and poison held in kh_dbuf.
+
 The RAMs (``kh_ram_sp``, ``kh_ram_1r1w``), the clock gate (``kh_clkgate``)
 and the synchronizer (``kh_sync``) are wrappers with their own simulation
 models. A RAM wrapper maps an array of more than 4,096 bits to a PDK macro

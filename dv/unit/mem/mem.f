@@ -6,5 +6,6 @@ rtl/kh_clkgate.sv
 rtl/kh_mem_drain.sv
 rtl/kh_mem_port.sv
 rtl/kh_mem.sv
+rtl/kh_dbuf_rd.sv
 rtl/kh_dbuf.sv
 dv/unit/mem/tb_mem.sv
