@@ -2603,4 +2603,8 @@ what the design does instead.
    * - Requester isolation of data sent from line buffers (section 6.1)
      - Line-buffer data leaves in the order it was sent, so data for a
        requester that withholds its DAT credits delays line-buffer data for
-       every other requester until the credits return
+       every other requester until the credits return. Isolation needs a
+       send queue per RN port in the line buffers and a send grant in the
+       tracker that passes over requesters without room at the link, which
+       are not built. Memory data sent directly and forwarded data are
+       isolated.

@@ -239,9 +239,10 @@ without failing, and none is listed.
   and the two admission lanes, and the way-shutdown run has no injected
   error (`doc/protocol_model.rst`). The message model with near atomics
   ran in 139 s to 263 s of its 300 s limit on a loaded host.
-- kh_pocq.sv holds about 1,400 lines, and kh_mem_port.sv, kh_sf_bank.sv,
-  kh_dbuf.sv and kh_hnf.sv about 900 each, past the house limit of about
-  600 lines of logic per file. They are still to be split.
+- kh_hnf.sv holds 732 lines of logic, nearly all of it the instances of the
+  units and the nets between them, past the house limit of about 600 lines
+  of logic per file. kh_sf_bank.sv (648), kh_link.sv (650), kh_pocq_entry.sv
+  (640) and kh_admit.sv (605) are just past it.
 - Tests of the full build assume 64 tracker entries, and the bandwidth target
   cannot be met by the reduced build's 16 entries. Only `test_reduced` and
   `test_regs_reduced` run on the reduced build in CI.
