@@ -461,18 +461,14 @@ module kh_snp
     for (int s = 0; s < SLOTS; s++) err_count = err_count | (err_gnt[s] ? stray_cnt_r[s] : '0);
   end
 
-  kh_err_evt_t err_nxt;
-
   // A stray carries no line, so its address is zero by definition
-  always_comb begin
-    err_nxt.count = err_count;
-    err_nxt.kind  = (int'(err_idx) >= NUM_RN) ? EVT_ERR_STRAY_DAT : EVT_ERR_STRAY_RSP;
-    err_nxt.port  = (RN_W + 1)'(int'(err_idx) % NUM_RN);
-    err_nxt.addr  = '0;
-  end
-
   always_ff @(posedge gclk) begin
-    if (stray_pend_r != '0) err_r <= err_nxt;
+    if (stray_pend_r != '0) begin
+      err_r.count <= err_count;
+      err_r.kind  <= (int'(err_idx) >= NUM_RN) ? EVT_ERR_STRAY_DAT : EVT_ERR_STRAY_RSP;
+      err_r.port  <= (RN_W + 1)'(int'(err_idx) % NUM_RN);
+      err_r.addr  <= '0;
+    end
   end
 
   assign o_err_valid = err_valid_r;
@@ -605,7 +601,8 @@ module kh_snp
   // A new stray or a grant moves the slots, the error arbiter and the report
   a_cg_hold_stray :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ((stray_new != '0) || (err_gnt != '0) || (err_valid_r != (stray_pend_r != '0))) |-> o_cg_en)
+    ((stray_new != '0) || (err_gnt != '0) || (stray_pend_r != '0) ||
+     (err_valid_r != (stray_pend_r != '0))) |-> o_cg_en)
   else $error("snoop unit stray slots change with their clock enable low");
 `endif
 
