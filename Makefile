@@ -10,7 +10,10 @@ TOP        := kh_hnf
 TB_F       := dv/tb/kh_tb.f
 TB_TOP     := kh_tb
 SEED       ?= 1
-TESTS      ?= $(sort $(basename $(notdir $(wildcard dv/tests/test_*.py))))
+# The longest modules start first, so that a parallel run ends sooner
+LONG_TESTS := test_sf_activity test_power_ways test_bandwidth test_all_flows
+TESTS      ?= $(LONG_TESTS) $(filter-out $(LONG_TESTS),$(sort $(basename $(notdir \
+              $(wildcard dv/tests/test_*.py)))))
 # Modules run from a random initial state instead of the simulator's default
 RANDOM_INIT_TESTS := test_random_init
 # Modules run on the reduced build
@@ -49,7 +52,7 @@ lint-quick:
 
 TEST_RESULTS := $(addprefix $(BUILD)/test/,$(addsuffix /results.xml,$(TESTS)))
 
-test: test-units test-top
+test: test-top test-units
 
 test-top: $(TEST_RESULTS)
 	python3 dv/check_results.py --known dv/known_failures.txt $(TEST_RESULTS)
