@@ -143,7 +143,7 @@ CFG=reduced` does the same for the reduced build. It fails while the slack
 is negative.
 
 On a clean clone with eight cores, `.ci/run` (the packages, then the four
-targets above) took 11.5 minutes.
+targets above) took 11 minutes.
 
 The tools needed are Verilator, slang, Yosys with eqy, the team's simulator
 and synthesis tools (see `tools/README.rst`), and the Python packages of
