@@ -40,6 +40,13 @@ module kh_excl
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Monitors
+  // ---------------------------------------------------------------------------
+
+  // Every monitor is compared with the registered request line in one stage,
+  // and the result is registered into the monitors and the done flop. There
+  // is no other path through the compares.
   logic     [NUM_EXCL_MON-1:0] mon_valid_r;
   logic     [NUM_EXCL_MON-1:0] mon_valid_nxt;
   kh_line_t                    mon_line_r    [NUM_EXCL_MON];
