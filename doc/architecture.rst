@@ -733,6 +733,12 @@ Status: ``o_busy``, ``o_entry_cg_en[NUM_TRK]``, ``o_entry_valid[NUM_TRK]``
   ``o_cg_en_bank[SF_BANKS]``
 * ``o_occupancy``, ``o_damaged_used[SF_BANKS]``, ``o_damaged_bank[SF_BANKS]``
 
+Each lookup carries the request fields that the snoop decision needs
+(``kh_sf_carry_t``: the snoop plan, the forward target and its TxnID), and
+the bank returns them unchanged in its result together with the line. The
+tracker therefore decides a result's snoop from the result alone, without
+selecting an entry's state by context.
+
 The bank is instantiated as ``g_bank[b].u_bank`` and its macros as
 ``g_macro[m].u_ram`` inside it, so that the testbench can reach the RAM
 models for error injection.

@@ -388,12 +388,37 @@ package kh_pkg;
     SF_OP_INVALIDATE  = 3'd6
   } kh_sf_op_e;
 
+  // What a flow snoops, fixed by the request alone. The lookup result then
+  // picks the case.
+  typedef struct packed {
+    logic        on_u;
+    logic        on_s;
+    logic        on_any;
+    kh_snp_op_e  op_u;
+    kh_snp_op_e  op_s;
+    kh_snp_op_e  op_damaged;
+    logic        fwd_u;
+    kh_snp_op_e  op_fwd;
+    logic        buf_u;
+    kh_rnf_vec_t others;
+  } kh_snp_plan_t;
+
+  // Request fields that the snoop decision needs. The snoop filter carries
+  // them unchanged from a lookup to its result, so the decision reads no
+  // tracker state selected by context.
+  typedef struct packed {
+    kh_snp_plan_t    plan;
+    logic [RN_W-1:0] fwd_port;
+    kh_txn_id_t      fwd_txn_id;
+  } kh_sf_carry_t;
+
   typedef struct packed {
     kh_ctx_t          ctx;
     kh_line_t         line;
     kh_sf_op_e        op;
     logic             req_is_rnf;
     logic [RNF_W-1:0] rnf;
+    kh_sf_carry_t     carry;
   } kh_sf_lkup_t;
 
   // presence and uniq are the state before the update, masked by connection
@@ -406,6 +431,8 @@ package kh_pkg;
     logic        replay;
     logic        took_back;
     logic [VB_W-1:0] took_back_vb;
+    kh_line_t     line;
+    kh_sf_carry_t carry;
   } kh_sf_res_t;
 
   typedef struct packed {

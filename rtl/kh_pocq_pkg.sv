@@ -46,20 +46,7 @@ package kh_pocq_pkg;
   // Snoop plan
   // ---------------------------------------------------------------------------
 
-  // What a flow snoops, fixed by the request alone. The lookup result then
-  // picks the case.
-  typedef struct packed {
-    logic        on_u;
-    logic        on_s;
-    logic        on_any;
-    kh_snp_op_e  op_u;
-    kh_snp_op_e  op_s;
-    kh_snp_op_e  op_damaged;
-    logic        fwd_u;
-    kh_snp_op_e  op_fwd;
-    logic        buf_u;
-    kh_rnf_vec_t others;
-  } kh_pocq_plan_t;
+  typedef kh_snp_plan_t kh_pocq_plan_t;
 
   typedef struct packed {
     logic        snoop;

@@ -669,8 +669,10 @@ module kh_sf_bank
 
   always_ff @(posedge gclk) begin
     if (l2_done) begin
-      res_r     <= '0;
-      res_r.ctx <= s2_lkup_r.ctx;
+      res_r       <= '0;
+      res_r.ctx   <= s2_lkup_r.ctx;
+      res_r.line  <= s2_lkup_r.line;
+      res_r.carry <= s2_lkup_r.carry;
       if (replay) begin
         res_r.replay <= 1'b1;
       end else begin
