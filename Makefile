@@ -18,6 +18,9 @@ TESTS      ?= $(LONG_TESTS) $(filter-out $(LONG_TESTS),$(sort $(basename $(notdi
 RANDOM_INIT_TESTS := test_random_init
 # Modules run on the reduced build
 REDUCED_TESTS     := test_reduced test_regs_reduced
+# Modules run with the RAM wrappers mapped onto the macro models
+MACRO_TESTS       := test_macro_build
+TB_MACRO_F        := dv/tb/kh_tb_macros.f
 # Modules whose way count comes from SF_WAY_CTRL instead of the testbench
 REGISTER_TESTS    := test_regs test_regs_reduced test_errlog test_counters test_power_ways \
                      test_power_disconnect test_power_qchannel test_reset test_all_flows
@@ -61,7 +64,9 @@ test-top: $(TEST_RESULTS)
 test-units: $(UNIT_TESTS)
 
 $(BUILD)/test/%/results.xml: FORCE
-	-$(SIM_COCOTB) $(TB_F) $(TB_TOP) $* $(BUILD)/test/$* $(SEED) \
+	-$(SIM_COCOTB) $(if $(filter $*,$(MACRO_TESTS)),$(TB_MACRO_F),$(TB_F)) $(TB_TOP) $* \
+	  $(BUILD)/test/$* $(SEED) \
+	  $(if $(filter $*,$(MACRO_TESTS)),$(call SIM_DEFINE,KH_RAM_MACROS)) \
 	  $(if $(filter $*,$(RANDOM_INIT_TESTS)),$(call SIM_RANDOM_INIT,$(SEED))) \
 	  $(if $(filter $*,$(REDUCED_TESTS)),$(call SIM_DEFINE,KH_CFG_REDUCED)) \
 	  $(if $(filter $*,$(REGISTER_TESTS)),$(call SIM_DEFINE,KH_TB_CFG_FROM_REGISTER))

@@ -83,6 +83,7 @@ def shuffled(items, seed):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--unit", required=True, help="unit name, for example kh_sf")
+    parser.add_argument("--file", default=None, help="draw from this file of the unit alone")
     parser.add_argument("--count", type=int, required=True)
     parser.add_argument("--test", required=True, help="test that is expected to catch them")
     parser.add_argument("--seed", type=int, default=20261220)
@@ -94,7 +95,10 @@ def main():
     taken = {(r.split("\t")[2], r.split("\t")[3]) for r in rows[1:]}
     next_id = 1 + max((int(r.split("\t")[0][1:]) for r in rows[1:]), default=0)
 
-    files = sorted((ROOT / "rtl").glob(f"{args.unit}*.sv"))
+    if args.file:
+        files = [ROOT / args.file]
+    else:
+        files = sorted((ROOT / "rtl").glob(f"{args.unit}*.sv"))
     pool = []
     for path in files:
         rel = str(path.relative_to(ROOT))
