@@ -21,10 +21,44 @@ import run  # noqa: E402
 FILE_LIST = run.ROOT / "rtl" / "kh_hnf.f"
 
 
+def macro_stubs():
+    """Port-only copies of the RAM macro models, marked as black boxes."""
+    text = []
+    for path in sorted((run.ROOT / "syn" / "models").glob("*.sv")):
+        body = path.read_text()
+        start = body.index("module ")
+        header = body[start:body.index(");", start) + 2]
+        text.append(f"(* blackbox *)\n{header}\nendmodule\n")
+    return "\n".join(text)
+
+
+def settings(test):
+    """Top, defines and parameters given after 'equivalent' in a row's test column.
+
+    For example 'equivalent top=kh_ram_sp define=KH_RAM_MACROS param=DEPTH=512'.
+    """
+    top, defines, params = None, [], []
+    for word in test.split()[1:]:
+        key, _, value = word.partition("=")
+        if key == "top":
+            top = value
+        elif key == "define":
+            defines.append(value)
+        elif key == "param":
+            params.append(value)
+        else:
+            raise ValueError(f"unknown proof setting {word!r}")
+    return top, defines, params
+
+
 def prove(row, jobs, top=None, defines=()):
     work = run.ROOT / "build" / "proofs" / row["id"]
     work.mkdir(parents=True, exist_ok=True)
-    sources = [line.strip() for line in FILE_LIST.read_text().splitlines() if line.strip()]
+    row_top, row_defines, params = settings(row["test"])
+    top = top or row_top
+    defines = list(defines) + row_defines
+    sources = [line.strip() for line in FILE_LIST.read_text().splitlines()
+               if line.strip() and not line.strip().startswith("#")]
     lines = (run.ROOT / row["file"]).read_text().split("\n")
     index = run.locate(lines, row)
     if index is None:
@@ -35,9 +69,18 @@ def prove(row, jobs, top=None, defines=()):
     mutated.write_text("\n".join(lines))
 
     top = top or Path(row["file"]).stem
-    flags = " ".join(["-DSYNTHESIS", "--unroll-limit=200000"] + [f"-D{name}" for name in defines])
+    flags = " ".join(["-DSYNTHESIS", "--unroll-limit=200000"]
+                     + [f"-D{name}" for name in defines]
+                     + [f"-G {value}" for value in params])
     gold = " ".join(str(run.ROOT / name) for name in sources)
+    if "KH_RAM_MACROS" in defines:
+        # The RAM macros stay black boxes, compared at their pins
+        stubs = work / "macro_stubs.sv"
+        stubs.write_text(macro_stubs())
+        gold = f"{stubs} {gold}"
     gate = " ".join(str(mutated) if name == row["file"] else str(run.ROOT / name) for name in sources)
+    if "KH_RAM_MACROS" in defines:
+        gate = f"{stubs} {gate}"
     config = work / "proof.eqy"
     config.write_text(
         "[gold]\n"
@@ -66,7 +109,7 @@ def main():
     parser.add_argument("--define", action="append", default=[], help="build define, for example KH_CFG_REDUCED")
     args = parser.parse_args()
     rows = {row["id"]: row for row in run.read_rows()}
-    wanted = args.ids or [key for key, row in rows.items() if row["test"] == "equivalent"]
+    wanted = args.ids or [key for key, row in rows.items() if row["test"].split()[0] == "equivalent"]
     if not wanted:
         print("no mutant to prove")
         return 1

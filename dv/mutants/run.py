@@ -143,7 +143,7 @@ def unfinished(log):
 
 
 def run_one(row):
-    if row["test"] == "equivalent":
+    if row["test"].split()[0] == "equivalent":
         import prove
         proved = prove.prove(row, jobs=max(1, (os.cpu_count() or 2) // 2))
         return row, "proved" if proved else "not proved", ""
