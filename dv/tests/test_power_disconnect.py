@@ -4,7 +4,8 @@
 
 import pyuvm
 
-from khtb.flits import NUM_RNF, CState, Req, Snp
+from khtb.flits import NUM_RNF, CState, Req, Rsp, Snp
+from khtb.env import read_int
 from khtb.nodes import Txn
 from khtb.regtest import RegisterTest
 from khtb.workload import CpuWorkload, IoWorkload
@@ -312,3 +313,133 @@ class RandomDisconnects(RegisterTest):
             rnf.saved_workload = None
         for rni in bench.rni:
             rni.workload = None
+
+
+# -----------------------------------------------------------------------------
+# SYSCOREQ falling in the cycle of a lookup
+# -----------------------------------------------------------------------------
+
+class LookupResults:
+    """Lookup results of the SF banks (kh_sf's result events), with each result's presence."""
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.valid = bench.probe("u_sf.o_res_valid")
+        self.result = bench.probe("u_sf.o_res")
+        self.connected = bench.probe("connected")
+        self.present = None not in (self.valid, self.result, self.connected)
+        self.seen = []
+        self.connected_log = {}
+        if self.present:
+            self.width = len(self.result) // 4
+            ctx_w = (bench.num_trk + 15).bit_length()
+            # Fields from the top of kh_sf_res_t: ctx, hit, presence, uniq, damaged,
+            # replay, took_back, took_back_vb, line
+            self.ctx_lsb = self.width - ctx_w
+            self.presence_lsb = self.ctx_lsb - 1 - NUM_RNF
+            self.replay_lsb = self.presence_lsb - 3
+            self.line_lsb = self.replay_lsb - 1 - 4 - 38
+
+    def __call__(self, cycle):
+        self.connected_log[cycle] = read_int(self.connected)[0]
+        valid = read_int(self.valid)[0]
+        if not valid:
+            return
+        # Lanes of banks without a result may hold X
+        word = read_int(self.result)[0]
+        for bank in range(4):
+            if not (valid >> bank) & 1:
+                continue
+            element = (word >> (bank * self.width)) & ((1 << self.width) - 1)
+            self.seen.append({"cycle": cycle, "ctx": element >> self.ctx_lsb,
+                              "presence": (element >> self.presence_lsb) & 0xFF,
+                              "replay": (element >> self.replay_lsb) & 1,
+                              "line": (element >> self.line_lsb) & ((1 << 38) - 1)})
+
+    def of_line(self, line, since):
+        return [r for r in self.seen if r["line"] == line and r["cycle"] >= since and not r["replay"]]
+
+
+SWEEP_OFFSETS = range(0, 12)
+LATE_ANSWER = 40
+
+
+@pyuvm.test()
+class LookupInCycleSyscoreqFalls(RegisterTest):
+    """RN-F 0 lowers SYSCOREQ at every offset around the lookup of a ReadUnique to a line it is named for.
+
+    A lookup decided in the first cycle in which SYSCOREQ is sampled low, or
+    earlier, counts the node, so the node must be snooped and the flow must
+    wait for its answer, which RN-F 0 gives late on purpose."""
+
+    async def body(self, bench):
+        results = LookupResults(bench)
+        assert results.present, "the SF result nets or connected cannot be read"
+        bench.hooks.append(results)
+        leaver = bench.rnf[0]
+        answers = {}
+
+        def watch(cycle, where, flit):
+            if where == "RN0>HN" and getattr(flit, "opcode", 0) in (Rsp.SNP_RESP, Rsp.SNP_RESP_FWDED):
+                answers.setdefault(flit.txn_id, cycle)
+
+        bench.watchers.append(watch)
+        trials = []
+        for offset in SWEEP_OFFSETS:
+            line = LINE + 0x200 + 3 * offset
+            await bench.op(0, Req.READ_SHARED, line)
+            leaver.snoop_plan[line] = {"choice": (0, CState.SC, 0, CState.SC)}
+            await bench.op(2, Req.READ_SHARED, line)
+            assert leaver.silent_drop(line), f"RN-F 0 could not drop line {line:#x}"
+            await bench.settle(quiet=64)
+            leaver.snoop_delay = LATE_ANSWER
+            answers.clear()
+            txn = Txn(Req.READ_UNIQUE, line << 6)
+            start = bench.cycle + 2
+            plan = {"start": start}
+
+            def stimulus(cycle, plan=plan, txn=txn):
+                if cycle == plan["start"]:
+                    bench.rnf[1].submit(txn)
+                if cycle == plan["start"] + plan["offset"]:
+                    bench.disconnect_node(0)
+
+            plan["offset"] = offset
+            bench.hooks.append(stimulus)
+            await bench.wait_for(lambda: txn.done, 2000, f"the ReadUnique of offset {offset}")
+            bench.hooks.remove(stimulus)
+            await wait_left(bench, 0)
+            fell = sysco_events(bench, 0, "req_low")[-1]
+            snooped = [entry for entry in leaver.snoop_log if entry[2] == line and entry[0] >= start]
+            found = results.of_line(line, start)
+            counted = bool(found) and bool(found[0]["presence"] & 1)
+            decided = found[0]["cycle"] if found else None
+            trial = {"offset": offset, "req": txn.sent_cycle, "fell": fell, "decided": decided,
+                     "counted": counted, "snooped": bool(snooped), "done": txn.done_cycle,
+                     "answer": answers.get(snooped[0][3]) if snooped else None}
+            trials.append(trial)
+            bench.log.info(f"SYSCOREQ offset {offset}: {trial}")
+            leaver.snoop_delay = 0
+            await wait_sweep_done(bench, 0)
+            bench.reconnect_node(0)
+            await wait_joined(bench, 0)
+
+        # The sweep must reach both a lookup that still counted the node and one that masked it
+        assert any(t["counted"] for t in trials) and any(not t["counted"] for t in trials), \
+            f"the SYSCOREQ sweep never crossed the lookup: {trials}"
+        for trial in trials:
+            offset = trial["offset"]
+            if trial["decided"] is None:
+                bench.errors.error(f"offset {offset}: no lookup result seen for the ReadUnique")
+                continue
+            if trial["counted"]:
+                if not trial["snooped"]:
+                    bench.errors.error(f"offset {offset}: the lookup in cycle {trial['decided']} counted RN-F 0 "
+                                       f"(SYSCOREQ first low in cycle {trial['fell']}), but RN-F 0 "
+                                       f"was never snooped")
+                elif trial["answer"] is None or trial["done"] <= trial["answer"]:
+                    bench.errors.error(f"offset {offset}: the ReadUnique completed in cycle {trial['done']} "
+                                       f"before RN-F 0 answered its snoop ({trial['answer']})")
+            elif trial["snooped"]:
+                bench.errors.error(f"offset {offset}: RN-F 0 snooped although the lookup masked it")
+        bench.errors.check()
