@@ -5,8 +5,9 @@
 import pyuvm
 
 from khtb.env import KhTest
-from khtb.flits import CState, Err, Req, Snp
+from khtb.flits import NODE_HN, CState, Dat, DatFlit, Err, ErrKind, Req, Snp, beat_of
 from khtb.nodes import Txn
+from khtb.regtest import RegisterTest
 
 I, SC, UC, UD = CState.I, CState.SC, CState.UC, CState.UD
 RNI = 8
@@ -216,3 +217,70 @@ class RequesterHoldsCredits(KhTest):
             assert txn.resp_state in (SC, UC, UD)
         bench.log.info(f"dct_forwards_during_hold={forwarded}/{len(reads)}")
         owner.forward = 0.75
+
+
+# -----------------------------------------------------------------------------
+# CompData that no forward asked for
+# -----------------------------------------------------------------------------
+
+def unasked_beats(sender, target, txn_id, dbid, data):
+    return [DatFlit(src_id=sender, tgt_id=target, txn_id=txn_id, opcode=Dat.COMP_DATA, home_nid=NODE_HN,
+                    dbid=dbid, state=SC, data_id=beat, be=0xFFFFFFFF, data=beat_of(data, beat))
+            for beat in (0, 1)]
+
+
+@pyuvm.test()
+class UnaskedCompData(RegisterTest):
+    """RN-F 3 sends CompData to RN-F 5 that no forward asked for, alone and beside a real forward.
+
+    Both beats of each transfer are stray data, dropped and logged with the
+    sender's port and address 0. The real forward from RN-F 0 to RN-F 5 still
+    delivers the owner's line."""
+
+    async def body(self, bench):
+        sender, target = 3, 5
+        delivered = []
+
+        def watch(cycle, where, flit):
+            if where == f"HN>RN{target}" and getattr(flit, "opcode", 0) == Dat.COMP_DATA \
+                    and getattr(flit, "src_id", 0) == sender:
+                delivered.append(cycle)
+
+        bench.watchers.append(watch)
+
+        # With no transaction of the target in flight
+        event = bench.errlog.expect(ErrKind.STRAY_DAT, sender, count=2, what="CompData to an idle RN-F")
+        for flit in unasked_beats(sender, target, 0x21, 3, bench.rng.getrandbits(512)):
+            bench.rn_links[sender].send("dat", flit, bench.cycle)
+        await bench.wait_events(event)
+        await bench.cycles(20)
+        await bench.errlog.compare_registers(bench.apb, bench.regs, "CompData to an idle RN-F")
+
+        # Beside a forward to the same requester, with the forward's TxnID and context
+        line = LINE + 0x500
+        owner = bench.rnf[0]
+        await bench.make_state(0, line, UD)
+        data = owner.cache[line].data
+        owner.snoop_plan[line] = {"forward": True}
+        owner.snoop_delay = 20
+        sent = []
+
+        def on_snoop(cycle, where, flit):
+            if where == "HN>RN0" and getattr(flit, "opcode", 0) == Snp.NOT_SHARED_DIRTY_FWD and not sent:
+                sent.append(cycle)
+                for beat in unasked_beats(sender, target, flit.fwd_txn_id, flit.txn_id, data ^ ((1 << 512) - 1)):
+                    bench.rn_links[sender].send("dat", beat, cycle)
+
+        bench.watchers.append(on_snoop)
+        event = bench.errlog.expect(ErrKind.STRAY_DAT, sender, count=2, what="CompData beside a forward")
+        txn = await bench.op(target, Req.READ_SHARED, line, limit=2000)
+        bench.watchers.remove(on_snoop)
+        owner.snoop_delay = 0
+        assert sent, "the forwarding snoop never reached the owner"
+        await bench.wait_events(event)
+        await bench.cycles(20)
+        assert txn.forwarded_by == 0, f"the read was served by {txn.forwarded_by}, not by the owner's forward"
+        assert txn.data == data, "the requester did not receive the owner's line"
+        assert txn.resp_state == SC
+        assert not delivered, f"RN-F {target} received CompData from RN-F {sender} in cycles {delivered}"
+        await bench.errlog.compare_registers(bench.apb, bench.regs, "CompData beside a forward")
