@@ -5,7 +5,7 @@
 import pyuvm
 
 from khtb.env import KhTest
-from khtb.flits import Req, sn_port
+from khtb.flits import CState, Req, sn_port
 from khtb.nodes import Txn
 
 HOLD_CYCLES = 1000
@@ -177,3 +177,104 @@ class SlowRniReadIsolation(KhTest):
             f"an RN-F read on SN-F 0 did not finish in {4 * limit} cycles while the RN-I held its credits"
         assert max(seen) <= limit, \
             f"RN-F reads on SN-F 0 took up to {max(seen)} cycles beside the held RN-I, limit {limit}"
+
+
+# -----------------------------------------------------------------------------
+# Isolation of line-buffer data (section 14)
+# -----------------------------------------------------------------------------
+
+DIRTY_BASE = 0xC800
+LB_READS = 4
+
+
+async def dirty_line(bench, owner, line):
+    """owner holds line UD and will decline a forward, so its data passes a line buffer."""
+    await bench.make_state(owner, line, CState.UD)
+    bench.rnf[owner].snoop_plan[line] = {"forward": False}
+
+
+async def snoop_read(bench, reader, owner, line, limit):
+    await dirty_line(bench, owner, line)
+    txn = Txn(Req.READ_SHARED, line << 6)
+    bench.rnf[reader].submit(txn)
+    return txn, await wait_done(bench, txn, limit)
+
+
+async def atomic_read(bench, requester, line, limit):
+    txn = Txn(Req.ATOMIC_LOAD, line << 6, size=3, fields={"amo_op": 0, "endian": 0})
+    bench.rn[requester].submit(txn)
+    return txn, await wait_done(bench, txn, limit)
+
+
+@pyuvm.test()
+class SlowRniLineBufferIsolation(KhTest):
+    """Reads whose data leaves a line buffer, beside an RN-I that holds its DAT credits.
+
+    An RN-F reads a line held dirty by another RN-F that declines to forward,
+    and an RN-F sends a near AtomicLoad. Each must finish within twice its
+    unloaded latency while the RN-I's own line-buffer data waits for credits."""
+
+    async def body(self, bench):
+        rni = bench.rni[3]
+        dat = bench.rn_links[rni.port].rx["dat"]
+        lines = iter(lines_on(0, DIRTY_BASE, 64))
+        kinds = {"snoop_read": lambda n, limit: snoop_read(bench, 1 + n % 3, 6, next(lines), limit),
+                 "atomic_load": lambda n, limit: atomic_read(bench, 4 + n % 2, next(lines), limit)}
+
+        # Unloaded latency of each kind, as section 12.3 defines it
+        unloaded = {}
+        for name, start in kinds.items():
+            for number in range(LB_READS):
+                await bench.settle(quiet=64)
+                if name == "snoop_read":
+                    await bench.cycles(64)
+                txn, done = await start(number, 2000)
+                assert done, f"unloaded {name} did not finish"
+                unloaded[name] = max(unloaded.get(name, 0), latency(txn))
+
+        # The RN-I's reads of dirty lines come back through line buffers and wait for its credits
+        held_lines = [next(lines) for _ in range(RNI_READS)]
+        for line in held_lines:
+            await dirty_line(bench, 7, line)
+        dat.hold = True
+        held = [Txn(Req.READ_ONCE, line << 6) for line in held_lines]
+        rni.max_outstanding = RNI_READS
+        for txn in held:
+            rni.submit(txn)
+        await bench.wait_for(lambda: dat.granted == 0 and all(t.sent_cycle for t in held), 800,
+                             "the RN-I to spend its DAT credits")
+        await bench.cycles(60)
+        blocked = sum(1 for t in held if not t.done)
+        assert blocked > 0, "every RN-I read finished with the DAT credits held"
+
+        # One read at a time, each the only request in flight beside the RN-I's
+        loaded = {name: [] for name in kinds}
+        for name, start in kinds.items():
+            limit = ISOLATION_FACTOR * unloaded[name]
+            for number in range(LB_READS):
+                txn, done = await start(number, 4 * limit)
+                loaded[name].append(latency(txn) if done else None)
+                if not done:
+                    break
+        dat.hold = False
+        await bench.wait_for(lambda: all(t.done for t in held), 3000, "the RN-I reads after the release")
+        await bench.drain(4000)
+
+        parts = []
+        for name in kinds:
+            seen = [value for value in loaded[name] if value is not None]
+            parts.append(f"lb_isolation_{name}_unloaded={unloaded[name]} "
+                         f"lb_isolation_{name}_loaded_max={max(seen) if seen else 'none'} "
+                         f"lb_isolation_{name}_done={len(seen)}/{LB_READS}")
+        summary = " ".join(parts)
+        print(summary)
+        bench.log.info(summary)
+        for name in kinds:
+            limit = ISOLATION_FACTOR * unloaded[name]
+            if None in loaded[name]:
+                bench.errors.error(f"{name}: a read did not finish in {4 * limit} cycles while the RN-I held "
+                                   "its credits")
+            elif max(loaded[name]) > limit:
+                bench.errors.error(f"{name} took up to {max(loaded[name])} cycles beside the held RN-I, "
+                                   f"limit {limit}")
+        bench.errors.check()
