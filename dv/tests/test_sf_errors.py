@@ -4,8 +4,9 @@
 
 import pyuvm
 
-from khtb.env import KhTest
+from khtb.env import KhTest, read_int
 from khtb.flits import CState, ErrKind, Req, Snp
+from khtb.regtest import attach_registers
 
 PRESENCE_0 = 1
 TAG_0 = 9
@@ -82,3 +83,70 @@ class DoubleBitDamagedSet(KhTest):
         for port in (0, 1, 3):
             assert bench.snoops_to(port, other) == [Snp.CLEAN_INVALID]
 
+
+
+# -----------------------------------------------------------------------------
+# Occupancy after an uncorrectable entry
+# -----------------------------------------------------------------------------
+
+OCC_LINE = 0x8200
+PRESENCE_2 = 3
+TAG_1 = 10
+RNI = 8
+
+
+async def occupancy(bench):
+    """SF occupancy from the observed net and from SF_STATUS, which must agree once settled."""
+    await bench.settle(quiet=16)
+    net = bench.probe("sf_occupancy")
+    assert net is not None, "sf_occupancy cannot be read"
+    value, unknown = read_int(net)
+    assert not unknown, "sf_occupancy holds X"
+    status = await bench.apb.read_ok(bench.regs.offset("SF_STATUS"))
+    register = bench.regs.field(status, "KH_SF_OCCUPANCY")
+    if register != value:
+        bench.errors.error(f"SF_STATUS.OCCUPANCY reads {register}, sf_occupancy is {value}")
+    return value
+
+
+@pyuvm.test()
+class OccupancyAfterUncorrectable(KhTest):
+    """Two bits flip in one way of a set, and a lookup of another line of the set drops it.
+
+    The occupancy counts the entries with a presence bit set, so it loses one
+    for a dropped entry that was counted, whatever its damaged bits now read,
+    and is unchanged when the damaged way was empty."""
+
+    async def body(self, bench):
+        attach_registers(bench)
+        _, _, width = bench.sf_place(OCC_LINE)
+        # Flipped bits of the way: a tag bit with a presence bit, two tag bits,
+        # and a presence bit with a tag bit of the empty way beside an entry
+        cases = (("presence and tag bit of an entry", 0, (PRESENCE_0, TAG_0), -1),
+                 ("two tag bits of an entry", 0, (TAG_0, TAG_1), -1),
+                 ("presence and tag bit of an empty way", 1, (PRESENCE_2, TAG_0), 0))
+        wrong = []
+        for number, (what, position, entry_bits, change) in enumerate(cases):
+            line = OCC_LINE + 5 * number
+            other = line + bench.sf_sets
+            bank, row, _ = bench.sf_place(line)
+            await bench.make_state(0, line, CState.UD)
+            before = await occupancy(bench)
+            for bit in entry_bits:
+                await bench.sf_inject(bench.FLIP, bank, 0, row, position * width + bit)
+            if change:
+                bench.model.damage(line)
+            else:
+                bench.model.damage(other)
+
+            # An RN-I read of another line of the set finds the damaged way and adds no entry
+            event = bench.errlog.expect_lookup(ErrKind.SF_UNCORRECTED, other, 1, what)
+            await bench.op(RNI, Req.READ_ONCE, other)
+            await bench.wait_events(event)
+            after = await occupancy(bench)
+            bench.log.info(f"sf_occupancy {what}: {before} before, {after} after")
+            if after - before != change:
+                wrong.append(f"{what}: sf_occupancy went from {before} to {after}, expected {before + change}")
+        for text in wrong:
+            bench.errors.error(text)
+        bench.errors.check()
