@@ -304,6 +304,16 @@ class KhBench:
         self.dut.i_tb_amo_region.value = word
         self.dut.i_tb_amo_force.value = 1
 
+        def far_line(line):
+            # The lowest-numbered matching region decides, on address bits [43:12]
+            for base, mask, far in regions:
+                mask &= ~0xFFF
+                if ((line << 6) ^ base) & mask == 0:
+                    return bool(far)
+            return False
+
+        self.model.far_line = far_line
+
     def _abort_all(self):
         write_lines = set(self.inflight_writes)
         for node in self.rn:

@@ -262,7 +262,7 @@ def worst(*errs):
     return max(errs, key=lambda err: ERR_RANK[err])
 
 
-def expected_resp_err(op, snoops, read_err, write_err, bad=False):
+def expected_resp_err(op, snoops, read_err, write_err, bad=False, far=False):
     """RespErr values a request's completion may carry.
 
     snoops holds the outcomes of the request's snoops, read_err and write_err
@@ -307,7 +307,11 @@ def expected_resp_err(op, snoops, read_err, write_err, bad=False):
     if op in ATOMICS:
         # Near or far, the InitialData read and the memory write may or may not
         # have answered before the completion was sent
-        return {worst(snoop_err, read, write) for read in (Err.OK, read_err) for write in (Err.OK, write_err)}
+        allowed = {worst(snoop_err, read, write) for read in (Err.OK, read_err) for write in (Err.OK, write_err)}
+        if far and op != Req.ATOMIC_STORE:
+            # The SN-F's CompData carries its own RespErr, and snoop errors are logged instead
+            allowed |= {worst(read_err, write) for write in (Err.OK, write_err)}
+        return allowed
     raise ValueError(f"no RespErr rule for {op}")
 
 
@@ -460,7 +464,8 @@ def expected_flow(op, requester, presence, uniq, damaged, connected):
     if op == Req.MAKE_INVALID:
         return (Snp.MAKE_INVALID if others else None), others, {CState.I}, (0, False)
     if op in ATOMICS:
-        everyone = others if damaged and miss else presence
+        # A damaged-set miss is a U hit of every connected RN-F, the requester included
+        everyone = connected if damaged and miss else presence
         return (Snp.UNIQUE if everyone else None), everyone, {CState.I}, (0, False)
     raise ValueError(f"no flow for {op}")
 
@@ -489,6 +494,8 @@ class HomeModel:
         self.held = {}
         self.damaged = set()
         self.connected = (1 << NUM_RNF) - 1
+        # Line to whether its atomics run far, set with the atomic regions
+        self.far_line = None
         self.outstanding = {}
         self.strict = True
         self.applied = 0
@@ -599,8 +606,9 @@ class HomeModel:
 
     def _check_resp_err(self, comp, snoops):
         read_err, write_err = self.memory_errors(comp.line)
+        far = self.far_line is not None and self.far_line(comp.line)
         allowed = expected_resp_err(comp.op, snoops, read_err, write_err,
-                                    bad=comp.bad or comp.expect_bad)
+                                    bad=comp.bad or comp.expect_bad, far=far)
         if comp.excl is not None and not comp.bad:
             # A failing store ends with OK. Whether it should have failed is
             # decided in line order.

@@ -12,6 +12,7 @@ from khtb.env import KhTest
 from khtb.flits import ATOMICS, CState, Dat, Err, ErrKind, Req, Rsp, Snp, sn_port
 from khtb.memory import SnWrite
 from khtb.nodes import Txn
+from khtb.regtest import attach_registers
 from khtb.workload import CpuWorkload, IoWorkload, random_atomic
 
 NEAR_LINE = 0x9000
@@ -442,3 +443,64 @@ class FarAtomicWaitsForWriteComp(AtomicTest):
         assert bench.rnf[0].state_of(line) == CState.I
         assert txn.resp_state == CState.I, f"{txn} completed with CompData {txn.resp_state.name}"
         check_isolated(bench, txn, dirty, 0)
+
+
+
+# -----------------------------------------------------------------------------
+# Far atomics with an error in the snoop data and in its memory write
+# -----------------------------------------------------------------------------
+
+SN_NODES = (13, 14)
+DIRTY_PASSED = (1, CState.I, 1)
+
+
+def logged_errors(bench, line, kind=ErrKind.SN_RESP):
+    """Errors of kind logged with line's address, counting every merged error."""
+    return sum(event.count for _, _, event in bench.errlog.events if event.kind == kind and event.addr == line << 6)
+
+
+@pyuvm.test()
+class FarAtomicSnoopAndWriteErrors(AtomicTest):
+    """A UD owner answers the far atomic's SnpUnique with DERR data, and the SN-F answers its write with NDERR.
+
+    The snoop error is logged, because the CompData of a far AtomicLoad,
+    AtomicSwap or AtomicCompare carries the SN-F's own RespErr. The write
+    error is carried by that CompData or logged. Neither may be lost, one
+    atomic at a time or eight at once, and ERR_COUNT must add up."""
+
+    async def body(self, bench):
+        attach_registers(bench)
+        far_region(bench)
+        rng = random.Random(83)
+        kinds = ((Req.ATOMIC_LOAD, 3), (Req.ATOMIC_SWAP, 3), (Req.ATOMIC_COMPARE, 4))
+        rounds = [[(kind, 0)] for kind in kinds] + [[(kinds[n % 3], n) for n in range(8)]]
+        base = FAR_LINE + 0xC00
+        for number, atomics in enumerate(rounds):
+            txns = []
+            for (op, size), owner in atomics:
+                line = base
+                base += 1
+                await bench.make_state(owner, line, CState.UD)
+                bench.rnf[owner].snoop_plan[line] = {"choice": DIRTY_PASSED, "resp_err": Err.DERR}
+                bench.sn[sn_port(line)].write_err[line] = Err.NDERR
+                # The port of a far atomic's snoop error is not fixed by section 11.1
+                for node in SN_NODES + (12,):
+                    bench.errlog.expect(ErrKind.SN_RESP, node, line << 6, count=(0, 2), what=f"{op.name} errors")
+                txns.append(atomic(op, line, 0, size, amo_op=0, data=rng.getrandbits(512)))
+            for txn, ((_, _), owner) in zip(txns, atomics):
+                bench.rn[(owner + 1) % 8].submit(txn)
+            await bench.wait_for(lambda: all(t.done for t in txns), TXN_LIMIT, f"round {number} of far atomics")
+            await bench.settle()
+            for txn in txns:
+                carried = txn.resp_err == Err.NDERR
+                want = 1 if carried else 2
+                seen = logged_errors(bench, txn.line)
+                if seen != want:
+                    bench.errors.error(f"{txn}: {seen} EVT_ERR_SN_RESP logged for line {txn.line:#x}, expected "
+                                       f"{want} (CompData carries {txn.resp_err.name})")
+                if txn.resp_err not in (Err.OK, Err.NDERR):
+                    bench.errors.error(f"{txn}: CompData carries {txn.resp_err.name}, expected the SN-F's OK "
+                                       "or the write's NDERR")
+            await bench.cycles(8)
+            await bench.errlog.compare_registers(bench.apb, bench.regs, f"round {number} of far atomics")
+            bench.errors.check()
