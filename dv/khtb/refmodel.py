@@ -501,6 +501,8 @@ class HomeModel:
         self.applied = 0
         # Nodes between SYSCOREQ falling and reconnecting, whose snoops are neither required nor barred
         self.optional = 0
+        # Cycle in which each optional node lowered SYSCOREQ
+        self.left_at = {}
         self.excl_history = ExclusiveHistory()
         self.excl_holders = {}
         self.excl_passed = 0
@@ -523,6 +525,7 @@ class HomeModel:
         """SYSCOREQ fell: lookups mask the node through connected, its snoops become optional
         and its exclusive monitors are cleared."""
         self.optional |= 1 << rnf
+        self.left_at[rnf] = cycle
         self.excl_history.disconnect(rnf, cycle)
         for holders in self.excl_holders.values():
             holders -= {monitor for monitor in holders if monitor[0] == rnf}
@@ -531,6 +534,7 @@ class HomeModel:
         """The clean-up sweep has cleared the node's presence bits before its reconnect."""
         bit = 1 << rnf
         self.optional &= ~bit
+        self.left_at.pop(rnf, None)
         for line in list(self.sf):
             entry = self.sf[line]
             entry.presence &= ~bit
@@ -598,6 +602,11 @@ class HomeModel:
         # the completion is held still counted for it
         comp.connected = self.connected
         comp.optional = self.optional
+        # Nodes that left after the request was sent may have counted in its lookup without a snoop
+        comp.recent = 0
+        for rnf, cycle in self.left_at.items():
+            if cycle >= comp.sent_cycle:
+                comp.recent |= 1 << rnf
         if comp.excl is not None and comp.op in EXCL_READS:
             self.excl_history.set(comp.excl, comp.line, comp.cycle)
         self._check_resp_err(comp, comp.snoops)
@@ -726,10 +735,12 @@ class HomeModel:
         first = []
         result = self._apply_with(line, entry, comp, first, connected)
         if first:
-            alternative = []
-            other = self._apply_with(line, entry, comp, alternative, connected | seen_optional)
-            if not alternative:
-                return other
+            recent = getattr(comp, "recent", 0) & optional
+            for counted in (connected | seen_optional, connected | seen_optional | recent):
+                alternative = []
+                other = self._apply_with(line, entry, comp, alternative, counted)
+                if not alternative:
+                    return other
         errors.extend(first)
         return result
 

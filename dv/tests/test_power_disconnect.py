@@ -443,3 +443,55 @@ class LookupInCycleSyscoreqFalls(RegisterTest):
             elif trial["snooped"]:
                 bench.errors.error(f"offset {offset}: RN-F 0 snooped although the lookup masked it")
         bench.errors.check()
+
+
+# -----------------------------------------------------------------------------
+# Disconnects with backpressure on every channel
+# -----------------------------------------------------------------------------
+
+@pyuvm.test()
+class DisconnectsUnderBackpressure(RegisterTest):
+    """Random traffic, every partner stalling its flits and credits, and RN-Fs leaving and rejoining."""
+
+    async def body(self, bench):
+        lines = [LINE + 0x300 + n for n in range(32)]
+        for sn in bench.sn:
+            sn.strict_slot_reuse = False
+        bench.set_backpressure(send=0.3, credit=0.4, credit_limit=3)
+        for rnf in bench.rnf:
+            rnf.workload = CpuWorkload(lines, 0.3, 200)
+        for rni in bench.rni:
+            rni.workload = IoWorkload(lines, 0.2, 100)
+        rng = bench.rng
+        away = {}
+        finished = 0
+        start = bench.cycle
+        while bench.cycle - start < 15000 and any(n.workload and n.workload.remaining > 0 for n in bench.rn):
+            await bench.cycles(rng.choice((20, 50, 120)))
+            for port in list(away):
+                rnf = bench.rnf[port]
+                if not rnf.syscoack and not rnf.syscoreq:
+                    finished += 1
+                    bench.reconnect_node(port)
+                    del away[port]
+            if len(away) < 4 and rng.random() < 0.6:
+                candidates = [n for n in range(NUM_RNF) if n not in away and bench.rnf[n].connected]
+                if candidates:
+                    port = rng.choice(candidates)
+                    bench.disconnect_node(port)
+                    away[port] = bench.cycle
+        for port in list(away):
+            await wait_left(bench, port, 6000)
+            finished += 1
+            bench.reconnect_node(port)
+        for rnf in bench.rnf:
+            await wait_joined(bench, rnf.port, 6000)
+        for rnf in bench.rnf:
+            rnf.workload = None
+            rnf.saved_workload = None
+        for rni in bench.rni:
+            rni.workload = None
+        await bench.drain(20000)
+        bench.set_backpressure()
+        bench.log.info(f"disconnects finished under backpressure: {finished}")
+        assert finished >= 6, f"only {finished} disconnects finished under backpressure"
