@@ -11,7 +11,7 @@ from khtb.regtest import RegisterTest, wait_register
 from khtb.trace import MixedTrace
 from khtb.ways import (WAYS_CODE, bi_snoops, check_back_invalidated, check_macro_power,
                        check_way_done, fill_set, wait_ways, way_changes, write_ways)
-from khtb.workload import CpuWorkload
+from khtb.workload import CpuWorkload, IoWorkload
 
 ENABLES_4_WAYS = 1.3
 PRESENCE = 1
@@ -334,3 +334,47 @@ class ActivityAfterShrink(RegisterTest):
         print(f"sf_enables_per_request_4_ways_after_shrink={enables:.2f}")
         bench.log.info(f"sf_enables_per_request_4_ways_after_shrink={enables:.2f} over {allocated} requests")
         assert enables <= ENABLES_4_WAYS, f"{enables:.2f} SF macro enables per request, limit {ENABLES_4_WAYS}"
+
+
+@pyuvm.test()
+class WayChangesUnderBackpressure(RegisterTest):
+    """Every step forced back and forth under traffic, with every partner stalling flits and credits.
+
+    RN-F and RN-I traffic goes to full sets and to lines of other sets, and
+    one RN-F leaves and rejoins during the steps, so lookups, victims,
+    back-invalidations and a clean-up sweep all meet the way changes."""
+
+    async def body(self, bench):
+        for sn in bench.sn:
+            sn.strict_slot_reuse = False
+        lines = []
+        for first in range(4):
+            lines += await fill_set(bench, LINE + 0x40 + first)
+        lines += [LINE + 0x200 + n for n in range(24)]
+        bench.set_backpressure(send=0.25, credit=0.35, credit_limit=3)
+        for rnf in bench.rnf:
+            rnf.workload = CpuWorkload(lines, 0.3, 400)
+        for rni in bench.rni:
+            rni.workload = IoWorkload(lines, 0.15, 150)
+        steps = (8, 4, 8, 16, 4, 16)
+        for number, ways in enumerate(steps):
+            await bench.cycles(bench.rng.choice((30, 120, 300)))
+            if number == 2:
+                bench.disconnect_node(5)
+            await write_ways(bench, ways)
+            await wait_ways(bench, ways, limit=30000)
+            rnf = bench.rnf[5]
+            if number >= 2 and not rnf.syscoack and not rnf.syscoreq:
+                bench.reconnect_node(5)
+        await bench.wait_for(lambda: not bench.rnf[5].leaving or bench.rnf[5].connected or
+                             (not bench.rnf[5].syscoack and not bench.rnf[5].syscoreq), 8000, "RN-F 5 to leave")
+        if bench.rnf[5].leaving:
+            bench.reconnect_node(5)
+        await bench.wait_for(lambda: bench.rnf[5].connected, 8000, "RN-F 5 to rejoin")
+        await bench.wait_for(lambda: all(n.workload is None or n.workload.remaining <= 0 for n in bench.rn),
+                             60000, "traffic")
+        for node in bench.rn:
+            node.workload = None
+            node.saved_workload = None
+        await bench.drain(20000)
+        bench.set_backpressure()
