@@ -201,3 +201,37 @@ class ResetDuringDisconnect(RegisterTest):
         for n in range(8):
             await bench.op(3, Req.READ_UNIQUE, 0x5400 + n)
         assert not [e for e in bench.rnf[2].snoop_log if e[0] >= since], "RN-F 2 snooped for a line lost at reset"
+
+
+@pyuvm.test()
+class ResetUnderBackpressureDuringChanges(RegisterTest):
+    """Reset one edge long at several points of a shrink and a disconnect under stalled traffic.
+
+    Every port and the APB port are used in the first cycle after each reset,
+    and traffic then runs to its end at 16 ways."""
+
+    async def body(self, bench):
+        regs = bench.regs
+        h = regs.h
+        for number, offset in enumerate((0, 5, 17, 43, 90)):
+            bench.set_backpressure(send=0.3, credit=0.4, credit_limit=3)
+            start_traffic(bench, 300)
+            await bench.cycles(150)
+            await bench.apb.write_ok(regs.offset("SF_WAY_CTRL"), 2 << h["KH_SF_WAYS_SHIFT"])
+            bench.disconnect_node(3)
+            await bench.cycles(offset)
+            stop_traffic(bench)
+            bench.rnf[3].saved_workload = None
+            await first_cycle_accesses(bench, cycles=1)
+            bench.reconnect_node(3)
+            await bench.wait_connected()
+            bench.regs, bench.apb = attach_registers(bench)
+            status = await bench.apb.read_ok(regs.offset("SF_STATUS"))
+            if regs.field(status, "KH_SF_STATUS_WAYS") != 0 or status & h["KH_SF_WAY_BUSY"]:
+                bench.errors.error(f"reset {offset} cycles into the shrink: SF_STATUS {status:#010x}")
+            start_traffic(bench, 30)
+            await bench.wait_for(lambda: all(n.workload.remaining <= 0 for n in bench.rn), 30000,
+                                 f"traffic after reset {number}")
+            stop_traffic(bench)
+            await bench.drain(20000)
+        bench.set_backpressure()
