@@ -7,6 +7,7 @@ import pyuvm
 from khtb.directed import same_set
 from khtb.env import read_int
 from khtb.flits import ErrKind, Req
+from khtb.nodes import Txn
 from khtb.regtest import RegisterTest, wait_register
 from khtb.trace import MixedTrace
 from khtb.ways import (WAYS_CODE, bi_snoops, check_back_invalidated, check_macro_power,
@@ -378,3 +379,49 @@ class WayChangesUnderBackpressure(RegisterTest):
             node.saved_workload = None
         await bench.drain(20000)
         bench.set_backpressure()
+
+
+@pyuvm.test()
+class ShrinkMeetsAllocation(RegisterTest):
+    """A shrink to 4 ways is written at every offset around a read that allocates in way 4.
+
+    Macro 0 of the set is full, so the read's entry goes to a leaving way or,
+    once allocation has stopped there, evicts a way of macro 0. Either way no
+    copy may be left that the SF does not cover: every line of the set is then
+    read unique by another RN-F, which the model checks against the SF."""
+
+    async def body(self, bench):
+        import cocotb
+
+        alloc = bench.probe("macro_alloc")
+        assert alloc is not None, "macro_alloc cannot be read"
+        gaps = []
+        for number, offset in enumerate(range(-10, 8)):
+            lines = same_set(bench, LINE + 0x300 + number, 5)
+            for k, line in enumerate(lines[:4]):
+                await bench.op(k, Req.READ_SHARED, line)
+            await bench.settle(quiet=16)
+            txn = Txn(Req.READ_SHARED, lines[4] << 6)
+            plan = {"start": bench.cycle + 20}
+
+            def stimulus(cycle, plan=plan, txn=txn, offset=offset):
+                if "stopped" not in plan and read_int(alloc)[0] != 0xF:
+                    plan["stopped"] = cycle
+                if cycle == plan["start"]:
+                    cocotb.start_soon(write_ways(bench, 4))
+                if cycle == plan["start"] + offset:
+                    bench.rnf[4].submit(txn)
+
+            bench.hooks.append(stimulus)
+            await bench.wait_for(lambda: txn.done, 3000, f"the read at offset {offset}")
+            await wait_ways(bench, 4, limit=20000)
+            bench.hooks.remove(stimulus)
+            gaps.append(plan["stopped"] - txn.first_cycle)
+            await bench.drain(5000)
+            for k, line in enumerate(lines):
+                await bench.op(5 + k % 3, Req.READ_UNIQUE, line)
+            await write_ways(bench, 16)
+            await wait_ways(bench, 16, limit=20000)
+        # Allocation must have stopped both well before and well after the reads' lookups
+        bench.log.info(f"cycles from each read to the allocation stop: {gaps}")
+        assert min(gaps) < -2 and max(gaps) > 8, f"the offsets missed the allocation stop: {gaps}"
