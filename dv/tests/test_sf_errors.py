@@ -5,7 +5,7 @@
 import pyuvm
 
 from khtb.env import KhTest, read_int
-from khtb.flits import CState, ErrKind, Req, Snp
+from khtb.flits import NUM_RNF, CState, ErrKind, Req, Snp
 from khtb.regtest import attach_registers
 
 PRESENCE_0 = 1
@@ -111,30 +111,40 @@ async def occupancy(bench):
 
 @pyuvm.test()
 class OccupancyAfterUncorrectable(KhTest):
-    """Two bits flip in one way of a set, and a lookup of another line of the set drops it.
+    """Two bits flip in one way of a set, and a lookup of another line of the set drops the way.
 
-    The occupancy counts the entries with a presence bit set, so it loses one
-    for a dropped entry that was counted, whatever its damaged bits now read,
-    and is unchanged when the damaged way was empty."""
+    A dropped way is counted out when its presence bits, as read with the
+    error, are not all zero, so the occupancy drifts for an entry whose
+    presence bits read zero and for an empty way whose bits read non-zero.
+    The clean-up sweep of a disconnect then recounts every entry, and the
+    occupancy must equal the entries left."""
 
     async def body(self, bench):
         attach_registers(bench)
         _, _, width = bench.sf_place(OCC_LINE)
-        # Flipped bits of the way: a tag bit with a presence bit, two tag bits,
-        # and a presence bit with a tag bit of the empty way beside an entry
-        cases = (("presence and tag bit of an entry", 0, (PRESENCE_0, TAG_0), -1),
-                 ("two tag bits of an entry", 0, (TAG_0, TAG_1), -1),
-                 ("presence and tag bit of an empty way", 1, (PRESENCE_2, TAG_0), 0))
+        # What flips, the way position, the flipped entry bits, and whether an entry is dropped
+        cases = (("presence and tag bit of an entry", 0, (PRESENCE_0, TAG_0), True),
+                 ("two tag bits of an entry", 0, (TAG_0, TAG_1), True),
+                 ("presence and tag bit of an empty way", 1, (PRESENCE_2, TAG_0), False),
+                 ("presence and tag bit of a second entry", 0, (PRESENCE_0, TAG_0), True))
         wrong = []
-        for number, (what, position, entry_bits, change) in enumerate(cases):
+        entries = 0
+        for number, (what, position, entry_bits, dropped) in enumerate(cases):
             line = OCC_LINE + 5 * number
             other = line + bench.sf_sets
             bank, row, _ = bench.sf_place(line)
             await bench.make_state(0, line, CState.UD)
+            entries += 1
             before = await occupancy(bench)
             for bit in entry_bits:
                 await bench.sf_inject(bench.FLIP, bank, 0, row, position * width + bit)
-            if change:
+            stored = 1 << (PRESENCE_0 - 1) if position == 0 else 0
+            for bit in entry_bits:
+                if PRESENCE_0 <= bit < PRESENCE_0 + NUM_RNF:
+                    stored ^= 1 << (bit - PRESENCE_0)
+            change = -1 if stored else 0
+            if dropped:
+                entries -= 1
                 bench.model.damage(line)
             else:
                 bench.model.damage(other)
@@ -144,9 +154,27 @@ class OccupancyAfterUncorrectable(KhTest):
             await bench.op(RNI, Req.READ_ONCE, other)
             await bench.wait_events(event)
             after = await occupancy(bench)
-            bench.log.info(f"sf_occupancy {what}: {before} before, {after} after")
+            bench.log.info(f"sf_occupancy {what}: {before} before, {after} after, {entries} entries left")
             if after - before != change:
                 wrong.append(f"{what}: sf_occupancy went from {before} to {after}, expected {before + change}")
+
+        # The clean-up sweep of RN-F 7, which holds nothing, recounts the entries
+        sweep_done = bench.probe("sweep_done")
+        assert sweep_done is not None, "sweep_done cannot be read"
+        done = []
+        bench.hooks.append(lambda cycle: done.append(cycle) if read_int(sweep_done)[0] else None)
+        bench.disconnect_node(7)
+        await bench.wait_for(lambda: not bench.rnf[7].syscoack and done and done[-1] > bench.rnf[7].left_cycle,
+                             8000, "the clean-up sweep of RN-F 7")
+        await bench.cycles(2)
+        value, unknown = read_int(bench.probe("sf_occupancy"))
+        bench.log.info(f"sf_occupancy after the clean-up sweep: {value}, {entries} entries left")
+        if unknown or value != entries:
+            wrong.append(f"sf_occupancy is {value} two cycles after the clean-up sweep, {entries} entries left")
+        if await occupancy(bench) != entries:
+            wrong.append(f"SF_STATUS.OCCUPANCY differs from the {entries} entries left after the clean-up sweep")
+        bench.reconnect_node(7)
+        await bench.wait_connected()
         for text in wrong:
             bench.errors.error(text)
         bench.errors.check()
