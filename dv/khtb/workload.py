@@ -166,6 +166,10 @@ class IoWorkload:
                                       NON_SNOOPABLE_BASE_LINE + (line & 0xFF))
 
 
+# Lines of each stream that identify its stimulus
+DIGEST_LINES = 64
+
+
 class StreamReads:
     """ReadShared to fresh lines, each used once, with an Evict per read once full."""
 
@@ -181,6 +185,7 @@ class StreamReads:
         self.rate = rate
         self.resident = []
         self.issued = 0
+        self.first_lines = []
 
     def __call__(self, rnf, cycle):
         if self.remaining <= 0 or not rnf.connected:
@@ -206,5 +211,7 @@ class StreamReads:
                 self.next_line += self.stride
             self.remaining -= 1
             self.issued += 1
+            if len(self.first_lines) < DIGEST_LINES:
+                self.first_lines.append(line)
             self.resident.append(line)
             rnf.submit(Txn(Req.READ_SHARED, line << 6, qos=self.qos))

@@ -2,6 +2,8 @@
 # test_bandwidth.py  Read bandwidth of the two SN-F ports
 # =============================================================================
 
+import hashlib
+
 import pyuvm
 
 from khtb.env import KhTest
@@ -31,6 +33,11 @@ class ReadBandwidth(KhTest):
         await bench.wait_for(lambda: all(len(r.cache) >= CACHE_LINES for r in bench.rnf), 40000,
                              "every cache to fill")
         await bench.cycles(SETTLE)
+
+        # The first lines of every stream show whether SEED moved the stimulus
+        digest = hashlib.sha1(repr([r.workload.first_lines for r in bench.rnf]).encode()).hexdigest()[:12]
+        print(f"read_stimulus_digest={digest}")
+        bench.log.info(f"read_stimulus_digest={digest}")
         timeline = ReadTimeline(bench)
         start = sum(link.tx["dat"].sent for link in bench.sn_links)
         first = bench.cycle
