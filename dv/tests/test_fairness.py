@@ -13,6 +13,7 @@ BANK = 0
 FIRST_LINE = 0x6000
 LINES = 48
 SF_BANKS = 4
+NUM_VB = 16
 
 
 def wait_bound(num_trk, cycles_per_lookup=2):
@@ -36,8 +37,6 @@ def bank_lines(bank, first, count):
 class LookupMonitor:
     """Wait of every tracker entry's lookup, and the entries a bank accepts meanwhile."""
 
-    CTX_SHIFT = 45
-
     def __init__(self, bench):
         self.bench = bench
         self.request = bench.probe("trk_lkup_req")
@@ -55,6 +54,8 @@ class LookupMonitor:
         self.unreadable = 0
         if self.present:
             self.width = len(self.lookup) // SF_BANKS
+            # The context is the top field of kh_sf_lkup_t, whatever the fields below it
+            self.ctx_shift = self.width - (bench.num_trk + NUM_VB - 1).bit_length()
 
     def _read(self, handle):
         value = handle.value
@@ -84,7 +85,7 @@ class LookupMonitor:
             if not (taken >> bank) & 1:
                 continue
             element = (lookups >> (bank * self.width)) & ((1 << self.width) - 1)
-            ctx = element >> self.CTX_SHIFT
+            ctx = element >> self.ctx_shift
             if ctx >= self.num_trk:
                 continue
             self.accepted += 1
