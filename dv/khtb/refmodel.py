@@ -262,7 +262,7 @@ def worst(*errs):
     return max(errs, key=lambda err: ERR_RANK[err])
 
 
-def expected_resp_err(op, snoops, read_err, write_err, bad=False):
+def expected_resp_err(op, snoops, read_err, write_err, bad=False, far=False):
     """RespErr values a request's completion may carry.
 
     snoops holds the outcomes of the request's snoops, read_err and write_err
@@ -307,7 +307,11 @@ def expected_resp_err(op, snoops, read_err, write_err, bad=False):
     if op in ATOMICS:
         # Near or far, the InitialData read and the memory write may or may not
         # have answered before the completion was sent
-        return {worst(snoop_err, read, write) for read in (Err.OK, read_err) for write in (Err.OK, write_err)}
+        allowed = {worst(snoop_err, read, write) for read in (Err.OK, read_err) for write in (Err.OK, write_err)}
+        if far and op != Req.ATOMIC_STORE:
+            # The SN-F's CompData carries its own RespErr, and snoop errors are logged instead
+            allowed |= {worst(read_err, write) for write in (Err.OK, write_err)}
+        return allowed
     raise ValueError(f"no RespErr rule for {op}")
 
 
@@ -460,7 +464,8 @@ def expected_flow(op, requester, presence, uniq, damaged, connected):
     if op == Req.MAKE_INVALID:
         return (Snp.MAKE_INVALID if others else None), others, {CState.I}, (0, False)
     if op in ATOMICS:
-        everyone = others if damaged and miss else presence
+        # A damaged-set miss is a U hit of every connected RN-F, the requester included
+        everyone = connected if damaged and miss else presence
         return (Snp.UNIQUE if everyone else None), everyone, {CState.I}, (0, False)
     raise ValueError(f"no flow for {op}")
 
@@ -489,11 +494,15 @@ class HomeModel:
         self.held = {}
         self.damaged = set()
         self.connected = (1 << NUM_RNF) - 1
+        # Line to whether its atomics run far, set with the atomic regions
+        self.far_line = None
         self.outstanding = {}
         self.strict = True
         self.applied = 0
         # Nodes between SYSCOREQ falling and reconnecting, whose snoops are neither required nor barred
         self.optional = 0
+        # Cycle in which each optional node lowered SYSCOREQ
+        self.left_at = {}
         self.excl_history = ExclusiveHistory()
         self.excl_holders = {}
         self.excl_passed = 0
@@ -516,6 +525,7 @@ class HomeModel:
         """SYSCOREQ fell: lookups mask the node through connected, its snoops become optional
         and its exclusive monitors are cleared."""
         self.optional |= 1 << rnf
+        self.left_at[rnf] = cycle
         self.excl_history.disconnect(rnf, cycle)
         for holders in self.excl_holders.values():
             holders -= {monitor for monitor in holders if monitor[0] == rnf}
@@ -524,6 +534,7 @@ class HomeModel:
         """The clean-up sweep has cleared the node's presence bits before its reconnect."""
         bit = 1 << rnf
         self.optional &= ~bit
+        self.left_at.pop(rnf, None)
         for line in list(self.sf):
             entry = self.sf[line]
             entry.presence &= ~bit
@@ -591,6 +602,11 @@ class HomeModel:
         # the completion is held still counted for it
         comp.connected = self.connected
         comp.optional = self.optional
+        # Nodes that left after the request was sent may have counted in its lookup without a snoop
+        comp.recent = 0
+        for rnf, cycle in self.left_at.items():
+            if cycle >= comp.sent_cycle:
+                comp.recent |= 1 << rnf
         if comp.excl is not None and comp.op in EXCL_READS:
             self.excl_history.set(comp.excl, comp.line, comp.cycle)
         self._check_resp_err(comp, comp.snoops)
@@ -599,8 +615,9 @@ class HomeModel:
 
     def _check_resp_err(self, comp, snoops):
         read_err, write_err = self.memory_errors(comp.line)
+        far = self.far_line is not None and self.far_line(comp.line)
         allowed = expected_resp_err(comp.op, snoops, read_err, write_err,
-                                    bad=comp.bad or comp.expect_bad)
+                                    bad=comp.bad or comp.expect_bad, far=far)
         if comp.excl is not None and not comp.bad:
             # A failing store ends with OK. Whether it should have failed is
             # decided in line order.
@@ -718,10 +735,12 @@ class HomeModel:
         first = []
         result = self._apply_with(line, entry, comp, first, connected)
         if first:
-            alternative = []
-            other = self._apply_with(line, entry, comp, alternative, connected | seen_optional)
-            if not alternative:
-                return other
+            recent = getattr(comp, "recent", 0) & optional
+            for counted in (connected | seen_optional, connected | seen_optional | recent):
+                alternative = []
+                other = self._apply_with(line, entry, comp, alternative, counted)
+                if not alternative:
+                    return other
         errors.extend(first)
         return result
 
