@@ -167,10 +167,42 @@ class InterruptCauses(RegisterTest):
         txn = await bench.op(9, Req.READ_NO_SNP, line)
         assert txn.resp_err == Err.DERR
         await settle_and_compare(bench, "SN-F read DERR")
+        status = await bench.apb.read_ok(regs.offset("IRQ_STATUS"))
+        assert status & IRQ_SN_RESP_ERR, \
+            f"IRQ_STATUS {status:#x}: an SN-F read DERR passed to its requester set no SN_RESP_ERR"
         await check_irq(bench, "SN_RESP_ERR set and enabled")
         cycle = await write_logged(bench, "IRQ_STATUS", IRQ_SN_RESP_ERR)
         log.irq_cleared(IRQ_SN_RESP_ERR, cycle)
         await check_irq(bench, "SN_RESP_ERR cleared")
+
+        # SN-F error on a speculative read whose data a dirty snoop replaced:
+        # passed to nobody, still a cause
+        line = LINE + 2
+        await bench.make_state(0, line, CState.UD)
+        bench.sn[bench.sn_of(line)].read_err[line] = Err.DERR
+        txn = await bench.op(1, Req.READ_SHARED, line)
+        assert txn.resp_err == Err.OK, f"{txn.resp_err} on data taken from the snoop"
+        await settle_and_compare(bench, "SN-F DERR on discarded read data")
+        status = await bench.apb.read_ok(regs.offset("IRQ_STATUS"))
+        assert status & IRQ_SN_RESP_ERR, \
+            f"IRQ_STATUS {status:#x}: an SN-F DERR on discarded data set no SN_RESP_ERR"
+        cycle = await write_logged(bench, "IRQ_STATUS", IRQ_SN_RESP_ERR)
+        log.irq_cleared(IRQ_SN_RESP_ERR, cycle)
+        await check_irq(bench, "SN_RESP_ERR cleared after the discarded read")
+
+        # SN-F write response error passed to the requester's Comp: not logged,
+        # still a cause
+        line = NS_LINE + 6
+        bench.sn[bench.sn_of(line)].write_err[line] = Err.NDERR
+        txn = await bench.op(9, Req.WRITE_NO_SNP_FULL, line)
+        assert txn.resp_err == Err.NDERR, f"SN-F write NDERR returned as {txn.resp_err.name}"
+        await settle_and_compare(bench, "SN-F write NDERR")
+        status = await bench.apb.read_ok(regs.offset("IRQ_STATUS"))
+        assert status & IRQ_SN_RESP_ERR, \
+            f"IRQ_STATUS {status:#x}: an SN-F write NDERR passed to its requester set no SN_RESP_ERR"
+        cycle = await write_logged(bench, "IRQ_STATUS", IRQ_SN_RESP_ERR)
+        log.irq_cleared(IRQ_SN_RESP_ERR, cycle)
+        await check_irq(bench, "SN_RESP_ERR cleared after the write")
 
         # Corrected SF error, not enabled at reset
         line = LINE
