@@ -130,8 +130,9 @@ Cycle  Action
        goes to its SF bank queue, and a read issues its speculative ReadNoSnp
 3      SF macro read (L1). kh_mem arbitrates and registers the ReadNoSnp
 4      SF tag compare and decision (L2). ReadNoSnp valid at the SN-F (target 6)
-5      Lookup result drives kh_snp directly, snoop enters its target queue
-6      Snoop valid at the RN-F (single-owner hit target 8)
+5      Lookup result decides the first snoop and its buffer, decision registered
+6      Snoop enters its target queue from the register, buffer bound
+7      Snoop valid at the RN-F (single-owner hit target 8)
 =====  ==========================================================================
 
 Admission has two lanes, each allocating one entry per cycle with its own CAM
@@ -143,14 +144,23 @@ sends one Evict or CopyBack per read, so 85% of the memory read bandwidth
 needs about 1.7 requests per cycle. Each SF bank accepts one operation per
 cycle from its queue.
 
-The first snoop of a flow is issued straight from the lookup result into
-kh_snp, with priority over flow-engine requests. Its line buffer, when one is
-needed, is bound in the same cycle, and this path is taken only while a
-buffer is free. Later snoops go through the flow engine. A read's forwarding
+The first snoop of a flow is decided from the lookup result alone and
+issued into kh_snp in the next cycle, with priority over flow-engine
+requests. The lookup carries the request fields that the decision needs
+(``kh_sf_carry_t``), so no entry state is selected by context on this path,
+and only a one-hot decode of the context is ANDed with the entries' ready
+bits. The snoop payload, the buffer allocation and the forward choice are
+registered, so kh_snp's queue write and kh_dbuf's allocation start from
+flops. The line buffer, when one is needed, is bound in the cycle the snoop
+is issued, and this path is taken only while a buffer is certain to be free
+one cycle later, after an engine allocation of up to three buffers in the
+decision cycle. Later snoops go through the flow engine. A read's forwarding
 snoop is chosen only on this path, and only while the requester's forward
-FIFO has room for a line, because one result a cycle can then reserve that
-room without a race. A read whose snoop goes through the flow engine uses
-the non-forwarding snoop.
+FIFO has room for a line. The room is reserved in the decision cycle, so
+one decision a cycle sees every earlier reservation. When a held engine
+grant blocks the registered snoop, the entry sends the same snoop, forward
+fields included, through the flow engine. A read whose snoop goes through
+the flow engine from the start uses the non-forwarding snoop.
 
 4.1 Read bandwidth
 ------------------
@@ -216,7 +226,10 @@ an assertion in each entry checks this, because admission relies on it.
 
 The payloads of the lookup, memory and response requests are taken
 through a one-hot select on each arbiter's grant, so no index encoder lies
-between an entry's state and its port. The free and low-class counts move
+between an entry's state and its port. Memory read decisions, memory writes
+and buffer reads then leave from an output register, which its arbiter
+refills in the cycle it empties. The read request itself is not
+registered, because it is on the ReadNoSnp latency path. The free and low-class counts move
 by the cycle's allocations and releases rather than being counted afresh,
 and assertions compare them with the free list.
 
@@ -245,8 +258,10 @@ kh_pocq_victim    Back-invalidation of one victim-buffer line
 kh_pocq_cam       Line hazard CAM and same-line wait lists
 kh_pocq_free      Free list, entry allocation, free, low-class and closing counts
 kh_pocq_order     RN-I ordered write stream tails and the status of each predecessor
-kh_pocq_direct    Direct snoop path, forward FIFO room, snoop and buffer arbiters
-kh_pocq_issue     Lookup, memory, buffer read, atomic, monitor and response arbiters
+kh_pocq_direct    Direct snoop decision and register, forward FIFO room, snoop and
+                  buffer arbiters
+kh_pocq_issue     Lookup, memory, buffer read, atomic, monitor and response arbiters,
+                  output registers of decisions, writes and buffer reads
 kh_pocq_err       Error report arbiter and per-port stray CompAck counts
 kh_pocq_arb       Round-robin arbiter with a first request and an optional hold
 ================  ==================================================================
@@ -389,8 +404,13 @@ only when an uncorrectable entry's raw presence bits are wrong.
 
 **kh_snp.** A snoop group is identified by its context. The flow gives the
 snoop type, the target vector and, for a forward, the requester. Targets are
-the presence vector masked by the connected RN-Fs, without the requester,
-except for atomics, whose requester is snooped too. Any flow that snoops a U
+the presence vector of the lookup or victim, which the snoop filter masked
+by the connected RN-Fs, without the requester, except for atomics, whose
+requester is snooped too. kh_snp does not mask them again. A node that
+disconnects after its lookup counted it is still snooped, because kh_pocq
+reports every node that a result or a waiting snoop names
+(``o_snp_pending``) and kh_snp adds that to ``o_outstanding``, which holds
+the node in DRAIN. Any flow that snoops a U
 holder owns a line buffer before the snoop is sent. The group is pushed into
 per-target queues in one cycle and each SNP channel drains its queue
 independently. kh_snp counts responses, steers snoop data beats into the
@@ -698,6 +718,8 @@ Snoops:
 * ``i_snp_done_valid``, ``i_snp_done`` (``kh_snp_done_t``, event)
 * ``i_fwd_pop[NUM_RN]`` (event, from ``kh_link``): a forwarded beat left the
   port's forward FIFO and its reserved place is free
+* ``o_snp_pending[NUM_RNF]``: nodes named by a lookup result this cycle or
+  by a snoop that has not yet reached kh_snp
 
 Line buffers:
 
@@ -705,6 +727,9 @@ Line buffers:
   ``i_buf_alloc_gnt``: granted in the same cycle or not at all
 * ``o_buf_free_valid``, ``o_buf_free_ctx`` (event): frees every buffer of the context
 * ``o_buf_send_valid``, ``o_buf_send`` (``kh_buf_send_t``), ``i_buf_send_ready``
+* ``i_buf_send_room[NUM_RN]``: the port's send queue has room for a whole
+  line, counting the sends already accepted. A send is granted only to a
+  requester whose port has room.
 * ``i_dat_evt_valid``, ``i_dat_evt`` (``kh_dat_evt_t``, event): a beat written
 * ``i_sent_evt_valid``, ``i_sent_evt`` (``kh_sent_evt_t``, event): last beat
   of a buffer read has left
@@ -714,7 +739,7 @@ Responses:
 * ``o_rsp_valid[NUM_RN]``, ``o_rsp_flit[NUM_RN]``, ``i_rsp_ready[NUM_RN]``
 * ``i_rsp_valid[NUM_RN]``, ``i_rsp_flit[NUM_RN]`` (event): CompAck is taken here
 
-Status: ``o_busy``, ``o_entry_cg_en[NUM_TRK]``, ``o_entry_valid[NUM_TRK]``
+Status: ``o_busy``, ``o_cg_en`` (shared logic), ``o_entry_cg_en[NUM_TRK]``, ``o_entry_valid[NUM_TRK]``
 (entry allocated), ``o_lkup_req[NUM_TRK]`` (lookup waiting for its bank)
 
 9.5 kh_sf
@@ -746,13 +771,14 @@ models for error injection.
 9.6 kh_snp
 ----------
 
-* ``i_connected[NUM_RNF]``
+* ``i_pending[NUM_RNF]``: snoops still in the tracker, added to ``o_outstanding``
 * ``i_req_valid``, ``i_req`` (``kh_snp_req_t``), ``o_req_ready``
 * ``o_snp_valid[NUM_RNF]``, ``o_snp_flit[NUM_RNF]``, ``i_snp_ready[NUM_RNF]``
 * ``i_rsp_valid[NUM_RN]``, ``i_rsp_flit[NUM_RN]`` (event, snoop responses)
 * ``i_dat_evt_valid``, ``i_dat_evt`` (event, snoop data beats)
 * ``o_done_valid``, ``o_done`` (``kh_snp_done_t``, event)
-* ``o_outstanding[NUM_RNF]``: a snoop to the node is unanswered
+* ``o_outstanding[NUM_RNF]``: a snoop to the node is pending in the tracker,
+  queued or unanswered
 * ``o_busy``, ``o_cg_en``
 
 9.7 kh_mem
@@ -934,11 +960,13 @@ listed below. Nodes leaving ON are gathered into one pending set, and a
 empty and no sweep runs. The sweep's start also clears the nodes' bits in
 the victims held by kh_sf, so a take-back after a reconnect brings none of
 them back. A node is cleared once the sweep that took it has finished, and
-only then may it connect again. kh_snp masks a group's
-targets with ``i_connected`` when it accepts the group, so a snoop queued
-before the disconnect is still sent and answered. Its
-``o_outstanding[n]`` covers the queue and the unanswered snoops, and is
-read from the first cycle in DRAIN, when no new snoop can be added.
+only then may it connect again. Every snoop target was counted by a lookup
+or victim while its node was connected, and kh_snp sends every target it is
+given. Its ``o_outstanding[n]`` covers the snoops that the tracker still
+holds (a lookup result of this cycle included), the queue and the unanswered
+snoops, and is read from the first cycle in DRAIN, when no lookup counts the
+node any more. A lookup decided in the last cycle of ON is therefore
+snooped and answered before SYSCOACK falls.
 
 =========  ==========  ============  ==========================================
 State      SYSCOACK    Connected     Leaves when
@@ -986,7 +1014,7 @@ link not in STOP is denied. ``o_qactive`` is registered.
 
 **Clock enables.** Every unit derives one enable per tracker entry, per line
 buffer and per pipeline (admission, each SF bank, kh_snp, each kh_mem port,
-kh_amo, link ingress, link egress). Each is low within 32 cycles of the last
+kh_amo, link ingress, link egress, the tracker's shared logic). Each is low within 32 cycles of the last
 completion, defined as the last message of any transaction at any port (a
 Comp, CompData beat or RetryAck sent, a CompAck received, an SN-F Comp
 received for a write) or the end of a sweep.
@@ -1002,6 +1030,13 @@ both timed. The gates and the registers behind them are listed below.
 Gate                   Enable              Registers behind the gate
 =====================  ==================  ===========================================
 Tracker entry (64)     entry enable        The entry's whole state
+Tracker shared logic   shared enable       CAM lines and wait lists, free list and
+                                           counts, ordered streams, request
+                                           arbiters and output registers, direct
+                                           snoop register, forward room, buffer
+                                           count, error arbiter, replay tick and
+                                           victim free (one gate in each module,
+                                           all on the one enable)
 Victim context (16)    context enable      The context's whole state
 Line buffer (32)       buffer enable       Byte levels and poison of its two rows
 Admission              admission enable    Credit counters, low-class token state,
@@ -1033,13 +1068,18 @@ covers them: kh_dbuf's allocation map, merge, read and sent-event stages,
 queues and arbiters, which serve all 32 buffers; kh_sf's victim buffer,
 sweep control and arbiters, which serve all four banks and hold victims
 while every bank is idle; kh_mem's error arbiter, shared by the two ports;
-and the tracker's shared logic (free list, CAM, arbiters), kh_pwr and
-kh_regs, which are small beside the gated structures and hold state that
-changes while every unit is idle (power states, registers, counters). The
+and kh_pwr and kh_regs, which are small beside the gated structures and hold
+state that changes while every unit is idle (power states, registers,
+counters). No register of the tracker stays on the free-running clock. The
 SF macros and the line-buffer RAM keep the free clock and their own chip
 enables. kh_mem's parking RAM is on its port's gated clock, and its write is
 covered by the port's hold assertion. The exclusive monitor's enable is bit
-11 of ``cg_en_pipe``.
+11 of ``cg_en_pipe`` and the tracker's shared enable bit 12. The shared
+enable is high while any context is valid, an allocation or a victim
+arrives, a CompAck or a forwarded beat is seen, or one of its own output,
+direct-snoop, error or release registers is set. Each of these is a
+register or an incoming valid, so the enable passes through a few gates
+only.
 
 Each gated module ends with assertions labelled ``a_cg_hold_*`` that check,
 on the free-running clock, that no gated register would change while its
@@ -1272,7 +1312,8 @@ from the lookup result into the line buffers (-169 ps), inside kh_mem
 -------------------
 
 The changes below were made to close timing. Each keeps the unloaded
-latencies of section 4.
+latencies of section 4, whose table already counts the registered direct
+snoop.
 
 * The SF bank chooses its L3 bypass a cycle ahead from registered state, and
   the compare takes the changed way from its own select flop. The row compare
@@ -1290,5 +1331,13 @@ latencies of section 4.
 * The request FIFO of each port holds its head in a register (``kh_fifo``
   with ``REG_OUT``), so the admission arbiter starts from a flop.
 * ``kh_snp`` takes its request ready from the target queues alone. A full
-  queue of one connected node holds back snoops to the others until it
-  drains.
+  queue of one node holds back snoops to the others until it drains.
+* The tracker decides a flow's first snoop from the lookup result alone,
+  reading the plan and forward fields that the lookup carried through the
+  snoop filter, and registers the snoop, its buffer allocation and the
+  forward choice. The snoop enters kh_snp and the buffer is bound one cycle
+  later, so the single-owner hit's forwarding snoop takes 8 cycles, the
+  interface specification's limit (section 12.3), one more than before.
+* Memory read decisions, memory writes and line-buffer reads leave the
+  tracker from output registers. Each adds a cycle to a step that is not on
+  a latency path of section 12.3.

@@ -2079,7 +2079,8 @@ the cycle before its setup phase.
    * - 
      - ``SNP_PENDING``
      - [23:16]
-     - A snoop to the RN-F is unanswered
+     - A snoop to the RN-F is unanswered, or a lookup has counted the RN-F
+       and its snoop is not yet sent
    * - ``PWR_STATUS``
      - ``MACRO_PWR``
      - [2m+1:2m]
@@ -2454,8 +2455,8 @@ specification and are kept under these names.
      - Pipeline enables: bit 0 admission, bits 4 to 1 SF banks 0 to 3,
        bit 5 snoop unit, bits 7 and 6 SN-F requesters 1 and 0, bit 8
        atomic unit, bit 9 link ingress, bit 10 link egress, bit 11
-       exclusive monitor. The testbench checks the whole vector, whatever
-       its width.
+       exclusive monitor, bit 12 tracker shared logic. The testbench checks
+       the whole vector, whatever its width.
    * - ``sf_macro_ce[SF_BANKS*SF_MACROS-1:0]``
      - Bit ``4*b + m`` is high in each cycle in which macro ``m`` of bank
        ``b`` is enabled

@@ -249,6 +249,7 @@ module kh_hnf
   logic                            amo_busy;
   logic                            admit_busy;
   logic                            pocq_busy;
+  logic                            pocq_cg_en;
   logic                            sf_busy;
   logic                            snp_busy;
   logic                            mem_busy;
@@ -257,6 +258,7 @@ module kh_hnf
   logic        [NUM_ERR_SRC-1:0] err_valid;
   kh_err_evt_t [NUM_ERR_SRC-1:0] err;
   kh_rnf_vec_t                   snp_outstanding;
+  kh_rnf_vec_t                   snp_pending;
   // Cycle in which an atomic's new line value becomes visible, per entry,
   // for the exclusive monitor
   logic        [NUM_TRK-1:0]     amo_visible;
@@ -287,7 +289,7 @@ module kh_hnf
   /* verilator lint_on UNUSEDSIGNAL */
 
 
-  assign cg_en_pipe = {excl_cg_en, cg_en_egress, cg_en_ingress, amo_cg_en, mem_cg_en, snp_cg_en, sf_cg_en_bank,
+  assign cg_en_pipe = {pocq_cg_en, excl_cg_en, cg_en_egress, cg_en_ingress, amo_cg_en, mem_cg_en, snp_cg_en, sf_cg_en_bank,
                        admit_cg_en};
 
   // ---------------------------------------------------------------------------
@@ -452,6 +454,7 @@ module kh_hnf
     .i_snp_done_valid   (snp_done_valid),
     .i_snp_done         (snp_done),
     .i_fwd_pop          (fwd_pop),
+    .o_snp_pending      (snp_pending),
     .o_buf_alloc_valid  (buf_alloc_valid),
     .o_buf_alloc        (buf_alloc),
     .i_buf_alloc_gnt    (buf_alloc_gnt),
@@ -460,6 +463,7 @@ module kh_hnf
     .o_buf_send_valid   (buf_send_valid),
     .o_buf_send         (buf_send),
     .i_buf_send_ready   (buf_send_ready),
+    .i_buf_send_room    ('1),
     .i_dat_evt_valid    (dat_evt_valid),
     .i_dat_evt          (dat_evt),
     .i_sent_evt_valid   (sent_evt_valid),
@@ -481,6 +485,7 @@ module kh_hnf
     .i_excl_done        (excl_done),
     .i_excl_any         (excl_any),
     .o_busy             (pocq_busy),
+    .o_cg_en            (pocq_cg_en),
     .o_entry_cg_en      (cg_en_trk),
     .o_entry_valid      (trk_valid),
     .o_lkup_req         (trk_lkup_req),
@@ -548,7 +553,7 @@ module kh_hnf
   kh_snp u_snp (
     .i_clk           (i_clk),
     .i_rst_n         (i_rst_n),
-    .i_connected     (connected),
+    .i_pending       (snp_pending),
     .i_req_valid     (snp_req_valid),
     .i_req           (snp_req),
     .o_req_ready     (snp_req_ready),

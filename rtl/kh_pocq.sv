@@ -45,6 +45,7 @@ module kh_pocq
     input  logic         i_snp_done_valid,
     input  kh_snp_done_t i_snp_done,
     input  logic         [NUM_RN-1:0] i_fwd_pop,
+    output kh_rnf_vec_t  o_snp_pending,
 
     output logic          o_buf_alloc_valid,
     output kh_buf_alloc_t o_buf_alloc,
@@ -54,6 +55,7 @@ module kh_pocq
     output logic          o_buf_send_valid,
     output kh_buf_send_t  o_buf_send,
     input  logic          i_buf_send_ready,
+    input  logic          [NUM_RN-1:0] i_buf_send_room,
     input  logic          i_dat_evt_valid,
     input  kh_dat_evt_t   i_dat_evt,
     input  logic          i_sent_evt_valid,
@@ -79,6 +81,7 @@ module kh_pocq
     input  logic          i_excl_any,
 
     output logic               o_busy,
+    output logic               o_cg_en,
     output logic [NUM_CTX-1:0] o_entry_cg_en,
     output logic [NUM_TRK-1:0] o_entry_valid,
     output logic [NUM_TRK-1:0] o_lkup_req,
@@ -88,6 +91,41 @@ module kh_pocq
 );
 
   localparam int REPLAY_TICK_W = 3;
+
+  // ---------------------------------------------------------------------------
+  // Clock gate of the shared logic
+  // ---------------------------------------------------------------------------
+
+  // The CAM, free list, ordering, arbiters, direct path and error arbiter
+  // change only while a context is valid, an allocation or victim arrives, or
+  // a stray CompAck or forwarded beat is seen. The enable is formed from
+  // registers and the incoming valids alone.
+  logic [NUM_CTX-1:0] ctx_valid;
+  logic               vb_free_valid_r;
+  logic               err_busy;
+  logic               direct_busy;
+  logic               issue_busy;
+  logic               order_busy;
+  logic               comp_ack_any;
+  logic               gclk;
+
+  always_comb begin
+    comp_ack_any = 1'b0;
+    for (int p = 0; p < NUM_RN; p++) begin
+      comp_ack_any |= i_rsp_valid[p] && (i_rsp_flit[p].opcode == RSP_COMP_ACK);
+    end
+  end
+
+  assign o_cg_en = (ctx_valid != '0) || (i_alloc_valid != '0) || i_sf_victim_valid ||
+                   vb_free_valid_r || err_busy || direct_busy || issue_busy || order_busy ||
+                   comp_ack_any || (i_fwd_pop != '0);
+
+  kh_clkgate u_cg (
+      .i_clk    (i_clk),
+      .i_en     (o_cg_en || !i_rst_n),
+      .i_test_en(1'b0),
+      .o_gclk   (gclk)
+  );
 
   // ---------------------------------------------------------------------------
   // Free list
@@ -108,6 +146,7 @@ module kh_pocq
   kh_pocq_free u_free (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
+      .i_cg_en       (o_cg_en),
       .i_alloc_valid(i_alloc_valid),
       .i_alloc      (i_alloc),
       .i_release    (entry_release),
@@ -126,7 +165,6 @@ module kh_pocq
   // Hazard CAM
   // ---------------------------------------------------------------------------
 
-  logic     [ NUM_CTX-1:0] ctx_valid;
   logic     [ NUM_CTX-1:0] ctx_active;
   kh_line_t [ NUM_CTX-1:0] ctx_line;
   logic     [ NUM_CTX-1:0] ctx_release;
@@ -150,6 +188,7 @@ module kh_pocq
   kh_pocq_cam u_cam (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
+      .i_cg_en        (o_cg_en),
       .i_alloc_valid (i_alloc_valid),
       .i_alloc_ctx   (alloc_ctx),
       .i_alloc_line  (alloc_line),
@@ -244,7 +283,7 @@ module kh_pocq
   logic [REPLAY_TICK_W-1:0] replay_tick_r;
   logic                     replay_wake;
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge gclk) begin
     if (!i_rst_n) begin
       replay_tick_r <= '0;
     end else if (entry_replay_wait != '0) begin
@@ -310,7 +349,7 @@ module kh_pocq
   logic          [NUM_TRK-1:0]            pred_comp_done;
   logic          [NUM_TRK-1:0]            pred_release;
 
-  kh_pocq_plan_t [NUM_TRK-1:0]            entry_plan;
+  logic          [NUM_CTX-1:0]            snp_pend;
   logic          [NUM_TRK-1:0]            entry_direct_ok;
   logic          [NUM_TRK-1:0]            entry_fwd_take;
   logic          [NUM_TRK-1:0]            entry_fwd_cancel;
@@ -357,7 +396,7 @@ module kh_pocq
         .o_snp_req       (snp_req[i]),
         .o_snp           (snp_pay[i]),
         .i_snp_gnt       (snp_gnt[i]),
-        .o_plan          (entry_plan[i]),
+        .o_snp_pend      (snp_pend[i]),
         .o_direct_ok     (entry_direct_ok[i]),
         .i_fwd_take      (entry_fwd_take[i]),
         .o_fwd_cancel    (entry_fwd_cancel[i]),
@@ -413,6 +452,7 @@ module kh_pocq
   kh_pocq_order u_order (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
+      .i_cg_en            (o_cg_en),
       .i_alloc_valid     (i_alloc_valid),
       .i_alloc           (i_alloc),
       .i_alloc_idx       (alloc_ctx[0][TRK_W-1:0]),
@@ -424,7 +464,8 @@ module kh_pocq
       .o_alloc_pred      (ord_pred),
       .o_pred_wr_done    (pred_wr_done),
       .o_pred_comp_done  (pred_comp_done),
-      .o_pred_release    (pred_release)
+      .o_pred_release    (pred_release),
+      .o_busy            (order_busy)
   );
 
   // ---------------------------------------------------------------------------
@@ -461,6 +502,7 @@ module kh_pocq
         .i_release_gnt   (victim_release[v]),
         .o_snp_req       (snp_req[C]),
         .o_snp           (snp_pay[C]),
+        .o_snp_pend      (snp_pend[C]),
         .i_snp_gnt       (snp_gnt[C]),
         .i_snp_done_valid(snp_done_hit[C]),
         .i_snp_done      (i_snp_done),
@@ -492,14 +534,13 @@ module kh_pocq
   // line has been handed on
   logic [VB_W-1:0] victim_release_idx;
   logic            victim_release_any;
-  logic            vb_free_valid_r;
   logic [VB_W-1:0] vb_free_r;
 
   kh_pocq_arb #(
       .N   (NUM_VB),
       .HOLD(1'b0)
   ) u_victim_release_arb (
-      .i_clk    (i_clk),
+      .i_clk    (gclk),
       .i_rst_n  (i_rst_n),
       .i_req    (victim_release_req),
       .i_first  ('0),
@@ -509,7 +550,7 @@ module kh_pocq
       .o_gnt_idx(victim_release_idx)
   );
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge gclk) begin
     if (!i_rst_n) begin
       vb_free_valid_r <= 1'b0;
       vb_free_r       <= '0;
@@ -538,6 +579,7 @@ module kh_pocq
   kh_pocq_issue u_issue (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
+      .i_cg_en          (o_cg_en),
       .i_lkup_req      (lkup_req),
       .i_lkup_pay      (lkup_pay),
       .i_line          (ctx_line[NUM_TRK-1:0]),
@@ -568,6 +610,7 @@ module kh_pocq
       .o_buf_send_valid(o_buf_send_valid),
       .o_buf_send      (o_buf_send),
       .i_buf_send_ready(i_buf_send_ready),
+      .i_buf_send_room (i_buf_send_room),
       .i_amo_req       (amo_req),
       .i_amo_pay       (amo_pay),
       .o_amo_gnt       (amo_gnt),
@@ -587,7 +630,8 @@ module kh_pocq
       .o_rsp_gnt       (rsp_gnt),
       .o_rsp_valid     (o_rsp_valid),
       .o_rsp_flit      (o_rsp_flit),
-      .i_rsp_ready     (i_rsp_ready)
+      .i_rsp_ready     (i_rsp_ready),
+      .o_busy          (issue_busy)
   );
 
   // ---------------------------------------------------------------------------
@@ -597,11 +641,10 @@ module kh_pocq
   kh_pocq_direct u_direct (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
+      .i_cg_en           (o_cg_en),
       .i_sf_res_valid   (i_sf_res_valid),
       .i_sf_res         (i_sf_res),
-      .i_plan           (entry_plan),
       .i_direct_ok      (entry_direct_ok),
-      .i_line           (ctx_line[NUM_TRK-1:0]),
       .i_snp_req        (snp_req),
       .i_snp_pay        (snp_pay),
       .o_snp_gnt        (snp_gnt),
@@ -620,18 +663,37 @@ module kh_pocq
       .i_free_req       (free_req),
       .o_free_gnt       (free_gnt),
       .o_buf_free_valid (o_buf_free_valid),
-      .o_buf_free_ctx   (o_buf_free_ctx)
+      .o_buf_free_ctx   (o_buf_free_ctx),
+      .o_busy           (direct_busy)
   );
+
+  // ---------------------------------------------------------------------------
+  // Snoops still to be handed over
+  // ---------------------------------------------------------------------------
+
+  // Nodes that a lookup or a victim counted and whose snoop has not yet
+  // reached kh_snp. A disconnecting node stays in DRAIN while any is left,
+  // so every node a lookup counted is snooped and answered. A result is
+  // counted by its whole presence vector in its own cycle, before its entry
+  // holds the targets.
+  always_comb begin
+    o_snp_pending = '0;
+    for (int b = 0; b < SF_BANKS; b++) begin
+      if (i_sf_res_valid[b] && !i_sf_res[b].replay) o_snp_pending |= i_sf_res[b].presence;
+    end
+    for (int c = 0; c < NUM_CTX; c++) begin
+      if (snp_pend[c]) o_snp_pending |= snp_pay[c].targets;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Error log
   // ---------------------------------------------------------------------------
 
-  logic err_busy;
-
   kh_pocq_err u_err (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
+      .i_cg_en          (o_cg_en),
       .i_comp_ack_stray(comp_ack_stray),
       .i_err_req       (err_req),
       .i_err_pay       (err_pay),
@@ -645,7 +707,7 @@ module kh_pocq
   // Status
   // ---------------------------------------------------------------------------
 
-  assign o_busy        = (ctx_valid != '0) || vb_free_valid_r || err_busy;
+  assign o_busy        = (ctx_valid != '0) || vb_free_valid_r || err_busy || direct_busy;
   assign o_entry_valid = entry_valid;
   assign o_lkup_req    = lkup_req;
 
@@ -675,6 +737,10 @@ module kh_pocq
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_sf_res_valid[b] |-> int'(i_sf_res[b].ctx) < NUM_TRK);
   end
+  a_cg_hold_local :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((entry_replay_wait != '0) || victim_release_any || vb_free_valid_r) |-> o_cg_en)
+  else $error("tracker replay and victim free registers change with their clock enable low");
   a_one_victim_per_cycle_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(victim_release));
 `endif

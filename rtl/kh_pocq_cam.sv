@@ -7,6 +7,7 @@ module kh_pocq_cam
 (
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_cg_en,
 
     input logic     [1:0] i_alloc_valid,
     input kh_ctx_t  [1:0] i_alloc_ctx,
@@ -26,6 +27,19 @@ module kh_pocq_cam
     output logic     [NUM_CTX-1:0] o_active,
     output kh_line_t [NUM_CTX-1:0] o_line
 );
+
+  // ---------------------------------------------------------------------------
+  // Clock gate
+  // ---------------------------------------------------------------------------
+
+  logic gclk;
+
+  kh_clkgate u_cg (
+      .i_clk    (i_clk),
+      .i_en     (i_cg_en || !i_rst_n),
+      .i_test_en(1'b0),
+      .o_gclk   (gclk)
+  );
 
   logic     [ NUM_CTX-1:0] valid_r;
   logic     [ NUM_CTX-1:0] active_r;
@@ -215,7 +229,7 @@ module kh_pocq_cam
   // Registers
   // ---------------------------------------------------------------------------
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge gclk) begin
     if (!i_rst_n) begin
       valid_r  <= '0;
       active_r <= '0;
@@ -230,7 +244,7 @@ module kh_pocq_cam
   end
 
   // Line addresses are qualified by valid and need no reset
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge gclk) begin
     for (int c = 0; c < NUM_CTX; c++) begin
       if (i_victim_valid && i_victim_ctx == kh_ctx_t'(c)) line_r[c] <= i_victim_line;
       for (int k = 0; k < 2; k++) begin
@@ -308,6 +322,17 @@ module kh_pocq_cam
                            !tail_r[i_take_owner[b]] && next_r[i_take_owner[b]] == i_take_victim[b] &&
                            !i_release[i_take_owner[b]]));
   end
+
+  // Gated registers hold while the enable is low
+  a_cg_hold_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ({valid_nxt, active_nxt & valid_nxt, tail_nxt, next_nxt} !=
+     {valid_r, active_r, tail_r, next_r}) |-> i_cg_en)
+  else $error("tracker CAM state changes with its clock enable low");
+  a_cg_hold_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_victim_valid || (i_alloc_valid != '0)) |-> i_cg_en)
+  else $error("tracker CAM line loads with its clock enable low");
 `endif
 
 endmodule

@@ -8,12 +8,11 @@ module kh_pocq_direct
 (
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_cg_en,
 
-    input logic          [SF_BANKS-1:0] i_sf_res_valid,
-    input kh_sf_res_t    [SF_BANKS-1:0] i_sf_res,
-    input kh_pocq_plan_t [ NUM_TRK-1:0] i_plan,
-    input logic          [ NUM_TRK-1:0] i_direct_ok,
-    input kh_line_t      [ NUM_TRK-1:0] i_line,
+    input logic       [SF_BANKS-1:0] i_sf_res_valid,
+    input kh_sf_res_t [SF_BANKS-1:0] i_sf_res,
+    input logic       [ NUM_TRK-1:0] i_direct_ok,
 
     input  logic        [NUM_CTX-1:0] i_snp_req,
     input  kh_snp_req_t [NUM_CTX-1:0] i_snp_pay,
@@ -36,29 +35,43 @@ module kh_pocq_direct
     input  logic    [NUM_CTX-1:0] i_free_req,
     output logic    [NUM_CTX-1:0] o_free_gnt,
     output logic                  o_buf_free_valid,
-    output kh_ctx_t               o_buf_free_ctx
+    output kh_ctx_t               o_buf_free_ctx,
+
+    output logic o_busy
 );
 
   // ---------------------------------------------------------------------------
-  // Direct snoop path
+  // Clock gate
   // ---------------------------------------------------------------------------
 
-  // One lookup result a cycle may send its first snoop and bind its buffer at
-  // once, ahead of the engine requests. The bank is chosen from the result
-  // alone, so the entry state is read through one mux.
+  logic gclk;
+
+  kh_clkgate u_cg (
+      .i_clk    (i_clk),
+      .i_en     (i_cg_en || !i_rst_n),
+      .i_test_en(1'b0),
+      .o_gclk   (gclk)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Direct snoop decision
+  // ---------------------------------------------------------------------------
+
+  // One lookup result a cycle may send its first snoop and bind its buffer
+  // ahead of the engine requests. The decision reads the result alone, with
+  // the plan and forward fields that the lookup carried, and is registered.
+  // The snoop and the allocation leave in the next cycle from the register.
   logic           [SF_BANKS-1:0] direct_cand;
   logic           [SF_BANKS-1:0] direct_bank;
   kh_sf_res_t                    direct_res;
-  logic           [   TRK_W-1:0] direct_idx;
-  kh_pocq_snoop_t                direct_snp;
-  kh_snp_req_t                   direct_pay;
   logic           [ NUM_CTX-1:0] direct_onehot;
+  logic                          direct_ok;
+  kh_pocq_snoop_t                direct_snp;
   logic                          direct_any;
-  logic                          direct_buf_on;
-  logic                          direct_snp_on;
-  logic                          snp_direct;
   logic           [    RN_W-1:0] direct_port;
   logic                          direct_fwd;
+  logic                          decide_buf;
+  logic                          decide_snp;
   logic           [  NUM_RN-1:0] fwd_room;
 
   always_comb begin
@@ -67,58 +80,94 @@ module kh_pocq_direct
                        (i_sf_res[b].damaged || i_sf_res[b].presence != '0);
     end
     direct_bank = direct_cand & (~direct_cand + 1'b1);
-    direct_res  = i_sf_res[0];
+    direct_res  = '0;
     for (int b = 0; b < SF_BANKS; b++) begin
-      if (direct_bank[b]) direct_res = i_sf_res[b];
+      direct_res = direct_res | (direct_bank[b] ? i_sf_res[b] : '0);
     end
   end
 
-  assign direct_idx  = direct_res.ctx[TRK_W-1:0];
-  assign direct_snp  = kh_pocq_snoop(i_plan[direct_idx], direct_res);
-  assign direct_any  = (direct_cand != '0) && i_direct_ok[direct_idx] && direct_snp.snoop;
+  // Results name tracker entries only, so the upper contexts stay clear
+  always_comb begin
+    direct_onehot = '0;
+    for (int c = 0; c < NUM_TRK; c++) direct_onehot[c] = direct_res.ctx == kh_ctx_t'(c);
+  end
+
+  assign direct_ok   = (direct_onehot[NUM_TRK-1:0] & i_direct_ok) != '0;
+  assign direct_snp  = kh_pocq_snoop(direct_res.carry.plan, direct_res);
+  assign direct_any  = (direct_cand != '0) && direct_ok && direct_snp.snoop;
 
   // A forward is chosen only here, where one result a cycle can reserve room
   // in the requester's forward FIFO. Every other snoop of a read is the
   // non-forwarding one.
-  assign direct_port = i_snp_pay[kh_ctx_t'(direct_idx)].fwd_port;
+  assign direct_port = direct_res.carry.fwd_port;
   assign direct_fwd  = direct_snp.fwd && fwd_room[direct_port];
 
-  always_comb begin
-    direct_pay                           = '0;
-    direct_pay.ctx                       = kh_ctx_t'(direct_idx);
-    direct_pay.line                      = i_line[direct_idx];
-    direct_pay.opcode                    = direct_fwd ? i_plan[direct_idx].op_fwd
-                                                          : direct_snp.opcode;
-    direct_pay.targets                   = direct_snp.targets;
-    direct_pay.fwd_port                  = direct_port;
-    direct_pay.fwd_txn_id                = i_snp_pay[kh_ctx_t'(direct_idx)].fwd_txn_id;
-    direct_onehot                        = '0;
-    direct_onehot[kh_ctx_t'(direct_idx)] = 1'b1;
-  end
-
-  // The snoop goes with its buffer without waiting for the buffer grant. The
+  // The allocation is granted without waiting for the line buffers. The
   // tracker is the only allocator, so it counts the buffers in use itself and
-  // asks only when the grant is certain. After a cycle in which the direct
-  // path passed over waiting engine requests it stands aside for one cycle, so
-  // a stream of results cannot starve a back-invalidation.
-  logic snp_hold_r;
+  // decides only when the grant one cycle later is certain. After a decision
+  // that passed over waiting engine requests the path stands aside for one
+  // cycle, so a stream of results cannot starve a back-invalidation.
   logic snp_yield_r;
   logic buf_yield_r;
   logic buf_room_r;
 
-  assign direct_buf_on = direct_any && direct_snp.buffer && buf_room_r && !buf_yield_r;
-  assign direct_snp_on = direct_any && !snp_yield_r && (!direct_snp.buffer || direct_buf_on);
-  assign snp_direct    = direct_snp_on && !snp_hold_r;
+  assign decide_buf = direct_any && direct_snp.buffer && buf_room_r && !buf_yield_r;
+  assign decide_snp = direct_any && !snp_yield_r && (!direct_snp.buffer || decide_buf);
 
-  always_ff @(posedge i_clk) begin
+  // ---------------------------------------------------------------------------
+  // Direct snoop register
+  // ---------------------------------------------------------------------------
+
+  logic                snp_hold_r;
+  logic                dsnp_valid_r;
+  logic                dbuf_valid_r;
+  logic [ NUM_CTX-1:0] direct_onehot_r;
+  kh_snp_req_t         dsnp_pay_r;
+  logic [ NUM_TRK-1:0] fwd_take_r;
+  logic                snp_direct;
+  logic [ NUM_CTX-1:0] snp_first;
+  logic [ NUM_CTX-1:0] buf_first;
+
+  always_ff @(posedge gclk) begin
+    if (!i_rst_n) begin
+      dsnp_valid_r <= 1'b0;
+      dbuf_valid_r <= 1'b0;
+      fwd_take_r   <= '0;
+    end else begin
+      dsnp_valid_r <= decide_snp;
+      dbuf_valid_r <= decide_buf;
+      fwd_take_r   <= (decide_snp && direct_fwd) ? direct_onehot[NUM_TRK-1:0] : '0;
+    end
+  end
+
+  always_ff @(posedge gclk) begin
+    if (decide_snp || decide_buf) begin
+      direct_onehot_r       <= direct_onehot;
+      dsnp_pay_r.ctx        <= direct_res.ctx;
+      dsnp_pay_r.line       <= direct_res.line;
+      dsnp_pay_r.opcode     <= direct_fwd ? direct_res.carry.plan.op_fwd : direct_snp.opcode;
+      dsnp_pay_r.targets    <= direct_snp.targets;
+      dsnp_pay_r.fwd_port   <= direct_port;
+      dsnp_pay_r.fwd_txn_id <= direct_res.carry.fwd_txn_id;
+    end
+  end
+
+  // A held engine grant beats the registered snoop, which the entry then
+  // sends through the engine with the same payload
+  assign snp_direct = dsnp_valid_r && !snp_hold_r;
+  assign snp_first  = snp_direct ? direct_onehot_r : '0;
+  assign buf_first  = dbuf_valid_r ? direct_onehot_r : '0;
+  assign o_fwd_take = fwd_take_r;
+
+  always_ff @(posedge gclk) begin
     if (!i_rst_n) begin
       snp_hold_r  <= 1'b0;
       snp_yield_r <= 1'b0;
       buf_yield_r <= 1'b0;
     end else begin
       snp_hold_r  <= o_snp_req_valid && !i_snp_req_ready;
-      snp_yield_r <= snp_direct && (i_snp_req != '0);
-      buf_yield_r <= direct_buf_on && (i_buf_req != '0);
+      snp_yield_r <= decide_snp && ((i_snp_req & ~snp_first) != '0);
+      buf_yield_r <= decide_buf && ((i_buf_req & ~buf_first) != '0);
     end
   end
 
@@ -138,12 +187,8 @@ module kh_pocq_direct
   logic                             fwd_cancel_any;
   logic [  RN_W-1:0]                fwd_cancel_idx;
 
-  assign fwd_take_any = snp_direct && direct_fwd;
-
-  always_comb begin
-    o_fwd_take = '0;
-    if (fwd_take_any) o_fwd_take[direct_idx] = 1'b1;
-  end
+  // The room is taken in the decision cycle, so the next decision sees it
+  assign fwd_take_any = decide_snp && direct_fwd;
 
   // Snoop outcomes arrive one a cycle, so at most one entry cancels
   always_comb begin
@@ -162,7 +207,7 @@ module kh_pocq_direct
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge gclk) begin
     if (!i_rst_n) begin
       fwd_used_r <= '0;
     end else begin
@@ -183,14 +228,11 @@ module kh_pocq_direct
 
   logic [NUM_CTX-1:0] snp_arb_gnt;
   logic [  CTX_W-1:0] snp_idx;
-  logic [NUM_CTX-1:0] snp_first;
-
-  assign snp_first = snp_direct ? direct_onehot : '0;
 
   kh_pocq_arb #(
       .N(NUM_CTX)
   ) u_snp_arb (
-      .i_clk    (i_clk),
+      .i_clk    (gclk),
       .i_rst_n  (i_rst_n),
       .i_req    (i_snp_req),
       .i_first  (snp_first),
@@ -200,8 +242,7 @@ module kh_pocq_direct
       .o_gnt_idx(snp_idx)
   );
 
-  // A held grant beats the direct snoop, which then goes through the engine
-  assign o_snp_req = snp_direct ? direct_pay : i_snp_pay[snp_idx];
+  assign o_snp_req = snp_direct ? dsnp_pay_r : i_snp_pay[snp_idx];
   assign o_snp_gnt = i_snp_req_ready ? snp_arb_gnt : '0;
 
   // ---------------------------------------------------------------------------
@@ -215,15 +256,12 @@ module kh_pocq_direct
   logic [NUM_CTX-1:0] free_arb_gnt;
   logic [  CTX_W-1:0] free_idx;
 
-  logic [NUM_CTX-1:0] buf_first;
-
-  assign buf_first = direct_buf_on ? direct_onehot : '0;
 
   kh_pocq_arb #(
       .N   (NUM_CTX),
       .HOLD(1'b0)
   ) u_buf_arb (
-      .i_clk    (i_clk),
+      .i_clk    (gclk),
       .i_rst_n  (i_rst_n),
       .i_req    (i_buf_req),
       .i_first  (buf_first),
@@ -235,9 +273,9 @@ module kh_pocq_direct
 
   always_comb begin
     o_buf_alloc = i_buf_pay[buf_idx];
-    if (direct_buf_on) begin
+    if (dbuf_valid_r) begin
       o_buf_alloc       = '0;
-      o_buf_alloc.ctx   = kh_ctx_t'(direct_idx);
+      o_buf_alloc.ctx   = dsnp_pay_r.ctx;
       o_buf_alloc.count = 2'd1;
     end
   end
@@ -265,23 +303,26 @@ module kh_pocq_direct
   assign buf_free_cnt = o_buf_free_valid ? i_buf_pay[free_idx].count : '0;
   assign buf_used_nxt = buf_used_r + (DBUF_W + 1)'(buf_take_cnt) - (DBUF_W + 1)'(buf_free_cnt);
 
-  // The room after this cycle is chosen among seven compares of the count,
-  // so the late grant only drives a mux
+  // A decision allocates one cycle later, after an engine allocation of up
+  // to three buffers that the decision cannot see, so the room is kept for
+  // that too. It is chosen among ten compares of the count, so the late grant
+  // only drives a mux.
   localparam int ROOM_MAX = NUM_DBUF - 1 - DBUF_RESERVE;
+  localparam int ROOM_AT  = 3 * BUF_DELTA_MAX;
 
-  logic [2*BUF_DELTA_MAX:0] room_at;
+  logic [ROOM_AT:0] room_at;
 
-  for (genvar d = 0; d <= 2 * BUF_DELTA_MAX; d++) begin : g_room
+  for (genvar d = 0; d <= ROOM_AT; d++) begin : g_room
     assign room_at[d] = int'(buf_used_r) + d - BUF_DELTA_MAX <= ROOM_MAX;
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge gclk) begin
     if (!i_rst_n) begin
       buf_used_r <= '0;
       buf_room_r <= 1'b1;
     end else begin
       buf_used_r <= buf_used_nxt;
-      buf_room_r <= room_at[BUF_DELTA_MAX+int'(buf_take_cnt)-int'(buf_free_cnt)];
+      buf_room_r <= room_at[2*BUF_DELTA_MAX+int'(buf_take_cnt)-int'(buf_free_cnt)];
     end
   end
 
@@ -293,7 +334,7 @@ module kh_pocq_direct
       .N   (NUM_CTX),
       .HOLD(1'b0)
   ) u_free_arb (
-      .i_clk    (i_clk),
+      .i_clk    (gclk),
       .i_rst_n  (i_rst_n),
       .i_req    (i_free_req),
       .i_first  ('0),
@@ -307,6 +348,12 @@ module kh_pocq_direct
   assign o_free_gnt     = free_arb_gnt;
 
   // ---------------------------------------------------------------------------
+  // Activity
+  // ---------------------------------------------------------------------------
+
+  assign o_busy = dsnp_valid_r || dbuf_valid_r || (fwd_take_r != '0);
+
+  // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
 
@@ -318,7 +365,13 @@ module kh_pocq_direct
     assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(fwd_used_r[p]) <= FWD_DEPTH);
   end
   a_direct_buffer_granted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) direct_buf_on |-> i_buf_alloc_gnt);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) dbuf_valid_r |-> i_buf_alloc_gnt);
+  a_direct_ctx_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (direct_cand != '0) |-> int'(direct_res.ctx) < NUM_TRK);
+  a_direct_requested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    dsnp_valid_r |-> ((i_snp_req | i_buf_req) & direct_onehot_r) != '0);
   a_buffer_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_buf_alloc_valid |-> o_buf_alloc.count inside {2'd1, 2'd2, 2'd3});
@@ -329,6 +382,21 @@ module kh_pocq_direct
     (o_snp_req_valid && !i_snp_req_ready) |=> (o_snp_req_valid && $stable(
       o_snp_req
   )));
+
+  // Gated registers hold while the enable is low
+  a_cg_hold_direct :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((direct_cand != '0) || dsnp_valid_r || dbuf_valid_r || (fwd_take_r != '0) || snp_hold_r ||
+     snp_yield_r || buf_yield_r) |-> i_cg_en)
+  else $error("direct snoop registers change with their clock enable low");
+  a_cg_hold_arb :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((i_snp_req | i_buf_req | i_free_req) != '0) |-> i_cg_en)
+  else $error("snoop and buffer arbiters move with their clock enable low");
+  a_cg_hold_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((i_fwd_pop != '0) || (i_fwd_cancel != '0) || (buf_used_nxt != buf_used_r)) |-> i_cg_en)
+  else $error("forward room or buffer count changes with its clock enable low");
 `endif
 
 endmodule

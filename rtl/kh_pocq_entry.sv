@@ -50,7 +50,7 @@ module kh_pocq_entry
     output logic          o_snp_req,
     output kh_snp_req_t   o_snp,
     input  logic          i_snp_gnt,
-    output kh_pocq_plan_t o_plan,
+    output logic          o_snp_pend,
     output logic          o_direct_ok,
     input  logic          i_fwd_take,
     output logic          o_fwd_cancel,
@@ -236,7 +236,15 @@ module kh_pocq_entry
   // Payloads
   // ---------------------------------------------------------------------------
 
-  logic wr_full;
+  kh_pocq_plan_t plan;
+  logic          wr_full;
+
+  // The lookup carries the plan to its result. An exclusive read is never
+  // forwarded, because EXOK is added only to data that the home node sends.
+  always_comb begin
+    plan = kh_pocq_plan(st_r.flow, st_r.opcode, st_r.port);
+    if (st_r.excl_ok && (st_r.excl_op == EXCL_SET)) plan.fwd_u = 1'b0;
+  end
 
   always_comb begin
     unique case (st_r.flow)
@@ -253,6 +261,7 @@ module kh_pocq_entry
     o_lkup.op         = kh_sf_op(st_r.opcode);
     o_lkup.req_is_rnf = int'(st_r.port) < NUM_RNF;
     o_lkup.rnf        = st_r.port[RNF_W-1:0];
+    o_lkup.carry      = '{plan: plan, fwd_port: st_r.port, fwd_txn_id: st_r.txn_id};
 
     o_rd              = '0;
     o_rd.ctx          = CTX;
@@ -358,17 +367,9 @@ module kh_pocq_entry
   // Lookup result
   // ---------------------------------------------------------------------------
 
-  kh_pocq_plan_t  plan;
   kh_pocq_snoop_t res_snp;
   logic           res_confirm;
   kh_cstate_e     res_state;
-
-  // An exclusive read is never forwarded, because EXOK is added only to data
-  // that the home node sends
-  always_comb begin
-    plan = kh_pocq_plan(st_r.flow, st_r.opcode, st_r.port);
-    if (st_r.excl_ok && (st_r.excl_op == EXCL_SET)) plan.fwd_u = 1'b0;
-  end
 
   assign res_snp = kh_pocq_snoop(plan, i_res);
 
@@ -395,11 +396,11 @@ module kh_pocq_entry
   // Direct snoop
   // ---------------------------------------------------------------------------
 
-  // The tracker may send the first snoop with the lookup result and bind its
-  // buffer in the same cycle. A write that still waits for its own buffer
-  // takes the engine path instead.
-  assign o_plan      = plan;
+  // The tracker may decide the first snoop and the buffer with the lookup
+  // result and grant both in the next cycle. A write that still waits for its
+  // own buffer takes the engine path instead.
   assign o_direct_ok = st_r.valid && st_r.lkup_wait && !st_r.buf_todo;
+  assign o_snp_pend  = st_r.valid && st_r.snp_todo;
 
   // ---------------------------------------------------------------------------
   // Next state
@@ -546,7 +547,7 @@ module kh_pocq_entry
       end else begin
         st_nxt.snp_targets = res_snp.targets;
         st_nxt.snp_todo    = res_snp.snoop;
-        st_nxt.snp_opcode  = i_fwd_take ? plan.op_fwd : res_snp.opcode;
+        st_nxt.snp_opcode  = res_snp.opcode;
         if (res_snp.buffer) st_nxt.buf_todo = 1'b1;
         if (res_confirm) begin
           st_nxt.dec_todo   = 1'b1;
@@ -569,7 +570,10 @@ module kh_pocq_entry
       end
     end
 
-    // Snoop and buffer grants, which the direct path gives with the result
+    // The direct path chose a forward for the result of the cycle before
+    if (i_fwd_take) st_nxt.snp_opcode = plan.op_fwd;
+
+    // Snoop and buffer grants
     if (i_snp_gnt) begin
       st_nxt.snp_todo = 1'b0;
       st_nxt.snp_wait = 1'b1;
@@ -712,7 +716,7 @@ module kh_pocq_entry
                    i_rd_evt_valid || i_wr_evt_valid || i_snp_done_valid || i_dat_evt_valid ||
                    i_sent_evt_valid || i_comp_ack || i_lkup_gnt || i_rd_gnt || i_dec_gnt ||
                    i_wr_gnt || i_snp_gnt || i_buf_gnt || i_free_gnt || i_send_gnt || i_rsp_gnt ||
-                   i_err_gnt || i_amo_gnt || i_amo_done || i_excl_gnt || i_excl_skip ||
+                   i_err_gnt || i_amo_gnt || i_amo_done || i_excl_gnt || i_excl_skip || i_fwd_take ||
                    i_excl_done || (st_r.ord_pred_valid && i_pred_release);
 
   kh_clkgate u_cg (
@@ -748,7 +752,11 @@ module kh_pocq_entry
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_res_valid |-> st_r.lkup_wait);
   a_fwd_take_on_result :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_fwd_take |-> i_res_valid && !i_res.replay && res_snp.fwd && o_direct_ok);
+    i_fwd_take |-> $past(i_res_valid && !i_res.replay && res_snp.fwd && o_direct_ok));
+  a_carry_matches_plan :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_res_valid |-> (i_res.carry.plan == plan) && (i_res.carry.fwd_port == st_r.port) &&
+    (i_res.carry.fwd_txn_id == st_r.txn_id) && (i_res.line == i_line));
   a_fwd_read_flows :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     snp_fwd |-> st_r.flow inside {FLOW_READ_ONCE, FLOW_READ_SHARED, FLOW_READ_UNIQUE});
@@ -783,11 +791,9 @@ module kh_pocq_entry
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_rd_evt_valid |-> st_r.rd_done_wait || (amo_data_evt && st_r.far_exec && st_r.wr_comp_wait));
   a_snoop_granted_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_snp_gnt |-> (o_snp_req || (i_res_valid && !i_res.replay && res_snp.snoop && o_direct_ok)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_snp_gnt |-> o_snp_pend);
   a_buffer_granted_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_buf_gnt |-> (o_buf_req || (i_res_valid && !i_res.replay && res_snp.buffer && o_direct_ok)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_buf_gnt |-> o_buf_req);
 `endif
 
 endmodule

@@ -7,6 +7,7 @@ module kh_pocq_err
 (
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_cg_en,
 
     input logic [NUM_RN-1:0] i_comp_ack_stray,
 
@@ -18,6 +19,19 @@ module kh_pocq_err
     output kh_err_evt_t o_err,
     output logic        o_busy
 );
+
+  // ---------------------------------------------------------------------------
+  // Clock gate
+  // ---------------------------------------------------------------------------
+
+  logic gclk;
+
+  kh_clkgate u_cg (
+      .i_clk    (i_clk),
+      .i_en     (i_cg_en || !i_rst_n),
+      .i_test_en(1'b0),
+      .o_gclk   (gclk)
+  );
 
   // ---------------------------------------------------------------------------
   // Error log
@@ -49,7 +63,7 @@ module kh_pocq_err
       .N   (NUM_CTX),
       .HOLD(1'b1)
   ) u_err_arb (
-      .i_clk    (i_clk),
+      .i_clk    (gclk),
       .i_rst_n  (i_rst_n),
       .i_req    (i_err_req),
       .i_first  ('0),
@@ -64,7 +78,7 @@ module kh_pocq_err
   kh_rr_arb #(
       .N(NUM_RN)
   ) u_stray_arb (
-      .i_clk    (i_clk),
+      .i_clk    (gclk),
       .i_rst_n  (i_rst_n),
       .i_req    (stray_pend_r),
       .i_advance(stray_take),
@@ -72,7 +86,7 @@ module kh_pocq_err
       .o_gnt_idx(stray_gnt_idx)
   );
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge gclk) begin
     if (!i_rst_n) begin
       stray_in_r   <= '0;
       stray_pend_r <= '0;
@@ -120,6 +134,13 @@ module kh_pocq_err
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       stray_pend_r[p] |-> (stray_cnt_r[p] <= ERR_CNT_W'(2 * NUM_RN + 1)));
   end
+
+  // Gated registers hold while the enable is low
+  a_cg_hold_stray :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((i_comp_ack_stray != '0) || (stray_in_r != '0) || (stray_pend_r != '0) || (i_err_req != '0))
+      |-> i_cg_en)
+  else $error("tracker error arbiter changes with its clock enable low");
 `endif
 
 endmodule

@@ -7,6 +7,7 @@ module kh_pocq_free
 (
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_cg_en,
 
     input logic      [1:0] i_alloc_valid,
     input kh_alloc_t [1:0] i_alloc,
@@ -24,6 +25,19 @@ module kh_pocq_free
     output logic [TRK_W:0] o_low_cnt,
     output logic [TRK_W:0] o_closing_cnt
 );
+
+  // ---------------------------------------------------------------------------
+  // Clock gate
+  // ---------------------------------------------------------------------------
+
+  logic gclk;
+
+  kh_clkgate u_cg (
+      .i_clk    (i_clk),
+      .i_en     (i_cg_en || !i_rst_n),
+      .i_test_en(1'b0),
+      .o_gclk   (gclk)
+  );
 
   // ---------------------------------------------------------------------------
   // Free list
@@ -94,7 +108,7 @@ module kh_pocq_free
     low_cnt_nxt   = low_cnt_r + (TRK_W + 1)'(allocated_low) - released_low;
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge gclk) begin
     if (!i_rst_n) begin
       free_r       <= '1;
       first_free_r <= '0;
@@ -129,7 +143,7 @@ module kh_pocq_free
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge gclk) begin
     if (!i_rst_n) closing_cnt_r <= '0;
     else closing_cnt_r <= closing_cnt_nxt;
   end
@@ -161,6 +175,13 @@ module kh_pocq_free
   assert property (@(posedge i_clk) disable iff (!i_rst_n) free_r == ~i_valid);
   c_entry_reused :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_release[0] ##1 o_alloc[0]);
+
+  // Gated registers hold while the enable is low
+  a_cg_hold_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ({free_nxt, first_free_nxt, last_free_nxt, free_cnt_nxt, low_cnt_nxt, closing_cnt_nxt} !=
+     {free_r, first_free_r, last_free_r, free_cnt_r, low_cnt_r, closing_cnt_r}) |-> i_cg_en)
+  else $error("tracker free list changes with its clock enable low");
 `endif
 
 endmodule

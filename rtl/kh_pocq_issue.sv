@@ -7,6 +7,7 @@ module kh_pocq_issue
 (
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_cg_en,
 
     input  logic        [ NUM_TRK-1:0] i_lkup_req,
     input  kh_sf_lkup_t [ NUM_TRK-1:0] i_lkup_pay,
@@ -42,6 +43,7 @@ module kh_pocq_issue
     output logic                       o_buf_send_valid,
     output kh_buf_send_t               o_buf_send,
     input  logic                       i_buf_send_ready,
+    input  logic         [ NUM_RN-1:0] i_buf_send_room,
 
     input  logic        [NUM_TRK-1:0] i_amo_req,
     input  kh_amo_req_t [NUM_TRK-1:0] i_amo_pay,
@@ -64,8 +66,23 @@ module kh_pocq_issue
     output logic         [NUM_TRK-1:0]           o_rsp_gnt,
     output logic         [ NUM_RN-1:0]           o_rsp_valid,
     output kh_rsp_flit_t [ NUM_RN-1:0]           o_rsp_flit,
-    input  logic         [ NUM_RN-1:0]           i_rsp_ready
+    input  logic         [ NUM_RN-1:0]           i_rsp_ready,
+
+    output logic o_busy
 );
+
+  // ---------------------------------------------------------------------------
+  // Clock gate
+  // ---------------------------------------------------------------------------
+
+  logic gclk;
+
+  kh_clkgate u_cg (
+      .i_clk    (i_clk),
+      .i_en     (i_cg_en || !i_rst_n),
+      .i_test_en(1'b0),
+      .o_gclk   (gclk)
+  );
 
   // ---------------------------------------------------------------------------
   // Snoop filter lookups
@@ -86,7 +103,7 @@ module kh_pocq_issue
     kh_pocq_arb #(
         .N(NUM_TRK)
     ) u_arb (
-        .i_clk    (i_clk),
+        .i_clk    (gclk),
         .i_rst_n  (i_rst_n),
         .i_req    (bank_req),
         .i_first  ('0),
@@ -128,11 +145,17 @@ module kh_pocq_issue
   logic [  TRK_W-1:0] dec_idx;
   logic [NUM_CTX-1:0] wr_arb_gnt;
   logic [  CTX_W-1:0] wr_idx;
+  logic               dec_any;
+  logic               wr_load;
+  logic               wr_any;
+  logic               wr_valid_r;
+  kh_mem_wr_t         wr_r;
+  kh_mem_wr_t         wr_pick;
 
   kh_pocq_arb #(
       .N(NUM_TRK)
   ) u_rd_arb (
-      .i_clk    (i_clk),
+      .i_clk    (gclk),
       .i_rst_n  (i_rst_n),
       .i_req    (i_rd_req),
       .i_first  ('0),
@@ -155,63 +178,128 @@ module kh_pocq_issue
       .N   (NUM_TRK),
       .HOLD(1'b0)
   ) u_dec_arb (
-      .i_clk    (i_clk),
+      .i_clk    (gclk),
       .i_rst_n  (i_rst_n),
       .i_req    (i_dec_req),
       .i_first  ('0),
       .i_ready  (1'b1),
-      .o_valid  (o_mem_dec_valid),
+      .o_valid  (dec_any),
       .o_gnt    (dec_arb_gnt),
       .o_gnt_idx(dec_idx)
   );
 
-  assign o_mem_dec = i_dec_pay[dec_idx];
-  assign o_dec_gnt = dec_arb_gnt;
+  // Decisions leave from a register. A decision is never needed before the
+  // first SN-F beat, which is many cycles away.
+  logic        dec_valid_r;
+  kh_mem_dec_t dec_r;
+
+  always_ff @(posedge gclk) begin
+    if (!i_rst_n) dec_valid_r <= 1'b0;
+    else dec_valid_r <= dec_any;
+  end
+
+  always_ff @(posedge gclk) begin
+    if (dec_any) dec_r <= i_dec_pay[dec_idx];
+  end
+
+  assign o_mem_dec_valid = dec_valid_r;
+  assign o_mem_dec       = dec_r;
+  assign o_dec_gnt       = dec_arb_gnt;
+
+  // Writes leave from a register, which the arbiter refills in the cycle it
+  // empties
+  assign wr_load = !wr_valid_r || i_mem_wr_ready;
 
   kh_pocq_arb #(
-      .N(NUM_CTX)
+      .N   (NUM_CTX),
+      .HOLD(1'b0)
   ) u_wr_arb (
-      .i_clk    (i_clk),
+      .i_clk    (gclk),
       .i_rst_n  (i_rst_n),
-      .i_req    (i_wr_req),
+      .i_req    (wr_load ? i_wr_req : '0),
       .i_first  ('0),
-      .i_ready  (i_mem_wr_ready),
-      .o_valid  (o_mem_wr_valid),
+      .i_ready  (1'b1),
+      .o_valid  (wr_any),
       .o_gnt    (wr_arb_gnt),
       .o_gnt_idx(wr_idx)
   );
 
   always_comb begin
-    o_mem_wr = '0;
+    wr_pick = '0;
     for (int c = 0; c < NUM_CTX; c++) begin
-      if (wr_arb_gnt[c]) o_mem_wr = o_mem_wr | i_wr_pay[c];
+      if (wr_arb_gnt[c]) wr_pick = wr_pick | i_wr_pay[c];
     end
   end
 
-  assign o_wr_gnt = i_mem_wr_ready ? wr_arb_gnt : '0;
+  always_ff @(posedge gclk) begin
+    if (!i_rst_n) wr_valid_r <= 1'b0;
+    else if (wr_load) wr_valid_r <= wr_any;
+  end
+
+  always_ff @(posedge gclk) begin
+    if (wr_any) wr_r <= wr_pick;
+  end
+
+  assign o_mem_wr_valid = wr_valid_r;
+  assign o_mem_wr       = wr_r;
+  assign o_wr_gnt       = wr_arb_gnt;
 
   // ---------------------------------------------------------------------------
   // Line buffer reads
   // ---------------------------------------------------------------------------
 
+  // A send is granted only while its requester's queue in the line buffers
+  // has room for a whole line, so a requester that holds back its DAT
+  // credits delays only its own sends. The send in the output register is
+  // not yet counted in that room, so its port waits until it has left.
   logic [NUM_TRK-1:0] send_arb_gnt;
   logic [  TRK_W-1:0] send_idx;
+  logic [NUM_TRK-1:0] send_ok;
+  logic [ NUM_RN-1:0] send_room;
+  logic               send_load;
+  logic               send_any;
+  logic               send_valid_r;
+  kh_buf_send_t       send_r;
+
+  assign send_load = !send_valid_r || i_buf_send_ready;
+
+  always_comb begin
+    for (int p = 0; p < NUM_RN; p++) begin
+      send_room[p] = i_buf_send_room[p] && !(send_valid_r && (send_r.port == RN_W'(p)));
+    end
+    for (int i = 0; i < NUM_TRK; i++) begin
+      send_ok[i] = send_load && i_send_req[i] && send_room[i_send_pay[i].port];
+    end
+  end
 
   kh_pocq_arb #(
-      .N(NUM_TRK)
+      .N   (NUM_TRK),
+      .HOLD(1'b0)
   ) u_send_arb (
-      .i_clk    (i_clk),
+      .i_clk    (gclk),
       .i_rst_n  (i_rst_n),
-      .i_req    (i_send_req),
+      .i_req    (send_ok),
       .i_first  ('0),
-      .i_ready  (i_buf_send_ready),
-      .o_valid  (o_buf_send_valid),
+      .i_ready  (1'b1),
+      .o_valid  (send_any),
       .o_gnt    (send_arb_gnt),
       .o_gnt_idx(send_idx)
   );
 
-  assign o_buf_send = i_send_pay[send_idx];
-  assign o_send_gnt = i_buf_send_ready ? send_arb_gnt : '0;
+  always_ff @(posedge gclk) begin
+    if (!i_rst_n) send_valid_r <= 1'b0;
+    else if (send_load) send_valid_r <= send_any;
+  end
+
+  always_ff @(posedge gclk) begin
+    if (send_any) send_r <= i_send_pay[send_idx];
+  end
+
+  assign o_buf_send_valid = send_valid_r;
+  assign o_buf_send       = send_r;
+  assign o_send_gnt       = send_arb_gnt;
+
+  assign o_busy = dec_valid_r || wr_valid_r || send_valid_r;
 
   // ---------------------------------------------------------------------------
   // Atomic unit requests
@@ -223,7 +311,7 @@ module kh_pocq_issue
   kh_pocq_arb #(
       .N(NUM_TRK)
   ) u_amo_arb (
-      .i_clk    (i_clk),
+      .i_clk    (gclk),
       .i_rst_n  (i_rst_n),
       .i_req    (i_amo_req),
       .i_first  ('0),
@@ -257,7 +345,7 @@ module kh_pocq_issue
       .N   (NUM_TRK),
       .HOLD(1'b0)
   ) u_excl_arb (
-      .i_clk    (i_clk),
+      .i_clk    (gclk),
       .i_rst_n  (i_rst_n),
       .i_req    (excl_arb_req),
       .i_first  ('0),
@@ -288,7 +376,7 @@ module kh_pocq_issue
     kh_pocq_arb #(
         .N(NUM_TRK)
     ) u_arb (
-        .i_clk    (i_clk),
+        .i_clk    (gclk),
         .i_rst_n  (i_rst_n),
         .i_req    (port_req),
         .i_first  ('0),
@@ -335,8 +423,10 @@ module kh_pocq_issue
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_mem_rd_valid |-> (o_mem_rd == i_rd_pay[rd_idx]));
   a_wr_select :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_any |-> (wr_pick == i_wr_pay[wr_idx]));
+  a_send_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_mem_wr_valid |-> (o_mem_wr == i_wr_pay[wr_idx]));
+    send_any |-> i_buf_send_room[i_send_pay[send_idx].port]);
   a_rd_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_mem_rd_valid && !i_mem_rd_ready) |=> (o_mem_rd_valid && $stable(
@@ -379,6 +469,18 @@ module kh_pocq_issue
       (i_lkup_req[i] && !o_lkup_gnt[i] && i_sf_lkup_ready[kh_sf_bank(i_line[i])]) |->
         (lkup_passed_r[i] != TRK_W'(NUM_TRK - 1)));
   end
+
+  // An arbiter moves only with a request, and an output register only while
+  // it or its arbiter is valid
+  a_cg_hold_arb :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (((i_lkup_req | i_rd_req | i_dec_req | i_send_req | i_amo_req | i_excl_req | i_rsp_req) !=
+      '0) || (i_wr_req != '0)) |-> i_cg_en)
+  else $error("tracker request arbiters move with their clock enable low");
+  a_cg_hold_out :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (dec_valid_r || wr_valid_r || send_valid_r) |-> i_cg_en)
+  else $error("tracker output registers change with their clock enable low");
 `endif
 
 endmodule

@@ -8,6 +8,7 @@ module kh_pocq_order
 (
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_cg_en,
 
     input logic      [      1:0] i_alloc_valid,
     input kh_alloc_t [      1:0] i_alloc,
@@ -22,8 +23,23 @@ module kh_pocq_order
     output logic [NUM_TRK-1:0][TRK_W-1:0] o_alloc_pred,
     output logic [NUM_TRK-1:0]            o_pred_wr_done,
     output logic [NUM_TRK-1:0]            o_pred_comp_done,
-    output logic [NUM_TRK-1:0]            o_pred_release
+    output logic [NUM_TRK-1:0]            o_pred_release,
+
+    output logic o_busy
 );
+
+  // ---------------------------------------------------------------------------
+  // Clock gate
+  // ---------------------------------------------------------------------------
+
+  logic gclk;
+
+  kh_clkgate u_cg (
+      .i_clk    (i_clk),
+      .i_en     (i_cg_en || !i_rst_n),
+      .i_test_en(1'b0),
+      .o_gclk   (gclk)
+  );
 
   localparam int RNI_W        = $clog2(NUM_RNI);
   localparam int NUM_STREAMS  = NUM_RNI << STREAM_W;
@@ -51,10 +67,12 @@ module kh_pocq_order
   logic [       TRK_W-1:0] pred;
   logic [     NUM_TRK-1:0] release_r;
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge gclk) begin
     if (!i_rst_n) release_r <= '0;
     else release_r <= i_release;
   end
+
+  assign o_busy = release_r != '0;
 
   // Lane 1 is not decoded because ordered writes arrive on lane 0 only
   // (a_ordered_lane0)
@@ -73,7 +91,7 @@ module kh_pocq_order
     if (ordered) tail_valid_nxt[stream] = 1'b1;
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge gclk) begin
     if (!i_rst_n) begin
       tail_valid_r <= '0;
     end else begin
@@ -81,7 +99,7 @@ module kh_pocq_order
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge gclk) begin
     if (ordered) tail_r[stream] <= i_alloc_idx;
   end
 
@@ -107,6 +125,12 @@ module kh_pocq_order
   a_ordered_lane0 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !ordered_write(i_alloc_valid[1], i_alloc[1].port, i_alloc[1].req.order, i_alloc[1].req.opcode));
+
+  // Gated registers hold while the enable is low
+  a_cg_hold_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((i_release != release_r) || (tail_valid_nxt != tail_valid_r) || ordered) |-> i_cg_en)
+  else $error("ordered stream state changes with its clock enable low");
 `endif
 
 endmodule

@@ -24,6 +24,7 @@ module kh_pocq_victim
 
     output logic         o_snp_req,
     output kh_snp_req_t  o_snp,
+    output logic         o_snp_pend,
     input  logic         i_snp_gnt,
     input  logic         i_snp_done_valid,
     // Event buses are shared, so the context field is decoded outside
@@ -68,6 +69,7 @@ module kh_pocq_victim
 
   assign o_buf_req = st_r.valid && i_active && st_r.buf_todo;
   assign o_snp_req = st_r.valid && i_active && st_r.snp_todo && !st_r.buf_todo;
+  assign o_snp_pend = st_r.valid && st_r.snp_todo;
   assign o_wr_req = st_r.valid && st_r.wr_todo && snoop_quiet;
   assign o_free_req = st_r.valid && st_r.buf_held && snoop_quiet && !st_r.wr_todo &&
                       !st_r.wr_sent_wait;

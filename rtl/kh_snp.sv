@@ -10,7 +10,7 @@ module kh_snp
     input logic i_clk,
     input logic i_rst_n,
 
-    input logic [NUM_RNF-1:0] i_connected,
+    input logic [NUM_RNF-1:0] i_pending,
 
     input  logic        i_req_valid,
     input  kh_snp_req_t i_req,
@@ -101,8 +101,13 @@ module kh_snp
   // Ready looks at the queues alone, not at the request's targets, so the
   // tracker's grant never waits on its own payload. A full queue of one node
   // then holds back snoops to the others as well.
-  assign req_targets = i_req.targets & i_connected;
-  assign o_req_ready = i_rst_n && ((i_connected & queue_full) == '0);
+  //
+  // Targets are not masked with the connected set. Every target was counted
+  // by a lookup or a victim while its node was connected, and the node stays
+  // in DRAIN until the snoop has been answered, because the tracker reports
+  // it as pending until it arrives here.
+  assign req_targets = i_req.targets;
+  assign o_req_ready = i_rst_n && (queue_full == '0);
   assign req_accept  = i_req_valid && o_req_ready;
 
   always_comb begin
@@ -165,7 +170,8 @@ module kh_snp
             fwd_txn_id: kh_is_fwd_snoop(head_op[n]) ? head_fwd_txn_id[n] : '0
         };
 
-    assign o_outstanding[n] = !queue_empty[n] || (node_column(waiting_r, RNF_W'(n)) != '0);
+    assign o_outstanding[n] = i_pending[n] || !queue_empty[n] ||
+                              (node_column(waiting_r, RNF_W'(n)) != '0);
   end
 
   function automatic logic [NUM_CTX-1:0] node_column(input logic [NUM_CTX-1:0][NUM_RNF-1:0] bits,

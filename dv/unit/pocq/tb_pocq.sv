@@ -66,6 +66,9 @@ module tb_pocq;
   logic                        buf_send_valid;
   kh_buf_send_t                buf_send;
   logic                        buf_send_ready;
+  logic [NUM_RN-1:0]           buf_send_room;
+  kh_rnf_vec_t                 snp_pending;
+  logic                        shared_cg_en;
   logic                        dat_evt_valid;
   kh_dat_evt_t                 dat_evt;
   logic                        sent_evt_valid;
@@ -126,6 +129,7 @@ module tb_pocq;
     .i_snp_done_valid   (snp_done_valid),
     .i_snp_done         (snp_done),
     .i_fwd_pop          (fwd_pop),
+    .o_snp_pending      (snp_pending),
     .o_buf_alloc_valid  (buf_alloc_valid),
     .o_buf_alloc        (buf_alloc),
     .i_buf_alloc_gnt    (buf_alloc_gnt),
@@ -134,6 +138,7 @@ module tb_pocq;
     .o_buf_send_valid   (buf_send_valid),
     .o_buf_send         (buf_send),
     .i_buf_send_ready   (buf_send_ready),
+    .i_buf_send_room    (buf_send_room),
     .i_dat_evt_valid    (dat_evt_valid),
     .i_dat_evt          (dat_evt),
     .i_sent_evt_valid   (sent_evt_valid),
@@ -155,6 +160,7 @@ module tb_pocq;
     .i_excl_done        (excl_done),
     .i_excl_any         (excl_any),
     .o_busy             (busy),
+    .o_cg_en            (shared_cg_en),
     .o_entry_cg_en      (entry_cg_en),
     .o_entry_valid      (entry_valid),
     .o_lkup_req         (lkup_req),
@@ -316,6 +322,8 @@ module tb_pocq;
     bit          uniq;
     res     = '0;
     res.ctx = lk.ctx;
+    res.line = lk.line;
+    res.carry = lk.carry;
     self_bit = lk.req_is_rnf ? kh_rnf_vec_t'(1) << lk.rnf : '0;
     if (sf_replay.exists(lk.line) && sf_replay[lk.line] > 0) begin
       sf_replay[lk.line]--;
@@ -508,6 +516,7 @@ module tb_pocq;
     mem_wr_ready   <= ($urandom % 100) < ready_pct;
     snp_req_ready  <= !snp_stall && (($urandom % 100) < ready_pct);
     buf_send_ready <= !send_stall && (($urandom % 100) < ready_pct);
+    for (int p = 0; p < NUM_RN; p++) buf_send_room[p] <= ($urandom % 100) < ready_pct;
     for (int p = 0; p < NUM_RN; p++) rsp_out_ready[p] <= ($urandom % 100) < ready_pct;
   end
 
@@ -535,6 +544,10 @@ module tb_pocq;
       end
       for (int b = 0; b < SF_BANKS; b++) begin
         if (sf_res_valid[b]) res_log.push_back('{cycle, int'(sf_res[b].ctx), sf_res[b].replay});
+        // A node that a result counts stays pending until its snoop is taken
+        if (sf_res_valid[b] && !sf_res[b].replay) begin
+          check((sf_res[b].presence & ~snp_pending) == '0, "result presence not pending");
+        end
         if (sf_lkup_valid[b] && sf_lkup_ready[b]) begin
           lkup_log.push_back('{cycle, int'(sf_lkup[b].ctx), sf_lkup[b].line, sf_lkup[b].op, b});
           check(kh_sf_bank(sf_lkup[b].line) == SF_BANK_W'(b), "lookup on the wrong bank");
@@ -633,6 +646,7 @@ module tb_pocq;
       if (snp_req_valid && snp_req_ready) begin
         snp_log.push_back('{cycle, int'(snp_req.ctx), snp_req.line, snp_req.opcode,
                             snp_req.targets});
+        check((snp_req.targets & ~snp_pending) == '0, "snoop target not pending until taken");
         ev = '{default: 0};
         ev.kind = EV_SNP_DONE;
         ev.ctx  = int'(snp_req.ctx);

@@ -134,8 +134,8 @@ task automatic t_read_shared_u_other(input bit got, input bit dirty);
         snp_log[0].targets == bit_of(3), {name, ": snoop"});
   check(buf_log.size() == 1 && snp_log.size() == 1 && buf_log[0].cyc == snp_log[0].cyc,
         {name, ": buffer not bound with the snoop"});
-  check(res_log.size() == 1 && snp_log.size() == 1 && snp_log[0].cyc == res_log[0].cyc,
-        {name, ": snoop not sent with the lookup result"});
+  check(res_log.size() == 1 && snp_log.size() == 1 && snp_log[0].cyc == res_log[0].cyc + 1,
+        {name, ": snoop not sent in the cycle after the lookup result"});
   check(dec_log.size() == 1 && dec_log[0].action == (got ? DEC_CANCEL : DEC_CONFIRM),
         {name, ": decision"});
   check(send_log.size() == (got ? 1 : 0), {name, ": buffer send"});
@@ -239,8 +239,8 @@ endtask
 // Direct snoop path
 // -----------------------------------------------------------------------------
 
-// The first snoop leaves with the lookup result only when its buffer can be
-// bound in that cycle and the snoop unit takes it. Otherwise the engine sends
+// The first snoop leaves in the cycle after the lookup result only when its
+// buffer can be bound then and the snoop unit takes it. Otherwise the engine sends
 // it later, still after the buffer and exactly once.
 task automatic t_direct_fallback(input bit no_buffer);
   kh_line_t l;
@@ -294,7 +294,7 @@ task automatic t_direct_fallback(input bit no_buffer);
     foreach (buf_log[i]) if (buf_log[i].ctx == ctx_of(40)) b = buf_log[i].cyc;
     foreach (res_log[i]) if (res_log[i].ctx == ctx_of(40)) r = res_log[i].cyc;
     check(s > r && b >= 0 && b <= s, {name, ": snoop order"});
-    if (!no_buffer) check(b == r, {name, ": buffer not bound with the result"});
+    if (!no_buffer) check(b == r + 1, {name, ": buffer not bound after the result"});
   end
   check(send_log.size() >= 1 && send_log[send_log.size() - 1].resp.state == CS_SC,
         {name, ": CompData SC"});
@@ -320,7 +320,7 @@ task automatic t_direct_two_results();
   check(res_log.size() == 2 && res_log[0].cyc == res_log[1].cyc, "results not in one cycle");
   check(snp_log.size() == 2 && buf_log.size() == 2, "two snoops and two buffers");
   if (snp_log.size() == 2 && res_log.size() == 2) begin
-    check(snp_log[0].cyc == res_log[0].cyc && snp_log[1].cyc > snp_log[0].cyc,
+    check(snp_log[0].cyc == res_log[0].cyc + 1 && snp_log[1].cyc > snp_log[0].cyc,
           "one direct snoop, then the engine one");
     foreach (snp_log[i]) begin
       foreach (buf_log[j]) begin
@@ -354,8 +354,8 @@ task automatic t_direct_behind_held();
   c = ctx_of(49);
   check(snp_log.size() == 2 && snp_log[0].ctx == NUM_TRK + 1 && snp_log[1].ctx == c &&
         snp_log[1].cyc > snp_log[0].cyc, "held snoop did not go first");
-  check(buf_log.size() == 1 && res_log.size() == 1 && buf_log[0].cyc == res_log[0].cyc,
-        "buffer not bound with the result");
+  check(buf_log.size() == 1 && res_log.size() == 1 && buf_log[0].cyc == res_log[0].cyc + 1,
+        "buffer not bound after the result");
   check(send_log.size() == 1 && send_log[0].resp.state == CS_SC, "CompData SC");
 endtask
 
