@@ -260,13 +260,13 @@ module kh_pocq_issue
   logic               send_any;
   logic               send_valid_r;
   kh_buf_send_t       send_r;
+  kh_buf_send_t       send_pick;
+  logic [ NUM_RN-1:0] send_port_r;
 
   assign send_load = !send_valid_r || i_buf_send_ready;
+  assign send_room = i_buf_send_room & ~send_port_r;
 
   always_comb begin
-    for (int p = 0; p < NUM_RN; p++) begin
-      send_room[p] = i_buf_send_room[p] && !(send_valid_r && (send_r.port == RN_W'(p)));
-    end
     for (int i = 0; i < NUM_TRK; i++) begin
       send_ok[i] = send_load && i_send_req[i] && send_room[i_send_pay[i].port];
     end
@@ -286,13 +286,26 @@ module kh_pocq_issue
       .o_gnt_idx(send_idx)
   );
 
+  always_comb begin
+    send_pick = '0;
+    for (int i = 0; i < NUM_TRK; i++) begin
+      if (send_arb_gnt[i]) send_pick = send_pick | i_send_pay[i];
+    end
+  end
+
+  // The port of the registered send, one-hot, for the room check
   always_ff @(posedge gclk) begin
-    if (!i_rst_n) send_valid_r <= 1'b0;
-    else if (send_load) send_valid_r <= send_any;
+    if (!i_rst_n) begin
+      send_valid_r <= 1'b0;
+      send_port_r  <= '0;
+    end else if (send_load) begin
+      send_valid_r <= send_any;
+      send_port_r  <= send_any ? (NUM_RN'(1) << send_pick.port) : '0;
+    end
   end
 
   always_ff @(posedge gclk) begin
-    if (send_any) send_r <= i_send_pay[send_idx];
+    if (send_any) send_r <= send_pick;
   end
 
   assign o_buf_send_valid = send_valid_r;
@@ -426,7 +439,10 @@ module kh_pocq_issue
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_any |-> (wr_pick == i_wr_pay[wr_idx]));
   a_send_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    send_any |-> i_buf_send_room[i_send_pay[send_idx].port]);
+    send_any |-> i_buf_send_room[i_send_pay[send_idx].port] && (send_pick == i_send_pay[send_idx]));
+  a_send_port :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    send_port_r == (send_valid_r ? (NUM_RN'(1) << send_r.port) : '0));
   a_rd_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_mem_rd_valid && !i_mem_rd_ready) |=> (o_mem_rd_valid && $stable(

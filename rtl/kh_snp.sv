@@ -308,6 +308,7 @@ module kh_snp
   // ---------------------------------------------------------------------------
 
   logic         [NUM_CTX-1:0] finished;
+  logic         [NUM_CTX-1:0] finished_r;
   logic         [NUM_CTX-1:0] done_gnt;
   kh_ctx_t                    done_idx;
   logic                       done_valid_r;
@@ -321,13 +322,21 @@ module kh_snp
     end
   end
 
+  // A finished group is registered before the pick, which keeps the group
+  // state off the arbiter's pointer. The group picked in a cycle is left out
+  // of the register, because its state clears only at the end of that cycle.
+  always_ff @(posedge gclk) begin
+    if (!i_rst_n) finished_r <= '0;
+    else finished_r <= finished & ~done_gnt;
+  end
+
   // Finished groups stay pending here until picked, so none is lost
   kh_rr_arb #(
       .N(NUM_CTX)
   ) u_done_arb (
       .i_clk    (gclk),
       .i_rst_n  (i_rst_n),
-      .i_req    (finished),
+      .i_req    (finished_r),
       .i_advance(1'b1),
       .o_gnt    (done_gnt),
       .o_gnt_idx(done_idx)
@@ -348,7 +357,7 @@ module kh_snp
     done_nxt.resp_err = kh_resp_err_e'(resp_err);
   end
 
-  assign done_valid_nxt = (finished != '0);
+  assign done_valid_nxt = (finished_r != '0);
 
   always_ff @(posedge gclk) begin
     if (!i_rst_n) begin
@@ -484,7 +493,8 @@ module kh_snp
   // Activity
   // ---------------------------------------------------------------------------
 
-  assign o_busy      = (active_r != '0) || done_valid_r || err_valid_r || (stray_pend_r != '0);
+  assign o_busy      = (active_r != '0) || done_valid_r || err_valid_r || (stray_pend_r != '0) ||
+                       (finished_r != '0);
   assign o_cg_en     = o_busy || i_req_valid || (rsp_snoop != '0) || dat_snoop;
 
   // ---------------------------------------------------------------------------
@@ -569,7 +579,7 @@ module kh_snp
       !active_r[c] |-> (queued_r[c] == '0) && (waiting_r[c] == '0));
 
     a_done_reported :
-    assert property (disable iff (!i_rst_n) finished[c] |-> ##[0:NUM_CTX-1] done_gnt[c]);
+    assert property (disable iff (!i_rst_n) finished[c] |-> ##[0:NUM_CTX] done_gnt[c]);
   end
 
   // Gated registers hold while the enable is low
@@ -597,6 +607,11 @@ module kh_snp
         |-> o_cg_en)
     else $error("snoop unit first beat of context %0d changes with its clock enable low", c);
   end
+
+  a_cg_hold_finished :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((finished & ~done_gnt) != finished_r) |-> o_cg_en)
+  else $error("snoop unit finished groups change with their clock enable low");
 
   // A pick loads the report and moves the completion arbiter
   a_cg_hold_done :
