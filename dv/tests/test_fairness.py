@@ -36,7 +36,8 @@ def bank_lines(bank, first, count):
 class LookupMonitor:
     """Wait of every tracker entry's lookup, and the entries a bank accepts meanwhile."""
 
-    CTX_SHIFT = 45
+    # The context is the top field of kh_sf_lkup_t, CTX_W = clog2(NUM_TRK + NUM_VB) bits
+    NUM_VB = 16
 
     def __init__(self, bench):
         self.bench = bench
@@ -55,6 +56,7 @@ class LookupMonitor:
         self.unreadable = 0
         if self.present:
             self.width = len(self.lookup) // SF_BANKS
+            self.ctx_width = (self.num_trk + self.NUM_VB - 1).bit_length()
 
     def _read(self, handle):
         value = handle.value
@@ -84,7 +86,7 @@ class LookupMonitor:
             if not (taken >> bank) & 1:
                 continue
             element = (lookups >> (bank * self.width)) & ((1 << self.width) - 1)
-            ctx = element >> self.CTX_SHIFT
+            ctx = element >> (self.width - self.ctx_width)
             if ctx >= self.num_trk:
                 continue
             self.accepted += 1
