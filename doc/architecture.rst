@@ -169,20 +169,20 @@ The read bandwidth target (interface specification, section 12.2) depends on
 how long each read holds its tracker entry, because 64 entries must cover
 every read in flight. The table below gives the mean time of each stage of a
 ReadShared in the measured window of ``make test TESTS=test_bandwidth``,
-which reached 0.857 of the SN-F read data bandwidth against a target of
-0.85. Allocation and release are taken from ``trk_valid``, and the entry
+which reached 0.856 of the SN-F read data bandwidth against a target of
+0.85 (seed 1). Allocation and release are taken from ``trk_valid``, and the entry
 from the ``dbid`` of CompData.
 
 ==============================================================  ==========
 Stage                                                           Cycles
 ==============================================================  ==========
 Allocation to ReadNoSnp at the SN-F port                        1.2
-ReadNoSnp to the first SN-F data beat                           42.8
+ReadNoSnp to the first SN-F data beat                           42.9
 First SN-F beat to the last CompData beat at the requester      5.3
 Last CompData beat to CompAck at the home node                  1.0
 CompAck to the entry's release                                  2.0
 Release to the entry's next allocation                          7.2
-RetryAck to PCrdGrant                                           36.9
+RetryAck to PCrdGrant                                           36.7
 PCrdGrant to the re-sent request                                1.1
 ==============================================================  ==========
 
@@ -410,7 +410,9 @@ requester is snooped too. kh_snp does not mask them again. A node that
 disconnects after its lookup counted it is still snooped, because kh_pocq
 reports every node that a result or a waiting snoop names
 (``o_snp_pending``) and kh_snp adds that to ``o_outstanding``, which holds
-the node in DRAIN. Any flow that snoops a U
+the node in DRAIN. A finished group is registered before the completion
+arbiter picks it, so a group's completion leaves two cycles after its last
+answer. Any flow that snoops a U
 holder owns a line buffer before the snoop is sent. The group is pushed into
 per-target queues in one cycle and each SNP channel drains its queue
 independently. kh_snp counts responses, steers snoop data beats into the

@@ -345,8 +345,10 @@ are listed in the README's known issues.
        not snooped, and the flow goes on without its answer. The node
        holds no line by then, so no data is lost.
      - low
-     - Not fixed. The specification promises the snoop.
-     - none
+     - The snoop unit no longer masks targets. The tracker reports every
+       node that a lookup result or a waiting snoop names, and the node
+       stays in DRAIN until that snoop has been answered.
+     - ``make test-pocq`` (pending check on every result and snoop)
    * - D1
      - An ordered ReadOnce from an RN-I whose RSP credits are short for a
        few cycles is forwarded by a U owner. The forwarded data reaches the

@@ -289,8 +289,8 @@ module kh_hnf
   /* verilator lint_on UNUSEDSIGNAL */
 
 
-  assign cg_en_pipe = {pocq_cg_en, excl_cg_en, cg_en_egress, cg_en_ingress, amo_cg_en, mem_cg_en, snp_cg_en, sf_cg_en_bank,
-                       admit_cg_en};
+  assign cg_en_pipe = {pocq_cg_en, excl_cg_en, cg_en_egress, cg_en_ingress, amo_cg_en, mem_cg_en,
+                       snp_cg_en, sf_cg_en_bank, admit_cg_en};
 
   // ---------------------------------------------------------------------------
   // Links

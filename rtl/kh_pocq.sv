@@ -146,7 +146,7 @@ module kh_pocq
   kh_pocq_free u_free (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_cg_en       (o_cg_en),
+      .i_cg_en      (o_cg_en),
       .i_alloc_valid(i_alloc_valid),
       .i_alloc      (i_alloc),
       .i_release    (entry_release),
@@ -188,7 +188,7 @@ module kh_pocq
   kh_pocq_cam u_cam (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .i_cg_en        (o_cg_en),
+      .i_cg_en       (o_cg_en),
       .i_alloc_valid (i_alloc_valid),
       .i_alloc_ctx   (alloc_ctx),
       .i_alloc_line  (alloc_line),
@@ -452,7 +452,7 @@ module kh_pocq
   kh_pocq_order u_order (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
-      .i_cg_en            (o_cg_en),
+      .i_cg_en           (o_cg_en),
       .i_alloc_valid     (i_alloc_valid),
       .i_alloc           (i_alloc),
       .i_alloc_idx       (alloc_ctx[0][TRK_W-1:0]),
@@ -579,7 +579,7 @@ module kh_pocq
   kh_pocq_issue u_issue (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
-      .i_cg_en          (o_cg_en),
+      .i_cg_en         (o_cg_en),
       .i_lkup_req      (lkup_req),
       .i_lkup_pay      (lkup_pay),
       .i_line          (ctx_line[NUM_TRK-1:0]),
@@ -641,7 +641,7 @@ module kh_pocq
   kh_pocq_direct u_direct (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
-      .i_cg_en           (o_cg_en),
+      .i_cg_en          (o_cg_en),
       .i_sf_res_valid   (i_sf_res_valid),
       .i_sf_res         (i_sf_res),
       .i_direct_ok      (entry_direct_ok),
@@ -693,7 +693,7 @@ module kh_pocq
   kh_pocq_err u_err (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
-      .i_cg_en          (o_cg_en),
+      .i_cg_en         (o_cg_en),
       .i_comp_ack_stray(comp_ack_stray),
       .i_err_req       (err_req),
       .i_err_pay       (err_pay),

@@ -716,8 +716,8 @@ module kh_pocq_entry
                    i_rd_evt_valid || i_wr_evt_valid || i_snp_done_valid || i_dat_evt_valid ||
                    i_sent_evt_valid || i_comp_ack || i_lkup_gnt || i_rd_gnt || i_dec_gnt ||
                    i_wr_gnt || i_snp_gnt || i_buf_gnt || i_free_gnt || i_send_gnt || i_rsp_gnt ||
-                   i_err_gnt || i_amo_gnt || i_amo_done || i_excl_gnt || i_excl_skip || i_fwd_take ||
-                   i_excl_done || (st_r.ord_pred_valid && i_pred_release);
+                   i_err_gnt || i_amo_gnt || i_amo_done || i_excl_gnt || i_excl_skip ||
+                   i_excl_done || i_fwd_take || (st_r.ord_pred_valid && i_pred_release);
 
   kh_clkgate u_cg (
       .i_clk    (i_clk),

@@ -439,7 +439,8 @@ module kh_pocq_issue
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_any |-> (wr_pick == i_wr_pay[wr_idx]));
   a_send_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    send_any |-> i_buf_send_room[i_send_pay[send_idx].port] && (send_pick == i_send_pay[send_idx]));
+    send_any |-> i_buf_send_room[i_send_pay[send_idx].port] &&
+    (send_pick == i_send_pay[send_idx]));
   a_send_port :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     send_port_r == (send_valid_r ? (NUM_RN'(1) << send_r.port) : '0));
