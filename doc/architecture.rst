@@ -186,6 +186,21 @@ RetryAck to PCrdGrant                                           36.7
 PCrdGrant to the re-sent request                                1.1
 ==============================================================  ==========
 
+The registered direct snoop is not on a miss's path, so the figures are
+those measured before it was added. The five seeds of ``make test
+TESTS=test_bandwidth SEED=N`` give the fractions below, every one above the
+target with a margin of 0.3% to 0.7%.
+
+======  ========
+Seed    Fraction
+======  ========
+1       0.856
+2       0.857
+3       0.853
+4       0.854
+5       0.855
+======  ========
+
 5 Tracker
 =========
 
@@ -1343,3 +1358,6 @@ snoop.
 * Memory read decisions, memory writes and line-buffer reads leave the
   tracker from output registers. Each adds a cycle to a step that is not on
   a latency path of section 12.3.
+* kh_snp registers its finished groups before the completion arbiter, and
+  the tracker's arbiters take their new round-robin mask from the one-hot
+  grant rather than from a compare with the grant index.
