@@ -186,10 +186,10 @@ RetryAck to PCrdGrant                                           36.7
 PCrdGrant to the re-sent request                                1.1
 ==============================================================  ==========
 
-The registered direct snoop is not on a miss's path, so the figures are
-those measured before it was added. The five seeds of ``make test
-TESTS=test_bandwidth SEED=N`` give the fractions below, every one above the
-target with a margin of 0.3% to 0.7%.
+The registered direct snoop is not on a miss's path, and the breakdown is
+the one measured before it was added (0.857 on seed 1). The five seeds of
+``make test TESTS=test_bandwidth SEED=N`` give the fractions below, every
+one above the target by 0.003 to 0.007.
 
 ======  ========
 Seed    Fraction
