@@ -37,14 +37,6 @@ module kh_pocq_arb #(
     return vec & ~below;
   endfunction
 
-  // Bits above the set bit of a one-hot vector, through the same prefix OR
-  function automatic logic [N-1:0] above(input logic [N-1:0] onehot);
-    logic [N-1:0] mask;
-    mask = onehot << 1;
-    for (int s = 1; s < N; s = s * 2) mask = mask | (mask << s);
-    return mask;
-  endfunction
-
   function automatic logic [IDX_W-1:0] index_of(input logic [N-1:0] onehot);
     logic [IDX_W-1:0] idx;
     idx = '0;
@@ -65,13 +57,12 @@ module kh_pocq_arb #(
 
   // The pointer moves when a round-robin grant is first presented, not when it
   // is accepted. A grant that waits is held below, so the order is the same,
-  // and the ready stays off the pointer path. The new mask is taken from the
-  // one-hot grant, which keeps the index encoder off the pointer path too.
+  // and the ready stays off the pointer path.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       mask_r <= '1;
     end else if ((i_req != '0) && !hold_r && !first_any) begin
-      mask_r <= above(rr_gnt);
+      for (int i = 0; i < N; i++) mask_r[i] <= i > int'(rr_idx);
     end
   end
 
@@ -130,9 +121,6 @@ module kh_pocq_arb #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> $onehot(o_gnt));
   a_grant_requested :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_gnt & ~(i_req | i_first)) == '0);
-  a_mask_above_index :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_req != '0) |-> (above(rr_gnt) == ({N{1'b1}} << rr_idx << 1)));
   a_first_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(i_first));
   a_first_not_held :
