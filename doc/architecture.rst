@@ -1358,6 +1358,4 @@ snoop.
 * Memory read decisions, memory writes and line-buffer reads leave the
   tracker from output registers. Each adds a cycle to a step that is not on
   a latency path of section 12.3.
-* kh_snp registers its finished groups before the completion arbiter, and
-  the tracker's arbiters take their new round-robin mask from the one-hot
-  grant rather than from a compare with the grant index.
+* kh_snp registers its finished groups before the completion arbiter.
