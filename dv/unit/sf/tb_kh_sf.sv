@@ -416,6 +416,12 @@ module tb_kh_sf;
       vic_way = vm * PERWAY + tree_victim(m_inrow[b][row][vm]);
     end
 
+    // Every result, replays included, returns its own lookup's line and
+    // carried fields
+    if (got.line != lk.line || got.carry != lk.carry)
+      fail($sformatf("bank %0d ctx %0d: result line %h carry %h, expected line %h carry %h", b,
+                     lk.ctx, got.line, got.carry, lk.line, lk.carry));
+
     // A replay is allowed only when the victim could not be placed
     if (got.replay) begin
       bit any_free;
@@ -441,6 +447,8 @@ module tb_kh_sf;
     exp.damaged = damaged;
     exp.took_back = take;
     exp.took_back_vb = take ? VB_W'(take_idx) : '0;
+    exp.line = lk.line;
+    exp.carry = lk.carry;
     if (got != exp) begin
       fail($sformatf(
            "bank %0d line %h op %s rnf %0d: result %p, expected %p",
@@ -625,6 +633,14 @@ module tb_kh_sf;
     return {SF_TAG_W'(tag), SF_ROW_W'(row), SF_BANK_W'(b)};
   endfunction
 
+  // Random carried fields, so that a result that returns another lookup's
+  // fields is caught
+  function automatic kh_sf_carry_t random_carry();
+    logic [$bits(kh_sf_carry_t)-1:0] bits;
+    for (int i = 0; i < $bits(kh_sf_carry_t); i++) bits[i] = 1'($urandom);
+    return kh_sf_carry_t'(bits);
+  endfunction
+
   function automatic int send(kh_line_t line, kh_sf_op_e op, int rnf, bit is_rnf = 1);
     kh_sf_lkup_t lk;
     lk.ctx = kh_ctx_t'(next_ctx);
@@ -632,6 +648,7 @@ module tb_kh_sf;
     lk.op = op;
     lk.req_is_rnf = is_rnf;
     lk.rnf = RNF_W'(rnf);
+    lk.carry = random_carry();
     next_ctx = (next_ctx + 1) % NUM_CTX;
     issue_q[kh_sf_bank(line)].push_back(lk);
     return int'(lk.ctx);
