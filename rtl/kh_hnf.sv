@@ -246,6 +246,8 @@ module kh_hnf
   logic [NUM_SNF-1:0]              mem_cg_en;
   logic                            amo_cg_en;
   logic                            excl_cg_en;
+  logic                            sf_cg_en_shared;
+  logic                            regs_cg_en;
   logic                            amo_busy;
   logic                            admit_busy;
   logic                            pocq_busy;
@@ -287,7 +289,7 @@ module kh_hnf
   /* verilator lint_on UNUSEDSIGNAL */
 
 
-  assign cg_en_pipe = {excl_cg_en, cg_en_egress, cg_en_ingress, amo_cg_en, mem_cg_en, snp_cg_en, sf_cg_en_bank,
+  assign cg_en_pipe = {regs_cg_en, sf_cg_en_shared, excl_cg_en, cg_en_egress, cg_en_ingress, amo_cg_en, mem_cg_en, snp_cg_en, sf_cg_en_bank,
                        admit_cg_en};
 
   // ---------------------------------------------------------------------------
@@ -537,6 +539,7 @@ module kh_hnf
     .o_damaged_bank  (sf_damaged_bank),
     .o_macro_ce      (sf_macro_ce),
     .o_cg_en_bank    (sf_cg_en_bank),
+    .o_cg_en_shared  (sf_cg_en_shared),
     .o_err_valid     (err_valid[3]),
     .o_err           (err[3])
   );
@@ -795,7 +798,8 @@ module kh_hnf
     .i_evt_cg_trk     (cg_en_trk),
     .i_evt_cg_buf     (cg_en_buf),
     .i_evt_cg_pipe    (cg_en_pipe),
-    .o_irq            (o_irq)
+    .o_irq            (o_irq),
+    .o_cg_en          (regs_cg_en)
   );
 
   // ---------------------------------------------------------------------------

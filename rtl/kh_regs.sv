@@ -37,7 +37,8 @@ module kh_regs
     input logic [          NUM_DBUF-1:0] i_evt_cg_buf,
     input logic [       NUM_PIPE_CG-1:0] i_evt_cg_pipe,
 
-    output logic o_irq
+    output logic o_irq,
+    output logic o_cg_en
 );
 
   // ---------------------------------------------------------------------------
@@ -398,12 +399,35 @@ module kh_regs
   end
 
   // ---------------------------------------------------------------------------
+  // Clock gate
+  // ---------------------------------------------------------------------------
+
+  // The error log and the event counters behind the sampling flops are gated.
+  // The gate opens for an APB transfer, which may clear them, and while
+  // sampled events are on their way to the counts.
+  logic gclk;
+  logic errlog_active;
+  logic cnt_active;
+
+  assign o_cg_en = i_psel || errlog_active || cnt_active;
+
+  kh_clkgate u_cg (
+      .i_clk    (i_clk),
+      .i_en     (o_cg_en || !i_rst_n),
+      .i_test_en(1'b0),
+      .o_gclk   (gclk)
+  );
+
+  // ---------------------------------------------------------------------------
   // Error log
   // ---------------------------------------------------------------------------
 
   kh_regs_errlog u_errlog (
       .i_clk        (i_clk),
+      .i_gclk       (gclk),
+      .i_cg_en      (o_cg_en),
       .i_rst_n      (i_rst_n),
+      .o_active     (errlog_active),
       .i_err_valid  (i_err_valid),
       .i_err        (i_err),
       .i_first_clear(wr_first_clear),
@@ -422,7 +446,10 @@ module kh_regs
 
   kh_regs_cnt u_cnt (
       .i_clk           (i_clk),
+      .i_gclk          (gclk),
+      .i_cg_en         (o_cg_en),
       .i_rst_n         (i_rst_n),
+      .o_active        (cnt_active),
       .i_enable        (cnt_enable_r),
       .i_clear         (wr_cnt_clear),
       .i_evt_req       (i_evt_req),
@@ -481,6 +508,10 @@ module kh_regs
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (int'(o_cfg.high_reserve) < NUM_TRK) && (o_cfg.low_grant_period != '0) &&
     (o_cfg.sf_ways != 2'd3));
+  a_cg_hold_apb :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (wr_cnt_clear || wr_first_clear || (wr_count_clear != '0)) |-> o_cg_en)
+  else $error("Register block clears gated state with its clock enable low");
   a_error_read_zero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (access && o_pslverr) |-> (o_prdata == '0));

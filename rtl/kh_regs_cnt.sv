@@ -8,10 +8,13 @@ module kh_regs_cnt
     parameter  int COUNT_W = 32,
     localparam int NUM_CNT = 9
 ) (
-    input logic i_clk,
-    input logic i_rst_n,
-    input logic i_enable,
-    input logic i_clear,
+    input  logic i_clk,
+    input  logic i_gclk,
+    input  logic i_cg_en,
+    input  logic i_rst_n,
+    input  logic i_enable,
+    input  logic i_clear,
+    output logic o_active,
 
     input logic [                   1:0] i_evt_req,
     input logic [            NUM_RN-1:0] i_evt_retry,
@@ -40,6 +43,27 @@ module kh_regs_cnt
   localparam int SUM_W = $clog2(SUM_MAX + 1);
 
   logic [NUM_CNT-1:0][SUM_W-1:0] sum;
+  logic [NUM_CNT-1:0]            any;
+
+  // ---------------------------------------------------------------------------
+  // Enable and clear, registered beside the sampled events
+  // ---------------------------------------------------------------------------
+
+  logic enable_r;
+  logic clear_r;
+  logic take;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      enable_r <= 1'b0;
+      clear_r  <= 1'b0;
+    end else begin
+      enable_r <= i_enable;
+      clear_r  <= i_clear;
+    end
+  end
+
+  assign take = enable_r && !clear_r;
 
   // ---------------------------------------------------------------------------
   // Per-cycle sums
@@ -54,10 +78,13 @@ module kh_regs_cnt
       .OUT_W(SUM_W)
   ) u_sum_req (
       .i_clk   (i_clk),
+      .i_gclk  (i_gclk),
+      .i_cg_en (i_cg_en),
       .i_rst_n (i_rst_n),
-      .i_enable(i_enable),
+      .i_take  (take),
       .i_flush (i_clear),
       .i_evt   (i_evt_req),
+      .o_any   (any[CNT_REQ]),
       .o_sum   (sum[CNT_REQ])
   );
 
@@ -66,10 +93,13 @@ module kh_regs_cnt
       .OUT_W(SUM_W)
   ) u_sum_retry (
       .i_clk   (i_clk),
+      .i_gclk  (i_gclk),
+      .i_cg_en (i_cg_en),
       .i_rst_n (i_rst_n),
-      .i_enable(i_enable),
+      .i_take  (take),
       .i_flush (i_clear),
       .i_evt   (i_evt_retry),
+      .o_any   (any[CNT_RETRY]),
       .o_sum   (sum[CNT_RETRY])
   );
 
@@ -78,10 +108,13 @@ module kh_regs_cnt
       .OUT_W(SUM_W)
   ) u_sum_snp (
       .i_clk   (i_clk),
+      .i_gclk  (i_gclk),
+      .i_cg_en (i_cg_en),
       .i_rst_n (i_rst_n),
-      .i_enable(i_enable),
+      .i_take  (take),
       .i_flush (i_clear),
       .i_evt   (i_evt_snp),
+      .o_any   (any[CNT_SNP]),
       .o_sum   (sum[CNT_SNP])
   );
 
@@ -90,10 +123,13 @@ module kh_regs_cnt
       .OUT_W(SUM_W)
   ) u_sum_sf_ce (
       .i_clk   (i_clk),
+      .i_gclk  (i_gclk),
+      .i_cg_en (i_cg_en),
       .i_rst_n (i_rst_n),
-      .i_enable(i_enable),
+      .i_take  (take),
       .i_flush (i_clear),
       .i_evt   (i_evt_sf_ce),
+      .o_any   (any[CNT_SF_CE]),
       .o_sum   (sum[CNT_SF_CE])
   );
 
@@ -102,10 +138,13 @@ module kh_regs_cnt
       .OUT_W(SUM_W)
   ) u_sum_way_change (
       .i_clk   (i_clk),
+      .i_gclk  (i_gclk),
+      .i_cg_en (i_cg_en),
       .i_rst_n (i_rst_n),
-      .i_enable(i_enable),
+      .i_take  (take),
       .i_flush (i_clear),
       .i_evt   (i_evt_way_change),
+      .o_any   (any[CNT_WAY_CHANGE]),
       .o_sum   (sum[CNT_WAY_CHANGE])
   );
 
@@ -114,10 +153,13 @@ module kh_regs_cnt
       .OUT_W(SUM_W)
   ) u_sum_cg_trk (
       .i_clk   (i_clk),
+      .i_gclk  (i_gclk),
+      .i_cg_en (i_cg_en),
       .i_rst_n (i_rst_n),
-      .i_enable(i_enable),
+      .i_take  (take),
       .i_flush (i_clear),
       .i_evt   (i_evt_cg_trk),
+      .o_any   (any[CNT_CG_TRK]),
       .o_sum   (sum[CNT_CG_TRK])
   );
 
@@ -126,10 +168,13 @@ module kh_regs_cnt
       .OUT_W(SUM_W)
   ) u_sum_cg_buf (
       .i_clk   (i_clk),
+      .i_gclk  (i_gclk),
+      .i_cg_en (i_cg_en),
       .i_rst_n (i_rst_n),
-      .i_enable(i_enable),
+      .i_take  (take),
       .i_flush (i_clear),
       .i_evt   (i_evt_cg_buf),
+      .o_any   (any[CNT_CG_BUF]),
       .o_sum   (sum[CNT_CG_BUF])
   );
 
@@ -138,10 +183,13 @@ module kh_regs_cnt
       .OUT_W(SUM_W)
   ) u_sum_cg_pipe (
       .i_clk   (i_clk),
+      .i_gclk  (i_clk),
+      .i_cg_en (1'b1),
       .i_rst_n (i_rst_n),
-      .i_enable(i_enable),
+      .i_take  (take),
       .i_flush (i_clear),
       .i_evt   (i_evt_cg_pipe),
+      .o_any   (any[CNT_CG_PIPE]),
       .o_sum   (sum[CNT_CG_PIPE])
   );
 
@@ -150,13 +198,71 @@ module kh_regs_cnt
   // ---------------------------------------------------------------------------
 
   // Counters wrap. A clear also flushes the sums, so only events from the
-  // cycle after the clearing write are counted.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear) begin
-      o_count <= '0;
-    end else begin
-      for (int c = 0; c < NUM_CNT; c++) o_count[c] <= o_count[c] + COUNT_W'(sum[c]);
+  // cycle after the clearing write are counted. CNT_CYCLES and CNT_CG_PIPE
+  // stay on the free clock: the first changes in every counting cycle, and
+  // the second counts this block's own clock enable, which would otherwise
+  // hold its gate open.
+  localparam logic [NUM_CNT-1:0] FREE_CNT = NUM_CNT'((1 << CNT_CYCLES) | (1 << CNT_CG_PIPE));
+
+  logic [NUM_CNT-1:0][COUNT_W-1:0] count_nxt;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CNT; c++) begin
+      count_nxt[c] = i_clear ? '0 : o_count[c] + COUNT_W'(sum[c]);
     end
   end
+
+  for (genvar c = 0; c < NUM_CNT; c++) begin : g_count
+    logic [COUNT_W-1:0] count_r;
+
+    if (FREE_CNT[c]) begin : g_free
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n) count_r <= '0;
+        else count_r <= count_nxt[c];
+      end
+    end else begin : g_gated
+      always_ff @(posedge i_gclk) begin
+        if (!i_rst_n) count_r <= '0;
+        else count_r <= count_nxt[c];
+      end
+    end
+
+    assign o_count[c] = count_r;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Activity
+  // ---------------------------------------------------------------------------
+
+  // Events sampled in this cycle, and the two cycles in which their sums
+  // still reach the gated counters
+  logic [1:0] active_r;
+  logic       sampled;
+
+  assign any[CNT_CYCLES] = 1'b0;
+  assign sampled         = ((any & ~FREE_CNT) != '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) active_r <= '0;
+    else active_r <= {active_r[0], sampled};
+  end
+
+  assign o_active = sampled || (active_r != '0);
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  logic [NUM_CNT-1:0] count_change;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CNT; c++) count_change[c] = (count_nxt[c] != o_count[c]);
+  end
+
+  a_cg_hold_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (count_change & ~FREE_CNT) != '0 |-> i_cg_en)
+  else $error("Event counters change with their clock enable low");
+`endif
 
 endmodule

@@ -7,8 +7,11 @@ module kh_regs_errlog
 #(
     parameter int COUNT_W = 32
 ) (
-    input logic i_clk,
-    input logic i_rst_n,
+    input  logic i_clk,
+    input  logic i_gclk,
+    input  logic i_cg_en,
+    input  logic i_rst_n,
+    output logic o_active,
 
     input logic        [NUM_ERR_SRC-1:0] i_err_valid,
     input kh_err_evt_t [NUM_ERR_SRC-1:0] i_err,
@@ -42,11 +45,21 @@ module kh_regs_errlog
     end
   end
 
+  // The payloads are sampled in every cycle, with no load condition in front
+  // of the flops, and read only where their valid bit is set
   always_ff @(posedge i_clk) begin
-    for (int s = 0; s < NUM_ERR_SRC; s++) begin
-      if (i_err_valid[s]) in_r[s] <= i_err[s];
-    end
+    in_r <= i_err;
   end
+
+  // Sampled events, and the cycle in which their sum reaches the counts
+  logic active_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) active_r <= 1'b0;
+    else active_r <= (in_valid_r != '0);
+  end
+
+  assign o_active = (in_valid_r != '0) || active_r;
 
   // ---------------------------------------------------------------------------
   // Sum per kind
@@ -66,7 +79,7 @@ module kh_regs_errlog
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge i_gclk) begin
     if (!i_rst_n) begin
       sum_r  <= '0;
       o_seen <= '0;
@@ -101,7 +114,7 @@ module kh_regs_errlog
 
   assign first_take = (in_valid_r != '0) && (!o_first_valid || i_first_clear);
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge i_gclk) begin
     if (!i_rst_n) begin
       o_first_valid <= 1'b0;
       o_first_kind  <= EVT_ERR_SF_CORRECTED;
@@ -132,7 +145,7 @@ module kh_regs_errlog
   endfunction
 
   // Errors that reach this stage in the cycle of a clearing write are kept
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge i_gclk) begin
     if (!i_rst_n) begin
       o_count <= '0;
     end else begin
@@ -151,6 +164,24 @@ module kh_regs_errlog
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
+  logic [ERR_KINDS-1:0] seen_nxt;
+
+  always_comb begin
+    for (int k = 0; k < ERR_KINDS; k++) seen_nxt[k] = (sum[k] != '0);
+  end
+
+  // Clearing writes arrive from the APB, which the enable covers outside
+  a_cg_hold_sum :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((sum != sum_r) || (seen_nxt != o_seen) || (sum_r != '0)) |-> i_cg_en)
+  else $error("Error log sums change with their clock enable low");
+  a_cg_hold_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (first_take || i_first_clear) |-> i_cg_en)
+  else $error("First-error capture changes with its clock enable low");
+  a_cg_hold_clear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_count_clear != '0) |-> i_cg_en)
+  else $error("Error counts cleared with their clock enable low");
+
   for (genvar s = 0; s < NUM_ERR_SRC; s++) begin : g_check
     a_event_counts :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -7,10 +7,13 @@ module kh_regs_evt_sum #(
     parameter int OUT_W = $clog2(N + 1)
 ) (
     input  logic             i_clk,
+    input  logic             i_gclk,
+    input  logic             i_cg_en,
     input  logic             i_rst_n,
-    input  logic             i_enable,
+    input  logic             i_take,
     input  logic             i_flush,
     input  logic [    N-1:0] i_evt,
+    output logic             o_any,
     output logic [OUT_W-1:0] o_sum
 );
 
@@ -36,42 +39,75 @@ module kh_regs_evt_sum #(
     return total;
   endfunction
 
-  // Three stages: sample, count each group of eight, add the groups. A
-  // single group skips the last stage. A flush empties every stage, so
-  // events sampled before it are not added.
+  // ---------------------------------------------------------------------------
+  // Sample
+  // ---------------------------------------------------------------------------
+
+  // The events are sampled as they arrive, on the free clock, with nothing in
+  // front of the flops. The counting enable and the flush are applied at the
+  // next stage, by i_take, which the caller registers alongside.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush) begin
-      evt_r <= '0;
-    end else begin
-      evt_r <= i_enable ? PAD_W'(i_evt) : '0;
-    end
+    if (!i_rst_n) evt_r <= '0;
+    else evt_r <= PAD_W'(i_evt);
   end
+
+  assign o_any = (evt_r != '0);
+
+  // ---------------------------------------------------------------------------
+  // Count each group of eight, then add the groups
+  // ---------------------------------------------------------------------------
+
+  // A single group skips the last stage. A flush empties every stage, so
+  // events sampled before it are not added.
+  logic [OUT_W-1:0] sum_nxt;
+  logic             stage_change;
 
   if (GROUPS == 1) begin : g_one_group
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n || i_flush) begin
-        o_sum <= '0;
-      end else begin
-        o_sum <= OUT_W'(ones(evt_r));
-      end
+    always_comb begin
+      sum_nxt = '0;
+      if (i_take && !i_flush) sum_nxt = OUT_W'(ones(evt_r));
     end
+
+    assign stage_change = (sum_nxt != o_sum);
   end else begin : g_groups
     logic [GROUPS-1:0][GROUP_W-1:0] group_r;
+    logic [GROUPS-1:0][GROUP_W-1:0] group_nxt;
 
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n || i_flush) begin
-        group_r <= '0;
-        o_sum   <= '0;
-      end else begin
-        for (int g = 0; g < GROUPS; g++) group_r[g] <= ones(evt_r[g*GROUP+:GROUP]);
-        o_sum <= OUT_W'(sum_groups(group_r));
+    always_comb begin
+      group_nxt = '0;
+      sum_nxt   = '0;
+      if (!i_flush) begin
+        if (i_take) begin
+          for (int g = 0; g < GROUPS; g++) group_nxt[g] = ones(evt_r[g*GROUP+:GROUP]);
+        end
+        sum_nxt = OUT_W'(sum_groups(group_r));
       end
     end
+
+    always_ff @(posedge i_gclk) begin
+      if (!i_rst_n) group_r <= '0;
+      else group_r <= group_nxt;
+    end
+
+    assign stage_change = (group_nxt != group_r) || (sum_nxt != o_sum);
   end
+
+  always_ff @(posedge i_gclk) begin
+    if (!i_rst_n) o_sum <= '0;
+    else o_sum <= sum_nxt;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
   a_sum_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sum <= OUT_W'(N));
+
+  a_cg_hold_sum :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stage_change |-> i_cg_en)
+  else $error("Event sum stages change with their clock enable low");
 `endif
 
 endmodule

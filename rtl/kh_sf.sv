@@ -38,23 +38,52 @@ module kh_sf
     output logic        [          SF_BANKS-1:0] o_damaged_bank,
     output logic        [SF_BANKS*SF_MACROS-1:0] o_macro_ce,
     output logic        [          SF_BANKS-1:0] o_cg_en_bank,
+    output logic                                 o_cg_en_shared,
     output logic                                 o_err_valid,
     output kh_err_evt_t                          o_err
 );
 
   // ---------------------------------------------------------------------------
+  // Clock gate of the shared logic
+  // ---------------------------------------------------------------------------
+
+  // The victim buffer, the sweep control, the two arbiters and the registered
+  // outputs serve all four banks. Their gate opens for a sweep request or a
+  // running sweep, a lookup or sweep step in any bank's L2 (the only source
+  // of victims and take-backs), a victim-buffer release, a pending
+  // victim-buffer update, a bank error report, an output to drop and a bank
+  // occupancy change. Every term comes from a flop.
+  logic                gclk;
+  logic [SF_BANKS-1:0] bank_l2_valid;
+  logic [SF_BANKS-1:0] bank_occ_change;
+  logic                occ_change_r;
+  logic                vb_pending;
+  logic                sweep_busy_r;
+  logic                sweep_start_r;
+  logic [SF_BANKS-1:0] err_valid;
+
+  assign o_cg_en_shared = i_sweep_valid || sweep_busy_r || sweep_start_r || o_sweep_done ||
+                          (bank_l2_valid != '0) || i_vb_free_valid || vb_pending ||
+                          (err_valid != '0) || o_victim_valid || o_err_valid || occ_change_r;
+
+  kh_clkgate u_cg (
+      .i_clk    (i_clk),
+      .i_en     (o_cg_en_shared || !i_rst_n),
+      .i_test_en(1'b0),
+      .o_gclk   (gclk)
+  );
+
+  // ---------------------------------------------------------------------------
   // Sweep start and finish
   // ---------------------------------------------------------------------------
 
-  logic                sweep_busy_r;
-  logic                sweep_start_r;
   kh_sweep_req_t       sweep_r;
   logic [SF_BANKS-1:0] bank_sweep_done;
   logic [SF_BANKS-1:0] sweep_left_r;
 
   assign o_sweep_ready = o_ready && !sweep_busy_r;
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge gclk) begin
     if (!i_rst_n) begin
       sweep_busy_r  <= 1'b0;
       sweep_start_r <= 1'b0;
@@ -76,7 +105,7 @@ module kh_sf
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge gclk) begin
     if (i_sweep_valid && o_sweep_ready) sweep_r <= i_sweep;
   end
 
@@ -93,7 +122,6 @@ module kh_sf
   kh_sf_victim_t [SF_BANKS-1:0] victim;
   logic          [SF_BANKS-1:0] victim_gnt;
   logic          [SF_BANKS-1:0] take_done;
-  logic          [SF_BANKS-1:0] err_valid;
   kh_err_evt_t   [SF_BANKS-1:0] err;
   logic          [SF_BANKS-1:0] err_gnt;
   logic          [SF_BANKS-1:0] bank_ready;
@@ -133,6 +161,8 @@ module kh_sf
         .o_ready        (bank_ready[b]),
         .o_busy         (bank_busy[b]),
         .o_cg_en        (o_cg_en_bank[b]),
+        .o_l2_valid     (bank_l2_valid[b]),
+        .o_occ_change   (bank_occ_change[b]),
         .o_macro_ce     (o_macro_ce[b*SF_MACROS+:SF_MACROS]),
         .o_occupancy    (bank_occupancy[b]),
         .o_damaged_used (o_damaged_used[b]),
@@ -153,7 +183,10 @@ module kh_sf
 
   kh_sf_vb u_vb (
       .i_clk       (i_clk),
+      .i_gclk      (gclk),
+      .i_cg_en     (o_cg_en_shared),
       .i_rst_n     (i_rst_n),
+      .o_pending   (vb_pending),
       .i_lkup_valid(vb_lkup_valid),
       .i_lkup_line (vb_lkup_line),
       .i_busy      (i_vb_busy),
@@ -181,7 +214,7 @@ module kh_sf
   kh_rr_arb #(
       .N(SF_BANKS)
   ) u_victim_arb (
-      .i_clk    (i_clk),
+      .i_clk    (gclk),
       .i_rst_n  (i_rst_n),
       .i_req    (victim_eligible),
       .i_advance(1'b1),
@@ -201,12 +234,12 @@ module kh_sf
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge gclk) begin
     if (!i_rst_n) o_victim_valid <= 1'b0;
     else o_victim_valid <= (victim_gnt != '0);
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge gclk) begin
     if (victim_gnt != '0) o_victim <= victim_wr;
   end
 
@@ -219,7 +252,7 @@ module kh_sf
   kh_rr_arb #(
       .N(SF_BANKS)
   ) u_err_arb (
-      .i_clk    (i_clk),
+      .i_clk    (gclk),
       .i_rst_n  (i_rst_n),
       .i_req    (err_valid),
       .i_advance(1'b1),
@@ -227,12 +260,12 @@ module kh_sf
       .o_gnt_idx(err_bank)
   );
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge gclk) begin
     if (!i_rst_n) o_err_valid <= 1'b0;
     else o_err_valid <= (err_valid != '0);
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge gclk) begin
     if (err_valid != '0) o_err <= err[err_bank];
   end
 
@@ -252,7 +285,13 @@ module kh_sf
     for (int b = 0; b < SF_BANKS; b++) occ_sum = occ_sum + bank_occupancy[b];
   end
 
+  // A bank count that changes in this cycle reaches the sum in the next
   always_ff @(posedge i_clk) begin
+    if (!i_rst_n) occ_change_r <= 1'b0;
+    else occ_change_r <= (bank_occ_change != '0);
+  end
+
+  always_ff @(posedge gclk) begin
     if (!i_rst_n) o_occupancy <= '0;
     else o_occupancy <= occ_sum;
   end
@@ -284,6 +323,21 @@ module kh_sf
   a_replay_reason :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (victim_req & ~victim_gnt) != '0 |-> (victim_gnt != '0) || !vb_has_free);
+  // Clock-gate hold checks, on the free clock
+  a_cg_hold_sweep :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((i_sweep_valid && o_sweep_ready) || sweep_busy_r || sweep_start_r || o_sweep_done)
+    |-> o_cg_en_shared)
+  else $error("SF sweep control changes with its clock enable low");
+  a_cg_hold_arb :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((victim_req != '0) || (err_valid != '0)) |-> o_cg_en_shared)
+  else $error("SF victim or error arbiter changes with its clock enable low");
+  a_cg_hold_out :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((victim_gnt != '0) || o_victim_valid || o_err_valid || (occ_sum != o_occupancy))
+    |-> o_cg_en_shared)
+  else $error("SF outputs change with their clock enable low");
   a_lookup_after_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_ready |-> o_lkup_ready == '0);
 `endif

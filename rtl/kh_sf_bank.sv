@@ -41,6 +41,8 @@ module kh_sf_bank
     output logic                 o_ready,
     output logic                 o_busy,
     output logic                 o_cg_en,
+    output logic                 o_l2_valid,
+    output logic                 o_occ_change,
     output logic [SF_MACROS-1:0] o_macro_ce,
     output logic [ SF_OCC_W-1:0] o_occupancy,
     output logic [           2:0] o_damaged_used,
@@ -355,13 +357,17 @@ module kh_sf_bank
   // is put in retention.
   assign sw_zero = (sw_kind_r == SWEEP_CLEAR) || (sw_evict && !sw_any_live);
 
+  // The write is decided first as if the step's victim were placed, and the
+  // late victim grant joins at the end (placed, below)
+  logic sw_write_placed;
+
   always_comb begin
-    sw_write = 1'b0;
+    sw_write_placed = 1'b0;
     if (sw_step) begin
       unique case (sw_kind_r)
-        SWEEP_NODES: sw_write = sw_fix != '0;
-        SWEEP_EVICT: sw_write = sw_any_live ? i_victim_gnt : (sw_view != '0);
-        default:     sw_write = 1'b1;
+        SWEEP_NODES: sw_write_placed = sw_fix != '0;
+        SWEEP_EVICT: sw_write_placed = sw_any_live || (sw_view != '0);
+        default:     sw_write_placed = 1'b1;
       endcase
     end
   end
@@ -483,10 +489,19 @@ module kh_sf_bank
   assign alloc = !hit && new_valid;
   assign need_victim = alloc && !free_any;
 
+  // The victim grant arrives late from the arbiter that all banks share, so
+  // every decision is formed as if the victim were placed, and placed is
+  // ANDed in last
+  logic write_placed;
+  logic placed;
+
   assign l2_done = s2_valid_r && !s2_sw_r && !err_any;
+  assign placed = !o_victim_req || i_victim_gnt;
   assign replay = need_victim && !i_victim_gnt;
   assign commit = l2_done && !replay;
-  assign do_write = commit && (hit_change || alloc);
+  assign write_placed = (l2_done && (hit_change || alloc)) || sw_write_placed;
+  assign do_write = l2_done && (hit_change || alloc) && placed;
+  assign sw_write = sw_write_placed && placed;
   assign touch = commit && new_valid && (hit || alloc);
 
   always_comb begin
@@ -519,7 +534,7 @@ module kh_sf_bank
 
   assign s2_valid_nxt = l1_go || sw_go || l2_hold;
   assign s2_sw_nxt    = (l1_go || sw_go) ? sw_go : s2_sw_r;
-  assign s3_valid_nxt = err_any || do_write || sw_write;
+  assign s3_valid_nxt = err_any || (write_placed && placed);
 
   // Hits that change nothing leave the in-row tree alone to save a macro
   // write. Only the flop tree sees them.
@@ -599,24 +614,29 @@ module kh_sf_bank
   assign s3_mask_nxt = (s2_sw_r && (sw_kind_r == SWEEP_CLEAR)) ? sw_macros_r : s2_mask_r;
   assign next_row    = sw_go ? sw_row_r : kh_sf_row(q_head.line);
 
+  logic                 bypass_write;
+  logic [SF_MACROS-1:0] bypass_sw_placed;
+  logic [  SF_WAYS-1:0] bypass_chg_placed;
+
+  assign bypass_write = (l1_go || sw_go) && write_placed && (next_row == s2_row);
+
   always_comb begin
     if (err_any) bypass_nxt = s3_mask_nxt;
-    else if ((l1_go || sw_go) && (do_write || sw_write) && (next_row == s2_row)) begin
-      bypass_nxt = s3_mask_nxt;
-    end else begin
-      bypass_nxt = '0;
-    end
+    else if (bypass_write && placed) bypass_nxt = s3_mask_nxt;
+    else bypass_nxt = '0;
   end
 
-  assign bypass_sw_nxt = (!err_any && s2_sw_r) ? bypass_nxt : '0;
+  assign bypass_sw_placed = (bypass_write && s2_sw_r) ? s3_mask_nxt : '0;
+  assign bypass_sw_nxt    = (!err_any && placed) ? bypass_sw_placed : '0;
 
   always_comb begin
     for (int m = 0; m < SF_MACROS; m++) begin
       for (int w = 0; w < WAYS_W; w++) begin
-        bypass_chg_nxt[m*WAYS_W+w] = !err_any && !s2_sw_r && bypass_nxt[m]
-                                     && target_way[m*WAYS_W+w];
+        bypass_chg_placed[m*WAYS_W+w] = !s2_sw_r && bypass_write && s3_mask_nxt[m]
+                                        && target_way[m*WAYS_W+w];
       end
     end
+    bypass_chg_nxt = (!err_any && placed) ? bypass_chg_placed : '0;
   end
 
   always_ff @(posedge gclk) begin
@@ -735,7 +755,8 @@ module kh_sf_bank
       .i_occ_drop (occ_drop),
       .i_occ_dbe  (occ_dbe),
       .i_occ_gone (occ_gone),
-      .o_occupancy(o_occupancy)
+      .o_occupancy(o_occupancy),
+      .o_occ_change(o_occ_change)
   );
 
   // ---------------------------------------------------------------------------
@@ -745,6 +766,7 @@ module kh_sf_bank
   assign o_busy = !ready_r || !q_empty || s2_valid_r || s3_valid_r || res_valid_r ||
                   (err_pend_r != '0) || sw_active_r || sw_draining_r || o_sweep_done;
   assign o_cg_en = o_busy || i_lkup_valid || i_sweep_start;
+  assign o_l2_valid = s2_valid_r;
 
   // ---------------------------------------------------------------------------
   // Assertions

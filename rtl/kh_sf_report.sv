@@ -24,7 +24,8 @@ module kh_sf_report
     input  logic                       i_occ_drop,
     input  logic        [ SF_WAYS-1:0] i_occ_dbe,
     input  logic        [  WAYS_W-1:0] i_occ_gone,
-    output logic        [SF_OCC_W-1:0] o_occupancy
+    output logic        [SF_OCC_W-1:0] o_occupancy,
+    output logic                       o_occ_change
 );
 
   // ---------------------------------------------------------------------------
@@ -122,6 +123,9 @@ module kh_sf_report
   end
 
   assign o_occupancy = occ_r;
+
+  // The count may change in this cycle, taken from the event flops alone
+  assign o_occ_change = occ_inc_r || occ_drop_r || (occ_dbe_r != '0) || (occ_gone_r != '0);
 
   // ---------------------------------------------------------------------------
   // Assertions

@@ -6,8 +6,11 @@ module kh_sf_vb
   import kh_pkg::*;
   import kh_sf_pkg::*;
 (
-    input logic i_clk,
-    input logic i_rst_n,
+    input  logic i_clk,
+    input  logic i_gclk,
+    input  logic i_cg_en,
+    input  logic i_rst_n,
+    output logic o_pending,
 
     input  logic        [SF_BANKS-1:0] i_lkup_valid,
     input  kh_line_t    [SF_BANKS-1:0] i_lkup_line,
@@ -105,7 +108,7 @@ module kh_sf_vb
   // The grant and the take-back arrive late, so they are registered first
   // (pend_entry_r, taken_r) and folded into the stored bits a cycle later.
   // valid_r is the current view, equal to applying them at once.
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge i_gclk) begin
     if (!i_rst_n) begin
       stored_r <= '0;
       taken_r  <= '0;
@@ -117,7 +120,7 @@ module kh_sf_vb
 
   assign valid_r = (stored_r & ~taken_r) | pend_entry_r;
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge i_gclk) begin
     if (!i_rst_n) begin
       pend_r       <= 1'b0;
       pend_entry_r <= '0;
@@ -127,13 +130,13 @@ module kh_sf_vb
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge i_gclk) begin
     if (i_wr_valid) pend_wr_r <= i_wr;
   end
 
   // A node clean-up also removes the nodes from the held victims, so that a
   // take-back after the node reconnects brings back none of its old bits
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge i_gclk) begin
     for (int v = 0; v < NUM_VB; v++) begin
       if (pend_r && (pend_wr_r.vb == VB_W'(v))) begin
         presence_r[v] <= pend_wr_r.presence & ~(i_clear_valid ? i_clear_nodes : '0);
@@ -148,6 +151,9 @@ module kh_sf_vb
   end
 
   assign o_valid = valid_r;
+
+  // Updates registered here that still have to be folded in
+  assign o_pending = pend_r || (taken_r != '0);
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -172,6 +178,12 @@ module kh_sf_vb
     i_free_valid |-> valid_r[i_free] && i_busy[i_free]);
   a_release_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (take_free & done_free) == '0);
+  // Clock-gate hold check, on the free clock
+  a_cg_hold_entries :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_wr_valid || pend_r || i_clear_valid || (take_free != '0) || (taken_r != '0) ||
+     (done_free != '0)) |-> i_cg_en)
+  else $error("SF victim buffer changes with its clock enable low");
   a_population :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ##1 $countones(
       valid_r

@@ -130,6 +130,7 @@ module tb_regs;
   logic [NUM_DBUF-1:0]               evt_cg_buf;
   logic [NUM_PIPE_CG-1:0]            evt_cg_pipe;
   logic                              irq;
+  logic                              cg_en;
 
   kh_regs u_dut (
       .i_clk           (i_clk),
@@ -157,7 +158,8 @@ module tb_regs;
       .i_evt_cg_trk    (evt_cg_trk),
       .i_evt_cg_buf    (evt_cg_buf),
       .i_evt_cg_pipe   (evt_cg_pipe),
-      .o_irq           (irq)
+      .o_irq           (irq),
+      .o_cg_en         (cg_en)
   );
 
   // ---------------------------------------------------------------------------
@@ -673,7 +675,7 @@ module tb_regs;
     // the design's internals in this testbench.
     wr('h300, 32'h0000_0000);
     @(negedge i_clk);
-    u_dut.u_cnt.o_count[6] = 32'hFFFF_FFF0;
+    u_dut.u_cnt.g_count[6].count_r = 32'hFFFF_FFF0;
     wr('h300, 32'h0000_0001);
     @(negedge i_clk);
     evt_cg_trk = '1;
@@ -703,6 +705,42 @@ module tb_regs;
     check(!irq, "o_irq low after reset");
   endtask
 
+  // The gate of the counters and the error log opens for an APB transfer and
+  // for sampled events, and closes three cycles after the last event. Events
+  // of cg_en_pipe alone, which include this block's own enable, do not open it.
+  task automatic test_clock_gate();
+    begin_test("clock gate");
+    settle();
+    check(!cg_en, "gate closed while idle after reset");
+    evt_cg_pipe = '1;
+    repeat (3) @(negedge i_clk);
+    evt_cg_pipe = '0;
+    settle(2);
+    check(!cg_en, "gate closed with cg_en_pipe events alone");
+    evt_snp = 8'h01;
+    @(negedge i_clk);
+    evt_snp = '0;
+    for (int c = 1; c <= 3; c++) begin
+      check(cg_en, $sformatf("gate open %0d cycles after an event", c));
+      @(negedge i_clk);
+    end
+    check(!cg_en, "gate closed four cycles after an event");
+    error_event(2, EVT_ERR_NO_CREDIT, 3, 0, 1);
+    @(negedge i_clk);
+    err_valid = '0;
+    check(cg_en, "gate open for a sampled error");
+    settle(3);
+    check(!cg_en, "gate closed after the error reached its count");
+    @(negedge i_clk);
+    psel = 1'b1;
+    #0.5;
+    check(cg_en, "gate open with PSEL");
+    @(negedge i_clk);
+    psel = 1'b0;
+    expect_rd('h304 + 4 * 3, 32'd1, "CNT_SNP counted behind the gate");
+    expect_rd('h240 + 4 * int'(EVT_ERR_NO_CREDIT), 32'd1, "ERR_COUNT counted behind the gate");
+  endtask
+
   task automatic run_all();
     build_map();
     test_reset_values();
@@ -716,6 +754,7 @@ module tb_regs;
     test_counters();
     test_counter_wrap();
     test_reset_midway();
+    test_clock_gate();
     close_test();
   endtask
 

@@ -39,6 +39,7 @@ module tb_kh_sf;
   logic                                   sf_busy;
   logic          [SF_BANKS*SF_MACROS-1:0] macro_ce;
   logic          [          SF_BANKS-1:0] cg_en_bank;
+  logic                                   cg_en_shared;
   logic                                   err_valid;
   kh_err_evt_t                            err;
   logic          [         SF_MACROS-1:0] macro_read;
@@ -82,6 +83,7 @@ module tb_kh_sf;
       .o_damaged_bank (damaged_bank),
       .o_macro_ce     (macro_ce),
       .o_cg_en_bank   (cg_en_bank),
+      .o_cg_en_shared (cg_en_shared),
       .o_err_valid    (err_valid),
       .o_err          (err)
   );
@@ -802,6 +804,10 @@ module tb_kh_sf;
     err_exp.delete();
     if (ce_seen != ce_exp)
       fail($sformatf("%s: %0d macro enables, expected %0d", name, ce_seen, ce_exp));
+    // Held victims keep no gate open, only work does
+    if (!vb_auto && !sweep_busy && (cg_en_bank != '0 || cg_en_shared))
+      fail($sformatf("%s: clock enables %b and %b high while idle", name, cg_en_bank,
+                     cg_en_shared));
   endtask
 
   // Reset the unit and the model, then wait for the sweep
