@@ -739,6 +739,61 @@ module kh_sf_bank
     end
   end
 
+  // A node sweep also recounts the bank. The position of the last decided
+  // step is kept, and every count event at or before it in row and macro
+  // order is applied to the recount as well, since the sweep has passed it.
+  logic                  rc_active_r;
+  logic                  rc_any_r;
+  row_t                  rc_row_r;
+  logic [SF_MACRO_W-1:0] rc_macro_r;
+  logic                  rc_start;
+  logic                  rc_step;
+  logic                  rc_lk_swept;
+  logic [SF_MACROS-1:0]  rc_macro_swept;
+  logic [  WAYS_W-1:0]   rc_live;
+  logic [ SF_WAYS-1:0]   rc_dbe;
+  logic [SF_MACRO_W-1:0] target_macro;
+
+  assign rc_start     = i_sweep_start && (i_sweep.kind == SWEEP_NODES) && (i_sweep.macros != '0);
+  assign rc_step      = sw_step && rc_active_r;
+  assign target_macro = target_idx[SF_WAY_W-1-:SF_MACRO_W];
+
+  always_ff @(posedge gclk) begin
+    if (!i_rst_n) begin
+      rc_active_r <= 1'b0;
+      rc_any_r    <= 1'b0;
+    end else if (rc_start) begin
+      rc_active_r <= 1'b1;
+      rc_any_r    <= 1'b0;
+    end else if (o_sweep_done) begin
+      rc_active_r <= 1'b0;
+      rc_any_r    <= 1'b0;
+    end else if (rc_step) begin
+      rc_any_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge gclk) begin
+    if (rc_step) begin
+      rc_row_r   <= s2_row;
+      rc_macro_r <= s2_sw_macro_r;
+    end
+  end
+
+  always_comb begin
+    for (int m = 0; m < SF_MACROS; m++) begin
+      rc_macro_swept[m] = rc_any_r && ((s2_row < rc_row_r) ||
+                          ((s2_row == rc_row_r) && (SF_MACRO_W'(m) <= rc_macro_r)));
+    end
+    rc_lk_swept = rc_macro_swept[target_macro];
+    for (int w = 0; w < WAYS_W; w++) begin
+      rc_live[w] = rc_step && (sw_row_new.way[w].entry.presence != '0);
+    end
+    for (int m = 0; m < SF_MACROS; m++) begin
+      for (int w = 0; w < WAYS_W; w++) rc_dbe[m*WAYS_W+w] = occ_dbe[m*WAYS_W+w] && rc_macro_swept[m];
+    end
+  end
+
   kh_sf_report u_report (
       .i_clk      (i_clk),
       .i_gclk     (gclk),
@@ -755,6 +810,12 @@ module kh_sf_bank
       .i_occ_drop (occ_drop),
       .i_occ_dbe  (occ_dbe),
       .i_occ_gone (occ_gone),
+      .i_rc_start (rc_start),
+      .i_rc_end   (o_sweep_done && rc_active_r),
+      .i_rc_live  (rc_live),
+      .i_rc_inc   (occ_inc && rc_lk_swept),
+      .i_rc_drop  (occ_drop && rc_lk_swept),
+      .i_rc_dbe   (rc_dbe),
       .o_occupancy(o_occupancy),
       .o_occ_change(o_occ_change)
   );
@@ -764,7 +825,8 @@ module kh_sf_bank
   // ---------------------------------------------------------------------------
 
   assign o_busy = !ready_r || !q_empty || s2_valid_r || s3_valid_r || res_valid_r ||
-                  (err_pend_r != '0) || sw_active_r || sw_draining_r || o_sweep_done;
+                  (err_pend_r != '0) || sw_active_r || sw_draining_r || o_sweep_done ||
+                  o_occ_change;
   assign o_cg_en = o_busy || i_lkup_valid || i_sweep_start;
   assign o_l2_valid = s2_valid_r;
 

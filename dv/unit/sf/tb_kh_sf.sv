@@ -1399,6 +1399,91 @@ module tb_kh_sf;
     check_events("sweep race");
   endtask
 
+  // An uncorrectable entry whose raw presence bits read wrong moves the
+  // running count away from the stored entries, and the next node sweep
+  // recounts every bank, with lookups running beside it
+  task automatic test_occupancy_recount();
+    kh_sf_res_t r;
+    longint res_cycle;
+    int w, k, b, row, tag, pick, lag;
+    kh_sf_op_e op;
+    reset_all(0, 8'hff);
+
+    // A change counts in the second cycle after its result
+    void'(send(make_line(0, 2, 9), SF_OP_READ_SHARED, 1));
+    while (!res_valid[0]) @(negedge clk);
+    res_cycle = cycle;
+    lag = -1;
+    for (k = 0; k < 6 && lag < 0; k++) begin
+      if (occupancy == 1) lag = int'(cycle - res_cycle);
+      @(negedge clk);
+    end
+    if (lag != 2) fail($sformatf("recount: occupancy followed its result after %0d cycles", lag));
+    wait_idle();
+
+    // Seven lines per set, held by nodes 0 to 6, so node 7 holds nothing
+    for (int bb = 0; bb < SF_BANKS; bb++) fill_set(bb, 6, 20, 7);
+
+    // Entry held by nodes 1 and 2 with both presence bits flipped reads as
+    // empty, so it is not counted out when it is dropped
+    run(make_line(1, 6, 3), SF_OP_READ_SHARED, 1, 1, r);
+    run(make_line(1, 6, 3), SF_OP_READ_SHARED, 2, 1, r);
+    w = find_way(make_line(1, 6, 3));
+    ram_fault(1, w / PERWAY, 6, way_bit(w % PERWAY, 2), 0, 0, 0);
+    ram_fault(1, w / PERWAY, 6, way_bit(w % PERWAY, 3), 0, 0, 0);
+    run(make_line(1, 6, 3), SF_OP_READ_ONCE, 0, 1, r);
+    repeat (3) @(posedge clk);
+    if (int'(occupancy) != m_occupancy() + 1)
+      fail($sformatf("recount: occupancy %0d after a drop read as empty, expected %0d", occupancy,
+                     m_occupancy() + 1));
+
+    // Empty way with two presence bits flipped is counted out
+    run(make_line(2, 8, 1), SF_OP_READ_SHARED, 1, 1, r);
+    ram_fault(2, 0, 8, way_bit(PERWAY - 1, 2), 0, 0, 0);
+    ram_fault(2, 0, 8, way_bit(PERWAY - 1, 3), 0, 0, 0);
+    run(make_line(2, 8, 1), SF_OP_READ_ONCE, 0, 1, r);
+    repeat (3) @(posedge clk);
+    if (int'(occupancy) != m_occupancy())
+      fail($sformatf("recount: occupancy %0d after both drops, expected %0d", occupancy,
+                     m_occupancy()));
+    // Presence bit of node 5 and a tag bit flipped: read as empty again
+    w = find_way(make_line(3, 6, 25));
+    ram_fault(3, w / PERWAY, 6, way_bit(w % PERWAY, 1 + 5), 0, 0, 0);
+    ram_fault(3, w / PERWAY, 6, way_bit(w % PERWAY, 1 + NUM_RNF + 2), 0, 0, 0);
+    run(make_line(3, 6, 2), SF_OP_READ_ONCE, 0, 1, r);
+    repeat (3) @(posedge clk);
+    if (int'(occupancy) != m_occupancy() + 1)
+      fail($sformatf("recount: occupancy %0d before the sweep, expected %0d", occupancy,
+                     m_occupancy() + 1));
+
+    // Node sweep of a node that holds nothing, with lookups of nodes 0 to 6
+    // around it in rows before and after its position
+    vb_auto     = 1;
+    auto_resend = 1;
+    fork
+      do_sweep(SWEEP_NODES, 8'h80, 4'b1111, 8 * SF_ROWS * SF_MACROS);
+      for (k = 0; k < 1500; k++) begin
+        b    = $urandom_range(SF_BANKS - 1);
+        row  = $urandom_range(SF_ROWS - 1);
+        tag  = $urandom_range(1, 5);
+        pick = $urandom_range(99);
+        if (pick < 45) op = SF_OP_READ_SHARED;
+        else if (pick < 60) op = SF_OP_READ_UNIQUE;
+        else if (pick < 85) op = SF_OP_CLEAR_OWN;
+        else op = SF_OP_INVALIDATE;
+        void'(send(make_line(b, row, tag), op, $urandom_range(NUM_RNF - 2)));
+        repeat ($urandom_range(3)) @(posedge clk);
+        while (issue_q[b].size() > 4) @(posedge clk);
+      end
+    join
+    wait_idle();
+    while (first_vb() >= 0) @(posedge clk);
+    vb_auto = 0;
+    ce_exp  = ce_seen;
+    check_occupancy("recount after the node sweep");
+    check_events("occupancy recount");
+  endtask
+
   task automatic test_random(int ways_code, kh_rnf_vec_t conn, int count);
     kh_sf_op_e op;
     int b, row, tag, pick;
@@ -1457,6 +1542,7 @@ module tb_kh_sf;
     test_sweep_nodes();
     test_sweep_evict();
     test_sweep_race();
+    test_occupancy_recount();
     test_random(0, 8'hff, 6000);
     test_random(1, 8'hdf, 3000);
     test_random(2, 8'hff, 3000);
