@@ -27,3 +27,6 @@ SYNTH := gatesyn $(CURDIR)/tools/synth.tcl
 
 # Synthesis timing report: worst slack and the ten worst paths
 TIMING_REPORT := python3 $(CURDIR)/tools/timing_report.py
+
+# Cells, registers and area per unit of the synthesized netlist
+AREA_REPORT := python3 $(CURDIR)/tools/area_by_unit.py
