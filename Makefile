@@ -23,7 +23,7 @@ REGISTER_TESTS    := test_regs test_regs_reduced test_errlog test_counters test_
                      test_power_disconnect test_power_qchannel test_reset test_all_flows
 LINT_FLAGS := --lint-only -Wall --top-module $(TOP)
 
-.PHONY: all lint lint-quick test test-top test-units elab synth mutants model tool-versions clean
+.PHONY: all lint lint-quick test test-top test-units elab synth area mutants model tool-versions clean
 
 CFG        ?= full
 
@@ -91,6 +91,11 @@ synth:
 	  SYN_EFFORT="$(SYN_EFFORT)" $(SYNTH) > $(SYN_OUT)/synth.log 2>&1 \
 	  || { tail -30 $(SYN_OUT)/synth.log; exit 1; }
 	$(TIMING_REPORT) $(SYN_OUT)/timing.rpt $(SYN_OUT)/synth.log
+
+# Cells, registers and area per unit of the last synthesis run of CFG
+area:
+	$(AREA_REPORT) --netlist $(SYN_OUT)/$(SYN_TOP).v --area-report $(SYN_OUT)/area.rpt \
+	  --lib $(SYN_CELL_LIBS) --macro-lib $(SYN_MACRO_LIBS)
 
 # -----------------------------------------------------------------------------
 # Mutants of the units whose own tests pass, then the clock-enable faults
