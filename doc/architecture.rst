@@ -381,8 +381,19 @@ written its entry or is in L3, where the sweep's read is stalled or
 bypassed. A requester that is not connected is given no presence bit.
 
 Each bank counts the entries with a presence bit set from the raw bits it
-writes, and kh_sf adds the four counts into a register. The count drifts
-only when an uncorrectable entry's raw presence bits are wrong.
+writes, and kh_sf adds the four counts into a register. The running count
+drifts when an uncorrectable entry's raw presence bits were wrong, because
+the entry is counted out from what it read as. Every node sweep therefore
+also recounts its bank. Each step adds the entries of the row it leaves
+behind, a count event in a row and macro at or before the last decided step
+is applied to the recount as well as to the running count, and the recount
+replaces the running count when the sweep ends. The events and the sum are
+each registered once, so the count lags the lookup by two cycles after its
+result.
+
+A bank forms its write, bypass and pipeline decisions as if its victim were
+placed, and ANDs in the victim grant last, because the grant comes from the
+arbiter that all four banks share and arrives after their own compares.
 
 8 Snoops, memory and line buffers
 =================================
@@ -730,7 +741,8 @@ Status: ``o_busy``, ``o_entry_cg_en[NUM_TRK]``, ``o_entry_valid[NUM_TRK]``
 * ``i_vb_busy[NUM_VB]``, ``i_vb_free_valid``, ``i_vb_free``
 * ``o_ready``: initialization sweep finished
 * ``o_busy``, ``o_macro_ce[SF_BANKS*SF_MACROS]`` (macro enables this cycle),
-  ``o_cg_en_bank[SF_BANKS]``
+  ``o_cg_en_bank[SF_BANKS]``, ``o_cg_en_shared`` (enable of the victim
+  buffer, sweep control, arbiters and registered outputs)
 * ``o_occupancy``, ``o_damaged_used[SF_BANKS]``, ``o_damaged_bank[SF_BANKS]``
 
 Each lookup carries the request fields that the snoop decision needs
@@ -917,6 +929,7 @@ ports and ``o_occupancy``, ``o_damaged_used``, ``o_damaged_bank`` and
 * ``i_evt_sn_err``: an SN-F response or data flit with an error, from the
   SN-F input ports, for ``IRQ_STATUS.SN_RESP_ERR``
 * ``o_irq``
+* ``o_cg_en``: enable of the error log and the event counters
 
 kh_dbuf gains ``o_used``, the number of line buffers allocated, for
 ``OCC_STATUS``.
@@ -1026,20 +1039,55 @@ Link egress            egress enable       Transmit link requests, transmit
                                            arbiters, the data egress merge
 kh_excl                monitor enable      Request and result stages, connected
                                            set, monitor valid bits and lines
+SF shared logic        SF shared enable    Victim buffer, sweep start and finish,
+                                           victim and error arbiters, victim, error
+                                           and occupancy outputs
+Register block         register enable     Error log sums, first error and counts,
+                                           event sum stages, event counters but
+                                           ``CNT_CYCLES`` and ``CNT_CG_PIPE``
 =====================  ==================  ===========================================
 
 Some registers stay on the free-running clock because no single enable
 covers them: kh_dbuf's allocation map, merge, read and sent-event stages,
-queues and arbiters, which serve all 32 buffers; kh_sf's victim buffer,
-sweep control and arbiters, which serve all four banks and hold victims
-while every bank is idle; kh_mem's error arbiter, shared by the two ports;
-and the tracker's shared logic (free list, CAM, arbiters), kh_pwr and
-kh_regs, which are small beside the gated structures and hold state that
-changes while every unit is idle (power states, registers, counters). The
-SF macros and the line-buffer RAM keep the free clock and their own chip
-enables. kh_mem's parking RAM is on its port's gated clock, and its write is
-covered by the port's hold assertion. The exclusive monitor's enable is bit
-11 of ``cg_en_pipe``.
+queues and arbiters, which serve all 32 buffers; kh_mem's error arbiter,
+shared by the two ports; and the tracker's shared logic (free list, CAM,
+arbiters). The SF macros and the line-buffer RAM keep the free clock and
+their own chip enables. kh_mem's parking RAM is on its port's gated clock,
+and its write is covered by the port's hold assertion. The exclusive
+monitor's enable is bit 11 of ``cg_en_pipe``, the SF shared enable bit 12
+and the register enable bit 13.
+
+The SF shared enable is the OR of flops and a few gates: a sweep request,
+a running or finishing sweep, a lookup or sweep step in the L2 stage of any
+bank (the only source of victims and take-backs), a victim-buffer release
+from the tracker, a victim-buffer update still to be folded in, a bank
+error report, a victim or error output to drop, and a bank occupancy change
+in the cycle before. Held victims keep it low, since they do not change.
+
+The register enable is ``i_psel`` ORed with the sampled error and counter
+events of the cycle and the registered activity of the two cycles after
+them, which covers the sum stages. The registers below stay on the
+free-running clock, each for the reason given.
+
+==============================  ==============================================
+Registers                       Reason
+==============================  ==============================================
+APB state, read data, ready     They decode the select that opens the gate
+Configuration, interrupt        Read by the other units in every cycle, and
+                                an SN-F error flag that sets an interrupt
+                                cause opens no gate
+Status samples                  Sampled in every cycle, so a read returns
+                                the state of the cycle before it
+Event and error samples         Their contents open the gate
+Counting enable and clear       Registered beside the samples they qualify
+``CNT_CYCLES``                  Changes in every counting cycle
+``CNT_CG_PIPE`` and its sums    Counts the register enable itself, which
+                                would keep the gate open
+kh_pwr                          Q-Channel and SYSCOREQ synchronizers, node
+                                and way states and the sweep port, which
+                                must run while every other unit is idle
+                                and decide when gates open
+==============================  ==============================================
 
 Each gated module ends with assertions labelled ``a_cg_hold_*`` that check,
 on the free-running clock, that no gated register would change while its
@@ -1111,7 +1159,10 @@ next cycle and updates the saturating ``ERR_COUNT`` registers in the cycle
 after that. The first error is captured from the sampled events. The event
 counters take the same approach in three stages: the event vectors are
 sampled, counted in groups of eight, and the group counts are added, before
-the 32-bit counter adds the sum. No stage has more than an eight-input count
+the 32-bit counter adds the sum. Every event, error and status input lands
+in a flop with nothing but its reset in front of it, so no path from
+another unit ends in logic of kh_regs. The counting enable and the clear
+are registered beside the samples and applied at the group count. No stage has more than an eight-input count
 or one adder, so the 64 tracker enables fit 2.78 ns. The APB decode and read
 multiplexer work in the setup phase and register the read data, so the
 access phase needs no wait state and ``o_prdata`` comes from a flop. Clamped
@@ -1292,3 +1343,9 @@ latencies of section 4.
 * ``kh_snp`` takes its request ready from the target queues alone. A full
   queue of one connected node holds back snoops to the others until it
   drains.
+* kh_regs samples its error and counter events with no load condition or
+  counting enable in front of the flops. The enable and the clear of the
+  counters are registered and applied one stage later, so the counts and
+  their latency are unchanged.
+* The SF bank decides its write, bypass and pipeline state as if the
+  victim were placed and ANDs the shared victim grant in last.

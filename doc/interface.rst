@@ -1746,11 +1746,25 @@ lookup still hits in them, and a hit may change the entry in place. A miss
 allocates only in the remaining ways, and when those are full it evicts one
 of them.
 
-The SF occupancy (``SF_STATUS.OCCUPANCY``) is the number of entries with any
-presence bit set, counted from the stored bits. An entry whose only holders
-have disconnected is counted until the clean-up sweep clears it. An entry
-dropped as uncorrectable is counted out if its stored presence bits were not
-all zero.
+The SF occupancy (``SF_STATUS.OCCUPANCY``, net ``sf_occupancy``) is the
+number of entries with any presence bit set, counted from the stored bits
+in every macro. An entry whose only holders have disconnected is counted
+until the clean-up sweep clears it. The rules below define it exactly.
+
+* A lookup or sweep step that writes an entry changes the count by the
+  difference in occupied entries, from the third cycle after the cycle in
+  which it is decided in the bank's L2 stage. For a lookup that is the
+  second cycle after the cycle in which its result is valid. A lookup that
+  writes nothing leaves the count unchanged.
+* An entry dropped as uncorrectable is counted out if its stored presence
+  bits, as read with the error, were not all zero. The count therefore
+  drifts by one for each dropped entry whose presence bits read all zero
+  while the entry was valid, or read not all zero while it was empty.
+* Every node sweep (section 9.5) recounts the entries of the macros it
+  reads, with lookups running beside it. From the second cycle after
+  ``sweep_done`` the count equals the number of entries with a presence
+  bit set, changed by later lookups as above, so any drift is removed. The
+  count is never below zero.
 
 9.3 Clock enables and clock gates
 ---------------------------------
@@ -1770,6 +1784,22 @@ asserts that it never happens. The registers behind each gate, and those
 left on the free-running clock with the reason, are listed in the
 architecture description. The gates' test enable is tied low, because the
 design has no scan mode.
+
+The snoop filter's victim buffer, sweep control, arbiters and registered
+outputs, which serve all four banks, have a gate of their own, and so do
+the register block's error log and event counters. The registers below
+stay on the free-running clock.
+
+* The APB interface and the sampled status, events and errors of the
+  register block, whose select and samples open its gate.
+* The configuration fields and ``IRQ_STATUS``, read by the other units and
+  set by causes in every cycle.
+* ``CNT_CYCLES``, which changes in every counting cycle, and
+  ``CNT_CG_PIPE`` with its sum stages, which counts the register block's
+  own enable.
+* The power manager: the Q-Channel and SYSCOREQ synchronizers, the node and
+  way states and the sweep port. It must follow its inputs while every other
+  unit is idle, and it decides when the other gates open.
 
 9.4 Q-Channel
 -------------
@@ -2454,8 +2484,10 @@ specification and are kept under these names.
      - Pipeline enables: bit 0 admission, bits 4 to 1 SF banks 0 to 3,
        bit 5 snoop unit, bits 7 and 6 SN-F requesters 1 and 0, bit 8
        atomic unit, bit 9 link ingress, bit 10 link egress, bit 11
-       exclusive monitor. The testbench checks the whole vector, whatever
-       its width.
+       exclusive monitor, bit 12 SF shared logic (victim buffer, sweep
+       control, arbiters), bit 13 register block (error log and
+       counters). The testbench checks the whole vector, whatever its
+       width.
    * - ``sf_macro_ce[SF_BANKS*SF_MACROS-1:0]``
      - Bit ``4*b + m`` is high in each cycle in which macro ``m`` of bank
        ``b`` is enabled
