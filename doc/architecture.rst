@@ -1064,15 +1064,18 @@ from the tracker, a victim-buffer update still to be folded in, a bank
 error report, a victim or error output to drop, and a bank occupancy change
 in the cycle before. Held victims keep it low, since they do not change.
 
-The register enable is ``i_psel`` ORed with the sampled error and counter
-events of the cycle and the registered activity of the two cycles after
-them, which covers the sum stages. The registers below stay on the
+The register enable is the OR of the sampled error and counter events of
+the cycle, the registered activity of the two cycles after them, which
+covers the sum stages, and the access phase of a write to ``ERR_FIRST``,
+``CNT_CTRL`` or ``ERR_COUNT``, decoded from the address in the setup phase
+into a flop. Reads and other writes leave the gate closed, so
+``CNT_CG_PIPE``, which counts the enable, does not move while it is read. The registers below stay on the
 free-running clock, each for the reason given.
 
 ==============================  ==============================================
 Registers                       Reason
 ==============================  ==============================================
-APB state, read data, ready     They decode the select that opens the gate
+APB state, read data, ready     They serve reads, which never open the gate
 Configuration, interrupt        Read by the other units in every cycle, and
                                 an SN-F error flag that sets an interrupt
                                 cause opens no gate

@@ -1791,7 +1791,9 @@ the register block's error log and event counters. The registers below
 stay on the free-running clock.
 
 * The APB interface and the sampled status, events and errors of the
-  register block, whose select and samples open its gate.
+  register block. Its gate opens for the sampled events and errors and in
+  the access phase of a write to ``ERR_FIRST``, ``CNT_CTRL`` or
+  ``ERR_COUNT``, never for a read.
 * The configuration fields and ``IRQ_STATUS``, read by the other units and
   set by causes in every cycle.
 * ``CNT_CYCLES``, which changes in every counting cycle, and

@@ -403,13 +403,24 @@ module kh_regs
   // ---------------------------------------------------------------------------
 
   // The error log and the event counters behind the sampling flops are gated.
-  // The gate opens for an APB transfer, which may clear them, and while
-  // sampled events are on their way to the counts.
+  // The gate opens while sampled events are on their way to the counts, and
+  // in the access phase of a write that may clear them, decoded from the
+  // address in the setup phase. Reads and other writes leave it closed, so
+  // CNT_CG_PIPE, which counts this enable, stays still while it is read.
   logic gclk;
   logic errlog_active;
   logic cnt_active;
+  logic clear_wr_r;
+  logic clear_addr;
 
-  assign o_cg_en = i_psel || errlog_active || cnt_active;
+  assign clear_addr = (addr == OFS_ERR_FIRST) || (addr == OFS_CNT_CTRL) || is_err_count;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) clear_wr_r <= 1'b0;
+    else clear_wr_r <= i_psel && !i_penable && i_pwrite && clear_addr;
+  end
+
+  assign o_cg_en = clear_wr_r || errlog_active || cnt_active;
 
   kh_clkgate u_cg (
       .i_clk    (i_clk),

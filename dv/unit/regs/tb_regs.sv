@@ -731,13 +731,21 @@ module tb_regs;
     check(cg_en, "gate open for a sampled error");
     settle(3);
     check(!cg_en, "gate closed after the error reached its count");
-    @(negedge i_clk);
-    psel = 1'b1;
-    #0.5;
-    check(cg_en, "gate open with PSEL");
-    @(negedge i_clk);
-    psel = 1'b0;
-    expect_rd('h304 + 4 * 3, 32'd1, "CNT_SNP counted behind the gate");
+    fork
+      wr('h300, 32'h0000_0001);
+      begin
+        repeat (2) @(negedge i_clk);
+        check(cg_en, "gate open in the access phase of a write to CNT_CTRL");
+      end
+    join
+    check(!cg_en, "gate closed after the write");
+    fork
+      expect_rd('h304 + 4 * 3, 32'd1, "CNT_SNP counted behind the gate");
+      begin
+        repeat (2) @(negedge i_clk);
+        check(!cg_en, "gate closed in the access phase of a read");
+      end
+    join
     expect_rd('h240 + 4 * int'(EVT_ERR_NO_CREDIT), 32'd1, "ERR_COUNT counted behind the gate");
   endtask
 
