@@ -49,9 +49,9 @@ module kh_regs_cnt
   // Enable and clear, registered beside the sampled events
   // ---------------------------------------------------------------------------
 
-  logic enable_r;
-  logic clear_r;
-  logic take;
+  logic                          enable_r;
+  logic                          clear_r;
+  logic                          take;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -77,120 +77,120 @@ module kh_regs_cnt
       .N    (2),
       .OUT_W(SUM_W)
   ) u_sum_req (
-      .i_clk   (i_clk),
-      .i_gclk  (i_gclk),
-      .i_cg_en (i_cg_en),
-      .i_rst_n (i_rst_n),
-      .i_take  (take),
-      .i_flush (i_clear),
-      .i_evt   (i_evt_req),
-      .o_any   (any[CNT_REQ]),
-      .o_sum   (sum[CNT_REQ])
+      .i_clk  (i_clk),
+      .i_gclk (i_gclk),
+      .i_cg_en(i_cg_en),
+      .i_rst_n(i_rst_n),
+      .i_take (take),
+      .i_flush(i_clear),
+      .i_evt  (i_evt_req),
+      .o_any  (any[CNT_REQ]),
+      .o_sum  (sum[CNT_REQ])
   );
 
   kh_regs_evt_sum #(
       .N    (NUM_RN),
       .OUT_W(SUM_W)
   ) u_sum_retry (
-      .i_clk   (i_clk),
-      .i_gclk  (i_gclk),
-      .i_cg_en (i_cg_en),
-      .i_rst_n (i_rst_n),
-      .i_take  (take),
-      .i_flush (i_clear),
-      .i_evt   (i_evt_retry),
-      .o_any   (any[CNT_RETRY]),
-      .o_sum   (sum[CNT_RETRY])
+      .i_clk  (i_clk),
+      .i_gclk (i_gclk),
+      .i_cg_en(i_cg_en),
+      .i_rst_n(i_rst_n),
+      .i_take (take),
+      .i_flush(i_clear),
+      .i_evt  (i_evt_retry),
+      .o_any  (any[CNT_RETRY]),
+      .o_sum  (sum[CNT_RETRY])
   );
 
   kh_regs_evt_sum #(
       .N    (NUM_RNF),
       .OUT_W(SUM_W)
   ) u_sum_snp (
-      .i_clk   (i_clk),
-      .i_gclk  (i_gclk),
-      .i_cg_en (i_cg_en),
-      .i_rst_n (i_rst_n),
-      .i_take  (take),
-      .i_flush (i_clear),
-      .i_evt   (i_evt_snp),
-      .o_any   (any[CNT_SNP]),
-      .o_sum   (sum[CNT_SNP])
+      .i_clk  (i_clk),
+      .i_gclk (i_gclk),
+      .i_cg_en(i_cg_en),
+      .i_rst_n(i_rst_n),
+      .i_take (take),
+      .i_flush(i_clear),
+      .i_evt  (i_evt_snp),
+      .o_any  (any[CNT_SNP]),
+      .o_sum  (sum[CNT_SNP])
   );
 
   kh_regs_evt_sum #(
       .N    (SF_BANKS * SF_MACROS),
       .OUT_W(SUM_W)
   ) u_sum_sf_ce (
-      .i_clk   (i_clk),
-      .i_gclk  (i_gclk),
-      .i_cg_en (i_cg_en),
-      .i_rst_n (i_rst_n),
-      .i_take  (take),
-      .i_flush (i_clear),
-      .i_evt   (i_evt_sf_ce),
-      .o_any   (any[CNT_SF_CE]),
-      .o_sum   (sum[CNT_SF_CE])
+      .i_clk  (i_clk),
+      .i_gclk (i_gclk),
+      .i_cg_en(i_cg_en),
+      .i_rst_n(i_rst_n),
+      .i_take (take),
+      .i_flush(i_clear),
+      .i_evt  (i_evt_sf_ce),
+      .o_any  (any[CNT_SF_CE]),
+      .o_sum  (sum[CNT_SF_CE])
   );
 
   kh_regs_evt_sum #(
       .N    (1),
       .OUT_W(SUM_W)
   ) u_sum_way_change (
-      .i_clk   (i_clk),
-      .i_gclk  (i_gclk),
-      .i_cg_en (i_cg_en),
-      .i_rst_n (i_rst_n),
-      .i_take  (take),
-      .i_flush (i_clear),
-      .i_evt   (i_evt_way_change),
-      .o_any   (any[CNT_WAY_CHANGE]),
-      .o_sum   (sum[CNT_WAY_CHANGE])
+      .i_clk  (i_clk),
+      .i_gclk (i_gclk),
+      .i_cg_en(i_cg_en),
+      .i_rst_n(i_rst_n),
+      .i_take (take),
+      .i_flush(i_clear),
+      .i_evt  (i_evt_way_change),
+      .o_any  (any[CNT_WAY_CHANGE]),
+      .o_sum  (sum[CNT_WAY_CHANGE])
   );
 
   kh_regs_evt_sum #(
       .N    (NUM_CTX),
       .OUT_W(SUM_W)
   ) u_sum_cg_trk (
-      .i_clk   (i_clk),
-      .i_gclk  (i_gclk),
-      .i_cg_en (i_cg_en),
-      .i_rst_n (i_rst_n),
-      .i_take  (take),
-      .i_flush (i_clear),
-      .i_evt   (i_evt_cg_trk),
-      .o_any   (any[CNT_CG_TRK]),
-      .o_sum   (sum[CNT_CG_TRK])
+      .i_clk  (i_clk),
+      .i_gclk (i_gclk),
+      .i_cg_en(i_cg_en),
+      .i_rst_n(i_rst_n),
+      .i_take (take),
+      .i_flush(i_clear),
+      .i_evt  (i_evt_cg_trk),
+      .o_any  (any[CNT_CG_TRK]),
+      .o_sum  (sum[CNT_CG_TRK])
   );
 
   kh_regs_evt_sum #(
       .N    (NUM_DBUF),
       .OUT_W(SUM_W)
   ) u_sum_cg_buf (
-      .i_clk   (i_clk),
-      .i_gclk  (i_gclk),
-      .i_cg_en (i_cg_en),
-      .i_rst_n (i_rst_n),
-      .i_take  (take),
-      .i_flush (i_clear),
-      .i_evt   (i_evt_cg_buf),
-      .o_any   (any[CNT_CG_BUF]),
-      .o_sum   (sum[CNT_CG_BUF])
+      .i_clk  (i_clk),
+      .i_gclk (i_gclk),
+      .i_cg_en(i_cg_en),
+      .i_rst_n(i_rst_n),
+      .i_take (take),
+      .i_flush(i_clear),
+      .i_evt  (i_evt_cg_buf),
+      .o_any  (any[CNT_CG_BUF]),
+      .o_sum  (sum[CNT_CG_BUF])
   );
 
   kh_regs_evt_sum #(
       .N    (NUM_PIPE_CG),
       .OUT_W(SUM_W)
   ) u_sum_cg_pipe (
-      .i_clk   (i_clk),
-      .i_gclk  (i_clk),
-      .i_cg_en (1'b1),
-      .i_rst_n (i_rst_n),
-      .i_take  (take),
-      .i_flush (i_clear),
-      .i_evt   (i_evt_cg_pipe),
-      .o_any   (any[CNT_CG_PIPE]),
-      .o_sum   (sum[CNT_CG_PIPE])
+      .i_clk  (i_clk),
+      .i_gclk (i_clk),
+      .i_cg_en(1'b1),
+      .i_rst_n(i_rst_n),
+      .i_take (take),
+      .i_flush(i_clear),
+      .i_evt  (i_evt_cg_pipe),
+      .o_any  (any[CNT_CG_PIPE]),
+      .o_sum  (sum[CNT_CG_PIPE])
   );
 
   // ---------------------------------------------------------------------------

@@ -176,6 +176,9 @@ module kh_sf
 
   logic                          vb_has_free;
   logic          [     VB_W-1:0] vb_free_idx;
+  logic          [   NUM_VB-1:0] vb_free_mask;
+  logic [SF_BANKS-1:0][NUM_VB-1:0] vb_take_mask;
+  logic          [   NUM_VB-1:0] victim_mask;
   logic          [   NUM_VB-1:0] vb_valid;
   logic          [ SF_BANKS-1:0] victim_eligible;
   logic          [SF_BANK_W-1:0] victim_bank;
@@ -194,8 +197,11 @@ module kh_sf
       .i_take_done (take_done),
       .o_has_free  (vb_has_free),
       .o_free_idx  (vb_free_idx),
+      .o_free_mask (vb_free_mask),
+      .o_take_mask (vb_take_mask),
       .i_wr_valid  (victim_gnt != '0),
       .i_wr        (victim_wr),
+      .i_wr_mask   (victim_mask),
       .i_free_valid(i_vb_free_valid),
       .i_free      (i_vb_free),
       .i_clear_valid(sweep_start_r && (sweep_r.kind == SWEEP_NODES)),
@@ -223,13 +229,16 @@ module kh_sf
   );
 
   // The victim is picked by AND-OR on the one-hot grant, which arrives late,
-  // rather than through its encoded index
+  // rather than through its encoded index, and its entry goes to the buffer
+  // as a one-hot mask chosen before the grant, so no decoder follows it
   always_comb begin
-    victim_wr = '0;
+    victim_wr   = '0;
+    victim_mask = '0;
     for (int b = 0; b < SF_BANKS; b++) begin
       if (victim_gnt[b]) begin
         victim_wr    = victim_wr | victim[b];
         victim_wr.vb = victim_wr.vb | (vb_take[b].valid ? vb_take[b].idx : vb_free_idx);
+        victim_mask  = victim_mask | (vb_take[b].valid ? vb_take_mask[b] : vb_free_mask);
       end
     end
   end

@@ -486,7 +486,18 @@ module kh_sf_bank
 
   assign keep_op = s2_lkup_r.op inside {SF_OP_READ_ONCE, SF_OP_KEEP};
   assign hit_change = hit && !keep_op && (new_entry != hit_entry);
-  assign alloc = !hit && new_valid;
+  // A miss's next state depends only on the take-back, so the victim request
+  // does not wait for the hit entry's state
+  kh_sf_state_t miss_state;
+  kh_sf_state_t miss_new_state;
+  logic         miss_new_valid;
+
+  assign miss_state     = take ? '{presence: i_vb_take.presence & i_connected, uniq: i_vb_take.uniq}
+                               : '0;
+  assign miss_new_state = kh_sf_next_state(s2_lkup_r.op, own, miss_state);
+  assign miss_new_valid = (miss_new_state.presence != '0);
+
+  assign alloc = !hit && miss_new_valid;
   assign need_victim = alloc && !free_any;
 
   // The victim grant arrives late from the arbiter that all banks share, so
@@ -855,6 +866,9 @@ module kh_sf_bank
   assert property (@(posedge i_clk) disable iff (!i_rst_n) err_any |=> s2_valid_r && !err_any);
   a_unique_tag :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) l2_done |-> $onehot0(match));
+  a_miss_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    l2_done && !hit |-> (miss_new_valid == new_valid));
   a_hit_or_take :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) l2_done |-> !(hit && take));
   a_bypass_ahead :

@@ -20,8 +20,11 @@ module kh_sf_vb
 
     output logic                     o_has_free,
     output logic          [VB_W-1:0] o_free_idx,
+    output logic        [NUM_VB-1:0] o_free_mask,
+    output logic [SF_BANKS-1:0][NUM_VB-1:0] o_take_mask,
     input  logic                     i_wr_valid,
     input  kh_sf_victim_t            i_wr,
+    input  logic        [NUM_VB-1:0] i_wr_mask,
 
     input logic            i_free_valid,
     input logic [VB_W-1:0] i_free,
@@ -85,19 +88,23 @@ module kh_sf_vb
   logic [NUM_VB-1:0] write_mask;
 
   always_comb begin
-    o_has_free = 1'b0;
-    o_free_idx = '0;
+    o_has_free  = 1'b0;
+    o_free_idx  = '0;
+    o_free_mask = '0;
     for (int v = NUM_VB - 1; v >= 0; v--) begin
       if (!valid_r[v]) begin
-        o_has_free = 1'b1;
-        o_free_idx = VB_W'(v);
+        o_has_free  = 1'b1;
+        o_free_idx  = VB_W'(v);
+        o_free_mask = NUM_VB'(1) << v;
       end
     end
   end
 
+  assign o_take_mask = match;
+
   always_comb begin
     take_free  = '0;
-    write_mask = i_wr_valid ? NUM_VB'(1) << i_wr.vb : '0;
+    write_mask = i_wr_mask;
     done_free  = i_free_valid ? NUM_VB'(1) << i_free : '0;
     for (int b = 0; b < SF_BANKS; b++) begin
       if (i_take_done[b]) take_free[o_take[b].idx] = 1'b1;
@@ -165,6 +172,9 @@ module kh_sf_vb
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(match[b]));
   end
 
+  a_write_mask :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_wr_mask == (i_wr_valid ? NUM_VB'(1) << i_wr.vb : '0));
   a_write_free_or_swap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_wr_valid |-> !valid_r[i_wr.vb] || take_free[i_wr.vb]);
