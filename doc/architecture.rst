@@ -1351,4 +1351,7 @@ latencies of section 4.
   counters are registered and applied one stage later, so the counts and
   their latency are unchanged.
 * The SF bank decides its write, bypass and pipeline state as if the
-  victim were placed and ANDs the shared victim grant in last.
+  victim were placed and ANDs the shared victim grant in last. Its victim
+  request takes a miss's next state from the take-back alone, not from the
+  hit entry, and the victim buffer receives the chosen entry as a one-hot
+  mask formed before the grant.
