@@ -1290,6 +1290,28 @@ Total negative slack (ps)   -1,391,393       -106,060
 Failing endpoints           10,685           3,048
 ==========================  ===============  ===============
 
+``make area`` divides the last run's netlist among the top-level units. A
+numbered combinational cell is counted in the unit of the nearest register,
+macro or clock gate that it feeds. The full build divides as shown in the
+table below.
+
+=========  =========  =========  ======  ==========  ==========
+Unit       Cells      Registers  Macros  Area (um2)  Macro area
+=========  =========  =========  ======  ==========  ==========
+kh_link    241,426    62,873     0       35,452      0
+kh_admit   9,410      1,188      0       1,276       0
+kh_pocq    161,570    15,612     0       19,035      0
+kh_sf      107,969    13,402     32      102,120     88,060
+kh_snp     30,209     4,518      0       4,004       0
+kh_mem     46,974     9,022      8       8,389       1,835
+kh_dbuf    49,818     8,882      4       7,824       917
+kh_amo     12,959     2,691      0       1,812       0
+kh_excl    12,797     2,565      0       1,798       0
+kh_pwr     639        69         0       76          0
+kh_regs    17,555     2,111      0       2,240       0
+Total      691,326    122,933    44      184,026     90,812
+=========  =========  =========  ======  ==========  ==========
+
 The clock is not met. Paths in units that a change did not touch moved by
 up to about 150 ps from one build to the next, so a slack within that margin
 is no firm pass or fail. The failing endpoints of the full build are grouped
