@@ -43,8 +43,8 @@ package kh_pkg;
 
   // Pipeline clock enables: admission, SF banks, snoop unit, SN-F requesters,
   // atomic unit, link ingress, link egress, exclusive monitor, tracker shared
-  // logic
-  localparam int NUM_PIPE_CG = 1 + SF_BANKS + 1 + NUM_SNF + 1 + 2 + 1 + 1;
+  // logic, SF shared logic, register block
+  localparam int NUM_PIPE_CG = 1 + SF_BANKS + 1 + NUM_SNF + 1 + 2 + 1 + 3;
 
   // Error sources: links, admission, tracker, SF, snoop unit, memory
   // requester, line buffers

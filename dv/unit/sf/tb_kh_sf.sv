@@ -39,6 +39,7 @@ module tb_kh_sf;
   logic                                   sf_busy;
   logic          [SF_BANKS*SF_MACROS-1:0] macro_ce;
   logic          [          SF_BANKS-1:0] cg_en_bank;
+  logic                                   cg_en_shared;
   logic                                   err_valid;
   kh_err_evt_t                            err;
   logic          [         SF_MACROS-1:0] macro_read;
@@ -82,6 +83,7 @@ module tb_kh_sf;
       .o_damaged_bank (damaged_bank),
       .o_macro_ce     (macro_ce),
       .o_cg_en_bank   (cg_en_bank),
+      .o_cg_en_shared (cg_en_shared),
       .o_err_valid    (err_valid),
       .o_err          (err)
   );
@@ -416,6 +418,12 @@ module tb_kh_sf;
       vic_way = vm * PERWAY + tree_victim(m_inrow[b][row][vm]);
     end
 
+    // Every result, replays included, returns its own lookup's line and
+    // carried fields
+    if (got.line != lk.line || got.carry != lk.carry)
+      fail($sformatf("bank %0d ctx %0d: result line %h carry %h, expected line %h carry %h", b,
+                     lk.ctx, got.line, got.carry, lk.line, lk.carry));
+
     // A replay is allowed only when the victim could not be placed
     if (got.replay) begin
       bit any_free;
@@ -441,6 +449,8 @@ module tb_kh_sf;
     exp.damaged = damaged;
     exp.took_back = take;
     exp.took_back_vb = take ? VB_W'(take_idx) : '0;
+    exp.line = lk.line;
+    exp.carry = lk.carry;
     if (got != exp) begin
       fail($sformatf(
            "bank %0d line %h op %s rnf %0d: result %p, expected %p",
@@ -625,6 +635,14 @@ module tb_kh_sf;
     return {SF_TAG_W'(tag), SF_ROW_W'(row), SF_BANK_W'(b)};
   endfunction
 
+  // Random carried fields, so that a result that returns another lookup's
+  // fields is caught
+  function automatic kh_sf_carry_t random_carry();
+    logic [$bits(kh_sf_carry_t)-1:0] bits;
+    for (int i = 0; i < $bits(kh_sf_carry_t); i++) bits[i] = 1'($urandom);
+    return kh_sf_carry_t'(bits);
+  endfunction
+
   function automatic int send(kh_line_t line, kh_sf_op_e op, int rnf, bit is_rnf = 1);
     kh_sf_lkup_t lk;
     lk.ctx = kh_ctx_t'(next_ctx);
@@ -632,6 +650,7 @@ module tb_kh_sf;
     lk.op = op;
     lk.req_is_rnf = is_rnf;
     lk.rnf = RNF_W'(rnf);
+    lk.carry = random_carry();
     next_ctx = (next_ctx + 1) % NUM_CTX;
     issue_q[kh_sf_bank(line)].push_back(lk);
     return int'(lk.ctx);
@@ -785,6 +804,10 @@ module tb_kh_sf;
     err_exp.delete();
     if (ce_seen != ce_exp)
       fail($sformatf("%s: %0d macro enables, expected %0d", name, ce_seen, ce_exp));
+    // Held victims keep no gate open, only work does
+    if (!vb_auto && !sweep_busy && (cg_en_bank != '0 || cg_en_shared))
+      fail($sformatf("%s: clock enables %b and %b high while idle", name, cg_en_bank,
+                     cg_en_shared));
   endtask
 
   // Reset the unit and the model, then wait for the sweep
@@ -1376,6 +1399,91 @@ module tb_kh_sf;
     check_events("sweep race");
   endtask
 
+  // An uncorrectable entry whose raw presence bits read wrong moves the
+  // running count away from the stored entries, and the next node sweep
+  // recounts every bank, with lookups running beside it
+  task automatic test_occupancy_recount();
+    kh_sf_res_t r;
+    longint res_cycle;
+    int w, k, b, row, tag, pick, lag;
+    kh_sf_op_e op;
+    reset_all(0, 8'hff);
+
+    // A change counts in the second cycle after its result
+    void'(send(make_line(0, 2, 9), SF_OP_READ_SHARED, 1));
+    while (!res_valid[0]) @(negedge clk);
+    res_cycle = cycle;
+    lag = -1;
+    for (k = 0; k < 6 && lag < 0; k++) begin
+      if (occupancy == 1) lag = int'(cycle - res_cycle);
+      @(negedge clk);
+    end
+    if (lag != 2) fail($sformatf("recount: occupancy followed its result after %0d cycles", lag));
+    wait_idle();
+
+    // Seven lines per set, held by nodes 0 to 6, so node 7 holds nothing
+    for (int bb = 0; bb < SF_BANKS; bb++) fill_set(bb, 6, 20, 7);
+
+    // Entry held by nodes 1 and 2 with both presence bits flipped reads as
+    // empty, so it is not counted out when it is dropped
+    run(make_line(1, 6, 3), SF_OP_READ_SHARED, 1, 1, r);
+    run(make_line(1, 6, 3), SF_OP_READ_SHARED, 2, 1, r);
+    w = find_way(make_line(1, 6, 3));
+    ram_fault(1, w / PERWAY, 6, way_bit(w % PERWAY, 2), 0, 0, 0);
+    ram_fault(1, w / PERWAY, 6, way_bit(w % PERWAY, 3), 0, 0, 0);
+    run(make_line(1, 6, 3), SF_OP_READ_ONCE, 0, 1, r);
+    repeat (3) @(posedge clk);
+    if (int'(occupancy) != m_occupancy() + 1)
+      fail($sformatf("recount: occupancy %0d after a drop read as empty, expected %0d", occupancy,
+                     m_occupancy() + 1));
+
+    // Empty way with two presence bits flipped is counted out
+    run(make_line(2, 8, 1), SF_OP_READ_SHARED, 1, 1, r);
+    ram_fault(2, 0, 8, way_bit(PERWAY - 1, 2), 0, 0, 0);
+    ram_fault(2, 0, 8, way_bit(PERWAY - 1, 3), 0, 0, 0);
+    run(make_line(2, 8, 1), SF_OP_READ_ONCE, 0, 1, r);
+    repeat (3) @(posedge clk);
+    if (int'(occupancy) != m_occupancy())
+      fail($sformatf("recount: occupancy %0d after both drops, expected %0d", occupancy,
+                     m_occupancy()));
+    // Presence bit of node 5 and a tag bit flipped: read as empty again
+    w = find_way(make_line(3, 6, 25));
+    ram_fault(3, w / PERWAY, 6, way_bit(w % PERWAY, 1 + 5), 0, 0, 0);
+    ram_fault(3, w / PERWAY, 6, way_bit(w % PERWAY, 1 + NUM_RNF + 2), 0, 0, 0);
+    run(make_line(3, 6, 2), SF_OP_READ_ONCE, 0, 1, r);
+    repeat (3) @(posedge clk);
+    if (int'(occupancy) != m_occupancy() + 1)
+      fail($sformatf("recount: occupancy %0d before the sweep, expected %0d", occupancy,
+                     m_occupancy() + 1));
+
+    // Node sweep of a node that holds nothing, with lookups of nodes 0 to 6
+    // around it in rows before and after its position
+    vb_auto     = 1;
+    auto_resend = 1;
+    fork
+      do_sweep(SWEEP_NODES, 8'h80, 4'b1111, 8 * SF_ROWS * SF_MACROS);
+      for (k = 0; k < 1500; k++) begin
+        b    = $urandom_range(SF_BANKS - 1);
+        row  = $urandom_range(SF_ROWS - 1);
+        tag  = $urandom_range(1, 5);
+        pick = $urandom_range(99);
+        if (pick < 45) op = SF_OP_READ_SHARED;
+        else if (pick < 60) op = SF_OP_READ_UNIQUE;
+        else if (pick < 85) op = SF_OP_CLEAR_OWN;
+        else op = SF_OP_INVALIDATE;
+        void'(send(make_line(b, row, tag), op, $urandom_range(NUM_RNF - 2)));
+        repeat ($urandom_range(3)) @(posedge clk);
+        while (issue_q[b].size() > 4) @(posedge clk);
+      end
+    join
+    wait_idle();
+    while (first_vb() >= 0) @(posedge clk);
+    vb_auto = 0;
+    ce_exp  = ce_seen;
+    check_occupancy("recount after the node sweep");
+    check_events("occupancy recount");
+  endtask
+
   task automatic test_random(int ways_code, kh_rnf_vec_t conn, int count);
     kh_sf_op_e op;
     int b, row, tag, pick;
@@ -1434,6 +1542,7 @@ module tb_kh_sf;
     test_sweep_nodes();
     test_sweep_evict();
     test_sweep_race();
+    test_occupancy_recount();
     test_random(0, 8'hff, 6000);
     test_random(1, 8'hdf, 3000);
     test_random(2, 8'hff, 3000);
