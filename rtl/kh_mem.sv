@@ -59,6 +59,76 @@ module kh_mem
   localparam int ERR_W = $clog2(NUM_ERR);
 
   // ---------------------------------------------------------------------------
+  // Request registers
+  // ---------------------------------------------------------------------------
+
+  // Tracker requests are registered before they are steered to a port. A
+  // decision can overtake its read here, so it is applied to a waiting read as
+  // well as to the slots.
+  logic        rd_valid_r;
+  kh_mem_rd_t  rd_r;
+  logic        wr_valid_r;
+  kh_mem_wr_t  wr_r;
+  logic        dec_valid_r;
+  kh_mem_dec_t dec_r;
+
+  logic        rd_leave;
+  logic        wr_leave;
+  logic        rd_dec_hit;
+  logic        rd_cancelled;
+  kh_mem_rd_t  rd_eff;
+
+  assign o_rd_ready = !rd_valid_r || rd_leave;
+  assign o_wr_ready = !wr_valid_r || wr_leave;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_valid_r  <= 1'b0;
+      wr_valid_r  <= 1'b0;
+      dec_valid_r <= 1'b0;
+    end else begin
+      if (o_rd_ready) rd_valid_r <= i_rd_valid;
+      if (o_wr_ready) wr_valid_r <= i_wr_valid;
+      dec_valid_r <= i_dec_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_rd_valid && o_rd_ready) begin
+      rd_r <= i_rd;
+    end else if (rd_dec_hit) begin
+      rd_r <= rd_eff;
+    end
+    if (i_wr_valid && o_wr_ready) wr_r <= i_wr;
+    if (i_dec_valid) dec_r <= i_dec;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Decision of a waiting read
+  // ---------------------------------------------------------------------------
+
+  assign rd_dec_hit = dec_valid_r && rd_valid_r && (rd_r.mode == RD_SPEC)
+                   && (rd_r.ctx == dec_r.ctx);
+  assign rd_cancelled = rd_dec_hit && (dec_r.action == DEC_CANCEL);
+
+  // A cancelled read that never reached a slot is simply dropped, as a
+  // cancelled read still queued at a port is
+  always_comb begin
+    rd_eff = rd_r;
+    if (rd_dec_hit) begin
+      unique case (dec_r.action)
+        DEC_CONFIRM: begin
+          rd_eff.mode     = RD_DMT;
+          rd_eff.resp     = dec_r.resp;
+          rd_eff.resp_err = dec_r.resp_err;
+        end
+        DEC_TO_BUF: rd_eff.mode = RD_BUF;
+        default:    rd_eff.mode = RD_SPEC;
+      endcase
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Port steering
   // ---------------------------------------------------------------------------
 
@@ -74,23 +144,27 @@ module kh_mem
   logic [NUM_SNF-1:0] sent_hit;
   logic [NUM_SNF-1:0] busy;
   logic               sent_to_sn;
+  logic               dec_to_port;
 
   // The sent event names no SN-F port. A context writes a single line, so
   // exactly one port holds a write waiting on it.
   assign sent_to_sn = i_sent_evt_valid && (i_sent_evt.dest == SENT_TO_SN);
 
-  assign rd_port = kh_sn_port(i_rd.line);
-  assign wr_port = kh_sn_port(i_wr.line);
+  assign rd_port = kh_sn_port(rd_r.line);
+  assign wr_port = kh_sn_port(wr_r.line);
 
-  assign o_wr_ready = wr_room[wr_port];
-  assign o_rd_ready = rd_room[rd_port] && !(i_wr_valid && o_wr_ready && (wr_port == rd_port));
+  assign dec_to_port = dec_valid_r && !rd_dec_hit;
 
   always_comb begin
     for (int p = 0; p < NUM_SNF; p++) begin
-      rd_take[p] = i_rd_valid && o_rd_ready && (rd_port == SNF_W'(p));
-      wr_take[p] = i_wr_valid && o_wr_ready && (wr_port == SNF_W'(p));
+      wr_take[p] = wr_valid_r && wr_room[p] && (wr_port == SNF_W'(p));
+      rd_take[p] = rd_valid_r && !rd_cancelled && rd_room[p] && (rd_port == SNF_W'(p))
+                && !wr_take[p];
     end
   end
+
+  assign rd_leave = (rd_take != '0) || rd_cancelled;
+  assign wr_leave = (wr_take != '0);
 
   // ---------------------------------------------------------------------------
   // Ports
@@ -109,11 +183,11 @@ module kh_mem
         .o_rd_room      (rd_room[p]),
         .o_wr_room      (wr_room[p]),
         .i_rd_take      (rd_take[p]),
-        .i_rd           (i_rd),
+        .i_rd           (rd_eff),
         .i_wr_take      (wr_take[p]),
-        .i_wr           (i_wr),
-        .i_dec_valid    (i_dec_valid),
-        .i_dec          (i_dec),
+        .i_wr           (wr_r),
+        .i_dec_valid    (dec_to_port),
+        .i_dec          (dec_r),
         .o_dec_hit      (dec_hit[p]),
         .o_rd_evt_valid (o_rd_evt_valid[p]),
         .o_rd_evt       (o_rd_evt[p]),
@@ -150,7 +224,7 @@ module kh_mem
     );
   end
 
-  assign o_busy = |busy;
+  assign o_busy = (|busy) || rd_valid_r || wr_valid_r || dec_valid_r;
 
   // ---------------------------------------------------------------------------
   // Error report
@@ -193,7 +267,8 @@ module kh_mem
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_rd_valid |-> i_rd.mode inside {RD_SPEC, RD_DMT, RD_BUF});
   a_dec_match :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_dec_valid |-> $onehot(dec_hit));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    dec_valid_r |-> $onehot({rd_dec_hit, dec_hit}));
   a_sent_match :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sent_to_sn |-> $onehot(sent_hit));
   a_take_one_port :

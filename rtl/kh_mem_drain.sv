@@ -79,17 +79,24 @@ module kh_mem_drain
   logic                        drain_valid_r;
   logic                        drain_to_buf_r;
   logic         [    RN_W-1:0] drain_rn_r;
-  logic         [ 2**RN_W-1:0] rn_room;
+  logic         [  NUM_RN-1:0] rn_room_r;
+  logic         [  NUM_RN-1:0] rn_new;
 
-  // Beats already picked for a port count against its FIFO until pushed. Port
-  // numbers past the last RN have no room.
-  always_comb begin
-    rn_room = '0;
-    for (int n = 0; n < NUM_RN; n++) begin
-      rn_room[n] = (32'(i_rn_dat_count[n])
-                  + 32'(out_valid_r && !out_to_buf_r && (out_rn_r == RN_W'(n)))
-                  + 32'(drain_valid_r && !drain_to_buf_r && (drain_rn_r == RN_W'(n))))
-                 < DMT_DEPTH;
+  // The room of an RN port is registered, from its FIFO count and the beats
+  // picked for it up to the last cycle. A beat the FIFO sent in that cycle is
+  // counted a cycle late, which only delays the next beat, so a beat sent to
+  // the egress is still always accepted. It runs on the free clock because
+  // the FIFOs drain while the port's clock is stopped.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rn_room_r <= '1;
+    end else begin
+      for (int n = 0; n < NUM_RN; n++) begin
+        rn_room_r[n] <= (32'(i_rn_dat_count[n])
+                       + 32'(out_valid_r && !out_to_buf_r && (out_rn_r == RN_W'(n)))
+                       + 32'(drain_valid_r && !drain_to_buf_r && (drain_rn_r == RN_W'(n)))
+                       + 32'(rn_new[n])) < DMT_DEPTH;
+      end
     end
   end
 
@@ -120,10 +127,15 @@ module kh_mem_drain
   logic                 drain_last_r;
   logic  [  DATA_W-1:0] park_rdata;
 
+  logic [SN_SLOTS-1:0] slot_beat;
+
+  // Each slot's next beat is known before the pick, so the grant selects it
   always_comb begin
     for (int s = 0; s < SN_SLOTS; s++) begin
       slot_parked[s] = (parked_r[s] != '0);
-      slot_ready[s]  = slot_parked[s] && (i_slot_to_buf[s] || rn_room[i_slot_rn[s]]);
+      slot_ready[s]  = slot_parked[s]
+                    && (i_slot_to_buf[s] || ((32'(i_slot_rn[s]) < NUM_RN) && rn_room_r[i_slot_rn[s]]));
+      slot_beat[s]   = parked_r[s][first_id_r[s]] ? first_id_r[s] : ~first_id_r[s];
     end
   end
 
@@ -147,11 +159,24 @@ module kh_mem_drain
       .o_gnt_idx(drain_slot)
   );
 
-  logic unused_drain_gnt;
-  assign unused_drain_gnt = ^drain_gnt;
-  assign drain_beat = parked_r[drain_slot][first_id_r[drain_slot]] ? first_id_r[drain_slot]
-                                                                   : ~first_id_r[drain_slot];
-  assign drain_last = i_slot_complete[drain_slot] && !parked_r[drain_slot][~drain_beat];
+  // Fields of the granted slot, selected by the one-hot grant
+  logic            drain_to_buf;
+  logic [RN_W-1:0] drain_rn;
+
+  always_comb begin
+    drain_beat   = '0;
+    drain_last   = 1'b0;
+    drain_to_buf = 1'b0;
+    drain_rn     = '0;
+    for (int s = 0; s < SN_SLOTS; s++) begin
+      drain_beat   = drain_beat | (drain_gnt[s] & slot_beat[s]);
+      drain_last   = drain_last
+                  | (drain_gnt[s] & i_slot_complete[s] & !parked_r[s][~slot_beat[s]]);
+      drain_to_buf = drain_to_buf | (drain_gnt[s] & i_slot_to_buf[s]);
+      drain_rn     = drain_rn | ({RN_W{drain_gnt[s]}} & i_slot_rn[s]);
+    end
+  end
+
 
   assign out_taken = out_valid_r && (!out_to_buf_r || i_buf_wr_ready);
   assign out_free = !out_valid_r || out_taken;
@@ -159,7 +184,20 @@ module kh_mem_drain
 
   // A beat passes straight through only behind every parked beat of its slot
   assign cut = i_dat_deliver && !drain_want && out_free && !drain_valid_r
-            && !slot_parked[dat_slot] && (dat_to_buf || rn_room[i_slot_rn[dat_slot]]);
+            && !slot_parked[dat_slot]
+            && (dat_to_buf || ((32'(i_slot_rn[dat_slot]) < NUM_RN) && rn_room_r[i_slot_rn[dat_slot]]));
+
+  // Beats picked or passed through for each RN port in this cycle
+  always_comb begin
+    for (int n = 0; n < NUM_RN; n++) begin
+      rn_new[n] = 1'b0;
+      for (int s = 0; s < SN_SLOTS; s++) begin
+        rn_new[n] = rn_new[n] || (drain_pick && drain_gnt[s] && !i_slot_to_buf[s]
+                                  && (i_slot_rn[s] == RN_W'(n)));
+      end
+      rn_new[n] = rn_new[n] || (cut && !dat_to_buf && (i_slot_rn[dat_slot] == RN_W'(n)));
+    end
+  end
   assign park = i_dat_deliver && !cut;
 
   kh_ram_1r1w #(
@@ -180,7 +218,9 @@ module kh_mem_drain
       parked_r <= '{default: '0};
     end else begin
       if (park) parked_r[dat_slot][dat.data_id] <= 1'b1;
-      if (drain_pick) parked_r[drain_slot][drain_beat] <= 1'b0;
+      for (int s = 0; s < SN_SLOTS; s++) begin
+        if (drain_pick && drain_gnt[s]) parked_r[s][slot_beat[s]] <= 1'b0;
+      end
     end
   end
 
@@ -210,8 +250,8 @@ module kh_mem_drain
       drain_slot_r   <= drain_slot;
       drain_beat_r   <= drain_beat;
       drain_last_r   <= drain_last;
-      drain_to_buf_r <= i_slot_to_buf[drain_slot];
-      drain_rn_r     <= i_slot_rn[drain_slot];
+      drain_to_buf_r <= drain_to_buf;
+      drain_rn_r     <= drain_rn;
     end
   end
 
@@ -328,6 +368,9 @@ module kh_mem_drain
   a_rn_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_rn_dat_valid |-> i_rn_dat_count[out_rn_r] < DMT_CNT_W'(DMT_DEPTH));
+  a_drain_beat_parked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    drain_pick |-> parked_r[drain_slot][drain_beat]);
   a_park_free_row :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     park |-> !parked_r[dat_slot][dat.data_id]);
