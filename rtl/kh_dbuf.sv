@@ -25,13 +25,14 @@ module kh_dbuf
     output logic                       o_dat_evt_valid,
     output kh_dat_evt_t                o_dat_evt,
 
-    // Data out to a requester
-    input  logic         i_send_valid,
-    input  kh_buf_send_t i_send,
-    output logic         o_send_ready,
-    output logic         o_rn_dat_valid,
-    output kh_dat_flit_t o_rn_dat_flit,
-    input  logic         i_rn_dat_ready,
+    // Data out to the requesters, one egress FIFO per RN port
+    input  logic                         i_send_valid,
+    input  kh_buf_send_t                 i_send,
+    output logic                         o_send_ready,
+    output logic          [NUM_RN-1:0]   o_send_room,
+    output logic          [NUM_RN-1:0]   o_rn_dat_valid,
+    output kh_dat_flit_t  [NUM_RN-1:0]   o_rn_dat_flit,
+    input  kh_dmt_count_t                i_rn_dat_count,
 
     // Data out to memory
     input  logic          [NUM_SNF-1:0] i_sn_rd_valid,
@@ -85,7 +86,7 @@ module kh_dbuf
     logic [DBUF_W-1:0] index;
     index = '0;
     for (int i = 0; i < NUM_DBUF; i++) begin
-      if (onehot[i]) index = DBUF_W'(i);
+      if (onehot[i]) index = index | DBUF_W'(i);
     end
     return index;
   endfunction
@@ -105,31 +106,33 @@ module kh_dbuf
   // Buffer map
   // ---------------------------------------------------------------------------
 
-  // The map has NUM_CTX entries, not a power of two. Every read of it with a
-  // context from outside is qualified by ctx_in_range.
-  logic [NUM_DBUF-1:0] used_r;
-  logic [         1:0] ctx_count_r[ NUM_CTX];
-  logic [  DBUF_W-1:0] ctx_buf_r  [ NUM_CTX] [MAX_BUFS];
+  // Each buffer holds its owner context and its place in the owner's set. A
+  // context is found by compare, so no array is indexed by a context.
+  logic        [NUM_DBUF-1:0] used_r;
+  kh_ctx_t                    buf_ctx_r   [NUM_DBUF];
+  kh_buf_sel_e                buf_sel_r   [NUM_DBUF];
+  logic        [NUM_DBUF-1:0] alloc_mask_r;
+  logic        [         1:0] enough_r    [MAX_BUFS+1];
 
-  logic [NUM_DBUF-1:0] pick       [MAX_BUFS];
-  logic [NUM_DBUF-1:0] alloc_mask;
-  logic [NUM_DBUF-1:0] free_mask;
-  logic [   CNT_W-1:0] free_count;
-  logic [   CNT_W-1:0] alloc_need;
-  logic                alloc_ok;
-  logic                free_ok;
+  logic        [NUM_DBUF-1:0] pick        [MAX_BUFS];
+  logic        [NUM_DBUF-1:0] alloc_mask;
+  logic        [NUM_DBUF-1:0] free_mask;
+  logic        [NUM_DBUF-1:0] used_nxt;
+  logic        [   CNT_W-1:0] free_count;
+  logic        [   CNT_W-1:0] free_count_nxt;
+  logic                       alloc_ok;
 
   assign pick[0] = lowest(~used_r);
   assign pick[1] = lowest(~used_r & ~pick[0]);
   assign pick[2] = lowest(~used_r & ~pick[0] & ~pick[1]);
 
   assign free_count = count_ones(~used_r);
-  assign alloc_need = CNT_W'(i_alloc.count)
-                    + (i_alloc.use_reserve ? CNT_W'(0) : CNT_W'(DBUF_RESERVE));
   assign alloc_ok = ctx_in_range(TXN_ID_W'(i_alloc.ctx)) && (i_alloc.count != '0);
 
-  // All or nothing, granted in the cycle of the request
-  assign o_alloc_gnt = i_alloc_valid && alloc_ok && (free_count >= alloc_need);
+  // All or nothing, granted in the cycle of the request. The free count is
+  // compared with every request size a cycle ahead, so the grant is a select
+  // of flops.
+  assign o_alloc_gnt = i_alloc_valid && alloc_ok && enough_r[i_alloc.count][i_alloc.use_reserve];
 
   always_comb begin
     alloc_mask = '0;
@@ -140,31 +143,38 @@ module kh_dbuf
     end
   end
 
-  assign free_ok = i_free_valid && ctx_in_range(TXN_ID_W'(i_free_ctx));
-
   always_comb begin
-    free_mask = '0;
-    if (free_ok) begin
-      for (int k = 0; k < MAX_BUFS; k++) begin
-        if (k < int'(ctx_count_r[i_free_ctx])) free_mask[ctx_buf_r[i_free_ctx][k]] = 1'b1;
+    for (int b = 0; b < NUM_DBUF; b++) begin
+      free_mask[b] = i_free_valid && used_r[b] && (buf_ctx_r[b] == i_free_ctx);
+    end
+  end
+
+  assign used_nxt       = (used_r & ~free_mask) | alloc_mask;
+  assign free_count_nxt = count_ones(~used_nxt);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      used_r       <= '0;
+      alloc_mask_r <= '0;
+      for (int c = 0; c <= MAX_BUFS; c++) enough_r[c] <= '1;
+    end else begin
+      used_r       <= used_nxt;
+      alloc_mask_r <= alloc_mask;
+      for (int c = 0; c <= MAX_BUFS; c++) begin
+        enough_r[c][1] <= free_count_nxt >= CNT_W'(c);
+        enough_r[c][0] <= free_count_nxt >= CNT_W'(c + DBUF_RESERVE);
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      used_r <= '0;
-      for (int c = 0; c < NUM_CTX; c++) ctx_count_r[c] <= '0;
-    end else begin
-      used_r <= (used_r & ~free_mask) | alloc_mask;
-      if (free_ok) ctx_count_r[i_free_ctx] <= '0;
-      if (o_alloc_gnt) ctx_count_r[i_alloc.ctx] <= i_alloc.count;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (o_alloc_gnt) begin
-      for (int k = 0; k < MAX_BUFS; k++) ctx_buf_r[i_alloc.ctx][k] <= index_of(pick[k]);
+    for (int b = 0; b < NUM_DBUF; b++) begin
+      for (int k = 0; k < MAX_BUFS; k++) begin
+        if (o_alloc_gnt && pick[k][b]) begin
+          buf_ctx_r[b] <= i_alloc.ctx;
+          buf_sel_r[b] <= kh_buf_sel_e'(k);
+        end
+      end
     end
   end
 
@@ -271,12 +281,30 @@ module kh_dbuf
   assign in_is_mem = (in_src_r >= SRC_W'(NUM_RN)) && !in_is_amo;
   assign in_derr   = (in_flit_r.resp_err == ERR_DERR);
 
+  // Buffers of the beat's context
+  logic [NUM_DBUF-1:0] in_ctx_match;
+  logic [NUM_DBUF-1:0] in_hit;
+  logic                in_three;
+
+  always_comb begin
+    for (int b = 0; b < NUM_DBUF; b++) begin
+      in_ctx_match[b] = used_r[b] && ctx_in_range(in_flit_r.txn_id)
+                     && (buf_ctx_r[b] == in_ctx);
+    end
+  end
+
+  always_comb begin
+    in_three = 1'b0;
+    for (int b = 0; b < NUM_DBUF; b++) begin
+      in_three = in_three || (in_ctx_match[b] && (buf_sel_r[b] == BUF_SEL_NEW));
+    end
+  end
+
   // A context with three buffers keeps requester write data apart
   always_comb begin
     if (in_is_amo) begin
       in_sel = in_amo_sel_r;
-    end else if (!in_is_mem && (in_flit_r.opcode == DAT_NCB_WR_DATA)
-                 && (ctx_count_r[in_ctx] == 2'(MAX_BUFS))) begin
+    end else if (!in_is_mem && (in_flit_r.opcode == DAT_NCB_WR_DATA) && in_three) begin
       in_sel = BUF_SEL_TXN;
     end else begin
       in_sel = BUF_SEL_INITIAL;
@@ -297,10 +325,15 @@ module kh_dbuf
     end
   end
 
-  assign in_stray = !ctx_in_range(
-      in_flit_r.txn_id
-  ) || (ctx_count_r[in_ctx] <= 2'(in_sel)) || (in_level == LEVEL_EMPTY);
-  assign in_buf = ctx_buf_r[in_ctx][in_sel];
+  always_comb begin
+    for (int b = 0; b < NUM_DBUF; b++) in_hit[b] = in_ctx_match[b] && (buf_sel_r[b] == in_sel);
+  end
+
+  // A buffer allocated in the last cycle is cleared in this one, so a beat
+  // that finds it is a stray
+  assign in_stray = (in_hit == '0) || ((in_hit & alloc_mask_r) != '0)
+                 || (in_level == LEVEL_EMPTY);
+  assign in_buf = index_of(in_hit);
   assign in_row = {in_buf, in_flit_r.data_id};
 
   assign in_old_level = line_level[in_row];
@@ -340,7 +373,7 @@ module kh_dbuf
     for (int r = 0; r < ROWS; r++) begin
       level_nxt[r]  = line_level[r];
       poison_nxt[r] = line_poison[r];
-      if (alloc_mask[r/BEATS]) begin
+      if (alloc_mask_r[r/BEATS]) begin
         level_nxt[r]  = '0;
         poison_nxt[r] = '0;
       end
@@ -473,7 +506,16 @@ module kh_dbuf
   logic                amo_rd_bypass_r;
   logic [POISON_W-1:0] amo_rd_poison_r;
 
-  assign amo_rd_row = {ctx_buf_r[i_amo_rd.ctx][i_amo_rd.sel], i_amo_rd.beat};
+  logic [NUM_DBUF-1:0] amo_rd_hit;
+
+  always_comb begin
+    for (int b = 0; b < NUM_DBUF; b++) begin
+      amo_rd_hit[b] = used_r[b] && (buf_ctx_r[b] == i_amo_rd.ctx)
+                   && (buf_sel_r[b] == i_amo_rd.sel);
+    end
+  end
+
+  assign amo_rd_row = {index_of(amo_rd_hit), i_amo_rd.beat};
   assign amo_rd_go  = i_amo_rd_valid && !(in_valid_r && in_read)
                    && !(in_valid_r && (in_ctx == i_amo_rd.ctx));
   assign o_amo_rd_ready = amo_rd_go;
@@ -506,7 +548,6 @@ module kh_dbuf
   logic             rd_busy;
 
   kh_dbuf_rd #(
-      .MAX_BUFS   (MAX_BUFS),
       .LEVEL_W    (LEVEL_W),
       .LEVEL_EMPTY(LEVEL_EMPTY)
   ) u_rd (
@@ -515,14 +556,13 @@ module kh_dbuf
       .i_send_valid    (i_send_valid),
       .i_send          (i_send),
       .o_send_ready    (o_send_ready),
+      .o_send_room     (o_send_room),
       .i_sn_rd_valid   (i_sn_rd_valid),
       .i_sn_rd         (i_sn_rd),
       .o_sn_rd_ready   (o_sn_rd_ready),
-      .i_ctx_count     (ctx_count_r),
-      .i_ctx_buf       (ctx_buf_r),
       .i_used          (used_r),
-      .i_free_valid    (i_free_valid),
-      .i_free_ctx      (i_free_ctx),
+      .i_buf_ctx       (buf_ctx_r),
+      .i_buf_sel       (buf_sel_r),
       .i_line_level    (line_level),
       .i_line_poison   (line_poison),
       .i_merge_valid   (in_valid_r),
@@ -537,7 +577,7 @@ module kh_dbuf
       .i_last_data     (last_data_r),
       .o_rn_dat_valid  (o_rn_dat_valid),
       .o_rn_dat_flit   (o_rn_dat_flit),
-      .i_rn_dat_ready  (i_rn_dat_ready),
+      .i_rn_dat_count  (i_rn_dat_count),
       .o_sn_dat_valid  (o_sn_dat_valid),
       .o_sn_dat_flit   (o_sn_dat_flit),
       .i_sn_dat_ready  (i_sn_dat_ready),
@@ -545,6 +585,7 @@ module kh_dbuf
       .o_sent_evt      (o_sent_evt),
       .o_busy          (rd_busy)
   );
+
 
   // The merge stage has the read port first, then the atomic unit
   assign ram_re = (in_valid_r && in_read) || amo_rd_go || rd_go;
@@ -583,8 +624,7 @@ module kh_dbuf
 
   always_comb begin
     for (int b = 0; b < NUM_DBUF; b++) begin
-      o_cg_en[b] = alloc_mask[b] || free_mask[b]
-                || (in_write && (in_buf == DBUF_W'(b)))
+      o_cg_en[b] = alloc_mask_r[b] || (in_valid_r && in_ctx_match[b])
                 || (ram_we && (wr_row_r[ROW_W-1:BEAT_W] == DBUF_W'(b)));
     end
   end
@@ -597,21 +637,21 @@ module kh_dbuf
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  logic [1:0] owners[NUM_DBUF];
+  logic [NUM_DBUF-1:0] alloc_ctx_owns;
 
   always_comb begin
-    for (int b = 0; b < NUM_DBUF; b++) owners[b] = '0;
-    for (int c = 0; c < NUM_CTX; c++) begin
-      for (int k = 0; k < MAX_BUFS; k++) begin
-        if (k < int'(ctx_count_r[c])) owners[ctx_buf_r[c][k]] += 2'd1;
-      end
+    for (int b = 0; b < NUM_DBUF; b++) begin
+      alloc_ctx_owns[b] = used_r[b] && (buf_ctx_r[b] == i_alloc.ctx);
     end
   end
 
+  // No two buffers in use share an owner and a place
   for (genvar b = 0; b < NUM_DBUF; b++) begin : g_buf_check
-    a_owned_once :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      used_r[b] ? (owners[b] == 2'd1) : (owners[b] == 2'd0));
+    for (genvar o = b + 1; o < NUM_DBUF; o++) begin : g_other
+      a_owned_once :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        used_r[b] && used_r[o] |-> (buf_ctx_r[b] != buf_ctx_r[o]) || (buf_sel_r[b] != buf_sel_r[o]));
+    end
   end
 
   a_alloc_count :
@@ -621,7 +661,7 @@ module kh_dbuf
   ));
   a_alloc_fresh_ctx :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_alloc_valid |-> ctx_count_r[i_alloc.ctx] == '0);
+    i_alloc_valid |-> alloc_ctx_owns == '0);
   a_alloc_free_bufs :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (alloc_mask & used_r) == '0);
   a_alloc_not_freed :
@@ -636,7 +676,7 @@ module kh_dbuf
   ));
   a_amo_read_owned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    amo_rd_go |-> (ctx_count_r[i_amo_rd.ctx] > 2'(i_amo_rd.sel)));
+    amo_rd_go |-> $onehot(amo_rd_hit));
   a_amo_rd_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_amo_rd_valid && !o_amo_rd_ready |=> i_amo_rd_valid && $stable(

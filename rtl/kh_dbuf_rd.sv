@@ -5,12 +5,10 @@
 module kh_dbuf_rd
   import kh_pkg::*;
 #(
-    parameter  int                 MAX_BUFS    = 3,
     parameter  int                 LEVEL_W     = 2,
     parameter  logic [LEVEL_W-1:0] LEVEL_EMPTY = '0,
     localparam int                 ROWS        = NUM_DBUF * BEATS,
-    localparam int                 ROW_W       = $clog2(ROWS),
-    localparam int                 COUNT_W     = $clog2(MAX_BUFS + 1)
+    localparam int                 ROW_W       = $clog2(ROWS)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -19,18 +17,17 @@ module kh_dbuf_rd
     input  logic                        i_send_valid,
     input  kh_buf_send_t                i_send,
     output logic                        o_send_ready,
+    output logic          [ NUM_RN-1:0] o_send_room,
     input  logic          [NUM_SNF-1:0] i_sn_rd_valid,
     input  kh_buf_sn_rd_t [NUM_SNF-1:0] i_sn_rd,
     output logic          [NUM_SNF-1:0] o_sn_rd_ready,
 
     // Buffer map and line state
-    input logic    [     COUNT_W-1:0] i_ctx_count  [NUM_CTX],
-    input logic    [      DBUF_W-1:0] i_ctx_buf    [NUM_CTX][MAX_BUFS],
-    input logic    [    NUM_DBUF-1:0] i_used,
-    input logic                       i_free_valid,
-    input kh_ctx_t                    i_free_ctx,
-    input logic    [BE_W*LEVEL_W-1:0] i_line_level [   ROWS],
-    input logic    [    POISON_W-1:0] i_line_poison[   ROWS],
+    input logic        [    NUM_DBUF-1:0] i_used,
+    input kh_ctx_t                        i_buf_ctx    [NUM_DBUF],
+    input kh_buf_sel_e                    i_buf_sel    [NUM_DBUF],
+    input logic        [BE_W*LEVEL_W-1:0] i_line_level [    ROWS],
+    input logic        [    POISON_W-1:0] i_line_poison[    ROWS],
 
     // Merge stage and read port
     input  logic                 i_merge_valid,
@@ -45,85 +42,158 @@ module kh_dbuf_rd
     input  logic    [DATA_W-1:0] i_last_data,
 
     // Data out and sent events
-    output logic                       o_rn_dat_valid,
-    output kh_dat_flit_t               o_rn_dat_flit,
-    input  logic                       i_rn_dat_ready,
-    output logic         [NUM_SNF-1:0] o_sn_dat_valid,
-    output kh_dat_flit_t [NUM_SNF-1:0] o_sn_dat_flit,
-    input  logic         [NUM_SNF-1:0] i_sn_dat_ready,
-    output logic                       o_sent_evt_valid,
-    output kh_sent_evt_t               o_sent_evt,
+    output logic          [ NUM_RN-1:0] o_rn_dat_valid,
+    output kh_dat_flit_t  [ NUM_RN-1:0] o_rn_dat_flit,
+    input  kh_dmt_count_t               i_rn_dat_count,
+    output logic          [NUM_SNF-1:0] o_sn_dat_valid,
+    output kh_dat_flit_t  [NUM_SNF-1:0] o_sn_dat_flit,
+    input  logic          [NUM_SNF-1:0] i_sn_dat_ready,
+    output logic                        o_sent_evt_valid,
+    output kh_sent_evt_t                o_sent_evt,
 
     output logic o_busy
 );
 
-  localparam int NUM_RD = 1 + NUM_SNF;
+  localparam int NUM_RD = NUM_RN + NUM_SNF;
   localparam int RD_W = $clog2(NUM_RD);
+  localparam int SEND_DEPTH = 2;
+  localparam int SEND_CNT_W = $clog2(SEND_DEPTH + 1);
   localparam int OUT_DEPTH = 2;
   localparam int OUT_CNT_W = $clog2(OUT_DEPTH + 1);
   localparam int OUT_W = CTX_W + $bits(kh_dat_flit_t);
 
+  typedef struct packed {
+    logic [DBUF_W-1:0] buf_id;
+    kh_ctx_t           ctx;
+    kh_txn_id_t        txn_id;
+    kh_resp_t          resp;
+    kh_resp_err_e      resp_err;
+  } send_cmd_t;
+
+  typedef struct packed {
+    logic [DBUF_W-1:0] buf_id;
+    kh_ctx_t           ctx;
+    kh_txn_id_t        dbid;
+  } sn_cmd_t;
+
+  function automatic logic [DBUF_W-1:0] find_buf(input logic [NUM_DBUF-1:0] used,
+                                                 input kh_ctx_t buf_ctx[NUM_DBUF],
+                                                 input kh_buf_sel_e buf_sel[NUM_DBUF],
+                                                 input kh_ctx_t ctx, input kh_buf_sel_e sel);
+    logic [DBUF_W-1:0] index;
+    index = '0;
+    for (int b = 0; b < NUM_DBUF; b++) begin
+      if (used[b] && (buf_ctx[b] == ctx) && (buf_sel[b] == sel)) index = index | DBUF_W'(b);
+    end
+    return index;
+  endfunction
+
   // ---------------------------------------------------------------------------
-  // Read commands
+  // Send register and per-port send queues
   // ---------------------------------------------------------------------------
 
-  kh_buf_send_t                send_head;
-  kh_buf_sn_rd_t [NUM_SNF-1:0] sn_head;
-  logic          [ NUM_RD-1:0] cmd_empty;
-  logic          [ NUM_RD-1:0] cmd_full;
-  logic          [ NUM_RD-1:0] cmd_pop;
-  logic          [ NUM_RD-1:0] cmd_beat_r;
+  // Each RN port has a queue of its own, so a requester that holds its DAT
+  // credits only stops its own lines. A send is registered before its buffer
+  // is looked up and counts against its port's room while it waits there.
+  logic                          send_valid_r;
+  kh_buf_send_t                  send_r;
+  send_cmd_t                     send_cmd;
+  send_cmd_t    [  NUM_RN-1:0]   send_head;
+  logic         [  NUM_RN-1:0]   send_empty;
+  logic         [  NUM_RN-1:0]   send_pop;
+  logic         [SEND_CNT_W-1:0] send_count [NUM_RN];
 
-  kh_fifo #(
-      .WIDTH($bits(kh_buf_send_t)),
-      .DEPTH(2)
-  ) u_send_q (
-      .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push(i_send_valid && o_send_ready),
-      .i_data(i_send),
-      .i_pop(cmd_pop[0]),
-      .o_data(send_head),
-      .o_empty(cmd_empty[0]),
-      .o_full(cmd_full[0]),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .o_count()  // only full is needed
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      send_valid_r <= 1'b0;
+    end else begin
+      send_valid_r <= i_send_valid && o_send_ready;
+    end
+  end
 
-  assign o_send_ready = !cmd_full[0];
+  always_ff @(posedge i_clk) begin
+    if (i_send_valid && o_send_ready) send_r <= i_send;
+  end
+
+  always_comb begin
+    send_cmd.buf_id   = find_buf(i_used, i_buf_ctx, i_buf_sel, send_r.ctx, send_r.sel);
+    send_cmd.ctx      = send_r.ctx;
+    send_cmd.txn_id   = send_r.txn_id;
+    send_cmd.resp     = send_r.resp;
+    send_cmd.resp_err = send_r.resp_err;
+  end
+
+  for (genvar n = 0; n < NUM_RN; n++) begin : g_send_q
+    kh_fifo #(
+        .WIDTH($bits(send_cmd_t)),
+        .DEPTH(SEND_DEPTH)
+    ) u_send_q (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_push (send_valid_r && (send_r.port == RN_W'(n))),
+        .i_data (send_cmd),
+        .i_pop  (send_pop[n]),
+        .o_data (send_head[n]),
+        .o_empty(send_empty[n]),
+        /* verilator lint_off PINCONNECTEMPTY */
+        .o_full (),  // room is counted with the registered send
+        /* verilator lint_on PINCONNECTEMPTY */
+        .o_count(send_count[n])
+    );
+
+    assign o_send_room[n] = (32'(send_count[n]) + 32'(send_valid_r && (send_r.port == RN_W'(n))))
+                          < SEND_DEPTH;
+  end
+
+  assign o_send_ready = (32'(i_send.port) < NUM_RN) && o_send_room[i_send.port];
+
+  // ---------------------------------------------------------------------------
+  // Memory write commands
+  // ---------------------------------------------------------------------------
+
+  sn_cmd_t [NUM_SNF-1:0] sn_cmd;
+  sn_cmd_t [NUM_SNF-1:0] sn_head;
+  logic    [NUM_SNF-1:0] sn_empty;
+  logic    [NUM_SNF-1:0] sn_full;
+  logic    [NUM_SNF-1:0] sn_pop;
 
   for (genvar p = 0; p < NUM_SNF; p++) begin : g_sn_q
+    assign sn_cmd[p].buf_id = find_buf(i_used, i_buf_ctx, i_buf_sel, i_sn_rd[p].ctx, i_sn_rd[p].sel);
+    assign sn_cmd[p].ctx    = i_sn_rd[p].ctx;
+    assign sn_cmd[p].dbid   = i_sn_rd[p].dbid;
+
     kh_fifo #(
-        .WIDTH($bits(kh_buf_sn_rd_t)),
+        .WIDTH($bits(sn_cmd_t)),
         .DEPTH(2)
     ) u_sn_rd_q (
         .i_clk(i_clk),
         .i_rst_n(i_rst_n),
         .i_push(i_sn_rd_valid[p] && o_sn_rd_ready[p]),
-        .i_data(i_sn_rd[p]),
-        .i_pop(cmd_pop[1+p]),
+        .i_data(sn_cmd[p]),
+        .i_pop(sn_pop[p]),
         .o_data(sn_head[p]),
-        .o_empty(cmd_empty[1+p]),
-        .o_full(cmd_full[1+p]),
+        .o_empty(sn_empty[p]),
+        .o_full(sn_full[p]),
         /* verilator lint_off PINCONNECTEMPTY */
         .o_count()  // only full is needed
         /* verilator lint_on PINCONNECTEMPTY */
     );
 
-    assign o_sn_rd_ready[p] = !cmd_full[1+p];
+    assign o_sn_rd_ready[p] = !sn_full[p];
   end
 
   // ---------------------------------------------------------------------------
   // Read issue
   // ---------------------------------------------------------------------------
 
-  kh_ctx_t                      rd_ctx       [NUM_RD];
-  kh_buf_sel_e                  rd_sel       [NUM_RD];
-  logic         [    ROW_W-1:0] rd_row       [NUM_RD];
-  kh_dat_flit_t                 rd_hdr       [NUM_RD];
+  logic         [   NUM_RD-1:0] cmd_empty;
+  logic         [   NUM_RD-1:0] cmd_pop;
+  logic         [   NUM_RD-1:0] cmd_beat_r;
+  kh_ctx_t                      rd_ctx      [NUM_RD];
+  logic         [   DBUF_W-1:0] rd_buf      [NUM_RD];
   logic         [   NUM_RD-1:0] rd_room;
   logic         [   NUM_RD-1:0] rd_hazard;
+  logic         [   NUM_RD-1:0] rd_wait;
   logic         [   NUM_RD-1:0] rd_req;
   logic         [   NUM_RD-1:0] rd_gnt;
   logic         [     RD_W-1:0] rd_pick;
@@ -133,32 +203,48 @@ module kh_dbuf_rd
   logic         [    ROW_W-1:0] rd_sel_row;
   kh_ctx_t                      rd_sel_ctx;
   kh_dat_flit_t                 rd_sel_hdr;
+  logic         [   NUM_RD-1:0] sent_pend_r;
 
-  logic         [OUT_CNT_W-1:0] out_count    [NUM_RD];
+  logic         [OUT_CNT_W-1:0] out_count   [NUM_SNF];
   logic                         rd_valid_r;
   logic         [     RD_W-1:0] rd_dest_r;
+  logic                         rd_last_r;
   logic                         rd_bypass_r;
   kh_ctx_t                      rd_ctx_r;
   kh_dat_flit_t                 rd_hdr_r;
 
   always_comb begin
-    rd_ctx[0] = send_head.ctx;
-    rd_sel[0] = send_head.sel;
+    for (int n = 0; n < NUM_RN; n++) begin
+      cmd_empty[n] = send_empty[n];
+      rd_ctx[n]    = send_head[n].ctx;
+      rd_buf[n]    = send_head[n].buf_id;
+    end
     for (int p = 0; p < NUM_SNF; p++) begin
-      rd_ctx[1+p] = sn_head[p].ctx;
-      rd_sel[1+p] = sn_head[p].sel;
+      cmd_empty[NUM_RN+p] = sn_empty[p];
+      rd_ctx[NUM_RN+p]    = sn_head[p].ctx;
+      rd_buf[NUM_RN+p]    = sn_head[p].buf_id;
     end
   end
 
-  // A read waits while a beat of its context is in the merge stage, and a
-  // write in the same cycle is bypassed, so it always sees the merged line.
+  // A requester's beat is read only when its egress FIFO has room for it, so
+  // it never waits after the read. A read waits while a beat of its context
+  // is in the merge stage, and a write in the same cycle is bypassed, so it
+  // always sees the merged line.
   always_comb begin
     for (int d = 0; d < NUM_RD; d++) begin
-      rd_row[d]    = {i_ctx_buf[rd_ctx[d]][rd_sel[d]], cmd_beat_r[d]};
-      rd_room[d]   = (32'(out_count[d]) + 32'(rd_valid_r && (rd_dest_r == RD_W'(d))))
+      if (d < NUM_RN) begin
+        rd_room[d] = (32'(i_rn_dat_count[d]) + 32'(rd_valid_r && (rd_dest_r == RD_W'(d))))
+                   < DMT_DEPTH;
+        // The last beat of a line waits until the sent event of the one before
+        // it has gone
+        rd_wait[d] = cmd_beat_r[d] && sent_pend_r[d];
+      end else begin
+        rd_room[d] = (32'(out_count[d-NUM_RN]) + 32'(rd_valid_r && (rd_dest_r == RD_W'(d))))
                    < OUT_DEPTH;
+        rd_wait[d] = 1'b0;
+      end
       rd_hazard[d] = i_merge_valid && (i_merge_ctx == rd_ctx[d]);
-      rd_req[d]    = !cmd_empty[d] && rd_room[d] && !rd_hazard[d];
+      rd_req[d]    = !cmd_empty[d] && rd_room[d] && !rd_hazard[d] && !rd_wait[d];
     end
   end
 
@@ -173,54 +259,73 @@ module kh_dbuf_rd
       .o_gnt_idx(rd_pick)
   );
 
+  // Command fields of the granted reader, selected by the one-hot grant
+  kh_ctx_t           sel_ctx;
+  logic [DBUF_W-1:0] sel_buf;
+  logic              sel_beat;
+  logic              sel_sn;
+  send_cmd_t         sel_send;
+  sn_cmd_t           sel_sn_cmd;
+  logic [ SNF_W-1:0] sel_sn_port;
+
   always_comb begin
-    rd_sel_row = '0;
-    rd_sel_ctx = '0;
-    rd_sel_hdr = '0;
+    sel_ctx     = '0;
+    sel_buf     = '0;
+    sel_beat    = 1'b0;
+    sel_send    = '0;
+    sel_sn_cmd  = '0;
+    sel_sn_port = '0;
     for (int d = 0; d < NUM_RD; d++) begin
-      if (rd_gnt[d]) begin
-        rd_sel_row = rd_row[d];
-        rd_sel_ctx = rd_ctx[d];
-        rd_sel_hdr = rd_hdr[d];
-      end
+      sel_ctx  = sel_ctx | (rd_ctx[d] & {CTX_W{rd_gnt[d]}});
+      sel_buf  = sel_buf | (rd_buf[d] & {DBUF_W{rd_gnt[d]}});
+      sel_beat = sel_beat | (cmd_beat_r[d] & rd_gnt[d]);
+    end
+    for (int n = 0; n < NUM_RN; n++) begin
+      sel_send = sel_send | (send_head[n] & {$bits(send_cmd_t){rd_gnt[n]}});
+    end
+    for (int p = 0; p < NUM_SNF; p++) begin
+      sel_sn_cmd  = sel_sn_cmd | (sn_head[p] & {$bits(sn_cmd_t){rd_gnt[NUM_RN+p]}});
+      sel_sn_port = sel_sn_port | (SNF_W'(p) & {SNF_W{rd_gnt[NUM_RN+p]}});
     end
   end
 
+  assign sel_sn     = (rd_gnt[NUM_RD-1:NUM_RN] != '0);
+  assign rd_sel_row = {sel_buf, sel_beat};
+  assign rd_sel_ctx = sel_ctx;
+
   // The grant is made without the merge stage's read, which comes late in the
   // cycle, and is dropped when that read or the atomic unit takes the port.
-  // The header path then starts at the command heads alone.
   assign rd_port_free = !i_merge_read && !i_amo_read;
   assign rd_go        = (|rd_gnt) && rd_port_free;
   assign rd_used      = rd_go ? rd_gnt : '0;
   assign cmd_pop      = rd_used & cmd_beat_r;
+  assign send_pop     = cmd_pop[NUM_RN-1:0];
+  assign sn_pop       = cmd_pop[NUM_RD-1:NUM_RN];
   assign o_rd_go      = rd_go;
   assign o_rd_row     = rd_sel_row;
 
-  // Beat headers
+  // Beat header
   always_comb begin
-    for (int d = 0; d < NUM_RD; d++) begin
-      rd_hdr[d]          = '0;
-      rd_hdr[d].src_id   = NODE_HN;
-      rd_hdr[d].home_nid = NODE_HN;
-      rd_hdr[d].data_id  = cmd_beat_r[d];
-      rd_hdr[d].poison   = i_line_poison[rd_row[d]];
-    end
-
-    rd_hdr[0].opcode   = DAT_COMP_DATA;
-    rd_hdr[0].tgt_id   = kh_node_id_t'(send_head.port);
-    rd_hdr[0].txn_id   = send_head.txn_id;
-    rd_hdr[0].dbid     = kh_txn_id_t'(send_head.ctx);
-    rd_hdr[0].resp     = send_head.resp;
-    rd_hdr[0].resp_err = send_head.resp_err;
-    rd_hdr[0].be       = '1;
-
-    for (int p = 0; p < NUM_SNF; p++) begin
-      rd_hdr[1+p].opcode = DAT_NCB_WR_DATA;
-      rd_hdr[1+p].tgt_id = kh_sn_node(SNF_W'(p));
-      rd_hdr[1+p].txn_id = sn_head[p].dbid;
+    rd_sel_hdr          = '0;
+    rd_sel_hdr.src_id   = NODE_HN;
+    rd_sel_hdr.home_nid = NODE_HN;
+    rd_sel_hdr.data_id  = sel_beat;
+    rd_sel_hdr.poison   = i_line_poison[rd_sel_row];
+    if (sel_sn) begin
+      rd_sel_hdr.opcode = DAT_NCB_WR_DATA;
+      rd_sel_hdr.tgt_id = kh_sn_node(sel_sn_port);
+      rd_sel_hdr.txn_id = sel_sn_cmd.dbid;
       for (int b = 0; b < BE_W; b++) begin
-        rd_hdr[1+p].be[b] = (i_line_level[rd_row[1+p]][b*LEVEL_W+:LEVEL_W] != LEVEL_EMPTY);
+        rd_sel_hdr.be[b] = (i_line_level[rd_sel_row][b*LEVEL_W+:LEVEL_W] != LEVEL_EMPTY);
       end
+    end else begin
+      rd_sel_hdr.opcode   = DAT_COMP_DATA;
+      rd_sel_hdr.tgt_id   = kh_node_id_t'(rd_pick);
+      rd_sel_hdr.txn_id   = sel_send.txn_id;
+      rd_sel_hdr.dbid     = kh_txn_id_t'(sel_send.ctx);
+      rd_sel_hdr.resp     = sel_send.resp;
+      rd_sel_hdr.resp_err = sel_send.resp_err;
+      rd_sel_hdr.be       = '1;
     end
   end
 
@@ -237,6 +342,7 @@ module kh_dbuf_rd
   always_ff @(posedge i_clk) begin
     if (|rd_gnt) begin
       rd_dest_r   <= rd_pick;
+      rd_last_r   <= sel_beat;
       rd_bypass_r <= i_ram_we && (i_ram_waddr == rd_sel_row);
       rd_ctx_r    <= rd_sel_ctx;
       rd_hdr_r    <= rd_sel_hdr;
@@ -247,61 +353,71 @@ module kh_dbuf_rd
   // Data out
   // ---------------------------------------------------------------------------
 
-  kh_dat_flit_t              rd_beat;
-  logic         [ OUT_W-1:0] out_head    [NUM_RD];
-  kh_dat_flit_t [NUM_RD-1:0] out_flit;
-  kh_ctx_t                   out_ctx     [NUM_RD];
-  logic         [NUM_RD-1:0] out_empty;
-  logic         [NUM_RD-1:0] out_valid;
-  logic         [NUM_RD-1:0] out_ready;
-  logic         [NUM_RD-1:0] out_pop;
-  logic         [NUM_RD-1:0] sent_pend_r;
-  kh_ctx_t                   sent_ctx_r  [NUM_RD];
+  kh_dat_flit_t               rd_beat;
+  logic         [ NUM_RN-1:0] rn_push;
+  logic         [  OUT_W-1:0] out_head [NUM_SNF];
+  kh_dat_flit_t [NUM_SNF-1:0] out_flit;
+  kh_ctx_t                    out_ctx  [NUM_SNF];
+  logic         [NUM_SNF-1:0] out_empty;
+  logic         [NUM_SNF-1:0] out_valid;
+  logic         [NUM_SNF-1:0] out_pop;
+  kh_ctx_t                    sent_ctx_r[NUM_RD];
 
   always_comb begin
     rd_beat      = rd_hdr_r;
     rd_beat.data = rd_bypass_r ? i_last_data : i_ram_rdata;
   end
 
-  assign out_ready = {i_sn_dat_ready, i_rn_dat_ready};
+  // Requester beats go straight into their port's egress FIFO
+  for (genvar n = 0; n < NUM_RN; n++) begin : g_rn_out
+    assign rn_push[n]        = rd_valid_r && (rd_dest_r == RD_W'(n));
+    assign o_rn_dat_valid[n] = rn_push[n];
+    assign o_rn_dat_flit[n]  = rd_beat;
+  end
 
-  for (genvar d = 0; d < NUM_RD; d++) begin : g_out
+  for (genvar p = 0; p < NUM_SNF; p++) begin : g_sn_out
     kh_fifo #(
         .WIDTH(OUT_W),
         .DEPTH(OUT_DEPTH)
     ) u_out_q (
         .i_clk(i_clk),
         .i_rst_n(i_rst_n),
-        .i_push(rd_valid_r && (rd_dest_r == RD_W'(d))),
+        .i_push(rd_valid_r && (rd_dest_r == RD_W'(NUM_RN + p))),
         .i_data({rd_ctx_r, rd_beat}),
-        .i_pop(out_pop[d]),
-        .o_data(out_head[d]),
-        .o_empty(out_empty[d]),
+        .i_pop(out_pop[p]),
+        .o_data(out_head[p]),
+        .o_empty(out_empty[p]),
         /* verilator lint_off PINCONNECTEMPTY */
         .o_full(),  // room is counted with the read in flight
         /* verilator lint_on PINCONNECTEMPTY */
-        .o_count(out_count[d])
+        .o_count(out_count[p])
     );
 
-    assign {out_ctx[d], out_flit[d]} = out_head[d];
+    assign {out_ctx[p], out_flit[p]} = out_head[p];
 
     // A last beat waits until the sent event of the one before it has gone
-    assign out_valid[d] = !out_empty[d]
-                       && !(out_flit[d].data_id == BEAT_W'(BEATS - 1) && sent_pend_r[d]);
-    assign out_pop[d] = out_valid[d] && out_ready[d];
+    assign out_valid[p] = !out_empty[p]
+                       && !(out_flit[p].data_id == BEAT_W'(BEATS - 1) && sent_pend_r[NUM_RN+p]);
+    assign out_pop[p] = out_valid[p] && i_sn_dat_ready[p];
   end
 
-  assign o_rn_dat_valid = out_valid[0];
-  assign o_rn_dat_flit  = out_flit[0];
-  assign o_sn_dat_valid = out_valid[NUM_RD-1:1];
-  assign o_sn_dat_flit  = out_flit[NUM_RD-1:1];
+  assign o_sn_dat_valid = out_valid;
+  assign o_sn_dat_flit  = out_flit;
 
   // ---------------------------------------------------------------------------
   // Sent events
   // ---------------------------------------------------------------------------
 
+  logic [NUM_RD-1:0] sent_set;
   logic [NUM_RD-1:0] sent_gnt;
   logic [  RD_W-1:0] sent_pick;
+
+  always_comb begin
+    for (int n = 0; n < NUM_RN; n++) sent_set[n] = rn_push[n] && rd_last_r;
+    for (int p = 0; p < NUM_SNF; p++) begin
+      sent_set[NUM_RN+p] = out_pop[p] && (out_flit[p].data_id == BEAT_W'(BEATS - 1));
+    end
+  end
 
   kh_rr_arb #(
       .N(NUM_RD)
@@ -318,21 +434,18 @@ module kh_dbuf_rd
     if (!i_rst_n) begin
       sent_pend_r <= '0;
     end else begin
-      for (int d = 0; d < NUM_RD; d++) begin
-        if (out_pop[d] && out_flit[d].data_id == BEAT_W'(BEATS - 1)) begin
-          sent_pend_r[d] <= 1'b1;
-        end else if (sent_gnt[d]) begin
-          sent_pend_r[d] <= 1'b0;
-        end
-      end
+      sent_pend_r <= (sent_pend_r & ~sent_gnt) | sent_set;
     end
   end
 
+  // Only the last beat names the line, since a first beat of the next line
+  // may leave while this event still waits for the arbiter
   always_ff @(posedge i_clk) begin
-    for (int d = 0; d < NUM_RD; d++) begin
-      // Only the last beat names the line, since a first beat of the next
-      // line may leave while this event still waits for the arbiter
-      if (out_pop[d] && out_flit[d].data_id == BEAT_W'(BEATS - 1)) sent_ctx_r[d] <= out_ctx[d];
+    for (int n = 0; n < NUM_RN; n++) begin
+      if (sent_set[n]) sent_ctx_r[n] <= rd_ctx_r;
+    end
+    for (int p = 0; p < NUM_SNF; p++) begin
+      if (sent_set[NUM_RN+p]) sent_ctx_r[NUM_RN+p] <= out_ctx[p];
     end
   end
 
@@ -340,47 +453,56 @@ module kh_dbuf_rd
   always_comb begin
     o_sent_evt.ctx = '0;
     for (int d = 0; d < NUM_RD; d++) begin
-      if (sent_gnt[d]) o_sent_evt.ctx = sent_ctx_r[d];
+      o_sent_evt.ctx = o_sent_evt.ctx | (sent_ctx_r[d] & {CTX_W{sent_gnt[d]}});
     end
   end
 
-  assign o_sent_evt.dest = (sent_pick == '0) ? SENT_TO_RN : SENT_TO_SN;
+  assign o_sent_evt.dest = (32'(sent_pick) < NUM_RN) ? SENT_TO_RN : SENT_TO_SN;
 
   // ---------------------------------------------------------------------------
   // Status
   // ---------------------------------------------------------------------------
 
-  assign o_busy = !(&cmd_empty) || rd_valid_r || !(&out_empty) || (|sent_pend_r);
+  assign o_busy = send_valid_r || !(&cmd_empty) || rd_valid_r || !(&out_empty) || (|sent_pend_r);
 
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
+  logic [NUM_DBUF-1:0] send_hit;
+
+  always_comb begin
+    for (int b = 0; b < NUM_DBUF; b++) begin
+      send_hit[b] = i_used[b] && (i_buf_ctx[b] == send_r.ctx) && (i_buf_sel[b] == send_r.sel);
+    end
+  end
+
+  a_send_owned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) send_valid_r |-> $onehot(send_hit));
   a_read_owned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    rd_go |-> (i_ctx_count[rd_sel_ctx] != '0) && i_used[rd_sel_row[ROW_W-1:BEAT_W]]);
-  a_read_sel_owned :
+    rd_go |-> i_used[sel_buf] && (i_buf_ctx[sel_buf] == rd_sel_ctx));
+  a_send_port :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    rd_go |-> (i_ctx_count[rd_sel_ctx] > COUNT_W'(rd_sel[rd_pick])));
+    i_send_valid |-> (32'(i_send.port) < NUM_RN));
   a_send_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_send_valid && !o_send_ready |=> i_send_valid && $stable(
       i_send
   ));
-  a_rn_hold :
+  a_rn_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_rn_dat_valid && !i_rn_dat_ready |=> o_rn_dat_valid && $stable(
-      o_rn_dat_flit
-  ));
-  a_free_not_sending :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_free_valid && !cmd_empty[0] |-> send_head.ctx != i_free_ctx);
+    rd_valid_r && (32'(rd_dest_r) < NUM_RN)
+    |-> (32'(i_rn_dat_count[rd_dest_r]) < DMT_DEPTH));
+  a_sent_not_lost :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (sent_set & sent_pend_r & ~sent_gnt) == '0);
 
   for (genvar p = 0; p < NUM_SNF; p++) begin : g_sn_check
-    a_free_not_writing :
+    a_sn_rd_owned :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_free_valid && !cmd_empty[1+p] |-> sn_head[p].ctx != i_free_ctx);
+      i_sn_rd_valid[p] && o_sn_rd_ready[p] |-> i_used[sn_cmd[p].buf_id]
+      && (i_buf_ctx[sn_cmd[p].buf_id] == i_sn_rd[p].ctx));
     a_sn_rd_hold :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_sn_rd_valid[p] && !o_sn_rd_ready[p] |=> i_sn_rd_valid[p] && $stable(

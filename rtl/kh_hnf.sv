@@ -120,9 +120,9 @@ module kh_hnf
   kh_dat_flit_t [NUM_SNF-1:0] mem_dat_flit;
   kh_dmt_count_t [NUM_SNF-1:0] mem_dat_count;
   logic          [ NUM_RN-1:0] fwd_pop;
-  logic                       buf_dat_valid;
-  kh_dat_flit_t               buf_dat_flit;
-  logic                       buf_dat_ready;
+  logic         [NUM_RN-1:0] buf_dat_valid;
+  kh_dat_flit_t [NUM_RN-1:0] buf_dat_flit;
+  kh_dmt_count_t              buf_dat_count;
   logic         [NUM_RNF-1:0] snp_valid;
   kh_snp_flit_t [NUM_RNF-1:0] snp_flit;
   logic         [NUM_RNF-1:0] snp_ready;
@@ -360,7 +360,7 @@ module kh_hnf
     .o_fwd_pop            (fwd_pop),
     .i_buf_dat_valid      (buf_dat_valid),
     .i_buf_dat_flit       (buf_dat_flit),
-    .o_buf_dat_ready      (buf_dat_ready),
+    .o_buf_dat_count      (buf_dat_count),
     .i_snp_valid          (snp_valid),
     .i_snp_flit           (snp_flit),
     .o_snp_ready          (snp_ready),
@@ -635,9 +635,13 @@ module kh_hnf
     .i_send_valid     (buf_send_valid),
     .i_send           (buf_send),
     .o_send_ready     (buf_send_ready),
+    // The tracker's send arbiter will take this room
+    /* verilator lint_off PINCONNECTEMPTY */
+    .o_send_room      (),
+    /* verilator lint_on PINCONNECTEMPTY */
     .o_rn_dat_valid   (buf_dat_valid),
     .o_rn_dat_flit    (buf_dat_flit),
-    .i_rn_dat_ready   (buf_dat_ready),
+    .i_rn_dat_count   (buf_dat_count),
     .i_sn_rd_valid    (mem_buf_rd_valid),
     .i_sn_rd          (mem_buf_rd),
     .o_sn_rd_ready    (mem_buf_rd_ready),

@@ -92,9 +92,9 @@ module kh_link
     input  kh_dat_flit_t [NUM_SNF-1:0] i_mem_dat_flit,
     output kh_dmt_count_t [NUM_SNF-1:0] o_mem_dat_count,
     output logic          [ NUM_RN-1:0] o_fwd_pop,
-    input  logic                       i_buf_dat_valid,
-    input  kh_dat_flit_t               i_buf_dat_flit,
-    output logic                       o_buf_dat_ready,
+    input  logic          [NUM_RN-1:0] i_buf_dat_valid,
+    input  kh_dat_flit_t  [NUM_RN-1:0] i_buf_dat_flit,
+    output kh_dmt_count_t              o_buf_dat_count,
     input  logic         [NUM_RNF-1:0] i_snp_valid,
     input  kh_snp_flit_t [NUM_RNF-1:0] i_snp_flit,
     output logic         [NUM_RNF-1:0] o_snp_ready,
@@ -488,7 +488,6 @@ module kh_link
 
   // Memory data has FIFOs of its own, counted by the memory requester
   kh_link_dat_merge #(
-      .SOURCES(1),
       .DIRECT (NUM_SNF),
       .PORTS  (NUM_RN),
       .DEPTH  (DMT_DEPTH)
@@ -497,9 +496,9 @@ module kh_link
       .i_gclk     (gclk_egress),
       .i_cg_en    (o_cg_en_egress),
       .i_rst_n    (i_rst_n),
-      .i_valid    (i_buf_dat_valid),
-      .i_flit     (i_buf_dat_flit),
-      .o_ready    (o_buf_dat_ready),
+      .i_buf_valid(i_buf_dat_valid),
+      .i_buf_flit (i_buf_dat_flit),
+      .o_buf_count(o_buf_dat_count),
       .i_dir_valid(i_mem_dat_valid),
       .i_dir_flit (i_mem_dat_flit),
       .o_dir_count(o_mem_dat_count),
@@ -765,7 +764,7 @@ module kh_link
   assign o_idle = (rn_rx_held == '0) && (sn_rx_held == '0) && !merge_busy;
   assign o_cg_en_ingress = (rn_rx_active != '0) || (sn_rx_active != '0) || err_busy;
   assign o_cg_en_egress  = (rn_tx_active != '0) || (sn_tx_active != '0) || merge_busy ||
-                           i_buf_dat_valid || (fwd_valid != '0) ||
+                           (i_buf_dat_valid != '0) || (fwd_valid != '0) ||
                            (i_mem_dat_valid != '0);
 
   // ---------------------------------------------------------------------------
@@ -773,11 +772,6 @@ module kh_link
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  a_buf_dat_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_buf_dat_valid && !o_buf_dat_ready) |=> (i_buf_dat_valid && $stable(
-      i_buf_dat_flit
-  )));
   // The collector's registers move only on a new error, a held report or a
   // report leaving. Its port list is shared with its unit testbench, so its
   // report flag is read from here.

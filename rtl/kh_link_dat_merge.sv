@@ -3,7 +3,6 @@
 // =============================================================================
 
 module kh_link_dat_merge #(
-    parameter  int SOURCES = 1,
     parameter  int DIRECT  = kh_pkg::NUM_SNF,
     parameter  int PORTS   = kh_pkg::NUM_RN,
     parameter  int DEPTH   = kh_pkg::BEATS,
@@ -15,9 +14,9 @@ module kh_link_dat_merge #(
     input  logic                                                     i_gclk,
     input  logic                                                     i_cg_en,
     input  logic                                                     i_rst_n,
-    input  logic                 [SOURCES-1:0]                       i_valid,
-    input  kh_pkg::kh_dat_flit_t [SOURCES-1:0]                       i_flit,
-    output logic                 [SOURCES-1:0]                       o_ready,
+    input  logic                 [  PORTS-1:0]                       i_buf_valid,
+    input  kh_pkg::kh_dat_flit_t [  PORTS-1:0]                       i_buf_flit,
+    output logic                 [  PORTS-1:0][CNT_W-1:0]            o_buf_count,
     input  logic                 [ DIRECT-1:0]                       i_dir_valid,
     input  kh_pkg::kh_dat_flit_t [ DIRECT-1:0]                       i_dir_flit,
     output logic                 [ DIRECT-1:0][PORTS-1:0][CNT_W-1:0] o_dir_count,
@@ -34,38 +33,27 @@ module kh_link_dat_merge #(
   import kh_pkg::*;
 
   localparam int FLIT_W = $bits(kh_dat_flit_t);
-  localparam int SRC_W = (SOURCES > 1) ? $clog2(SOURCES) : 1;
   localparam int QUEUES = 2 + DIRECT;
   localparam int QUEUE_W = $clog2(QUEUES);
   localparam int QUEUE_FWD = QUEUES - 1;
   localparam int FWD_W = (FORWARD > 1) ? $clog2(FORWARD) : 1;
   localparam int FWD_FILL_W = $clog2(FWD_DEPTH + 1);
 
-  // A direct source pushes only into a FIFO of its own that it has counted
-  // room in, so it is never stalled by another source or by a slow port.
+  // Every source pushes only into a FIFO of its own that it has counted room
+  // in, so it is never stalled by another source or by a slow port. The line
+  // buffers have one input per port for the same reason.
 
   // ---------------------------------------------------------------------------
   // Routing by target
   // ---------------------------------------------------------------------------
 
-  logic [PORTS-1:0][SOURCES-1:0] port_req;
-  logic [PORTS-1:0][SOURCES-1:0] port_gnt;
   logic [PORTS-1:0]              port_push;
-  logic [PORTS-1:0]              port_full;
   logic [PORTS-1:0][ QUEUES-1:0] queue_valid;
   logic [PORTS-1:0][FORWARD-1:0] fwd_req;
   logic [PORTS-1:0][FORWARD-1:0] fwd_gnt;
   logic [PORTS-1:0]              fwd_push;
   logic [PORTS-1:0]              fwd_full;
   logic [PORTS-1:0][ DIRECT-1:0] dir_push;
-
-  always_comb begin
-    for (int p = 0; p < PORTS; p++) begin
-      for (int s = 0; s < SOURCES; s++) begin
-        port_req[p][s] = i_valid[s] && (i_flit[s].tgt_id == NODE_ID_W'(p));
-      end
-    end
-  end
 
   always_comb begin
     for (int p = 0; p < PORTS; p++) begin
@@ -86,57 +74,18 @@ module kh_link_dat_merge #(
     end
   end
 
-  always_comb begin
-    o_ready = '0;
-    for (int p = 0; p < PORTS; p++) begin
-      for (int s = 0; s < SOURCES; s++) begin
-        if (port_gnt[p][s] && !port_full[p]) o_ready[s] = 1'b1;
-      end
-    end
-  end
-
   // ---------------------------------------------------------------------------
   // Per-port FIFOs and output arbitration
   // ---------------------------------------------------------------------------
 
   for (genvar p = 0; p < PORTS; p++) begin : g_port
-    logic         [ CNT_W-1:0] count;
-    kh_dat_flit_t              port_in;
     logic         [QUEUES-1:0] queue_empty;
     logic         [QUEUES-1:0] queue_gnt;
     logic         [QUEUES-1:0] queue_pop;
     kh_dat_flit_t [QUEUES-1:0] queue_head;
 
-    // Shared FIFO of the stalling sources
-    assign port_push[p] = (port_req[p] != '0) && !port_full[p];
-
-    if (SOURCES > 1) begin : g_arb
-      logic [SRC_W-1:0] gnt_idx;
-
-      kh_rr_arb #(
-          .N(SOURCES)
-      ) u_arb (
-          .i_clk    (i_gclk),
-          .i_rst_n  (i_rst_n),
-          .i_req    (port_req[p]),
-          .i_advance(port_push[p]),
-          .o_gnt    (port_gnt[p]),
-          .o_gnt_idx(gnt_idx)
-      );
-
-      logic unused_idx;
-      assign unused_idx = ^gnt_idx;
-    end else begin : g_one
-      assign port_gnt[p] = port_req[p];
-    end
-
-    // One-hot select, so no index reaches past the sources
-    always_comb begin
-      port_in = '0;
-      for (int s = 0; s < SOURCES; s++) begin
-        if (port_gnt[p][s]) port_in = port_in | i_flit[s];
-      end
-    end
+    // Line-buffer FIFO
+    assign port_push[p] = i_buf_valid[p];
 
     kh_fifo #(
         .WIDTH(FLIT_W),
@@ -145,16 +94,21 @@ module kh_link_dat_merge #(
         .i_clk  (i_gclk),
         .i_rst_n(i_rst_n),
         .i_push (port_push[p]),
-        .i_data (port_in),
+        .i_data (i_buf_flit[p]),
         .i_pop  (queue_pop[0]),
         .o_data (queue_head[0]),
         .o_empty(queue_empty[0]),
-        .o_full (port_full[p]),
-        .o_count(count)
+        /* verilator lint_off PINCONNECTEMPTY */
+        .o_full (),  // the line buffers count their own room
+        /* verilator lint_on PINCONNECTEMPTY */
+        .o_count(o_buf_count[p])
     );
 
-    logic unused_count;
-    assign unused_count = ^count;
+`ifndef SYNTHESIS
+    a_buf_room :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      port_push[p] |-> o_buf_count[p] < CNT_W'(DEPTH));
+`endif
 
     // Direct FIFOs
     for (genvar d = 0; d < DIRECT; d++) begin : g_direct
@@ -268,15 +222,10 @@ module kh_link_dat_merge #(
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  for (genvar s = 0; s < SOURCES; s++) begin : g_src_check
-    a_target_is_rn :
+  for (genvar p = 0; p < PORTS; p++) begin : g_buf_check
+    a_buf_target :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid[s] |-> (i_flit[s].tgt_id < NODE_ID_W'(PORTS)));
-    a_valid_held :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_valid[s] && !o_ready[s]) |=> (i_valid[s] && $stable(
-        i_flit[s]
-    )));
+      i_buf_valid[p] |-> (i_buf_flit[p].tgt_id == NODE_ID_W'(p)));
   end
   for (genvar d = 0; d < DIRECT; d++) begin : g_dir_check
     a_dir_target_is_rn :

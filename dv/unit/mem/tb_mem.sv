@@ -71,8 +71,11 @@ module tb_mem;
   logic                          send_valid;
   kh_buf_send_t                  send;
   logic                          send_ready;
-  logic                          buf_rn_valid;
-  kh_dat_flit_t                  buf_rn_flit;
+  logic          [ NUM_RN-1:0]   send_room;
+  logic          [ NUM_RN-1:0]   buf_rn_valid;
+  kh_dat_flit_t  [ NUM_RN-1:0]   buf_rn_flit;
+  kh_dmt_count_t                 buf_rn_count;
+  logic          [ NUM_RN-1:0]   buf_rn_hold;
   logic          [NUM_SNF-1:0]   sn_out_valid;
   kh_dat_flit_t  [NUM_SNF-1:0]   sn_out_flit;
   logic                          amo_rd_valid;
@@ -148,9 +151,10 @@ module tb_mem;
     .i_send_valid       (send_valid),
     .i_send             (send),
     .o_send_ready       (send_ready),
+    .o_send_room        (send_room),
     .o_rn_dat_valid     (buf_rn_valid),
     .o_rn_dat_flit      (buf_rn_flit),
-    .i_rn_dat_ready     (1'b1),
+    .i_rn_dat_count     (buf_rn_count),
     .i_sn_rd_valid      (buf_rd_valid),
     .i_sn_rd            (buf_rd),
     .o_sn_rd_ready      (buf_rd_ready),
@@ -264,8 +268,27 @@ module tb_mem;
   // Line-buffer data to requesters
   beat_log_t buf_log [$];
 
+  // Each port's egress FIFO of line-buffer beats drains one beat a cycle
+  // unless the port is held
+  int buf_fifo[NUM_RN];
+
   always @(posedge i_clk) begin
-    if (i_rst_n && buf_rn_valid) buf_log.push_back('{buf_rn_flit, cycle});
+    for (int n = 0; n < NUM_RN; n++) begin
+      if (!i_rst_n) begin
+        buf_fifo[n] = 0;
+      end else begin
+        if (buf_fifo[n] > 0 && !buf_rn_hold[n]) buf_fifo[n]--;
+        if (buf_rn_valid[n]) begin
+          if (buf_fifo[n] >= DMT_DEPTH) begin
+            fails++;
+            $display("FAIL: line-buffer beat pushed into a full egress FIFO of port %0d", n);
+          end
+          buf_fifo[n]++;
+          buf_log.push_back('{buf_rn_flit[n], cycle});
+        end
+      end
+      buf_rn_count[n] <= DMT_CNT_W'(buf_fifo[n]);
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -481,6 +504,7 @@ module tb_mem;
     dat_flit     = '0;
     send_valid   = 1'b0;
     send         = '0;
+    buf_rn_hold  = '0;
     amo_rd_valid = 1'b0;
     amo_rd       = '0;
     amo_wr_valid = 1'b0;
@@ -1117,6 +1141,66 @@ module tb_mem;
     check(req_log[0].size() == 1 && req_log[0][0].flit.opcode == REQ_WRITE_NO_SNP_FULL, "write request");
   endtask
 
+  // A requester whose egress is held stops only its own lines: its queue
+  // fills and its room drops, and lines to another requester still leave
+  task automatic send_line(input int ctx, input int port, input int txn);
+    @(negedge i_clk);
+    send_valid  = 1'b1;
+    send        = '0;
+    send.ctx    = kh_ctx_t'(ctx);
+    send.sel    = BUF_SEL_INITIAL;
+    send.port   = RN_W'(port);
+    send.txn_id = kh_txn_id_t'(txn);
+    forever begin
+      @(posedge i_clk);
+      if (send_ready) break;
+    end
+    @(negedge i_clk);
+    send_valid = 1'b0;
+  endtask
+
+  task automatic case_held_requester();
+    int held;
+    int other;
+
+    begin_test("held_requester");
+    for (int c = 0; c < 4; c++) begin
+      alloc_bufs(20 + c, 1);
+      for (int b = 0; b < BEATS; b++) rn_data(0, 20 + c, DAT_SNP_RESP_DATA, b, pattern(1400 + c, b), '1, '0);
+    end
+    repeat (4) @(negedge i_clk);
+
+    buf_rn_hold[4] = 1'b1;
+    send_line(20, 4, 8'h40);
+    send_line(21, 4, 8'h41);
+    send_line(22, 4, 8'h42);
+    repeat (6) @(negedge i_clk);
+    check(!send_room[4], "room of a held requester with a full queue");
+    check(send_room[5], "room of an idle requester");
+
+    send_line(23, 5, 8'h50);
+    repeat (8) @(negedge i_clk);
+    held = 0;
+    other = 0;
+    foreach (buf_log[k]) begin
+      if (buf_log[k].flit.tgt_id == 4'd4) held++;
+      if (buf_log[k].flit.tgt_id == 4'd5) begin
+        other++;
+        check(buf_log[k].flit.data == pattern(1403, int'(buf_log[k].flit.data_id))
+              && buf_log[k].flit.txn_id == 8'h50, "line to the other requester");
+      end
+    end
+    check(held == DMT_DEPTH, $sformatf("%0d beats reached the held requester's FIFO", held));
+    check(other == BEATS, $sformatf("%0d beats reached the other requester past a held one", other));
+
+    buf_rn_hold[4] = 1'b0;
+    repeat (20) @(negedge i_clk);
+    held = 0;
+    foreach (buf_log[k]) if (buf_log[k].flit.tgt_id == 4'd4) held++;
+    check(held == 3 * BEATS, $sformatf("%0d beats to the released requester", held));
+    check(send_room[4], "room of a released requester");
+  endtask
+
   // ---------------------------------------------------------------------------
   // Run
   // ---------------------------------------------------------------------------
@@ -1132,6 +1216,7 @@ module tb_mem;
         case_far_atomic_store();
         case_far_atomic_dbid_error();
         case_atomic_buffers();
+        case_held_requester();
         case_random(150);
         begin_test("");
       end
