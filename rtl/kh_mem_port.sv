@@ -164,10 +164,20 @@ module kh_mem_port
 
   slot_t head;
   logic  queue_empty;
+  logic  queue_push;
   logic  queue_pop;
   logic  head_cancelled;
   logic  head_removed;
   logic  presenting_r;
+  logic  bypass;
+  logic  bypass_sent;
+
+  // A read that finds the queue empty is presented in the cycle it takes its
+  // slot, and queued only if the SN-F port does not take it then. This keeps
+  // the registered request off the miss latency.
+  assign bypass      = i_rd_take && queue_empty;
+  assign bypass_sent = bypass && i_sn_req_ready;
+  assign queue_push  = alloc && !bypass_sent;
 
   kh_fifo #(
       .WIDTH(SLOT_W),
@@ -175,7 +185,7 @@ module kh_mem_port
   ) u_req_q (
       .i_clk  (gclk),
       .i_rst_n(i_rst_n),
-      .i_push (alloc),
+      .i_push (queue_push),
       .i_data (alloc_slot),
       .i_pop  (queue_pop),
       .o_data (head),
@@ -191,8 +201,8 @@ module kh_mem_port
   // already presented there, because a presented request may not be withdrawn.
   assign head_cancelled = decided_r[head] && (action_r[head] == DEC_CANCEL);
   assign head_removed   = !queue_empty && head_cancelled && !presenting_r;
-  assign o_sn_req_valid = !queue_empty && (!head_cancelled || presenting_r);
-  assign queue_pop      = (o_sn_req_valid && i_sn_req_ready) || head_removed;
+  assign o_sn_req_valid = bypass || (!queue_empty && (!head_cancelled || presenting_r));
+  assign queue_pop      = (!queue_empty && o_sn_req_valid && i_sn_req_ready) || head_removed;
 
   always_ff @(posedge gclk) begin
     if (!i_rst_n) begin
@@ -208,7 +218,11 @@ module kh_mem_port
     o_sn_req_flit.txn_id = kh_txn_id_t'(head);
     o_sn_req_flit.addr   = {line_r[head], LINE_OFS_W'(0)};
     o_sn_req_flit.size   = 3'd6;
-    if (!write_r[head]) begin
+    if (bypass) begin
+      o_sn_req_flit.txn_id = kh_txn_id_t'(alloc_slot);
+      o_sn_req_flit.addr   = {i_rd.line, LINE_OFS_W'(0)};
+      o_sn_req_flit.opcode = REQ_READ_NO_SNP;
+    end else if (!write_r[head]) begin
       o_sn_req_flit.opcode = REQ_READ_NO_SNP;
     end else if (amo_r[head]) begin
       o_sn_req_flit.opcode = opcode_r[head];
@@ -465,7 +479,7 @@ module kh_mem_port
       // Allocation
       if (alloc) begin
         busy_r[alloc_slot]      <= 1'b1;
-        queued_r[alloc_slot]    <= 1'b1;
+        queued_r[alloc_slot]    <= !bypass_sent;
         decided_r[alloc_slot]   <= i_wr_take || (i_rd.mode != RD_SPEC);
         dropped_r[alloc_slot]   <= 1'b0;
         have_dbid_r[alloc_slot] <= 1'b0;
@@ -759,6 +773,8 @@ module kh_mem_port
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     alloc || (dec_hit != '0) || (dat_take && dat_known) || rsp_dbid |-> o_cg_en)
   else $error("memory port slot payload written with its clock enable low");
+  a_bypass_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) bypass |-> !presenting_r);
   a_cg_hold_queue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     alloc || queue_pop || ((o_sn_req_valid && !i_sn_req_ready) != presenting_r) |-> o_cg_en)
