@@ -58,6 +58,7 @@ module kh_dbuf
     output logic                       o_busy,
     output logic        [    DBUF_W:0] o_used,
     output logic        [NUM_DBUF-1:0] o_cg_en,
+    output logic                       o_cg_en_shared,
     output logic                       o_err_valid,
     output kh_err_evt_t                o_err
 );
@@ -103,6 +104,37 @@ module kh_dbuf
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Shared clock gate and free request
+  // ---------------------------------------------------------------------------
+
+  logic    shared_gclk;
+  logic    free_valid_r;
+  kh_ctx_t free_ctx_r;
+
+  // Held open in reset for the synchronous reset of the gated registers
+  kh_clkgate u_cg (
+      .i_clk    (i_clk),
+      .i_en     (o_cg_en_shared || !i_rst_n),
+      .i_test_en(1'b0),
+      .o_gclk   (shared_gclk)
+  );
+
+  // A free is registered on the free clock and applied a cycle later, so the
+  // gate's enable sees it from a flop. The context is never allocated again in
+  // the cycle of its free, so the delay cannot free a new owner's buffers.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      free_valid_r <= 1'b0;
+    end else begin
+      free_valid_r <= i_free_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_free_valid) free_ctx_r <= i_free_ctx;
+  end
+
+  // ---------------------------------------------------------------------------
   // Buffer map
   // ---------------------------------------------------------------------------
 
@@ -145,14 +177,14 @@ module kh_dbuf
 
   always_comb begin
     for (int b = 0; b < NUM_DBUF; b++) begin
-      free_mask[b] = i_free_valid && used_r[b] && (buf_ctx_r[b] == i_free_ctx);
+      free_mask[b] = free_valid_r && used_r[b] && (buf_ctx_r[b] == free_ctx_r);
     end
   end
 
   assign used_nxt       = (used_r & ~free_mask) | alloc_mask;
   assign free_count_nxt = count_ones(~used_nxt);
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge shared_gclk) begin
     if (!i_rst_n) begin
       used_r       <= '0;
       alloc_mask_r <= '0;
@@ -167,7 +199,7 @@ module kh_dbuf
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge shared_gclk) begin
     for (int b = 0; b < NUM_DBUF; b++) begin
       for (int k = 0; k < MAX_BUFS; k++) begin
         if (o_alloc_gnt && pick[k][b]) begin
@@ -204,7 +236,7 @@ module kh_dbuf
   kh_rr_arb #(
       .N(NUM_SRC)
   ) u_wr_arb (
-      .i_clk    (i_clk),
+      .i_clk    (shared_gclk),
       .i_rst_n  (i_rst_n),
       .i_req    (src_valid),
       .i_advance(1'b1),
@@ -260,7 +292,7 @@ module kh_dbuf
   logic                            in_read;
   logic                            in_derr;
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge shared_gclk) begin
     if (!i_rst_n) begin
       in_valid_r <= 1'b0;
     end else begin
@@ -268,7 +300,7 @@ module kh_dbuf
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge shared_gclk) begin
     if (|src_gnt) begin
       in_src_r     <= src_pick;
       in_flit_r    <= src_flit;
@@ -436,7 +468,7 @@ module kh_dbuf
 
   assign ram_we = wr_valid_r && wr_write_r;
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge shared_gclk) begin
     if (!i_rst_n) begin
       wr_valid_r <= 1'b0;
     end else begin
@@ -446,7 +478,7 @@ module kh_dbuf
 
   // The row read now misses a write of the same row in this cycle, so that
   // write's data is taken from last_data_r instead.
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge shared_gclk) begin
     if (in_valid_r) begin
       wr_write_r        <= in_write;
       wr_read_r         <= in_read;
@@ -475,7 +507,7 @@ module kh_dbuf
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge shared_gclk) begin
     if (ram_we) last_data_r <= merged;
   end
 
@@ -520,7 +552,7 @@ module kh_dbuf
                    && !(in_valid_r && (in_ctx == i_amo_rd.ctx));
   assign o_amo_rd_ready = amo_rd_go;
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge shared_gclk) begin
     if (!i_rst_n) begin
       amo_rd_valid_r <= 1'b0;
     end else begin
@@ -528,7 +560,7 @@ module kh_dbuf
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge shared_gclk) begin
     if (amo_rd_go) begin
       amo_rd_bypass_r <= ram_we && (wr_row_r == amo_rd_row);
       amo_rd_poison_r <= line_poison[amo_rd_row];
@@ -546,12 +578,15 @@ module kh_dbuf
   logic             rd_go;
   logic [ROW_W-1:0] rd_sel_row;
   logic             rd_busy;
+  logic             rd_cg_en;
 
   kh_dbuf_rd #(
       .LEVEL_W    (LEVEL_W),
       .LEVEL_EMPTY(LEVEL_EMPTY)
   ) u_rd (
       .i_clk           (i_clk),
+      .i_gclk          (shared_gclk),
+      .i_cg_en         (o_cg_en_shared),
       .i_rst_n         (i_rst_n),
       .i_send_valid    (i_send_valid),
       .i_send          (i_send),
@@ -583,7 +618,8 @@ module kh_dbuf
       .i_sn_dat_ready  (i_sn_dat_ready),
       .o_sent_evt_valid(o_sent_evt_valid),
       .o_sent_evt      (o_sent_evt),
-      .o_busy          (rd_busy)
+      .o_busy          (rd_busy),
+      .o_cg_en         (rd_cg_en)
   );
 
 
@@ -629,8 +665,17 @@ module kh_dbuf
     end
   end
 
+  // Shared logic: the map, write ingress, merge and write stages, atomic unit
+  // reads and the read side. Every term is a flop or a valid of a
+  // neighbour's queue or register.
+  assign o_cg_en_shared = i_alloc_valid || free_valid_r || (alloc_mask_r != '0)
+                       || (i_dat_valid != '0) || (i_mem_wr_valid != '0) || i_amo_wr_valid
+                       || i_amo_rd_valid || in_valid_r || wr_valid_r || amo_rd_valid_r
+                       || rd_cg_en;
+
   assign o_used = (DBUF_W + 1)'(NUM_DBUF) - (DBUF_W + 1)'(free_count);
-  assign o_busy = (|used_r) || in_valid_r || wr_valid_r || rd_busy || amo_rd_valid_r;
+  assign o_busy = (|used_r) || free_valid_r || in_valid_r || wr_valid_r || rd_busy
+               || amo_rd_valid_r;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -689,6 +734,20 @@ module kh_dbuf
   ) && $stable(
       i_amo_wr_data
   ));
+
+  // Clock-gate hold
+  a_cg_hold_map :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (used_nxt != used_r) || o_alloc_gnt || (alloc_mask_r != '0) |-> o_cg_en_shared)
+  else $error("line buffer map changes with the shared clock enable low");
+  a_cg_hold_merge :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (src_gnt != '0) || in_valid_r || wr_valid_r |-> o_cg_en_shared)
+  else $error("line buffer merge stages change with the shared clock enable low");
+  a_cg_hold_amo_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    amo_rd_go || amo_rd_valid_r |-> o_cg_en_shared)
+  else $error("line buffer atomic read stage changes with the shared clock enable low");
 
   // Case inequality, because a line is unknown until its first allocation
   for (genvar r = 0; r < ROWS; r++) begin : g_row_check

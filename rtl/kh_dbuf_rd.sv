@@ -11,6 +11,8 @@ module kh_dbuf_rd
     localparam int                 ROW_W       = $clog2(ROWS)
 ) (
     input logic i_clk,
+    input logic i_gclk,
+    input logic i_cg_en,
     input logic i_rst_n,
 
     // Read commands
@@ -51,7 +53,8 @@ module kh_dbuf_rd
     output logic                        o_sent_evt_valid,
     output kh_sent_evt_t                o_sent_evt,
 
-    output logic o_busy
+    output logic o_busy,
+    output logic o_cg_en
 );
 
   localparam int NUM_RD = NUM_RN + NUM_SNF;
@@ -128,7 +131,7 @@ module kh_dbuf_rd
         .WIDTH($bits(send_cmd_t)),
         .DEPTH(SEND_DEPTH)
     ) u_send_q (
-        .i_clk  (i_clk),
+        .i_clk  (i_gclk),
         .i_rst_n(i_rst_n),
         .i_push (send_valid_r && (send_r.port == RN_W'(n))),
         .i_data (send_cmd),
@@ -166,7 +169,7 @@ module kh_dbuf_rd
         .WIDTH($bits(sn_cmd_t)),
         .DEPTH(2)
     ) u_sn_rd_q (
-        .i_clk(i_clk),
+        .i_clk(i_gclk),
         .i_rst_n(i_rst_n),
         .i_push(i_sn_rd_valid[p] && o_sn_rd_ready[p]),
         .i_data(sn_cmd[p]),
@@ -251,7 +254,7 @@ module kh_dbuf_rd
   kh_rr_arb #(
       .N(NUM_RD)
   ) u_rd_arb (
-      .i_clk    (i_clk),
+      .i_clk    (i_gclk),
       .i_rst_n  (i_rst_n),
       .i_req    (rd_req),
       .i_advance(rd_port_free),
@@ -329,7 +332,7 @@ module kh_dbuf_rd
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge i_gclk) begin
     if (!i_rst_n) begin
       rd_valid_r <= 1'b0;
       cmd_beat_r <= '0;
@@ -339,7 +342,7 @@ module kh_dbuf_rd
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge i_gclk) begin
     if (|rd_gnt) begin
       rd_dest_r   <= rd_pick;
       rd_last_r   <= sel_beat;
@@ -380,7 +383,7 @@ module kh_dbuf_rd
         .WIDTH(OUT_W),
         .DEPTH(OUT_DEPTH)
     ) u_out_q (
-        .i_clk(i_clk),
+        .i_clk(i_gclk),
         .i_rst_n(i_rst_n),
         .i_push(rd_valid_r && (rd_dest_r == RD_W'(NUM_RN + p))),
         .i_data({rd_ctx_r, rd_beat}),
@@ -422,7 +425,7 @@ module kh_dbuf_rd
   kh_rr_arb #(
       .N(NUM_RD)
   ) u_sent_arb (
-      .i_clk    (i_clk),
+      .i_clk    (i_gclk),
       .i_rst_n  (i_rst_n),
       .i_req    (sent_pend_r),
       .i_advance(1'b1),
@@ -430,7 +433,7 @@ module kh_dbuf_rd
       .o_gnt_idx(sent_pick)
   );
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge i_gclk) begin
     if (!i_rst_n) begin
       sent_pend_r <= '0;
     end else begin
@@ -440,7 +443,7 @@ module kh_dbuf_rd
 
   // Only the last beat names the line, since a first beat of the next line
   // may leave while this event still waits for the arbiter
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge i_gclk) begin
     for (int n = 0; n < NUM_RN; n++) begin
       if (sent_set[n]) sent_ctx_r[n] <= rd_ctx_r;
     end
@@ -463,7 +466,8 @@ module kh_dbuf_rd
   // Status
   // ---------------------------------------------------------------------------
 
-  assign o_busy = send_valid_r || !(&cmd_empty) || rd_valid_r || !(&out_empty) || (|sent_pend_r);
+  assign o_busy  = send_valid_r || !(&cmd_empty) || rd_valid_r || !(&out_empty) || (|sent_pend_r);
+  assign o_cg_en = o_busy || (i_sn_rd_valid != '0);
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -497,6 +501,21 @@ module kh_dbuf_rd
     |-> (32'(i_rn_dat_count[rd_dest_r]) < DMT_DEPTH));
   a_sent_not_lost :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (sent_set & sent_pend_r & ~sent_gnt) == '0);
+
+  // Clock-gate hold
+  a_cg_hold_queues :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    send_valid_r || (send_pop != '0) || ((i_sn_rd_valid & o_sn_rd_ready) != '0) || (sn_pop != '0)
+    || (out_pop != '0) |-> i_cg_en)
+  else $error("line buffer send and write queues change with the shared clock enable low");
+  a_cg_hold_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (rd_gnt != '0) || rd_valid_r |-> i_cg_en)
+  else $error("line buffer read stage changes with the shared clock enable low");
+  a_cg_hold_sent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (sent_set != '0) || (sent_pend_r != '0) |-> i_cg_en)
+  else $error("line buffer sent events change with the shared clock enable low");
 
   for (genvar p = 0; p < NUM_SNF; p++) begin : g_sn_check
     a_sn_rd_owned :

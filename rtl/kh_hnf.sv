@@ -244,6 +244,8 @@ module kh_hnf
   logic [SF_BANKS-1:0]             sf_cg_en_bank;
   logic                            snp_cg_en;
   logic [NUM_SNF-1:0]              mem_cg_en;
+  logic                            mem_cg_en_shared;
+  logic                            dbuf_cg_en_shared;
   logic                            amo_cg_en;
   logic                            excl_cg_en;
   logic                            amo_busy;
@@ -287,7 +289,7 @@ module kh_hnf
   /* verilator lint_on UNUSEDSIGNAL */
 
 
-  assign cg_en_pipe = {excl_cg_en, cg_en_egress, cg_en_ingress, amo_cg_en, mem_cg_en, snp_cg_en, sf_cg_en_bank,
+  assign cg_en_pipe = {mem_cg_en_shared, dbuf_cg_en_shared, excl_cg_en, cg_en_egress, cg_en_ingress, amo_cg_en, mem_cg_en, snp_cg_en, sf_cg_en_bank,
                        admit_cg_en};
 
   // ---------------------------------------------------------------------------
@@ -608,6 +610,7 @@ module kh_hnf
     .i_sent_evt      (sent_evt),
     .o_busy          (mem_busy),
     .o_cg_en         (mem_cg_en),
+    .o_cg_en_shared  (mem_cg_en_shared),
     .o_err_valid     (err_valid[5]),
     .o_err           (err[5])
   );
@@ -662,6 +665,7 @@ module kh_hnf
     .o_busy           (dbuf_busy),
     .o_used           (dbuf_used),
     .o_cg_en          (cg_en_buf),
+    .o_cg_en_shared   (dbuf_cg_en_shared),
     .o_err_valid      (err_valid[6]),
     .o_err            (err[6])
   );

@@ -51,6 +51,7 @@ module kh_mem
 
     output logic                      o_busy,
     output logic        [NUM_SNF-1:0] o_cg_en,
+    output logic                      o_cg_en_shared,
     output logic                      o_err_valid,
     output kh_err_evt_t               o_err
 );
@@ -231,13 +232,23 @@ module kh_mem
   // ---------------------------------------------------------------------------
 
   logic [ERR_W-1:0] err_pick;
+  logic             err_gclk;
 
-  // Both ports share this arbiter and neither port's enable covers it. It
-  // stays on the free-running clock.
+  // Both ports share this arbiter, so it has a gate of its own. Its pointer
+  // moves only while a report is held, and every report is held in a flop.
+  assign o_cg_en_shared = (err_valid != '0);
+
+  kh_clkgate u_err_cg (
+      .i_clk    (i_clk),
+      .i_en     (o_cg_en_shared || !i_rst_n),
+      .i_test_en(1'b0),
+      .o_gclk   (err_gclk)
+  );
+
   kh_rr_arb #(
       .N(NUM_ERR)
   ) u_err_arb (
-      .i_clk    (i_clk),
+      .i_clk    (err_gclk),
       .i_rst_n  (i_rst_n),
       .i_req    (err_valid),
       .i_advance(1'b1),
@@ -271,6 +282,9 @@ module kh_mem
     dec_valid_r |-> $onehot({rd_dec_hit, dec_hit}));
   a_sent_match :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sent_to_sn |-> $onehot(sent_hit));
+  a_cg_hold_err_arb :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (err_valid != '0) |-> o_cg_en_shared)
+  else $error("memory error arbiter moves with its clock enable low");
   a_take_one_port :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(rd_take) && $onehot0(wr_take));
 `endif

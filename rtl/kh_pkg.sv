@@ -42,8 +42,9 @@ package kh_pkg;
   localparam int SF_OCC_W        = 16;
 
   // Pipeline clock enables: admission, SF banks, snoop unit, SN-F requesters,
-  // atomic unit, link ingress, link egress
-  localparam int NUM_PIPE_CG = 1 + SF_BANKS + 1 + NUM_SNF + 1 + 2 + 1;
+  // atomic unit, link ingress, link egress, exclusive monitor, line-buffer
+  // shared logic, memory error report
+  localparam int NUM_PIPE_CG = 1 + SF_BANKS + 1 + NUM_SNF + 1 + 2 + 1 + 2;
 
   // Error sources: links, admission, tracker, SF, snoop unit, memory
   // requester, line buffers
