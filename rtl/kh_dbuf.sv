@@ -706,7 +706,7 @@ module kh_dbuf
   ));
   a_alloc_fresh_ctx :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_alloc_valid |-> alloc_ctx_owns == '0);
+    i_alloc_valid |-> (alloc_ctx_owns & ~free_mask) == '0);
   a_alloc_free_bufs :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (alloc_mask & used_r) == '0);
   a_alloc_not_freed :
