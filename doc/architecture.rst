@@ -98,11 +98,9 @@ opcode 0, and the receiver lowers its acknowledge once all have come back.
 Each outgoing RN DAT channel has four egress FIFOs, drained round-robin:
 one of two beats for each SN-F port's read returns (DMT), one of two beats
 for kh_dbuf, and one of ``FWD_DEPTH`` (4) beats for forwarded CompData.
-kh_mem counts the room in its own FIFOs and sends a beat only where it has
-room, so its beats never wait at the egress. A beat from kh_dbuf waits while
-its port's FIFO is full. RN ports must accept read data and return DAT
-credits independently of other channels, so such a beat is delayed and never
-deadlocked.
+kh_mem and kh_dbuf count the room in their own FIFOs and send a beat only
+where it has room, so their beats never wait at the egress and a port that
+is slow to return DAT credits holds back only its own data.
 
 A ``DAT_COMP_DATA`` beat received from an RN-F with an RN port as
 ``tgt_id`` is a forward. It leaves the owner's ingress FIFO for the forward
@@ -128,8 +126,9 @@ Cycle  Action
 1      kh_admit picks a request per lane and checks the class limit
 2      kh_pocq allocates an entry and searches the CAM. A line with no owner
        goes to its SF bank queue, and a read issues its speculative ReadNoSnp
-3      SF macro read (L1). kh_mem arbitrates and registers the ReadNoSnp
-4      SF tag compare and decision (L2). ReadNoSnp valid at the SN-F (target 6)
+3      SF macro read (L1). kh_mem registers the read
+4      SF tag compare and decision (L2). kh_mem takes a slot, and the
+       ReadNoSnp is valid at the SN-F (target 6)
 5      Lookup result drives kh_snp directly, snoop enters its target queue
 6      Snoop valid at the RN-F (single-owner hit target 8)
 =====  ==========================================================================
@@ -415,14 +414,23 @@ decision that arrives after a dropped first beat is answered with
 cancelled read still queued is removed. kh_mem never holds data without a
 destination, so SN-F data can never block behind a flow that waits for it.
 
+Tracker reads, decisions and writes are registered at kh_mem's input before
+they are steered to a port. A decision that overtakes its read there is
+applied to the waiting read, and a cancelled read that never reached a slot
+is dropped. A read that reaches a port with an empty request queue is
+presented to the SN-F in the cycle it takes its slot, so the input register
+adds no cycle to the miss latency.
+
 kh_mem takes every SN-F read beat in the cycle it arrives, whatever the state
 of its requester. A beat goes straight to the output register when its
 destination has room and no earlier beat of its slot is waiting. Otherwise
 its data is parked in a RAM of two rows per slot (64 rows of 256 bits), its
-poison and RespErr in flops, and it is drained later, oldest beat of a slot first, in the order the
-SN-F returned them. The room of an RN port is the count of its DMT egress
-FIFO, reported by kh_link, plus the beats already picked for it, so a beat
-sent to the egress is always accepted. While any parked beat can go, the
+poison and RespErr in flops, and it is drained later, oldest beat of a slot
+first, in the order the SN-F returned them. The room of an RN port is
+registered. It is the count of its DMT egress FIFO, reported by kh_link,
+plus the beats already picked for it up to the cycle before, so a beat sent
+to the egress is always accepted. A beat the FIFO sent is seen a cycle late,
+which can delay the next beat to that port by a cycle. While any parked beat can go, the
 output is fed from the parking RAM alone, one beat a cycle with the slots
 taken round-robin, and new beats park behind it, so a backlog drains at the
 full rate of the port. A
@@ -444,12 +452,28 @@ has been sent. The Comp of an AtomicStore raises
 Comp or both CompData beats have arrived.
 
 **kh_dbuf.** 32 lines of 64 bytes are held in a 1R1W RAM of 64 rows of 256
-bits, with byte masks and poison in flops. Beats are written by DataID in
+bits, with byte masks and poison in flops. Each buffer records its owner
+context and its place (InitialData, TxnData, NewData) in the owner's set, and
+a context's buffer is found by comparing all 32, so no array is indexed by a
+context. The allocation grant compares the request with free-count flags
+registered a cycle ahead, and a granted buffer's byte levels and poison are
+cleared in the next cycle. A free is registered and applied a cycle later. Beats are written by DataID in
 either order and read out in order. A merge is a read-modify-write of one
 beat in which requester write data wins over snooped dirty data, which wins
 over memory data. Poison follows each 64-bit chunk, and a chunk wholly
 overwritten takes the poison of the new data. A flow allocates all its
-buffers at once, so no entry holds one buffer while waiting for another. An
+buffers at once, so no entry holds one buffer while waiting for another.
+
+A line sent to a requester is registered, its buffer looked up, and queued
+in a send queue of two lines for its RN port. kh_dbuf reports the room of
+each queue (``o_send_room``), counting the send in the register, and the
+tracker's send arbiter grants only sends whose port has room. The read port
+is shared round-robin by the 12 send queues and the two SN-F write queues. A
+requester's beat is read only when that port's line-buffer egress FIFO,
+whose count kh_link reports, has room for it, and it is pushed into the FIFO
+the cycle after the read. A requester that withholds its DAT credits
+therefore fills only its own FIFO and queue, and line-buffer data for every
+other requester goes on. An
 atomic allocates before its speculative read and issues none when its
 buffers are not free.
 
@@ -777,7 +801,7 @@ models for error injection.
 * ``i_sent_evt_valid``, ``i_sent_evt`` (``kh_sent_evt_t``, event): the last
   write data beat has left for the SN-F. A write slot is freed only after
   this event and the SN-F's Comp.
-* ``o_busy``, ``o_cg_en[NUM_SNF]``
+* ``o_busy``, ``o_cg_en[NUM_SNF]``, ``o_cg_en_shared`` (error report)
 
 9.8 kh_dbuf
 -----------
@@ -788,12 +812,17 @@ models for error injection.
   (TxnID is the context)
 * ``i_mem_wr_valid[NUM_SNF]``, ``i_mem_wr_flit[NUM_SNF]``, ``o_mem_wr_ready[NUM_SNF]``
 * ``o_dat_evt_valid``, ``o_dat_evt``
-* ``i_send_valid``, ``i_send``, ``o_send_ready``
-* ``o_rn_dat_valid``, ``o_rn_dat_flit``, ``i_rn_dat_ready``
+* ``i_send_valid``, ``i_send``, ``o_send_ready``, ``o_send_room[NUM_RN]``:
+  room for one more line in the port's send queue, counting the send in
+  the register
+* ``o_rn_dat_valid[NUM_RN]``, ``o_rn_dat_flit[NUM_RN]``: beats for each RN
+  port's line-buffer egress FIFO, always accepted, and ``i_rn_dat_count``
+  (``kh_dmt_count_t``) from kh_link. A beat is read only when the count of
+  its port plus the beat in flight is below ``DMT_DEPTH``.
 * ``i_sn_rd_valid[NUM_SNF]``, ``i_sn_rd[NUM_SNF]``, ``o_sn_rd_ready[NUM_SNF]``
 * ``o_sn_dat_valid[NUM_SNF]``, ``o_sn_dat_flit[NUM_SNF]``, ``i_sn_dat_ready[NUM_SNF]``
 * ``o_sent_evt_valid``, ``o_sent_evt``
-* ``o_busy``, ``o_cg_en[NUM_DBUF]``
+* ``o_busy``, ``o_cg_en[NUM_DBUF]``, ``o_cg_en_shared``
 
 9.9 Wrappers
 ------------
@@ -1004,6 +1033,9 @@ Gate                   Enable              Registers behind the gate
 Tracker entry (64)     entry enable        The entry's whole state
 Victim context (16)    context enable      The context's whole state
 Line buffer (32)       buffer enable       Byte levels and poison of its two rows
+Line-buffer shared     shared enable       Buffer map, write arbiter, merge and write
+                                           stages, atomic read stage, send and write
+                                           queues, read arbiter and stage, sent events
 Admission              admission enable    Credit counters, low-class token state,
                                            arbiters, response FIFOs, outputs to
                                            the tracker
@@ -1015,6 +1047,7 @@ kh_snp                 snoop enable        Target queues, arbiters, group state,
                                            outcomes, completions, stray responses
 kh_mem port (2)        port enable         Request queue, slots and payloads, drain
                                            and parking RAM, output, events, errors
+kh_mem error report    report enable       Error arbiter of the two ports
 kh_amo, ALU            atomic enable       Request and write queues, issue and
                                            credits, the three ALU stages (one gate
                                            in each module, both on the one enable)
@@ -1029,17 +1062,25 @@ kh_excl                monitor enable      Request and result stages, connected
 =====================  ==================  ===========================================
 
 Some registers stay on the free-running clock because no single enable
-covers them: kh_dbuf's allocation map, merge, read and sent-event stages,
-queues and arbiters, which serve all 32 buffers; kh_sf's victim buffer,
-sweep control and arbiters, which serve all four banks and hold victims
-while every bank is idle; kh_mem's error arbiter, shared by the two ports;
-and the tracker's shared logic (free list, CAM, arbiters), kh_pwr and
+covers them: kh_sf's victim buffer, sweep control and arbiters, which serve
+all four banks and hold victims while every bank is idle; and the tracker's
+shared logic (free list, CAM, arbiters), kh_pwr and
 kh_regs, which are small beside the gated structures and hold state that
 changes while every unit is idle (power states, registers, counters). The
 SF macros and the line-buffer RAM keep the free clock and their own chip
 enables. kh_mem's parking RAM is on its port's gated clock, and its write is
 covered by the port's hold assertion. The exclusive monitor's enable is bit
-11 of ``cg_en_pipe``.
+11 of ``cg_en_pipe``, the line-buffer shared enable bit 12 and the memory
+error report enable bit 13.
+
+A gate enable is formed from flops or from the valids of a neighbour's
+queue or register, so the request registers in front of a gate stay on the
+free clock: kh_mem's read, decision and write registers, kh_dbuf's free and
+send registers, and the registered room of each RN port in kh_mem's drain,
+which follows egress FIFOs that drain while the port's gate is closed. The
+line-buffer shared enable also takes ``i_alloc_valid`` directly, because the
+grant is made in the cycle of the request. The memory error report enable is
+the OR of the four held reports, a subset of the port enables.
 
 Each gated module ends with assertions labelled ``a_cg_hold_*`` that check,
 on the free-running clock, that no gated register would change while its

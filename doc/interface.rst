@@ -579,8 +579,8 @@ a forwarded ``DAT_COMP_DATA`` (section 6.8).
 RN ports must accept read data and return DAT credits without depending on
 any other channel. Each RN DAT port has a two-beat egress FIFO for the data
 of each SN-F port and one for data from line buffers. A slow RN never delays
-memory data for other requesters (section 6.1). It can delay line-buffer data
-for them (section 14), and never deadlocks either.
+memory data or line-buffer data for other requesters (section 6.1), and never
+deadlocks either.
 
 4.2 Link state machine
 ----------------------
@@ -952,11 +952,13 @@ SN-F returned them, as CompData from the home node with the SN-F's
 
 The home node accepts SN-F read data whatever the DAT credits of the RN
 ports. A requester that withholds its DAT credits delays no memory data sent
-to other requesters. While it does so, an RN-F read that is the only request in flight
-apart from that requester's, to a line on the same SN-F port, completes
-within twice its unloaded latency (from the REQ flit to the second CompData
-beat, under the conditions of section 12.3). Reads served from a line buffer
-are excluded from this bound (section 14).
+to other requesters, and no line-buffer data (snooped dirty data, atomic
+return data, merged data) sent to other requesters. While it does so, an RN-F
+read that is the only request in flight apart from that requester's, to a
+line on the same SN-F port, completes within twice its unloaded latency
+(from the REQ flit to the second CompData beat, under the conditions of
+section 12.3). Reads served from a line buffer are excluded from this bound,
+because they share the line-buffer read port with every other sender.
 
 A flow needs at most one data-carrying snoop response, because at most one
 RN-F can hold a line in UC or UD. When a snoop response carries data, the
@@ -2454,8 +2456,9 @@ specification and are kept under these names.
      - Pipeline enables: bit 0 admission, bits 4 to 1 SF banks 0 to 3,
        bit 5 snoop unit, bits 7 and 6 SN-F requesters 1 and 0, bit 8
        atomic unit, bit 9 link ingress, bit 10 link egress, bit 11
-       exclusive monitor. The testbench checks the whole vector, whatever
-       its width.
+       exclusive monitor, bit 12 line-buffer shared logic, bit 13 memory
+       requester shared logic (its error report). The testbench checks the
+       whole vector, whatever its width.
    * - ``sf_macro_ce[SF_BANKS*SF_MACROS-1:0]``
      - Bit ``4*b + m`` is high in each cycle in which macro ``m`` of bank
        ``b`` is enabled
@@ -2590,21 +2593,4 @@ that changes no entry changes no pseudo-LRU bit.
 14 Features not yet built
 =========================
 
-The design does not yet contain the features below. Each is specified here
-in full so that its tests can be written ahead, and the behaviour given is
-what the design does instead.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 28 72
-
-   * - Feature
-     - Current behaviour
-   * - Requester isolation of data sent from line buffers (section 6.1)
-     - Line-buffer data leaves in the order it was sent, so data for a
-       requester that withholds its DAT credits delays line-buffer data for
-       every other requester until the credits return. Isolation needs a
-       send queue per RN port in the line buffers and a send grant in the
-       tracker that passes over requesters without room at the link, which
-       are not built. Memory data sent directly and forwarded data are
-       isolated.
+Every feature of this specification is built.
