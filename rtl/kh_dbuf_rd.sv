@@ -148,7 +148,11 @@ module kh_dbuf_rd
                           < SEND_DEPTH;
   end
 
-  assign o_send_ready = (32'(i_send.port) < NUM_RN) && o_send_room[i_send.port];
+  // Port numbers past the last RN have no room
+  logic [2**RN_W-1:0] send_room_all;
+
+  assign send_room_all = (2**RN_W)'(o_send_room);
+  assign o_send_ready  = send_room_all[i_send.port];
 
   // ---------------------------------------------------------------------------
   // Memory write commands

@@ -80,13 +80,15 @@ module kh_mem_drain
   logic                        drain_to_buf_r;
   logic         [    RN_W-1:0] drain_rn_r;
   logic         [  NUM_RN-1:0] rn_room_r;
+  logic         [2**RN_W-1:0] rn_room;
   logic         [  NUM_RN-1:0] rn_new;
 
   // The room of an RN port is registered, from its FIFO count and the beats
   // picked for it up to the last cycle. A beat the FIFO sent in that cycle is
   // counted a cycle late, which only delays the next beat, so a beat sent to
   // the egress is still always accepted. It runs on the free clock because
-  // the FIFOs drain while the port's clock is stopped.
+  // the FIFOs drain while the port's clock is stopped. Port numbers past the
+  // last RN have no room.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rn_room_r <= '1;
@@ -99,6 +101,8 @@ module kh_mem_drain
       end
     end
   end
+
+  assign rn_room = (2**RN_W)'(rn_room_r);
 
   // ---------------------------------------------------------------------------
   // Parking and drain
@@ -134,7 +138,7 @@ module kh_mem_drain
     for (int s = 0; s < SN_SLOTS; s++) begin
       slot_parked[s] = (parked_r[s] != '0);
       slot_ready[s]  = slot_parked[s]
-                    && (i_slot_to_buf[s] || ((32'(i_slot_rn[s]) < NUM_RN) && rn_room_r[i_slot_rn[s]]));
+                    && (i_slot_to_buf[s] || rn_room[i_slot_rn[s]]);
       slot_beat[s]   = parked_r[s][first_id_r[s]] ? first_id_r[s] : ~first_id_r[s];
     end
   end
@@ -185,7 +189,7 @@ module kh_mem_drain
   // A beat passes straight through only behind every parked beat of its slot
   assign cut = i_dat_deliver && !drain_want && out_free && !drain_valid_r
             && !slot_parked[dat_slot]
-            && (dat_to_buf || ((32'(i_slot_rn[dat_slot]) < NUM_RN) && rn_room_r[i_slot_rn[dat_slot]]));
+            && (dat_to_buf || rn_room[i_slot_rn[dat_slot]]);
 
   // Beats picked or passed through for each RN port in this cycle
   always_comb begin
