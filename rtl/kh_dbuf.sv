@@ -26,13 +26,13 @@ module kh_dbuf
     output kh_dat_evt_t                o_dat_evt,
 
     // Data out to the requesters, one egress FIFO per RN port
-    input  logic                         i_send_valid,
-    input  kh_buf_send_t                 i_send,
-    output logic                         o_send_ready,
-    output logic          [NUM_RN-1:0]   o_send_room,
-    output logic          [NUM_RN-1:0]   o_rn_dat_valid,
-    output kh_dat_flit_t  [NUM_RN-1:0]   o_rn_dat_flit,
-    input  kh_dmt_count_t                i_rn_dat_count,
+    input  logic                       i_send_valid,
+    input  kh_buf_send_t               i_send,
+    output logic                       o_send_ready,
+    output logic          [NUM_RN-1:0] o_send_room,
+    output logic          [NUM_RN-1:0] o_rn_dat_valid,
+    output kh_dat_flit_t  [NUM_RN-1:0] o_rn_dat_flit,
+    input  kh_dmt_count_t              i_rn_dat_count,
 
     // Data out to memory
     input  logic          [NUM_SNF-1:0] i_sn_rd_valid,
@@ -141,12 +141,12 @@ module kh_dbuf
   // Each buffer holds its owner context and its place in the owner's set. A
   // context is found by compare, so no array is indexed by a context.
   logic        [NUM_DBUF-1:0] used_r;
-  kh_ctx_t                    buf_ctx_r   [NUM_DBUF];
-  kh_buf_sel_e                buf_sel_r   [NUM_DBUF];
+  kh_ctx_t                    buf_ctx_r      [  NUM_DBUF];
+  kh_buf_sel_e                buf_sel_r      [  NUM_DBUF];
   logic        [NUM_DBUF-1:0] alloc_mask_r;
-  logic        [         1:0] enough_r    [MAX_BUFS+1];
+  logic        [         1:0] enough_r       [MAX_BUFS+1];
 
-  logic        [NUM_DBUF-1:0] pick        [MAX_BUFS];
+  logic        [NUM_DBUF-1:0] pick           [  MAX_BUFS];
   logic        [NUM_DBUF-1:0] alloc_mask;
   logic        [NUM_DBUF-1:0] free_mask;
   logic        [NUM_DBUF-1:0] used_nxt;
@@ -320,8 +320,7 @@ module kh_dbuf
 
   always_comb begin
     for (int b = 0; b < NUM_DBUF; b++) begin
-      in_ctx_match[b] = used_r[b] && ctx_in_range(in_flit_r.txn_id)
-                     && (buf_ctx_r[b] == in_ctx);
+      in_ctx_match[b] = used_r[b] && ctx_in_range(in_flit_r.txn_id) && (buf_ctx_r[b] == in_ctx);
     end
   end
 
@@ -363,8 +362,7 @@ module kh_dbuf
 
   // A buffer allocated in the last cycle is cleared in this one, so a beat
   // that finds it is a stray
-  assign in_stray = (in_hit == '0) || ((in_hit & alloc_mask_r) != '0)
-                 || (in_level == LEVEL_EMPTY);
+  assign in_stray = (in_hit == '0) || ((in_hit & alloc_mask_r) != '0) || (in_level == LEVEL_EMPTY);
   assign in_buf = index_of(in_hit);
   assign in_row = {in_buf, in_flit_r.data_id};
 
@@ -542,8 +540,7 @@ module kh_dbuf
 
   always_comb begin
     for (int b = 0; b < NUM_DBUF; b++) begin
-      amo_rd_hit[b] = used_r[b] && (buf_ctx_r[b] == i_amo_rd.ctx)
-                   && (buf_sel_r[b] == i_amo_rd.sel);
+      amo_rd_hit[b] = used_r[b] && (buf_ctx_r[b] == i_amo_rd.ctx) && (buf_sel_r[b] == i_amo_rd.sel);
     end
   end
 
@@ -720,8 +717,7 @@ module kh_dbuf
       {in_valid_r && in_read, amo_rd_go, rd_go}
   ));
   a_amo_read_owned :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    amo_rd_go |-> $onehot(amo_rd_hit));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) amo_rd_go |-> $onehot(amo_rd_hit));
   a_amo_rd_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_amo_rd_valid && !o_amo_rd_ready |=> i_amo_rd_valid && $stable(

@@ -79,10 +79,9 @@ module kh_dbuf_rd
     kh_txn_id_t        dbid;
   } sn_cmd_t;
 
-  function automatic logic [DBUF_W-1:0] find_buf(input logic [NUM_DBUF-1:0] used,
-                                                 input kh_ctx_t buf_ctx[NUM_DBUF],
-                                                 input kh_buf_sel_e buf_sel[NUM_DBUF],
-                                                 input kh_ctx_t ctx, input kh_buf_sel_e sel);
+  function automatic logic [DBUF_W-1:0] find_buf(
+      input logic [NUM_DBUF-1:0] used, input kh_ctx_t buf_ctx[NUM_DBUF],
+      input kh_buf_sel_e buf_sel[NUM_DBUF], input kh_ctx_t ctx, input kh_buf_sel_e sel);
     logic [DBUF_W-1:0] index;
     index = '0;
     for (int b = 0; b < NUM_DBUF; b++) begin
@@ -101,10 +100,10 @@ module kh_dbuf_rd
   logic                          send_valid_r;
   kh_buf_send_t                  send_r;
   send_cmd_t                     send_cmd;
-  send_cmd_t    [  NUM_RN-1:0]   send_head;
-  logic         [  NUM_RN-1:0]   send_empty;
-  logic         [  NUM_RN-1:0]   send_pop;
-  logic         [SEND_CNT_W-1:0] send_count [NUM_RN];
+  send_cmd_t    [    NUM_RN-1:0] send_head;
+  logic         [    NUM_RN-1:0] send_empty;
+  logic         [    NUM_RN-1:0] send_pop;
+  logic         [SEND_CNT_W-1:0] send_count   [NUM_RN];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -131,15 +130,15 @@ module kh_dbuf_rd
         .WIDTH($bits(send_cmd_t)),
         .DEPTH(SEND_DEPTH)
     ) u_send_q (
-        .i_clk  (i_gclk),
+        .i_clk(i_gclk),
         .i_rst_n(i_rst_n),
-        .i_push (send_valid_r && (send_r.port == RN_W'(n))),
-        .i_data (send_cmd),
-        .i_pop  (send_pop[n]),
-        .o_data (send_head[n]),
+        .i_push(send_valid_r && (send_r.port == RN_W'(n))),
+        .i_data(send_cmd),
+        .i_pop(send_pop[n]),
+        .o_data(send_head[n]),
         .o_empty(send_empty[n]),
         /* verilator lint_off PINCONNECTEMPTY */
-        .o_full (),  // room is counted with the registered send
+        .o_full(),  // room is counted with the registered send
         /* verilator lint_on PINCONNECTEMPTY */
         .o_count(send_count[n])
     );
@@ -151,7 +150,7 @@ module kh_dbuf_rd
   // Port numbers past the last RN have no room
   logic [2**RN_W-1:0] send_room_all;
 
-  assign send_room_all = (2**RN_W)'(o_send_room);
+  assign send_room_all = (2 ** RN_W)'(o_send_room);
   assign o_send_ready  = send_room_all[i_send.port];
 
   // ---------------------------------------------------------------------------
@@ -165,9 +164,11 @@ module kh_dbuf_rd
   logic    [NUM_SNF-1:0] sn_pop;
 
   for (genvar p = 0; p < NUM_SNF; p++) begin : g_sn_q
-    assign sn_cmd[p].buf_id = find_buf(i_used, i_buf_ctx, i_buf_sel, i_sn_rd[p].ctx, i_sn_rd[p].sel);
-    assign sn_cmd[p].ctx    = i_sn_rd[p].ctx;
-    assign sn_cmd[p].dbid   = i_sn_rd[p].dbid;
+    assign sn_cmd[p].buf_id = find_buf(
+        i_used, i_buf_ctx, i_buf_sel, i_sn_rd[p].ctx, i_sn_rd[p].sel
+    );
+    assign sn_cmd[p].ctx = i_sn_rd[p].ctx;
+    assign sn_cmd[p].dbid = i_sn_rd[p].dbid;
 
     kh_fifo #(
         .WIDTH($bits(sn_cmd_t)),
@@ -196,8 +197,8 @@ module kh_dbuf_rd
   logic         [   NUM_RD-1:0] cmd_empty;
   logic         [   NUM_RD-1:0] cmd_pop;
   logic         [   NUM_RD-1:0] cmd_beat_r;
-  kh_ctx_t                      rd_ctx      [NUM_RD];
-  logic         [   DBUF_W-1:0] rd_buf      [NUM_RD];
+  kh_ctx_t                      rd_ctx       [ NUM_RD];
+  logic         [   DBUF_W-1:0] rd_buf       [ NUM_RD];
   logic         [   NUM_RD-1:0] rd_room;
   logic         [   NUM_RD-1:0] rd_hazard;
   logic         [   NUM_RD-1:0] rd_wait;
@@ -212,7 +213,7 @@ module kh_dbuf_rd
   kh_dat_flit_t                 rd_sel_hdr;
   logic         [   NUM_RD-1:0] sent_pend_r;
 
-  logic         [OUT_CNT_W-1:0] out_count   [NUM_SNF];
+  logic         [OUT_CNT_W-1:0] out_count    [NUM_SNF];
   logic                         rd_valid_r;
   logic         [     RD_W-1:0] rd_dest_r;
   logic                         rd_last_r;
@@ -267,13 +268,13 @@ module kh_dbuf_rd
   );
 
   // Command fields of the granted reader, selected by the one-hot grant
-  kh_ctx_t           sel_ctx;
-  logic [DBUF_W-1:0] sel_buf;
-  logic              sel_beat;
-  logic              sel_sn;
-  send_cmd_t         sel_send;
-  sn_cmd_t           sel_sn_cmd;
-  logic [ SNF_W-1:0] sel_sn_port;
+  kh_ctx_t                sel_ctx;
+  logic      [DBUF_W-1:0] sel_buf;
+  logic                   sel_beat;
+  logic                   sel_sn;
+  send_cmd_t              sel_send;
+  sn_cmd_t                sel_sn_cmd;
+  logic      [ SNF_W-1:0] sel_sn_port;
 
   always_comb begin
     sel_ctx     = '0;
@@ -288,17 +289,17 @@ module kh_dbuf_rd
       sel_beat = sel_beat | (cmd_beat_r[d] & rd_gnt[d]);
     end
     for (int n = 0; n < NUM_RN; n++) begin
-      sel_send = sel_send | (send_head[n] & {$bits(send_cmd_t){rd_gnt[n]}});
+      sel_send = sel_send | (send_head[n] & {$bits(send_cmd_t) {rd_gnt[n]}});
     end
     for (int p = 0; p < NUM_SNF; p++) begin
-      sel_sn_cmd  = sel_sn_cmd | (sn_head[p] & {$bits(sn_cmd_t){rd_gnt[NUM_RN+p]}});
+      sel_sn_cmd  = sel_sn_cmd | (sn_head[p] & {$bits(sn_cmd_t) {rd_gnt[NUM_RN+p]}});
       sel_sn_port = sel_sn_port | (SNF_W'(p) & {SNF_W{rd_gnt[NUM_RN+p]}});
     end
   end
 
-  assign sel_sn     = (rd_gnt[NUM_RD-1:NUM_RN] != '0);
-  assign rd_sel_row = {sel_buf, sel_beat};
-  assign rd_sel_ctx = sel_ctx;
+  assign sel_sn       = (rd_gnt[NUM_RD-1:NUM_RN] != '0);
+  assign rd_sel_row   = {sel_buf, sel_beat};
+  assign rd_sel_ctx   = sel_ctx;
 
   // The grant is made without the merge stage's read, which comes late in the
   // cycle, and is dropped when that read or the atomic unit takes the port.
@@ -362,13 +363,13 @@ module kh_dbuf_rd
 
   kh_dat_flit_t               rd_beat;
   logic         [ NUM_RN-1:0] rn_push;
-  logic         [  OUT_W-1:0] out_head [NUM_SNF];
+  logic         [  OUT_W-1:0] out_head  [NUM_SNF];
   kh_dat_flit_t [NUM_SNF-1:0] out_flit;
-  kh_ctx_t                    out_ctx  [NUM_SNF];
+  kh_ctx_t                    out_ctx   [NUM_SNF];
   logic         [NUM_SNF-1:0] out_empty;
   logic         [NUM_SNF-1:0] out_valid;
   logic         [NUM_SNF-1:0] out_pop;
-  kh_ctx_t                    sent_ctx_r[NUM_RD];
+  kh_ctx_t                    sent_ctx_r[ NUM_RD];
 
   always_comb begin
     rd_beat      = rd_hdr_r;
@@ -470,7 +471,7 @@ module kh_dbuf_rd
   // Status
   // ---------------------------------------------------------------------------
 
-  assign o_busy  = send_valid_r || !(&cmd_empty) || rd_valid_r || !(&out_empty) || (|sent_pend_r);
+  assign o_busy = send_valid_r || !(&cmd_empty) || rd_valid_r || !(&out_empty) || (|sent_pend_r);
   assign o_cg_en = o_busy || (i_sn_rd_valid != '0);
 
   // ---------------------------------------------------------------------------
@@ -513,8 +514,7 @@ module kh_dbuf_rd
     || (out_pop != '0) |-> i_cg_en)
   else $error("line buffer send and write queues change with the shared clock enable low");
   a_cg_hold_read :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (rd_gnt != '0) || rd_valid_r |-> i_cg_en)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (rd_gnt != '0) || rd_valid_r |-> i_cg_en)
   else $error("line buffer read stage changes with the shared clock enable low");
   a_cg_hold_sent :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

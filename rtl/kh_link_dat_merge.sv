@@ -3,9 +3,9 @@
 // =============================================================================
 
 module kh_link_dat_merge #(
-    parameter  int DIRECT  = kh_pkg::NUM_SNF,
-    parameter  int PORTS   = kh_pkg::NUM_RN,
-    parameter  int DEPTH   = kh_pkg::BEATS,
+    parameter  int DIRECT    = kh_pkg::NUM_SNF,
+    parameter  int PORTS     = kh_pkg::NUM_RN,
+    parameter  int DEPTH     = kh_pkg::BEATS,
     parameter  int FORWARD   = kh_pkg::NUM_RNF,
     parameter  int FWD_DEPTH = kh_pkg::FWD_DEPTH,
     localparam int CNT_W     = $clog2(DEPTH + 1)
@@ -91,15 +91,15 @@ module kh_link_dat_merge #(
         .WIDTH(FLIT_W),
         .DEPTH(DEPTH)
     ) u_fifo (
-        .i_clk  (i_gclk),
+        .i_clk(i_gclk),
         .i_rst_n(i_rst_n),
-        .i_push (port_push[p]),
-        .i_data (i_buf_flit[p]),
-        .i_pop  (queue_pop[0]),
-        .o_data (queue_head[0]),
+        .i_push(port_push[p]),
+        .i_data(i_buf_flit[p]),
+        .i_pop(queue_pop[0]),
+        .o_data(queue_head[0]),
         .o_empty(queue_empty[0]),
         /* verilator lint_off PINCONNECTEMPTY */
-        .o_full (),  // the line buffers count their own room
+        .o_full(),  // the line buffers count their own room
         /* verilator lint_on PINCONNECTEMPTY */
         .o_count(o_buf_count[p])
     );
@@ -179,7 +179,7 @@ module kh_link_dat_merge #(
     );
 
     logic unused_fwd;
-    assign unused_fwd   = ^{fwd_idx, fwd_count};
+    assign unused_fwd = ^{fwd_idx, fwd_count};
     assign o_fwd_pop[p] = queue_pop[QUEUE_FWD];
 
     // Output

@@ -278,8 +278,9 @@ module kh_mem
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_rd_valid |-> i_rd.mode inside {RD_SPEC, RD_DMT, RD_BUF});
   a_dec_match :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    dec_valid_r |-> $onehot({rd_dec_hit, dec_hit}));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) dec_valid_r |-> $onehot(
+      {rd_dec_hit, dec_hit}
+  ));
   a_sent_match :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sent_to_sn |-> $onehot(sent_hit));
   a_cg_hold_err_arb :

@@ -80,7 +80,7 @@ module kh_mem_drain
   logic                        drain_to_buf_r;
   logic         [    RN_W-1:0] drain_rn_r;
   logic         [  NUM_RN-1:0] rn_room_r;
-  logic         [2**RN_W-1:0] rn_room;
+  logic         [ 2**RN_W-1:0] rn_room;
   logic         [  NUM_RN-1:0] rn_new;
 
   // The room of an RN port is registered, from its FIFO count and the beats
@@ -102,7 +102,7 @@ module kh_mem_drain
     end
   end
 
-  assign rn_room = (2**RN_W)'(rn_room_r);
+  assign rn_room = (2 ** RN_W)'(rn_room_r);
 
   // ---------------------------------------------------------------------------
   // Parking and drain
@@ -131,14 +131,13 @@ module kh_mem_drain
   logic                 drain_last_r;
   logic  [  DATA_W-1:0] park_rdata;
 
-  logic [SN_SLOTS-1:0] slot_beat;
+  logic  [SN_SLOTS-1:0] slot_beat;
 
   // Each slot's next beat is known before the pick, so the grant selects it
   always_comb begin
     for (int s = 0; s < SN_SLOTS; s++) begin
       slot_parked[s] = (parked_r[s] != '0);
-      slot_ready[s]  = slot_parked[s]
-                    && (i_slot_to_buf[s] || rn_room[i_slot_rn[s]]);
+      slot_ready[s]  = slot_parked[s] && (i_slot_to_buf[s] || rn_room[i_slot_rn[s]]);
       slot_beat[s]   = parked_r[s][first_id_r[s]] ? first_id_r[s] : ~first_id_r[s];
     end
   end
@@ -174,8 +173,7 @@ module kh_mem_drain
     drain_rn     = '0;
     for (int s = 0; s < SN_SLOTS; s++) begin
       drain_beat   = drain_beat | (drain_gnt[s] & slot_beat[s]);
-      drain_last   = drain_last
-                  | (drain_gnt[s] & i_slot_complete[s] & !parked_r[s][~slot_beat[s]]);
+      drain_last   = drain_last | (drain_gnt[s] & i_slot_complete[s] & !parked_r[s][~slot_beat[s]]);
       drain_to_buf = drain_to_buf | (drain_gnt[s] & i_slot_to_buf[s]);
       drain_rn     = drain_rn | ({RN_W{drain_gnt[s]}} & i_slot_rn[s]);
     end
