@@ -1333,3 +1333,19 @@ latencies of section 4.
 * ``kh_snp`` takes its request ready from the target queues alone. A full
   queue of one connected node holds back snoops to the others until it
   drains.
+* kh_mem registers the tracker's reads, decisions and writes at its input.
+  A read that finds its port's request queue empty is presented to the
+  SN-F in the cycle it takes its slot, so the miss latency stays at four
+  cycles.
+* kh_mem's drain reads each RN port's room from a register and takes the
+  drained slot's beat, route and port by AND-OR on the one-hot grant. The
+  room was a sum and compare in front of the slot arbiter.
+* kh_dbuf finds a context's buffers by comparing the owner held with each
+  buffer, in place of arrays of 80 contexts indexed by context number. Its
+  grant selects free-count flags registered a cycle ahead, and the byte
+  levels and poison of a granted buffer are cleared from the registered
+  grant, so the lookup result reaches no more than the map and the grant.
+* Each line buffer's clock-gate enable is formed from the registered grant,
+  a compare of the merge stage's context with the buffer's owner, and the
+  write stage. A send is registered in kh_dbuf before its buffer is looked
+  up.

@@ -141,17 +141,18 @@ module kh_dbuf
   // Each buffer holds its owner context and its place in the owner's set. A
   // context is found by compare, so no array is indexed by a context.
   logic        [NUM_DBUF-1:0] used_r;
-  kh_ctx_t                    buf_ctx_r      [  NUM_DBUF];
-  kh_buf_sel_e                buf_sel_r      [  NUM_DBUF];
+  kh_ctx_t                    buf_ctx_r       [  NUM_DBUF];
+  kh_buf_sel_e                buf_sel_r       [  NUM_DBUF];
   logic        [NUM_DBUF-1:0] alloc_mask_r;
-  logic        [         1:0] enough_r       [MAX_BUFS+1];
+  logic        [         1:0] enough_r        [MAX_BUFS+1];
 
-  logic        [NUM_DBUF-1:0] pick           [  MAX_BUFS];
+  logic        [NUM_DBUF-1:0] pick            [  MAX_BUFS];
   logic        [NUM_DBUF-1:0] alloc_mask;
   logic        [NUM_DBUF-1:0] free_mask;
   logic        [NUM_DBUF-1:0] used_nxt;
   logic        [   CNT_W-1:0] free_count;
-  logic        [   CNT_W-1:0] free_count_nxt;
+  logic        [   CNT_W-1:0] free_after_free;
+  logic        [         1:0] taken;
   logic                       alloc_ok;
 
   assign pick[0] = lowest(~used_r);
@@ -181,8 +182,23 @@ module kh_dbuf
     end
   end
 
-  assign used_nxt       = (used_r & ~free_mask) | alloc_mask;
-  assign free_count_nxt = count_ones(~used_nxt);
+  assign used_nxt        = (used_r & ~free_mask) | alloc_mask;
+
+  // The next free-count flags are formed for every grant size from flops, and
+  // the grant picks one, so the count stays off the grant's path
+  assign free_after_free = count_ones(~used_r | free_mask);
+  assign taken           = o_alloc_gnt ? i_alloc.count : 2'd0;
+
+  logic [1:0] enough_nxt[MAX_BUFS+1][MAX_BUFS+1];
+
+  always_comb begin
+    for (int k = 0; k <= MAX_BUFS; k++) begin
+      for (int c = 0; c <= MAX_BUFS; c++) begin
+        enough_nxt[k][c][1] = 32'(free_after_free) >= c + k;
+        enough_nxt[k][c][0] = 32'(free_after_free) >= c + k + DBUF_RESERVE;
+      end
+    end
+  end
 
   always_ff @(posedge shared_gclk) begin
     if (!i_rst_n) begin
@@ -193,8 +209,7 @@ module kh_dbuf
       used_r       <= used_nxt;
       alloc_mask_r <= alloc_mask;
       for (int c = 0; c <= MAX_BUFS; c++) begin
-        enough_r[c][1] <= free_count_nxt >= CNT_W'(c);
-        enough_r[c][0] <= free_count_nxt >= CNT_W'(c + DBUF_RESERVE);
+        enough_r[c] <= enough_nxt[taken][c];
       end
     end
   end
