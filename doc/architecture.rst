@@ -457,7 +457,7 @@ context and its place (InitialData, TxnData, NewData) in the owner's set, and
 a context's buffer is found by comparing all 32, so no array is indexed by a
 context. The allocation grant compares the request with free-count flags
 registered a cycle ahead, and a granted buffer's byte levels and poison are
-cleared in the next cycle. A free is registered and applied a cycle later. Beats are written by DataID in
+cleared in the next cycle. Beats are written by DataID in
 either order and read out in order. A merge is a read-modify-write of one
 beat in which requester write data wins over snooped dirty data, which wins
 over memory data. Poison follows each 64-bit chunk, and a chunk wholly
@@ -1075,11 +1075,11 @@ error report enable bit 13.
 
 A gate enable is formed from flops or from the valids of a neighbour's
 queue or register, so the request registers in front of a gate stay on the
-free clock: kh_mem's read, decision and write registers, kh_dbuf's free and
-send registers, and the registered room of each RN port in kh_mem's drain,
+free clock: kh_mem's read, decision and write registers, kh_dbuf's send
+register, and the registered room of each RN port in kh_mem's drain,
 which follows egress FIFOs that drain while the port's gate is closed. The
-line-buffer shared enable also takes ``i_alloc_valid`` directly, because the
-grant is made in the cycle of the request. The memory error report enable is
+line-buffer shared enable also takes ``i_alloc_valid`` and ``i_free_valid``
+directly, because the grant and the free act in the cycle of the request. The memory error report enable is
 the OR of the four held reports, a subset of the port enables.
 
 Each gated module ends with assertions labelled ``a_cg_hold_*`` that check,

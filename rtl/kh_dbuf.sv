@@ -104,12 +104,10 @@ module kh_dbuf
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Shared clock gate and free request
+  // Shared clock gate
   // ---------------------------------------------------------------------------
 
-  logic    shared_gclk;
-  logic    free_valid_r;
-  kh_ctx_t free_ctx_r;
+  logic shared_gclk;
 
   // Held open in reset for the synchronous reset of the gated registers
   kh_clkgate u_cg (
@@ -118,21 +116,6 @@ module kh_dbuf
       .i_test_en(1'b0),
       .o_gclk   (shared_gclk)
   );
-
-  // A free is registered on the free clock and applied a cycle later, so the
-  // gate's enable sees it from a flop. The context is never allocated again in
-  // the cycle of its free, so the delay cannot free a new owner's buffers.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      free_valid_r <= 1'b0;
-    end else begin
-      free_valid_r <= i_free_valid;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_free_valid) free_ctx_r <= i_free_ctx;
-  end
 
   // ---------------------------------------------------------------------------
   // Buffer map
@@ -178,7 +161,7 @@ module kh_dbuf
 
   always_comb begin
     for (int b = 0; b < NUM_DBUF; b++) begin
-      free_mask[b] = free_valid_r && used_r[b] && (buf_ctx_r[b] == free_ctx_r);
+      free_mask[b] = i_free_valid && used_r[b] && (buf_ctx_r[b] == i_free_ctx);
     end
   end
 
@@ -678,16 +661,16 @@ module kh_dbuf
   end
 
   // Shared logic: the map, write ingress, merge and write stages, atomic unit
-  // reads and the read side. Every term is a flop or a valid of a
-  // neighbour's queue or register.
-  assign o_cg_en_shared = i_alloc_valid || free_valid_r || (alloc_mask_r != '0)
+  // reads and the read side. The tracker's allocation and free act in their
+  // own cycle, so their valids enter directly. Every other term is a flop or
+  // the valid of a neighbour's queue or register.
+  assign o_cg_en_shared = i_alloc_valid || i_free_valid || (alloc_mask_r != '0)
                        || (i_dat_valid != '0) || (i_mem_wr_valid != '0) || i_amo_wr_valid
                        || i_amo_rd_valid || in_valid_r || wr_valid_r || amo_rd_valid_r
                        || rd_cg_en;
 
   assign o_used = (DBUF_W + 1)'(NUM_DBUF) - (DBUF_W + 1)'(free_count);
-  assign o_busy = (|used_r) || free_valid_r || in_valid_r || wr_valid_r || rd_busy
-               || amo_rd_valid_r;
+  assign o_busy = (|used_r) || in_valid_r || wr_valid_r || rd_busy || amo_rd_valid_r;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -717,8 +700,7 @@ module kh_dbuf
       TXN_ID_W'(i_alloc.ctx)
   ));
   a_alloc_fresh_ctx :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_alloc_valid |-> (alloc_ctx_owns & ~free_mask) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_valid |-> alloc_ctx_owns == '0);
   a_alloc_free_bufs :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (alloc_mask & used_r) == '0);
   a_alloc_not_freed :
