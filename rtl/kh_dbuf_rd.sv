@@ -113,8 +113,9 @@ module kh_dbuf_rd
     end
   end
 
+  // The payload is taken in every cycle and read only behind send_valid_r
   always_ff @(posedge i_clk) begin
-    if (i_send_valid && o_send_ready) send_r <= i_send;
+    send_r <= i_send;
   end
 
   always_comb begin

@@ -94,14 +94,16 @@ module kh_mem
     end
   end
 
+  // Payloads load on the ready alone, which comes from flops. A payload taken
+  // without its valid is never read.
   always_ff @(posedge i_clk) begin
-    if (i_rd_valid && o_rd_ready) begin
+    if (o_rd_ready) begin
       rd_r <= i_rd;
     end else if (rd_dec_hit) begin
       rd_r <= rd_eff;
     end
-    if (i_wr_valid && o_wr_ready) wr_r <= i_wr;
-    if (i_dec_valid) dec_r <= i_dec;
+    if (o_wr_ready) wr_r <= i_wr;
+    dec_r <= i_dec;
   end
 
   // ---------------------------------------------------------------------------
