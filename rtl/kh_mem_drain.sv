@@ -104,6 +104,18 @@ module kh_mem_drain
 
   assign rn_room = (2 ** RN_W)'(rn_room_r);
 
+  // A beat passing straight through sees the exact room, which counts a beat
+  // the FIFO sent in the last cycle. Nothing is in the drain stage then.
+  logic [2**RN_W-1:0] rn_room_now;
+
+  always_comb begin
+    rn_room_now = '0;
+    for (int n = 0; n < NUM_RN; n++) begin
+      rn_room_now[n] = (32'(i_rn_dat_count[n])
+                      + 32'(out_valid_r && !out_to_buf_r && (out_rn_r == RN_W'(n)))) < DMT_DEPTH;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Parking and drain
   // ---------------------------------------------------------------------------
@@ -187,7 +199,7 @@ module kh_mem_drain
   // A beat passes straight through only behind every parked beat of its slot
   assign cut = i_dat_deliver && !drain_want && out_free && !drain_valid_r
             && !slot_parked[dat_slot]
-            && (dat_to_buf || rn_room[i_slot_rn[dat_slot]]);
+            && (dat_to_buf || rn_room_now[i_slot_rn[dat_slot]]);
 
   // Beats picked or passed through for each RN port in this cycle
   always_comb begin
