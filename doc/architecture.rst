@@ -426,11 +426,11 @@ of its requester. A beat goes straight to the output register when its
 destination has room and no earlier beat of its slot is waiting. Otherwise
 its data is parked in a RAM of two rows per slot (64 rows of 256 bits), its
 poison and RespErr in flops, and it is drained later, oldest beat of a slot
-first, in the order the SN-F returned them. The room of an RN port is
-registered. It is the count of its DMT egress FIFO, reported by kh_link,
-plus the beats already picked for it up to the cycle before, so a beat sent
-to the egress is always accepted. A beat the FIFO sent is seen a cycle late,
-which can delay the next beat to that port by a cycle. While any parked beat can go, the
+first, in the order the SN-F returned them. The room of an RN port is the
+count of its DMT egress FIFO, reported by kh_link, plus the beats already
+picked for it, so a beat sent to the egress is always accepted. A beat that
+passes straight through sees this room exactly. The drain arbiter reads it
+from a register, in which a beat the FIFO sent is seen a cycle late. While any parked beat can go, the
 output is fed from the parking RAM alone, one beat a cycle with the slots
 taken round-robin, and new beats park behind it, so a backlog drains at the
 full rate of the port. A
