@@ -124,17 +124,16 @@ module kh_dbuf
   // Each buffer holds its owner context and its place in the owner's set. A
   // context is found by compare, so no array is indexed by a context.
   logic        [NUM_DBUF-1:0] used_r;
-  kh_ctx_t                    buf_ctx_r       [  NUM_DBUF];
-  kh_buf_sel_e                buf_sel_r       [  NUM_DBUF];
+  kh_ctx_t                    buf_ctx_r    [  NUM_DBUF];
+  kh_buf_sel_e                buf_sel_r    [  NUM_DBUF];
   logic        [NUM_DBUF-1:0] alloc_mask_r;
-  logic        [         1:0] enough_r        [MAX_BUFS+1];
+  logic        [         1:0] enough_r     [MAX_BUFS+1];
 
-  logic        [NUM_DBUF-1:0] pick            [  MAX_BUFS];
+  logic        [NUM_DBUF-1:0] pick         [  MAX_BUFS];
   logic        [NUM_DBUF-1:0] alloc_mask;
   logic        [NUM_DBUF-1:0] free_mask;
   logic        [NUM_DBUF-1:0] used_nxt;
   logic        [   CNT_W-1:0] free_count;
-  logic        [   CNT_W-1:0] free_after_free;
   logic        [         1:0] taken;
   logic                       alloc_ok;
 
@@ -165,20 +164,38 @@ module kh_dbuf
     end
   end
 
-  assign used_nxt        = (used_r & ~free_mask) | alloc_mask;
+  assign used_nxt = (used_r & ~free_mask) | alloc_mask;
 
-  // The next free-count flags are formed for every grant size from flops, and
-  // the grant picks one, so the count stays off the grant's path
-  assign free_after_free = count_ones(~used_r | free_mask);
-  assign taken           = o_alloc_gnt ? i_alloc.count : 2'd0;
+  // The next free-count flags are formed from flops for every change of the
+  // count, from three freed to three taken, and the grant and the free pick
+  // one. A context holds at most one buffer of each place, so the freed count
+  // is a sum of three ORs.
+  localparam int STEPS = 2 * MAX_BUFS + 1;
 
-  logic [1:0] enough_nxt[MAX_BUFS+1][MAX_BUFS+1];
+  logic [1:0] freed;
+  logic [2:0] step;
+  logic [1:0] enough_nxt[STEPS][MAX_BUFS+1];
 
   always_comb begin
-    for (int k = 0; k <= MAX_BUFS; k++) begin
+    freed = '0;
+    for (int k = 0; k < MAX_BUFS; k++) begin
+      logic owned;
+      owned = 1'b0;
+      for (int b = 0; b < NUM_DBUF; b++) begin
+        owned = owned || (free_mask[b] && (buf_sel_r[b] == kh_buf_sel_e'(k)));
+      end
+      freed = freed + 2'(owned);
+    end
+  end
+
+  assign taken = o_alloc_gnt ? i_alloc.count : 2'd0;
+  assign step  = 3'(MAX_BUFS) + 3'(taken) - 3'(freed);
+
+  always_comb begin
+    for (int d = 0; d < STEPS; d++) begin
       for (int c = 0; c <= MAX_BUFS; c++) begin
-        enough_nxt[k][c][1] = 32'(free_after_free) >= c + k;
-        enough_nxt[k][c][0] = 32'(free_after_free) >= c + k + DBUF_RESERVE;
+        enough_nxt[d][c][1] = 32'(free_count) + MAX_BUFS >= c + d;
+        enough_nxt[d][c][0] = 32'(free_count) + MAX_BUFS >= c + d + DBUF_RESERVE;
       end
     end
   end
@@ -192,7 +209,7 @@ module kh_dbuf
       used_r       <= used_nxt;
       alloc_mask_r <= alloc_mask;
       for (int c = 0; c <= MAX_BUFS; c++) begin
-        enough_r[c] <= enough_nxt[taken][c];
+        enough_r[c] <= enough_nxt[step][c];
       end
     end
   end
@@ -361,10 +378,23 @@ module kh_dbuf
   // A buffer allocated in the last cycle is cleared in this one, so a beat
   // that finds it is a stray
   assign in_stray = (in_hit == '0) || ((in_hit & alloc_mask_r) != '0) || (in_level == LEVEL_EMPTY);
-  assign in_buf = index_of(in_hit);
-  assign in_row = {in_buf, in_flit_r.data_id};
+  assign in_buf   = index_of(in_hit);
+  assign in_row   = {in_buf, in_flit_r.data_id};
 
-  assign in_old_level = line_level[in_row];
+  // Old levels and poison are selected by the one-hot hit, which keeps the
+  // encode and decode of the buffer number off the merge path
+  logic [ROWS-1:0] in_row_hit;
+  logic [POISON_W-1:0] in_old_poison;
+
+  always_comb begin
+    in_old_level  = '0;
+    in_old_poison = '0;
+    for (int r = 0; r < ROWS; r++) begin
+      in_row_hit[r] = in_hit[r/BEATS] && (in_flit_r.data_id == BEAT_W'(r % BEATS));
+      in_old_level  = in_old_level | (line_level[r] & {(BE_W * LEVEL_W) {in_row_hit[r]}});
+      in_old_poison = in_old_poison | (line_poison[r] & {POISON_W{in_row_hit[r]}});
+    end
+  end
 
   // A byte is taken when enabled and at least as strong as what it replaces
   always_comb begin
@@ -382,9 +412,9 @@ module kh_dbuf
       if (&in_win[c*CHUNK_BYTES+:CHUNK_BYTES]) begin
         in_new_poison[c] = in_flit_r.poison[c] || in_derr;
       end else if (|in_win[c*CHUNK_BYTES+:CHUNK_BYTES]) begin
-        in_new_poison[c] = line_poison[in_row][c] || in_flit_r.poison[c] || in_derr;
+        in_new_poison[c] = in_old_poison[c] || in_flit_r.poison[c] || in_derr;
       end else begin
-        in_new_poison[c] = line_poison[in_row][c];
+        in_new_poison[c] = in_old_poison[c];
       end
     end
   end
@@ -406,9 +436,11 @@ module kh_dbuf
         poison_nxt[r] = '0;
       end
     end
-    if (in_write) begin
-      level_nxt[in_row]  = in_new_level;
-      poison_nxt[in_row] = in_new_poison;
+    for (int r = 0; r < ROWS; r++) begin
+      if (in_write && in_row_hit[r]) begin
+        level_nxt[r]  = in_new_level;
+        poison_nxt[r] = in_new_poison;
+      end
     end
   end
 
