@@ -158,20 +158,20 @@ The read bandwidth target (interface specification, section 12.2) depends on
 how long each read holds its tracker entry, because 64 entries must cover
 every read in flight. The table below gives the mean time of each stage of a
 ReadShared in the measured window of ``make test TESTS=test_bandwidth``,
-which reached 0.857 of the SN-F read data bandwidth against a target of
-0.85. Allocation and release are taken from ``trk_valid``, and the entry
+which reached 0.854 of the SN-F read data bandwidth against a target of
+0.85 (seed 1). Allocation and release are taken from ``trk_valid``, and the entry
 from the ``dbid`` of CompData.
 
 ==============================================================  ==========
 Stage                                                           Cycles
 ==============================================================  ==========
-Allocation to ReadNoSnp at the SN-F port                        1.2
+Allocation to ReadNoSnp at the SN-F port                        1.1
 ReadNoSnp to the first SN-F data beat                           42.8
-First SN-F beat to the last CompData beat at the requester      5.3
+First SN-F beat to the last CompData beat at the requester      6.0
 Last CompData beat to CompAck at the home node                  1.0
 CompAck to the entry's release                                  2.0
-Release to the entry's next allocation                          7.2
-RetryAck to PCrdGrant                                           36.9
+Release to the entry's next allocation                          7.1
+RetryAck to PCrdGrant                                           42.5
 PCrdGrant to the re-sent request                                1.1
 ==============================================================  ==========
 
