@@ -1345,10 +1345,10 @@ latencies of section 4.
   grant selects free-count flags registered a cycle ahead, and the byte
   levels and poison of a granted buffer are cleared from the registered
   grant, so the lookup result reaches no more than the map and the grant.
-* An incoming beat's buffer is found at the write arbiter, a stage ahead of
-  the merge, and the merge selects the old byte levels and poison by the
-  one-hot hit. A buffer freed in between drops out of the hit, so its beat
-  is a stray.
+* An incoming beat's context is compared with every buffer's owner at the
+  write arbiter, a stage ahead of the merge, and the merge selects the old
+  byte levels and poison by the one-hot hit. A buffer freed in between drops
+  out of the hit, so its beat is a stray.
 * Each line buffer's clock-gate enable is formed from the registered grant,
   the registered owner match of the merge stage, and the write stage. A send is registered in kh_dbuf before its buffer is looked
   up.

@@ -275,39 +275,15 @@ module kh_dbuf
     if (src_gnt[SRC_AMO]) src_flit = amo_flit;
   end
 
-  // The beat's buffer is found here, a stage ahead of the merge. A context
-  // with three buffers keeps requester write data apart.
-  logic        [NUM_DBUF-1:0] src_ctx_match;
-  logic        [NUM_DBUF-1:0] src_hit;
-  logic                       src_three;
-  kh_buf_sel_e                src_sel;
+  // The beat's context is compared with every buffer's owner here, a stage
+  // ahead of the merge
+  logic [NUM_DBUF-1:0] src_ctx_match;
 
   always_comb begin
     for (int b = 0; b < NUM_DBUF; b++) begin
       src_ctx_match[b] = used_r[b] && ctx_in_range(src_flit.txn_id) &&
           (buf_ctx_r[b] == src_flit.txn_id[CTX_W-1:0]);
     end
-  end
-
-  always_comb begin
-    src_three = 1'b0;
-    for (int b = 0; b < NUM_DBUF; b++) begin
-      src_three = src_three || (src_ctx_match[b] && (buf_sel_r[b] == BUF_SEL_NEW));
-    end
-  end
-
-  always_comb begin
-    if (src_gnt[SRC_AMO]) begin
-      src_sel = i_amo_wr.sel;
-    end else if ((src_gnt[NUM_RN-1:0] != '0) && (src_flit.opcode == DAT_NCB_WR_DATA) && src_three) begin
-      src_sel = BUF_SEL_TXN;
-    end else begin
-      src_sel = BUF_SEL_INITIAL;
-    end
-  end
-
-  always_comb begin
-    for (int b = 0; b < NUM_DBUF; b++) src_hit[b] = src_ctx_match[b] && (buf_sel_r[b] == src_sel);
   end
 
   // ---------------------------------------------------------------------------
@@ -320,7 +296,7 @@ module kh_dbuf
   logic                            in_valid_r;
   logic         [       SRC_W-1:0] in_src_r;
   logic         [    NUM_DBUF-1:0] in_ctx_match_r;
-  logic         [    NUM_DBUF-1:0] in_hit_r;
+  kh_buf_sel_e                     in_amo_sel_r;
   // Node IDs and DBID of an incoming beat are not used
   /* verilator lint_off UNUSEDSIGNAL */
   kh_dat_flit_t                    in_flit_r;
@@ -355,7 +331,7 @@ module kh_dbuf
       in_src_r       <= src_pick;
       in_flit_r      <= src_flit;
       in_ctx_match_r <= src_ctx_match;
-      in_hit_r       <= src_hit;
+      in_amo_sel_r   <= i_amo_wr.sel;
     end
   end
 
@@ -364,12 +340,35 @@ module kh_dbuf
   assign in_is_mem = (in_src_r >= SRC_W'(NUM_RN)) && !in_is_amo;
   assign in_derr   = (in_flit_r.resp_err == ERR_DERR);
 
-  // A buffer freed since the lookup drops out, so its beat is a stray
-  logic [NUM_DBUF-1:0] in_ctx_match;
-  logic [NUM_DBUF-1:0] in_hit;
+  // A buffer freed since the compare drops out, so its beat is a stray. A
+  // context with three buffers keeps requester write data apart.
+  logic        [NUM_DBUF-1:0] in_ctx_match;
+  logic        [NUM_DBUF-1:0] in_hit;
+  logic                       in_three;
+  kh_buf_sel_e                in_sel;
 
   assign in_ctx_match = in_ctx_match_r & used_r;
-  assign in_hit       = in_hit_r & used_r;
+
+  always_comb begin
+    in_three = 1'b0;
+    for (int b = 0; b < NUM_DBUF; b++) begin
+      in_three = in_three || (in_ctx_match[b] && (buf_sel_r[b] == BUF_SEL_NEW));
+    end
+  end
+
+  always_comb begin
+    if (in_is_amo) begin
+      in_sel = in_amo_sel_r;
+    end else if (!in_is_mem && (in_flit_r.opcode == DAT_NCB_WR_DATA) && in_three) begin
+      in_sel = BUF_SEL_TXN;
+    end else begin
+      in_sel = BUF_SEL_INITIAL;
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < NUM_DBUF; b++) in_hit[b] = in_ctx_match[b] && (buf_sel_r[b] == in_sel);
+  end
 
   always_comb begin
     if (in_is_amo) begin
