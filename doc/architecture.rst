@@ -98,11 +98,9 @@ opcode 0, and the receiver lowers its acknowledge once all have come back.
 Each outgoing RN DAT channel has four egress FIFOs, drained round-robin:
 one of two beats for each SN-F port's read returns (DMT), one of two beats
 for kh_dbuf, and one of ``FWD_DEPTH`` (4) beats for forwarded CompData.
-kh_mem counts the room in its own FIFOs and sends a beat only where it has
-room, so its beats never wait at the egress. A beat from kh_dbuf waits while
-its port's FIFO is full. RN ports must accept read data and return DAT
-credits independently of other channels, so such a beat is delayed and never
-deadlocked.
+kh_mem and kh_dbuf count the room in their own FIFOs and send a beat only
+where it has room, so their beats never wait at the egress and a port that
+is slow to return DAT credits holds back only its own data.
 
 A ``DAT_COMP_DATA`` beat received from an RN-F with an RN port as
 ``tgt_id`` is a forward. It leaves the owner's ingress FIFO for the forward
@@ -128,8 +126,9 @@ Cycle  Action
 1      kh_admit picks a request per lane and checks the class limit
 2      kh_pocq allocates an entry and searches the CAM. A line with no owner
        goes to its SF bank queue, and a read issues its speculative ReadNoSnp
-3      SF macro read (L1). kh_mem arbitrates and registers the ReadNoSnp
-4      SF tag compare and decision (L2). ReadNoSnp valid at the SN-F (target 6)
+3      SF macro read (L1). kh_mem registers the read
+4      SF tag compare and decision (L2). kh_mem takes a slot, and the
+       ReadNoSnp is valid at the SN-F (target 6)
 5      Lookup result decides the first snoop and its buffer, decision registered
 6      Snoop enters its target queue from the register, buffer bound
 7      Snoop valid at the RN-F (single-owner hit target 8)
@@ -463,14 +462,23 @@ decision that arrives after a dropped first beat is answered with
 cancelled read still queued is removed. kh_mem never holds data without a
 destination, so SN-F data can never block behind a flow that waits for it.
 
+Tracker reads, decisions and writes are registered at kh_mem's input before
+they are steered to a port. A decision that overtakes its read there is
+applied to the waiting read, and a cancelled read that never reached a slot
+is dropped. A read that reaches a port with an empty request queue is
+presented to the SN-F in the cycle it takes its slot, so the input register
+adds no cycle to the miss latency.
+
 kh_mem takes every SN-F read beat in the cycle it arrives, whatever the state
 of its requester. A beat goes straight to the output register when its
 destination has room and no earlier beat of its slot is waiting. Otherwise
 its data is parked in a RAM of two rows per slot (64 rows of 256 bits), its
-poison and RespErr in flops, and it is drained later, oldest beat of a slot first, in the order the
-SN-F returned them. The room of an RN port is the count of its DMT egress
-FIFO, reported by kh_link, plus the beats already picked for it, so a beat
-sent to the egress is always accepted. While any parked beat can go, the
+poison and RespErr in flops, and it is drained later, oldest beat of a slot
+first, in the order the SN-F returned them. The room of an RN port is the
+count of its DMT egress FIFO, reported by kh_link, plus the beats already
+picked for it, so a beat sent to the egress is always accepted. A beat that
+passes straight through sees this room exactly. The drain arbiter reads it
+from a register, in which a beat the FIFO sent is seen a cycle late. While any parked beat can go, the
 output is fed from the parking RAM alone, one beat a cycle with the slots
 taken round-robin, and new beats park behind it, so a backlog drains at the
 full rate of the port. A
@@ -492,12 +500,28 @@ has been sent. The Comp of an AtomicStore raises
 Comp or both CompData beats have arrived.
 
 **kh_dbuf.** 32 lines of 64 bytes are held in a 1R1W RAM of 64 rows of 256
-bits, with byte masks and poison in flops. Beats are written by DataID in
+bits, with byte masks and poison in flops. Each buffer records its owner
+context and its place (InitialData, TxnData, NewData) in the owner's set, and
+a context's buffer is found by comparing all 32, so no array is indexed by a
+context. The allocation grant compares the request with free-count flags
+registered a cycle ahead, and a granted buffer's byte levels and poison are
+cleared in the next cycle. Beats are written by DataID in
 either order and read out in order. A merge is a read-modify-write of one
 beat in which requester write data wins over snooped dirty data, which wins
 over memory data. Poison follows each 64-bit chunk, and a chunk wholly
 overwritten takes the poison of the new data. A flow allocates all its
-buffers at once, so no entry holds one buffer while waiting for another. An
+buffers at once, so no entry holds one buffer while waiting for another.
+
+A line sent to a requester is registered, its buffer looked up, and queued
+in a send queue of two lines for its RN port. kh_dbuf reports the room of
+each queue (``o_send_room``), counting the send in the register, and the
+tracker's send arbiter grants only sends whose port has room. The read port
+is shared round-robin by the 12 send queues and the two SN-F write queues. A
+requester's beat is read only when that port's line-buffer egress FIFO,
+whose count kh_link reports, has room for it, and it is pushed into the FIFO
+the cycle after the read. A requester that withholds its DAT credits
+therefore fills only its own FIFO and queue, and line-buffer data for every
+other requester goes on. An
 atomic allocates before its speculative read and issues none when its
 buffers are not free.
 
@@ -832,7 +856,7 @@ models for error injection.
 * ``i_sent_evt_valid``, ``i_sent_evt`` (``kh_sent_evt_t``, event): the last
   write data beat has left for the SN-F. A write slot is freed only after
   this event and the SN-F's Comp.
-* ``o_busy``, ``o_cg_en[NUM_SNF]``
+* ``o_busy``, ``o_cg_en[NUM_SNF]``, ``o_cg_en_shared`` (error report)
 
 9.8 kh_dbuf
 -----------
@@ -843,12 +867,17 @@ models for error injection.
   (TxnID is the context)
 * ``i_mem_wr_valid[NUM_SNF]``, ``i_mem_wr_flit[NUM_SNF]``, ``o_mem_wr_ready[NUM_SNF]``
 * ``o_dat_evt_valid``, ``o_dat_evt``
-* ``i_send_valid``, ``i_send``, ``o_send_ready``
-* ``o_rn_dat_valid``, ``o_rn_dat_flit``, ``i_rn_dat_ready``
+* ``i_send_valid``, ``i_send``, ``o_send_ready``, ``o_send_room[NUM_RN]``:
+  room for one more line in the port's send queue, counting the send in
+  the register
+* ``o_rn_dat_valid[NUM_RN]``, ``o_rn_dat_flit[NUM_RN]``: beats for each RN
+  port's line-buffer egress FIFO, always accepted, and ``i_rn_dat_count``
+  (``kh_dmt_count_t``) from kh_link. A beat is read only when the count of
+  its port plus the beat in flight is below ``DMT_DEPTH``.
 * ``i_sn_rd_valid[NUM_SNF]``, ``i_sn_rd[NUM_SNF]``, ``o_sn_rd_ready[NUM_SNF]``
 * ``o_sn_dat_valid[NUM_SNF]``, ``o_sn_dat_flit[NUM_SNF]``, ``i_sn_dat_ready[NUM_SNF]``
 * ``o_sent_evt_valid``, ``o_sent_evt``
-* ``o_busy``, ``o_cg_en[NUM_DBUF]``
+* ``o_busy``, ``o_cg_en[NUM_DBUF]``, ``o_cg_en_shared``
 
 9.9 Wrappers
 ------------
@@ -1069,6 +1098,9 @@ Tracker shared logic   shared enable       CAM lines and wait lists, free list a
                                            all on the one enable)
 Victim context (16)    context enable      The context's whole state
 Line buffer (32)       buffer enable       Byte levels and poison of its two rows
+Line-buffer shared     shared enable       Buffer map, write arbiter, merge and write
+                                           stages, atomic read stage, send and write
+                                           queues, read arbiter and stage, sent events
 Admission              admission enable    Credit counters, low-class token state,
                                            arbiters, response FIFOs, outputs to
                                            the tracker
@@ -1080,6 +1112,7 @@ kh_snp                 snoop enable        Target queues, arbiters, group state,
                                            outcomes, completions, stray responses
 kh_mem port (2)        port enable         Request queue, slots and payloads, drain
                                            and parking RAM, output, events, errors
+kh_mem error report    report enable       Error arbiter of the two ports
 kh_amo, ALU            atomic enable       Request and write queues, issue and
                                            credits, the three ALU stages (one gate
                                            in each module, both on the one enable)
@@ -1100,20 +1133,29 @@ Register block         register enable     Error log sums, first error and count
 =====================  ==================  ===========================================
 
 Some registers stay on the free-running clock because no single enable
-covers them: kh_dbuf's allocation map, merge, read and sent-event stages,
-queues and arbiters, which serve all 32 buffers, and kh_mem's error arbiter,
-shared by the two ports. No register of the tracker stays on the
-free-running clock. The SF macros and the line-buffer RAM keep the free
-clock and their own chip enables. kh_mem's parking RAM is on its port's
-gated clock, and its write is covered by the port's hold assertion. The
-exclusive monitor's enable is bit 11 of ``cg_en_pipe``, the tracker's shared
-enable bit 12, the SF shared enable bit 14 and the register enable bit 15.
+covers them, or because they decide when a gate opens. No register of the
+tracker, the line buffers or the SF victim buffer stays on the free-running
+clock. The SF macros and the line-buffer RAM keep the free clock and their
+own chip enables. kh_mem's parking RAM is on its port's gated clock, and its
+write is covered by the port's hold assertion. The exclusive monitor's
+enable is bit 11 of ``cg_en_pipe``, the tracker's shared enable bit 12, the
+line-buffer shared enable bit 13, the SF shared enable bit 14, the register
+enable bit 15 and the memory error report enable bit 16.
 
 The tracker's shared enable is high while any context is valid, an allocation or a victim
 arrives, a CompAck or a forwarded beat is seen, or one of its own output,
 direct-snoop, error or release registers is set. Each of these is a
 register or an incoming valid, so the enable passes through a few gates
 only.
+
+A gate enable is formed from flops or from the valids of a neighbour's
+queue or register, so the request registers in front of a gate stay on the
+free clock: kh_mem's read, decision and write registers, kh_dbuf's send
+register, and the registered room of each RN port in kh_mem's drain,
+which follows egress FIFOs that drain while the port's gate is closed. The
+line-buffer shared enable also takes ``i_alloc_valid`` and ``i_free_valid``
+directly, because the grant and the free act in the cycle of the request. The memory error report enable is
+the OR of the four held reports, a subset of the port enables.
 
 The SF shared enable is the OR of flops and a few gates: a sweep request,
 a running or finishing sweep, a lookup or sweep step in the L2 stage of any
@@ -1130,26 +1172,7 @@ into a flop. Reads and other writes leave the gate closed, so
 ``CNT_CG_PIPE``, which counts the enable, does not move while it is read. The registers below stay on the
 free-running clock, each for the reason given.
 
-==============================  ==============================================
-Registers                       Reason
-==============================  ==============================================
-APB state, read data, ready     They serve reads, which never open the gate
-Configuration, interrupt        Read by the other units in every cycle, and
-                                an SN-F error flag that sets an interrupt
-                                cause opens no gate
-Status samples                  Sampled in every cycle, so a read returns
-                                the state of the cycle before it
-Event and error samples         Their contents open the gate
-Counting enable and clear       Registered beside the samples they qualify
-``CNT_CYCLES``                  Changes in every counting cycle
-``CNT_CG_PIPE`` and its sums    Counts the register enable itself, which
-                                would keep the gate open
-kh_pwr                          Q-Channel and SYSCOREQ synchronizers, node
-                                and way states and the sweep port, which
-                                must run while every other unit is idle
-                                and decide when gates open
-==============================  ==============================================
-
+==============================  =======================================
 Each gated module ends with assertions labelled ``a_cg_hold_*`` that check,
 on the free-running clock, that no gated register would change while its
 enable is low. Registers written in ``_nxt``/``_r`` form compare the two, and
@@ -1445,3 +1468,22 @@ snoop.
   request takes a miss's next state from the take-back alone, not from the
   hit entry, and the victim buffer receives the chosen entry as a one-hot
   mask formed before the grant.
+* kh_mem registers the tracker's reads, decisions and writes at its input.
+  A read that finds its port's request queue empty is presented to the
+  SN-F in the cycle it takes its slot, so the miss latency stays at four
+  cycles.
+* kh_mem's drain reads each RN port's room from a register and takes the
+  drained slot's beat, route and port by AND-OR on the one-hot grant. The
+  room was a sum and compare in front of the slot arbiter.
+* kh_dbuf finds a context's buffers by comparing the owner held with each
+  buffer, in place of arrays of 80 contexts indexed by context number. Its
+  grant selects free-count flags registered a cycle ahead, and the byte
+  levels and poison of a granted buffer are cleared from the registered
+  grant, so the lookup result reaches no more than the map and the grant.
+* An incoming beat's context is compared with every buffer's owner at the
+  write arbiter, a stage ahead of the merge, and the merge selects the old
+  byte levels and poison by the one-hot hit. A buffer freed in between drops
+  out of the hit, so its beat is a stray.
+* Each line buffer's clock-gate enable is formed from the registered grant,
+  the registered owner match of the merge stage, and the write stage. A send is registered in kh_dbuf before its buffer is looked
+  up.

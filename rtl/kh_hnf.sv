@@ -120,9 +120,9 @@ module kh_hnf
   kh_dat_flit_t [NUM_SNF-1:0] mem_dat_flit;
   kh_dmt_count_t [NUM_SNF-1:0] mem_dat_count;
   logic          [ NUM_RN-1:0] fwd_pop;
-  logic                       buf_dat_valid;
-  kh_dat_flit_t               buf_dat_flit;
-  logic                       buf_dat_ready;
+  logic         [NUM_RN-1:0] buf_dat_valid;
+  kh_dat_flit_t [NUM_RN-1:0] buf_dat_flit;
+  kh_dmt_count_t              buf_dat_count;
   logic         [NUM_RNF-1:0] snp_valid;
   kh_snp_flit_t [NUM_RNF-1:0] snp_flit;
   logic         [NUM_RNF-1:0] snp_ready;
@@ -244,6 +244,9 @@ module kh_hnf
   logic [SF_BANKS-1:0]             sf_cg_en_bank;
   logic                            snp_cg_en;
   logic [NUM_SNF-1:0]              mem_cg_en;
+  logic                            mem_cg_en_shared;
+  logic                            dbuf_cg_en_shared;
+  logic [NUM_RN-1:0]               buf_send_room;
   logic                            amo_cg_en;
   logic                            excl_cg_en;
   logic                            sf_cg_en_shared;
@@ -291,8 +294,9 @@ module kh_hnf
   /* verilator lint_on UNUSEDSIGNAL */
 
 
-  assign cg_en_pipe = {regs_cg_en, sf_cg_en_shared, pocq_cg_en, excl_cg_en, cg_en_egress, cg_en_ingress,
-                       amo_cg_en, mem_cg_en, snp_cg_en, sf_cg_en_bank, admit_cg_en};
+  assign cg_en_pipe = {mem_cg_en_shared, regs_cg_en, sf_cg_en_shared, dbuf_cg_en_shared, pocq_cg_en,
+                       excl_cg_en, cg_en_egress, cg_en_ingress, amo_cg_en, mem_cg_en, snp_cg_en,
+                       sf_cg_en_bank, admit_cg_en};
 
   // ---------------------------------------------------------------------------
   // Links
@@ -364,7 +368,7 @@ module kh_hnf
     .o_fwd_pop            (fwd_pop),
     .i_buf_dat_valid      (buf_dat_valid),
     .i_buf_dat_flit       (buf_dat_flit),
-    .o_buf_dat_ready      (buf_dat_ready),
+    .o_buf_dat_count      (buf_dat_count),
     .i_snp_valid          (snp_valid),
     .i_snp_flit           (snp_flit),
     .o_snp_ready          (snp_ready),
@@ -465,7 +469,7 @@ module kh_hnf
     .o_buf_send_valid   (buf_send_valid),
     .o_buf_send         (buf_send),
     .i_buf_send_ready   (buf_send_ready),
-    .i_buf_send_room    ('1),
+    .i_buf_send_room    (buf_send_room),
     .i_dat_evt_valid    (dat_evt_valid),
     .i_dat_evt          (dat_evt),
     .i_sent_evt_valid   (sent_evt_valid),
@@ -616,6 +620,7 @@ module kh_hnf
     .i_sent_evt      (sent_evt),
     .o_busy          (mem_busy),
     .o_cg_en         (mem_cg_en),
+    .o_cg_en_shared  (mem_cg_en_shared),
     .o_err_valid     (err_valid[5]),
     .o_err           (err[5])
   );
@@ -643,9 +648,13 @@ module kh_hnf
     .i_send_valid     (buf_send_valid),
     .i_send           (buf_send),
     .o_send_ready     (buf_send_ready),
+    // The tracker's send arbiter will take this room
+    /* verilator lint_off PINCONNECTEMPTY */
+    .o_send_room      (buf_send_room),
+    /* verilator lint_on PINCONNECTEMPTY */
     .o_rn_dat_valid   (buf_dat_valid),
     .o_rn_dat_flit    (buf_dat_flit),
-    .i_rn_dat_ready   (buf_dat_ready),
+    .i_rn_dat_count   (buf_dat_count),
     .i_sn_rd_valid    (mem_buf_rd_valid),
     .i_sn_rd          (mem_buf_rd),
     .o_sn_rd_ready    (mem_buf_rd_ready),
@@ -666,6 +675,7 @@ module kh_hnf
     .o_busy           (dbuf_busy),
     .o_used           (dbuf_used),
     .o_cg_en          (cg_en_buf),
+    .o_cg_en_shared   (dbuf_cg_en_shared),
     .o_err_valid      (err_valid[6]),
     .o_err            (err[6])
   );

@@ -43,8 +43,9 @@ package kh_pkg;
 
   // Pipeline clock enables: admission, SF banks, snoop unit, SN-F requesters,
   // atomic unit, link ingress, link egress, exclusive monitor, tracker shared
-  // logic, SF shared logic, register block
-  localparam int NUM_PIPE_CG = 1 + SF_BANKS + 1 + NUM_SNF + 1 + 2 + 1 + 3;
+  // logic, line-buffer shared logic, SF shared logic, register block, memory
+  // error report
+  localparam int NUM_PIPE_CG = 1 + SF_BANKS + 1 + NUM_SNF + 1 + 2 + 1 + 5;
 
   // Error sources: links, admission, tracker, SF, snoop unit, memory
   // requester, line buffers
