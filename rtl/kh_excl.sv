@@ -77,16 +77,16 @@ module kh_excl
     mon_valid_nxt = mon_valid_nxt & ~detached;
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge gclk) begin
     if (!i_rst_n) begin
       mon_valid_r <= '0;
-    end else if (mon_valid_nxt != mon_valid_r) begin
+    end else begin
       mon_valid_r <= mon_valid_nxt;
     end
   end
 
   // Lines are written only with their valid bit, so they need no reset
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge gclk) begin
     for (int m = 0; m < NUM_EXCL_MON; m++) begin
       if (set && own[m]) mon_line_r[m] <= req_r.line;
     end
@@ -122,8 +122,13 @@ module kh_excl
   // Clock gate
   // ---------------------------------------------------------------------------
 
-  assign o_cg_en = i_req_valid || req_valid_r || done_valid_r || (i_connected != connected_r) ||
-                   (mon_valid_nxt != mon_valid_r);
+  // Monitors change only on a registered request or while a node without a
+  // connection still holds one, so the enable needs none of the line compares
+  logic detached_held;
+
+  assign detached_held = (mon_valid_r & detached) != '0;
+  assign o_cg_en       = i_req_valid || req_valid_r || done_valid_r ||
+                         (i_connected != connected_r) || detached_held;
 
   kh_clkgate u_cg (
       .i_clk    (i_clk),
