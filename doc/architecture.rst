@@ -290,8 +290,12 @@ entries that are left, so the grant decision reads registers only and the
 request flits do not reach the credit counters. For the same reason a
 RetryAck is added to the owed count one cycle after it is sent, and a spent
 credit leaves the granted and reserved counts one cycle after its resend is
-accepted. The credit check and the entry budget subtract that pending credit
-themselves, so no credit is spent twice and no entry is counted twice. The
+accepted. The credit check subtracts that pending credit itself. The entry
+budget instead leaves credited allocations on ``o_alloc`` out of its count
+of allocations in flight, and adds back a credit spent by an error
+completion from a flag register, so no count of spent credits lies on the
+path to the request ready. No credit is spent twice and no entry is counted
+twice, which ``a_spent_from_outputs`` checks against the spent credits. The
 picked request is taken from its port through a one-hot select on the
 round-robin grant, and the far-atomic region is checked on every port in
 parallel with the pick. Bad requests, and a request with

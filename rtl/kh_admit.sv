@@ -108,6 +108,8 @@ module kh_admit
   owed_t [ NUM_RN-1:0][CLASSES-1:0] owed_r;
   owed_t [ NUM_RN-1:0][CLASSES-1:0] granted_r;
   logic  [CLASSES-1:0][  CNT_W-1:0] reserved_r;
+  logic  [    CNT_W:0]              reserved_sum_r;
+  logic  [CLASSES-1:0]              reject_spent_r;
   logic                             token_r;
   logic  [  SUM_W-1:0]              period_cnt_r;
   logic  [  CNT_W-1:0]              free_prev_r;
@@ -120,6 +122,8 @@ module kh_admit
   owed_t [ NUM_RN-1:0][CLASSES-1:0] owed_nxt;
   owed_t [ NUM_RN-1:0][CLASSES-1:0] granted_nxt;
   logic  [CLASSES-1:0][  CNT_W-1:0] reserved_nxt;
+  logic  [    CNT_W:0]              reserved_sum_nxt;
+  logic  [CLASSES-1:0]              reject_spent_nxt;
   logic  [  SUM_W-1:0]              period_cnt_nxt;
   logic  [  SUM_W-1:0]              freed_nxt;
   logic  [ NUM_RN-1:0][CLASSES-1:0] consume_nxt;
@@ -203,8 +207,8 @@ module kh_admit
   logic        [BUD_W-1:0] avail_init;
   logic        [BUD_W-1:0] cap_init;
   logic        [      1:0] inflight;
-  logic        [      1:0] inflight_low;
-  logic        [CLASSES-1:0][CNT_W-1:0] reserved;
+  logic        [      1:0] fresh_inflight;
+  logic        [      1:0] fresh_inflight_low;
 
   function automatic logic [BUD_W-1:0] saturate(input logic signed [SUM_W-1:0] value);
     if (value <= 0) return '0;
@@ -212,20 +216,23 @@ module kh_admit
     return BUD_W'(value);
   endfunction
 
-  assign inflight = 2'(o_alloc_valid[0]) + 2'(o_alloc_valid[1]);
-  assign inflight_low = 2'(o_alloc_valid[0] && !o_alloc[0].high) +
-                        2'(o_alloc_valid[1] && !o_alloc[1].high);
+  assign inflight           = 2'(o_alloc_valid[0]) + 2'(o_alloc_valid[1]);
+  assign fresh_inflight     = 2'(o_alloc_valid[0] && !o_alloc[0].credited) +
+                              2'(o_alloc_valid[1] && !o_alloc[1].credited);
+  assign fresh_inflight_low = 2'(o_alloc_valid[0] && !o_alloc[0].credited && !o_alloc[0].high) +
+                              2'(o_alloc_valid[1] && !o_alloc[1].credited && !o_alloc[1].high);
 
   // Free and low counts lag the allocations presented this cycle by one, and
-  // the reserved counts lag the credits spent last cycle by one
-  always_comb begin
-    for (int c = 0; c < CLASSES; c++) reserved[c] = reserved_r[c] - CNT_W'(consumed_prev[c]);
-  end
-
-  assign unreserved = SUM_W'(i_free_cnt) - SUM_W'(inflight) - SUM_W'(reserved[HIGH]) -
-                      SUM_W'(reserved[LOW]);
+  // the reserved counts lag the credits spent last cycle by one. A credited
+  // allocation on o_alloc is therefore counted in both, and is left out of
+  // the allocations here instead of being taken off the reserved counts. A
+  // credit spent by an error completion is added back. Both terms come from
+  // the output registers, so no count of the spent credits is on this path.
+  assign unreserved = SUM_W'(i_free_cnt) - SUM_W'(reserved_sum_r) - SUM_W'(fresh_inflight) +
+                      SUM_W'(reject_spent_r != '0);
   assign low_room   = SUM_W'(NUM_TRK) - SUM_W'(i_cfg.high_reserve) - SUM_W'(i_low_cnt) -
-                      SUM_W'(inflight_low) - SUM_W'(reserved[LOW]);
+                      SUM_W'(reserved_r[LOW]) - SUM_W'(fresh_inflight_low) +
+                      SUM_W'(reject_spent_r[LOW]);
 
   // Fresh requests take only free entries that no credit claims. Credits may
   // also be granted against closing entries, which free once their CompAck
@@ -541,23 +548,30 @@ module kh_admit
       end
     end
     for (int c = 0; c < CLASSES; c++) begin
-      reserved_nxt[c] = reserved_r[c] + CNT_W'(grant_fire[c]) - CNT_W'(consumed_prev[c]);
+      reserved_nxt[c]     = reserved_r[c] + CNT_W'(grant_fire[c]) - CNT_W'(consumed_prev[c]);
+      reject_spent_nxt[c] = reject_fire && resend[reject_idx] && has_credit[reject_idx] &&
+                            (high[reject_idx] == 1'(c));
     end
+    reserved_sum_nxt = (CNT_W + 1)'(reserved_nxt[LOW]) + (CNT_W + 1)'(reserved_nxt[HIGH]);
   end
 
   always_ff @(posedge gclk) begin
     if (!i_rst_n) begin
-      owed_r     <= '0;
-      granted_r  <= '0;
-      reserved_r <= '0;
-      consume_r  <= '0;
-      retry_r    <= '0;
+      owed_r         <= '0;
+      granted_r      <= '0;
+      reserved_r     <= '0;
+      reserved_sum_r <= '0;
+      reject_spent_r <= '0;
+      consume_r      <= '0;
+      retry_r        <= '0;
     end else begin
-      owed_r     <= owed_nxt;
-      granted_r  <= granted_nxt;
-      reserved_r <= reserved_nxt;
-      consume_r  <= consume_nxt;
-      retry_r    <= retry_nxt;
+      owed_r         <= owed_nxt;
+      granted_r      <= granted_nxt;
+      reserved_r     <= reserved_nxt;
+      reserved_sum_r <= reserved_sum_nxt;
+      reject_spent_r <= reject_spent_nxt;
+      consume_r      <= consume_nxt;
+      retry_r        <= retry_nxt;
     end
   end
 
@@ -707,6 +721,25 @@ module kh_admit
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (granted_sum[LOW] == (CNT_W + RN_W)'(reserved_r[LOW])) &&
     (granted_sum[HIGH] == (CNT_W + RN_W)'(reserved_r[HIGH])));
+  // The spent credits counted from the output registers are those of the
+  // spent-credit flags
+  logic [CLASSES-1:0][1:0] spent_from_outputs;
+
+  always_comb begin
+    for (int c = 0; c < CLASSES; c++) begin
+      spent_from_outputs[c] = 2'(reject_spent_r[c]);
+      for (int l = 0; l < LANES; l++) begin
+        spent_from_outputs[c] += 2'(o_alloc_valid[l] && o_alloc[l].credited &&
+                                    (o_alloc[l].high == 1'(c)));
+      end
+    end
+  end
+
+  a_spent_from_outputs :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) spent_from_outputs == consumed_prev);
+  a_reserved_sum :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    reserved_sum_r == (CNT_W + 1)'(reserved_r[LOW]) + (CNT_W + 1)'(reserved_r[HIGH]));
   a_reserved_backed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) claimable >= 0);
   a_fresh_beyond_credits :
@@ -758,6 +791,7 @@ module kh_admit
   a_cg_hold_credit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ((owed_nxt != owed_r) || (granted_nxt != granted_r) || (reserved_nxt != reserved_r) ||
+     (reserved_sum_nxt != reserved_sum_r) || (reject_spent_nxt != reject_spent_r) ||
      (consume_nxt != consume_r) || (retry_nxt != retry_r)) |-> o_cg_en)
   else $error("admission credit counters change with the clock enable low");
   a_cg_hold_token :
