@@ -90,10 +90,21 @@ disconnect, way shutdown and the Q-Channel (kh_pwr), and the register block
 
 Flit layouts are the project's own and are declared once in ``kh_pkg``. Each
 port has a receive and a transmit link with the states STOP, ACTIVATE, RUN
-and DEACTIVATE. The home node grants four credits per receive channel, one
-per ingress slot, and only in RUN. It holds up to 15 credits per transmit
+and DEACTIVATE. The home node grants one credit per ingress slot, and only
+in RUN. A credit comes back three cycles after it was given when the
+consumer takes the flit at once, so the REQ and DAT channels of an RN port
+have three slots, which carry one flit a cycle. The SN-F DAT channels keep
+four, because both SN-F ports stream read data at the full rate. The RSP
+channels pass each flit on in the cycle after it arrives, hold no slot and
+grant four credits. The home node holds up to 15 credits per transmit
 channel. A transmitter in DEACTIVATE returns its credits as flits with
 opcode 0, and the receiver lowers its acknowledge once all have come back.
+
+The request ready of kh_admit arrives late in the cycle, so in the request
+buffer it only sets a pop flag and offers the slot's credit again. The read
+pointer moves in the next cycle, and the head shown to kh_admit is chosen by
+the registered pointer and flag. A credit offered at the pop brings its flit
+one cycle later, when the slot has been freed.
 
 Each outgoing RN DAT channel has four egress FIFOs, drained round-robin:
 one of two beats for each SN-F port's read returns (DMT), one of two beats
@@ -112,6 +123,19 @@ sends the forwarding snoop and is told by kh_link (``o_fwd_pop``) as each
 beat leaves, so a forwarded beat never waits at the forward FIFO and the
 owner's ingress never stalls behind a requester that holds its DAT
 credits.
+
+kh_link records every forwarding snoop that it transmits in a slot of its
+requester (``kh_link_fwd``), with the owner, the requester's TxnID and the
+snoop's TxnID. Each requester has two slots, because each forward holds a
+line of its forward FIFO. A CompData beat from an RN-F with an RN target is
+checked on arrival and taken as a forward only when a slot of its target
+holds the same owner and TxnID. The second matching beat frees the slot, and
+so does a response from the owner without Fwded (``RSP_SNP_RESP`` or
+``DAT_SNP_RESP_DATA``) that carries the snoop's TxnID, which declines the
+forward. A beat that matches no slot is dropped before it enters the
+ingress FIFO, its credit is granted again, and it is logged as
+``EVT_ERR_STRAY_DAT``. It therefore never takes forward FIFO room reserved
+for another forward.
 
 4 Request pipeline and latency
 ==============================
@@ -1022,9 +1046,11 @@ kh_mem port (2)        port enable         Request queue, slots and payloads, dr
 kh_amo, ALU            atomic enable       Request and write queues, issue and
                                            credits, the three ALU stages (one gate
                                            in each module, both on the one enable)
-Link ingress           ingress enable      Receive link state machines, receive
-                                           credits, FIFOs and event stages, error
-                                           collector
+Receive channel (40)   channel enable      Credits and slots of one receive
+                                           channel. The gate of a port's RSP
+                                           channel also clocks its receive link
+                                           state machine.
+Link ingress           ingress enable      Error collector, forward slots
 Link egress            egress enable       Transmit link requests, transmit
                                            credits and channel state, response
                                            arbiters, the data egress merge
@@ -1043,7 +1069,18 @@ changes while every unit is idle (power states, registers, counters). The
 SF macros and the line-buffer RAM keep the free clock and their own chip
 enables. kh_mem's parking RAM is on its port's gated clock, and its write is
 covered by the port's hold assertion. The exclusive monitor's enable is bit
-11 of ``cg_en_pipe``.
+11 of ``cg_en_pipe``. Every register of kh_link, kh_admit and kh_excl is
+behind a gate.
+
+The link ingress enable, bit 9 of ``cg_en_pipe``, is the OR of the enables
+of every receive channel and the error collector's busy flag. A channel's
+enable is high while a flit or a credit moves on it or its slots hold a
+flit, and the enable of an RSP channel also while its link changes state.
+An RN-F port's share of the ingress enable also covers a forwarding snoop
+waiting at its SNP egress, because the forward slots record it. The monitor
+enable of kh_excl is taken from registers alone: a request in its stages, a
+change of the connected set, and a monitor still valid for a node that is
+no longer connected, which is then cleared.
 
 Each gated module ends with assertions labelled ``a_cg_hold_*`` that check,
 on the free-running clock, that no gated register would change while its
@@ -1057,8 +1094,9 @@ term of every enable.
 
 A few enables gained terms when the gates were placed, because a register
 changed with the enable low: the admission enable covers a wrap or clear of
-the low-grant period, the link ingress enable the cycle in which a receive
-link enters RUN and the cycle in which an error report drops, the egress
+the low-grant period, the enable of an RSP receive channel the cycle in
+which its link enters RUN, the link ingress enable the cycle in which an
+error report drops, the egress
 enable a snoop flit leaving and a transmit channel following its link
 state, and the SF bank enable a node sweep draining its last step. The
 link's transmit flit valids are ANDed with ``i_rst_n``, as its receive
@@ -1291,8 +1329,12 @@ latencies of section 4.
   AND-OR on the one-hot grant.
 * ``kh_rr_arb`` builds its lowest-request pick and its pointer update from a
   log-depth prefix OR instead of subtracts.
-* The request FIFO of each port holds its head in a register (``kh_fifo``
-  with ``REG_OUT``), so the admission arbiter starts from a flop.
+* The request buffer of each port takes admission's ready into a pop flag
+  and the credit offer only, and moves its read pointer a cycle later
+  (section 3). The ready had fanned out to the head register of the buffer.
+* The admission entry budget is formed from the output registers and a
+  spent-credit flag instead of a count of last cycle's spent credits
+  (section 6).
 * ``kh_snp`` takes its request ready from the target queues alone. A full
   queue of one connected node holds back snoops to the others until it
   drains.

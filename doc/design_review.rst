@@ -374,8 +374,13 @@ are listed in the README's known issues.
        ``tgt_id`` instead of being dropped and logged, and it takes room
        reserved for another forward.
      - low
-     - Not fixed. Listed with direct cache transfer in the known issues.
-     - none
+     - Fixed. kh_link keeps the outstanding forwards of each requester from
+       the forwarding snoops it sends, drops a CompData beat that matches
+       none on arrival and logs it as ``EVT_ERR_STRAY_DAT`` (interface
+       sections 6.8 and 11.1).
+     - ``test_dct`` with the check in place; assertions ``a_fwd_slot_free``
+       and ``a_one_hit`` in ``kh_link_fwd``. No test yet sends a stray
+       CompData.
 
 5 Findings on clock gates
 =========================

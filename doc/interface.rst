@@ -564,9 +564,21 @@ Every channel is credited. The receiver gives one credit by driving its
 from cycle ``t + 1``, and each cycle with ``flitv`` high spends one credit.
 At most one credit and one flit move per channel per cycle.
 
-The home node grants 4 credits on each receive channel, one per ingress slot,
-and grants a credit again when its slot is freed. No flit is ever dropped for
-lack of space. It accepts up to 15 credits per transmit channel. A partner
+The home node grants the credits listed below on each receive channel, and
+grants a credit again once the flit that spent it has been passed on. No
+flit is ever dropped for lack of space.
+
+=====================  =======
+Receive channel        Credits
+=====================  =======
+RN REQ                 3
+RN RSP                 4
+RN DAT                 3
+SN-F RSP               4
+SN-F DAT               4
+=====================  =======
+
+The home node accepts up to 15 credits per transmit channel. A partner
 must never hold more than 15 credits outstanding on one channel, and a
 sixteenth is ignored.
 
@@ -574,7 +586,8 @@ A flit that arrives on a channel whose transmitter holds no credit is
 dropped and logged as ``EVT_ERR_NO_CREDIT``. A flit whose ``src_id`` differs
 from the node ID of its port is logged as ``EVT_ERR_SRC_ID`` and is used as
 if it came from that port. ``tgt_id`` is ignored on inbound flits, except on
-a forwarded ``DAT_COMP_DATA`` (section 6.8).
+a ``DAT_COMP_DATA`` from an RN-F, which is forwarded or dropped by it
+(section 6.8).
 
 RN ports must accept read data and return DAT credits without depending on
 any other channel. Each RN DAT port has a two-beat egress FIFO for the data
@@ -1317,6 +1330,16 @@ still holds, and UD data is written to memory as section 6.6 gives.
 An exclusive read (section 6.11) is never forwarded. Its data is sent by the
 home node, which adds EXOK, so a single U owner receives the non-forwarding
 snoop.
+
+A ``DAT_COMP_DATA`` beat from an RN-F with an RN port as ``tgt_id`` is passed
+on only when it belongs to an outstanding forward: a forwarding snoop sent to
+that RN-F with ``fwd_nid`` equal to the beat's ``tgt_id`` and ``fwd_txn_id``
+equal to its ``txn_id``. A forward stays outstanding until its second beat
+has arrived, or until the owner declines it with ``RSP_SNP_RESP`` or
+``DAT_SNP_RESP_DATA`` carrying the snoop's ``txn_id``. Any other such beat is
+stray. It is dropped on arrival, its credit is granted again, and it is
+logged as ``EVT_ERR_STRAY_DAT`` (section 11.1). A stray beat never reaches a
+requester and never takes room in a forward FIFO.
 
 6.9 Cache maintenance
 ---------------------
@@ -2260,7 +2283,9 @@ dropped. The cases and the home node's response are given below.
      - Dropped
      - Port, 0
    * - 8
-     - ``EVT_ERR_STRAY_DAT``, data that matches no transaction
+     - ``EVT_ERR_STRAY_DAT``, data that matches no transaction, including a
+       CompData from an RN-F that matches no outstanding forward
+       (section 6.8)
      - Dropped
      - Port, 0
    * - 9
@@ -2453,9 +2478,10 @@ specification and are kept under these names.
    * - ``cg_en_pipe``
      - Pipeline enables: bit 0 admission, bits 4 to 1 SF banks 0 to 3,
        bit 5 snoop unit, bits 7 and 6 SN-F requesters 1 and 0, bit 8
-       atomic unit, bit 9 link ingress, bit 10 link egress, bit 11
-       exclusive monitor. The testbench checks the whole vector, whatever
-       its width.
+       atomic unit, bit 9 link ingress (the OR of the enables of every
+       receive channel and of the link's error collector), bit 10 link
+       egress, bit 11 exclusive monitor. The testbench checks the whole
+       vector, whatever its width.
    * - ``sf_macro_ce[SF_BANKS*SF_MACROS-1:0]``
      - Bit ``4*b + m`` is high in each cycle in which macro ``m`` of bank
        ``b`` is enabled

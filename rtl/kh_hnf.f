@@ -13,6 +13,7 @@ rtl/kh_link_tx_chan.sv
 rtl/kh_link_tx_ctl.sv
 rtl/kh_link_dat_merge.sv
 rtl/kh_link_err.sv
+rtl/kh_link_fwd.sv
 rtl/kh_link.sv
 rtl/kh_admit.sv
 rtl/kh_excl.sv

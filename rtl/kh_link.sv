@@ -127,6 +127,14 @@ module kh_link
 
   localparam int RN_CHANNELS = 3;
   localparam int SN_CHANNELS = 2;
+
+  // Receive slots, and so credits, per channel. A credit comes back three
+  // cycles after it was given when the consumer takes the flit at once, so
+  // three slots keep an RN request or data channel at one flit a cycle. SN-F
+  // data keeps a fourth slot, because both SN-F ports stream read data at
+  // the full rate. The response channels hold no flit and keep four credits.
+  localparam int RN_REQ_SLOTS = 3;
+  localparam int RN_DAT_SLOTS = 3;
   localparam int NUM_ERR = NUM_RN * RN_CHANNELS + NUM_SNF * SN_CHANNELS;
 
   // ---------------------------------------------------------------------------
@@ -143,15 +151,15 @@ module kh_link
   logic         [     NUM_RN-1:0]         rn_tx_stopped;
   logic         [    NUM_SNF-1:0]         sn_rx_stopped;
   logic         [    NUM_SNF-1:0]         sn_tx_stopped;
-  logic         [     NUM_RN-1:0]         rn_rx_active;
   logic         [     NUM_RN-1:0]         rn_tx_active;
-  logic         [    NUM_SNF-1:0]         sn_rx_active;
   logic         [    NUM_SNF-1:0]         sn_tx_active;
   logic         [     NUM_RN-1:0]         rn_rx_held;
   logic         [    NUM_SNF-1:0]         sn_rx_held;
 
   logic                                   gclk_ingress;
   logic                                   gclk_egress;
+  logic         [     NUM_RN-1:0]         rn_cg_en;
+  logic         [    NUM_SNF-1:0]         sn_cg_en;
 
   logic         [     NUM_RN-1:0]         merge_out_valid;
   kh_dat_flit_t [     NUM_RN-1:0]         merge_out_flit;
@@ -160,6 +168,12 @@ module kh_link
   logic         [    NUM_RNF-1:0]         fwd_valid;
   kh_dat_flit_t [    NUM_RNF-1:0]         fwd_flit;
   logic         [    NUM_RNF-1:0]         fwd_ready;
+  logic         [    NUM_RNF-1:0]         snp_sent;
+  logic         [    NUM_RNF-1:0]         rnf_dat_take;
+  logic         [    NUM_RNF-1:0]         rnf_rsp_take;
+  logic         [    NUM_RNF-1:0]         rnf_dat_stray;
+  logic         [    NUM_RNF-1:0]         rnf_stray_evt;
+  logic         [    NUM_RNF-1:0][RN_W:0] rnf_stray_port;
 
   // ---------------------------------------------------------------------------
   // RN ports
@@ -178,13 +192,26 @@ module kh_link
     logic           [2:0] rx_no_credit;
     logic                 rx_ctl_busy;
     kh_link_state_e       rx_state;
+    logic           [2:0] rx_cg_en;
+    logic           [2:0] rx_gclk;
+
+    // One gate per channel. The response channel's gate also clocks the
+    // receive link state machine.
+    for (genvar c = 0; c < RN_CHANNELS; c++) begin : g_cg
+      kh_clkgate u_cg (
+          .i_clk    (i_clk),
+          .i_en     (rx_cg_en[c] || !i_rst_n),
+          .i_test_en(1'b0),
+          .o_gclk   (rx_gclk[c])
+      );
+    end
 
     kh_link_rx_ctl #(
         .CHANNELS(RN_CHANNELS)
     ) u_rx_ctl (
         .i_clk      (i_clk),
-        .i_gclk     (gclk_ingress),
-        .i_cg_en    (o_cg_en_ingress),
+        .i_gclk     (rx_gclk[1]),
+        .i_cg_en    (rx_cg_en[1]),
         .i_rst_n    (i_rst_n),
         .i_req      (i_rn_rxlinkactivereq[n]),
         .i_hold     (i_quiesce),
@@ -196,20 +223,22 @@ module kh_link
         .o_busy     (rx_ctl_busy)
     );
 
-    // Requests go straight into the admission arbiter, so their head is
-    // registered
+    // Admission's ready comes late in the cycle, so it only sets the pop
+    // flag of the request buffer
     kh_link_rx_chan #(
         .WIDTH  ($bits(kh_req_flit_t)),
-        .REG_OUT(1'b1)
+        .DEPTH  (RN_REQ_SLOTS),
+        .POP_REG(1'b1)
     ) u_rx_req (
         .i_clk        (i_clk),
-        .i_gclk       (gclk_ingress),
-        .i_cg_en      (o_cg_en_ingress),
+        .i_gclk       (rx_gclk[0]),
+        .i_cg_en      (rx_cg_en[0]),
         .i_rst_n      (i_rst_n),
         .i_run        (rx_run),
         .i_flitv      (i_rn_rxreq_flitv[n]),
         .i_flit       (i_rn_rxreq_flit[n]),
         .i_lcrd_return(i_rn_rxreq_flit[n].opcode == REQ_LCRD_RETURN),
+        .i_drop       (1'b0),
         .o_lcrdv      (o_rn_rxreq_lcrdv[n]),
         .o_valid      (o_req_valid[n]),
         .o_flit       (o_req_flit[n]),
@@ -225,13 +254,14 @@ module kh_link
         .EVENT(1'b1)
     ) u_rx_rsp (
         .i_clk        (i_clk),
-        .i_gclk       (gclk_ingress),
-        .i_cg_en      (o_cg_en_ingress),
+        .i_gclk       (rx_gclk[1]),
+        .i_cg_en      (rx_cg_en[1]),
         .i_rst_n      (i_rst_n),
         .i_run        (rx_run),
         .i_flitv      (i_rn_rxrsp_flitv[n]),
         .i_flit       (i_rn_rxrsp_flit[n]),
         .i_lcrd_return(i_rn_rxrsp_flit[n].opcode == RSP_LCRD_RETURN),
+        .i_drop       (1'b0),
         .o_lcrdv      (o_rn_rxrsp_lcrdv[n]),
         .o_valid      (o_rsp_valid[n]),
         .o_flit       (o_rsp_flit[n]),
@@ -246,18 +276,21 @@ module kh_link
     kh_dat_flit_t rx_dat_flit;
     logic         rx_dat_ready;
     logic         rx_dat_fwd;
+    logic         rx_dat_stray;
 
     kh_link_rx_chan #(
-        .WIDTH($bits(kh_dat_flit_t))
+        .WIDTH($bits(kh_dat_flit_t)),
+        .DEPTH(RN_DAT_SLOTS)
     ) u_rx_dat (
         .i_clk        (i_clk),
-        .i_gclk       (gclk_ingress),
-        .i_cg_en      (o_cg_en_ingress),
+        .i_gclk       (rx_gclk[2]),
+        .i_cg_en      (rx_cg_en[2]),
         .i_rst_n      (i_rst_n),
         .i_run        (rx_run),
         .i_flitv      (i_rn_rxdat_flitv[n]),
         .i_flit       (i_rn_rxdat_flit[n]),
         .i_lcrd_return(i_rn_rxdat_flit[n].opcode == DAT_LCRD_RETURN),
+        .i_drop       (rx_dat_stray),
         .o_lcrdv      (o_rn_rxdat_lcrdv[n]),
         .o_valid      (rx_dat_valid),
         .o_flit       (rx_dat_flit),
@@ -268,25 +301,38 @@ module kh_link
         .o_busy       (rx_busy[2])
     );
 
-    // CompData from an RN-F is a forward and leaves unchanged for its target
+    // CompData from an RN-F is a forward and leaves unchanged for its target.
+    // One that matches no outstanding forward is dropped on arrival.
     assign rx_dat_fwd = IS_RNF && (rx_dat_flit.opcode == DAT_COMP_DATA) &&
                         (rx_dat_flit.tgt_id < NODE_ID_W'(NUM_RN));
     assign o_dat_valid[n] = rx_dat_valid && !rx_dat_fwd;
     assign o_dat_flit[n]  = rx_dat_flit;
 
     if (IS_RNF) begin : g_fwd
-      assign fwd_valid[n]  = rx_dat_valid && rx_dat_fwd;
-      assign fwd_flit[n]   = rx_dat_flit;
-      assign rx_dat_ready  = rx_dat_fwd ? fwd_ready[n] : i_dat_ready[n];
+      assign fwd_valid[n]       = rx_dat_valid && rx_dat_fwd;
+      assign fwd_flit[n]        = rx_dat_flit;
+      assign rx_dat_ready       = rx_dat_fwd ? fwd_ready[n] : i_dat_ready[n];
+      assign rx_dat_stray       = rnf_dat_stray[n];
+      assign rnf_dat_take[n]    = i_rn_rxdat_flitv[n] && !rx_no_credit[2];
+      assign rnf_rsp_take[n]    = i_rn_rxrsp_flitv[n] && !rx_no_credit[1];
+      assign rnf_stray_evt[n]   = rnf_dat_take[n] && rx_dat_stray;
+      assign rnf_stray_port[n]  = (RN_W + 1)'(n);
     end else begin : g_no_fwd
       assign rx_dat_ready = i_dat_ready[n];
+      assign rx_dat_stray = 1'b0;
     end
 
+    // Channel enables, and the port's, which also covers a forwarding snoop
+    // on its way out, whose slot the shared ingress gate writes
+    assign rx_cg_en[0] = i_rn_rxreq_flitv[n] || o_rn_rxreq_lcrdv[n] || rx_busy[0];
+    assign rx_cg_en[1] = rx_ctl_busy || i_rn_rxrsp_flitv[n] || o_rn_rxrsp_lcrdv[n] ||
+                         rx_busy[1];
+    assign rx_cg_en[2] = i_rn_rxdat_flitv[n] || o_rn_rxdat_lcrdv[n] || rx_busy[2];
+    assign rn_cg_en[n] = (rx_cg_en != '0) ||
+                         (IS_RNF && i_snp_valid[n % NUM_RNF] &&
+                          kh_is_fwd_snoop(i_snp_flit[n % NUM_RNF].opcode));
+
     assign rn_rx_held[n] = |rx_busy;
-    assign rn_rx_active[n] = rx_ctl_busy || (rx_busy != '0) || i_rn_rxreq_flitv[n] ||
-                             i_rn_rxrsp_flitv[n] || i_rn_rxdat_flitv[n] ||
-                             o_rn_rxreq_lcrdv[n] || o_rn_rxrsp_lcrdv[n] ||
-                             o_rn_rxdat_lcrdv[n];
 
     // Receive errors
     assign err_evt[ERR_BASE+0] = rx_no_credit[0] ||
@@ -426,6 +472,7 @@ module kh_link
       );
 
       assign o_snp_ready[n] = snp_ready;
+      assign snp_sent[n]    = o_rnf_txsnp_flitv[n] && !tx_return[2];
 
       always_comb begin
         if (tx_return[2]) begin
@@ -529,13 +576,25 @@ module kh_link
     logic           [1:0] rx_no_credit;
     logic                 rx_ctl_busy;
     kh_link_state_e       rx_state;
+    logic           [1:0] rx_cg_en;
+    logic           [1:0] rx_gclk;
+
+    // One gate per channel, the response channel's with the link state machine
+    for (genvar c = 0; c < SN_CHANNELS; c++) begin : g_cg
+      kh_clkgate u_cg (
+          .i_clk    (i_clk),
+          .i_en     (rx_cg_en[c] || !i_rst_n),
+          .i_test_en(1'b0),
+          .o_gclk   (rx_gclk[c])
+      );
+    end
 
     kh_link_rx_ctl #(
         .CHANNELS(SN_CHANNELS)
     ) u_rx_ctl (
         .i_clk      (i_clk),
-        .i_gclk     (gclk_ingress),
-        .i_cg_en    (o_cg_en_ingress),
+        .i_gclk     (rx_gclk[0]),
+        .i_cg_en    (rx_cg_en[0]),
         .i_rst_n    (i_rst_n),
         .i_req      (i_sn_rxlinkactivereq[k]),
         .i_hold     (i_quiesce),
@@ -552,13 +611,14 @@ module kh_link
         .EVENT(1'b1)
     ) u_rx_rsp (
         .i_clk        (i_clk),
-        .i_gclk       (gclk_ingress),
-        .i_cg_en      (o_cg_en_ingress),
+        .i_gclk       (rx_gclk[0]),
+        .i_cg_en      (rx_cg_en[0]),
         .i_rst_n      (i_rst_n),
         .i_run        (rx_run),
         .i_flitv      (i_sn_rxrsp_flitv[k]),
         .i_flit       (i_sn_rxrsp_flit[k]),
         .i_lcrd_return(i_sn_rxrsp_flit[k].opcode == RSP_LCRD_RETURN),
+        .i_drop       (1'b0),
         .o_lcrdv      (o_sn_rxrsp_lcrdv[k]),
         .o_valid      (o_sn_rsp_valid[k]),
         .o_flit       (o_sn_rsp_flit[k]),
@@ -573,13 +633,14 @@ module kh_link
         .WIDTH($bits(kh_dat_flit_t))
     ) u_rx_dat (
         .i_clk        (i_clk),
-        .i_gclk       (gclk_ingress),
-        .i_cg_en      (o_cg_en_ingress),
+        .i_gclk       (rx_gclk[1]),
+        .i_cg_en      (rx_cg_en[1]),
         .i_rst_n      (i_rst_n),
         .i_run        (rx_run),
         .i_flitv      (i_sn_rxdat_flitv[k]),
         .i_flit       (i_sn_rxdat_flit[k]),
         .i_lcrd_return(i_sn_rxdat_flit[k].opcode == DAT_LCRD_RETURN),
+        .i_drop       (1'b0),
         .o_lcrdv      (o_sn_rxdat_lcrdv[k]),
         .o_valid      (o_sn_dat_valid[k]),
         .o_flit       (o_sn_dat_flit[k]),
@@ -590,10 +651,11 @@ module kh_link
         .o_busy       (rx_busy[1])
     );
 
+    assign rx_cg_en[0] = rx_ctl_busy || i_sn_rxrsp_flitv[k] || o_sn_rxrsp_lcrdv[k] || rx_busy[0];
+    assign rx_cg_en[1] = i_sn_rxdat_flitv[k] || o_sn_rxdat_lcrdv[k] || rx_busy[1];
+    assign sn_cg_en[k] = (rx_cg_en != '0);
+
     assign sn_rx_held[k] = |rx_busy;
-    assign sn_rx_active[k] = rx_ctl_busy || (rx_busy != '0) || i_sn_rxrsp_flitv[k] ||
-                             i_sn_rxdat_flitv[k] || o_sn_rxrsp_lcrdv[k] ||
-                             o_sn_rxdat_lcrdv[k];
 
     // Receive errors
     assign err_evt[ERR_BASE+0] = rx_no_credit[0] ||
@@ -715,17 +777,38 @@ module kh_link
   // ---------------------------------------------------------------------------
 
   kh_link_err #(
-      .N(NUM_ERR)
+      .N(NUM_ERR),
+      .S(NUM_RNF)
   ) u_err (
-      .i_clk      (gclk_ingress),
-      .i_rst_n    (i_rst_n),
-      .i_evt      (err_evt),
-      .i_src_id   (err_src_id),
-      .i_port     (err_port),
-      .i_addr     (err_addr),
+      .i_clk       (gclk_ingress),
+      .i_rst_n     (i_rst_n),
+      .i_evt       (err_evt),
+      .i_src_id    (err_src_id),
+      .i_port      (err_port),
+      .i_addr      (err_addr),
+      .i_stray     (rnf_stray_evt),
+      .i_stray_port(rnf_stray_port),
       .o_err_valid(o_err_valid),
       .o_err      (o_err),
       .o_busy     (err_busy)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Outstanding forwards
+  // ---------------------------------------------------------------------------
+
+  kh_link_fwd u_fwd (
+      .i_clk      (i_clk),
+      .i_gclk     (gclk_ingress),
+      .i_cg_en    (o_cg_en_ingress),
+      .i_rst_n    (i_rst_n),
+      .i_snp_sent (snp_sent),
+      .i_snp_flit (i_snp_flit),
+      .i_dat_take (rnf_dat_take),
+      .i_dat_flit (i_rn_rxdat_flit[NUM_RNF-1:0]),
+      .o_dat_stray(rnf_dat_stray),
+      .i_rsp_take (rnf_rsp_take),
+      .i_rsp_flit (i_rn_rxrsp_flit[NUM_RNF-1:0])
   );
 
   // ---------------------------------------------------------------------------
@@ -733,7 +816,9 @@ module kh_link
   // ---------------------------------------------------------------------------
 
   // Sub-blocks run their registers on a gated clock and their hold checks on
-  // the free-running one, so they take both
+  // the free-running one, so they take both. Each receive channel has a gate
+  // of its own, and the shared ingress gate clocks the error collector and
+  // the forward slots.
   kh_clkgate u_cg_ingress (
       .i_clk    (i_clk),
       .i_en     (o_cg_en_ingress || !i_rst_n),
@@ -763,7 +848,7 @@ module kh_link
   assign o_rx_stopped    = (rn_rx_stopped == '1) && (sn_rx_stopped == '1);
   assign o_tx_stopped    = (rn_tx_stopped == '1) && (sn_tx_stopped == '1);
   assign o_idle = (rn_rx_held == '0) && (sn_rx_held == '0) && !merge_busy;
-  assign o_cg_en_ingress = (rn_rx_active != '0) || (sn_rx_active != '0) || err_busy;
+  assign o_cg_en_ingress = (rn_cg_en != '0) || (sn_cg_en != '0) || err_busy;
   assign o_cg_en_egress  = (rn_tx_active != '0) || (sn_tx_active != '0) || merge_busy ||
                            i_buf_dat_valid || (fwd_valid != '0) ||
                            (i_mem_dat_valid != '0);

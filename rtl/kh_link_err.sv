@@ -4,7 +4,8 @@
 
 module kh_link_err #(
     parameter int N = 2,
-    localparam int SLOTS = 2 * N,
+    parameter int S = 1,
+    localparam int SLOTS = 2 * N + S,
     localparam int IDX_W = $clog2(SLOTS)
 ) (
     input  logic                                        i_clk,
@@ -13,6 +14,8 @@ module kh_link_err #(
     input  logic                [N-1:0]                 i_src_id,
     input  logic                [N-1:0][kh_pkg::RN_W:0] i_port,
     input  kh_pkg::kh_addr_t    [N-1:0]                 i_addr,
+    input  logic                [S-1:0]                 i_stray,
+    input  logic                [S-1:0][kh_pkg::RN_W:0] i_stray_port,
     output logic                                        o_err_valid,
     output kh_pkg::kh_err_evt_t                         o_err,
     output logic                                        o_busy
@@ -20,7 +23,8 @@ module kh_link_err #(
 
   import kh_pkg::*;
 
-  // Slot i holds credit errors of input i, slot N + i its source ID errors.
+  // Slot i holds credit errors of input i, slot N + i its source ID errors
+  // and slot 2N + j the stray data of stray input j.
   // A later error on a held slot only adds to its count, so every error is
   // counted and the report keeps the address of the first.
   logic     [    SLOTS-1:0] slot_evt;
@@ -33,7 +37,7 @@ module kh_link_err #(
   /* verilator lint_on UNUSEDSIGNAL */
   logic                     report;
 
-  assign slot_evt = {i_evt & i_src_id, i_evt & ~i_src_id};
+  assign slot_evt = {i_stray, i_evt & i_src_id, i_evt & ~i_src_id};
   assign report   = (pending_r != '0);
 
   kh_rr_arb #(
@@ -66,7 +70,9 @@ module kh_link_err #(
 
   always_ff @(posedge i_clk) begin
     for (int s = 0; s < SLOTS; s++) begin
-      if (slot_evt[s] && !(pending_r[s] && !gnt[s])) addr_r[s] <= i_addr[s%N];
+      if (slot_evt[s] && !(pending_r[s] && !gnt[s])) begin
+        addr_r[s] <= (s < 2 * N) ? i_addr[s%N] : '0;
+      end
     end
   end
 
@@ -90,8 +96,13 @@ module kh_link_err #(
     for (int s = 0; s < SLOTS; s++) begin
       if (gnt[s]) begin
         report_evt.count = report_evt.count | count_r[s];
-        report_evt.kind  = (s >= N) ? EVT_ERR_SRC_ID : EVT_ERR_NO_CREDIT;
-        report_evt.port  = report_evt.port | i_port[s%N];
+        if (s >= 2 * N) begin
+          report_evt.kind = EVT_ERR_STRAY_DAT;
+          report_evt.port = report_evt.port | i_stray_port[s-2*N];
+        end else begin
+          report_evt.kind = (s >= N) ? EVT_ERR_SRC_ID : EVT_ERR_NO_CREDIT;
+          report_evt.port = report_evt.port | i_port[s%N];
+        end
         report_evt.addr  = report_evt.addr | addr_r[s];
       end
     end

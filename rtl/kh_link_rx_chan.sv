@@ -6,7 +6,7 @@ module kh_link_rx_chan #(
     parameter  int WIDTH = 8,
     parameter  int DEPTH = kh_pkg::LINK_CREDITS,
     parameter  bit EVENT = 1'b0,
-    parameter  bit REG_OUT = 1'b0,
+    parameter  bit POP_REG = 1'b0,
     localparam int CNT_W = $clog2(DEPTH + 1)
 ) (
     input  logic             i_clk,
@@ -17,6 +17,7 @@ module kh_link_rx_chan #(
     input  logic             i_flitv,
     input  logic [WIDTH-1:0] i_flit,
     input  logic             i_lcrd_return,
+    input  logic             i_drop,
     output logic             o_lcrdv,
     output logic             o_valid,
     output logic [WIDTH-1:0] o_flit,
@@ -34,6 +35,8 @@ module kh_link_rx_chan #(
   logic             take;
   logic [CNT_W-1:0] occupancy;
   logic [CNT_W-1:0] occupancy_nxt;
+  logic [  CNT_W:0] claimed_nxt;
+  logic             late_release;
 
   // ---------------------------------------------------------------------------
   // Credit grant
@@ -42,12 +45,17 @@ module kh_link_rx_chan #(
   // Gated by reset itself, so that no credit leaves in the first reset cycle
   assign o_lcrdv     = offer_r && i_run && i_rst_n;
   assign take        = i_flitv && (crd_out_r != '0);
-  assign o_push      = take && !i_lcrd_return;
+
+  // A credit return or a dropped flit hands its credit back and takes no slot
+  assign o_push      = take && !i_lcrd_return && !i_drop;
   assign o_no_credit = i_flitv && (crd_out_r == '0);
   assign o_crd_clear = (crd_out_r == '0);
 
+  // A slot released by a late pop adds its credit at the last gate
   assign crd_out_nxt = crd_out_r + CNT_W'(o_lcrdv) - CNT_W'(take);
-  assign offer_nxt   = (crd_out_nxt + occupancy_nxt) < CNT_W'(DEPTH);
+  assign claimed_nxt = (CNT_W + 1)'(crd_out_nxt) + (CNT_W + 1)'(occupancy_nxt);
+  assign offer_nxt   = (claimed_nxt < (CNT_W + 1)'(DEPTH)) ||
+                       (late_release && (claimed_nxt == (CNT_W + 1)'(DEPTH)));
 
   // The offer resets to its value for an empty channel with no credit out.
   // Reset low, it would rise in the first idle cycle after reset with the
@@ -89,6 +97,7 @@ module kh_link_rx_chan #(
       assign o_flit        = flit_r;
       assign occupancy     = '0;
       assign occupancy_nxt = '0;
+      assign late_release  = 1'b0;
       assign o_busy        = valid_r;
 
       logic unused_ready;
@@ -102,15 +111,78 @@ module kh_link_rx_chan #(
         ((o_push != valid_r) || (o_push && (i_flit != flit_r))) |-> i_cg_en)
       else $error("receive event stage changes with the ingress clock enable low");
 `endif
+    end else if (POP_REG) begin : g_pop_reg
+      // The consumer's ready only sets a flag and frees the slot's credit.
+      // The pop takes effect in the next cycle, when the flag moves the read
+      // pointer, so the late ready reaches two flops. A credit offered in
+      // that cycle brings a flit one cycle later, after the slot has moved.
+      localparam int PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+
+      logic [WIDTH-1:0] mem_r        [DEPTH];
+      logic [PTR_W-1:0] wr_ptr_r;
+      logic [PTR_W-1:0] rd_ptr_r;
+      logic [PTR_W-1:0] head_ptr;
+      logic [CNT_W-1:0] count_r;
+      logic [CNT_W-1:0] count_nxt;
+      logic             popped_r;
+      logic             pop;
+
+      function automatic logic [PTR_W-1:0] next_ptr(input logic [PTR_W-1:0] ptr);
+        if (ptr == PTR_W'(DEPTH - 1)) return '0;
+        return ptr + 1'b1;
+      endfunction
+
+      assign head_ptr  = popped_r ? next_ptr(rd_ptr_r) : rd_ptr_r;
+      assign o_valid   = count_r > CNT_W'(popped_r);
+      assign o_flit    = mem_r[head_ptr];
+      assign pop       = i_ready && o_valid;
+      assign count_nxt = count_r + CNT_W'(o_push) - CNT_W'(popped_r);
+
+      always_ff @(posedge i_gclk) begin
+        if (!i_rst_n) begin
+          wr_ptr_r <= '0;
+          rd_ptr_r <= '0;
+          count_r  <= '0;
+          popped_r <= 1'b0;
+        end else begin
+          if (o_push) wr_ptr_r <= next_ptr(wr_ptr_r);
+          rd_ptr_r <= head_ptr;
+          count_r  <= count_nxt;
+          popped_r <= pop;
+        end
+      end
+
+      // Storage is not reset, only the pointers are
+      always_ff @(posedge i_gclk) begin
+        if (o_push) mem_r[wr_ptr_r] <= i_flit;
+      end
+
+      assign occupancy     = count_r - CNT_W'(popped_r);
+      assign occupancy_nxt = count_nxt;
+      assign late_release  = pop;
+      assign o_busy        = (count_r != '0);
+
+`ifndef SYNTHESIS
+      a_no_overflow :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_push |-> (occupancy != CNT_W'(DEPTH)));
+      a_valid_held :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (o_valid && !i_ready) |=> (o_valid && $stable(
+          o_flit
+      )));
+      a_cg_hold_pop_reg :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_push || pop || popped_r) |-> i_cg_en)
+      else $error("receive buffer changes with the channel clock enable low");
+`endif
     end else begin : g_fifo
       logic empty;
       logic full;
       logic pop;
 
       kh_fifo #(
-          .WIDTH  (WIDTH),
-          .DEPTH  (DEPTH),
-          .REG_OUT(REG_OUT)
+          .WIDTH(WIDTH),
+          .DEPTH(DEPTH)
       ) u_fifo (
           .i_clk  (i_gclk),
           .i_rst_n(i_rst_n),
@@ -126,6 +198,7 @@ module kh_link_rx_chan #(
       assign o_valid       = !empty;
       assign pop           = i_ready && !empty;
       assign occupancy_nxt = occupancy + CNT_W'(o_push) - CNT_W'(pop);
+      assign late_release  = 1'b0;
       assign o_busy        = !empty;
 
       logic unused_full;
@@ -151,7 +224,7 @@ module kh_link_rx_chan #(
 `ifndef SYNTHESIS
   a_credit_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (crd_out_r + occupancy) <= CNT_W'(DEPTH));
+    ((CNT_W + 1)'(crd_out_r) + (CNT_W + 1)'(occupancy)) <= (CNT_W + 1)'(DEPTH));
   a_lcrdv_in_run :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_lcrdv |-> i_run);
   a_cg_hold_credit :

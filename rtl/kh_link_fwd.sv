@@ -1,0 +1,189 @@
+// =============================================================================
+// kh_link_fwd.sv  Outstanding forwards and stray CompData check
+// =============================================================================
+
+module kh_link_fwd
+  import kh_pkg::*;
+(
+    input logic i_clk,
+    input logic i_gclk,
+    input logic i_cg_en,
+    input logic i_rst_n,
+
+    input logic         [NUM_RNF-1:0] i_snp_sent,
+    input kh_snp_flit_t [NUM_RNF-1:0] i_snp_flit,
+
+    input  logic         [NUM_RNF-1:0] i_dat_take,
+    input  kh_dat_flit_t [NUM_RNF-1:0] i_dat_flit,
+    output logic         [NUM_RNF-1:0] o_dat_stray,
+    input  logic         [NUM_RNF-1:0] i_rsp_take,
+    input  kh_rsp_flit_t [NUM_RNF-1:0] i_rsp_flit
+);
+
+  // A requester holds at most FWD_DEPTH / BEATS forwards, because each one
+  // reserves a whole line of its forward FIFO before its snoop is sent
+  localparam int SLOTS = FWD_DEPTH / BEATS;
+
+  typedef struct packed {
+    logic [RNF_W-1:0] owner;
+    kh_txn_id_t       txn_id;
+    kh_txn_id_t       snp_txn_id;
+    logic             first_seen;
+  } fwd_slot_t;
+
+  logic      [NUM_RN-1:0][SLOTS-1:0] valid_r;
+  logic      [NUM_RN-1:0][SLOTS-1:0] valid_nxt;
+  fwd_slot_t [NUM_RN-1:0][SLOTS-1:0] slot_r;
+  fwd_slot_t [NUM_RN-1:0][SLOTS-1:0] slot_nxt;
+
+  // ---------------------------------------------------------------------------
+  // Flit decode
+  // ---------------------------------------------------------------------------
+
+  logic [NUM_RNF-1:0] fwd_sent;
+  logic [NUM_RNF-1:0] fwd_dat;
+  logic [NUM_RNF-1:0] decline_rsp;
+  logic [NUM_RNF-1:0] decline_dat;
+
+  always_comb begin
+    for (int n = 0; n < NUM_RNF; n++) begin
+      fwd_sent[n]    = i_snp_sent[n] && kh_is_fwd_snoop(i_snp_flit[n].opcode) &&
+                       (i_snp_flit[n].fwd_nid < NODE_ID_W'(NUM_RN));
+      fwd_dat[n]     = (i_dat_flit[n].opcode == DAT_COMP_DATA) &&
+                       (i_dat_flit[n].tgt_id < NODE_ID_W'(NUM_RN));
+      decline_rsp[n] = i_rsp_take[n] && (i_rsp_flit[n].opcode == RSP_SNP_RESP);
+      decline_dat[n] = i_dat_take[n] && (i_dat_flit[n].opcode == DAT_SNP_RESP_DATA);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // CompData match
+  // ---------------------------------------------------------------------------
+
+  // A beat matches the slot of its target that holds a forward from the same
+  // owner with the same TxnID. Requester TxnIDs are unique, so one slot at
+  // most can match.
+  logic [NUM_RNF-1:0][NUM_RN-1:0][SLOTS-1:0] hit;
+
+  always_comb begin
+    for (int n = 0; n < NUM_RNF; n++) begin
+      for (int r = 0; r < NUM_RN; r++) begin
+        for (int s = 0; s < SLOTS; s++) begin
+          hit[n][r][s] = fwd_dat[n] && valid_r[r][s] &&
+                         (i_dat_flit[n].tgt_id == NODE_ID_W'(r)) &&
+                         (slot_r[r][s].owner == RNF_W'(n)) &&
+                         (slot_r[r][s].txn_id == i_dat_flit[n].txn_id);
+        end
+      end
+      o_dat_stray[n] = fwd_dat[n] && (hit[n] == '0);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Declined forwards
+  // ---------------------------------------------------------------------------
+
+  // An owner that declines answers with a snoop response without Fwded, on
+  // either channel, with the snoop's TxnID
+  logic [NUM_RN-1:0][SLOTS-1:0] declined;
+
+  always_comb begin
+    for (int r = 0; r < NUM_RN; r++) begin
+      for (int s = 0; s < SLOTS; s++) begin
+        declined[r][s] = valid_r[r][s] &&
+                         ((decline_rsp[slot_r[r][s].owner] &&
+                           (i_rsp_flit[slot_r[r][s].owner].txn_id == slot_r[r][s].snp_txn_id)) ||
+                          (decline_dat[slot_r[r][s].owner] &&
+                           (i_dat_flit[slot_r[r][s].owner].txn_id == slot_r[r][s].snp_txn_id)));
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Slot update
+  // ---------------------------------------------------------------------------
+
+  // Owners that send a forward to the same requester in one cycle take its
+  // free slots in port order
+  logic [ NUM_RN-1:0][SLOTS-1:0] beat_taken;
+  logic [NUM_RNF-1:0]            alloc_fail;
+
+  always_comb begin
+    for (int r = 0; r < NUM_RN; r++) begin
+      for (int s = 0; s < SLOTS; s++) begin
+        beat_taken[r][s] = 1'b0;
+        for (int n = 0; n < NUM_RNF; n++) begin
+          beat_taken[r][s] = beat_taken[r][s] || (i_dat_take[n] && hit[n][r][s]);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    valid_nxt  = valid_r;
+    slot_nxt   = slot_r;
+    alloc_fail = '0;
+
+    // Second beats and declines end their forwards
+    for (int r = 0; r < NUM_RN; r++) begin
+      for (int s = 0; s < SLOTS; s++) begin
+        if (declined[r][s] || (beat_taken[r][s] && slot_r[r][s].first_seen)) begin
+          valid_nxt[r][s] = 1'b0;
+        end else if (beat_taken[r][s]) begin
+          slot_nxt[r][s].first_seen = 1'b1;
+        end
+      end
+    end
+
+    // New forwards
+    for (int n = 0; n < NUM_RNF; n++) begin
+      alloc_fail[n] = fwd_sent[n];
+      for (int s = 0; s < SLOTS; s++) begin
+        if (alloc_fail[n] && !valid_r[i_snp_flit[n].fwd_nid[RN_W-1:0]][s] &&
+            !valid_nxt[i_snp_flit[n].fwd_nid[RN_W-1:0]][s]) begin
+          alloc_fail[n] = 1'b0;
+          valid_nxt[i_snp_flit[n].fwd_nid[RN_W-1:0]][s] = 1'b1;
+          slot_nxt[i_snp_flit[n].fwd_nid[RN_W-1:0]][s] = '{
+              owner: RNF_W'(n),
+              txn_id: i_snp_flit[n].fwd_txn_id,
+              snp_txn_id: i_snp_flit[n].txn_id,
+              first_seen: 1'b0
+          };
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_gclk) begin
+    if (!i_rst_n) begin
+      valid_r <= '0;
+    end else begin
+      valid_r <= valid_nxt;
+    end
+  end
+
+  // Fields are read only under their valid bit, so they need no reset
+  always_ff @(posedge i_gclk) begin
+    slot_r <= slot_nxt;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  a_fwd_slot_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) alloc_fail == '0)
+  else $error("forwarding snoop sent to a requester with no free forward slot");
+  for (genvar n = 0; n < NUM_RNF; n++) begin : g_check
+    a_one_hit :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(hit[n]))
+    else $error("CompData beat matches more than one outstanding forward");
+  end
+  a_cg_hold_slots :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((valid_nxt != valid_r) || (slot_nxt != slot_r)) |-> i_cg_en)
+  else $error("forward slots change with the ingress clock enable low");
+`endif
+
+endmodule
