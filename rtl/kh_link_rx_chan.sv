@@ -109,7 +109,7 @@ module kh_link_rx_chan #(
       a_cg_hold_event :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
         ((o_push != valid_r) || (o_push && (i_flit != flit_r))) |-> i_cg_en)
-      else $error("receive event stage changes with the ingress clock enable low");
+      else $error("receive event stage changes with the channel clock enable low");
 `endif
     end else if (POP_REG) begin : g_pop_reg
       // The consumer's ready only sets a flag and frees the slot's credit.
@@ -212,7 +212,7 @@ module kh_link_rx_chan #(
       )));
       a_cg_hold_fifo :
       assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_push || pop) |-> i_cg_en)
-      else $error("receive buffer changes with the ingress clock enable low");
+      else $error("receive buffer changes with the channel clock enable low");
 `endif
     end
   endgenerate
@@ -230,7 +230,7 @@ module kh_link_rx_chan #(
   a_cg_hold_credit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ((crd_out_nxt != crd_out_r) || (offer_nxt != offer_r)) |-> i_cg_en)
-  else $error("receive credit count changes with the ingress clock enable low");
+  else $error("receive credit count changes with the channel clock enable low");
 `endif
 
 endmodule

@@ -90,7 +90,7 @@ module kh_link_rx_ctl #(
   a_cg_hold_state :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ((ack_nxt != ack_r) || (run_nxt != run_r)) |-> i_cg_en)
-  else $error("receive link state changes with the ingress clock enable low");
+  else $error("receive link state changes with the channel clock enable low");
 `endif
 
 endmodule
