@@ -100,11 +100,13 @@ grant four credits. The home node holds up to 15 credits per transmit
 channel. A transmitter in DEACTIVATE returns its credits as flits with
 opcode 0, and the receiver lowers its acknowledge once all have come back.
 
-The request ready of kh_admit arrives late in the cycle, so in the request
-buffer it only sets a pop flag and offers the slot's credit again. The read
-pointer moves in the next cycle, and the head shown to kh_admit is chosen by
-the registered pointer and flag. A credit offered at the pop brings its flit
-one cycle later, when the slot has been freed.
+The ready of a receive buffer's consumer (kh_admit for requests, kh_dbuf,
+kh_mem or a forward FIFO for data) only sets a pop flag and offers the
+slot's credit again. The entries move up a place in the next cycle, and the
+head shown to the consumer is the first or the second entry, chosen by the
+flag register. A credit offered at the pop brings its flit one cycle later,
+after the entries have moved. The consumer can still take a flit in every
+cycle.
 
 Each outgoing RN DAT channel has four egress FIFOs, drained round-robin:
 one of two beats for each SN-F port's read returns (DMT), one of two beats
@@ -1329,9 +1331,17 @@ latencies of section 4.
   AND-OR on the one-hot grant.
 * ``kh_rr_arb`` builds its lowest-request pick and its pointer update from a
   log-depth prefix OR instead of subtracts.
-* The request buffer of each port takes admission's ready into a pop flag
-  and the credit offer only, and moves its read pointer a cycle later
-  (section 3). The ready had fanned out to the head register of the buffer.
+* The receive buffers take their consumer's ready into a pop flag and the
+  credit offer only, and move their entries a cycle later (section 3). In
+  the request buffer, admission's ready had fanned out to the head
+  register, and a head read through the pointers cost about 800 ps on the
+  way into admission. The data buffers read their head the same way.
+* The forward slots of kh_link place new forwards from the snoops and the
+  valid bits alone, so a slot freed by a received flit is reused only in the
+  next cycle.
+* kh_excl loads its request register on every edge of its gated clock,
+  without a reset or load condition, because the tracker's monitor arbiter
+  drives it late.
 * The admission entry budget is formed from the output registers and a
   spent-credit flag instead of a count of last cycle's spent credits
   (section 6).

@@ -1786,6 +1786,8 @@ testbench (section 13.1).
 
 Each enable drives one integrated clock gate (``kh_clkgate``), and the
 registers of that entry, buffer or pipeline are clocked by the gated clock.
+The link ingress has a gate per receive channel, and its enable is the OR of
+the channel enables and of the enable of its error collector.
 The gate is also open while ``i_rst_n`` is low, so the synchronous reset
 reaches every gated register. A register whose next value differs from its
 present value while its enable is low is an error, and every gated unit

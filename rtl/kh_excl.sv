@@ -31,13 +31,18 @@ module kh_excl
   always_ff @(posedge gclk) begin
     if (!i_rst_n) begin
       req_valid_r <= 1'b0;
-      req_r       <= '0;
       connected_r <= '0;
     end else begin
       req_valid_r <= i_req_valid;
-      if (i_req_valid) req_r <= i_req;
       connected_r <= i_connected;
     end
+  end
+
+  // The request is read only under its valid flag. It is loaded on every
+  // edge of the gated clock, with no reset or load condition in front of the
+  // register, because the tracker's monitor arbiter drives it late.
+  always_ff @(posedge gclk) begin
+    req_r <= i_req;
   end
 
   // ---------------------------------------------------------------------------

@@ -223,12 +223,9 @@ module kh_link
         .o_busy     (rx_ctl_busy)
     );
 
-    // Admission's ready comes late in the cycle, so it only sets the pop
-    // flag of the request buffer
     kh_link_rx_chan #(
-        .WIDTH  ($bits(kh_req_flit_t)),
-        .DEPTH  (RN_REQ_SLOTS),
-        .POP_REG(1'b1)
+        .WIDTH($bits(kh_req_flit_t)),
+        .DEPTH(RN_REQ_SLOTS)
     ) u_rx_req (
         .i_clk        (i_clk),
         .i_gclk       (rx_gclk[0]),

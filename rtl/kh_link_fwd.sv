@@ -103,9 +103,10 @@ module kh_link_fwd
   // Slot update
   // ---------------------------------------------------------------------------
 
-  // Owners that send a forward to the same requester in one cycle take its
-  // free slots in port order
   logic [ NUM_RN-1:0][SLOTS-1:0] beat_taken;
+  logic [ NUM_RN-1:0][SLOTS-1:0] ended;
+  logic [ NUM_RN-1:0][SLOTS-1:0] placed;
+  logic [ NUM_RN-1:0][SLOTS-1:0][RNF_W-1:0] placed_owner;
   logic [NUM_RNF-1:0]            alloc_fail;
 
   always_comb begin
@@ -115,40 +116,44 @@ module kh_link_fwd
         for (int n = 0; n < NUM_RNF; n++) begin
           beat_taken[r][s] = beat_taken[r][s] || (i_dat_take[n] && hit[n][r][s]);
         end
+        ended[r][s] = declined[r][s] || (beat_taken[r][s] && slot_r[r][s].first_seen);
+      end
+    end
+  end
+
+  // Owners that send a forward to the same requester in one cycle take its
+  // free slots in port order. A slot freed in this cycle is not taken before
+  // the next, so the placement reads the snoops and the valid bits alone and
+  // no flit received in this cycle reaches it.
+  always_comb begin
+    placed       = '0;
+    placed_owner = '0;
+    alloc_fail   = '0;
+    for (int n = 0; n < NUM_RNF; n++) begin
+      alloc_fail[n] = fwd_sent[n];
+      for (int s = 0; s < SLOTS; s++) begin
+        if (alloc_fail[n] && !valid_r[i_snp_flit[n].fwd_nid[RN_W-1:0]][s] &&
+            !placed[i_snp_flit[n].fwd_nid[RN_W-1:0]][s]) begin
+          alloc_fail[n] = 1'b0;
+          placed[i_snp_flit[n].fwd_nid[RN_W-1:0]][s] = 1'b1;
+          placed_owner[i_snp_flit[n].fwd_nid[RN_W-1:0]][s] = RNF_W'(n);
+        end
       end
     end
   end
 
   always_comb begin
-    valid_nxt  = valid_r;
-    slot_nxt   = slot_r;
-    alloc_fail = '0;
-
-    // Second beats and declines end their forwards
     for (int r = 0; r < NUM_RN; r++) begin
       for (int s = 0; s < SLOTS; s++) begin
-        if (declined[r][s] || (beat_taken[r][s] && slot_r[r][s].first_seen)) begin
-          valid_nxt[r][s] = 1'b0;
+        valid_nxt[r][s] = placed[r][s] || (valid_r[r][s] && !ended[r][s]);
+        slot_nxt[r][s]  = slot_r[r][s];
+        if (placed[r][s]) begin
+          slot_nxt[r][s].owner      = placed_owner[r][s];
+          slot_nxt[r][s].txn_id     = i_snp_flit[placed_owner[r][s]].fwd_txn_id;
+          slot_nxt[r][s].snp_txn_id = i_snp_flit[placed_owner[r][s]].txn_id;
+          slot_nxt[r][s].first_seen = 1'b0;
         end else if (beat_taken[r][s]) begin
           slot_nxt[r][s].first_seen = 1'b1;
-        end
-      end
-    end
-
-    // New forwards
-    for (int n = 0; n < NUM_RNF; n++) begin
-      alloc_fail[n] = fwd_sent[n];
-      for (int s = 0; s < SLOTS; s++) begin
-        if (alloc_fail[n] && !valid_r[i_snp_flit[n].fwd_nid[RN_W-1:0]][s] &&
-            !valid_nxt[i_snp_flit[n].fwd_nid[RN_W-1:0]][s]) begin
-          alloc_fail[n] = 1'b0;
-          valid_nxt[i_snp_flit[n].fwd_nid[RN_W-1:0]][s] = 1'b1;
-          slot_nxt[i_snp_flit[n].fwd_nid[RN_W-1:0]][s] = '{
-              owner: RNF_W'(n),
-              txn_id: i_snp_flit[n].fwd_txn_id,
-              snp_txn_id: i_snp_flit[n].txn_id,
-              first_seen: 1'b0
-          };
         end
       end
     end

@@ -6,7 +6,6 @@ module kh_link_rx_chan #(
     parameter  int WIDTH = 8,
     parameter  int DEPTH = kh_pkg::LINK_CREDITS,
     parameter  bit EVENT = 1'b0,
-    parameter  bit POP_REG = 1'b0,
     localparam int CNT_W = $clog2(DEPTH + 1)
 ) (
     input  logic             i_clk,
@@ -111,53 +110,47 @@ module kh_link_rx_chan #(
         ((o_push != valid_r) || (o_push && (i_flit != flit_r))) |-> i_cg_en)
       else $error("receive event stage changes with the channel clock enable low");
 `endif
-    end else if (POP_REG) begin : g_pop_reg
+    end else begin : g_buffer
       // The consumer's ready only sets a flag and frees the slot's credit.
-      // The pop takes effect in the next cycle, when the flag moves the read
-      // pointer, so the late ready reaches two flops. A credit offered in
-      // that cycle brings a flit one cycle later, after the slot has moved.
-      localparam int PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
-
-      logic [WIDTH-1:0] mem_r        [DEPTH];
-      logic [PTR_W-1:0] wr_ptr_r;
-      logic [PTR_W-1:0] rd_ptr_r;
-      logic [PTR_W-1:0] head_ptr;
+      // The entries move up a place in the next cycle, when the flag is a
+      // register, so the late ready reaches two flops and the head is one of
+      // the first two entries, picked by the flag. A credit offered at the pop
+      // brings its flit one cycle later, after the move.
+      logic [WIDTH-1:0] entry_r  [DEPTH];
       logic [CNT_W-1:0] count_r;
       logic [CNT_W-1:0] count_nxt;
+      logic [CNT_W-1:0] fill;
       logic             popped_r;
       logic             pop;
 
-      function automatic logic [PTR_W-1:0] next_ptr(input logic [PTR_W-1:0] ptr);
-        if (ptr == PTR_W'(DEPTH - 1)) return '0;
-        return ptr + 1'b1;
-      endfunction
-
-      assign head_ptr  = popped_r ? next_ptr(rd_ptr_r) : rd_ptr_r;
       assign o_valid   = count_r > CNT_W'(popped_r);
-      assign o_flit    = mem_r[head_ptr];
+      assign o_flit    = popped_r ? entry_r[1] : entry_r[0];
       assign pop       = i_ready && o_valid;
-      assign count_nxt = count_r + CNT_W'(o_push) - CNT_W'(popped_r);
+      assign fill      = count_r - CNT_W'(popped_r);
+      assign count_nxt = fill + CNT_W'(o_push);
 
       always_ff @(posedge i_gclk) begin
         if (!i_rst_n) begin
-          wr_ptr_r <= '0;
-          rd_ptr_r <= '0;
           count_r  <= '0;
           popped_r <= 1'b0;
         end else begin
-          if (o_push) wr_ptr_r <= next_ptr(wr_ptr_r);
-          rd_ptr_r <= head_ptr;
           count_r  <= count_nxt;
           popped_r <= pop;
         end
       end
 
-      // Storage is not reset, only the pointers are
+      // Storage is not reset, only the count and the flag are
       always_ff @(posedge i_gclk) begin
-        if (o_push) mem_r[wr_ptr_r] <= i_flit;
+        for (int e = 0; e < DEPTH; e++) begin
+          if (o_push && (fill == CNT_W'(e))) begin
+            entry_r[e] <= i_flit;
+          end else if (popped_r && (e + 1 < DEPTH)) begin
+            entry_r[e] <= entry_r[(e+1)%DEPTH];
+          end
+        end
       end
 
-      assign occupancy     = count_r - CNT_W'(popped_r);
+      assign occupancy     = fill;
       assign occupancy_nxt = count_nxt;
       assign late_release  = pop;
       assign o_busy        = (count_r != '0);
@@ -171,47 +164,9 @@ module kh_link_rx_chan #(
         (o_valid && !i_ready) |=> (o_valid && $stable(
           o_flit
       )));
-      a_cg_hold_pop_reg :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_push || pop || popped_r) |-> i_cg_en)
-      else $error("receive buffer changes with the channel clock enable low");
-`endif
-    end else begin : g_fifo
-      logic empty;
-      logic full;
-      logic pop;
-
-      kh_fifo #(
-          .WIDTH(WIDTH),
-          .DEPTH(DEPTH)
-      ) u_fifo (
-          .i_clk  (i_gclk),
-          .i_rst_n(i_rst_n),
-          .i_push (o_push),
-          .i_data (i_flit),
-          .i_pop  (pop),
-          .o_data (o_flit),
-          .o_empty(empty),
-          .o_full (full),
-          .o_count(occupancy)
-      );
-
-      assign o_valid       = !empty;
-      assign pop           = i_ready && !empty;
-      assign occupancy_nxt = occupancy + CNT_W'(o_push) - CNT_W'(pop);
-      assign late_release  = 1'b0;
-      assign o_busy        = !empty;
-
-      logic unused_full;
-      assign unused_full = full;
-
-`ifndef SYNTHESIS
-      a_valid_held :
+      a_cg_hold_buffer :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        (o_valid && !i_ready) |=> (o_valid && $stable(
-          o_flit
-      )));
-      a_cg_hold_fifo :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_push || pop) |-> i_cg_en)
+        (o_push || pop || popped_r) |-> i_cg_en)
       else $error("receive buffer changes with the channel clock enable low");
 `endif
     end
