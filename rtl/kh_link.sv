@@ -223,9 +223,12 @@ module kh_link
         .o_busy     (rx_ctl_busy)
     );
 
+    // Requests go straight into the admission arbiter, so their head is
+    // registered
     kh_link_rx_chan #(
-        .WIDTH($bits(kh_req_flit_t)),
-        .DEPTH(RN_REQ_SLOTS)
+        .WIDTH   ($bits(kh_req_flit_t)),
+        .DEPTH   (RN_REQ_SLOTS),
+        .HEAD_REG(1'b1)
     ) u_rx_req (
         .i_clk        (i_clk),
         .i_gclk       (rx_gclk[0]),
@@ -799,6 +802,7 @@ module kh_link
       .i_gclk     (gclk_ingress),
       .i_cg_en    (o_cg_en_ingress),
       .i_rst_n    (i_rst_n),
+      .i_snp_valid(i_snp_valid),
       .i_snp_sent (snp_sent),
       .i_snp_flit (i_snp_flit),
       .i_dat_take (rnf_dat_take),

@@ -10,6 +10,7 @@ module kh_link_fwd
     input logic i_cg_en,
     input logic i_rst_n,
 
+    input logic         [NUM_RNF-1:0] i_snp_valid,
     input logic         [NUM_RNF-1:0] i_snp_sent,
     input kh_snp_flit_t [NUM_RNF-1:0] i_snp_flit,
 
@@ -40,14 +41,14 @@ module kh_link_fwd
   // Flit decode
   // ---------------------------------------------------------------------------
 
-  logic [NUM_RNF-1:0] fwd_sent;
+  logic [NUM_RNF-1:0] fwd_offered;
   logic [NUM_RNF-1:0] fwd_dat;
   logic [NUM_RNF-1:0] decline_rsp;
   logic [NUM_RNF-1:0] decline_dat;
 
   always_comb begin
     for (int n = 0; n < NUM_RNF; n++) begin
-      fwd_sent[n]    = i_snp_sent[n] && kh_is_fwd_snoop(i_snp_flit[n].opcode) &&
+      fwd_offered[n] = i_snp_valid[n] && kh_is_fwd_snoop(i_snp_flit[n].opcode) &&
                        (i_snp_flit[n].fwd_nid < NODE_ID_W'(NUM_RN));
       fwd_dat[n]     = (i_dat_flit[n].opcode == DAT_COMP_DATA) &&
                        (i_dat_flit[n].tgt_id < NODE_ID_W'(NUM_RN));
@@ -106,6 +107,7 @@ module kh_link_fwd
   logic [ NUM_RN-1:0][SLOTS-1:0] beat_taken;
   logic [ NUM_RN-1:0][SLOTS-1:0] ended;
   logic [ NUM_RN-1:0][SLOTS-1:0] placed;
+  logic [ NUM_RN-1:0][SLOTS-1:0] sent_here;
   logic [ NUM_RN-1:0][SLOTS-1:0][RNF_W-1:0] placed_owner;
   logic [NUM_RNF-1:0]            alloc_fail;
 
@@ -121,16 +123,19 @@ module kh_link_fwd
     end
   end
 
-  // Owners that send a forward to the same requester in one cycle take its
-  // free slots in port order. A slot freed in this cycle is not taken before
-  // the next, so the placement reads the snoops and the valid bits alone and
-  // no flit received in this cycle reaches it.
+  // Forwarding snoops offered to the same requester in one cycle take its
+  // free slots in port order, and a slot is written only if its snoop leaves.
+  // The placement reads the offered snoops and the valid bits alone, so
+  // neither a link acknowledge nor a flit received in this cycle reaches it.
+  // A slot freed in this cycle is therefore taken in the next at the
+  // earliest. Each offered forward holds a line of its requester's forward
+  // FIFO, so the offered and the outstanding forwards never exceed the slots.
   always_comb begin
     placed       = '0;
     placed_owner = '0;
     alloc_fail   = '0;
     for (int n = 0; n < NUM_RNF; n++) begin
-      alloc_fail[n] = fwd_sent[n];
+      alloc_fail[n] = fwd_offered[n];
       for (int s = 0; s < SLOTS; s++) begin
         if (alloc_fail[n] && !valid_r[i_snp_flit[n].fwd_nid[RN_W-1:0]][s] &&
             !placed[i_snp_flit[n].fwd_nid[RN_W-1:0]][s]) begin
@@ -145,9 +150,10 @@ module kh_link_fwd
   always_comb begin
     for (int r = 0; r < NUM_RN; r++) begin
       for (int s = 0; s < SLOTS; s++) begin
-        valid_nxt[r][s] = placed[r][s] || (valid_r[r][s] && !ended[r][s]);
+        sent_here[r][s] = placed[r][s] && i_snp_sent[placed_owner[r][s]];
+        valid_nxt[r][s] = sent_here[r][s] || (valid_r[r][s] && !ended[r][s]);
         slot_nxt[r][s]  = slot_r[r][s];
-        if (placed[r][s]) begin
+        if (sent_here[r][s]) begin
           slot_nxt[r][s].owner      = placed_owner[r][s];
           slot_nxt[r][s].txn_id     = i_snp_flit[placed_owner[r][s]].fwd_txn_id;
           slot_nxt[r][s].snp_txn_id = i_snp_flit[placed_owner[r][s]].txn_id;

@@ -6,6 +6,7 @@ module kh_link_rx_chan #(
     parameter  int WIDTH = 8,
     parameter  int DEPTH = kh_pkg::LINK_CREDITS,
     parameter  bit EVENT = 1'b0,
+    parameter  bit HEAD_REG = 1'b0,
     localparam int CNT_W = $clog2(DEPTH + 1)
 ) (
     input  logic             i_clk,
@@ -109,6 +110,73 @@ module kh_link_rx_chan #(
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
         ((o_push != valid_r) || (o_push && (i_flit != flit_r))) |-> i_cg_en)
       else $error("receive event stage changes with the channel clock enable low");
+`endif
+    end else if (HEAD_REG) begin : g_head
+      // The head has a register of its own and the other entries sit in a
+      // ring behind it, so the consumer reads a flop and its ready moves
+      // only the head register and the ring's read pointer.
+      localparam int RING = DEPTH - 1;
+      localparam int PTR_W = (RING > 1) ? $clog2(RING) : 1;
+
+      logic [WIDTH-1:0] head_r;
+      logic [WIDTH-1:0] ring_r   [RING];
+      logic [PTR_W-1:0] wr_ptr_r;
+      logic [PTR_W-1:0] rd_ptr_r;
+      logic [CNT_W-1:0] count_r;
+      logic             ring_any;
+      logic             pop;
+      logic             to_head;
+
+      function automatic logic [PTR_W-1:0] next_ptr(input logic [PTR_W-1:0] ptr);
+        if (ptr == PTR_W'(RING - 1)) return '0;
+        return ptr + 1'b1;
+      endfunction
+
+      assign o_valid  = (count_r != '0);
+      assign o_flit   = head_r;
+      assign pop      = i_ready && o_valid;
+      assign ring_any = (count_r > CNT_W'(1));
+      assign to_head  = (count_r == '0) || ((count_r == CNT_W'(1)) && pop);
+
+      always_ff @(posedge i_gclk) begin
+        if (!i_rst_n) begin
+          count_r  <= '0;
+          wr_ptr_r <= '0;
+          rd_ptr_r <= '0;
+        end else begin
+          count_r <= count_r + CNT_W'(o_push) - CNT_W'(pop);
+          if (o_push && !to_head) wr_ptr_r <= next_ptr(wr_ptr_r);
+          if (pop && ring_any) rd_ptr_r <= next_ptr(rd_ptr_r);
+        end
+      end
+
+      // Storage is not reset, only the count and the pointers are
+      always_ff @(posedge i_gclk) begin
+        if (pop && ring_any) begin
+          head_r <= ring_r[rd_ptr_r];
+        end else if (o_push && to_head) begin
+          head_r <= i_flit;
+        end
+        if (o_push && !to_head) ring_r[wr_ptr_r] <= i_flit;
+      end
+
+      assign occupancy     = count_r;
+      assign occupancy_nxt = count_r + CNT_W'(o_push) - CNT_W'(pop);
+      assign late_release  = 1'b0;
+      assign o_busy        = o_valid;
+
+`ifndef SYNTHESIS
+      a_no_overflow :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_push |-> ((count_r != CNT_W'(DEPTH)) || pop));
+      a_valid_held :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (o_valid && !i_ready) |=> (o_valid && $stable(
+          o_flit
+      )));
+      a_cg_hold_head :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_push || pop) |-> i_cg_en)
+      else $error("receive buffer changes with the channel clock enable low");
 `endif
     end else begin : g_buffer
       // The consumer's ready only sets a flag and frees the slot's credit.

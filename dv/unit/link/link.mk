@@ -23,7 +23,7 @@ test-link: $(addprefix $(LINK_OUT)/fwd_,$(addsuffix .ok,$(LINK_SEEDS)))
 $(LINK_OUT)/fwd_%.ok: FORCE
 	@mkdir -p $(LINK_OUT)
 	@rm -f $@
-	$(call SIM_SV,$(LINK_TB_F),$(LINK_TB_TOP),$*) > $(LINK_OUT)/fwd_$*.log 2>&1 \
+	$(call SIM_SV,$(LINK_TB_F),$(LINK_TB_TOP),$*) +seed=$* > $(LINK_OUT)/fwd_$*.log 2>&1 \
 	  || { tail -20 $(LINK_OUT)/fwd_$*.log; exit 1; }
 	@grep -Eq "^[0-9]+ passed, 0 failed" $(LINK_OUT)/fwd_$*.log || { tail -20 $(LINK_OUT)/fwd_$*.log; exit 1; }
 	@touch $@

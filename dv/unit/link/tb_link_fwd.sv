@@ -18,6 +18,7 @@ module tb_link_fwd;
 
   always #1 i_clk = ~i_clk;
 
+  logic         [NUM_RNF-1:0] snp_valid;
   logic         [NUM_RNF-1:0] snp_sent;
   kh_snp_flit_t [NUM_RNF-1:0] snp_flit;
   logic         [NUM_RNF-1:0] dat_take;
@@ -31,6 +32,7 @@ module tb_link_fwd;
       .i_gclk     (i_clk),
       .i_cg_en    (1'b1),
       .i_rst_n    (i_rst_n),
+      .i_snp_valid(snp_valid),
       .i_snp_sent (snp_sent),
       .i_snp_flit (snp_flit),
       .i_dat_take (dat_take),
@@ -101,23 +103,45 @@ module tb_link_fwd;
     for (int s = 0; s < SLOTS; s++) begin
       if (held[r][s] && txn[r][s] == t) return 1'b1;
     end
+    for (int n = 0; n < NUM_RNF; n++) begin
+      if (snp_valid[n] && kh_is_fwd_snoop(snp_flit[n].opcode) &&
+          int'(snp_flit[n].fwd_nid) == r && snp_flit[n].fwd_txn_id == t) begin
+        return 1'b1;
+      end
+    end
     return 1'b0;
+  endfunction
+
+  // Forwards to a requester that are outstanding or offered, which together
+  // never exceed its slots, as the forward FIFO reservation ensures
+  function automatic int claimed(input int r);
+    int count;
+
+    count = 0;
+    for (int s = 0; s < SLOTS; s++) count += int'(held[r][s]);
+    for (int n = 0; n < NUM_RNF; n++) begin
+      if (snp_valid[n] && kh_is_fwd_snoop(snp_flit[n].opcode) && int'(snp_flit[n].fwd_nid) == r) begin
+        count++;
+      end
+    end
+    return count;
   endfunction
 
   // ---------------------------------------------------------------------------
   // Stimulus
   // ---------------------------------------------------------------------------
 
+  // A snoop stays offered until it leaves, which it does in a cycle with a
+  // chance of two in three, as a link without credit would hold it
   task automatic stimulate(input int percent, input bit new_forwards);
     int taken_dat[NUM_RN][SLOTS];
     int taken_rsp[NUM_RN][SLOTS];
-    int owners_to[NUM_RN];
 
-    snp_sent = '0;
-    dat_take = '0;
-    rsp_take = '0;
+    snp_valid = snp_valid & ~snp_sent;
+    snp_sent  = '0;
+    dat_take  = '0;
+    rsp_take  = '0;
     for (int r = 0; r < NUM_RN; r++) begin
-      owners_to[r] = 0;
       for (int s = 0; s < SLOTS; s++) begin
         taken_dat[r][s] = 0;
         taken_rsp[r][s] = 0;
@@ -125,7 +149,6 @@ module tb_link_fwd;
     end
 
     for (int n = 0; n < NUM_RNF; n++) begin
-      snp_flit[n] = '0;
       dat_flit[n] = '0;
       rsp_flit[n] = '0;
       expect_stray[n] = 1'b0;
@@ -134,29 +157,28 @@ module tb_link_fwd;
       rsp_r[n] = -1;
 
       // A forwarding snoop, or now and then a plain one
-      if (new_forwards && $urandom_range(99) < percent) begin
+      if (!snp_valid[n] && new_forwards && $urandom_range(99) < percent) begin
         int r;
-        int free;
 
         r = $urandom_range(NUM_RN - 1);
-        free = SLOTS - owners_to[r];
-        for (int s = 0; s < SLOTS; s++) free -= int'(held[r][s]);
-        if (free > 0 && r != n) begin
+        if (claimed(r) < SLOTS && r != n) begin
           kh_txn_id_t t;
 
           do t = kh_txn_id_t'($urandom); while (txn_used(r, t));
-          snp_sent[n]            = 1'b1;
+          snp_flit[n]            = '0;
           snp_flit[n].opcode     = kh_snp_op_e'(SNP_ONCE_FWD + $urandom_range(2));
           snp_flit[n].fwd_nid    = kh_node_id_t'(r);
           snp_flit[n].fwd_txn_id = t;
           snp_flit[n].txn_id     = next_snp_txn(n);
-          owners_to[r]++;
+          snp_valid[n]           = 1'b1;
         end else if ($urandom_range(3) == 0) begin
-          snp_sent[n]        = 1'b1;
+          snp_flit[n]        = '0;
           snp_flit[n].opcode = SNP_SHARED;
           snp_flit[n].txn_id = next_snp_txn(n);
+          snp_valid[n]       = 1'b1;
         end
       end
+      snp_sent[n] = snp_valid[n] && ($urandom_range(2) != 0);
 
       // DAT: a beat or decline of one of its forwards, or a stray beat
       if ($urandom_range(99) < percent) begin
@@ -233,7 +255,15 @@ module tb_link_fwd;
     end
 
     for (int r = 0; r < NUM_RN; r++) begin
-      if (owners_to[r] > 1) shared_cycle++;
+      int leaving;
+
+      leaving = 0;
+      for (int n = 0; n < NUM_RNF; n++) begin
+        if (snp_sent[n] && kh_is_fwd_snoop(snp_flit[n].opcode) && int'(snp_flit[n].fwd_nid) == r) begin
+          leaving++;
+        end
+      end
+      if (leaving > 1) shared_cycle++;
     end
   endtask
 
@@ -338,6 +368,7 @@ module tb_link_fwd;
     for (int r = 0; r < NUM_RN; r++) begin
       for (int s = 0; s < SLOTS; s++) held[r][s] = 1'b0;
     end
+    snp_valid = '0;
     snp_sent = '0;
     dat_take = '0;
     rsp_take = '0;
