@@ -100,13 +100,15 @@ grant four credits. The home node holds up to 15 credits per transmit
 channel. A transmitter in DEACTIVATE returns its credits as flits with
 opcode 0, and the receiver lowers its acknowledge once all have come back.
 
-The ready of a receive buffer's consumer (kh_admit for requests, kh_dbuf,
-kh_mem or a forward FIFO for data) only sets a pop flag and offers the
-slot's credit again. The entries move up a place in the next cycle, and the
-head shown to the consumer is the first or the second entry, chosen by the
-flag register. A credit offered at the pop brings its flit one cycle later,
-after the entries have moved. The consumer can still take a flit in every
-cycle.
+The request buffer of each port keeps its head in a register ahead of a
+ring that holds the other entries, so kh_admit reads a flop, and its ready
+moves only the head register and the ring's read pointer. A data buffer
+takes the ready of its consumer (kh_dbuf, kh_mem or a forward FIFO) only
+into a pop flag and offers the slot's credit again at once. Its entries move
+up a place in the next cycle, and the head shown to the consumer is the
+first or the second entry, chosen by the flag register. A credit offered at
+the pop brings its flit one cycle later, after the entries have moved. Every
+buffer can pass a flit in every cycle.
 
 Each outgoing RN DAT channel has four egress FIFOs, drained round-robin:
 one of two beats for each SN-F port's read returns (DMT), one of two beats
@@ -1331,14 +1333,16 @@ latencies of section 4.
   AND-OR on the one-hot grant.
 * ``kh_rr_arb`` builds its lowest-request pick and its pointer update from a
   log-depth prefix OR instead of subtracts.
-* The receive buffers take their consumer's ready into a pop flag and the
-  credit offer only, and move their entries a cycle later (section 3). In
-  the request buffer, admission's ready had fanned out to the head
-  register, and a head read through the pointers cost about 800 ps on the
-  way into admission. The data buffers read their head the same way.
-* The forward slots of kh_link place new forwards from the snoops and the
-  valid bits alone, so a slot freed by a received flit is reused only in the
-  next cycle.
+* The request buffer of each port holds its head in a register ahead of a
+  ring, so the admission arbiter starts from a flop. The data buffers take
+  their consumer's ready into a pop flag and the credit offer only, and
+  move their entries a cycle later (section 3). A head read through the
+  pointers of a flop FIFO had cost up to 800 ps.
+* The forward slots of kh_link are placed from the snoops offered at the
+  SNP egress and the valid bits, and written only when the snoop leaves, so
+  neither a link acknowledge nor a received flit reaches the placement. A
+  slot freed by a received flit is reused in the next cycle at the
+  earliest.
 * kh_excl loads its request register on every edge of its gated clock,
   without a reset or load condition, because the tracker's monitor arbiter
   drives it late.
