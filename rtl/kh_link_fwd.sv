@@ -106,7 +106,6 @@ module kh_link_fwd
 
   logic [ NUM_RN-1:0][SLOTS-1:0] beat_taken;
   logic [ NUM_RN-1:0][SLOTS-1:0] ended;
-  logic [ NUM_RN-1:0][SLOTS-1:0] placed;
   logic [ NUM_RN-1:0][SLOTS-1:0] sent_here;
   logic [ NUM_RN-1:0][SLOTS-1:0][RNF_W-1:0] placed_owner;
   logic [NUM_RNF-1:0]            alloc_fail;
@@ -124,39 +123,68 @@ module kh_link_fwd
   end
 
   // Forwarding snoops offered to the same requester in one cycle take its
-  // free slots in port order, and a slot is written only if its snoop leaves.
-  // The placement reads the offered snoops and the valid bits alone, so
-  // neither a link acknowledge nor a flit received in this cycle reaches it.
-  // A slot freed in this cycle is therefore taken in the next at the
-  // earliest. Each offered forward holds a line of its requester's forward
-  // FIFO, so the offered and the outstanding forwards never exceed the slots.
+  // free slots, the lowest offering port the first free slot and the highest
+  // the other, and a slot is written only if its snoop leaves. Each offered
+  // forward holds a line of its requester's forward FIFO, so the offered and
+  // the outstanding forwards never exceed the slots and no further order is
+  // needed. The placement reads the offered snoops and the valid bits alone,
+  // so neither a link acknowledge nor a flit received in this cycle reaches
+  // it, and a slot freed in this cycle is taken in the next at the earliest.
+  logic [NUM_RN-1:0][ NUM_RNF-1:0]          want;
+  logic [NUM_RN-1:0][ NUM_RNF-1:0]          want_low;
+  logic [NUM_RN-1:0][ NUM_RNF-1:0]          want_high;
+  logic [NUM_RN-1:0][   SLOTS-1:0][NUM_RNF-1:0] pick;
+  logic [NUM_RNF-1:0]                       picked;
+
   always_comb begin
-    placed       = '0;
-    placed_owner = '0;
-    alloc_fail   = '0;
-    for (int n = 0; n < NUM_RNF; n++) begin
-      alloc_fail[n] = fwd_offered[n];
-      for (int s = 0; s < SLOTS; s++) begin
-        if (alloc_fail[n] && !valid_r[i_snp_flit[n].fwd_nid[RN_W-1:0]][s] &&
-            !placed[i_snp_flit[n].fwd_nid[RN_W-1:0]][s]) begin
-          alloc_fail[n] = 1'b0;
-          placed[i_snp_flit[n].fwd_nid[RN_W-1:0]][s] = 1'b1;
-          placed_owner[i_snp_flit[n].fwd_nid[RN_W-1:0]][s] = RNF_W'(n);
-        end
+    for (int r = 0; r < NUM_RN; r++) begin
+      logic [NUM_RNF-1:0] below;
+      logic [NUM_RNF-1:0] above;
+
+      for (int n = 0; n < NUM_RNF; n++) begin
+        want[r][n] = fwd_offered[n] && (i_snp_flit[n].fwd_nid == NODE_ID_W'(r));
       end
+      below = '0;
+      above = '0;
+      for (int n = 1; n < NUM_RNF; n++) below[n] = below[n-1] || want[r][n-1];
+      for (int n = NUM_RNF - 2; n >= 0; n--) above[n] = above[n+1] || want[r][n+1];
+      want_low[r]  = want[r] & ~below;
+      want_high[r] = want[r] & ~above;
+
+      pick[r][0] = valid_r[r][0] ? '0 : want_low[r];
+      pick[r][1] = valid_r[r][1] ? '0 :
+                   valid_r[r][0] ? want_low[r] : (want_high[r] & ~want_low[r]);
     end
+  end
+
+  always_comb begin
+    picked = '0;
+    for (int r = 0; r < NUM_RN; r++) begin
+      for (int s = 0; s < SLOTS; s++) picked = picked | pick[r][s];
+    end
+    alloc_fail = fwd_offered & ~picked;
   end
 
   always_comb begin
     for (int r = 0; r < NUM_RN; r++) begin
       for (int s = 0; s < SLOTS; s++) begin
-        sent_here[r][s] = placed[r][s] && i_snp_sent[placed_owner[r][s]];
+        kh_snp_flit_t picked_flit;
+
+        picked_flit  = '0;
+        placed_owner[r][s] = '0;
+        for (int n = 0; n < NUM_RNF; n++) begin
+          if (pick[r][s][n]) begin
+            picked_flit        = picked_flit | i_snp_flit[n];
+            placed_owner[r][s] = placed_owner[r][s] | RNF_W'(n);
+          end
+        end
+        sent_here[r][s] = (pick[r][s] & i_snp_sent) != '0;
         valid_nxt[r][s] = sent_here[r][s] || (valid_r[r][s] && !ended[r][s]);
         slot_nxt[r][s]  = slot_r[r][s];
         if (sent_here[r][s]) begin
           slot_nxt[r][s].owner      = placed_owner[r][s];
-          slot_nxt[r][s].txn_id     = i_snp_flit[placed_owner[r][s]].fwd_txn_id;
-          slot_nxt[r][s].snp_txn_id = i_snp_flit[placed_owner[r][s]].txn_id;
+          slot_nxt[r][s].txn_id     = picked_flit.fwd_txn_id;
+          slot_nxt[r][s].snp_txn_id = picked_flit.txn_id;
           slot_nxt[r][s].first_seen = 1'b0;
         end else if (beat_taken[r][s]) begin
           slot_nxt[r][s].first_seen = 1'b1;
@@ -183,6 +211,12 @@ module kh_link_fwd
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
+  // The placement above fills two slots per requester
+  initial begin
+    a_two_slots : assert (SLOTS == 2)
+    else $error("forward placement is written for two slots per requester");
+  end
+
   a_fwd_slot_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) alloc_fail == '0)
   else $error("forwarding snoop sent to a requester with no free forward slot");
