@@ -378,8 +378,9 @@ are listed in the README's known issues.
        the forwarding snoops it sends, drops a CompData beat that matches
        none on arrival and logs it as ``EVT_ERR_STRAY_DAT`` (interface
        sections 6.8 and 11.1).
-     - ``test_dct`` with the check in place; assertions ``a_fwd_slot_free``
-       and ``a_one_hit`` in ``kh_link_fwd``. No test yet sends a stray
+     - ``make test-link`` checks the forward slots against a model with
+       stray beats, declines and shared requesters; ``test_dct`` passes
+       with the check in place. No top-level test yet sends a stray
        CompData.
 
 5 Findings on clock gates
