@@ -1342,7 +1342,9 @@ latencies of section 4.
   SNP egress and the valid bits, and written only when the snoop leaves, so
   neither a link acknowledge nor a received flit reaches the placement. A
   slot freed by a received flit is reused in the next cycle at the
-  earliest.
+  earliest. A received data flit is written to the first free entry of its
+  buffer whatever the stray check decides, so the check reaches only the
+  buffer's count.
 * kh_excl loads its request register on every edge of its gated clock,
   without a reset or load condition, because the tracker's monitor arbiter
   drives it late.

@@ -207,10 +207,13 @@ module kh_link_rx_chan #(
         end
       end
 
-      // Storage is not reset, only the count and the flag are
+      // Storage is not reset, only the count and the flag are. Every flit
+      // that takes a credit is written to the first free entry, which a
+      // dropped flit or a credit return leaves free, so the late drop
+      // decision reaches the count alone.
       always_ff @(posedge i_gclk) begin
         for (int e = 0; e < DEPTH; e++) begin
-          if (o_push && (fill == CNT_W'(e))) begin
+          if (take && (fill == CNT_W'(e))) begin
             entry_r[e] <= i_flit;
           end else if (popped_r && (e + 1 < DEPTH)) begin
             entry_r[e] <= entry_r[(e+1)%DEPTH];
@@ -234,7 +237,7 @@ module kh_link_rx_chan #(
       )));
       a_cg_hold_buffer :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        (o_push || pop || popped_r) |-> i_cg_en)
+        (take || pop || popped_r) |-> i_cg_en)
       else $error("receive buffer changes with the channel clock enable low");
 `endif
     end
