@@ -90,10 +90,25 @@ disconnect, way shutdown and the Q-Channel (kh_pwr), and the register block
 
 Flit layouts are the project's own and are declared once in ``kh_pkg``. Each
 port has a receive and a transmit link with the states STOP, ACTIVATE, RUN
-and DEACTIVATE. The home node grants four credits per receive channel, one
-per ingress slot, and only in RUN. It holds up to 15 credits per transmit
+and DEACTIVATE. The home node grants one credit per ingress slot, and only
+in RUN. A credit comes back three cycles after it was given when the
+consumer takes the flit at once, so the REQ and DAT channels of an RN port
+have three slots, which carry one flit a cycle. The SN-F DAT channels keep
+four, because both SN-F ports stream read data at the full rate. The RSP
+channels pass each flit on in the cycle after it arrives, hold no slot and
+grant four credits. The home node holds up to 15 credits per transmit
 channel. A transmitter in DEACTIVATE returns its credits as flits with
 opcode 0, and the receiver lowers its acknowledge once all have come back.
+
+The request buffer of each port keeps its head in a register ahead of a
+ring that holds the other entries, so kh_admit reads a flop, and its ready
+moves only the head register and the ring's read pointer. A data buffer
+takes the ready of its consumer (kh_dbuf, kh_mem or a forward FIFO) only
+into a pop flag and offers the slot's credit again at once. Its entries move
+up a place in the next cycle, and the head shown to the consumer is the
+first or the second entry, chosen by the flag register. A credit offered at
+the pop brings its flit one cycle later, after the entries have moved. Every
+buffer can pass a flit in every cycle.
 
 Each outgoing RN DAT channel has four egress FIFOs, drained round-robin:
 one of two beats for each SN-F port's read returns (DMT), one of two beats
@@ -110,6 +125,19 @@ sends the forwarding snoop and is told by kh_link (``o_fwd_pop``) as each
 beat leaves, so a forwarded beat never waits at the forward FIFO and the
 owner's ingress never stalls behind a requester that holds its DAT
 credits.
+
+kh_link records every forwarding snoop that it transmits in a slot of its
+requester (``kh_link_fwd``), with the owner, the requester's TxnID and the
+snoop's TxnID. Each requester has two slots, because each forward holds a
+line of its forward FIFO. A CompData beat from an RN-F with an RN target is
+checked on arrival and taken as a forward only when a slot of its target
+holds the same owner and TxnID. The second matching beat frees the slot, and
+so does a response from the owner without Fwded (``RSP_SNP_RESP`` or
+``DAT_SNP_RESP_DATA``) that carries the snoop's TxnID, which declines the
+forward. A beat that matches no slot is dropped before it enters the
+ingress FIFO, its credit is granted again, and it is logged as
+``EVT_ERR_STRAY_DAT``. It therefore never takes forward FIFO room reserved
+for another forward.
 
 4 Request pipeline and latency
 ==============================
@@ -319,8 +347,12 @@ entries that are left, so the grant decision reads registers only and the
 request flits do not reach the credit counters. For the same reason a
 RetryAck is added to the owed count one cycle after it is sent, and a spent
 credit leaves the granted and reserved counts one cycle after its resend is
-accepted. The credit check and the entry budget subtract that pending credit
-themselves, so no credit is spent twice and no entry is counted twice. The
+accepted. The credit check subtracts that pending credit itself. The entry
+budget instead leaves credited allocations on ``o_alloc`` out of its count
+of allocations in flight, and adds back a credit spent by an error
+completion from a flag register, so no count of spent credits lies on the
+path to the request ready. No credit is spent twice and no entry is counted
+twice, which ``a_spent_from_outputs`` checks against the spent credits. The
 picked request is taken from its port through a one-hot select on the
 round-robin grant, and the far-atomic region is checked on every port in
 parallel with the pick. Bad requests, and a request with
@@ -1116,9 +1148,11 @@ kh_mem error report    report enable       Error arbiter of the two ports
 kh_amo, ALU            atomic enable       Request and write queues, issue and
                                            credits, the three ALU stages (one gate
                                            in each module, both on the one enable)
-Link ingress           ingress enable      Receive link state machines, receive
-                                           credits, FIFOs and event stages, error
-                                           collector
+Receive channel (40)   channel enable      Credits and slots of one receive
+                                           channel. The gate of a port's RSP
+                                           channel also clocks its receive link
+                                           state machine.
+Link ingress           ingress enable      Error collector, forward slots
 Link egress            egress enable       Transmit link requests, transmit
                                            credits and channel state, response
                                            arbiters, the data egress merge
@@ -1134,13 +1168,24 @@ Register block         register enable     Error log sums, first error and count
 
 Some registers stay on the free-running clock because no single enable
 covers them, or because they decide when a gate opens. No register of the
-tracker, the line buffers or the SF victim buffer stays on the free-running
-clock. The SF macros and the line-buffer RAM keep the free clock and their
+tracker, the line buffers, the SF victim buffer, kh_link, kh_admit or
+kh_excl stays on the free-running clock. The SF macros and the line-buffer RAM keep the free clock and their
 own chip enables. kh_mem's parking RAM is on its port's gated clock, and its
 write is covered by the port's hold assertion. The exclusive monitor's
 enable is bit 11 of ``cg_en_pipe``, the tracker's shared enable bit 12, the
 line-buffer shared enable bit 13, the SF shared enable bit 14, the register
 enable bit 15 and the memory error report enable bit 16.
+
+The link ingress enable, bit 9 of ``cg_en_pipe``, is the OR of the enables
+of every receive channel and the error collector's busy flag. A channel's
+enable is high while a flit or a credit moves on it or its slots hold a
+flit, and the enable of an RSP channel also while its link changes state.
+An RN-F port's share of the ingress enable also covers a forwarding snoop
+waiting at its SNP egress, because the forward slots record it. The monitor
+enable of kh_excl is taken from registers alone: a request in its stages, a
+change of the connected set, and a monitor still valid for a node that is
+no longer connected, which is then cleared.
+
 
 The tracker's shared enable is high while any context is valid, an allocation or a victim
 arrives, a CompAck or a forwarded beat is seen, or one of its own output,
@@ -1185,8 +1230,9 @@ term of every enable.
 
 A few enables gained terms when the gates were placed, because a register
 changed with the enable low: the admission enable covers a wrap or clear of
-the low-grant period, the link ingress enable the cycle in which a receive
-link enters RUN and the cycle in which an error report drops, the egress
+the low-grant period, the enable of an RSP receive channel the cycle in
+which its link enters RUN, the link ingress enable the cycle in which an
+error report drops, the egress
 enable a snoop flit leaving and a transmit channel following its link
 state, and the SF bank enable a node sweep draining its last step. The
 link's transmit flit valids are ANDed with ``i_rst_n``, as its receive
@@ -1445,8 +1491,24 @@ snoop.
   AND-OR on the one-hot grant.
 * ``kh_rr_arb`` builds its lowest-request pick and its pointer update from a
   log-depth prefix OR instead of subtracts.
-* The request FIFO of each port holds its head in a register (``kh_fifo``
-  with ``REG_OUT``), so the admission arbiter starts from a flop.
+* The request buffer of each port holds its head in a register ahead of a
+  ring, so the admission arbiter starts from a flop. The data buffers take
+  their consumer's ready into a pop flag and the credit offer only, and
+  move their entries a cycle later (section 3). A head read through the
+  pointers of a flop FIFO had cost up to 800 ps.
+* The forward slots of kh_link are placed from the snoops offered at the
+  SNP egress and the valid bits, and written only when the snoop leaves, so
+  neither a link acknowledge nor a received flit reaches the placement. A
+  slot freed by a received flit is reused in the next cycle at the
+  earliest. A received data flit is written to the first free entry of its
+  buffer whatever the stray check decides, so the check reaches only the
+  buffer's count.
+* kh_excl loads its request register on every edge of its gated clock,
+  without a reset or load condition, because the tracker's monitor arbiter
+  drives it late.
+* The admission entry budget is formed from the output registers and a
+  spent-credit flag instead of a count of last cycle's spent credits
+  (section 6).
 * ``kh_snp`` takes its request ready from the target queues alone. A full
   queue of one node holds back snoops to the others until it drains.
 * The tracker decides a flow's first snoop from the lookup result alone,

@@ -376,8 +376,14 @@ are listed in the README's known issues.
        ``tgt_id`` instead of being dropped and logged, and it takes room
        reserved for another forward.
      - low
-     - Not fixed. Listed with direct cache transfer in the known issues.
-     - none
+     - Fixed. kh_link keeps the outstanding forwards of each requester from
+       the forwarding snoops it sends, drops a CompData beat that matches
+       none on arrival and logs it as ``EVT_ERR_STRAY_DAT`` (interface
+       sections 6.8 and 11.1).
+     - ``make test-link`` checks the forward slots against a model with
+       stray beats, declines and shared requesters; ``test_dct`` passes
+       with the check in place. No top-level test yet sends a stray
+       CompData.
 
 5 Findings on clock gates
 =========================

@@ -31,13 +31,18 @@ module kh_excl
   always_ff @(posedge gclk) begin
     if (!i_rst_n) begin
       req_valid_r <= 1'b0;
-      req_r       <= '0;
       connected_r <= '0;
     end else begin
       req_valid_r <= i_req_valid;
-      if (i_req_valid) req_r <= i_req;
       connected_r <= i_connected;
     end
+  end
+
+  // The request is read only under its valid flag. It is loaded on every
+  // edge of the gated clock, with no reset or load condition in front of the
+  // register, because the tracker's monitor arbiter drives it late.
+  always_ff @(posedge gclk) begin
+    req_r <= i_req;
   end
 
   // ---------------------------------------------------------------------------
@@ -77,16 +82,16 @@ module kh_excl
     mon_valid_nxt = mon_valid_nxt & ~detached;
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge gclk) begin
     if (!i_rst_n) begin
       mon_valid_r <= '0;
-    end else if (mon_valid_nxt != mon_valid_r) begin
+    end else begin
       mon_valid_r <= mon_valid_nxt;
     end
   end
 
   // Lines are written only with their valid bit, so they need no reset
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge gclk) begin
     for (int m = 0; m < NUM_EXCL_MON; m++) begin
       if (set && own[m]) mon_line_r[m] <= req_r.line;
     end
@@ -122,8 +127,13 @@ module kh_excl
   // Clock gate
   // ---------------------------------------------------------------------------
 
-  assign o_cg_en = i_req_valid || req_valid_r || done_valid_r || (i_connected != connected_r) ||
-                   (mon_valid_nxt != mon_valid_r);
+  // Monitors change only on a registered request or while a node without a
+  // connection still holds one, so the enable needs none of the line compares
+  logic detached_held;
+
+  assign detached_held = (mon_valid_r & detached) != '0;
+  assign o_cg_en       = i_req_valid || req_valid_r || done_valid_r ||
+                         (i_connected != connected_r) || detached_held;
 
   kh_clkgate u_cg (
       .i_clk    (i_clk),
