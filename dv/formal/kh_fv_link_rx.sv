@@ -1,0 +1,246 @@
+// =============================================================================
+// kh_fv_link_rx.sv  Formal harness of a receive link and two channels
+// =============================================================================
+
+module kh_fv_link_rx #(
+    parameter string PROPERTY = "all"
+) (
+    input logic i_clk,
+    input logic i_req_change,
+    input logic i_hold,
+    input logic [1:0] i_send,
+    input logic [1:0] i_flit,
+    input logic i_ready
+);
+
+  import kh_pkg::*;
+
+  localparam int DEPTH = LINK_CREDITS;
+  localparam int CNT_W = $clog2(DEPTH + 1);
+  localparam int WIDTH = 2;
+
+  // ---------------------------------------------------------------------------
+  // Reset in the first cycle
+  // ---------------------------------------------------------------------------
+
+  logic init_r = 1'b1;
+  logic init_q = 1'b1;
+  logic rst_n;
+
+  always_ff @(posedge i_clk) begin
+    init_r <= 1'b0;
+    init_q <= init_r;
+  end
+  assign rst_n = !init_r;
+
+  // ---------------------------------------------------------------------------
+  // Transmitting partner
+  // ---------------------------------------------------------------------------
+
+  // The partner raises its request only in STOP and drops it only in RUN,
+  // sends a flit only on a credit it holds, and returns every held credit
+  // in DEACTIVATE
+  logic                 req_r;
+  logic                 ack;
+  logic                 run;
+  logic [1:0]           crd_clear;
+  logic [1:0][CNT_W-1:0] held_r;
+  logic [1:0]           lcrdv;
+  logic [1:0]           flitv;
+  logic                 partner_run;
+  logic                 partner_deact;
+
+  assign partner_run   = req_r && ack;
+  assign partner_deact = !req_r && ack;
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      req_r <= 1'b0;
+    end else if (i_req_change && (req_r == ack)) begin
+      req_r <= !req_r;
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < 2; c++) begin
+      flitv[c] = (held_r[c] != '0) && ((partner_run && i_send[c]) || partner_deact);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int c = 0; c < 2; c++) begin
+      if (!rst_n) held_r[c] <= '0;
+      else held_r[c] <= held_r[c] + CNT_W'(lcrdv[c]) - CNT_W'(flitv[c]);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Design: the link state machine, a buffered channel and an event channel
+  // ---------------------------------------------------------------------------
+
+  logic             ctl_busy;
+  logic             stopped;
+  kh_link_state_e   state;
+  logic [1:0]       chan_busy;
+  logic [1:0]       push;
+  logic [1:0]       no_credit;
+  logic [1:0]       valid;
+  logic [1:0][WIDTH-1:0] flit_out;
+  logic             cg_en;
+
+  // The enable holds exactly the terms the link takes from one port
+  assign cg_en = ctl_busy || (chan_busy != '0) || (flitv != '0) || (lcrdv != '0);
+
+  kh_link_rx_ctl #(
+      .CHANNELS(2)
+  ) u_ctl (
+      .i_clk      (i_clk),
+      .i_gclk     (i_clk),
+      .i_cg_en    (cg_en),
+      .i_rst_n    (rst_n),
+      .i_req      (req_r),
+      .i_hold     (i_hold),
+      .i_crd_clear(crd_clear),
+      .o_ack      (ack),
+      .o_run      (run),
+      .o_state    (state),
+      .o_stopped  (stopped),
+      .o_busy     (ctl_busy)
+  );
+
+  kh_link_rx_chan #(
+      .WIDTH  (WIDTH),
+      .REG_OUT(1'b1)
+  ) u_fifo_chan (
+      .i_clk        (i_clk),
+      .i_gclk       (i_clk),
+      .i_cg_en      (cg_en),
+      .i_rst_n      (rst_n),
+      .i_run        (run),
+      .i_flitv      (flitv[0]),
+      .i_flit       (i_flit),
+      .i_lcrd_return(partner_deact),
+      .o_lcrdv      (lcrdv[0]),
+      .o_valid      (valid[0]),
+      .o_flit       (flit_out[0]),
+      .i_ready      (i_ready),
+      .o_push       (push[0]),
+      .o_no_credit  (no_credit[0]),
+      .o_crd_clear  (crd_clear[0]),
+      .o_busy       (chan_busy[0])
+  );
+
+  kh_link_rx_chan #(
+      .WIDTH(WIDTH),
+      .EVENT(1'b1)
+  ) u_event_chan (
+      .i_clk        (i_clk),
+      .i_gclk       (i_clk),
+      .i_cg_en      (cg_en),
+      .i_rst_n      (rst_n),
+      .i_run        (run),
+      .i_flitv      (flitv[1]),
+      .i_flit       (i_flit),
+      .i_lcrd_return(partner_deact),
+      .o_lcrdv      (lcrdv[1]),
+      .o_valid      (valid[1]),
+      .o_flit       (flit_out[1]),
+      .i_ready      (1'b1),
+      .o_push       (push[1]),
+      .o_no_credit  (no_credit[1]),
+      .o_crd_clear  (crd_clear[1]),
+      .o_busy       (chan_busy[1])
+  );
+
+  // ---------------------------------------------------------------------------
+  // Previous cycle
+  // ---------------------------------------------------------------------------
+
+  logic       req_q;
+  logic       ack_q;
+  logic       hold_q;
+  logic       clear_q;
+
+  always_ff @(posedge i_clk) begin
+    req_q   <= req_r;
+    ack_q   <= ack;
+    hold_q  <= i_hold;
+    clear_q <= (crd_clear == '1);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Properties
+  // ---------------------------------------------------------------------------
+
+  // Four-phase handshake: the acknowledge follows the request and answers
+  // within a cycle when allowed
+  if (PROPERTY == "all" || PROPERTY == "handshake") begin : g_handshake
+    always_ff @(posedge i_clk) begin
+      if (rst_n && !init_q) begin
+        if (ack && !ack_q) assert (req_q);
+        if (!ack && ack_q) assert (!req_q);
+        if (req_q && !ack_q && !hold_q) assert (ack);
+        if (!req_q && ack_q && clear_q) assert (!ack);
+        assert (run == (req_q && ack_q));
+        assert (stopped == (!req_r && !ack && (crd_clear == '1)));
+      end
+    end
+  end
+
+  // The acknowledge falls only once every credit is back, so the partner
+  // holds none in STOP
+  if (PROPERTY == "all" || PROPERTY == "stop_clear") begin : g_stop_clear
+    always_ff @(posedge i_clk) begin
+      if (rst_n) begin
+        if (!ack && !req_r) assert ((held_r == '0) && (crd_clear == '1));
+      end
+    end
+  end
+
+  // Credits out plus flits buffered never exceed the buffer, and a credit is
+  // granted only in RUN
+  if (PROPERTY == "all" || PROPERTY == "credit_bound") begin : g_credit_bound
+    always_ff @(posedge i_clk) begin
+      if (rst_n) begin
+        assert ((u_fifo_chan.crd_out_r + u_fifo_chan.occupancy) <= CNT_W'(DEPTH));
+        assert (u_event_chan.crd_out_r <= CNT_W'(DEPTH));
+        for (int c = 0; c < 2; c++) begin
+          if (lcrdv[c]) assert (run);
+        end
+      end
+    end
+  end
+
+  // Every credit granted is held by the partner or has come back, and every
+  // flit sent on a credit is taken
+  if (PROPERTY == "all" || PROPERTY == "credit_return") begin : g_credit_return
+    always_ff @(posedge i_clk) begin
+      if (rst_n) begin
+        assert (u_fifo_chan.crd_out_r == held_r[0]);
+        assert (u_event_chan.crd_out_r == held_r[1]);
+        assert (no_credit == '0);
+        for (int c = 0; c < 2; c++) begin
+          if (flitv[c] && !partner_deact) assert (push[c]);
+        end
+      end
+    end
+  end
+
+  // No register of the state machine or of a channel changes while the
+  // clock enable is low
+  if (PROPERTY == "all" || PROPERTY == "cg_hold") begin : g_cg_hold
+    always_ff @(posedge i_clk) begin
+      if (rst_n && !cg_en) begin
+        assert (u_ctl.ack_nxt == u_ctl.ack_r);
+        assert (u_ctl.run_nxt == u_ctl.run_r);
+        assert (u_fifo_chan.crd_out_nxt == u_fifo_chan.crd_out_r);
+        assert (u_fifo_chan.offer_nxt == u_fifo_chan.offer_r);
+        assert (!push[0] && !(i_ready && valid[0]));
+        assert (u_event_chan.crd_out_nxt == u_event_chan.crd_out_r);
+        assert (u_event_chan.offer_nxt == u_event_chan.offer_r);
+        assert (push[1] == valid[1]);
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,141 @@
+#!/usr/bin/env python3
+# =============================================================================
+# run_formal.py  Runs every formal proof and prints one line per property
+# =============================================================================
+
+import argparse
+import concurrent.futures
+import re
+import shutil
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+
+def read_sections(path):
+    sections = {}
+    name = None
+    for line in path.read_text().splitlines():
+        match = re.match(r"^\[(\w+)\]\s*$", line)
+        if match:
+            name = match.group(1)
+            sections[name] = []
+        elif name is not None and line.strip():
+            sections[name].append(line.strip())
+    return sections
+
+
+def read_units(path):
+    units = {}
+    for line in path.read_text().splitlines():
+        match = re.match(r"^#\s*unit\s+(\w+)\s+(\w+)\s*$", line)
+        if match:
+            units[match.group(1)] = match.group(2)
+    return units
+
+
+def list_proofs(sby_files):
+    proofs = []
+    for sby in sby_files:
+        sections = read_sections(sby)
+        units = read_units(sby)
+        options = dict(line.split(None, 1) for line in sections.get("options", []))
+        tasks = sections.get("tasks", [])
+        if not tasks:
+            raise SystemExit(f"{sby}: no [tasks] section")
+        for task in tasks:
+            if task not in units:
+                raise SystemExit(f"{sby}: task {task} names no unit")
+            proofs.append({
+                "sby": sby,
+                "task": task,
+                "unit": units[task],
+                "mode": options.get("mode", ""),
+                "depth": options.get("depth", "20"),
+            })
+    return proofs
+
+
+def run_proof(proof, out_dir, timeout):
+    work = out_dir / f"{proof['sby'].stem}_{proof['task']}"
+    if work.exists():
+        shutil.rmtree(work)
+    start = time.monotonic()
+    try:
+        done = subprocess.run(
+            ["sby", "-f", str(proof["sby"]), proof["task"], "-d", str(work)],
+            stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True, timeout=timeout)
+        log = done.stdout
+        returncode = done.returncode
+    except subprocess.TimeoutExpired as expired:
+        log = expired.stdout.decode() if isinstance(expired.stdout, bytes) else (expired.stdout or "")
+        returncode = None
+    elapsed = time.monotonic() - start
+    (out_dir / f"{work.name}.log").write_text(log)
+
+    # Only a PASS from a named engine, with the run's own status agreeing,
+    # counts as proved
+    engine = "-"
+    result = "ERROR"
+    for line in log.splitlines():
+        match = re.search(r"summary: engine_\d+ \((.+)\) returned (\w+)", line)
+        if match:
+            engine, result = match.group(1), match.group(2)
+    status_file = work / "status"
+    status = status_file.read_text().split()[0] if status_file.exists() else "ERROR"
+    if returncode is None:
+        result = "TIMEOUT"
+    elif status != result or (result == "PASS" and returncode != 0):
+        result = status if status != "PASS" else "ERROR"
+
+    if result == "PASS":
+        depth = "unbounded" if proof["mode"] == "prove" else f"bounded {proof['depth']}"
+    else:
+        depth = "-"
+    return dict(proof, engine=engine, result=result, depth=depth, time=elapsed)
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("sby", nargs="+", type=Path)
+    parser.add_argument("--jobs", type=int, default=8)
+    parser.add_argument("--timeout", type=int, default=420)
+    parser.add_argument("--out", type=Path, default=Path("build/formal"))
+    parser.add_argument("--table", type=Path)
+    args = parser.parse_args()
+
+    if shutil.which("sby") is None:
+        print("formal: sby not found on PATH")
+        return 1
+
+    args.out.mkdir(parents=True, exist_ok=True)
+    proofs = list_proofs(args.sby)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        results = list(pool.map(lambda p: run_proof(p, args.out, args.timeout), proofs))
+
+    header = ("Unit", "Property", "Engine", "Result", "Depth", "Time (s)")
+    rows = [(r["unit"], r["task"], r["engine"], r["result"], r["depth"], f"{r['time']:.1f}")
+            for r in results]
+    widths = [max(len(str(row[i])) for row in rows + [header]) for i in range(len(header))]
+    for row in [header] + rows:
+        print("  ".join(str(cell).ljust(width) for cell, width in zip(row, widths)).rstrip(), flush=True)
+
+    failed = [r for r in results if r["result"] != "PASS"]
+    print(f"formal: {len(results) - len(failed)} of {len(results)} properties proved", flush=True)
+
+    if args.table:
+        rule = "  ".join("=" * width for width in widths)
+        lines = [".. Written by dv/formal/run_formal.py (make formal)", "", rule,
+                 "  ".join(cell.ljust(width) for cell, width in zip(header, widths)).rstrip(),
+                 rule]
+        lines += ["  ".join(str(cell).ljust(width) for cell, width in zip(row, widths)).rstrip()
+                  for row in rows]
+        lines.append(rule)
+        args.table.write_text("\n".join(lines) + "\n")
+
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
