@@ -12,6 +12,10 @@ package kh_pkg;
 `ifdef KH_CFG_REDUCED
   localparam int NUM_TRK    = 16;
   localparam int SF_ENTRIES = 4096;
+`elsif KH_CFG_FORMAL
+  // Small tracker and victim buffer, for the formal proofs only
+  localparam int NUM_TRK    = 4;
+  localparam int SF_ENTRIES = 4096;
 `else
   localparam int NUM_TRK    = 64;
   localparam int SF_ENTRIES = 32768;
@@ -22,7 +26,11 @@ package kh_pkg;
   localparam int NUM_RN  = NUM_RNF + NUM_RNI;
   localparam int NUM_SNF = 2;
 
+`ifdef KH_CFG_FORMAL
+  localparam int NUM_VB  = 2;
+`else
   localparam int NUM_VB  = 16;
+`endif
   localparam int NUM_CTX = NUM_TRK + NUM_VB;
 
   localparam int NUM_DBUF      = 32;
