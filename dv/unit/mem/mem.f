@@ -9,3 +9,4 @@ rtl/kh_mem.sv
 rtl/kh_dbuf_rd.sv
 rtl/kh_dbuf.sv
 dv/unit/mem/tb_mem.sv
+dv/formal/kh_sva_rr_arb.sv

@@ -15,3 +15,7 @@ rtl/kh_pocq_issue.sv
 rtl/kh_pocq.sv
 +incdir+dv/unit/pocq
 dv/unit/pocq/tb_pocq.sv
+dv/formal/kh_sva_rr_arb.sv
+dv/formal/kh_sva_pocq_arb.sv
+dv/formal/kh_sva_pocq_cam.sv
+dv/formal/kh_sva_pocq_free.sv

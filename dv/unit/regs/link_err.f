@@ -2,3 +2,4 @@ rtl/kh_pkg.sv
 rtl/kh_rr_arb.sv
 rtl/kh_link_err.sv
 dv/unit/regs/tb_link_err.sv
+dv/formal/kh_sva_rr_arb.sv

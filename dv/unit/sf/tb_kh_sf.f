@@ -11,3 +11,5 @@ rtl/kh_sf_report.sv
 rtl/kh_sf_bank.sv
 rtl/kh_sf.sv
 dv/unit/sf/tb_kh_sf.sv
+dv/formal/kh_sva_rr_arb.sv
+dv/formal/kh_sva_sf_ecc.sv

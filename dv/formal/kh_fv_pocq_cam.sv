@@ -1,0 +1,184 @@
+// =============================================================================
+// kh_fv_pocq_cam.sv  Formal harness of the line hazard CAM
+// =============================================================================
+
+module kh_fv_pocq_cam #(
+    parameter  string PROPERTY   = "all",
+    localparam int    LINE_SEL_W = 1
+) (
+    input logic                                 i_clk,
+    input logic           [               1:0]  i_alloc_valid,
+    input kh_pkg::kh_ctx_t [              1:0]  i_alloc_ctx,
+    input logic           [1:0][LINE_SEL_W-1:0] i_alloc_sel,
+    input logic                                 i_victim_valid,
+    input kh_pkg::kh_ctx_t                      i_victim_ctx,
+    input logic           [LINE_SEL_W-1:0]      i_victim_sel,
+    input logic           [kh_pkg::SF_BANKS-1:0] i_take_valid,
+    input kh_pkg::kh_ctx_t [kh_pkg::SF_BANKS-1:0] i_take_owner,
+    input kh_pkg::kh_ctx_t [kh_pkg::SF_BANKS-1:0] i_take_victim,
+    input logic           [kh_pkg::NUM_CTX-1:0] i_release
+);
+
+  import kh_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Reset in the first cycle
+  // ---------------------------------------------------------------------------
+
+  logic init_r = 1'b1;
+  logic rst_n;
+
+  always_ff @(posedge i_clk) init_r <= 1'b0;
+  assign rst_n = !init_r;
+
+  // ---------------------------------------------------------------------------
+  // Design
+  // ---------------------------------------------------------------------------
+
+  // Requests and victims name one of two lines
+  kh_line_t [1:0]         alloc_line;
+  kh_line_t               victim_line;
+  logic     [NUM_CTX-1:0] valid;
+  logic     [NUM_CTX-1:0] active;
+  kh_line_t [NUM_CTX-1:0] line;
+
+  assign alloc_line[0] = kh_line_t'(i_alloc_sel[0]);
+  assign alloc_line[1] = kh_line_t'(i_alloc_sel[1]);
+  assign victim_line   = kh_line_t'(i_victim_sel);
+
+  kh_pocq_cam u_dut (
+      .i_clk         (i_clk),
+      .i_rst_n       (rst_n),
+      .i_alloc_valid (i_alloc_valid),
+      .i_alloc_ctx   (i_alloc_ctx),
+      .i_alloc_line  (alloc_line),
+      .i_victim_valid(i_victim_valid),
+      .i_victim_ctx  (i_victim_ctx),
+      .i_victim_line (victim_line),
+      .i_take_valid  (i_take_valid),
+      .i_take_owner  (i_take_owner),
+      .i_take_victim (i_take_victim),
+      .i_release     (i_release),
+      .o_valid       (valid),
+      .o_active      (active),
+      .o_line        (line)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Rules the tracker keeps
+  // ---------------------------------------------------------------------------
+
+  // Requests go into free tracker entries and victims into free victim
+  // contexts, only owners release, and a take-back names an owner and the
+  // victim right behind it
+  logic [NUM_CTX-1:0] removed;
+
+  always_comb begin
+    removed = '0;
+    for (int b = 0; b < SF_BANKS; b++) begin
+      if (i_take_valid[b]) removed[i_take_victim[b]] = 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      for (int k = 0; k < 2; k++) begin
+        if (i_alloc_valid[k]) begin
+          assume (int'(i_alloc_ctx[k]) < NUM_TRK);
+          assume (!valid[i_alloc_ctx[k]]);
+        end
+      end
+      if (&i_alloc_valid) assume (i_alloc_ctx[0] != i_alloc_ctx[1]);
+      if (i_victim_valid) begin
+        assume ((int'(i_victim_ctx) >= NUM_TRK) && (int'(i_victim_ctx) < NUM_CTX));
+        assume (!valid[i_victim_ctx] || removed[i_victim_ctx]);
+      end
+      assume ((i_release & ~(valid & active)) == '0);
+      for (int b = 0; b < SF_BANKS; b++) begin
+        if (i_take_valid[b]) begin
+          assume (int'(i_take_owner[b]) < NUM_TRK);
+          assume (int'(i_take_victim[b]) >= NUM_TRK && int'(i_take_victim[b]) < NUM_CTX);
+          assume (valid[i_take_owner[b]] && active[i_take_owner[b]]);
+          assume (!u_dut.tail_r[i_take_owner[b]]);
+          assume (u_dut.next_r[i_take_owner[b]] == i_take_victim[b]);
+          assume (!i_release[i_take_owner[b]]);
+          for (int o = b + 1; o < SF_BANKS; o++) begin
+            if (i_take_valid[o]) begin
+              assume (i_take_owner[o] != i_take_owner[b]);
+              assume (i_take_victim[o] != i_take_victim[b]);
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Arrival order of the requests
+  // ---------------------------------------------------------------------------
+
+  // Bit [c][d] is set while request c arrived before request d. In one cycle
+  // lane 0 arrives before lane 1.
+  logic [NUM_TRK-1:0][NUM_TRK-1:0] older_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int d = 0; d < NUM_TRK; d++) begin
+      for (int k = 0; k < 2; k++) begin
+        if (i_alloc_valid[k] && (int'(i_alloc_ctx[k]) == d)) begin
+          for (int c = 0; c < NUM_TRK; c++) begin
+            older_r[c][d] <= valid[c] || ((k == 1) && i_alloc_valid[0] &&
+                                          (int'(i_alloc_ctx[0]) == c));
+            older_r[d][c] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Properties
+  // ---------------------------------------------------------------------------
+
+  // At most one active context per line
+  if (PROPERTY == "all" || PROPERTY == "one_active") begin : g_one_active
+    always_ff @(posedge i_clk) begin
+      if (rst_n) begin
+        for (int c = 0; c < NUM_CTX; c++) begin
+          for (int d = c + 1; d < NUM_CTX; d++) begin
+            assert (!(valid[c] && valid[d] && active[c] && active[d] && (line[c] == line[d])));
+          end
+        end
+      end
+    end
+  end
+
+  // A request becomes active only after every older request of its line
+  // has left
+  if (PROPERTY == "all" || PROPERTY == "arrival_order") begin : g_arrival_order
+    always_ff @(posedge i_clk) begin
+      if (rst_n) begin
+        for (int c = 0; c < NUM_TRK; c++) begin
+          for (int d = 0; d < NUM_TRK; d++) begin
+            if (valid[c] && valid[d] && (line[c] == line[d]) && older_r[c][d]) assert (!active[d]);
+          end
+        end
+      end
+    end
+  end
+
+  // Every waiter is linked behind a valid waiter of its own line
+  if (PROPERTY == "all" || PROPERTY == "links") begin : g_links
+    always_ff @(posedge i_clk) begin
+      if (rst_n) begin
+        for (int c = 0; c < NUM_CTX; c++) begin
+          if (valid[c] && !u_dut.tail_r[c]) begin
+            assert (int'(u_dut.next_r[c]) < NUM_CTX);
+            assert (valid[u_dut.next_r[c]] && !active[u_dut.next_r[c]]);
+            assert (line[u_dut.next_r[c]] == line[c]);
+          end
+        end
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,27 @@
+# unit clean kh_sf_pkg
+# unit single_corrected kh_sf_pkg
+# unit double_flagged kh_sf_pkg
+
+[tasks]
+clean
+single_corrected
+double_flagged
+
+[options]
+mode prove
+depth 1
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+clean:            read_slang -DSYNTHESIS -G PROPERTY="clean" --top kh_fv_sf_ecc kh_pkg.sv kh_sf_pkg.sv kh_fv_sf_ecc.sv
+single_corrected: read_slang -DSYNTHESIS -G PROPERTY="single_corrected" --top kh_fv_sf_ecc kh_pkg.sv kh_sf_pkg.sv kh_fv_sf_ecc.sv
+double_flagged:   read_slang -DSYNTHESIS -G PROPERTY="double_flagged" --top kh_fv_sf_ecc kh_pkg.sv kh_sf_pkg.sv kh_fv_sf_ecc.sv
+prep -top kh_fv_sf_ecc
+select -assert-min 1 t:$check t:$assert
+
+[files]
+rtl/kh_pkg.sv
+rtl/kh_sf_pkg.sv
+dv/formal/kh_fv_sf_ecc.sv
