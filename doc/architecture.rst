@@ -1156,8 +1156,116 @@ and branch coverage. The protocol (tracker states, snoop filter, retry
 credits, disconnect) is model-checked in Murphi at two RN-F, two trackers and
 one address, with one model of the messages and one of the SF bank pipeline
 with the tracker CAM, run by ``make model``. Ordering, exclusive ownership,
-loss and duplication and bounded progress are proved with SymbiYosys at small
-sizes, and each property is also a concurrent assertion in simulation.
+loss and duplication, credit counts and bounded waits of single units are
+proved with SymbiYosys (section 12.1).
+
+12.1 Formal proofs
+------------------
+
+``make formal`` runs one proof per property, in parallel, and prints the
+unit, property, engine, result, depth and time of each. It fails on any
+property that is not proved, including a time-out or an undecided induction.
+Each unit sits in a harness under ``dv/formal`` that resets it in the first
+cycle and drives its inputs freely within the rules its neighbours keep,
+which are stated as assumptions. Where a property needs a partner, the
+harness models it: the transmitter or receiver of a link, the entries in use
+around the free list, and the tracker and RN-F nodes around the snoop unit.
+Every property is also written once as a concurrent assertion in a bind
+module (``dv/formal/kh_sva_*.sv``), which runs with the top-level and unit
+testbenches.
+
+A gated unit runs every register on the free clock in its harness, because
+the clock gate is replaced by a wire. Its clock-gate property shows that no
+gated register would change across an edge with the enable low, so the
+gated clock gives the same behaviour. The harness of a link drives the enable
+with only the terms that the link takes from that port.
+
+The properties are listed below. The size is that of the build named, and
+the formal size (``KH_CFG_FORMAL``) has four tracker entries and two victim
+contexts.
+
+===============  ================  ============  ====================================
+Unit             Property          Size          Statement
+===============  ================  ============  ====================================
+kh_rr_arb        grant_legal       8 requesters  Grant one-hot, requested, and given
+                                                 whenever a request is present
+kh_rr_arb        wait_bound        8 requesters  A held request sees at most N-1
+                                                 grants to others
+kh_pocq_arb      grant_legal       6 requesters  As above, with first requests, with
+                                                 and without the grant hold
+kh_pocq_arb      grant_held        6 requesters  A grant not taken is offered again
+kh_pocq_arb      wait_bound        6 requesters  At most N-1 round-robin decisions
+                                                 for others, with and without hold
+kh_link_rx_ctl   handshake         1 port        Acknowledge follows the request
+                                                 within a cycle, RUN follows both
+kh_link_rx_ctl   stop_clear        1 port        No credit is out in STOP
+kh_link_rx_chan  credit_bound      4 credits     Credits out plus flits buffered
+                                                 never exceed the buffer, credits
+                                                 only in RUN
+kh_link_rx_chan  credit_return     4 credits     Credits out equal those the
+                                                 partner holds, every flit on a
+                                                 credit is taken
+kh_link_rx_chan  cg_hold           1 port        Clock-gate hold of the state
+                                                 machine and both channel kinds
+kh_link_tx_ctl   handshake         1 port        Request changes only once the
+                                                 acknowledge has followed it
+kh_link_tx_chan  credit_count      15 credits    Count equals the partner's grants
+                                                 not yet used, flits only on a credit
+kh_link_tx_chan  credit_return     15 credits    One credit back a cycle in
+                                                 DEACTIVATE, none held in STOP
+kh_link_tx_chan  cg_hold           1 port        Clock-gate hold of the state
+                                                 machine and the channel
+kh_pocq_free     none_lost         reduced       Free list is exactly the entries
+                                                 not in use, counted, with both lane
+                                                 pointers on free entries
+kh_pocq_free     alloc_unique      reduced       Each lane takes its own free entry
+kh_pocq_free     counts            reduced       Low-class and closing counts match
+kh_pocq_cam      one_active        formal        At most one active context per line
+kh_pocq_cam      arrival_order     formal        No request is active while an older
+                                                 request of its line is valid
+kh_pocq_cam      links             formal        Every waiter is linked behind a
+                                                 waiter of its own line
+kh_snp           done_once         formal        A group ends once, after every
+                                                 target has answered
+kh_snp           done_bound        formal        A group with every answer in is
+                                                 reported within NUM_CTX + 1 cycles
+kh_snp           cg_hold           formal        Clock-gate hold of the queues,
+                                                 groups, outcomes and reports
+kh_sf_pkg        clean             full          A codeword checks clean
+kh_sf_pkg        single_corrected  full          Every single flip is corrected
+kh_sf_pkg        double_flagged    full          Every double flip is flagged and
+                                                 never taken for a single one
+kh_pocq_entry    cg_hold           full          Entry state holds with the enable
+                                                 low
+kh_pocq_victim   cg_hold           full          Victim context state holds with the
+                                                 enable low
+kh_excl          cg_hold           full          Request and result registers hold
+                                                 with the enable low
+===============  ================  ============  ====================================
+
+The proofs below were not made, for the reasons given.
+
+==============  ============================================================
+Unit            Reason
+==============  ============================================================
+kh_dbuf         Buffer allocation shares its state with the 256-bit data
+                path, byte masks and poison of 32 buffers, whose sizes are
+                package constants. A harness with the data cut away was not
+                built, so allocation is checked only by the unit's own
+                assertions in simulation.
+kh_mem_port     The slots carry parking rows and data steering, for the same
+                reason.
+kh_admit        Credit counts were not attempted. The unit's own assertions
+                and ``test_retry`` cover them in simulation.
+kh_sf_bank      The lookup wait bound of the interface specification
+                (section 13.1) runs through the macro pipeline and the RAM
+                wrappers, which are too large for the engines here.
+Other gated     The clock-gate hold of kh_amo, kh_amo_alu, kh_admit, kh_dbuf,
+units           kh_mem_port, kh_mem_drain and kh_sf_bank is not proved,
+                because their gated state includes data FIFOs and RAM
+                wrappers. Their hold assertions run in simulation, and
+                ``make mutants`` shows that they catch a dropped enable term.
+==============  ============================================================
 
 13 Synthesis and timing
 =======================

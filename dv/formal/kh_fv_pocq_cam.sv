@@ -139,16 +139,39 @@ module kh_fv_pocq_cam #(
   // Properties
   // ---------------------------------------------------------------------------
 
+  // Each property is one flag, so the proof has a single target
+  logic two_active;
+  logic out_of_order;
+  logic bad_link;
+
+  always_comb begin
+    two_active   = 1'b0;
+    out_of_order = 1'b0;
+    bad_link     = 1'b0;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      for (int d = c + 1; d < NUM_CTX; d++) begin
+        if (valid[c] && valid[d] && active[c] && active[d] && (line[c] == line[d]))
+          two_active = 1'b1;
+      end
+      if (valid[c] && !u_dut.tail_r[c]) begin
+        if (int'(u_dut.next_r[c]) >= NUM_CTX) bad_link = 1'b1;
+        else if (!valid[u_dut.next_r[c]] || active[u_dut.next_r[c]] ||
+                 (line[u_dut.next_r[c]] != line[c]))
+          bad_link = 1'b1;
+      end
+    end
+    for (int c = 0; c < NUM_TRK; c++) begin
+      for (int d = 0; d < NUM_TRK; d++) begin
+        if (valid[c] && valid[d] && active[d] && older_r[c][d] && (line[c] == line[d]))
+          out_of_order = 1'b1;
+      end
+    end
+  end
+
   // At most one active context per line
   if (PROPERTY == "all" || PROPERTY == "one_active") begin : g_one_active
     always_ff @(posedge i_clk) begin
-      if (rst_n) begin
-        for (int c = 0; c < NUM_CTX; c++) begin
-          for (int d = c + 1; d < NUM_CTX; d++) begin
-            assert (!(valid[c] && valid[d] && active[c] && active[d] && (line[c] == line[d])));
-          end
-        end
-      end
+      if (rst_n) assert (!two_active);
     end
   end
 
@@ -156,28 +179,14 @@ module kh_fv_pocq_cam #(
   // has left
   if (PROPERTY == "all" || PROPERTY == "arrival_order") begin : g_arrival_order
     always_ff @(posedge i_clk) begin
-      if (rst_n) begin
-        for (int c = 0; c < NUM_TRK; c++) begin
-          for (int d = 0; d < NUM_TRK; d++) begin
-            if (valid[c] && valid[d] && (line[c] == line[d]) && older_r[c][d]) assert (!active[d]);
-          end
-        end
-      end
+      if (rst_n) assert (!out_of_order);
     end
   end
 
   // Every waiter is linked behind a valid waiter of its own line
   if (PROPERTY == "all" || PROPERTY == "links") begin : g_links
     always_ff @(posedge i_clk) begin
-      if (rst_n) begin
-        for (int c = 0; c < NUM_CTX; c++) begin
-          if (valid[c] && !u_dut.tail_r[c]) begin
-            assert (int'(u_dut.next_r[c]) < NUM_CTX);
-            assert (valid[u_dut.next_r[c]] && !active[u_dut.next_r[c]]);
-            assert (line[u_dut.next_r[c]] == line[c]);
-          end
-        end
-      end
+      if (rst_n) assert (!bad_link);
     end
   end
 

@@ -17,7 +17,7 @@ module kh_fv_snp #(
 
   import kh_pkg::*;
 
-  localparam int WAIT_W = $clog2(NUM_CTX + 1);
+  localparam int WAIT_W = $clog2(NUM_CTX + 2);
 
   // ---------------------------------------------------------------------------
   // Reset in the first cycle
@@ -188,9 +188,18 @@ module kh_fv_snp #(
     for (int c = 0; c < NUM_CTX; c++) begin
       if (!rst_n || !open_r[c] || (unsent_r[c] != '0) || (owed_r[c] != '0) || done_hit[c]) begin
         ready_wait_r[c] <= '0;
-      end else if (ready_wait_r[c] != WAIT_W'(NUM_CTX)) begin
+      end else if (ready_wait_r[c] != WAIT_W'(NUM_CTX + 1)) begin
         ready_wait_r[c] <= ready_wait_r[c] + 1'b1;
       end
+    end
+  end
+
+  logic overdue;
+
+  always_comb begin
+    overdue = 1'b0;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      if (ready_wait_r[c] == WAIT_W'(NUM_CTX + 1)) overdue = 1'b1;
     end
   end
 
@@ -209,13 +218,11 @@ module kh_fv_snp #(
     end
   end
 
-  // A group with every answer in ends within one round of the completion
-  // arbiter
+  // A group with every answer in is reported within one round of the
+  // completion arbiter, and one cycle more for the report register
   if (PROPERTY == "all" || PROPERTY == "done_bound") begin : g_done_bound
     always_ff @(posedge i_clk) begin
-      if (rst_n) begin
-        for (int c = 0; c < NUM_CTX; c++) assert (ready_wait_r[c] < WAIT_W'(NUM_CTX));
-      end
+      if (rst_n) assert (!overdue);
     end
   end
 
