@@ -40,15 +40,15 @@ module kh_fv_link_rx #(
   // The partner raises its request only in STOP and drops it only in RUN,
   // sends a flit only on a credit it holds, and returns every held credit
   // in DEACTIVATE
-  logic                 req_r;
-  logic                 ack;
-  logic                 run;
-  logic [1:0]           crd_clear;
+  logic                  req_r;
+  logic                  ack;
+  logic                  run;
+  logic [1:0]            crd_clear;
   logic [1:0][CNT_W-1:0] held_r;
-  logic [1:0]           lcrdv;
-  logic [1:0]           flitv;
-  logic                 partner_run;
-  logic                 partner_deact;
+  logic [1:0]            lcrdv;
+  logic [1:0]            flitv;
+  logic                  partner_run;
+  logic                  partner_deact;
 
   assign partner_run   = req_r && ack;
   assign partner_deact = !req_r && ack;
@@ -78,15 +78,15 @@ module kh_fv_link_rx #(
   // Design: the link state machine, a buffered channel and an event channel
   // ---------------------------------------------------------------------------
 
-  logic             ctl_busy;
-  logic             stopped;
-  kh_link_state_e   state;
-  logic [1:0]       chan_busy;
-  logic [1:0]       push;
-  logic [1:0]       no_credit;
-  logic [1:0]       valid;
-  logic [1:0][WIDTH-1:0] flit_out;
-  logic             cg_en;
+  logic                            ctl_busy;
+  logic                            stopped;
+  kh_link_state_e                  state;
+  logic           [1:0]            chan_busy;
+  logic           [1:0]            push;
+  logic           [1:0]            no_credit;
+  logic           [1:0]            valid;
+  logic           [1:0][WIDTH-1:0] flit_out;
+  logic                            cg_en;
 
   // The enable holds exactly the terms the link takes from one port
   assign cg_en = ctl_busy || (chan_busy != '0) || (flitv != '0) || (lcrdv != '0);
@@ -156,10 +156,10 @@ module kh_fv_link_rx #(
   // Previous cycle
   // ---------------------------------------------------------------------------
 
-  logic       req_q;
-  logic       ack_q;
-  logic       hold_q;
-  logic       clear_q;
+  logic req_q;
+  logic ack_q;
+  logic hold_q;
+  logic clear_q;
 
   always_ff @(posedge i_clk) begin
     req_q   <= req_r;

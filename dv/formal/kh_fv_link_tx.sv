@@ -35,11 +35,11 @@ module kh_fv_link_tx #(
   // The partner acknowledges an activation when it likes, grants credits
   // only in RUN and up to the channel's maximum, and drops its acknowledge
   // only once every credit it granted has come back
-  logic                 req;
-  logic                 ack_r;
-  logic [CRD_W-1:0]     granted_r;
-  logic                 lcrdv;
-  logic                 flitv;
+  logic             req;
+  logic             ack_r;
+  logic [CRD_W-1:0] granted_r;
+  logic             lcrdv;
+  logic             flitv;
 
   assign lcrdv = i_grant && req && ack_r && (granted_r != CRD_W'(LINK_CREDITS_MAX));
 
@@ -134,10 +134,12 @@ module kh_fv_link_tx #(
         if (req && !req_q) assert (!stop_q);
         if (!req_q && !ack_q && !stop_q) assert (req);
         if (req_q && ack_q && stop_q) assert (!req);
-        case ({req, ack_r})
-          2'b00: assert (state == LINK_STOP);
-          2'b10: assert (state == LINK_ACTIVATE);
-          2'b11: assert (state == LINK_RUN);
+        case ({
+          req, ack_r
+        })
+          2'b00:   assert (state == LINK_STOP);
+          2'b10:   assert (state == LINK_ACTIVATE);
+          2'b11:   assert (state == LINK_RUN);
           default: assert (state == LINK_DEACTIVATE);
         endcase
       end

@@ -13,7 +13,7 @@ module kh_fv_pocq_arb #(
     input logic         i_ready
 );
 
-  localparam int IDX_W  = $clog2(N);
+  localparam int IDX_W = $clog2(N);
   localparam int WAIT_W = $clog2(N + 1);
 
   // ---------------------------------------------------------------------------

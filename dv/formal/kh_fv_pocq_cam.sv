@@ -6,17 +6,17 @@ module kh_fv_pocq_cam #(
     parameter  string PROPERTY   = "all",
     localparam int    LINE_SEL_W = 1
 ) (
-    input logic                                 i_clk,
-    input logic           [               1:0]  i_alloc_valid,
-    input kh_pkg::kh_ctx_t [              1:0]  i_alloc_ctx,
-    input logic           [1:0][LINE_SEL_W-1:0] i_alloc_sel,
-    input logic                                 i_victim_valid,
-    input kh_pkg::kh_ctx_t                      i_victim_ctx,
-    input logic           [LINE_SEL_W-1:0]      i_victim_sel,
-    input logic           [kh_pkg::SF_BANKS-1:0] i_take_valid,
-    input kh_pkg::kh_ctx_t [kh_pkg::SF_BANKS-1:0] i_take_owner,
-    input kh_pkg::kh_ctx_t [kh_pkg::SF_BANKS-1:0] i_take_victim,
-    input logic           [kh_pkg::NUM_CTX-1:0] i_release
+    input logic                                                   i_clk,
+    input logic            [                 1:0]                 i_alloc_valid,
+    input kh_pkg::kh_ctx_t [                 1:0]                 i_alloc_ctx,
+    input logic            [                 1:0][LINE_SEL_W-1:0] i_alloc_sel,
+    input logic                                                   i_victim_valid,
+    input kh_pkg::kh_ctx_t                                        i_victim_ctx,
+    input logic            [      LINE_SEL_W-1:0]                 i_victim_sel,
+    input logic            [kh_pkg::SF_BANKS-1:0]                 i_take_valid,
+    input kh_pkg::kh_ctx_t [kh_pkg::SF_BANKS-1:0]                 i_take_owner,
+    input kh_pkg::kh_ctx_t [kh_pkg::SF_BANKS-1:0]                 i_take_victim,
+    input logic            [ kh_pkg::NUM_CTX-1:0]                 i_release
 );
 
   import kh_pkg::*;
@@ -36,7 +36,7 @@ module kh_fv_pocq_cam #(
   // ---------------------------------------------------------------------------
 
   // Requests and victims name one of two lines
-  kh_line_t [1:0]         alloc_line;
+  kh_line_t [        1:0] alloc_line;
   kh_line_t               victim_line;
   logic     [NUM_CTX-1:0] valid;
   logic     [NUM_CTX-1:0] active;

@@ -5,9 +5,9 @@
 module kh_fv_pocq_free #(
     parameter string PROPERTY = "all"
 ) (
-    input logic                          i_clk,
-    input logic              [      1:0] i_alloc_valid,
-    input kh_pkg::kh_alloc_t [      1:0] i_alloc,
+    input logic                                    i_clk,
+    input logic              [                1:0] i_alloc_valid,
+    input kh_pkg::kh_alloc_t [                1:0] i_alloc,
     input logic              [kh_pkg::NUM_TRK-1:0] i_release,
     input logic              [kh_pkg::NUM_TRK-1:0] i_closing
 );
@@ -32,14 +32,14 @@ module kh_fv_pocq_free #(
   // Entries in use, as the tracker sees them
   // ---------------------------------------------------------------------------
 
-  logic [NUM_TRK-1:0] held_r;
-  logic [NUM_TRK-1:0] high_r;
-  logic [NUM_TRK-1:0] alloc;
-  kh_ctx_t [1:0]      alloc_ctx;
+  logic      [NUM_TRK-1:0] held_r;
+  logic      [NUM_TRK-1:0] high_r;
+  logic      [NUM_TRK-1:0] alloc;
+  kh_ctx_t   [        1:0] alloc_ctx;
   kh_alloc_t [NUM_TRK-1:0] alloc_data;
-  logic [TRK_W:0]     free_cnt;
-  logic [TRK_W:0]     low_cnt;
-  logic [TRK_W:0]     closing_cnt;
+  logic      [    TRK_W:0] free_cnt;
+  logic      [    TRK_W:0] low_cnt;
+  logic      [    TRK_W:0] closing_cnt;
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin

@@ -5,24 +5,24 @@
 module kh_fv_pocq_victim #(
     parameter string PROPERTY = "all"
 ) (
-    input logic                   i_clk,
-    input logic                   i_load,
-    input kh_pkg::kh_sf_victim_t  i_victim,
-    input logic                   i_remove,
-    input logic                   i_active,
-    input kh_pkg::kh_line_t       i_line,
-    input logic                   i_release_gnt,
-    input logic                   i_snp_gnt,
-    input logic                   i_snp_done_valid,
-    input kh_pkg::kh_snp_done_t   i_snp_done,
-    input logic                   i_buf_gnt,
-    input logic                   i_free_gnt,
-    input logic                   i_wr_gnt,
-    input logic                   i_wr_evt_valid,
-    input kh_pkg::kh_mem_evt_t    i_wr_evt,
-    input logic                   i_sent_evt_valid,
-    input kh_pkg::kh_sent_evt_t   i_sent_evt,
-    input logic                   i_err_gnt
+    input logic                  i_clk,
+    input logic                  i_load,
+    input kh_pkg::kh_sf_victim_t i_victim,
+    input logic                  i_remove,
+    input logic                  i_active,
+    input kh_pkg::kh_line_t      i_line,
+    input logic                  i_release_gnt,
+    input logic                  i_snp_gnt,
+    input logic                  i_snp_done_valid,
+    input kh_pkg::kh_snp_done_t  i_snp_done,
+    input logic                  i_buf_gnt,
+    input logic                  i_free_gnt,
+    input logic                  i_wr_gnt,
+    input logic                  i_wr_evt_valid,
+    input kh_pkg::kh_mem_evt_t   i_wr_evt,
+    input logic                  i_sent_evt_valid,
+    input kh_pkg::kh_sent_evt_t  i_sent_evt,
+    input logic                  i_err_gnt
 );
 
   import kh_pkg::*;

@@ -11,7 +11,7 @@ module kh_fv_rr_arb #(
     input logic         i_advance
 );
 
-  localparam int IDX_W  = $clog2(N);
+  localparam int IDX_W = $clog2(N);
   localparam int WAIT_W = $clog2(N + 1);
 
   // ---------------------------------------------------------------------------

@@ -5,14 +5,14 @@
 module kh_fv_snp #(
     parameter string PROPERTY = "all"
 ) (
-    input logic                                i_clk,
-    input logic                                i_req_valid,
-    input kh_pkg::kh_snp_req_t                 i_req,
-    input logic         [kh_pkg::NUM_RNF-1:0]  i_snp_ready,
-    input logic         [kh_pkg::NUM_RNF-1:0]  i_rsp_valid,
+    input logic                                       i_clk,
+    input logic                                       i_req_valid,
+    input kh_pkg::kh_snp_req_t                        i_req,
+    input logic                 [kh_pkg::NUM_RNF-1:0] i_snp_ready,
+    input logic                 [kh_pkg::NUM_RNF-1:0] i_rsp_valid,
     input kh_pkg::kh_rsp_flit_t [kh_pkg::NUM_RNF-1:0] i_rsp_flit,
-    input logic                                i_dat_evt_valid,
-    input kh_pkg::kh_dat_evt_t                 i_dat_evt
+    input logic                                       i_dat_evt_valid,
+    input kh_pkg::kh_dat_evt_t                        i_dat_evt
 );
 
   import kh_pkg::*;
@@ -37,18 +37,18 @@ module kh_fv_snp #(
   // Design
   // ---------------------------------------------------------------------------
 
-  logic                               req_ready;
-  logic         [NUM_RNF-1:0]         snp_valid;
-  kh_snp_flit_t [NUM_RNF-1:0]         snp_flit;
-  logic         [ NUM_RN-1:0]         rsp_valid;
-  kh_rsp_flit_t [ NUM_RN-1:0]         rsp_flit;
-  logic                               done_valid;
-  kh_snp_done_t                       done;
-  logic         [NUM_RNF-1:0]         outstanding;
-  logic                               busy;
-  logic                               cg_en;
-  logic                               err_valid;
-  kh_err_evt_t                        err;
+  logic                       req_ready;
+  logic         [NUM_RNF-1:0] snp_valid;
+  kh_snp_flit_t [NUM_RNF-1:0] snp_flit;
+  logic         [ NUM_RN-1:0] rsp_valid;
+  kh_rsp_flit_t [ NUM_RN-1:0] rsp_flit;
+  logic                       done_valid;
+  kh_snp_done_t               done;
+  logic         [NUM_RNF-1:0] outstanding;
+  logic                       busy;
+  logic                       cg_en;
+  logic                       err_valid;
+  kh_err_evt_t                err;
 
   // RN-I ports are never snooped and send no snoop response
   assign rsp_valid = {{(NUM_RN - NUM_RNF) {1'b0}}, i_rsp_valid};
@@ -88,17 +88,17 @@ module kh_fv_snp #(
 
   // A group opens when its request is taken. Each target owes one answer once
   // its snoop has left: a SnpResp, or two data beats with both DataIDs.
-  logic                              accept;
-  logic [NUM_CTX-1:0]                open_r;
-  logic [NUM_CTX-1:0][NUM_RNF-1:0]   unsent_r;
-  logic [NUM_CTX-1:0][NUM_RNF-1:0]   owed_r;
-  logic [NUM_CTX-1:0][NUM_RNF-1:0]   half_r;
-  logic [NUM_CTX-1:0][NUM_RNF-1:0]   half_id_r;
-  logic [NUM_CTX-1:0][NUM_RNF-1:0]   sent;
-  logic [NUM_CTX-1:0][NUM_RNF-1:0]   answered;
-  logic [NUM_CTX-1:0][NUM_RNF-1:0]   first_beat;
-  logic [NUM_CTX-1:0]                done_hit;
-  logic              [RNF_W-1:0]     dat_node;
+  logic                            accept;
+  logic [NUM_CTX-1:0]              open_r;
+  logic [NUM_CTX-1:0][NUM_RNF-1:0] unsent_r;
+  logic [NUM_CTX-1:0][NUM_RNF-1:0] owed_r;
+  logic [NUM_CTX-1:0][NUM_RNF-1:0] half_r;
+  logic [NUM_CTX-1:0][NUM_RNF-1:0] half_id_r;
+  logic [NUM_CTX-1:0][NUM_RNF-1:0] sent;
+  logic [NUM_CTX-1:0][NUM_RNF-1:0] answered;
+  logic [NUM_CTX-1:0][NUM_RNF-1:0] first_beat;
+  logic [NUM_CTX-1:0]              done_hit;
+  logic [  RNF_W-1:0]              dat_node;
 
   assign accept   = i_req_valid && req_ready;
   assign dat_node = i_dat_evt.port[RNF_W-1:0];
@@ -145,7 +145,7 @@ module kh_fv_snp #(
   // Requests are held until taken, name a closed group and snoop only RN-F
   // nodes. Every answer belongs to a snoop that has left, and a node answers
   // on one channel.
-  logic       req_stalled_q;
+  logic        req_stalled_q;
   kh_snp_req_t req_q;
 
   always_ff @(posedge i_clk) begin

@@ -3,16 +3,16 @@
 // =============================================================================
 
 module kh_sva_link_tx_chan (
-    input logic                              i_clk,
-    input logic                              i_rst_n,
-    input logic                              i_cg_en,
-    input kh_pkg::kh_link_state_e            i_state,
-    input logic                              i_lcrdv,
-    input logic                              o_flitv,
-    input logic                              o_return,
-    input logic [kh_pkg::CRD_W-1:0]          crd_r,
-    input logic [kh_pkg::CRD_W-1:0]          crd_nxt,
-    input kh_pkg::kh_link_state_e            state_r
+    input logic                                       i_clk,
+    input logic                                       i_rst_n,
+    input logic                                       i_cg_en,
+    input kh_pkg::kh_link_state_e                     i_state,
+    input logic                                       i_lcrdv,
+    input logic                                       o_flitv,
+    input logic                                       o_return,
+    input logic                   [kh_pkg::CRD_W-1:0] crd_r,
+    input logic                   [kh_pkg::CRD_W-1:0] crd_nxt,
+    input kh_pkg::kh_link_state_e                     state_r
 );
 
   import kh_pkg::*;

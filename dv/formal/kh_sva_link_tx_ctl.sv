@@ -17,8 +17,13 @@ module kh_sva_link_tx_ctl (
   import kh_pkg::*;
 
   a_req_after_ack :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ##1 (o_req != $past(o_req)) |-> ($past(o_req) == $past(i_ack)))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ##1 (o_req != $past(
+      o_req
+  )) |-> ($past(
+      o_req
+  ) == $past(
+      i_ack
+  )))
   else $error("transmit request changed during a handshake");
 
   a_req_answers :

@@ -8,11 +8,11 @@ module kh_sva_pocq_arb #(
 ) (
     input logic             i_clk,
     input logic             i_rst_n,
-    input logic [N-1:0]     i_req,
-    input logic [N-1:0]     i_first,
+    input logic [    N-1:0] i_req,
+    input logic [    N-1:0] i_first,
     input logic             i_ready,
     input logic             o_valid,
-    input logic [N-1:0]     o_gnt,
+    input logic [    N-1:0] o_gnt,
     input logic [IDX_W-1:0] o_gnt_idx,
     input logic             hold_r
 );
@@ -38,13 +38,17 @@ module kh_sva_pocq_arb #(
   a_grant_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_valid == ((i_req | i_first) != '0)) && ((o_gnt & ~(i_req | i_first)) == '0) &&
-    (!o_valid || ($onehot(o_gnt) && o_gnt[o_gnt_idx])))
+    (!o_valid || ($onehot(
+      o_gnt
+  ) && o_gnt[o_gnt_idx])))
   else $error("tracker grant not one-hot, not requested or missing");
 
   // Arbiters without a hold are always taken, so this holds for them too
   a_grant_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_valid && !i_ready) |=> (o_gnt == $past(o_gnt)))
+    (o_valid && !i_ready) |=> (o_gnt == $past(
+      o_gnt
+  )))
   else $error("tracker grant withdrawn before it was taken");
 
   for (genvar i = 0; i < N; i++) begin : g_wait

@@ -8,9 +8,9 @@ module kh_sva_rr_arb #(
 ) (
     input logic             i_clk,
     input logic             i_rst_n,
-    input logic [N-1:0]     i_req,
+    input logic [    N-1:0] i_req,
     input logic             i_advance,
-    input logic [N-1:0]     o_gnt,
+    input logic [    N-1:0] o_gnt,
     input logic [IDX_W-1:0] o_gnt_idx
 );
 
@@ -30,8 +30,9 @@ module kh_sva_rr_arb #(
   end
 
   a_grant_legal :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $onehot0(o_gnt) && ((o_gnt & ~i_req) == '0) && ((i_req == '0) || o_gnt[o_gnt_idx]))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      o_gnt
+  ) && ((o_gnt & ~i_req) == '0) && ((i_req == '0) || o_gnt[o_gnt_idx]))
   else $error("round-robin grant not one-hot, not requested or missing");
 
   for (genvar i = 0; i < N; i++) begin : g_wait

@@ -6,12 +6,12 @@ module kh_sva_sf_ecc
   import kh_pkg::*;
   import kh_sf_pkg::*;
 (
-    input logic                           i_clk,
-    input logic                           i_rst_n,
-    input logic         [SF_MACROS-1:0]   s2_mask_r,
-    input logic         [SF_MACROS-1:0]   from_bypass,
-    input kh_sf_row_t                     ram_rdata   [SF_MACROS],
-    input kh_sf_check_t                   check       [  SF_WAYS]
+    input logic                         i_clk,
+    input logic                         i_rst_n,
+    input logic         [SF_MACROS-1:0] s2_mask_r,
+    input logic         [SF_MACROS-1:0] from_bypass,
+    input kh_sf_row_t                   ram_rdata  [SF_MACROS],
+    input kh_sf_check_t                 check      [  SF_WAYS]
 );
 
   localparam int WAYS_W = SF_WAYS_PER_MACRO;
@@ -29,7 +29,9 @@ module kh_sva_sf_ecc
       a_clean :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
         (seen && !check[m*WAYS_W+w].sbe && !check[m*WAYS_W+w].dbe) |->
-        (ram_rdata[m].way[w].ecc == kh_sf_ecc_encode(ram_rdata[m].way[w].entry)))
+        (ram_rdata[m].way[w].ecc == kh_sf_ecc_encode(
+          ram_rdata[m].way[w].entry
+      )))
       else $error("word passed as clean is no codeword");
 
       a_single_corrected :
