@@ -1235,6 +1235,10 @@ kh_sf_pkg        clean             full          A codeword checks clean
 kh_sf_pkg        single_corrected  full          Every single flip is corrected
 kh_sf_pkg        double_flagged    full          Every double flip is flagged and
                                                  never taken for a single one
+kh_sf_pkg        single_corrected  reduced       As above, for the wider tag of the
+                 _reduced                        reduced build
+kh_sf_pkg        double_flagged    reduced       As above, for the reduced build
+                 _reduced
 kh_pocq_entry    cg_hold           full          Entry state holds with the enable
                                                  low
 kh_pocq_victim   cg_hold           full          Victim context state holds with the
@@ -1242,6 +1246,14 @@ kh_pocq_victim   cg_hold           full          Victim context state holds with
 kh_excl          cg_hold           full          Request and result registers hold
                                                  with the enable low
 ===============  ================  ============  ====================================
+
+The stop_clear property fails. A partner may drop its request in the cycle
+after RUN is reached, while ``o_run`` is still high from the cycle before and
+no credit is out. The channel then grants a credit in that cycle, and the
+acknowledge falls in the next, because it was decided from the credit count
+before the grant. The link reaches STOP with one credit per channel held by
+the partner. The design's own assertion ``a_stop_clear`` states the same rule
+and fires on that sequence, which the testbench partners never drive.
 
 The proofs below were not made, for the reasons given.
 

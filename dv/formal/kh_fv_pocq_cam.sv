@@ -168,6 +168,33 @@ module kh_fv_pocq_cam #(
     end
   end
 
+  // Shape of the wait lists: an owner heads its list, every waiter has
+  // exactly one context linked to it, and a line has at most one tail. The
+  // proofs by induction take these as support.
+  logic bad_shape;
+
+  always_comb begin
+    bad_shape = 1'b0;
+    for (int d = 0; d < NUM_CTX; d++) begin
+      int preds;
+      preds = 0;
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (valid[c] && !u_dut.tail_r[c] && (int'(u_dut.next_r[c]) == d)) preds++;
+        if ((c != d) && valid[c] && valid[d] && u_dut.tail_r[c] && u_dut.tail_r[d] &&
+            (line[c] == line[d]))
+          bad_shape = 1'b1;
+      end
+      if (valid[d] && active[d] && (preds != 0)) bad_shape = 1'b1;
+      if (valid[d] && !active[d] && (preds != 1)) bad_shape = 1'b1;
+    end
+  end
+
+  if (PROPERTY == "support") begin : g_support
+    always_ff @(posedge i_clk) begin
+      if (rst_n) assert (!two_active && !bad_link && !bad_shape);
+    end
+  end
+
   // At most one active context per line
   if (PROPERTY == "all" || PROPERTY == "one_active") begin : g_one_active
     always_ff @(posedge i_clk) begin

@@ -9,3 +9,7 @@ dv/formal/kh_sva_pocq_cam.sv
 dv/formal/kh_sva_pocq_free.sv
 dv/formal/kh_sva_rr_arb.sv
 dv/formal/kh_sva_sf_ecc.sv
+dv/formal/kh_sva_excl.sv
+dv/formal/kh_sva_pocq_entry.sv
+dv/formal/kh_sva_pocq_victim.sv
+dv/formal/kh_sva_snp.sv

@@ -19,3 +19,6 @@ dv/formal/kh_sva_rr_arb.sv
 dv/formal/kh_sva_pocq_arb.sv
 dv/formal/kh_sva_pocq_cam.sv
 dv/formal/kh_sva_pocq_free.sv
+dv/formal/kh_sva_pocq_entry.sv
+dv/formal/kh_sva_pocq_victim.sv
+dv/formal/kh_sva_excl.sv
