@@ -1182,70 +1182,74 @@ with only the terms that the link takes from that port.
 
 The properties are listed below. The size is that of the build named, and
 the formal size (``KH_CFG_FORMAL``) has four tracker entries and two victim
-contexts.
+contexts. A property marked bounded is checked to a fixed depth from reset,
+which ``make formal`` prints. Registers without a reset start at zero in the
+proofs of the CAM and the snoop unit. Each of them is written before it is
+read, so its start value cannot be seen.
 
-===============  ================  ============  ====================================
-Unit             Property          Size          Statement
-===============  ================  ============  ====================================
-kh_rr_arb        grant_legal       8 requesters  Grant one-hot, requested, and given
-                                                 whenever a request is present
-kh_rr_arb        wait_bound        8 requesters  A held request sees at most N-1
-                                                 grants to others
-kh_pocq_arb      grant_legal       6 requesters  As above, with first requests, with
-                                                 and without the grant hold
-kh_pocq_arb      grant_held        6 requesters  A grant not taken is offered again
-kh_pocq_arb      wait_bound        6 requesters  At most N-1 round-robin decisions
-                                                 for others, with and without hold
-kh_link_rx_ctl   handshake         1 port        Acknowledge follows the request
-                                                 within a cycle, RUN follows both
-kh_link_rx_ctl   stop_clear        1 port        No credit is out in STOP
-kh_link_rx_chan  credit_bound      4 credits     Credits out plus flits buffered
-                                                 never exceed the buffer, credits
-                                                 only in RUN
-kh_link_rx_chan  credit_return     4 credits     Credits out equal those the
-                                                 partner holds, every flit on a
-                                                 credit is taken
-kh_link_rx_chan  cg_hold           1 port        Clock-gate hold of the state
-                                                 machine and both channel kinds
-kh_link_tx_ctl   handshake         1 port        Request changes only once the
-                                                 acknowledge has followed it
-kh_link_tx_chan  credit_count      15 credits    Count equals the partner's grants
-                                                 not yet used, flits only on a credit
-kh_link_tx_chan  credit_return     15 credits    One credit back a cycle in
-                                                 DEACTIVATE, none held in STOP
-kh_link_tx_chan  cg_hold           1 port        Clock-gate hold of the state
-                                                 machine and the channel
-kh_pocq_free     none_lost         reduced       Free list is exactly the entries
-                                                 not in use, counted, with both lane
-                                                 pointers on free entries
-kh_pocq_free     alloc_unique      reduced       Each lane takes its own free entry
-kh_pocq_free     counts            reduced       Low-class and closing counts match
-kh_pocq_cam      one_active        formal        At most one active context per line
-kh_pocq_cam      arrival_order     formal        No request is active while an older
-                                                 request of its line is valid
-kh_pocq_cam      links             formal        Every waiter is linked behind a
-                                                 waiter of its own line
-kh_snp           done_once         formal        A group ends once, after every
-                                                 target has answered
-kh_snp           done_bound        formal        A group with every answer in is
-                                                 reported within NUM_CTX + 1 cycles
-kh_snp           cg_hold           formal        Clock-gate hold of the queues,
-                                                 groups, outcomes and reports
-kh_sf_pkg        clean             full          A codeword checks clean
-kh_sf_pkg        single_corrected  full          Every single flip is corrected
-kh_sf_pkg        double_flagged    full          Every double flip is flagged and
-                                                 never taken for a single one
-kh_sf_pkg        single_corrected  reduced       As above, for the wider tag of the
-                 _reduced                        reduced build
-kh_sf_pkg        double_flagged    reduced       As above, for the reduced build
-                 _reduced
-kh_pocq_entry    cg_hold           full          Entry state holds with the enable
-                                                 low
-kh_pocq_victim   cg_hold           full          Victim context state holds with the
-                                                 enable low
-kh_excl          cg_hold           full          Request and result registers hold
-                                                 with the enable low
-===============  ================  ============  ====================================
+===============  ================  ===============  ========================================
+Unit             Property          Size             Statement
+===============  ================  ===============  ========================================
+kh_rr_arb        grant_legal       8 requesters     Grant one-hot, requested, and given
+                                                    whenever a request is present
+kh_rr_arb        wait_bound        8 requesters     A held request sees at most N-1 grants
+                                                    to others
+kh_pocq_arb      grant_legal       6 requesters     As above, with first requests, with and
+                                                    without the grant hold
+kh_pocq_arb      grant_held        6 requesters     A grant not taken is offered again
+kh_pocq_arb      wait_bound        6 requesters     At most N-1 round-robin decisions for
+                                                    others, with and without the hold
+kh_link_rx_ctl   handshake         1 port           Acknowledge follows the request within a
+                                                    cycle, RUN follows both
+kh_link_rx_ctl   stop_clear        1 port           No credit is out in STOP
+kh_link_rx_chan  credit_bound      4 credits        Credits out plus flits buffered never
+                                                    exceed the buffer, credits only in RUN
+kh_link_rx_chan  credit_return     4 credits        Credits out equal those the partner
+                                                    holds, every flit on a credit is taken
+kh_link_rx_chan  cg_hold           1 port           Clock-gate hold of the state machine and
+                                                    both channel kinds
+kh_link_tx_ctl   handshake         1 port           Request changes only once the
+                                                    acknowledge has followed it
+kh_link_tx_chan  credit_count      15 credits       Count equals the partner's grants not
+                                                    yet used, flits only on a credit
+kh_link_tx_chan  credit_return     15 credits       One credit back a cycle in DEACTIVATE,
+                                                    none held in STOP
+kh_link_tx_chan  cg_hold           1 port           Clock-gate hold of the state machine and
+                                                    the channel
+kh_pocq_free     none_lost         formal, reduced  Free list is exactly the entries not in
+                                                    use, counted, with both lane pointers on
+                                                    free entries
+kh_pocq_free     alloc_unique      formal           Each lane takes its own free entry
+kh_pocq_free     counts            formal           Low-class and closing counts match their
+                                                    entries
+kh_pocq_cam      one_active        formal           At most one active context per line
+                                                    (bounded)
+kh_pocq_cam      arrival_order     formal           No request is active while an older
+                                                    request of its line is valid (bounded)
+kh_pocq_cam      links             formal           Every waiter is linked behind a waiter
+                                                    of its own line (bounded)
+kh_snp           done_once         formal           A group ends once, after every target
+                                                    has answered (bounded)
+kh_snp           cg_hold           formal           Clock-gate hold of the queues, groups,
+                                                    outcomes and reports (bounded)
+kh_sf_pkg        clean             full             A codeword checks clean
+kh_sf_pkg        single_corrected  full, reduced    Every single flip is corrected
+kh_sf_pkg        double_flagged    full, reduced    Every double flip is flagged and never
+                                                    taken for a single one
+kh_pocq_entry    cg_hold           full             Entry state holds with the enable low
+kh_pocq_victim   cg_hold           full             Victim context state holds with the
+                                                    enable low
+kh_excl          cg_hold           full             Request and result registers hold with
+                                                    the enable low
+===============  ================  ===============  ========================================
+
+The CAM and snoop-unit proofs are bounded because neither property
+directed reachability nor induction finished at the formal size in 25
+minutes. The CAM harness gives a request the lowest or highest free
+context and a victim the lowest free victim context, as the free lists do,
+which keeps the solvers from trying every renaming of the contexts. The
+snoop unit's wait bound (``done_bound``) needs a deeper check than the time
+allows and is not in ``make formal``; its assertion runs in simulation.
 
 The stop_clear property fails. A partner may drop its request in the cycle
 after RUN is reached, while ``o_run`` is still high from the cycle before and

@@ -8,16 +8,21 @@ arrival_order
 links
 
 [options]
-mode prove
+mode bmc
+depth 6
 
 [engines]
-abc pdr
+abc bmc3
 
 [script]
 one_active:    read_slang -DSYNTHESIS -DKH_CFG_FORMAL -G PROPERTY="one_active" --top kh_fv_pocq_cam kh_pkg.sv kh_pocq_cam.sv kh_fv_pocq_cam.sv
 arrival_order: read_slang -DSYNTHESIS -DKH_CFG_FORMAL -G PROPERTY="arrival_order" --top kh_fv_pocq_cam kh_pkg.sv kh_pocq_cam.sv kh_fv_pocq_cam.sv
 links:         read_slang -DSYNTHESIS -DKH_CFG_FORMAL -G PROPERTY="links" --top kh_fv_pocq_cam kh_pkg.sv kh_pocq_cam.sv kh_fv_pocq_cam.sv
 prep -top kh_fv_pocq_cam
+# Registers without reset start at zero. Each is written before it is read.
+flatten
+setundef -init -zero
+opt -full
 select -assert-min 1 t:$check t:$assert
 
 [files]

@@ -80,6 +80,25 @@ module kh_fv_pocq_cam #(
     end
   end
 
+  // Lane 0 takes the lowest free tracker context and lane 1 the highest, as
+  // the free list hands them out, and a victim takes the lowest free victim
+  // context. Fixing the choice also keeps the solvers from trying every
+  // renaming of the contexts.
+  kh_ctx_t lowest_free;
+  kh_ctx_t highest_free;
+  kh_ctx_t lowest_victim;
+
+  always_comb begin
+    lowest_free   = '0;
+    highest_free  = '0;
+    lowest_victim = '0;
+    for (int c = NUM_TRK - 1; c >= 0; c--) if (!valid[c]) lowest_free = kh_ctx_t'(c);
+    for (int c = 0; c < NUM_TRK; c++) if (!valid[c]) highest_free = kh_ctx_t'(c);
+    for (int c = NUM_CTX - 1; c >= NUM_TRK; c--) begin
+      if (!valid[c] || removed[c]) lowest_victim = kh_ctx_t'(c);
+    end
+  end
+
   always_comb begin
     if (rst_n) begin
       for (int k = 0; k < 2; k++) begin
@@ -88,10 +107,13 @@ module kh_fv_pocq_cam #(
           assume (!valid[i_alloc_ctx[k]]);
         end
       end
+      if (i_alloc_valid[0]) assume (i_alloc_ctx[0] == lowest_free);
+      if (i_alloc_valid[1]) assume (i_alloc_ctx[1] == highest_free);
       if (&i_alloc_valid) assume (i_alloc_ctx[0] != i_alloc_ctx[1]);
       if (i_victim_valid) begin
         assume ((int'(i_victim_ctx) >= NUM_TRK) && (int'(i_victim_ctx) < NUM_CTX));
         assume (!valid[i_victim_ctx] || removed[i_victim_ctx]);
+        assume (i_victim_ctx == lowest_victim);
       end
       assume ((i_release & ~(valid & active)) == '0);
       for (int b = 0; b < SF_BANKS; b++) begin

@@ -5,7 +5,9 @@
 
 import argparse
 import concurrent.futures
+import os
 import re
+import signal
 import shutil
 import subprocess
 import sys
@@ -62,32 +64,38 @@ def run_proof(proof, out_dir, timeout):
     if work.exists():
         shutil.rmtree(work)
     start = time.monotonic()
+    # Each run has its own process group, so a time-out also ends the solvers
+    run = subprocess.Popen(
+        ["sby", "-f", str(proof["sby"]), proof["task"], "-d", str(work)],
+        stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True, start_new_session=True)
     try:
-        done = subprocess.run(
-            ["sby", "-f", str(proof["sby"]), proof["task"], "-d", str(work)],
-            stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True, timeout=timeout)
-        log = done.stdout
-        returncode = done.returncode
-    except subprocess.TimeoutExpired as expired:
-        log = expired.stdout.decode() if isinstance(expired.stdout, bytes) else (expired.stdout or "")
+        log, _ = run.communicate(timeout=timeout)
+        returncode = run.returncode
+    except subprocess.TimeoutExpired:
+        os.killpg(run.pid, signal.SIGKILL)
+        log, _ = run.communicate()
         returncode = None
     elapsed = time.monotonic() - start
     (out_dir / f"{work.name}.log").write_text(log)
 
-    # Only a PASS from a named engine, with the run's own status agreeing,
-    # counts as proved
+    # Only a run that ends in PASS, with its status file and exit code
+    # agreeing, counts as proved
     engine = "-"
-    result = "ERROR"
     for line in log.splitlines():
-        match = re.search(r"summary: engine_\d+ \((.+)\) returned (\w+)", line)
+        match = re.search(r"summary: engine_\d+ \((.+?)\) returned", line)
         if match:
-            engine, result = match.group(1), match.group(2)
+            engine = match.group(1)
+            break
     status_file = work / "status"
     status = status_file.read_text().split()[0] if status_file.exists() else "ERROR"
     if returncode is None:
         result = "TIMEOUT"
-    elif status != result or (result == "PASS" and returncode != 0):
-        result = status if status != "PASS" else "ERROR"
+    elif status == "PASS" and returncode == 0 and "DONE (PASS" in log:
+        result = "PASS"
+    elif status in ("FAIL", "UNKNOWN"):
+        result = status
+    else:
+        result = "ERROR"
 
     if result == "PASS":
         depth = "unbounded" if proof["mode"] == "prove" else f"bounded {proof['depth']}"
