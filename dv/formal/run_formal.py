@@ -134,7 +134,11 @@ def main():
 
     if args.table:
         rule = "  ".join("=" * width for width in widths)
-        lines = [".. Written by dv/formal/run_formal.py (make formal)", "", rule,
+        banner = ".. " + "=" * 76
+        lines = [banner, ".. results.rst  Formal proof results, written by run_formal.py", banner, "",
+                 "Formal proof results", "====================", "",
+                 "The table below was written by ``make formal``. Times are wall-clock",
+                 "seconds with the proofs run in parallel.", "", rule,
                  "  ".join(cell.ljust(width) for cell, width in zip(header, widths)).rstrip(),
                  rule]
         lines += ["  ".join(str(cell).ljust(width) for cell, width in zip(row, widths)).rstrip()
