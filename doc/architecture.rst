@@ -1243,13 +1243,14 @@ kh_excl          cg_hold           full             Request and result registers
                                                     the enable low
 ===============  ================  ===============  ========================================
 
-The CAM and snoop-unit proofs are bounded because neither property
-directed reachability nor induction finished at the formal size in 25
-minutes. The CAM harness gives a request the lowest or highest free
-context and a victim the lowest free victim context, as the free lists do,
-which keeps the solvers from trying every renaming of the contexts. The
-snoop unit's wait bound (``done_bound``) needs a deeper check than the time
-allows and is not in ``make formal``; its assertion runs in simulation.
+The CAM and snoop-unit checks are bounded, because property directed
+reachability ran for 25 minutes at the formal size without an answer and
+induction left them undecided. The CAM harness gives a request the lowest
+or highest free context and a victim the lowest free victim context, as the
+free lists do, which keeps the solvers from trying every renaming of the
+contexts. The snoop unit's wait bound (``done_bound``) needs a deeper check
+than the time allows, so it is left out of ``make formal`` and runs only as
+an assertion in simulation.
 
 The stop_clear property fails. A partner may drop its request in the cycle
 after RUN is reached, while ``o_run`` is still high from the cycle before and
@@ -1280,7 +1281,8 @@ Other gated     The clock-gate hold of kh_amo, kh_amo_alu, kh_admit, kh_dbuf,
 units           kh_mem_port, kh_mem_drain and kh_sf_bank is not proved,
                 because their gated state includes data FIFOs and RAM
                 wrappers. Their hold assertions run in simulation, and
-                ``make mutants`` shows that they catch a dropped enable term.
+                ``make mutants`` drops enable terms of kh_amo, kh_admit,
+                kh_dbuf, kh_mem and kh_sf against them.
 ==============  ============================================================
 
 13 Synthesis and timing
