@@ -13,3 +13,4 @@ dv/formal/kh_sva_excl.sv
 dv/formal/kh_sva_pocq_entry.sv
 dv/formal/kh_sva_pocq_victim.sv
 dv/formal/kh_sva_snp.sv
+dv/formal/kh_sva_dbuf.sv

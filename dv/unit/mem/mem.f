@@ -10,3 +10,4 @@ rtl/kh_dbuf_rd.sv
 rtl/kh_dbuf.sv
 dv/unit/mem/tb_mem.sv
 dv/formal/kh_sva_rr_arb.sv
+dv/formal/kh_sva_dbuf.sv
