@@ -1184,7 +1184,7 @@ The properties are listed below. The size is that of the build named, and
 the formal size (``KH_CFG_FORMAL``) has four tracker entries and two victim
 contexts. A property marked bounded is checked to a fixed depth from reset,
 which ``make formal`` prints. Registers without a reset start at zero in the
-proofs of the CAM and the snoop unit. Each of them is written before it is
+proofs of the CAM, the snoop unit and the line buffers. Each of them is written before it is
 read, so its start value cannot be seen.
 
 ===============  ================  ===============  ========================================
@@ -1222,6 +1222,11 @@ kh_pocq_free     none_lost         formal, reduced  Free list is exactly the ent
 kh_pocq_free     alloc_unique      formal           Each lane takes its own free entry
 kh_pocq_free     counts            formal           Low-class and closing counts match their
                                                     entries
+kh_dbuf          alloc_unique      formal           A grant takes exactly the buffers asked
+                                                    for, all of them free
+kh_dbuf          none_lost         formal           Every buffer in use belongs to one
+                                                    context, and a release frees exactly its
+                                                    buffers (bounded)
 kh_pocq_cam      one_active        formal           At most one active context per line
                                                     (bounded)
 kh_pocq_cam      arrival_order     formal           No request is active while an older
@@ -1243,9 +1248,10 @@ kh_excl          cg_hold           full             Request and result registers
                                                     the enable low
 ===============  ================  ===============  ========================================
 
-The CAM and snoop-unit checks are bounded, because property directed
-reachability ran for 25 minutes at the formal size without an answer and
-induction left them undecided. The CAM harness gives a request the lowest
+The CAM, snoop-unit and buffer-release checks are bounded, because property
+directed reachability ran for 10 to 25 minutes at the formal size without an
+answer and induction left them undecided. The line-buffer harness holds the
+data side idle, because allocation and release never look at it. The CAM harness gives a request the lowest
 or highest free context and a victim the lowest free victim context, as the
 free lists do, which keeps the solvers from trying every renaming of the
 contexts. The snoop unit's wait bound (``done_bound``) needs a deeper check
@@ -1265,13 +1271,9 @@ The proofs below were not made, for the reasons given.
 ==============  ============================================================
 Unit            Reason
 ==============  ============================================================
-kh_dbuf         Buffer allocation shares its state with the 256-bit data
-                path, byte masks and poison of 32 buffers, whose sizes are
-                package constants. A harness with the data cut away was not
-                built, so allocation is checked only by the unit's own
-                assertions in simulation.
-kh_mem_port     The slots carry parking rows and data steering, for the same
-                reason.
+kh_mem_port     The SN-F slots share their state with the parking rows and
+                the data steering, and a harness with the data cut away
+                was not built.
 kh_admit        Credit counts were not attempted. The unit's own assertions
                 and ``test_retry`` cover them in simulation.
 kh_sf_bank      The lookup wait bound of the interface specification

@@ -6,10 +6,13 @@ alloc_unique
 none_lost
 
 [options]
-mode prove
+alloc_unique: mode prove
+none_lost:    mode bmc
+none_lost:    depth 7
 
 [engines]
-abc pdr
+alloc_unique: abc pdr
+none_lost:    abc bmc3
 
 [script]
 alloc_unique: read_slang -DSYNTHESIS -DKH_CFG_FORMAL -G PROPERTY="alloc_unique" --top kh_fv_dbuf kh_pkg.sv kh_fifo.sv kh_rr_arb.sv kh_ram_1r1w.sv kh_fv_clkgate.sv kh_dbuf_rd.sv kh_dbuf.sv kh_fv_dbuf.sv

@@ -37,18 +37,32 @@ def read_units(path):
     return units
 
 
+def task_options(lines, task):
+    # A line may start with the task it applies to, as in "name: depth 8"
+    options = {}
+    for line in lines:
+        match = re.match(r"^(\w+):\s+(.*)$", line)
+        if match:
+            if match.group(1) != task:
+                continue
+            line = match.group(2)
+        key, value = line.split(None, 1)
+        options[key] = value
+    return options
+
+
 def list_proofs(sby_files):
     proofs = []
     for sby in sby_files:
         sections = read_sections(sby)
         units = read_units(sby)
-        options = dict(line.split(None, 1) for line in sections.get("options", []))
         tasks = sections.get("tasks", [])
         if not tasks:
             raise SystemExit(f"{sby}: no [tasks] section")
         for task in tasks:
             if task not in units:
                 raise SystemExit(f"{sby}: task {task} names no unit")
+            options = task_options(sections.get("options", []), task)
             proofs.append({
                 "sby": sby,
                 "task": task,
