@@ -1,3 +1,7 @@
+# =============================================================================
+# kh_fv_dbuf.sby  Proofs of the line buffer allocation
+# =============================================================================
+
 # unit alloc_unique kh_dbuf
 # unit none_lost kh_dbuf
 

@@ -1,3 +1,7 @@
+# =============================================================================
+# kh_fv_excl.sby  Clock-gate proof of the exclusive monitor
+# =============================================================================
+
 # unit cg_hold kh_excl
 
 [tasks]

@@ -1,3 +1,7 @@
+# =============================================================================
+# kh_fv_link_rx.sby  Proofs of the receive link and channels
+# =============================================================================
+
 # unit handshake kh_link_rx_ctl
 # unit stop_clear kh_link_rx_ctl
 # unit credit_bound kh_link_rx_chan

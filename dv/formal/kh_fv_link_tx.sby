@@ -1,3 +1,7 @@
+# =============================================================================
+# kh_fv_link_tx.sby  Proofs of the transmit link and channel
+# =============================================================================
+
 # unit handshake kh_link_tx_ctl
 # unit credit_count kh_link_tx_chan
 # unit credit_return kh_link_tx_chan

@@ -1,3 +1,7 @@
+# =============================================================================
+# kh_fv_pocq_arb.sby  Proofs of the tracker held-grant arbiter
+# =============================================================================
+
 # unit grant_legal kh_pocq_arb
 # unit grant_held kh_pocq_arb
 # unit wait_bound kh_pocq_arb

@@ -1,3 +1,7 @@
+# =============================================================================
+# kh_fv_pocq_cam.sby  Bounded checks of the line hazard CAM
+# =============================================================================
+
 # unit one_active kh_pocq_cam
 # unit arrival_order kh_pocq_cam
 # unit links kh_pocq_cam

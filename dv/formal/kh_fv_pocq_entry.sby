@@ -1,3 +1,7 @@
+# =============================================================================
+# kh_fv_pocq_entry.sby  Clock-gate proof of a tracker entry
+# =============================================================================
+
 # unit cg_hold kh_pocq_entry
 
 [tasks]

@@ -1,3 +1,7 @@
+# =============================================================================
+# kh_fv_pocq_free.sby  Proofs of the tracker free list
+# =============================================================================
+
 # unit alloc_unique kh_pocq_free
 # unit none_lost kh_pocq_free
 # unit counts kh_pocq_free

@@ -1,3 +1,7 @@
+# =============================================================================
+# kh_fv_pocq_victim.sby  Clock-gate proof of a victim context
+# =============================================================================
+
 # unit cg_hold kh_pocq_victim
 
 [tasks]

@@ -1,3 +1,7 @@
+# =============================================================================
+# kh_fv_rr_arb.sby  Proofs of the round-robin arbiter
+# =============================================================================
+
 # unit grant_legal kh_rr_arb
 # unit wait_bound kh_rr_arb
 

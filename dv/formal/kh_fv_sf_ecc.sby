@@ -1,3 +1,7 @@
+# =============================================================================
+# kh_fv_sf_ecc.sby  Proofs of the snoop-filter SECDED functions
+# =============================================================================
+
 # unit clean kh_sf_pkg
 # unit single_corrected kh_sf_pkg
 # unit double_flagged kh_sf_pkg

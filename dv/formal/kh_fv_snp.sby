@@ -1,3 +1,7 @@
+# =============================================================================
+# kh_fv_snp.sby  Bounded checks of the snoop unit
+# =============================================================================
+
 # unit done_once kh_snp
 # unit cg_hold kh_snp
 

@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 # =============================================================================
-# run_formal.py  Runs every formal proof and prints one line per property
+# run_formal.py  Runs the formal proofs, one line per property
 # =============================================================================
 
 import argparse
