@@ -119,7 +119,7 @@ def run_proof(proof, out_dir, timeout):
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__)
+    parser = argparse.ArgumentParser(description="Run the formal proofs of dv/formal")
     parser.add_argument("sby", nargs="+", type=Path)
     parser.add_argument("--jobs", type=int, default=8)
     parser.add_argument("--timeout", type=int, default=420)
@@ -144,7 +144,7 @@ def main():
         print("  ".join(str(cell).ljust(width) for cell, width in zip(row, widths)).rstrip(), flush=True)
 
     failed = [r for r in results if r["result"] != "PASS"]
-    print(f"formal: {len(results) - len(failed)} of {len(results)} properties proved", flush=True)
+    print(f"formal: {len(results) - len(failed)} of {len(results)} properties passed", flush=True)
 
     if args.table:
         rule = "  ".join("=" * width for width in widths)
