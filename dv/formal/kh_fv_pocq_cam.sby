@@ -13,7 +13,7 @@ links
 
 [options]
 mode bmc
-depth 6
+depth 7
 
 [engines]
 abc bmc3

@@ -11,7 +11,7 @@ cg_hold
 
 [options]
 mode bmc
-depth 7
+depth 8
 
 [engines]
 abc bmc3
