@@ -1165,6 +1165,7 @@ proved with SymbiYosys (section 12.1).
 ``make formal`` runs one proof per property, in parallel, and prints the
 unit, property, engine, result, depth and time of each. It fails on any
 property that is not proved, including a time-out or an undecided induction.
+The table of the last run is kept in ``dv/formal/results.rst``.
 Each unit sits in a harness under ``dv/formal`` that resets it in the first
 cycle and drives its inputs freely within the rules its neighbours keep,
 which are stated as assumptions. Where a property needs a partner, the
