@@ -1325,8 +1325,8 @@ module tb_kh_sf;
   task automatic test_sweep_race();
     int b, row, tag, pick;
     kh_sf_op_e op;
-    reset_all(0, 8'hff);
     int rows[3];
+    reset_all(0, 8'hff);
     rows = '{1, SF_ROWS / 2, SF_ROWS - 2};
     leaving_hits = 0;
     for (int bb = 0; bb < SF_BANKS; bb++) begin
