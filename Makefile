@@ -29,6 +29,7 @@ CFG        ?= full
 
 include syn/syn.mk
 include $(sort $(wildcard dv/unit/*/*.mk))
+include dv/coverage/coverage.mk
 
 all: lint test elab
 
