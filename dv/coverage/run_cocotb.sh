@@ -29,15 +29,18 @@ export PYTHONPATH="$root/dv:$root/dv/tests${PYTHONPATH:+:$PYTHONPATH}"
 rm -f "$outdir/results.xml" "$outdir/assertions.tsv" "$outdir/coverage.dat"
 cd "$root"
 status=0
-"$binary" +verilator+coverage+file+"$outdir/coverage.dat" +verilator+seed+"$seed" "$@" \
+# A failed assertion is charged to its test and the run goes on, as in the
+# simulator, so that the later tests of the module still run
+"$binary" +verilator+coverage+file+"$outdir/coverage.dat" +verilator+seed+"$seed" \
+  +verilator+error+limit+"${SIM_ERROR_LIMIT:-1000}" "$@" \
   > "$outdir/sim.log" 2>&1 || status=$?
 
 # Assertion failures and run-time errors are charged to the running test
 awk -v status="$status" -v module="$module" '
   /cocotb.regression +running / { current = $0
                                  sub(/.*running /, "", current); sub(/ \(.*/, "", current) }
-  /^%Error/ { name = current == "" ? module ".(start)" : current
-              msg = $0; sub(/^%Error: /, "", msg); print name "\t" msg; seen = 1 }
+  /%Error/ { name = current == "" ? module ".(start)" : current
+             msg = $0; sub(/.*%Error: /, "", msg); print name "\t" msg; seen = 1 }
   END { if (status != 0 && !seen) print module ".(run)\tsimulator exit " status }
 ' "$outdir/sim.log" | sort -u > "$outdir/assertions.tsv"
 
