@@ -7,11 +7,12 @@ import pyuvm
 from khtb.directed import same_set
 from khtb.env import read_int
 from khtb.flits import ErrKind, Req
+from khtb.nodes import Txn
 from khtb.regtest import RegisterTest, wait_register
 from khtb.trace import MixedTrace
 from khtb.ways import (WAYS_CODE, bi_snoops, check_back_invalidated, check_macro_power,
                        check_way_done, fill_set, wait_ways, way_changes, write_ways)
-from khtb.workload import CpuWorkload
+from khtb.workload import CpuWorkload, IoWorkload
 
 ENABLES_4_WAYS = 1.3
 PRESENCE = 1
@@ -334,3 +335,93 @@ class ActivityAfterShrink(RegisterTest):
         print(f"sf_enables_per_request_4_ways_after_shrink={enables:.2f}")
         bench.log.info(f"sf_enables_per_request_4_ways_after_shrink={enables:.2f} over {allocated} requests")
         assert enables <= ENABLES_4_WAYS, f"{enables:.2f} SF macro enables per request, limit {ENABLES_4_WAYS}"
+
+
+@pyuvm.test()
+class WayChangesUnderBackpressure(RegisterTest):
+    """Every step forced back and forth under traffic, with every partner stalling flits and credits.
+
+    RN-F and RN-I traffic goes to full sets and to lines of other sets, and
+    one RN-F leaves and rejoins during the steps, so lookups, victims,
+    back-invalidations and a clean-up sweep all meet the way changes."""
+
+    async def body(self, bench):
+        for sn in bench.sn:
+            sn.strict_slot_reuse = False
+        lines = []
+        for first in range(4):
+            lines += await fill_set(bench, LINE + 0x40 + first)
+        lines += [LINE + 0x200 + n for n in range(24)]
+        bench.set_backpressure(send=0.25, credit=0.35, credit_limit=3)
+        for rnf in bench.rnf:
+            rnf.workload = CpuWorkload(lines, 0.3, 400)
+        for rni in bench.rni:
+            rni.workload = IoWorkload(lines, 0.15, 150)
+        steps = (8, 4, 8, 16, 4, 16)
+        for number, ways in enumerate(steps):
+            await bench.cycles(bench.rng.choice((30, 120, 300)))
+            if number == 2:
+                bench.disconnect_node(5)
+            await write_ways(bench, ways)
+            await wait_ways(bench, ways, limit=30000)
+            rnf = bench.rnf[5]
+            if number >= 2 and not rnf.syscoack and not rnf.syscoreq:
+                bench.reconnect_node(5)
+        await bench.wait_for(lambda: not bench.rnf[5].leaving or bench.rnf[5].connected or
+                             (not bench.rnf[5].syscoack and not bench.rnf[5].syscoreq), 8000, "RN-F 5 to leave")
+        if bench.rnf[5].leaving:
+            bench.reconnect_node(5)
+        await bench.wait_for(lambda: bench.rnf[5].connected, 8000, "RN-F 5 to rejoin")
+        await bench.wait_for(lambda: all(n.workload is None or n.workload.remaining <= 0 for n in bench.rn),
+                             60000, "traffic")
+        for node in bench.rn:
+            node.workload = None
+            node.saved_workload = None
+        await bench.drain(20000)
+        bench.set_backpressure()
+
+
+@pyuvm.test()
+class ShrinkMeetsAllocation(RegisterTest):
+    """A shrink to 4 ways is written at every offset around a read that allocates in way 4.
+
+    Macro 0 of the set is full, so the read's entry goes to a leaving way or,
+    once allocation has stopped there, evicts a way of macro 0. Either way no
+    copy may be left that the SF does not cover: every line of the set is then
+    read unique by another RN-F, which the model checks against the SF."""
+
+    async def body(self, bench):
+        import cocotb
+
+        alloc = bench.probe("macro_alloc")
+        assert alloc is not None, "macro_alloc cannot be read"
+        gaps = []
+        for number, offset in enumerate(range(-10, 8)):
+            lines = same_set(bench, LINE + 0x300 + number, 5)
+            for k, line in enumerate(lines[:4]):
+                await bench.op(k, Req.READ_SHARED, line)
+            await bench.settle(quiet=16)
+            txn = Txn(Req.READ_SHARED, lines[4] << 6)
+            plan = {"start": bench.cycle + 20}
+
+            def stimulus(cycle, plan=plan, txn=txn, offset=offset):
+                if "stopped" not in plan and read_int(alloc)[0] != 0xF:
+                    plan["stopped"] = cycle
+                if cycle == plan["start"]:
+                    cocotb.start_soon(write_ways(bench, 4))
+                if cycle == plan["start"] + offset:
+                    bench.rnf[4].submit(txn)
+
+            bench.hooks.append(stimulus)
+            await bench.wait_for(lambda: txn.done, 3000, f"the read at offset {offset}")
+            await wait_ways(bench, 4, limit=20000)
+            bench.hooks.remove(stimulus)
+            gaps.append(plan["stopped"] - txn.first_cycle)
+            await bench.drain(5000)
+            for k, line in enumerate(lines):
+                await bench.op(5 + k % 3, Req.READ_UNIQUE, line)
+            await write_ways(bench, 16)
+            await wait_ways(bench, 16, limit=20000)
+        # Allocation must have stopped both well before and well after the reads' lookups
+        bench.log.info(f"cycles from each read to the allocation stop: {gaps}")
+        assert min(gaps) < -2 and max(gaps) > 8, f"the offsets missed the allocation stop: {gaps}"
