@@ -32,7 +32,7 @@ status=0
 # A failed assertion is charged to its test and the run goes on, as in the
 # simulator, so that the later tests of the module still run
 "$binary" +verilator+coverage+file+"$outdir/coverage.dat" +verilator+seed+"$seed" \
-  +verilator+error+limit+"${SIM_ERROR_LIMIT:-1000}" "$@" \
+  +verilator+error+limit+"${SIM_ERROR_LIMIT:-100000}" "$@" \
   > "$outdir/sim.log" 2>&1 || status=$?
 
 # Assertion failures and run-time errors are charged to the running test
