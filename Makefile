@@ -34,6 +34,7 @@ include syn/syn.mk
 include $(sort $(wildcard dv/unit/*/*.mk))
 include dv/bandwidth.mk
 include dv/formal/formal.mk
+include dv/coverage/coverage.mk
 
 all: lint test elab
 
