@@ -4,7 +4,9 @@
 
 # Inputs come from the environment, set by the synth target:
 #   SYN_TOP, SYN_FILES, SYN_DEFINES, SYN_LIBS (standard cells first, macros
-#   last), SYN_DONT_USE, SYN_SDC, SYN_OUT, SYN_THREADS, SYN_EFFORT
+#   last), SYN_DONT_USE, SYN_SDC, SYN_OUT, SYN_THREADS, SYN_EFFORT, and
+#   SYN_STAGES for the hints of the equivalence checker, SYN_PARAMS
+#   (name=value) for the top module
 
 proc env_or {name default} {
   if {[info exists ::env($name)] && $::env($name) ne ""} {
@@ -37,6 +39,9 @@ set rtl_args [list -top $::env(SYN_TOP)]
 foreach define [env_or SYN_DEFINES ""] {
   lappend rtl_args -define $define
 }
+foreach param [env_or SYN_PARAMS ""] {
+  lappend rtl_args -parameter $param
+}
 read_rtl {*}$rtl_args $::env(SYN_FILES)
 link_design $::env(SYN_TOP)
 
@@ -46,7 +51,11 @@ read_sdc $::env(SYN_SDC)
 # Build
 # -----------------------------------------------------------------------------
 
-synthesize -effort [env_or SYN_EFFORT medium]
+set synth_args [list -effort [env_or SYN_EFFORT medium]]
+if {[env_or SYN_STAGES ""] ne ""} {
+  lappend synth_args -stages $::env(SYN_STAGES)
+}
+synthesize {*}$synth_args
 
 # -----------------------------------------------------------------------------
 # Results

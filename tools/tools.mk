@@ -27,3 +27,12 @@ SYNTH := gatesyn $(CURDIR)/tools/synth.tcl
 
 # Synthesis timing report: worst slack and the ten worst paths
 TIMING_REPORT := python3 $(CURDIR)/tools/timing_report.py
+
+# Layout: the flow's own Makefile, with the router in place of OpenROAD
+PNR_FLOW_VARS := OPENROAD_EXE=$(shell command -v laypnr)
+
+# Equivalence of a routed block with its RTL
+EQCHECK := $(CURDIR)/tools/eqcheck.sh
+
+# Simulator: a gate netlist with the kit's cell models, functions only
+SIM_NETLIST := -nospecify
