@@ -93,6 +93,12 @@ synth:
 	$(TIMING_REPORT) $(SYN_OUT)/timing.rpt $(SYN_OUT)/synth.log
 
 # -----------------------------------------------------------------------------
+# Layout and netlist checks of the reduced build, block by block
+# -----------------------------------------------------------------------------
+
+include syn/pnr/pnr.mk
+
+# -----------------------------------------------------------------------------
 # Mutants of the units whose own tests pass, then the clock-enable faults
 # -----------------------------------------------------------------------------
 

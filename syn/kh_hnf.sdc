@@ -13,7 +13,13 @@ set clk_period      2780
 set clk_uncertainty 100
 set clk_transition  20
 
-create_clock -name core_clk -period $clk_period [get_ports $clk_port]
+# A sub-block laid out alone also takes the gated clock at a port of its own
+set clk_ports [get_ports $clk_port]
+if {[llength [get_ports -quiet i_gclk]] > 0} {
+  lappend clk_ports [get_ports i_gclk]
+}
+
+create_clock -name core_clk -period $clk_period $clk_ports
 set_clock_uncertainty $clk_uncertainty [get_clocks core_clk]
 set_clock_transition  $clk_transition  [get_clocks core_clk]
 
@@ -28,7 +34,10 @@ set in_delay_min  [expr {0.05 * $clk_period}]
 set out_delay_max [expr {0.30 * $clk_period}]
 set out_delay_min [expr {0.02 * $clk_period}]
 
-set data_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports $clk_port]]
+set data_inputs [all_inputs]
+foreach port $clk_ports {
+  set data_inputs [lsearch -inline -all -not -exact $data_inputs $port]
+}
 set data_inputs [lsearch -inline -all -not -exact $data_inputs [get_ports i_rst_n]]
 
 set_input_delay  -max $in_delay_max  -clock core_clk $data_inputs

@@ -244,14 +244,27 @@ module kh_tb
   logic                                  tb_enables_any;
   logic [SF_BANKS*SF_MACROS-1:0]         tb_sf_macro_en;
 
-  assign tb_enables_any = |u_dut.cg_en_trk | |u_dut.cg_en_buf | |u_dut.cg_en_pipe;
-  assign tb_sf_macro_en = u_dut.sf_macro_ce;
-
   // Enables high per cycle, the increments of the CNT_CG counters
   logic [7:0] tb_cg_trk;
   logic [7:0] tb_cg_buf;
   logic [7:0] tb_cg_pipe;
   logic [1:0] tb_cfg_sf_ways;
+
+  // A synthesized netlist keeps none of the internal nets below, so its run
+  // observes the ports alone and leaves the way count and AMO region to the
+  // registers
+`ifdef KH_TB_NETLIST
+  assign tb_enables_any = 1'b0;
+  assign tb_sf_macro_en = '0;
+  assign tb_cg_trk      = '0;
+  assign tb_cg_buf      = '0;
+  assign tb_cg_pipe     = '0;
+  assign tb_cfg_sf_ways = '0;
+  assign o_tb_err_valid = '0;
+  assign o_tb_err       = '0;
+`else
+  assign tb_enables_any = |u_dut.cg_en_trk | |u_dut.cg_en_buf | |u_dut.cg_en_pipe;
+  assign tb_sf_macro_en = u_dut.sf_macro_ce;
 
   assign tb_cg_trk      = 8'($countones(u_dut.cg_en_trk));
   assign tb_cg_buf      = 8'($countones(u_dut.cg_en_buf));
@@ -304,5 +317,6 @@ module kh_tb
       end
     end
   end
+`endif
 
 endmodule

@@ -1,0 +1,54 @@
+# =============================================================================
+# config.mk  Layout settings for one block of the reduced build
+# =============================================================================
+
+# PNR_BLOCK, PNR_TOP, PNR_NETLIST and PNR_SDC come from syn/pnr/pnr.mk
+
+export PLATFORM        = asap7
+export DESIGN_NAME     = $(PNR_TOP)
+export DESIGN_NICKNAME = $(PNR_BLOCK)
+
+export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
+export SDC_FILE            = $(PNR_SDC)
+
+# -----------------------------------------------------------------------------
+# RAM macros of the synthesis build
+# -----------------------------------------------------------------------------
+
+PNR_MACROS := fakeram7_64x256 fakeram7_256x256 fakeregfile_64x64
+
+export ADDITIONAL_LEFS = $(foreach m,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(PNR_MACROS),$(LIB_DIR)/$(m).lib)
+
+# The macros have one timing view, used at both corners
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY  = fake.*
+
+# -----------------------------------------------------------------------------
+# Floorplan and placement
+# -----------------------------------------------------------------------------
+
+export CORE_UTILIZATION  ?= 35
+export CORE_ASPECT_RATIO  = 1
+export CORE_MARGIN        = 2
+export PLACE_DENSITY     ?= 0.60
+
+# -----------------------------------------------------------------------------
+# Timing
+# -----------------------------------------------------------------------------
+
+# Placement buffers the reset net, so its paths into the registers are timed
+# from clock tree synthesis on
+export PRE_CTS_TCL  = $(PNR_SETTINGS_DIR)/reset_timed.tcl
+export POST_CTS_TCL = $(PNR_SETTINGS_DIR)/hold_repair.tcl
+
+export HOLD_SLACK_MARGIN  ?= 0
+export SETUP_SLACK_MARGIN ?= 0
+
+# Figures of the finished layout, per corner, for the report
+export POST_FINAL_REPORT_TCL = $(PNR_SETTINGS_DIR)/signoff_report.tcl

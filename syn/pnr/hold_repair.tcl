@@ -1,0 +1,10 @@
+# =============================================================================
+# hold_repair.tcl  Hold repair past the flow's buffer limit
+# =============================================================================
+
+# The clock uncertainty counts against hold too, so nearly every register
+# pair needs delay added. The flow's own pass stops at a fifth of the
+# instance count in buffers; this pass may add more.
+repair_timing -hold -hold_margin 0 -max_buffer_percent 80 -verbose
+detailed_placement
+check_placement -verbose

@@ -1,0 +1,169 @@
+#!/usr/bin/env python3
+# =============================================================================
+# pnr_report.py  Per-block layout figures and verdict
+# =============================================================================
+"""Print one line per block from the layout reports and fail on any miss.
+
+A block passes when its flow ended with status 0, every net is routed, the
+router reports no DRC violation, setup and hold slack are not negative at
+every corner, and the routed netlist was proved equal to its RTL.  A missing
+report, a missing section or a line that is not understood fails the block.
+"""
+
+import argparse
+import re
+import sys
+from pathlib import Path
+
+CORNERS = ("WC", "BC")
+SECTIONS = ["cells", "routing", "area"] + [f"slack {c}" for c in CORNERS] + ["end"]
+
+NUMBER = r"(-?\d+(?:\.\d+)?(?:e[+-]?\d+)?)"
+LINE_FORMS = {
+    "cells": [re.compile(rf"^(cells|macros) {NUMBER}$")],
+    "routing": [re.compile(rf"^(unrouted) {NUMBER}$")],
+    "area": [re.compile(rf"^Design area {NUMBER} um\^2 {NUMBER}% utilization\.$")],
+    "slack": [re.compile(rf"^(setup|hold) {NUMBER}$")],
+    "end": [],
+}
+
+
+class ReportError(Exception):
+    pass
+
+
+def read_status(path, keys):
+    if not path.is_file():
+        raise ReportError(f"{path} is missing")
+    words = path.read_text().split()
+    if len(words) != 2 * len(keys) or words[0::2] != list(keys):
+        raise ReportError(f"{path}: not understood: {' '.join(words)}")
+    try:
+        return [int(value) for value in words[1::2]]
+    except ValueError as exc:
+        raise ReportError(f"{path}: not understood: {' '.join(words)}") from exc
+
+
+def read_signoff(path):
+    if not path.is_file():
+        raise ReportError(f"{path} is missing")
+    figures = {}
+    section = None
+    seen = []
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        line = line.strip()
+        if not line:
+            continue
+        if line.startswith("== "):
+            section = line[3:]
+            if section not in SECTIONS or section in seen:
+                raise ReportError(f"{path}:{number}: unexpected section {section}")
+            seen.append(section)
+            continue
+        if section is None:
+            raise ReportError(f"{path}:{number}: line before any section: {line}")
+        kind = section.split()[0]
+        match = None
+        for form in LINE_FORMS[kind]:
+            match = form.match(line)
+            if match:
+                break
+        if not match:
+            raise ReportError(f"{path}:{number}: not understood: {line}")
+        if kind == "area":
+            figures["area"] = float(match.group(1))
+            figures["util"] = float(match.group(2))
+        elif kind == "slack":
+            figures[f"{match.group(1)} {section.split()[1]}"] = float(match.group(2))
+        else:
+            figures[match.group(1)] = float(match.group(2))
+    missing = [s for s in SECTIONS if s not in seen]
+    if missing:
+        raise ReportError(f"{path}: missing section(s): {', '.join(missing)}")
+    needed = ["cells", "macros", "unrouted", "area", "util"]
+    needed += [f"{kind} {c}" for c in CORNERS for kind in ("setup", "hold")]
+    absent = [n for n in needed if n not in figures]
+    if absent:
+        raise ReportError(f"{path}: missing figure(s): {', '.join(absent)}")
+    return figures
+
+
+def count_drc(path):
+    """The router writes one entry per violation, each starting 'violation type'."""
+    if not path.is_file():
+        raise ReportError(f"{path} is missing")
+    count = 0
+    for line in path.read_text().splitlines():
+        if line.lstrip().startswith("violation type"):
+            count += 1
+    return count
+
+
+def block_line(directory, block):
+    base = directory / block
+    flow = base / "flow"
+    reports = flow / "reports" / "asap7" / block / "base"
+    problems = []
+    figures = {}
+
+    status, seconds = read_status(base / "layout.status", ("status", "seconds"))
+    if status != 0:
+        problems.append(f"flow exit {status}")
+    try:
+        figures = read_signoff(reports / "6_signoff.rpt")
+        figures["drc"] = count_drc(reports / "5_route_drc.rpt")
+    except ReportError as exc:
+        problems.append(str(exc))
+    (eq_status,) = read_status(base / "eq.status", ("status",))
+    if eq_status != 0:
+        problems.append(f"eqcheck exit {eq_status}")
+
+    if figures:
+        if figures["unrouted"] != 0:
+            problems.append("unrouted nets")
+        if figures["drc"] != 0:
+            problems.append("DRC violations")
+        for corner in CORNERS:
+            for kind in ("setup", "hold"):
+                if figures[f"{kind} {corner}"] < 0:
+                    problems.append(f"{kind} slack at {corner}")
+        text = (
+            f"{block:16s} {figures['cells']:8.0f} {figures['area']:9.1f} {figures['util']:5.0f}%"
+            + "".join(
+                f" {figures['setup ' + c]:8.1f} {figures['hold ' + c]:7.1f}" for c in CORNERS
+            )
+            + f" {figures['drc']:5d} {figures['unrouted']:5.0f} {seconds:6d}"
+        )
+    else:
+        text = f"{block:16s} {'-':>8s} {'-':>9s} {'-':>6s}" + " " * 34 + f" {'-':>5s} {'-':>5s} {seconds:6d}"
+    text += f" {'pass' if eq_status == 0 else 'exit ' + str(eq_status):>7s}"
+    return text, problems
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--dir", required=True, type=Path)
+    parser.add_argument("blocks", nargs="+")
+    args = parser.parse_args()
+
+    corners = "".join(f" {'setup ' + c:>8s} {'hold ' + c:>7s}" for c in CORNERS)
+    print(f"{'block':16s} {'cells':>8s} {'area um2':>9s} {'util':>6s}{corners}"
+          f" {'drc':>5s} {'unrt':>5s} {'secs':>6s} {'eqcheck':>7s}")
+    failed = []
+    for block in args.blocks:
+        try:
+            text, problems = block_line(args.dir, block)
+        except ReportError as exc:
+            text, problems = f"{block:16s} no result", [str(exc)]
+        print(text)
+        if problems:
+            failed.append((block, problems))
+
+    for block, problems in failed:
+        print(f"FAIL {block}: {'; '.join(problems)}")
+    print(f"{len(args.blocks) - len(failed)} of {len(args.blocks)} blocks pass (slack in ps)")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
