@@ -20,7 +20,7 @@ SIM_SV      = poppy sim --timescale 1ns/1ps -f $(1) --top $(2) --seed $(3) $(SIM
 # Elaboration check: latches, loops, undriven and multiply driven nets
 ELAB_CHECK  = gatesyn lint --top $(2) --rules chip --no-latches --blackbox kh_clkgate -f $(1)
 
-TOOL_VERSIONS := poppy --version; gatesyn --version
+TOOL_VERSIONS := poppy --version; gatesyn --version; laypnr -version; eqcheck --version
 
 # Synthesis: one run of the core, settings from the environment (syn/syn.mk)
 SYNTH := gatesyn $(CURDIR)/tools/synth.tcl
