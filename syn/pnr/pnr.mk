@@ -66,12 +66,14 @@ $(PNR_DIR)/%/syn/netlist.v: $(SYN_FILES) $(SYN_SDC)
 # -----------------------------------------------------------------------------
 
 # The status file holds the flow's exit code and run time, so that one failed
-# block does not stop the others; the report decides
+# block does not stop the others; the report decides. The flow runs its steps
+# one at a time whatever the outer make was given, because its side files
+# are not declared as targets.
 $(PNR_DIR)/%/layout.status: $(PNR_DIR)/%/syn/netlist.v syn/pnr/config.mk $(wildcard syn/pnr/*.tcl)
 	@rm -rf $(PNR_DIR)/$*/flow $@
 	@mkdir -p $(PNR_DIR)/$*/flow
 	@start=$$(date +%s); status=0; \
-	$(MAKE) -C $(PNR_DIR)/$*/flow -f $(FLOW_HOME)/Makefile \
+	MAKEFLAGS= $(MAKE) -j1 -C $(PNR_DIR)/$*/flow -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(PNR_SETTINGS_DIR)/config.mk WORK_HOME=$(CURDIR)/$(PNR_DIR)/$*/flow \
 	  PNR_BLOCK=$* PNR_TOP=$(PNR_TOP_$*) PNR_NETLIST=$(CURDIR)/$< \
 	  PNR_SDC=$(CURDIR)/$(SYN_SDC) PNR_SETTINGS_DIR=$(PNR_SETTINGS_DIR) \
@@ -123,9 +125,10 @@ NETLIST_MODELS := $(sort $(wildcard $(SYN_PLATFORM_DIR)/verilog/stdcell/asap7sc7
                   $(SYN_PLATFORM_DIR)/verilog/stdcell/empty.v \
                   $(foreach m,$(SYN_MACROS),syn/models/$(m).sv)
 
-# The netlist comes from make synth CFG=reduced
+# The netlist comes from make synth CFG=reduced, which also fails on a missed
+# clock; the netlist is written before timing, and only its absence stops here
 $(NETLIST_V):
-	$(MAKE) synth CFG=reduced
+	$(MAKE) synth CFG=reduced || test -f $@
 
 # Packages, cell and macro models, the netlist, then the testbench
 $(NETLIST_DIR)/%.f: $(NETLIST_V)
