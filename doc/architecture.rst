@@ -1185,6 +1185,8 @@ The reset net is unbuffered until placement builds its tree, so synthesis
 does not time it into the registers. Its paths into the clock-gate enables
 are timed, because a gate that misses the reset edge keeps its registers out
 of reset. Every other input is timed with its minimum and maximum delay.
+A sub-block laid out alone with a gated clock port (``i_gclk``) takes the
+same clock at that port.
 
 13.1 RAM macros
 ---------------

@@ -2,7 +2,8 @@
 # config.mk  Layout settings for one block of the reduced build
 # =============================================================================
 
-# PNR_BLOCK, PNR_TOP, PNR_NETLIST and PNR_SDC come from syn/pnr/pnr.mk
+# PNR_BLOCK, PNR_TOP, PNR_NETLIST, PNR_SDC and PNR_SETTINGS_DIR come from
+# syn/pnr/pnr.mk
 
 export PLATFORM        = asap7
 export DESIGN_NAME     = $(PNR_TOP)
@@ -33,7 +34,8 @@ export GDS_ALLOW_EMPTY  = fake.*
 # Floorplan and placement
 # -----------------------------------------------------------------------------
 
-export CORE_UTILIZATION  ?= 35
+# CORE_UTILIZATION, or DIE_AREA and CORE_AREA for a block with many ports,
+# come from pnr.mk
 export CORE_ASPECT_RATIO  = 1
 export CORE_MARGIN        = 2
 export PLACE_DENSITY     ?= 0.60

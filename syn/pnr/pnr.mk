@@ -40,6 +40,7 @@ PNR_CORES        ?= 2
 PNR_DEFINES      := KH_RAM_MACROS KH_CLKGATE_CELL KH_CFG_REDUCED
 PNR_SETTINGS_DIR := $(CURDIR)/syn/pnr
 PNR_FLOW_STAGE   ?= finish
+PNR_UTILIZATION  ?= 35
 
 PNR_STATUS  := $(foreach b,$(PNR_BLOCKS),$(PNR_DIR)/$(b)/layout.status)
 EQ_STATUS   := $(foreach b,$(PNR_BLOCKS),$(PNR_DIR)/$(b)/eq.status)
@@ -72,8 +73,11 @@ $(PNR_DIR)/%/syn/netlist.v: $(SYN_FILES) $(SYN_SDC)
 $(PNR_DIR)/%/layout.status: $(PNR_DIR)/%/syn/netlist.v syn/pnr/config.mk $(wildcard syn/pnr/*.tcl)
 	@rm -rf $(PNR_DIR)/$*/flow $@
 	@mkdir -p $(PNR_DIR)/$*/flow
-	@start=$$(date +%s); status=0; \
-	MAKEFLAGS= $(MAKE) -j1 -C $(PNR_DIR)/$*/flow -f $(FLOW_HOME)/Makefile \
+	@floorplan=$$(python3 syn/pnr/die_area.py $< $(PNR_DIR)/$*/syn/area.rpt $(PNR_UTILIZATION)) \
+	  || { echo "status 1 seconds 0" > $@; exit 0; }; \
+	eval "set -- $$floorplan"; \
+	start=$$(date +%s); status=0; \
+	MAKEFLAGS= $(MAKE) -j1 -C $(PNR_DIR)/$*/flow -f $(FLOW_HOME)/Makefile "$$@" \
 	  DESIGN_CONFIG=$(PNR_SETTINGS_DIR)/config.mk WORK_HOME=$(CURDIR)/$(PNR_DIR)/$*/flow \
 	  PNR_BLOCK=$* PNR_TOP=$(PNR_TOP_$*) PNR_NETLIST=$(CURDIR)/$< \
 	  PNR_SDC=$(CURDIR)/$(SYN_SDC) PNR_SETTINGS_DIR=$(PNR_SETTINGS_DIR) \
