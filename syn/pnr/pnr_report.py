@@ -92,10 +92,10 @@ def count_drc(path):
     """The router writes one entry per violation, each starting 'violation type'."""
     if not path.is_file():
         raise ReportError(f"{path} is missing")
-    count = 0
-    for line in path.read_text().splitlines():
-        if line.lstrip().startswith("violation type"):
-            count += 1
+    text = path.read_text()
+    count = sum(1 for line in text.splitlines() if line.lstrip().startswith("violation type"))
+    if text.strip() and count == 0:
+        raise ReportError(f"{path}: holds no entry in the known form")
     return count
 
 
