@@ -6,12 +6,14 @@
 # Blocks
 # -----------------------------------------------------------------------------
 
-# Units are laid out whole, but for the snoop filter and the links, which are
-# laid out as their largest sub-blocks: one SF bank and the victim buffer, the
-# RN data merge, one data receiver and one transmitter. Larger blocks come
-# first in each pair, so that two runs end at about the same time.
+# Units are laid out whole, but for the snoop filter and the links. The
+# snoop filter is laid out as one bank and the victim buffer. Of the links,
+# the RN data merge is laid out at two of its twelve ports, as one port's
+# FIFOs alone come to some 13,000 cells, with one data receiver beside it.
+# Larger blocks come first in each pair, so that two runs end at about the
+# same time.
 PNR_BLOCKS ?= pocq excl dbuf admit mem amo sf_bank regs snp pwr sf_vb \
-              link_dat_merge link_rx_dat link_tx_chan
+              link_dat_merge link_rx_dat
 
 PNR_TOP_admit          := kh_admit
 PNR_TOP_pocq           := kh_pocq
@@ -26,11 +28,12 @@ PNR_TOP_pwr            := kh_pwr
 PNR_TOP_regs           := kh_regs
 PNR_TOP_link_dat_merge := kh_link_dat_merge
 PNR_TOP_link_rx_dat    := kh_link_rx_chan
-PNR_TOP_link_tx_chan   := kh_link_tx_chan
 
-# Parameters of the instance that the block stands for (a data flit is 329 bits)
-PNR_PARAMS_sf_bank     := BANK=0
-PNR_PARAMS_link_rx_dat := WIDTH=329
+# Parameters of the instance that the block stands for (a data flit is 329
+# bits), and the reduced port count of the data merge
+PNR_PARAMS_sf_bank        := BANK=0
+PNR_PARAMS_link_dat_merge := PORTS=2
+PNR_PARAMS_link_rx_dat    := WIDTH=329
 
 # Sub-blocks of the links take the gated clock at a port of their own
 PNR_CLOCKS       = i_clk $(if $(filter link_%,$(1)),i_gclk)
