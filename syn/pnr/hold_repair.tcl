@@ -4,7 +4,10 @@
 
 # The clock uncertainty counts against hold too, so nearly every register
 # pair needs delay added. The flow's own pass stops at a fifth of the
-# instance count in buffers; this pass may add more.
-repair_timing -hold -hold_margin 0 -max_buffer_percent 80 -verbose
+# instance count in buffers; this pass may add more. A pass that still stops
+# at its limit leaves the rest to the final report, which fails the block.
+if {[catch {repair_timing -hold -hold_margin 0 -max_buffer_percent 80 -verbose} message]} {
+  puts "hold repair stopped: $message"
+}
 detailed_placement
 check_placement -verbose
