@@ -1294,3 +1294,81 @@ latencies of section 4.
 * ``kh_snp`` takes its request ready from the target queues alone. A full
   queue of one connected node holds back snoops to the others until it
   drains.
+
+13.4 Layout
+-----------
+
+The reduced build is laid out block by block by ``make pnr``, in the stock
+OpenROAD-flow-scripts flow on the ASAP7 platform, from the synthesized
+netlist of each block and the constraints of section 13. Each block is
+synthesized alone with the macro build and the reduced sizes, then placed,
+given its clock tree, routed and finished at 2,780 ps. Timing is signed off
+at two corners, WC (SS, 0.63 V, 100 C) and BC (FF, 0.77 V, 25 C), with the
+parasitics extracted from the routed layout. The RAM macros have one timing
+view, which serves both corners. The settings are in ``syn/pnr/config.mk``.
+
+The units are laid out whole, except for the snoop filter and the links,
+whose synthesized size is far above that of the other units. The snoop
+filter is laid out as one bank (``kh_sf_bank``, bank 0) and the victim
+buffer. The links are laid out as the RN data merge at two of its twelve
+ports, since one port's FIFOs alone come to about 13,000 cells, and one
+data receiver at the width of a data flit. The blocks are listed below.
+
+==================  ======================  ==========================
+Block               Module                  Stands for
+==================  ======================  ==========================
+``admit``           ``kh_admit``            Unit
+``pocq``            ``kh_pocq``             Unit
+``excl``            ``kh_excl``             Unit
+``snp``             ``kh_snp``              Unit
+``mem``             ``kh_mem``              Unit
+``dbuf``            ``kh_dbuf``             Unit
+``amo``             ``kh_amo``              Unit
+``pwr``             ``kh_pwr``              Unit
+``regs``            ``kh_regs``             Unit
+``sf_bank``         ``kh_sf_bank``          One of 4 SF banks
+``sf_vb``           ``kh_sf_vb``            SF victim buffer
+``link_dat_merge``  ``kh_link_dat_merge``   RN data merge, 2 of 12 ports
+``link_rx_dat``     ``kh_link_rx_chan``     One of 14 data receivers
+==================  ======================  ==========================
+
+The reset is a false path into register data pins until clock tree
+synthesis, because its net is unbuffered before placement, and it is timed
+from then on. The clock uncertainty of 100 ps counts against hold as well
+as setup, so hold repair puts delay buffers on almost every register to
+register path. The flow stops that repair at a fifth of the instance count,
+and a step after clock tree synthesis lets it add up to 80%. A block whose
+ports need more die edge than its utilization gives gets a square die sized
+by its pin count (``syn/pnr/die_area.py``).
+
+A block passes when every net is routed, the router reports no DRC
+violation, setup and hold slack are not negative at either corner, and the
+equivalence checker proves the routed netlist equal to the block's RTL,
+with the macros compared at their pins. ``syn/pnr/pnr_report.py`` reads the
+flow's reports and prints one line per block, and ``make pnr`` fails if any
+block fails or any report, section or line is missing or not understood.
+``make eqcheck`` runs the equivalence checks alone.
+
+13.5 Netlist checks
+-------------------
+
+The synthesized netlist of the reduced build (``make synth CFG=reduced``)
+runs in the simulator with the platform's cell models and the macro models
+of ``syn/models``, without delays. Two checks use it, listed below.
+
+==================  ===========================================================
+Target              Check
+==================  ===========================================================
+``netlist-sim``     ``test_smoke`` through ``kh_tb``, built with
+                    ``KH_TB_NETLIST``
+``netlist-xcheck``  Every register starts unknown, and ``kh_xcheck_tb`` holds
+                    reset for 32 cycles with the inputs idle. Each valid,
+                    credit, link request and acknowledge, SYSCOACK, Q-Channel,
+                    APB ready and error and interrupt output must be known at
+                    the end of reset and for 64 cycles after it
+==================  ===========================================================
+
+The netlist keeps none of the testbench's internal observation points, so
+``KH_TB_NETLIST`` ties the clock-enable, SF macro enable and error event
+observations to zero and leaves the way count and AMO region to the
+registers. Those checks run on the RTL only.
