@@ -25,6 +25,10 @@ done
 # the job runs in the real folder with its inputs one folder below
 mkdir -p "$outdir/in"
 outdir=$(realpath "$outdir")
+
+# Two runs in one folder remove each other's inputs, and end with no answer
+exec 9> "$outdir/.lock"
+flock 9
 rm -rf "$outdir/in/"* "$outdir/eqcheck.log" "$outdir/report.json"
 
 # -----------------------------------------------------------------------------
