@@ -1372,3 +1372,45 @@ The netlist keeps none of the testbench's internal observation points, so
 ``KH_TB_NETLIST`` ties the clock-enable, SF macro enable and error event
 observations to zero and leaves the way count and AMO region to the
 registers. Those checks run on the RTL only.
+
+13.4.1 Results
+~~~~~~~~~~~~~~
+
+The figures below were measured by ``make pnr`` on the RTL as it stood
+before the timing changes of section 13.3 landed. Synthesized cells are
+those of the block's own synthesis, and laid-out cells add the clock tree,
+buffers and hold buffers, without fill and tap cells. Slacks are in ps, and
+the run time is that of the layout alone on two threads of a shared
+machine.
+
+================  ==========  ==========  =======  =====  ========  =======  ========  =======  ===  ========  =========
+Block             Synth       Laid out    Area     Util   Setup WC  Hold WC  Setup BC  Hold BC  DRC  Time (s)  Equal
+                  cells       cells       (um2)
+================  ==========  ==========  =======  =====  ========  =======  ========  =======  ===  ========  =========
+admit             11,173      19,045      2,047    49%    65.8      46.5     550.3     8.5      0    518       proved
+pocq              49,960      78,600      8,589    49%    72.4      65.3     549.3     2.1      0    1,860     proved
+excl              11,181      22,770      2,669    60%    474.8     49.3     822.1     9.1      0    485       proved
+snp               15,049      31,750      3,478    60%    673.0     30.0     858.7     8.3      0    557       proved
+mem               40,162      109,105     13,456   63%    184.8     14.5     611.6     -5.5     0    2,081     proved
+dbuf              41,478      92,426      11,195   29%    90.0      55.6     567.0     -12.4    0    2,162     proved
+amo               12,596      26,507      2,977    59%    679.6     38.9     895.8     6.6      0    665       proved
+pwr               493         1,021       105      64%    834.2     56.8     1,369.1   11.4     0    298       proved
+regs              10,089      20,554      2,319    57%    865.9     29.3     1,385.6   6.3      0    438       proved
+sf_bank           19,364      32,148      9,928    40%    95.0      34.8     569.5     5.0      0    829       proved
+sf_vb             6,926       11,092      1,265    50%    214.0     56.5     630.7     9.2      0    452       proved
+link_dat_merge    26,401      82,253      8,399    49%    446.5     84.8     739.3     2.8      0    1,111     proved
+link_rx_dat       4,965       11,415      1,340    66%    871.1     87.2     942.0     10.1     0    426       proved
+================  ==========  ==========  =======  =====  ========  =======  ========  =======  ===  ========  =========
+
+Every net is routed in every block. The blocks with macros (``dbuf``,
+``sf_bank``) and the data merge, which has many ports, have dies sized by
+their ports, hence their lower utilization. Hold buffers are between a third
+and two thirds of the laid-out cells, because of the hold uncertainty.
+Two blocks miss hold at BC after routing changed the delays that hold
+repair had fixed before it. ``dbuf`` misses by 12 ps on a register to
+register path whose capture clock arrives 30 ps after the launch clock.
+``mem`` misses by 5 ps on a register that feeds itself behind a port's
+clock gate. After its clock tree, 9,497 endpoints of ``mem`` failed hold by
+up to 256 ps (``wr_evt_r`` of port 0). Hold repair added 55,867 buffers,
+reached its limit with 77 ps still missing, and the repair after global
+routing closed all but the 5 ps above.
