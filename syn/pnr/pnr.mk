@@ -72,7 +72,8 @@ $(PNR_DIR)/%/syn/netlist.v: $(SYN_FILES) $(SYN_SDC)
 # The status file holds the flow's exit code and run time, so that one failed
 # block does not stop the others; the report decides. The flow runs its steps
 # one at a time whatever the outer make was given, because its side files
-# are not declared as targets.
+# are not declared as targets. It is called as make, not $(MAKE), so that a
+# dry run of this Makefile does not start it.
 $(PNR_DIR)/%/layout.status: $(PNR_DIR)/%/syn/netlist.v syn/pnr/config.mk $(wildcard syn/pnr/*.tcl)
 	@rm -rf $(PNR_DIR)/$*/flow $@
 	@mkdir -p $(PNR_DIR)/$*/flow
@@ -80,7 +81,7 @@ $(PNR_DIR)/%/layout.status: $(PNR_DIR)/%/syn/netlist.v syn/pnr/config.mk $(wildc
 	  || { echo "status 1 seconds 0" > $@; exit 0; }; \
 	eval "set -- $$floorplan"; \
 	start=$$(date +%s); status=0; \
-	MAKEFLAGS= $(MAKE) -j1 -C $(PNR_DIR)/$*/flow -f $(FLOW_HOME)/Makefile "$$@" \
+	MAKEFLAGS= make -j1 -C $(PNR_DIR)/$*/flow -f $(FLOW_HOME)/Makefile "$$@" \
 	  DESIGN_CONFIG=$(PNR_SETTINGS_DIR)/config.mk WORK_HOME=$(CURDIR)/$(PNR_DIR)/$*/flow \
 	  PNR_BLOCK=$* PNR_TOP=$(PNR_TOP_$*) PNR_NETLIST=$(CURDIR)/$< \
 	  PNR_SDC=$(CURDIR)/$(SYN_SDC) PNR_SETTINGS_DIR=$(PNR_SETTINGS_DIR) \
