@@ -1371,7 +1371,10 @@ Target              Check
 The netlist keeps none of the testbench's internal observation points, so
 ``KH_TB_NETLIST`` ties the clock-enable, SF macro enable and error event
 observations to zero and leaves the way count and AMO region to the
-registers. Those checks run on the RTL only.
+registers. Those checks run on the RTL only. Both targets pass on the
+reduced netlist of the RTL before the timing changes of section 13.3. The
+X check was also seen to fail on a copy of the netlist with one control
+output driven from an unknown value.
 
 13.4.1 Results
 ~~~~~~~~~~~~~~
