@@ -1372,15 +1372,15 @@ The netlist keeps none of the testbench's internal observation points, so
 ``KH_TB_NETLIST`` ties the clock-enable, SF macro enable and error event
 observations to zero and leaves the way count and AMO region to the
 registers. Those checks run on the RTL only. Both targets pass on the
-reduced netlist of the RTL before the timing changes of section 13.3. The
+reduced netlist of section 13.2. The
 X check was also seen to fail on a copy of the netlist with one control
 output driven from an unknown value.
 
 13.4.1 Results
 ~~~~~~~~~~~~~~
 
-The figures below were measured by ``make pnr`` on the RTL as it stood
-before the timing changes of section 13.3 landed. Synthesized cells are
+The figures below were measured by ``make pnr`` on the RTL whose synthesis
+figures are given in section 13.2. Synthesized cells are
 those of the block's own synthesis, and laid-out cells add the clock tree,
 buffers and hold buffers, without fill and tap cells. Slacks are in ps, and
 the run time is that of the layout alone on two threads of a shared
