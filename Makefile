@@ -106,6 +106,12 @@ area:
 	  --lib $(SYN_CELL_LIBS) --macro-lib $(SYN_MACRO_LIBS)
 
 # -----------------------------------------------------------------------------
+# Layout and netlist checks of the reduced build, block by block
+# -----------------------------------------------------------------------------
+
+include syn/pnr/pnr.mk
+
+# -----------------------------------------------------------------------------
 # Mutants of the units whose own tests pass, then the clock-enable faults
 # -----------------------------------------------------------------------------
 

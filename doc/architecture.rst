@@ -1495,6 +1495,8 @@ The reset net is unbuffered until placement builds its tree, so synthesis
 does not time it into the registers. Its paths into the clock-gate enables
 are timed, because a gate that misses the reset edge keeps its registers out
 of reset. Every other input is timed with its minimum and maximum delay.
+A sub-block laid out alone with a gated clock port (``i_gclk``) takes the
+same clock at that port.
 
 13.1 RAM macros
 ---------------
@@ -1678,3 +1680,126 @@ snoop.
 * Each line buffer's clock-gate enable is formed from the registered grant,
   the registered owner match of the merge stage, and the write stage. A send is registered in kh_dbuf before its buffer is looked
   up.
+
+13.4 Layout
+-----------
+
+The reduced build is laid out block by block by ``make pnr``, in the stock
+OpenROAD-flow-scripts flow on the ASAP7 platform, from the synthesized
+netlist of each block and the constraints of section 13. Each block is
+synthesized alone with the macro build and the reduced sizes, then placed,
+given its clock tree, routed and finished at 2,780 ps. Timing is signed off
+at two corners, WC (SS, 0.63 V, 100 C) and BC (FF, 0.77 V, 25 C), with the
+parasitics extracted from the routed layout. The RAM macros have one timing
+view, which serves both corners. The settings are in ``syn/pnr/config.mk``.
+
+The units are laid out whole, except for the snoop filter and the links,
+whose synthesized size is far above that of the other units. The snoop
+filter is laid out as one bank (``kh_sf_bank``, bank 0) and the victim
+buffer. The links are laid out as the RN data merge at two of its twelve
+ports, since one port's FIFOs alone come to about 13,000 cells, and one
+data receiver at the width of a data flit. The blocks are listed below.
+
+==================  ======================  ==========================
+Block               Module                  Stands for
+==================  ======================  ==========================
+``admit``           ``kh_admit``            Unit
+``pocq``            ``kh_pocq``             Unit
+``excl``            ``kh_excl``             Unit
+``snp``             ``kh_snp``              Unit
+``mem``             ``kh_mem``              Unit
+``dbuf``            ``kh_dbuf``             Unit
+``amo``             ``kh_amo``              Unit
+``pwr``             ``kh_pwr``              Unit
+``regs``            ``kh_regs``             Unit
+``sf_bank``         ``kh_sf_bank``          One of 4 SF banks
+``sf_vb``           ``kh_sf_vb``            SF victim buffer
+``link_dat_merge``  ``kh_link_dat_merge``   RN data merge, 2 of 12 ports
+``link_rx_dat``     ``kh_link_rx_chan``     One of 14 data receivers
+==================  ======================  ==========================
+
+The reset is a false path into register data pins until clock tree
+synthesis, because its net is unbuffered before placement, and it is timed
+from then on. The clock uncertainty of 100 ps counts against hold as well
+as setup, so hold repair puts delay buffers on almost every register to
+register path. The flow stops that repair at a fifth of the instance count,
+and a step after clock tree synthesis lets it add up to 80%. A block whose
+ports need more die edge than its utilization gives gets a square die sized
+by its pin count (``syn/pnr/die_area.py``).
+
+A block passes when every net is routed, the router reports no DRC
+violation, setup and hold slack are not negative at either corner, and the
+equivalence checker proves the routed netlist equal to the block's RTL,
+with the macros compared at their pins. ``syn/pnr/pnr_report.py`` reads the
+flow's reports and prints one line per block, and ``make pnr`` fails if any
+block fails or any report, section or line is missing or not understood.
+``make eqcheck`` runs the equivalence checks alone.
+
+13.5 Netlist checks
+-------------------
+
+The synthesized netlist of the reduced build (``make synth CFG=reduced``)
+runs in the simulator with the platform's cell models and the macro models
+of ``syn/models``, without delays. Two checks use it, listed below.
+
+==================  ===========================================================
+Target              Check
+==================  ===========================================================
+``netlist-sim``     ``test_smoke`` through ``kh_tb``, built with
+                    ``KH_TB_NETLIST``
+``netlist-xcheck``  Every register starts unknown, and ``kh_xcheck_tb`` holds
+                    reset for 32 cycles with the inputs idle. Each valid,
+                    credit, link request and acknowledge, SYSCOACK, Q-Channel,
+                    APB ready and error and interrupt output must be known at
+                    the end of reset and for 64 cycles after it
+==================  ===========================================================
+
+The netlist keeps none of the testbench's internal observation points, so
+``KH_TB_NETLIST`` ties the clock-enable, SF macro enable and error event
+observations to zero and leaves the way count and AMO region to the
+registers. Those checks run on the RTL only. Both targets pass on the
+reduced netlist of section 13.2. The
+X check was also seen to fail on a copy of the netlist with one control
+output driven from an unknown value.
+
+13.4.1 Results
+~~~~~~~~~~~~~~
+
+The figures below were measured by ``make pnr`` on the RTL whose synthesis
+figures are given in section 13.2. Synthesized cells are
+those of the block's own synthesis, and laid-out cells add the clock tree,
+buffers and hold buffers, without fill and tap cells. Slacks are in ps, and
+the run time is that of the layout alone on two threads of a shared
+machine.
+
+================  ==========  ==========  =======  =====  ========  =======  ========  =======  ===  ========  =========
+Block             Synth       Laid out    Area     Util   Setup WC  Hold WC  Setup BC  Hold BC  DRC  Time (s)  Equal
+                  cells       cells       (um2)
+================  ==========  ==========  =======  =====  ========  =======  ========  =======  ===  ========  =========
+admit             11,173      19,045      2,047    49%    65.8      46.5     550.3     8.5      0    518       proved
+pocq              49,960      78,600      8,589    49%    72.4      65.3     549.3     2.1      0    1,860     proved
+excl              11,181      22,770      2,669    60%    474.8     49.3     822.1     9.1      0    485       proved
+snp               15,049      31,750      3,478    60%    673.0     30.0     858.7     8.3      0    557       proved
+mem               40,162      109,105     13,456   63%    184.8     14.5     611.6     -5.5     0    2,081     proved
+dbuf              41,478      92,426      11,195   29%    90.0      55.6     567.0     -12.4    0    2,162     proved
+amo               12,596      26,507      2,977    59%    679.6     38.9     895.8     6.6      0    665       proved
+pwr               493         1,021       105      64%    834.2     56.8     1,369.1   11.4     0    298       proved
+regs              10,089      20,554      2,319    57%    865.9     29.3     1,385.6   6.3      0    438       proved
+sf_bank           19,364      32,148      9,928    40%    95.0      34.8     569.5     5.0      0    829       proved
+sf_vb             6,926       11,092      1,265    50%    214.0     56.5     630.7     9.2      0    452       proved
+link_dat_merge    26,401      82,253      8,399    49%    446.5     84.8     739.3     2.8      0    1,111     proved
+link_rx_dat       4,965       11,415      1,340    66%    871.1     87.2     942.0     10.1     0    426       proved
+================  ==========  ==========  =======  =====  ========  =======  ========  =======  ===  ========  =========
+
+Every net is routed in every block. The blocks with macros (``dbuf``,
+``sf_bank``) and the data merge, which has many ports, have dies sized by
+their ports, hence their lower utilization. Hold buffers are between a third
+and two thirds of the laid-out cells, because of the hold uncertainty.
+Two blocks miss hold at BC after routing changed the delays that hold
+repair had fixed before it. ``dbuf`` misses by 12 ps on a register to
+register path whose capture clock arrives 30 ps after the launch clock.
+``mem`` misses by 5 ps on a register that feeds itself behind a port's
+clock gate. After its clock tree, 9,497 endpoints of ``mem`` failed hold by
+up to 256 ps (``wr_evt_r`` of port 0). Hold repair added 55,867 buffers,
+reached its limit with 77 ps still missing, and the repair after global
+routing closed all but the 5 ps above.

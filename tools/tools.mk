@@ -20,7 +20,7 @@ SIM_SV      = poppy sim --timescale 1ns/1ps -f $(1) --top $(2) --seed $(3) $(SIM
 # Elaboration check: latches, loops, undriven and multiply driven nets
 ELAB_CHECK  = gatesyn lint --top $(2) --rules chip --no-latches --blackbox kh_clkgate -f $(1)
 
-TOOL_VERSIONS := poppy --version; gatesyn --version
+TOOL_VERSIONS := poppy --version; gatesyn --version; laypnr -version; eqcheck --version
 
 # Synthesis: one run of the core, settings from the environment (syn/syn.mk)
 SYNTH := gatesyn $(CURDIR)/tools/synth.tcl
@@ -30,3 +30,12 @@ TIMING_REPORT := python3 $(CURDIR)/tools/timing_report.py
 
 # Cells, registers and area per unit of the synthesized netlist
 AREA_REPORT := python3 $(CURDIR)/tools/area_by_unit.py
+
+# Layout: the flow's own Makefile, with the router in place of OpenROAD
+PNR_FLOW_VARS := OPENROAD_EXE=$(shell command -v laypnr)
+
+# Equivalence of a routed block with its RTL
+EQCHECK := $(CURDIR)/tools/eqcheck.sh
+
+# Simulator: a gate netlist with the kit's cell models, functions only
+SIM_NETLIST := -nospecify
