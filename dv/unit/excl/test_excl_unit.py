@@ -294,6 +294,26 @@ async def any_valid_low_from_reset(dut):
     assert bench.passes == 0 and bench.fails == len(range(0, NUM_MON, 5)) + 1
 
 
+@cocotb.test()
+async def request_after_long_idle(dut):
+    bench = Bench(dut)
+    await bench.start()
+    await bench.issue(SET, mon_of(3, 1), 0x2A0)
+    await bench.issue(SET, mon_of(5, 6), 0x2A0)
+    await bench.drain()
+
+    # Every request below meets a closed clock gate and must open it alone
+    for op, mon in ((STORE, mon_of(3, 1)), (STORE, mon_of(5, 6)), (SET, mon_of(5, 6)),
+                    (STORE, mon_of(5, 6))):
+        for _ in range(200):
+            await RisingEdge(dut.i_clk)
+            await ReadOnly()
+            assert not int(dut.o_cg_en.value), "monitor clock enable high while idle"
+        await bench.issue(op, mon, 0x2A0)
+        await bench.drain()
+    assert bench.checked == 6 and bench.passes == 2 and bench.fails == 1
+
+
 async def random_traffic(bench, rng, count, lines, back_to_back):
     # Most requests come from a few monitors, so that stores often pass
     hot = rng.sample(range(NUM_MON), 6)
