@@ -130,8 +130,10 @@ credits.
 
 kh_link records every forwarding snoop that it transmits in a slot of its
 requester (``kh_link_fwd``), with the owner, the requester's TxnID and the
-snoop's TxnID. Each requester has two slots, because each forward holds a
-line of its forward FIFO. A CompData beat from an RN-F with an RN target is
+snoop's TxnID. Each requester has ``FWD_DEPTH`` (4) slots, one per place of
+its forward FIFO. A beat returns its place as it leaves, so a forward that
+still waits for its last beat holds one place and a new forward can be sent
+beside it. A CompData beat from an RN-F with an RN target is
 checked on arrival and taken as a forward only when a slot of its target
 holds the same owner and TxnID. The second matching beat frees the slot, and
 so does a response from the owner without Fwded (``RSP_SNP_RESP`` or
@@ -1339,7 +1341,9 @@ latencies of section 4.
   move their entries a cycle later (section 3). A head read through the
   pointers of a flop FIFO had cost up to 800 ps.
 * The forward slots of kh_link are placed from the snoops offered at the
-  SNP egress and the valid bits, and written only when the snoop leaves, so
+  SNP egress and the valid bits, and written only when the snoop leaves. The
+  lowest offering port takes the lowest free slot and the highest port the
+  highest, and at most two forwards to one requester are offered at once, so
   neither a link acknowledge nor a received flit reaches the placement. A
   slot freed by a received flit is reused in the next cycle at the
   earliest. A received data flit is written to the first free entry of its

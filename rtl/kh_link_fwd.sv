@@ -21,9 +21,9 @@ module kh_link_fwd
     input  kh_rsp_flit_t [NUM_RNF-1:0] i_rsp_flit
 );
 
-  // A requester holds at most FWD_DEPTH / BEATS forwards, because each one
-  // reserves a whole line of its forward FIFO before its snoop is sent
-  localparam int SLOTS = FWD_DEPTH / BEATS;
+  // Forward FIFO places come back one beat at a time, so a requester can
+  // hold a forward per place, each waiting for its last beat
+  localparam int SLOTS = FWD_DEPTH;
 
   typedef struct packed {
     logic [RNF_W-1:0] owner;
@@ -123,23 +123,29 @@ module kh_link_fwd
   end
 
   // Forwarding snoops offered to the same requester in one cycle take its
-  // free slots, the lowest offering port the first free slot and the highest
-  // the other, and a slot is written only if its snoop leaves. Each offered
-  // forward holds a line of its requester's forward FIFO, so the offered and
-  // the outstanding forwards never exceed the slots and no further order is
-  // needed. The placement reads the offered snoops and the valid bits alone,
-  // so neither a link acknowledge nor a flit received in this cycle reaches
-  // it, and a slot freed in this cycle is taken in the next at the earliest.
+  // free slots, the lowest offering port the lowest free slot and the highest
+  // port the highest free slot, and a slot is written only if its snoop
+  // leaves. An offered forward holds a line of its requester's forward FIFO
+  // and an outstanding one at least a place, so at most two are offered at
+  // once and the free slots always cover them. The placement reads the
+  // offered snoops and the valid bits alone, so neither a link acknowledge
+  // nor a flit received in this cycle reaches it, and a slot freed in this
+  // cycle is taken in the next at the earliest.
   logic [NUM_RN-1:0][ NUM_RNF-1:0]          want;
   logic [NUM_RN-1:0][ NUM_RNF-1:0]          want_low;
   logic [NUM_RN-1:0][ NUM_RNF-1:0]          want_high;
   logic [NUM_RN-1:0][   SLOTS-1:0][NUM_RNF-1:0] pick;
   logic [NUM_RNF-1:0]                       picked;
+  logic [NUM_RN-1:0][   SLOTS-1:0]          free;
+  logic [NUM_RN-1:0][   SLOTS-1:0]          free_low;
+  logic [NUM_RN-1:0][   SLOTS-1:0]          free_high;
 
   always_comb begin
     for (int r = 0; r < NUM_RN; r++) begin
       logic [NUM_RNF-1:0] below;
       logic [NUM_RNF-1:0] above;
+      logic [  SLOTS-1:0] free_below;
+      logic [  SLOTS-1:0] free_above;
 
       for (int n = 0; n < NUM_RNF; n++) begin
         want[r][n] = fwd_offered[n] && (i_snp_flit[n].fwd_nid == NODE_ID_W'(r));
@@ -151,9 +157,18 @@ module kh_link_fwd
       want_low[r]  = want[r] & ~below;
       want_high[r] = want[r] & ~above;
 
-      pick[r][0] = valid_r[r][0] ? '0 : want_low[r];
-      pick[r][1] = valid_r[r][1] ? '0 :
-                   valid_r[r][0] ? want_low[r] : (want_high[r] & ~want_low[r]);
+      free[r]      = ~valid_r[r];
+      free_below   = '0;
+      free_above   = '0;
+      for (int s = 1; s < SLOTS; s++) free_below[s] = free_below[s-1] || free[r][s-1];
+      for (int s = SLOTS - 2; s >= 0; s--) free_above[s] = free_above[s+1] || free[r][s+1];
+      free_low[r]  = free[r] & ~free_below;
+      free_high[r] = free[r] & ~free_above & ~free_low[r];
+
+      for (int s = 0; s < SLOTS; s++) begin
+        pick[r][s] = ({NUM_RNF{free_low[r][s]}} & want_low[r]) |
+                     ({NUM_RNF{free_high[r][s]}} & want_high[r] & ~want_low[r]);
+      end
     end
   end
 
@@ -211,12 +226,6 @@ module kh_link_fwd
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  // The placement above fills two slots per requester
-  initial begin
-    a_two_slots : assert (SLOTS == 2)
-    else $error("forward placement is written for two slots per requester");
-  end
-
   a_fwd_slot_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) alloc_fail == '0)
   else $error("forwarding snoop sent to a requester with no free forward slot");

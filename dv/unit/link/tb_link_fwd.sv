@@ -6,7 +6,7 @@ module tb_link_fwd;
 
   import kh_pkg::*;
 
-  localparam int SLOTS = FWD_DEPTH / BEATS;
+  localparam int SLOTS = FWD_DEPTH;
   localparam int CYCLES = 4000;
 
   localparam int FATE_DATA = 0;
@@ -73,6 +73,7 @@ module tb_link_fwd;
   int         declined_dat;
   int         strays;
   int         shared_cycle;
+  int         deep_cycle;
   kh_txn_id_t snp_count;
 
   function automatic bit outstanding(input int n, input int r, input kh_txn_id_t t);
@@ -112,18 +113,29 @@ module tb_link_fwd;
     return 1'b0;
   endfunction
 
-  // Forwards to a requester that are outstanding or offered, which together
-  // never exceed its slots, as the forward FIFO reservation ensures
-  function automatic int claimed(input int r);
+  // Forward FIFO places of a requester held by its offered and outstanding
+  // forwards. A beat returns its place as soon as it is taken, the earliest
+  // the tracker can see it leave, so the slots are pressed hardest.
+  function automatic int places(input int r);
+    int count;
+
+    count = 0;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (held[r][s]) count += fate[r][s] == FATE_DATA ? BEATS - beats[r][s] : BEATS;
+    end
+    for (int n = 0; n < NUM_RNF; n++) begin
+      if (snp_valid[n] && kh_is_fwd_snoop(snp_flit[n].opcode) && int'(snp_flit[n].fwd_nid) == r) begin
+        count += BEATS;
+      end
+    end
+    return count;
+  endfunction
+
+  function automatic int held_count(input int r);
     int count;
 
     count = 0;
     for (int s = 0; s < SLOTS; s++) count += int'(held[r][s]);
-    for (int n = 0; n < NUM_RNF; n++) begin
-      if (snp_valid[n] && kh_is_fwd_snoop(snp_flit[n].opcode) && int'(snp_flit[n].fwd_nid) == r) begin
-        count++;
-      end
-    end
     return count;
   endfunction
 
@@ -161,7 +173,7 @@ module tb_link_fwd;
         int r;
 
         r = $urandom_range(NUM_RN - 1);
-        if (claimed(r) < SLOTS && r != n) begin
+        if (places(r) + BEATS <= FWD_DEPTH && r != n) begin
           kh_txn_id_t t;
 
           do t = kh_txn_id_t'($urandom); while (txn_used(r, t));
@@ -264,6 +276,7 @@ module tb_link_fwd;
         end
       end
       if (leaving > 1) shared_cycle++;
+      if (held_count(r) > FWD_DEPTH / BEATS) deep_cycle++;
     end
   endtask
 
@@ -337,10 +350,115 @@ module tb_link_fwd;
             born[r][s]    = cycle;
           end
         end
+        if (!placed) begin
+          fails++;
+          $display("FAIL: cycle %0d forward from %0d to %0d finds no slot in the model", cycle, n, r);
+        end
         sent_fwd++;
       end
     end
     cycle++;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Directed case: a third forward while two others wait for their last beat
+  // ---------------------------------------------------------------------------
+
+  task automatic quiet();
+    snp_valid = '0;
+    snp_sent  = '0;
+    dat_take  = '0;
+    rsp_take  = '0;
+    for (int n = 0; n < NUM_RNF; n++) begin
+      dat_flit[n]     = '0;
+      rsp_flit[n]     = '0;
+      expect_stray[n] = 1'b0;
+      dat_data[n]     = 1'b0;
+      dat_r[n]        = -1;
+      rsp_r[n]        = -1;
+    end
+  endtask
+
+  task automatic offer(input int n, input int r, input kh_txn_id_t t);
+    snp_flit[n]            = '0;
+    snp_flit[n].opcode     = SNP_UNIQUE_FWD;
+    snp_flit[n].fwd_nid    = kh_node_id_t'(r);
+    snp_flit[n].fwd_txn_id = t;
+    snp_flit[n].txn_id     = next_snp_txn(n);
+    snp_valid[n]           = 1'b1;
+    snp_sent[n]            = 1'b1;
+  endtask
+
+  task automatic send_beat(input int n, input int r, input kh_txn_id_t t);
+    for (int s = 0; s < SLOTS; s++) begin
+      if (held[r][s] && owner[r][s] == n && txn[r][s] == t) begin
+        fate[r][s]          = FATE_DATA;
+        dat_take[n]         = 1'b1;
+        dat_r[n]            = r;
+        dat_s[n]            = s;
+        dat_data[n]         = 1'b1;
+        dat_flit[n].opcode  = DAT_COMP_DATA;
+        dat_flit[n].tgt_id  = kh_node_id_t'(r);
+        dat_flit[n].txn_id  = t;
+        dat_flit[n].data_id = BEAT_W'(beats[r][s]);
+      end
+    end
+  endtask
+
+  // Inputs change only after the falling edge, clear of the rising one
+  task automatic begin_cycle();
+    @(negedge i_clk);
+    quiet();
+  endtask
+
+  task automatic end_cycle();
+    #0.5;
+    check_and_update();
+  endtask
+
+  // Forwards A (owner 1) and B (owner 2) fill the four places of requester 0.
+  // Their first beats return two places, so the tracker may send forward C
+  // (owner 3) while A and B still wait for their last beats.
+  task automatic third_forward();
+    int fails_start;
+
+    fails_start = fails;
+    begin_cycle();
+    offer(1, 0, 'h11);
+    offer(2, 0, 'h22);
+    end_cycle();
+    for (int s = 0; s < SLOTS; s++) if (held[0][s]) fate[0][s] = FATE_DATA;
+    begin_cycle();
+    send_beat(1, 0, 'h11);
+    send_beat(2, 0, 'h22);
+    end_cycle();
+    checks++;
+    if (places(0) + BEATS > FWD_DEPTH) begin
+      fails++;
+      $display("FAIL: directed forward case leaves no place for a third forward");
+    end
+    begin_cycle();
+    offer(3, 0, 'h33);
+    end_cycle();
+    for (int s = 0; s < SLOTS; s++) if (held[0][s] && owner[0][s] == 3) fate[0][s] = FATE_DATA;
+    for (int beat = 0; beat < BEATS; beat++) begin
+      begin_cycle();
+      send_beat(3, 0, 'h33);
+      end_cycle();
+    end
+    begin_cycle();
+    send_beat(1, 0, 'h11);
+    send_beat(2, 0, 'h22);
+    end_cycle();
+    begin_cycle();
+    end_cycle();
+    checks++;
+    if (held_count(0) != 0) begin
+      fails++;
+      $display("FAIL: directed forward case leaves %0d forwards outstanding", held_count(0));
+    end
+    if (fails != fails_start) $display("FAIL: third forward behind two half-done forwards");
+    else $display("third forward behind two half-done forwards: done");
   endtask
 
   task automatic run(input int cycles, input int percent, input bit new_forwards);
@@ -364,6 +482,7 @@ module tb_link_fwd;
     declined_dat = 0;
     strays       = 0;
     shared_cycle = 0;
+    deep_cycle   = 0;
     snp_count    = '0;
     for (int r = 0; r < NUM_RN; r++) begin
       for (int s = 0; s < SLOTS; s++) held[r][s] = 1'b0;
@@ -378,6 +497,8 @@ module tb_link_fwd;
     i_rst_n  = 1'b0;
     repeat (4) @(negedge i_clk);
     i_rst_n = 1'b1;
+
+    third_forward();
 
     // Busy traffic, light traffic, then a drain with strays only at the end
     run(CYCLES, 60, 1'b1);
@@ -395,10 +516,10 @@ module tb_link_fwd;
     end
     checks++;
     if (done_fwd < 200 || declined_rsp < 20 || declined_dat < 20 || strays < 200 ||
-        shared_cycle < 5) begin
+        shared_cycle < 5 || deep_cycle < 20) begin
       fails++;
-      $display("FAIL: too few cases: %0d forwards, %0d and %0d declines, %0d strays, %0d shared",
-               done_fwd, declined_rsp, declined_dat, strays, shared_cycle);
+      $display("FAIL: too few cases: %0d forwards, %0d and %0d declines, %0d strays, %0d shared, %0d deep",
+               done_fwd, declined_rsp, declined_dat, strays, shared_cycle, deep_cycle);
     end
     $display("forward unit testbench: %0d forwards sent, %0d completed, %0d declined, %0d strays",
              sent_fwd, done_fwd, declined_rsp + declined_dat, strays);
