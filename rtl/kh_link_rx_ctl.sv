@@ -36,7 +36,7 @@ module kh_link_rx_ctl #(
       i_req, ack_r
     })
       2'b10:   ack_nxt = !i_hold;
-      2'b01:   ack_nxt = !all_clear;
+      2'b01:   ack_nxt = !all_clear || run_r;
       2'b11:   ack_nxt = 1'b1;
       default: ack_nxt = 1'b0;
     endcase
