@@ -32,6 +32,8 @@ CFG        ?= full
 
 include syn/syn.mk
 include $(sort $(wildcard dv/unit/*/*.mk))
+include dv/bandwidth.mk
+include dv/formal/formal.mk
 
 all: lint test elab
 
