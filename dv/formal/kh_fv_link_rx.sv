@@ -109,8 +109,8 @@ module kh_fv_link_rx #(
   );
 
   kh_link_rx_chan #(
-      .WIDTH  (WIDTH),
-      .REG_OUT(1'b1)
+      .WIDTH   (WIDTH),
+      .HEAD_REG(1'b1)
   ) u_fifo_chan (
       .i_clk        (i_clk),
       .i_gclk       (i_clk),
@@ -120,6 +120,7 @@ module kh_fv_link_rx #(
       .i_flitv      (flitv[0]),
       .i_flit       (i_flit),
       .i_lcrd_return(partner_deact),
+      .i_drop       (1'b0),
       .o_lcrdv      (lcrdv[0]),
       .o_valid      (valid[0]),
       .o_flit       (flit_out[0]),
@@ -142,6 +143,7 @@ module kh_fv_link_rx #(
       .i_flitv      (flitv[1]),
       .i_flit       (i_flit),
       .i_lcrd_return(partner_deact),
+      .i_drop       (1'b0),
       .o_lcrdv      (lcrdv[1]),
       .o_valid      (valid[1]),
       .o_flit       (flit_out[1]),
@@ -160,12 +162,14 @@ module kh_fv_link_rx #(
   logic ack_q;
   logic hold_q;
   logic clear_q;
+  logic run_q;
 
   always_ff @(posedge i_clk) begin
     req_q   <= req_r;
     ack_q   <= ack;
     hold_q  <= i_hold;
     clear_q <= (crd_clear == '1);
+    run_q   <= run;
   end
 
   // ---------------------------------------------------------------------------
@@ -173,14 +177,15 @@ module kh_fv_link_rx #(
   // ---------------------------------------------------------------------------
 
   // Four-phase handshake: the acknowledge follows the request and answers
-  // within a cycle when allowed
+  // within a cycle when allowed. A credit can still leave in the first
+  // DEACTIVATE cycle, so the acknowledge falls only after RUN has ended.
   if (PROPERTY == "all" || PROPERTY == "handshake") begin : g_handshake
     always_ff @(posedge i_clk) begin
       if (rst_n && !init_q) begin
         if (ack && !ack_q) assert (req_q);
         if (!ack && ack_q) assert (!req_q);
         if (req_q && !ack_q && !hold_q) assert (ack);
-        if (!req_q && ack_q && clear_q) assert (!ack);
+        if (!req_q && ack_q && clear_q && !run_q) assert (!ack);
         assert (run == (req_q && ack_q));
         assert (stopped == (!req_r && !ack && (crd_clear == '1)));
       end
