@@ -98,7 +98,8 @@ four, because both SN-F ports stream read data at the full rate. The RSP
 channels pass each flit on in the cycle after it arrives, hold no slot and
 grant four credits. The home node holds up to 15 credits per transmit
 channel. A transmitter in DEACTIVATE returns its credits as flits with
-opcode 0, and the receiver lowers its acknowledge once all have come back.
+opcode 0, and the receiver lowers its acknowledge once all have come back
+and RUN has ended.
 
 The request buffer of each port keeps its head in a register ahead of a
 ring that holds the other entries, so kh_admit reads a flop, and its ready
@@ -1307,13 +1308,12 @@ contexts. The snoop unit's wait bound (``done_bound``) needs a deeper check
 than the time allows, so it is left out of ``make formal`` and runs only as
 an assertion in simulation.
 
-The stop_clear property fails. A partner may drop its request in the cycle
-after RUN is reached, while ``o_run`` is still high from the cycle before and
-no credit is out. The channel then grants a credit in that cycle, and the
-acknowledge falls in the next, because it was decided from the credit count
-before the grant. The link reaches STOP with one credit per channel held by
-the partner. The design's own assertion ``a_stop_clear`` states the same rule
-and fires on that sequence, which the testbench partners never drive.
+A partner may drop its request in the cycle after RUN is reached, while
+``o_run`` is still high and no credit is out. The channel then grants a
+credit in that first DEACTIVATE cycle, so kh_link_rx_ctl keeps its
+acknowledge while RUN is still registered and decides the fall from the
+credit count that includes the grant. The stop_clear proof covers this
+sequence, which the testbench partners never drive.
 
 The proofs below were not made, for the reasons given.
 

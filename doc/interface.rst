@@ -633,10 +633,11 @@ DEACTIVATE, and returns a credit counted in DEACTIVATE.
 A transmitter leaves RUN by lowering its request. In DEACTIVATE it may still
 send flits with the credits it holds, and it returns every unused credit by
 sending one link-credit return flit per credit (``flitv`` high, opcode 0).
-The receiver drops return flits without logging them. It stops granting
-credits in DEACTIVATE and lowers its acknowledge once every credit it granted
-has come back, as a flit or as a return flit, so both sides restart from
-zero. A flit that uses a credit in DEACTIVATE is processed normally.
+The receiver drops return flits without logging them. It can still grant a
+credit in the first DEACTIVATE cycle, which the transmitter returns like any
+other, and grants none after it. It lowers its acknowledge once every credit
+it granted has come back, as a flit or as a return flit, so both sides
+restart from zero. A flit that uses a credit in DEACTIVATE is processed normally.
 
 When an RN or SN-F deactivates its own transmit link, the home node keeps its
 transmit link to that partner in RUN and goes on sending responses, snoops
