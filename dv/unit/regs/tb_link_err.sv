@@ -7,6 +7,7 @@ module tb_link_err;
   import kh_pkg::*;
 
   localparam int N = 40;
+  localparam int S = 3;
   localparam int CYCLES = 400;
 
   logic i_clk = 1'b0;
@@ -18,41 +19,63 @@ module tb_link_err;
   logic        [N-1:0]         src_id;
   logic        [N-1:0][RN_W:0] port;
   kh_addr_t    [N-1:0]         addr;
+  logic        [S-1:0]         stray;
+  logic        [S-1:0][RN_W:0] stray_port;
   logic                        err_valid;
   kh_err_evt_t                 err;
   logic                        busy;
 
   kh_link_err #(
-      .N(N)
+      .N(N),
+      .S(S)
   ) u_dut (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_evt      (evt),
-      .i_src_id   (src_id),
-      .i_port     (port),
-      .i_addr     (addr),
-      .o_err_valid(err_valid),
-      .o_err      (err),
-      .o_busy     (busy)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_evt       (evt),
+      .i_src_id    (src_id),
+      .i_port      (port),
+      .i_addr      (addr),
+      .i_stray     (stray),
+      .i_stray_port(stray_port),
+      .o_err_valid (err_valid),
+      .o_err       (err),
+      .o_busy      (busy)
   );
 
   // Errors raised and not yet reported, oldest first, per input and kind. A
   // report of count c must carry the address of the oldest and covers the c
   // oldest, whatever order the collector serves its inputs in.
   kh_addr_t waiting[N][2][$];
+  int       stray_waiting[S];
   int       raised;
   int       reported;
+  int       strays;
   int       fails;
   int       checks;
   int       seed;
 
   always_comb begin
     for (int i = 0; i < N; i++) port[i] = (RN_W + 1)'(i % 16);
+    for (int j = 0; j < S; j++) stray_port[j] = (RN_W + 1)'(2 * j + 1);
   end
 
-  // The low address byte names the input
+  // The low address byte names the input. Stray data carries no address, so
+  // its report is matched by port.
   always @(posedge i_clk) begin
-    if (i_rst_n && err_valid) begin
+    if (i_rst_n && err_valid && err.kind == EVT_ERR_STRAY_DAT) begin
+      int stray_index;
+      stray_index = -1;
+      for (int j = 0; j < S; j++) if (err.port == stray_port[j]) stray_index = j;
+      checks++;
+      if (stray_index < 0 || err.count == '0 || err.addr != '0 ||
+          int'(err.count) > stray_waiting[stray_index]) begin
+        fails++;
+        $display("FAIL: stray report %p matches no held stray data", err);
+      end else begin
+        stray_waiting[stray_index] -= int'(err.count);
+        reported += int'(err.count);
+      end
+    end else if (i_rst_n && err_valid) begin
       int input_index;
       int kind;
       input_index = int'(err.addr[7:0]);
@@ -86,7 +109,15 @@ module tb_link_err;
         src_id[i] = 1'($urandom_range(1));
         addr[i]   = {20'(c), 16'($urandom), 8'(i)};
       end
+      for (int j = 0; j < S; j++) stray[j] = ($urandom_range(99) < percent);
       @(posedge i_clk);
+      for (int j = 0; j < S; j++) begin
+        if (stray[j]) begin
+          stray_waiting[j]++;
+          raised++;
+          strays++;
+        end
+      end
       for (int i = 0; i < N; i++) begin
         if (evt[i]) begin
           waiting[i][src_id[i] ? 1 : 0].push_back(addr[i]);
@@ -95,7 +126,8 @@ module tb_link_err;
       end
     end
     @(negedge i_clk);
-    evt = '0;
+    evt   = '0;
+    stray = '0;
   endtask
 
   initial begin
@@ -105,7 +137,10 @@ module tb_link_err;
     checks   = 0;
     raised   = 0;
     reported = 0;
+    strays  = 0;
     evt     = '0;
+    stray   = '0;
+    for (int j = 0; j < S; j++) stray_waiting[j] = 0;
     src_id  = '0;
     addr    = '0;
     i_rst_n = 1'b0;
@@ -126,6 +161,18 @@ module tb_link_err;
                    waiting[i][k].size());
         end
       end
+    end
+    for (int j = 0; j < S; j++) begin
+      checks++;
+      if (stray_waiting[j] != 0) begin
+        fails++;
+        $display("FAIL: stray input %0d has %0d errors never reported", j, stray_waiting[j]);
+      end
+    end
+    checks++;
+    if (strays < CYCLES * S / 2) begin
+      fails++;
+      $display("FAIL: only %0d stray errors raised", strays);
     end
     checks++;
     if (raised != reported || raised < CYCLES * N / 2) begin
