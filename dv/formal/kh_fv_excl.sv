@@ -55,17 +55,23 @@ module kh_fv_excl #(
   logic          cg_en_q;
   logic          req_valid_q;
   kh_excl_req_t  req_q;
+  kh_excl_req_t  req_in_q;
   kh_rnf_vec_t   connected_q;
   logic          done_valid_q;
   kh_excl_done_t done_q;
+  logic [NUM_EXCL_MON-1:0] mon_valid_q;
+  kh_line_t      mon_line_q [NUM_EXCL_MON];
 
   always_ff @(posedge i_clk) begin
     cg_en_q      <= cg_en;
     req_valid_q  <= u_dut.req_valid_r;
     req_q        <= u_dut.req_r;
+    req_in_q     <= i_req;
     connected_q  <= u_dut.connected_r;
     done_valid_q <= u_dut.done_valid_r;
     done_q       <= u_dut.done_r;
+    mon_valid_q  <= u_dut.mon_valid_r;
+    mon_line_q   <= u_dut.mon_line_r;
   end
 
   // ---------------------------------------------------------------------------
@@ -77,10 +83,18 @@ module kh_fv_excl #(
     always_ff @(posedge i_clk) begin
       if (rst_n && !init_q && !cg_en_q) begin
         assert (u_dut.req_valid_r == req_valid_q);
-        assert (u_dut.req_r == req_q);
         assert (u_dut.connected_r == connected_q);
         assert (u_dut.done_valid_r == done_valid_q);
         assert (u_dut.done_r == done_q);
+        assert (u_dut.mon_valid_r == mon_valid_q);
+        for (int m = 0; m < NUM_EXCL_MON; m++) assert (u_dut.mon_line_r[m] == mon_line_q[m]);
+      end
+
+      // The request register loads on every gated edge and is read only
+      // under its valid bit, so it is checked where it is read
+      if (rst_n && !init_q && u_dut.req_valid_r) begin
+        assert (cg_en_q);
+        assert (u_dut.req_r == req_in_q);
       end
     end
   end
