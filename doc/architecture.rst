@@ -98,7 +98,8 @@ four, because both SN-F ports stream read data at the full rate. The RSP
 channels pass each flit on in the cycle after it arrives, hold no slot and
 grant four credits. The home node holds up to 15 credits per transmit
 channel. A transmitter in DEACTIVATE returns its credits as flits with
-opcode 0, and the receiver lowers its acknowledge once all have come back.
+opcode 0, and the receiver lowers its acknowledge once all have come back
+and RUN has ended.
 
 The request buffer of each port keeps its head in a register ahead of a
 ring that holds the other entries, so kh_admit reads a flop, and its ready
@@ -128,8 +129,10 @@ credits.
 
 kh_link records every forwarding snoop that it transmits in a slot of its
 requester (``kh_link_fwd``), with the owner, the requester's TxnID and the
-snoop's TxnID. Each requester has two slots, because each forward holds a
-line of its forward FIFO. A CompData beat from an RN-F with an RN target is
+snoop's TxnID. Each requester has ``FWD_DEPTH`` (4) slots, one per place of
+its forward FIFO. A beat returns its place as it leaves, so a forward that
+still waits for its last beat holds one place and a new forward can be sent
+beside it. A CompData beat from an RN-F with an RN target is
 checked on arrival and taken as a forward only when a slot of its target
 holds the same owner and TxnID. The second matching beat frees the slot, and
 so does a response from the owner without Fwded (``RSP_SNP_RESP`` or
@@ -1440,13 +1443,12 @@ contexts. The snoop unit's wait bound (``done_bound``) needs a deeper check
 than the time allows, so it is left out of ``make formal`` and runs only as
 an assertion in simulation.
 
-The stop_clear property fails. A partner may drop its request in the cycle
-after RUN is reached, while ``o_run`` is still high from the cycle before and
-no credit is out. The channel then grants a credit in that cycle, and the
-acknowledge falls in the next, because it was decided from the credit count
-before the grant. The link reaches STOP with one credit per channel held by
-the partner. The design's own assertion ``a_stop_clear`` states the same rule
-and fires on that sequence, which the testbench partners never drive.
+A partner may drop its request in the cycle after RUN is reached, while
+``o_run`` is still high and no credit is out. The channel then grants a
+credit in that first DEACTIVATE cycle, so kh_link_rx_ctl keeps its
+acknowledge while RUN is still registered and decides the fall from the
+credit count that includes the grant. The stop_clear proof covers this
+sequence, which the testbench partners never drive.
 
 The proofs below were not made, for the reasons given.
 
@@ -1628,7 +1630,9 @@ snoop.
   move their entries a cycle later (section 3). A head read through the
   pointers of a flop FIFO had cost up to 800 ps.
 * The forward slots of kh_link are placed from the snoops offered at the
-  SNP egress and the valid bits, and written only when the snoop leaves, so
+  SNP egress and the valid bits, and written only when the snoop leaves. The
+  lowest offering port takes the lowest free slot and the highest port the
+  highest, and at most two forwards to one requester are offered at once, so
   neither a link acknowledge nor a received flit reaches the placement. A
   slot freed by a received flit is reused in the next cycle at the
   earliest. A received data flit is written to the first free entry of its
