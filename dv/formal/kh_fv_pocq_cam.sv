@@ -49,6 +49,7 @@ module kh_fv_pocq_cam #(
   kh_pocq_cam u_dut (
       .i_clk         (i_clk),
       .i_rst_n       (rst_n),
+      .i_cg_en       (1'b1),
       .i_alloc_valid (i_alloc_valid),
       .i_alloc_ctx   (i_alloc_ctx),
       .i_alloc_line  (alloc_line),

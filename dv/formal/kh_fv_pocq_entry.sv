@@ -85,7 +85,7 @@ module kh_fv_pocq_entry #(
   kh_mem_wr_t                dut_wr;
   logic                      dut_snp_req;
   kh_snp_req_t               dut_snp;
-  kh_pocq_plan_t             dut_plan;
+  logic                      dut_snp_pend;
   logic                      dut_direct_ok;
   logic                      dut_fwd_cancel;
   logic                      dut_buf_req;
@@ -143,7 +143,7 @@ module kh_fv_pocq_entry #(
       .o_snp_req       (dut_snp_req),
       .o_snp           (dut_snp),
       .i_snp_gnt       (i_snp_gnt),
-      .o_plan          (dut_plan),
+      .o_snp_pend      (dut_snp_pend),
       .o_direct_ok     (dut_direct_ok),
       .i_fwd_take      (i_fwd_take),
       .o_fwd_cancel    (dut_fwd_cancel),

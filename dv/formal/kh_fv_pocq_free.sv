@@ -68,6 +68,7 @@ module kh_fv_pocq_free #(
   kh_pocq_free u_dut (
       .i_clk        (i_clk),
       .i_rst_n      (rst_n),
+      .i_cg_en      (1'b1),
       .i_alloc_valid(i_alloc_valid),
       .i_alloc      (i_alloc),
       .i_release    (i_release),
