@@ -17,7 +17,7 @@ module kh_fv_snp #(
 
   import kh_pkg::*;
 
-  localparam int WAIT_W = $clog2(NUM_CTX + 2);
+  localparam int WAIT_W = $clog2(NUM_CTX + 3);
 
   // ---------------------------------------------------------------------------
   // Reset in the first cycle
@@ -62,7 +62,7 @@ module kh_fv_snp #(
   ) u_dut (
       .i_clk          (i_clk),
       .i_rst_n        (rst_n),
-      .i_connected    ('1),
+      .i_pending      ('0),
       .i_req_valid    (i_req_valid),
       .i_req          (i_req),
       .o_req_ready    (req_ready),
@@ -188,7 +188,7 @@ module kh_fv_snp #(
     for (int c = 0; c < NUM_CTX; c++) begin
       if (!rst_n || !open_r[c] || (unsent_r[c] != '0) || (owed_r[c] != '0) || done_hit[c]) begin
         ready_wait_r[c] <= '0;
-      end else if (ready_wait_r[c] != WAIT_W'(NUM_CTX + 1)) begin
+      end else if (ready_wait_r[c] != WAIT_W'(NUM_CTX + 2)) begin
         ready_wait_r[c] <= ready_wait_r[c] + 1'b1;
       end
     end
@@ -199,7 +199,7 @@ module kh_fv_snp #(
   always_comb begin
     overdue = 1'b0;
     for (int c = 0; c < NUM_CTX; c++) begin
-      if (ready_wait_r[c] == WAIT_W'(NUM_CTX + 1)) overdue = 1'b1;
+      if (ready_wait_r[c] == WAIT_W'(NUM_CTX + 2)) overdue = 1'b1;
     end
   end
 
@@ -219,7 +219,8 @@ module kh_fv_snp #(
   end
 
   // A group with every answer in is reported within one round of the
-  // completion arbiter, and one cycle more for the report register
+  // completion arbiter, and two cycles more for the finished and report
+  // registers
   if (PROPERTY == "all" || PROPERTY == "done_bound") begin : g_done_bound
     always_ff @(posedge i_clk) begin
       if (rst_n) assert (!overdue);
@@ -242,6 +243,7 @@ module kh_fv_snp #(
         assert (u_dut.resp_err_nxt == u_dut.resp_err_r);
         assert (u_dut.dat_first == '0);
         assert (!u_dut.done_valid_nxt && !u_dut.done_valid_r);
+        assert ((u_dut.finished & ~u_dut.done_gnt) == u_dut.finished_r);
         assert ((u_dut.stray_new == '0) && (u_dut.stray_pend_r == '0) && !u_dut.err_valid_r);
       end
     end

@@ -12,6 +12,8 @@ module kh_sva_snp
     input kh_snp_done_t                            o_done,
     input logic         [NUM_CTX-1:0]              req_hit,
     input logic         [NUM_CTX-1:0]              finished,
+    input logic         [NUM_CTX-1:0]              finished_r,
+    input logic         [NUM_CTX-1:0]              done_gnt,
     input logic         [NUM_CTX-1:0][NUM_RNF-1:0] queued_r,
     input logic         [NUM_CTX-1:0][NUM_RNF-1:0] waiting_r,
     input logic         [NUM_CTX-1:0][NUM_RNF-1:0] queued_nxt,
@@ -22,7 +24,7 @@ module kh_sva_snp
     input logic         [NUM_RNF-1:0]              queue_pop
 );
 
-  localparam int WAIT_W = $clog2(NUM_CTX + 2);
+  localparam int WAIT_W = $clog2(NUM_CTX + 3);
 
   // Groups opened at the request port, and the cycles each has waited
   // with every answer in
@@ -39,7 +41,7 @@ module kh_sva_snp
     else open_r <= (open_r & ~done_hit) | req_hit;
     for (int c = 0; c < NUM_CTX; c++) begin
       if (!i_rst_n || !open_r[c] || !finished[c] || done_hit[c]) ready_wait_r[c] <= '0;
-      else if (ready_wait_r[c] != WAIT_W'(NUM_CTX + 1)) ready_wait_r[c] <= ready_wait_r[c] + 1'b1;
+      else if (ready_wait_r[c] != WAIT_W'(NUM_CTX + 2)) ready_wait_r[c] <= ready_wait_r[c] + 1'b1;
     end
   end
 
@@ -52,14 +54,15 @@ module kh_sva_snp
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_bound
     a_done_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ready_wait_r[c] != WAIT_W'(NUM_CTX + 1))
+      ready_wait_r[c] != WAIT_W'(NUM_CTX + 2))
     else $error("snoop group %0d not reported in time", c);
   end
 
   a_cg_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ((queue_push != '0) || (queue_pop != '0) || (active_nxt != active_r) ||
-     (queued_nxt != queued_r) || (waiting_nxt != waiting_r)) |-> o_cg_en)
+     (queued_nxt != queued_r) || (waiting_nxt != waiting_r) ||
+     ((finished & ~done_gnt) != finished_r)) |-> o_cg_en)
   else $error("snoop unit group state changes with its clock enable low");
 
 endmodule
