@@ -10,7 +10,8 @@ module kh_fv_link_rx #(
     input logic i_hold,
     input logic [1:0] i_send,
     input logic [1:0] i_flit,
-    input logic i_ready
+    input logic i_ready,
+    input logic i_drop
 );
 
   import kh_pkg::*;
@@ -120,7 +121,7 @@ module kh_fv_link_rx #(
       .i_flitv      (flitv[0]),
       .i_flit       (i_flit),
       .i_lcrd_return(partner_deact),
-      .i_drop       (1'b0),
+      .i_drop       (i_drop),
       .o_lcrdv      (lcrdv[0]),
       .o_valid      (valid[0]),
       .o_flit       (flit_out[0]),
@@ -225,7 +226,7 @@ module kh_fv_link_rx #(
         assert (u_event_chan.crd_out_r == held_r[1]);
         assert (no_credit == '0);
         for (int c = 0; c < 2; c++) begin
-          if (flitv[c] && !partner_deact) assert (push[c]);
+          if (flitv[c] && !partner_deact && !((c == 0) && i_drop)) assert (push[c]);
         end
       end
     end

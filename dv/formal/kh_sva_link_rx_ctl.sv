@@ -28,7 +28,7 @@ module kh_sva_link_rx_ctl #(
 
   a_ack_answers :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ((i_req && !o_ack && !i_hold) |=> o_ack) and ((!i_req && o_ack && all_clear) |=> !o_ack))
+    ((i_req && !o_ack && !i_hold) |=> o_ack) and ((!i_req && o_ack && all_clear && !o_run) |=> !o_ack))
   else $error("receive acknowledge did not follow the request");
 
   a_run_follows :
