@@ -26,10 +26,11 @@ module kh_sva_excl
   )))
   else $error("exclusive monitor register moved across an edge with its clock enable low");
 
+  // Case equality, because a line is unknown until its monitor is first set
   for (genvar m = 0; m < NUM_EXCL_MON; m++) begin : g_mon
     a_cg_hold_line :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !o_cg_en |=> (mon_line_r[m] == $past(mon_line_r[m])))
+      !o_cg_en |=> (mon_line_r[m] === $past(mon_line_r[m])))
     else $error("exclusive monitor line moved across an edge with its clock enable low");
   end
 
