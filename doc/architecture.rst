@@ -1391,6 +1391,7 @@ kh_link_rx_chan  credit_bound      4 credits        Credits out plus flits buffe
                                                     exceed the buffer, credits only in RUN
 kh_link_rx_chan  credit_return     4 credits        Credits out equal those the partner
                                                     holds, every flit on a credit is taken
+                                                    unless it is dropped
 kh_link_rx_chan  cg_hold           1 port           Clock-gate hold of the state machine and
                                                     both channel kinds
 kh_link_tx_ctl   handshake         1 port           Request changes only once the
@@ -1409,8 +1410,9 @@ kh_pocq_free     counts            formal           Low-class and closing counts
                                                     entries
 kh_dbuf          alloc_unique      formal           A grant takes exactly the buffers asked
                                                     for, all of them free
-kh_dbuf          none_lost         formal           Every buffer in use belongs to one
-                                                    context, and a release frees exactly its
+kh_dbuf          none_lost         formal           Every buffer in use names one owner
+                                                    context and one place in it, and a
+                                                    release frees exactly the owner's
                                                     buffers (bounded)
 kh_pocq_cam      one_active        formal           At most one active context per line
                                                     (bounded)
@@ -1421,7 +1423,8 @@ kh_pocq_cam      links             formal           Every waiter is linked behin
 kh_snp           done_once         formal           A group ends once, after every target
                                                     has answered (bounded)
 kh_snp           cg_hold           formal           Clock-gate hold of the queues, groups,
-                                                    outcomes and reports (bounded)
+                                                    outcomes, finished groups and reports
+                                                    (bounded)
 kh_sf_pkg        clean             full             A codeword checks clean
 kh_sf_pkg        single_corrected  full, reduced    Every single flip is corrected
 kh_sf_pkg        double_flagged    full, reduced    Every double flip is flagged and never
@@ -1429,8 +1432,10 @@ kh_sf_pkg        double_flagged    full, reduced    Every double flip is flagged
 kh_pocq_entry    cg_hold           full             Entry state holds with the enable low
 kh_pocq_victim   cg_hold           full             Victim context state holds with the
                                                     enable low
-kh_excl          cg_hold           full             Request and result registers hold with
-                                                    the enable low
+kh_excl          cg_hold           full             Monitors, connected set and result
+                                                    registers hold with the enable low, and
+                                                    a valid request was loaded on an
+                                                    enabled edge
 ===============  ================  ===============  ========================================
 
 The CAM, snoop-unit and buffer-release checks are bounded, because property
@@ -1441,7 +1446,13 @@ or highest free context and a victim the lowest free victim context, as the
 free lists do, which keeps the solvers from trying every renaming of the
 contexts. The snoop unit's wait bound (``done_bound``) needs a deeper check
 than the time allows, so it is left out of ``make formal`` and runs only as
-an assertion in simulation.
+an assertion in simulation. It allows one round of the completion arbiter
+and two cycles for the finished-group and report registers.
+
+The line buffers hold their owner context and place per buffer, so the
+release property compares each buffer's owner with the released context.
+The receive link harness drives the drop input of one channel freely, and a
+dropped flit returns its credit without a push.
 
 A partner may drop its request in the cycle after RUN is reached, while
 ``o_run`` is still high and no credit is out. The channel then grants a
