@@ -489,7 +489,9 @@ module kh_sf_bank
   // A miss's next state depends only on the take-back, so the victim request
   // does not wait for the hit entry's state
   kh_sf_state_t miss_state;
+  /* verilator lint_off UNUSEDSIGNAL */  // only the presence decides
   kh_sf_state_t miss_new_state;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic         miss_new_valid;
 
   assign miss_state     = take ? '{presence: i_vb_take.presence & i_connected, uniq: i_vb_take.uniq}
