@@ -675,9 +675,10 @@ module kh_pocq
   // reached kh_snp. A disconnecting node stays in DRAIN while any is left,
   // so every node a lookup counted is snooped and answered. A result is
   // counted by its whole presence vector in its own cycle, before its entry
-  // holds the targets.
+  // holds the targets. A victim arrives with its result and is counted the
+  // same way, because the node may enter DRAIN in that cycle.
   always_comb begin
-    o_snp_pending = '0;
+    o_snp_pending = i_sf_victim_valid ? i_sf_victim.presence : '0;
     for (int b = 0; b < SF_BANKS; b++) begin
       if (i_sf_res_valid[b] && !i_sf_res[b].replay) o_snp_pending |= i_sf_res[b].presence;
     end

@@ -542,6 +542,10 @@ module tb_pocq;
       for (int k = 0; k < 2; k++) begin
         if (alloc_valid[k]) ctx_txn[int'(u_dut.alloc_ctx[k])] = int'(alloc[k].req.txn_id);
       end
+      // A victim's holders are pending from the cycle it arrives
+      if (sf_victim_valid) begin
+        check((sf_victim.presence & ~snp_pending) == '0, "victim presence not pending");
+      end
       for (int b = 0; b < SF_BANKS; b++) begin
         if (sf_res_valid[b]) res_log.push_back('{cycle, int'(sf_res[b].ctx), sf_res[b].replay});
         // A node that a result counts stays pending until its snoop is taken
