@@ -1298,13 +1298,15 @@ forwarding snoop reserves two of them for its requester when it is chosen.
 A beat that leaves for the requester returns its place, and a declined
 forward returns both. Forwarded beats therefore never wait at the home node
 for room, and a requester that withholds its DAT credits holds up only the
-forwards to itself, never the owner's DAT channel. The home node sends the
-non-forwarding snoop of section 6.2 instead when, at the lookup result, the
-requester's forward FIFO has no room for another line, or the snoop does not
-leave directly with the lookup result because another snoop or a line-buffer
-allocation held the path. The egress of each RN port
-serves its forward FIFO, its two DMT FIFOs and the line-buffer data in
-round-robin order.
+forwards to itself, never the owner's DAT channel. The forward is chosen in
+the cycle of the lookup result. The home node sends the non-forwarding snoop
+of section 6.2 instead when, in that cycle, the requester's forward FIFO has
+no room for another line, another lookup result is given the choice, waiting
+snoops or line-buffer allocations are given their turn, or no line buffer is
+certain to be free. A forwarding snoop once chosen is always sent, later if
+another snoop holds the snoop path. The egress of each RN port serves its
+forward FIFO, its two DMT FIFOs and the line-buffer data in round-robin
+order.
 
 An owner may decline to forward, in particular when its line has crossed its
 own CopyBack. It then answers with a response of the non-forwarding snoop of
