@@ -126,14 +126,22 @@ Cycle  Action
 =====  ==========================================================================
 0      REQ captured in the port ingress FIFO
 1      kh_admit picks a request per lane and checks the class limit
-2      kh_pocq allocates an entry and searches the CAM. A line with no owner
-       goes to its SF bank queue, and a read issues its speculative ReadNoSnp
-3      SF macro read (L1). kh_mem arbitrates and registers the ReadNoSnp
-4      SF tag compare and decision (L2). ReadNoSnp valid at the SN-F (target 6)
-5      Lookup result decides the first snoop and its buffer, decision registered
-6      Snoop enters its target queue from the register, buffer bound
-7      Snoop valid at the RN-F (single-owner hit target 8)
+2      kh_pocq allocates an entry and searches the CAM. A read issues its
+       speculative ReadNoSnp
+3      The entry of a line with no owner requests its lookup, which enters
+       its SF bank queue. kh_mem arbitrates and registers the ReadNoSnp
+4      SF macro read (L1). ReadNoSnp valid at the SN-F (target 6)
+5      SF tag compare and decision (L2), result registered
+6      Lookup result decides the first snoop and its buffer, decision registered
+7      Snoop enters its target queue from the register, buffer bound
+8      Snoop valid at the RN-F (single-owner hit target 8)
 =====  ==========================================================================
+
+The lookup leaves from the entry's own state, so it follows the allocation
+by a cycle. The single-owner hit therefore meets its limit of 8 cycles with
+no margin, and any further register on that path breaks it. Both figures are
+measured by ``make test TESTS=test_latency`` (4 cycles to the ReadNoSnp, 8
+to the forwarding snoop).
 
 Admission has two lanes, each allocating one entry per cycle with its own CAM
 search port. Lane 0 takes reads, writes, atomics and maintenance. Lane 1
@@ -1353,8 +1361,9 @@ snoop.
   reading the plan and forward fields that the lookup carried through the
   snoop filter, and registers the snoop, its buffer allocation and the
   forward choice. The snoop enters kh_snp and the buffer is bound one cycle
-  later, so the single-owner hit's forwarding snoop takes 8 cycles, the
-  interface specification's limit (section 12.3), one more than before.
+  later, so the single-owner hit's forwarding snoop takes 8 cycles, exactly
+  the interface specification's limit (section 12.3) and one more than
+  before.
 * Memory read decisions, memory writes and line-buffer reads leave the
   tracker from output registers. Each adds a cycle to a step that is not on
   a latency path of section 12.3.
