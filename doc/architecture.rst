@@ -431,7 +431,7 @@ the presence vector of the lookup or victim, which the snoop filter masked
 by the connected RN-Fs, without the requester, except for atomics, whose
 requester is snooped too. kh_snp does not mask them again. A node that
 disconnects after its lookup counted it is still snooped, because kh_pocq
-reports every node that a result or a waiting snoop names
+reports every node that a result, an arriving victim or a waiting snoop names
 (``o_snp_pending``) and kh_snp adds that to ``o_outstanding``, which holds
 the node in DRAIN. A finished group is registered before the completion
 arbiter picks it, so a group's completion leaves two cycles after its last
@@ -743,8 +743,8 @@ Snoops:
 * ``i_snp_done_valid``, ``i_snp_done`` (``kh_snp_done_t``, event)
 * ``i_fwd_pop[NUM_RN]`` (event, from ``kh_link``): a forwarded beat left the
   port's forward FIFO and its reserved place is free
-* ``o_snp_pending[NUM_RNF]``: nodes named by a lookup result this cycle or
-  by a snoop that has not yet reached kh_snp
+* ``o_snp_pending[NUM_RNF]``: nodes named by a lookup result or an arriving
+  victim this cycle, or by a snoop that has not yet reached kh_snp
 
 Line buffers:
 
@@ -988,7 +988,7 @@ them back. A node is cleared once the sweep that took it has finished, and
 only then may it connect again. Every snoop target was counted by a lookup
 or victim while its node was connected, and kh_snp sends every target it is
 given. Its ``o_outstanding[n]`` covers the snoops that the tracker still
-holds (a lookup result of this cycle included), the queue and the unanswered
+holds (a lookup result or victim of this cycle included), the queue and the unanswered
 snoops, and is read from the first cycle in DRAIN, when no lookup counts the
 node any more. A lookup decided in the last cycle of ON is therefore
 snooped and answered before SYSCOACK falls.
