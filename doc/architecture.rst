@@ -754,7 +754,10 @@ Line buffers:
 * ``o_buf_send_valid``, ``o_buf_send`` (``kh_buf_send_t``), ``i_buf_send_ready``
 * ``i_buf_send_room[NUM_RN]``: the port's send queue has room for a whole
   line, counting the sends already accepted. A send is granted only to a
-  requester whose port has room.
+  requester whose port has room, and never while the send in the output
+  register names that port. kh_dbuf does not report the room yet, so the top
+  level ties it high, and a requester that withholds its DAT credits still
+  holds up every other requester's line-buffer data.
 * ``i_dat_evt_valid``, ``i_dat_evt`` (``kh_dat_evt_t``, event): a beat written
 * ``i_sent_evt_valid``, ``i_sent_evt`` (``kh_sent_evt_t``, event): last beat
   of a buffer read has left
