@@ -991,8 +991,8 @@ them back. A node is cleared once the sweep that took it has finished, and
 only then may it connect again. Every snoop target was counted by a lookup
 or victim while its node was connected, and kh_snp sends every target it is
 given. Its ``o_outstanding[n]`` covers the snoops that the tracker still
-holds (a lookup result or victim of this cycle included), the queue and the unanswered
-snoops, and is read from the first cycle in DRAIN, when no lookup counts the
+holds (a lookup result or victim of this cycle included), the queue and the
+unanswered snoops, and is read from the first cycle in DRAIN, when no lookup counts the
 node any more. A lookup decided in the last cycle of ON is therefore
 snooped and answered before SYSCOACK falls.
 
