@@ -155,15 +155,23 @@ Cycle  Action
 =====  ==========================================================================
 0      REQ captured in the port ingress FIFO
 1      kh_admit picks a request per lane and checks the class limit
-2      kh_pocq allocates an entry and searches the CAM. A line with no owner
-       goes to its SF bank queue, and a read issues its speculative ReadNoSnp
-3      SF macro read (L1). kh_mem registers the read
-4      SF tag compare and decision (L2). kh_mem takes a slot, and the
-       ReadNoSnp is valid at the SN-F (target 6)
-5      Lookup result decides the first snoop and its buffer, decision registered
-6      Snoop enters its target queue from the register, buffer bound
-7      Snoop valid at the RN-F (single-owner hit target 8)
+2      kh_pocq allocates an entry and searches the CAM. A read issues its
+       speculative ReadNoSnp
+3      The entry of a line with no owner requests its lookup, which enters
+       its SF bank queue. kh_mem registers the read
+4      SF macro read (L1). kh_mem takes a slot, and the ReadNoSnp is valid
+       at the SN-F (target 6)
+5      SF tag compare and decision (L2), result registered
+6      Lookup result decides the first snoop and its buffer, decision registered
+7      Snoop enters its target queue from the register, buffer bound
+8      Snoop valid at the RN-F (single-owner hit target 8)
 =====  ==========================================================================
+
+The lookup leaves from the entry's own state, so it follows the allocation
+by a cycle. The single-owner hit therefore meets its limit of 8 cycles with
+no margin, and any further register on that path breaks it. Both figures are
+measured by ``make test TESTS=test_latency`` (4 cycles to the ReadNoSnp, 8
+to the forwarding snoop).
 
 Admission has two lanes, each allocating one entry per cycle with its own CAM
 search port. Lane 0 takes reads, writes, atomics and maintenance. Lane 1
@@ -468,7 +476,7 @@ the presence vector of the lookup or victim, which the snoop filter masked
 by the connected RN-Fs, without the requester, except for atomics, whose
 requester is snooped too. kh_snp does not mask them again. A node that
 disconnects after its lookup counted it is still snooped, because kh_pocq
-reports every node that a result or a waiting snoop names
+reports every node that a result, an arriving victim or a waiting snoop names
 (``o_snp_pending``) and kh_snp adds that to ``o_outstanding``, which holds
 the node in DRAIN. A finished group is registered before the completion
 arbiter picks it, so a group's completion leaves two cycles after its last
@@ -805,8 +813,8 @@ Snoops:
 * ``i_snp_done_valid``, ``i_snp_done`` (``kh_snp_done_t``, event)
 * ``i_fwd_pop[NUM_RN]`` (event, from ``kh_link``): a forwarded beat left the
   port's forward FIFO and its reserved place is free
-* ``o_snp_pending[NUM_RNF]``: nodes named by a lookup result this cycle or
-  by a snoop that has not yet reached kh_snp
+* ``o_snp_pending[NUM_RNF]``: nodes named by a lookup result or an arriving
+  victim this cycle, or by a snoop that has not yet reached kh_snp
 
 Line buffers:
 
@@ -816,7 +824,10 @@ Line buffers:
 * ``o_buf_send_valid``, ``o_buf_send`` (``kh_buf_send_t``), ``i_buf_send_ready``
 * ``i_buf_send_room[NUM_RN]``: the port's send queue has room for a whole
   line, counting the sends already accepted. A send is granted only to a
-  requester whose port has room.
+  requester whose port has room, and never while the send in the output
+  register names that port. kh_dbuf does not report the room yet, so the top
+  level ties it high, and a requester that withholds its DAT credits still
+  holds up every other requester's line-buffer data.
 * ``i_dat_evt_valid``, ``i_dat_evt`` (``kh_dat_evt_t``, event): a beat written
 * ``i_sent_evt_valid``, ``i_sent_evt`` (``kh_sent_evt_t``, event): last beat
   of a buffer read has left
@@ -1057,8 +1068,8 @@ them back. A node is cleared once the sweep that took it has finished, and
 only then may it connect again. Every snoop target was counted by a lookup
 or victim while its node was connected, and kh_snp sends every target it is
 given. Its ``o_outstanding[n]`` covers the snoops that the tracker still
-holds (a lookup result of this cycle included), the queue and the unanswered
-snoops, and is read from the first cycle in DRAIN, when no lookup counts the
+holds (a lookup result or victim of this cycle included), the queue and the
+unanswered snoops, and is read from the first cycle in DRAIN, when no lookup counts the
 node any more. A lookup decided in the last cycle of ON is therefore
 snooped and answered before SYSCOACK falls.
 
@@ -1661,8 +1672,9 @@ snoop.
   reading the plan and forward fields that the lookup carried through the
   snoop filter, and registers the snoop, its buffer allocation and the
   forward choice. The snoop enters kh_snp and the buffer is bound one cycle
-  later, so the single-owner hit's forwarding snoop takes 8 cycles, the
-  interface specification's limit (section 12.3), one more than before.
+  later, so the single-owner hit's forwarding snoop takes 8 cycles, exactly
+  the interface specification's limit (section 12.3) and one more than
+  before.
 * Memory read decisions, memory writes and line-buffer reads leave the
   tracker from output registers. Each adds a cycle to a step that is not on
   a latency path of section 12.3.
