@@ -482,3 +482,107 @@ Findings without a fix are listed in the README's known issues.
      - The documents say so. A formal proof of the hold properties is not
        done.
      - none
+
+6 Findings on the timing, gating and isolation changes
+=======================================================
+
+The changes that close timing at synthesis (lookups carrying the snoop
+plan, the registered direct snoop, output and input registers between
+units), the new clock gates, requester isolation of line-buffer data, the
+recount of the SF occupancy and the dropping of stray CompData were reviewed
+by a reviewer who had no part in them, from the requirements and the
+documents as the designers had written them. The review was made while the
+RTL was being written, not before it. IDs begin with T.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 30 7 28 28
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix or reason
+     - Test or run
+   * - T1
+     - A victim whose only holder disconnects is not named by the pending
+       snoop targets, so the node leaves DRAIN and the back-invalidation
+       later snoops a node that is OFF and need not answer. The line stays
+       locked.
+     - high
+     - A victim waiting behind its owner was already pending. The hole was
+       one cycle long: a victim arriving in the cycle its node enters DRAIN.
+       The pending targets now include the presence of an arriving victim.
+     - tracker unit testbench (``make test-pocq``, check that every victim's
+       presence is pending)
+   * - T2
+     - Forward places return to the tracker one beat at a time, while the
+       link frees a forward slot only after the second beat and has two
+       slots per requester. Two forwards with their first beats gone let a
+       third be decided with no slot free, so its data is dropped as stray.
+     - high
+     - See the row's status in the README's known issues if not fixed.
+     - ``make test-link``
+   * - T3
+     - The exclusive monitor's gate enable came from its own registers
+       alone, so a request presented while the gate was closed would never
+       be loaded.
+     - high
+     - See the row's status in the README's known issues if not fixed.
+     - ``make test-excl``
+   * - T4
+     - A registered direct snoop held by a full snoop queue could lose its
+       line buffer to an engine allocation in the next cycle.
+     - check
+     - Not a fault. The buffer allocation leaves at the next cycle whatever
+       the snoop unit's ready, the direct register has first place at the
+       buffer arbiter, and the room decided a cycle earlier allows for an
+       engine allocation of three buffers.
+     - ``a_direct_buffer_granted``, tracker unit case
+       ``direct_snoop_not_taken``
+   * - T5
+     - A send held in the tracker's output register is not counted in the
+       per-port room, so two sends to a held port could pass the check.
+     - check
+     - Not a fault. The arbiter passes over the port of the send held in
+       its own register until kh_dbuf accepts it, and kh_dbuf counts the
+       send from the cycle after.
+     - ``test_slow_consumer.SlowRniLineBufferIsolation``
+   * - T6
+     - A counter clear written while the block is idle is applied a cycle
+       later, when the register block's gate is closed.
+     - check
+     - Not a fault. The clear acts on the counters in its access cycle,
+       which the registered write decode holds the gate open for. The
+       registered copy that stops counting for one cycle is on the free
+       clock.
+     - ``test_counters``, ``make test-regs``
+   * - T7
+     - The branches gave ``cg_en_pipe`` bits 12 and 13 three meanings, and
+       their lists of registers left on the free clock disagreed.
+     - minor
+     - Bits 12 to 16 are assigned once (interface section 13.1) and the
+       lists merged (microarchitecture section 10).
+     - every test (idle check)
+   * - T8
+     - The specification still said the non-forwarding snoop is sent when
+       another snoop held the direct path, while the design sends the same
+       forwarding snoop through the flow engine.
+     - minor
+     - Interface section 6.8 now says when the non-forwarding snoop is
+       chosen, and that a forward once chosen is always sent.
+     - ``test_dct``
+   * - T9
+     - The cycle table of microarchitecture section 4 showed the forwarding
+       snoop a cycle earlier than measured.
+     - minor
+     - The lookup leaves its entry in cycle 3, not 2. The table now ends
+       with the snoop in cycle 8, the limit, with no margin.
+     - ``test_latency.LatencySingleOwnerHit``
+   * - T10
+     - Counting an entry as closing earlier, to pay back read bandwidth,
+       was planned but written nowhere, and would weaken the bound on a
+       credited resend's wait (interface section 5.4).
+     - minor
+     - Not made. The read bandwidth target is met on five seeds without it,
+       and section 5.4 is unchanged.
+     - ``make bandwidth-seeds``
