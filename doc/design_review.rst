@@ -379,7 +379,8 @@ are listed in the README's known issues.
        none on arrival and logs it as ``EVT_ERR_STRAY_DAT`` (interface
        sections 6.8 and 11.1).
      - ``make test-link`` checks the forward slots against a model with
-       stray beats, declines and shared requesters; ``test_dct`` passes
+       stray beats, declines, shared requesters and a third forward sent
+       beside two half-done ones; ``test_dct`` passes
        with the check in place. No top-level test yet sends a stray
        CompData.
 
@@ -442,7 +443,8 @@ Findings without a fix are listed in the README's known issues.
      - kh_excl has its own gate, with its enable as bit 11 of
        ``cg_en_pipe``. The registers that stay on the free clock are listed
        with the reason (microarchitecture section 10).
-     - ``dv/mutants/gating.tsv`` G15, every test (idle check)
+     - ``dv/mutants/gating.tsv`` G15 and G20, ``make test-excl``
+       (``request_after_long_idle``), every test (idle check)
    * - G6
      - The idle window is not checked while quiesced, after a clean
        back-invalidation, or after a stray flit, because no completion
