@@ -12,6 +12,7 @@ module kh_sva_link_rx_chan #(
     input logic             i_run,
     input logic             i_flitv,
     input logic             i_lcrd_return,
+    input logic             i_drop,
     input logic             i_ready,
     input logic             o_lcrdv,
     input logic             o_valid,
@@ -39,7 +40,8 @@ module kh_sva_link_rx_chan #(
 
   a_credit_return :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ((CNT_W + 1)'(crd_out_r) == held_r) && (!(i_flitv && take && !i_lcrd_return) || o_push))
+    ((CNT_W + 1)'(crd_out_r) == held_r) &&
+    (!(i_flitv && take && !i_lcrd_return && !i_drop) || o_push))
   else $error("receive credit lost or flit on a credit dropped");
 
   a_cg_hold :
