@@ -28,9 +28,13 @@ module kh_sva_excl
 
   // Case equality, because a line is unknown until its monitor is first set
   for (genvar m = 0; m < NUM_EXCL_MON; m++) begin : g_mon
+    kh_line_t line;
+
+    assign line = mon_line_r[m];
+
     a_cg_hold_line :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !o_cg_en |=> (mon_line_r[m] === $past(mon_line_r[m])))
+      !o_cg_en |=> (line === $past(line)))
     else $error("exclusive monitor line moved across an edge with its clock enable low");
   end
 
