@@ -134,7 +134,6 @@ module kh_dbuf
   logic        [NUM_DBUF-1:0] free_mask;
   logic        [NUM_DBUF-1:0] used_nxt;
   logic        [   CNT_W-1:0] free_count;
-  logic        [         1:0] taken;
   logic                       alloc_ok;
 
   assign pick[0] = lowest(~used_r);
@@ -167,14 +166,16 @@ module kh_dbuf
   assign used_nxt = (used_r & ~free_mask) | alloc_mask;
 
   // The next free-count flags are formed from flops for every change of the
-  // count, from three freed to three taken, and the grant and the free pick
-  // one. A context holds at most one buffer of each place, so the freed count
-  // is a sum of three ORs.
+  // count, from three freed to three taken. The freed count picks one set per
+  // request size ahead of the grant, and the grant and its size pick last, so
+  // the tracker's allocation arbiter ends at a single mux. A context holds at
+  // most one buffer of each place, so the freed count is a sum of three ORs.
   localparam int STEPS = 2 * MAX_BUFS + 1;
 
   logic [1:0] freed;
-  logic [2:0] step;
   logic [1:0] enough_nxt[STEPS][MAX_BUFS+1];
+  logic [1:0] enough_take[MAX_BUFS+1][MAX_BUFS+1];
+  logic [1:0] enough_sel[MAX_BUFS+1];
 
   always_comb begin
     freed = '0;
@@ -188,15 +189,32 @@ module kh_dbuf
     end
   end
 
-  assign taken = o_alloc_gnt ? i_alloc.count : 2'd0;
-  assign step  = 3'(MAX_BUFS) + 3'(taken) - 3'(freed);
-
   always_comb begin
     for (int d = 0; d < STEPS; d++) begin
       for (int c = 0; c <= MAX_BUFS; c++) begin
         enough_nxt[d][c][1] = 32'(free_count) + MAX_BUFS >= c + d;
         enough_nxt[d][c][0] = 32'(free_count) + MAX_BUFS >= c + d + DBUF_RESERVE;
       end
+    end
+  end
+
+  // Sets for each taken count, picked by the freed count
+  always_comb begin
+    for (int t = 0; t <= MAX_BUFS; t++) begin
+      for (int c = 0; c <= MAX_BUFS; c++) begin
+        enough_take[t][c] = enough_nxt[MAX_BUFS+t][c];
+        for (int f = 1; f <= MAX_BUFS; f++) begin
+          if (freed == 2'(f)) enough_take[t][c] = enough_nxt[MAX_BUFS+t-f][c];
+        end
+      end
+    end
+  end
+
+  // Late select by the grant and its size
+  always_comb begin
+    for (int c = 0; c <= MAX_BUFS; c++) begin
+      enough_sel[c] = enough_take[0][c];
+      if (o_alloc_gnt) enough_sel[c] = enough_take[i_alloc.count][c];
     end
   end
 
@@ -209,7 +227,7 @@ module kh_dbuf
       used_r       <= used_nxt;
       alloc_mask_r <= alloc_mask;
       for (int c = 0; c <= MAX_BUFS; c++) begin
-        enough_r[c] <= enough_nxt[step][c];
+        enough_r[c] <= enough_sel[c];
       end
     end
   end
@@ -278,11 +296,21 @@ module kh_dbuf
   // The beat's context is compared with every buffer's owner here, a stage
   // ahead of the merge
   logic [NUM_DBUF-1:0] src_ctx_match;
+  logic                src_three;
 
   always_comb begin
     for (int b = 0; b < NUM_DBUF; b++) begin
       src_ctx_match[b] = used_r[b] && ctx_in_range(src_flit.txn_id) &&
           (buf_ctx_r[b] == src_flit.txn_id[CTX_W-1:0]);
+    end
+  end
+
+  // A context frees all its buffers at once, so a third buffer seen here is
+  // still held at the merge unless the beat has become a stray
+  always_comb begin
+    src_three = 1'b0;
+    for (int b = 0; b < NUM_DBUF; b++) begin
+      src_three = src_three || (src_ctx_match[b] && (buf_sel_r[b] == BUF_SEL_NEW));
     end
   end
 
@@ -296,6 +324,7 @@ module kh_dbuf
   logic                            in_valid_r;
   logic         [       SRC_W-1:0] in_src_r;
   logic         [    NUM_DBUF-1:0] in_ctx_match_r;
+  logic                            in_three_r;
   kh_buf_sel_e                     in_amo_sel_r;
   // Node IDs and DBID of an incoming beat are not used
   /* verilator lint_off UNUSEDSIGNAL */
@@ -331,6 +360,7 @@ module kh_dbuf
       in_src_r       <= src_pick;
       in_flit_r      <= src_flit;
       in_ctx_match_r <= src_ctx_match;
+      in_three_r     <= src_three;
       in_amo_sel_r   <= i_amo_wr.sel;
     end
   end
@@ -344,22 +374,14 @@ module kh_dbuf
   // context with three buffers keeps requester write data apart.
   logic        [NUM_DBUF-1:0] in_ctx_match;
   logic        [NUM_DBUF-1:0] in_hit;
-  logic                       in_three;
   kh_buf_sel_e                in_sel;
 
   assign in_ctx_match = in_ctx_match_r & used_r;
 
   always_comb begin
-    in_three = 1'b0;
-    for (int b = 0; b < NUM_DBUF; b++) begin
-      in_three = in_three || (in_ctx_match[b] && (buf_sel_r[b] == BUF_SEL_NEW));
-    end
-  end
-
-  always_comb begin
     if (in_is_amo) begin
       in_sel = in_amo_sel_r;
-    end else if (!in_is_mem && (in_flit_r.opcode == DAT_NCB_WR_DATA) && in_three) begin
+    end else if (!in_is_mem && (in_flit_r.opcode == DAT_NCB_WR_DATA) && in_three_r) begin
       in_sel = BUF_SEL_TXN;
     end else begin
       in_sel = BUF_SEL_INITIAL;
@@ -433,7 +455,9 @@ module kh_dbuf
   assign in_write = |in_win;
   assign in_read  = in_write && (|in_keep);
 
-  // Byte levels and poison, one clock gate per buffer
+  // Byte levels and poison, one clock gate per buffer. The hit row loads its
+  // merged value without waiting for the write decision, because a beat that
+  // takes no byte merges to the row's own value.
   logic [BE_W*LEVEL_W-1:0] level_nxt [ROWS];
   logic [    POISON_W-1:0] poison_nxt[ROWS];
 
@@ -447,7 +471,7 @@ module kh_dbuf
       end
     end
     for (int r = 0; r < ROWS; r++) begin
-      if (in_write && in_row_hit[r]) begin
+      if (in_row_hit[r] && !alloc_mask_r[r/BEATS]) begin
         level_nxt[r]  = in_new_level;
         poison_nxt[r] = in_new_poison;
       end
