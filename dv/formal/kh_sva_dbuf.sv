@@ -9,7 +9,7 @@ module kh_sva_dbuf
     input logic                         i_rst_n,
     input kh_buf_alloc_t                i_alloc,
     input logic                         o_alloc_gnt,
-    input logic                         free_ok,
+    input logic                         i_free_valid,
     input kh_ctx_t                      i_free_ctx,
     input logic          [NUM_DBUF-1:0] alloc_mask,
     input logic          [NUM_DBUF-1:0] free_mask,
@@ -25,7 +25,7 @@ module kh_sva_dbuf
     for (int c = 0; c < NUM_CTX; c++) begin
       if (!i_rst_n) held_r[c] <= '0;
       else if (o_alloc_gnt && (int'(i_alloc.ctx) == c)) held_r[c] <= alloc_mask;
-      else if (free_ok && (int'(i_free_ctx) == c)) held_r[c] <= '0;
+      else if (i_free_valid && (int'(i_free_ctx) == c)) held_r[c] <= '0;
     end
   end
 
@@ -47,7 +47,7 @@ module kh_sva_dbuf
 
   a_none_lost :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (used_r == held_any) && !shared && (!free_ok || (free_mask == held_r[i_free_ctx])))
+    (used_r == held_any) && !shared && (!i_free_valid || (free_mask == held_r[i_free_ctx])))
   else $error("line buffer lost, shared or freed for the wrong context");
 
 endmodule
