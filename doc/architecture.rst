@@ -1673,10 +1673,16 @@ snoop.
   grant selects free-count flags registered a cycle ahead, and the byte
   levels and poison of a granted buffer are cleared from the registered
   grant, so the lookup result reaches no more than the map and the grant.
+  The next flags are formed for every request size from the free count and
+  the count being freed, and the grant and its size pick one set last, so
+  the tracker's allocation arbiter ends at that mux.
 * An incoming beat's context is compared with every buffer's owner at the
   write arbiter, a stage ahead of the merge, and the merge selects the old
   byte levels and poison by the one-hot hit. A buffer freed in between drops
-  out of the hit, so its beat is a stray.
+  out of the hit, so its beat is a stray. Whether the context holds three
+  buffers is also found at the write arbiter. The hit row loads its merged
+  levels and poison without waiting for the write decision, because a beat
+  that takes no byte merges to the row's own value.
 * Each line buffer's clock-gate enable is formed from the registered grant,
   the registered owner match of the merge stage, and the write stage. A send is registered in kh_dbuf before its buffer is looked
   up.
