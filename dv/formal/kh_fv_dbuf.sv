@@ -37,8 +37,9 @@ module kh_fv_dbuf #(
   logic                        dut_dat_evt_valid;
   kh_dat_evt_t                 dut_dat_evt;
   logic                        dut_send_ready;
-  logic                        dut_rn_dat_valid;
-  kh_dat_flit_t                dut_rn_dat_flit;
+  logic         [  NUM_RN-1:0] dut_send_room;
+  logic         [  NUM_RN-1:0] dut_rn_dat_valid;
+  kh_dat_flit_t [  NUM_RN-1:0] dut_rn_dat_flit;
   logic         [ NUM_SNF-1:0] dut_sn_rd_ready;
   logic         [ NUM_SNF-1:0] dut_sn_dat_valid;
   kh_dat_flit_t [ NUM_SNF-1:0] dut_sn_dat_flit;
@@ -51,6 +52,7 @@ module kh_fv_dbuf #(
   logic                        dut_busy;
   logic         [    DBUF_W:0] dut_used;
   logic         [NUM_DBUF-1:0] dut_cg_en;
+  logic                        dut_cg_en_shared;
   logic                        dut_err_valid;
   kh_err_evt_t                 dut_err;
 
@@ -73,9 +75,10 @@ module kh_fv_dbuf #(
       .i_send_valid       ('0),
       .i_send             ('0),
       .o_send_ready       (dut_send_ready),
+      .o_send_room        (dut_send_room),
       .o_rn_dat_valid     (dut_rn_dat_valid),
       .o_rn_dat_flit      (dut_rn_dat_flit),
-      .i_rn_dat_ready     ('0),
+      .i_rn_dat_count     ('0),
       .i_sn_rd_valid      ('0),
       .i_sn_rd            ('0),
       .o_sn_rd_ready      (dut_sn_rd_ready),
@@ -96,6 +99,7 @@ module kh_fv_dbuf #(
       .o_busy             (dut_busy),
       .o_used             (dut_used),
       .o_cg_en            (dut_cg_en),
+      .o_cg_en_shared     (dut_cg_en_shared),
       .o_err_valid        (dut_err_valid),
       .o_err              (dut_err)
   );
@@ -125,12 +129,20 @@ module kh_fv_dbuf #(
     for (int c = 0; c < NUM_CTX; c++) held_any = held_any | held_r[c];
   end
 
+  logic [NUM_DBUF-1:0] alloc_ctx_owns;
+
+  always_comb begin
+    for (int b = 0; b < NUM_DBUF; b++) begin
+      alloc_ctx_owns[b] = u_dut.used_r[b] && (u_dut.buf_ctx_r[b] == i_alloc.ctx);
+    end
+  end
+
   // A context asks again only once its buffers are freed, and never frees
   // and allocates in one cycle
   always_comb begin
     if (rst_n) begin
       if (i_alloc_valid) assume ((int'(i_alloc.ctx) < NUM_CTX) && (held_r[i_alloc.ctx] == '0));
-      if (i_alloc_valid) assume (u_dut.ctx_count_r[i_alloc.ctx] == '0);
+      if (i_alloc_valid) assume (alloc_ctx_owns == '0);
       if (i_alloc_valid && i_free_valid) assume (i_alloc.ctx != i_free_ctx);
       if (i_free_valid) assume (int'(i_free_ctx) < NUM_CTX);
     end
@@ -151,8 +163,9 @@ module kh_fv_dbuf #(
   end
 
   // Every buffer in use belongs to exactly one context, and a release frees
-  // exactly the buffers of its context. The buffer map of each context names
-  // exactly its buffers, which makes the property inductive.
+  // exactly the buffers of its context. The owner held with each buffer names
+  // exactly its context's buffers, one of each place, which makes the property
+  // inductive.
   if (PROPERTY == "all" || PROPERTY == "none_lost") begin : g_none_lost
     logic shared;
     logic bad_map;
@@ -160,12 +173,17 @@ module kh_fv_dbuf #(
       bad_map = 1'b0;
       for (int c = 0; c < NUM_CTX; c++) begin
         logic [NUM_DBUF-1:0] mapped;
-        mapped = '0;
-        for (int k = 0; k < MAX_BUFS; k++) begin
-          if (k < int'(u_dut.ctx_count_r[c])) mapped[u_dut.ctx_buf_r[c][k]] = 1'b1;
+        for (int b = 0; b < NUM_DBUF; b++) begin
+          mapped[b] = u_dut.used_r[b] && (u_dut.buf_ctx_r[b] == kh_ctx_t'(c));
         end
-        if ((mapped != held_r[c]) || ($countones(held_r[c]) != int'(u_dut.ctx_count_r[c])))
-          bad_map = 1'b1;
+        if (mapped != held_r[c]) bad_map = 1'b1;
+      end
+      for (int b = 0; b < NUM_DBUF; b++) begin
+        for (int o = b + 1; o < NUM_DBUF; o++) begin
+          if (u_dut.used_r[b] && u_dut.used_r[o] && (u_dut.buf_ctx_r[b] == u_dut.buf_ctx_r[o])
+              && (u_dut.buf_sel_r[b] == u_dut.buf_sel_r[o]))
+            bad_map = 1'b1;
+        end
       end
     end
     always_comb begin
