@@ -129,16 +129,20 @@ module kh_fv_dbuf #(
     for (int c = 0; c < NUM_CTX; c++) held_any = held_any | held_r[c];
   end
 
+  logic [NUM_DBUF-1:0] alloc_ctx_owns;
+
+  always_comb begin
+    for (int b = 0; b < NUM_DBUF; b++) begin
+      alloc_ctx_owns[b] = u_dut.used_r[b] && (u_dut.buf_ctx_r[b] == i_alloc.ctx);
+    end
+  end
+
   // A context asks again only once its buffers are freed, and never frees
   // and allocates in one cycle
   always_comb begin
     if (rst_n) begin
       if (i_alloc_valid) assume ((int'(i_alloc.ctx) < NUM_CTX) && (held_r[i_alloc.ctx] == '0));
-      if (i_alloc_valid) begin
-        for (int b = 0; b < NUM_DBUF; b++) begin
-          assume (!u_dut.used_r[b] || (u_dut.buf_ctx_r[b] != i_alloc.ctx));
-        end
-      end
+      if (i_alloc_valid) assume (alloc_ctx_owns == '0);
       if (i_alloc_valid && i_free_valid) assume (i_alloc.ctx != i_free_ctx);
       if (i_free_valid) assume (int'(i_free_ctx) < NUM_CTX);
     end
@@ -159,21 +163,26 @@ module kh_fv_dbuf #(
   end
 
   // Every buffer in use belongs to exactly one context, and a release frees
-  // exactly the buffers of its context. The owner and place of each buffer
-  // name exactly the buffers of each context, one per place, which makes the
-  // property inductive.
+  // exactly the buffers of its context. The owner held with each buffer names
+  // exactly its context's buffers, one of each place, which makes the property
+  // inductive.
   if (PROPERTY == "all" || PROPERTY == "none_lost") begin : g_none_lost
     logic shared;
     logic bad_map;
     always_comb begin
       bad_map = 1'b0;
       for (int c = 0; c < NUM_CTX; c++) begin
+        logic [NUM_DBUF-1:0] mapped;
         for (int b = 0; b < NUM_DBUF; b++) begin
-          if (held_r[c][b] != (u_dut.used_r[b] && (int'(u_dut.buf_ctx_r[b]) == c))) bad_map = 1'b1;
-          for (int o = b + 1; o < NUM_DBUF; o++) begin
-            if (held_r[c][b] && held_r[c][o] && (u_dut.buf_sel_r[b] == u_dut.buf_sel_r[o]))
-              bad_map = 1'b1;
-          end
+          mapped[b] = u_dut.used_r[b] && (u_dut.buf_ctx_r[b] == kh_ctx_t'(c));
+        end
+        if (mapped != held_r[c]) bad_map = 1'b1;
+      end
+      for (int b = 0; b < NUM_DBUF; b++) begin
+        for (int o = b + 1; o < NUM_DBUF; o++) begin
+          if (u_dut.used_r[b] && u_dut.used_r[o] && (u_dut.buf_ctx_r[b] == u_dut.buf_ctx_r[o])
+              && (u_dut.buf_sel_r[b] == u_dut.buf_sel_r[o]))
+            bad_map = 1'b1;
         end
       end
     end
