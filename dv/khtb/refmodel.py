@@ -654,6 +654,8 @@ class HomeModel:
         orders = [comps]
         if 1 < len(comps) <= 4:
             orders = [list(p) for p in itertools.permutations(comps)]
+        elif len(comps) > 4:
+            orders.append(self._snooped_first(comps))
         first_errors = None
         for order in orders:
             errors, end, holders = self._run(line, start, order)
@@ -666,6 +668,26 @@ class HomeModel:
             self.errors.error(message)
         _, end, holders = self._run(line, start, comps)
         self._commit(line, comps, end, holders)
+
+    @staticmethod
+    def _snooped_first(comps):
+        """Completion order, except that a request which snooped a node is
+        moved ahead of that node's CopyBack or Evict completed just before it.
+
+        Its snoop shows that its lookup still found the node present, so it
+        was ordered before the CopyBack even though its completion came later."""
+        order = list(comps)
+        for index in range(1, len(order)):
+            comp = order[index]
+            snooped = {rnf for rnf, _, _ in comp.snoops}
+            for earlier in range(index - 1, -1, -1):
+                other = order[earlier]
+                if other.port in snooped and (other.op in COPYBACKS or other.op == Req.EVICT):
+                    order.insert(earlier, order.pop(index))
+                    break
+                if other.port in snooped:
+                    break
+        return order
 
     def _commit(self, line, order, end, holders):
         for comp in order:
@@ -727,15 +749,17 @@ class HomeModel:
         """The flow as the SF saw it: a node that has lowered SYSCOREQ may or may not have counted."""
         connected = getattr(comp, "connected", self.connected)
         optional = getattr(comp, "optional", self.optional)
+        # Only a lookup made before the node left can count it, so the request
+        # must have been sent no later than the cycle SYSCOREQ fell
+        recent = getattr(comp, "recent", 0) & optional
         seen_optional = 0
         for rnf, _, _ in comp.snoops:
-            seen_optional |= (1 << rnf) & optional
+            seen_optional |= (1 << rnf) & recent
         if not optional:
             return self._apply_with(line, entry, comp, errors, connected)
         first = []
         result = self._apply_with(line, entry, comp, first, connected)
         if first:
-            recent = getattr(comp, "recent", 0) & optional
             for counted in (connected | seen_optional, connected | seen_optional | recent):
                 alternative = []
                 other = self._apply_with(line, entry, comp, alternative, counted)
