@@ -1562,69 +1562,64 @@ and is not quoted. The figures below were measured by ``make synth`` and
 ==========================  ===============  ===============
 Figure                      Full             Reduced
 ==========================  ===============  ===============
-Cells                       688,879          513,704
-Registers                   122,688          104,212
-Clock gates                 125              77
-Area (um2)                  183,749          98,598
-Macro area (um2)            90,812           27,030
-Worst setup slack (ps)      -375             -169
-Total negative slack (ps)   -1,391,393       -106,060
-Failing endpoints           10,685           3,048
+Cells                       693,500          518,369
+Registers                   118,521          100,564
+Clock gates                 176              128
+Area (um2)                  183,780          98,455
+Worst setup slack (ps)      -192.1           -149.0
+Total negative slack (ps)   -33,662          -13,385
+Failing endpoints           691              127
 ==========================  ===============  ===============
 
 ``make area`` divides the last run's netlist among the top-level units. A
 numbered combinational cell is counted in the unit of the nearest register,
 macro or clock gate that it feeds. The full build divides as shown in the
-table below.
+table below. The links hold about half of the registers, most of them in
+the egress FIFOs of the data merge and the receive buffers of fourteen
+ports, each sized to its credit loop.
 
 =========  =========  =========  ======  ==========  ==========
 Unit       Cells      Registers  Macros  Area (um2)  Macro area
 =========  =========  =========  ======  ==========  ==========
-kh_link    241,426    62,873     0       35,452      0
-kh_admit   9,410      1,188      0       1,276       0
-kh_pocq    161,570    15,612     0       19,035      0
-kh_sf      107,969    13,402     32      102,120     88,060
-kh_snp     30,209     4,518      0       4,004       0
-kh_mem     46,974     9,022      8       8,389       1,835
-kh_dbuf    49,818     8,882      4       7,824       917
-kh_amo     12,959     2,691      0       1,812       0
-kh_excl    12,797     2,565      0       1,798       0
-kh_pwr     639        69         0       76          0
-kh_regs    17,555     2,111      0       2,240       0
-Total      691,326    122,933    44      184,026     90,812
+kh_link    243,326    57,844     0       35,204      0
+kh_admit   9,966      1,209      0       1,337       0
+kh_pocq    165,840    15,787     0       19,635      0
+kh_sf      118,161    14,514     32      103,520     88,060
+kh_snp     27,207     4,598      0       3,613       0
+kh_mem     45,881     9,204      8       8,073       1,835
+kh_dbuf    39,513     7,922      4       6,458       917
+kh_amo     12,358     2,691      0       1,798       0
+kh_excl    12,673     2,565      0       1,776       0
+kh_pwr     600        69         0       73          0
+kh_regs    17,975     2,118      0       2,293       0
+Total      693,500    118,521    44      183,780     90,812
 =========  =========  =========  ======  ==========  ==========
 
 The clock is not met. Paths in units that a change did not touch moved by
 up to about 150 ps from one build to the next, so a slack within that margin
-is no firm pass or fail. The failing endpoints of the full build are grouped
-in the table below by the unit where each path starts and the unit where it
-ends.
+is no firm pass or fail. The failing endpoints are grouped in the table
+below by the unit where each path starts and the unit where it ends.
 
-==============  ==============  =========  ===============
-Start unit      End unit        Failing    Worst (ps)
-==============  ==============  =========  ===============
-kh_sf           kh_snp          2,798      -375
-kh_sf           kh_dbuf         5,128      -272
-kh_sf           kh_pocq         312        -215
-kh_admit        kh_link         438        -182
-kh_mem          kh_mem          130        -181
-kh_dbuf         kh_dbuf         469        -156
-kh_sf           kh_regs         43         -126
-kh_pocq         kh_mem          1,323      -122
-kh_dbuf         kh_amo          4          -85
-kh_pocq         kh_dbuf         18         -73
-kh_admit        kh_admit        22         -72
-==============  ==============  =========  ===============
+=========  ==============  ==============  =========  ===============
+Build      Start unit      End unit        Failing    Worst (ps)
+=========  ==============  ==============  =========  ===============
+Full       kh_link         kh_link         670        -192.1
+Full       kh_mem          kh_pocq         2          -46.4
+Full       kh_pocq         kh_dbuf         3          -38.9
+Full       kh_pocq         kh_amo          16         -29.8
+Reduced    kh_regs         kh_link         90         -149.0
+Reduced    kh_amo          kh_amo          14         -78.4
+Reduced    kh_sf           kh_sf           23         -20.1
+=========  ==============  ==============  =========  ===============
 
-Paths from ``kh_sf`` into other units start at the registered lookup result
-and run through the tracker's direct snoop path, which picks the result's
-entry state and payload by context number in the same cycle. Among the
-failing endpoints of the full build are 70 clock-gate enables of line
-buffers, reached from the lookup result through the buffer allocation. No
-path inside ``kh_sf`` fails, and no endpoint's worst path starts at the
-reset. The reduced build fails 3,048 endpoints. Its worst paths run
-from the lookup result into the line buffers (-169 ps), inside kh_mem
-(-118 ps) and inside the line buffers (-20 ps).
+The links' paths start at one port's registered request head and run
+through admission's pick and its ready back into every port's head
+register. The reduced build's worst paths start at the QoS threshold of the
+register block, which admission compares with every request's QoS in the
+same cycle. The paths of the lookup result into the snoop unit, the line
+buffers, the tracker and the register block, which failed by up to 510 ps
+before the changes of section 13.3, all pass. A build of the same design
+before the last link changes reached -25.0 ps with 44 failing endpoints.
 
 13.3 Timing changes
 -------------------

@@ -113,7 +113,7 @@ apply to the full build.
 
 | Target | Requirement | Measured | Test or target |
 |---|---|---|---|
-| Read bandwidth, all RN-F random ReadShared to uncached lines, SN-F latency 40, seeds 1 to 5 | at least 85% of the two ports | lowest BWLOW (BWALL) | `make bandwidth-seeds` |
+| Read bandwidth, all RN-F random ReadShared to uncached lines, SN-F latency 40, seeds 1 to 5 | at least 85% of the two ports | lowest 84.9% on seed 2 (85.3, 84.9, 85.2, 85.4 and 85.1% on seeds 1 to 5; missed, see known issues) | `make bandwidth-seeds` |
 | SF miss to ReadNoSnp at the SN-F port, unloaded | within 6 cycles | 4 cycles | `test_latency.LatencySfMiss` |
 | Single-owner hit to its forwarding snoop at the RN-F port, unloaded | within 8 cycles | 8 cycles | `test_latency.LatencySingleOwnerHit` |
 | SF macro enables per request, mixed trace at quarter load, 16 ways | at most 4.5 | 3.08 | `test_sf_activity.SfActivity16Ways` |
@@ -121,7 +121,7 @@ apply to the full build.
 | SF macro enables per request, mixed trace at quarter load, after a forced shrink from 16 to 4 ways through `SF_WAY_CTRL` | at most 1.3 | 1.13 | `test_power_ways.ActivityAfterShrink` |
 | Tracker, buffer and pipeline clock enables low after the last completion | within 32 cycles | met in every test | checked at the end of every test |
 | Worst setup slack at 360 MHz (2.78 ns), ASAP7 slow corner, after synthesis, full build | no negative slack | -192.1 ps, 691 failing endpoints (missed, see known issues) | `make synth` |
-| The same, reduced build | no negative slack | REDSYN | `make synth CFG=reduced` |
+| The same, reduced build | no negative slack | -149.0 ps, 127 failing endpoints (missed, see known issues) | `make synth CFG=reduced` |
 | Line and branch coverage of the RTL (Verilator's line and branch points) | at least 90% each | COVFIG | `make coverage` |
 | Formal properties | proved at small sizes | 35 of 35, of which 3 bounded (depth 7 to 8) | `make formal` |
 | Mutants (deliberate test bugs) | none surviving, at most two waived | MUTFIG | `make mutants` |
@@ -214,7 +214,10 @@ without failing, and none is listed.
   them inside the links, from one port's registered request head through
   admission's pick and ready into every port's head register, and a few
   from the tracker into the line buffers and the atomic unit and from the
-  memory requester into the tracker. REDSYNTEXT A build of the same design
+  memory requester into the tracker. The reduced build's worst slack is -149.0 ps with 127
+  failing endpoints (`make synth CFG=reduced`), from the register block's
+  QoS threshold into the links' request buffers, inside the atomic unit and
+  inside the snoop filter. A build of the same design
   before the last link changes reached -25.0 ps with 44 failing endpoints,
   and unchanged paths move by up to about 150 ps between builds
   (microarchitecture section 13). The figures come from the synthesized
@@ -243,8 +246,10 @@ without failing, and none is listed.
   (`dv/coverage/README.rst`). The cause is not found. 60 cover points are
   never hit, each with its reason in `dv/coverage/holes.txt`.
 - `.ci/run` took CITIME, against an aim of about half an hour.
-- The read bandwidth margin is small: BWLOW at the lowest of five seeds
-  against 85%.
+- The read bandwidth target is missed on one of five seeds: 84.9% on seed
+  2 against 85% (`make bandwidth-seeds`). The other seeds give 85.1% to
+  85.4%. The registered drain room of the memory requester added 0.7 cycles
+  between the first SN-F beat and the last CompData beat.
 - A credited resend may wait at the head of its REQ ingress queue until an
   entry's CompAck arrives, which also holds the port's later requests, high
   class included. No bound is asserted, because the wait is the requesters'
