@@ -522,15 +522,18 @@ RTL was being written, not before it. IDs begin with T.
        slots per requester. Two forwards with their first beats gone let a
        third be decided with no slot free, so its data is dropped as stray.
      - high
-     - See the row's status in the README's known issues if not fixed.
-     - ``make test-link``
+     - Each requester now has four forward slots, one per place of its
+       forward FIFO, so a slot is free whenever the tracker finds room.
+     - ``make test-link`` (a third forward beside two half-done ones)
    * - T3
      - The exclusive monitor's gate enable came from its own registers
        alone, so a request presented while the gate was closed would never
        be loaded.
-     - high
-     - See the row's status in the README's known issues if not fixed.
-     - ``make test-excl``
+     - check
+     - Not a fault. The enable also takes the incoming request valid, which
+       opens the gate, and the request valid bit is reset.
+     - ``make test-excl`` (a request after a long idle period), gating row
+       of the request term
    * - T4
      - A registered direct snoop held by a full snoop queue could lose its
        line buffer to an engine allocation in the next cycle.
