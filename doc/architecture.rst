@@ -1190,6 +1190,14 @@ enable is bit 11 of ``cg_en_pipe``, the tracker's shared enable bit 12, the
 line-buffer shared enable bit 13, the SF shared enable bit 14, the register
 enable bit 15 and the memory error report enable bit 16.
 
+In the netlist of ``make synth`` (full build), 1,600 of the 118,521
+registers have the clock port itself on their clock pin: 1,308 in the
+register block (the APB state, configuration, status and event samples,
+``CNT_CYCLES`` and ``CNT_CG_PIPE``), 182 in the memory requester's input
+registers and drain room, 69 in the power manager, 24 in the line buffers'
+send register and 17 in the snoop filter. They were counted from the
+netlist's clock connections.
+
 The link ingress enable, bit 9 of ``cg_en_pipe``, is the OR of the enables
 of every receive channel and the error collector's busy flag. A channel's
 enable is high while a flit or a credit moves on it or its slots hold a
