@@ -27,9 +27,9 @@ module kh_sva_excl
   else $error("exclusive monitor register moved across an edge with its clock enable low");
 
   // Case equality, because a line is unknown until its monitor is first set.
-  // Verilator samples the gated lines after some gated edges and before
-  // others, so it reports moves that did not happen. The check runs in the
-  // simulator, and the formal proof of kh_excl covers the same property.
+  // Under Verilator the gated lines are sampled after some gated edges and
+  // before others, which reports moves that did not happen. The check runs
+  // in the simulator, and the formal proof of kh_excl covers the property.
 `ifndef VERILATOR
   for (genvar m = 0; m < NUM_EXCL_MON; m++) begin : g_mon
     kh_line_t line;
