@@ -124,7 +124,7 @@ apply to the full build.
 | The same, reduced build | no negative slack | -149.0 ps, 127 failing endpoints (missed, see known issues) | `make synth CFG=reduced` |
 | Line and branch coverage of the RTL (Verilator's line and branch points) | at least 90% each | COVFIG | `make coverage` |
 | Formal properties | proved at small sizes | 35 of 35, of which 3 bounded (depth 7 to 8) | `make formal` |
-| Mutants (deliberate test bugs) | none surviving, at most two waived | MUTFIG | `make mutants` |
+| Mutants (deliberate test bugs) | none surviving, at most two waived | 68 killed, 4 proved equivalent, 3 waived (one more than allowed, see known issues), none surviving; 25 of 25 clock-enable faults caught by their hold assertions | `make mutants` |
 
 The single-owner hit is measured on the forwarding snoop and meets its
 limit with no margin. The first 4-way figure is taken with the way count
@@ -181,7 +181,11 @@ block equal to its RTL, and `make netlist-sim` and `make netlist-xcheck`
 run a top-level test and the reset check on the synthesized netlist.
 
 On a clean clone with eight cores, `.ci/run` (the packages, then the six
-targets above) took CITIME.
+targets above) took 29 minutes on the tree before its last fixes, with
+other work on the machine. In that run every target passed except
+`make coverage`, which met a Verilator-only assertion fault that is now
+fixed, and two mutant rows that now point to the tests that catch them.
+Coverage was then rerun alone on the final tree.
 
 The tools needed are Verilator, slang, Yosys with eqy and SymbiYosys, the
 team's simulator and synthesis tools (see `tools/README.rst`), and the
@@ -245,7 +249,9 @@ without failing, and none is listed.
   testbenches fail, so they are left out of `make coverage`
   (`dv/coverage/README.rst`). The cause is not found. 60 cover points are
   never hit, each with its reason in `dv/coverage/holes.txt`.
-- `.ci/run` took CITIME, against an aim of about half an hour.
+- `.ci/run` took 29 minutes with other work on the machine, near the aim of
+  about half an hour. `make coverage` alone takes about 20 minutes of it,
+  most of that the Verilator build of the top.
 - The read bandwidth target is missed on one of five seeds: 84.9% on seed
   2 against 85% (`make bandwidth-seeds`). The other seeds give 85.1% to
   85.4%. The registered drain room of the memory requester added 0.7 cycles
