@@ -122,7 +122,7 @@ apply to the full build.
 | Tracker, buffer and pipeline clock enables low after the last completion | within 32 cycles | met in every test | checked at the end of every test |
 | Worst setup slack at 360 MHz (2.78 ns), ASAP7 slow corner, after synthesis, full build | no negative slack | -192.1 ps, 691 failing endpoints (missed, see known issues) | `make synth` |
 | The same, reduced build | no negative slack | -149.0 ps, 127 failing endpoints (missed, see known issues) | `make synth CFG=reduced` |
-| Line and branch coverage of the RTL (Verilator's line and branch points) | at least 90% each | COVFIG | `make coverage` |
+| Line and branch coverage of the RTL (Verilator's line and branch points) | at least 90% each | 99.7% of lines (1,872 of 1,877 points), 98.2% of branches (1,151 of 1,172); 319 of 378 cover points hit, every hole with its reason | `make coverage` |
 | Formal properties | proved at small sizes | 35 of 35, of which 3 bounded (depth 7 to 8) | `make formal` |
 | Mutants (deliberate test bugs) | none surviving, at most two waived | 68 killed, 4 proved equivalent, 3 waived (one more than allowed, see known issues), none surviving; 25 of 25 clock-enable faults caught by their hold assertions | `make mutants` |
 
@@ -185,7 +185,8 @@ targets above) took 29 minutes on the tree before its last fixes, with
 other work on the machine. In that run every target passed except
 `make coverage`, which met a Verilator-only assertion fault that is now
 fixed, and two mutant rows that now point to the tests that catch them.
-Coverage was then rerun alone on the final tree.
+Coverage was then rerun alone on the final tree and passed, with two more
+disconnect cases listed as failing under Verilator only.
 
 The tools needed are Verilator, slang, Yosys with eqy and SymbiYosys, the
 team's simulator and synthesis tools (see `tools/README.rst`), and the
@@ -247,7 +248,7 @@ without failing, and none is listed.
 - Under Verilator only, `test_power_disconnect.SnoopQueuedBehindCredit`
   fires the snoop unit's hold assertion, and the SF and tracker unit
   testbenches fail, so they are left out of `make coverage`
-  (`dv/coverage/README.rst`). The cause is not found. 60 cover points are
+  (`dv/coverage/README.rst`). The cause is not found. 59 cover points are
   never hit, each with its reason in `dv/coverage/holes.txt`.
 - `.ci/run` took 29 minutes with other work on the machine, near the aim of
   about half an hour. `make coverage` alone takes about 20 minutes of it,
