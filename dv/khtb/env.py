@@ -747,8 +747,10 @@ class KhBench:
 
     async def check_idle(self, quiet=64):
         start = self.cycle
-        deadline = self.last_completion + IDLE_WINDOW
-        await self.wait_for(lambda: self.cycle >= deadline, IDLE_WINDOW + 4, "idle window")
+        # A write's SN-F Comp can still arrive after the drain, and it moves the
+        # last completion, so the window is measured from the latest one
+        await self.wait_for(lambda: self.cycle >= self.last_completion + IDLE_WINDOW,
+                            IDLE_WINDOW + 2000, "idle window")
         late = self.cycle - self.last_completion
         if self.enables_any:
             self.errors.error(f"clock enables still high {late} cycles after the last completion")

@@ -73,7 +73,12 @@ class BackpressureEveryChannel(RandomBase):
     credit_limit = 2
 
 
-# Seed found by a sweep of the random modules with varied stimulus
+# Seeds found by sweeps of the random modules with varied stimulus
 @pyuvm.test()
 class BackpressureEveryChannelSeed20004(BackpressureEveryChannel):
     seed = 20004
+
+
+@pyuvm.test()
+class BackpressureEveryChannelSeed3004(BackpressureEveryChannel):
+    seed = 3004
