@@ -935,7 +935,8 @@ models for error injection.
   enable)`` tasks for error injection.
 * ``kh_ram_1r1w #(WIDTH, DEPTH)``: ``i_re``, ``i_raddr``, ``o_rdata``
   (one cycle), ``i_we``, ``i_waddr``, ``i_wdata``.
-* ``kh_clkgate``: ``i_clk``, ``i_en``, ``i_test_en``, ``o_gclk``.
+* ``kh_clkgate``: ``i_clk``, ``i_rst_n``, ``i_en``, ``i_test_en``, ``o_gclk``.
+  The gate is open while ``i_rst_n`` is low, whatever ``i_en`` holds.
 * ``kh_sync #(STAGES)``: ``i_clk``, ``i_rst_n``, ``i_d``, ``o_q``.
 
 9.10 Ports added with the remaining units
@@ -1124,11 +1125,12 @@ completion, defined as the last message of any transaction at any port (a
 Comp, CompData beat or RetryAck sent, a CompAck received, an SN-F Comp
 received for a write) or the end of a sweep.
 
-**Clock gates.** Each unit places its own ``kh_clkgate`` cells, with the
-enable ORed with ``!i_rst_n`` so that the synchronous reset reaches the gated
-registers. The test enable is tied low. The synthesis build maps the wrapper
-to the PDK's integrated clock-gate cell (``ICGx1``), through which the clock
-is propagated, so the gated registers and the enable's setup at the cell are
+**Clock gates.** Each unit places its own ``kh_clkgate`` cells and connects
+its enable and ``i_rst_n`` to them. The wrapper ORs the enable with
+``!i_rst_n``, so the synchronous reset reaches the gated registers. The test
+enable is tied low. The synthesis build maps the wrapper to the PDK's
+integrated clock-gate cell (``ICGx1``), through which the clock is
+propagated, so the gated registers and the enable's setup at the cell are
 both timed. The gates and the registers behind them are listed below.
 
 =====================  ==================  ===========================================

@@ -55,7 +55,8 @@ module kh_amo
 
   kh_clkgate u_cg (
       .i_clk    (i_clk),
-      .i_en     (o_cg_en || !i_rst_n),
+      .i_rst_n  (i_rst_n),
+      .i_en     (o_cg_en),
       .i_test_en(1'b0),
       .o_gclk   (gclk)
   );

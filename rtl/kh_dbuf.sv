@@ -112,7 +112,8 @@ module kh_dbuf
   // Held open in reset for the synchronous reset of the gated registers
   kh_clkgate u_cg (
       .i_clk    (i_clk),
-      .i_en     (o_cg_en_shared || !i_rst_n),
+      .i_rst_n  (i_rst_n),
+      .i_en     (o_cg_en_shared),
       .i_test_en(1'b0),
       .o_gclk   (shared_gclk)
   );
@@ -485,7 +486,8 @@ module kh_dbuf
 
     kh_clkgate u_cg (
         .i_clk    (i_clk),
-        .i_en     (o_cg_en[b] || !i_rst_n),
+        .i_rst_n  (i_rst_n),
+        .i_en     (o_cg_en[b]),
         .i_test_en(1'b0),
         .o_gclk   (gclk)
     );

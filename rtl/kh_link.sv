@@ -200,7 +200,8 @@ module kh_link
     for (genvar c = 0; c < RN_CHANNELS; c++) begin : g_cg
       kh_clkgate u_cg (
           .i_clk    (i_clk),
-          .i_en     (rx_cg_en[c] || !i_rst_n),
+          .i_rst_n  (i_rst_n),
+          .i_en     (rx_cg_en[c]),
           .i_test_en(1'b0),
           .o_gclk   (rx_gclk[c])
       );
@@ -582,7 +583,8 @@ module kh_link
     for (genvar c = 0; c < SN_CHANNELS; c++) begin : g_cg
       kh_clkgate u_cg (
           .i_clk    (i_clk),
-          .i_en     (rx_cg_en[c] || !i_rst_n),
+          .i_rst_n  (i_rst_n),
+          .i_en     (rx_cg_en[c]),
           .i_test_en(1'b0),
           .o_gclk   (rx_gclk[c])
       );
@@ -821,14 +823,16 @@ module kh_link
   // the forward slots.
   kh_clkgate u_cg_ingress (
       .i_clk    (i_clk),
-      .i_en     (o_cg_en_ingress || !i_rst_n),
+      .i_rst_n  (i_rst_n),
+      .i_en     (o_cg_en_ingress),
       .i_test_en(1'b0),
       .o_gclk   (gclk_ingress)
   );
 
   kh_clkgate u_cg_egress (
       .i_clk    (i_clk),
-      .i_en     (o_cg_en_egress || !i_rst_n),
+      .i_rst_n  (i_rst_n),
+      .i_en     (o_cg_en_egress),
       .i_test_en(1'b0),
       .o_gclk   (gclk_egress)
   );

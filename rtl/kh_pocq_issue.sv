@@ -79,7 +79,8 @@ module kh_pocq_issue
 
   kh_clkgate u_cg (
       .i_clk    (i_clk),
-      .i_en     (i_cg_en || !i_rst_n),
+      .i_rst_n  (i_rst_n),
+      .i_en     (i_cg_en),
       .i_test_en(1'b0),
       .o_gclk   (gclk)
   );

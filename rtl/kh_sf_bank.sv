@@ -62,7 +62,8 @@ module kh_sf_bank
 
   kh_clkgate u_cg (
       .i_clk    (i_clk),
-      .i_en     (o_cg_en || !i_rst_n),
+      .i_rst_n  (i_rst_n),
+      .i_en     (o_cg_en),
       .i_test_en(1'b0),
       .o_gclk   (gclk)
   );
