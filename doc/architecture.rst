@@ -1131,7 +1131,9 @@ its enable and ``i_rst_n`` to them. The wrapper ORs the enable with
 enable is tied low. The synthesis build maps the wrapper to the PDK's
 integrated clock-gate cell (``ICGx1``), through which the clock is
 propagated, so the gated registers and the enable's setup at the cell are
-both timed. The gates and the registers behind them are listed below.
+both timed. The enable's setup also carries the margin for the gate's early
+clock given in section 13. The gates and the registers behind them are
+listed below.
 
 =====================  ==================  ===========================================
 Gate                   Enable              Registers behind the gate
@@ -1523,6 +1525,8 @@ Output delay, max and min   834 ps and 56 ps (30% and 2% of the period)
 Output load                 5 fF
 ``i_rst_n``                 Input delays as above, false path to register
                             data pins
+Clock-gate enables          Maximum delay of 2,600 ps (the period less
+                            180 ps) to the ``ENA`` pin of every gate
 ==========================  =============================================
 
 The reset net is unbuffered until placement builds its tree, so synthesis
@@ -1531,6 +1535,20 @@ are timed, because a gate that misses the reset edge keeps its registers out
 of reset. Every other input is timed with its minimum and maximum delay.
 A sub-block laid out alone with a gated clock port (``i_gclk``) takes the
 same clock at that port.
+
+A gate's clock pin is reached ahead of the registers behind it, by the delay
+of the gate and of its own branch of the clock tree. After clock tree
+synthesis of the ``amo`` block the gates' clock pins were reached at 24 ps
+and their registers at 186 to 208 ps, which sets the margin at 180 ps.
+Synthesis and placement time with ideal clocks, which hide this lead, so the
+maximum delay above takes it off the period of every path into a gate
+enable, from registers and ports alike. The clock uncertainty and the
+cell's setup time still count against the limit. The limit stays in force
+after clock tree synthesis, where the propagated clocks show the real lead
+as well, so from then on the enables are timed about 180 ps pessimistically.
+A clock-gating check (``set_clock_gating_check``) cannot carry the margin,
+because neither synthesis nor the router applies it to the setup check of a
+library gate.
 
 13.1 RAM macros
 ---------------

@@ -59,3 +59,24 @@ set_load 5.0 [all_outputs]
 set_input_delay -max $in_delay_max -clock core_clk [get_ports i_rst_n]
 set_input_delay -min $in_delay_min -clock core_clk [get_ports i_rst_n]
 set_false_path -from [get_ports i_rst_n] -to [all_registers -data_pins]
+
+# -----------------------------------------------------------------------------
+# Clock gates
+# -----------------------------------------------------------------------------
+
+# A gate's clock pin is reached ahead of the registers behind it, by the delay
+# of the gate and of its own branch of the tree, so its enable has that much
+# less of the cycle. The limit below takes the lead off the period for every
+# path into a gate enable, in synthesis and in layout alike. A clock-gating
+# check would not reach the library gate's own setup check. The lead of
+# 180 ps was read from the clock tree of the amo block, where the gates' clock
+# pins were reached at 24 ps and their registers at 186 to 208 ps. After
+# clock tree synthesis the real lead is timed as well, so the limit is then
+# pessimistic by about that much.
+set gate_lead    180
+set gate_cells   [get_cells -quiet -hierarchical -filter "ref_name == ICGx1_ASAP7_75t_R" *u_icg]
+set gate_enables [get_pins -of_objects $gate_cells -filter "name == ENA"]
+
+if {[llength $gate_enables] > 0} {
+  set_max_delay [expr {$clk_period - $gate_lead}] -to $gate_enables
+}
