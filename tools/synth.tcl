@@ -69,6 +69,18 @@ report_checks -path_count 20000 -format end -as_given >> $out/timing.rpt
 report_checks -path_count 10 -as_given > $out/paths.rpt
 report_estimate -path_count 10 > $out/estimate.rpt
 
+# Clock-gate enables, one line each, under the margin of the constraints
+set gate_cells [get_cells -hierarchical -filter "ref_name == ICGx1_ASAP7_75t_R"]
+if {[llength $gate_cells] > 0} {
+  set gate_enables [get_pins -of_objects $gate_cells -filter "name == ENA"]
+  report_checks -to $gate_enables -path_count [llength $gate_enables] -format end -as_given \
+    > $out/gates.rpt
+} else {
+  set gates_file [open $out/gates.rpt w]
+  puts $gates_file "No clock gates"
+  close $gates_file
+}
+
 report_design_area > $out/area.rpt
 report_cell_usage >> $out/area.rpt
 report_memories > $out/memories.rpt
