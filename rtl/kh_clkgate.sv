@@ -31,8 +31,8 @@ module kh_clkgate (
 `else
 
   // Latch model, transparent while the clock is low. The reset term has a
-  // latch of its own, which leaves the enable latch as the mutant table draws
-  // it. The gated clock is the same as with one latch after the OR.
+  // latch of its own, and the gated clock is the same as with one latch after
+  // the OR.
   logic en_latch;
   logic reset_latch;
 
