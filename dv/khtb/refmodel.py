@@ -232,8 +232,9 @@ class Completion:
 
     def __init__(self, port, op, line, ctx, resp_state, resp_err, cycle, sent_cycle,
                  bad=False, expect_bad=False, flit_errs=(), excl=None,
-                 forwarded_by=None):
+                 forwarded_by=None, txn_id=None):
         self.port = port
+        self.txn_id = txn_id
         self.op = op
         self.line = line
         self.ctx = ctx
@@ -490,7 +491,15 @@ class HomeModel:
         self.sf_sets = sf_sets
         self.sf = {}
         self.snoops = {}
+        # Forwarding snoops by (line, requester, txn_id), because a ReadOnce
+        # without CompAck frees its context before its CompData arrives
+        self.forwards = {}
+        # Cycle of the first snoop of each key of snoops and forwards
+        self.snoop_cycle = {}
         self.bi = {}
+        # SF entries a request may have looked up, for requests ordered before
+        # a back-invalidation whose completion had not yet arrived
+        self.before_bi = {}
         self.held = {}
         self.damaged = set()
         self.connected = (1 << NUM_RNF) - 1
@@ -511,7 +520,10 @@ class HomeModel:
     def reset(self):
         self.sf.clear()
         self.snoops.clear()
+        self.forwards.clear()
+        self.snoop_cycle.clear()
         self.bi.clear()
+        self.before_bi.clear()
         self.held.clear()
         self.damaged.clear()
         self.outstanding.clear()
@@ -557,17 +569,31 @@ class HomeModel:
         if flit.txn_id >= self.num_trk:
             self._bi_snoop(rnf, flit, cycle)
             return
-        self.snoops.setdefault((line, flit.txn_id), []).append((rnf, Snp(flit.opcode), outcome))
+        op = Snp(flit.opcode)
+        if op in FORWARDING.values():
+            key = (line, flit.fwd_nid, flit.fwd_txn_id)
+            seen = self.forwards
+        else:
+            key = (line, flit.txn_id)
+            seen = self.snoops
+        self.snoop_cycle.setdefault(key, cycle)
+        seen.setdefault(key, []).append((rnf, op, outcome))
 
     def _bi_snoop(self, rnf, flit, cycle):
         line = flit.addr
         if flit.opcode != Snp.CLEAN_INVALID:
             self.errors.error(f"back-invalidation of line {line:#x} to RN-F {rnf} uses {flit.op_name()}")
+        states = [self.entry(line)]
         if line in self.held:
             # The victim is ordered after every completion already seen on its line
-            self._drain(line, final=True)
+            states = self._drain(line, final=True)
         record = self.bi.get(line)
         if record is None or record[0] != flit.txn_id:
+            # A forwarded ReadOnce without CompAck releases on the owner's
+            # response, so the victim can start before its CompData arrives
+            for key in self.forwards:
+                if key[0] == line:
+                    self.before_bi[key] = states
             entry = self.entry(line)
             expected = entry.presence & self.connected
             if self.set_of(line) in self.damaged and not expected:
@@ -595,9 +621,19 @@ class HomeModel:
         if comp.bad:
             self._check_resp_err(comp, [])
             return
-        self._bi_close(comp.line)
+        key = (comp.line, comp.ctx)
+        forward_key = (comp.line, comp.port, comp.txn_id)
+        states = self.before_bi.pop(forward_key, None)
+        if states is None:
+            self._bi_close(comp.line)
         # Take the snoops now, because the context can be reused on this line
-        comp.snoops = self.snoops.pop((comp.line, comp.ctx), [])
+        comp.snoops = self.snoops.pop(key, []) + self.forwards.pop(forward_key, [])
+        comp.order_cycle = comp.cycle
+        forward_cycle = self.snoop_cycle.pop(forward_key, None)
+        self.snoop_cycle.pop(key, None)
+        if comp.forwarded_by is not None and comp.op not in COMP_ACK_REQUIRED and forward_cycle is not None:
+            # Only a forward without CompAck can complete after its release
+            comp.order_cycle = forward_cycle
         # The lookup came before the completion, so a node that leaves while
         # the completion is held still counted for it
         comp.connected = self.connected
@@ -610,8 +646,29 @@ class HomeModel:
         if comp.excl is not None and comp.op in EXCL_READS:
             self.excl_history.set(comp.excl, comp.line, comp.cycle)
         self._check_resp_err(comp, comp.snoops)
+        if states is not None:
+            self._before_bi(comp, states)
+            return
         self.held.setdefault(comp.line, []).append(comp)
         self._drain(comp.line)
+
+    def _before_bi(self, comp, states):
+        """A request ordered before the back-invalidation of its line.
+
+        Its lookup found one of the entries that the completions ordered
+        before the victim passed through. The victim has since replaced the
+        entry, so nothing is committed."""
+        first_errors = None
+        for entry in reversed(states):
+            errors, _, _, _ = self._run(comp.line, entry, [comp])
+            if not errors:
+                self.applied += 1
+                return
+            if first_errors is None:
+                first_errors = errors
+        for message in first_errors:
+            self.errors.error(message)
+        self.applied += 1
 
     def _check_resp_err(self, comp, snoops):
         read_err, write_err = self.memory_errors(comp.line)
@@ -638,19 +695,23 @@ class HomeModel:
             if req_line == line and op not in COMP_ACK_REQUIRED and sent <= last:
                 return True
         copyback_ports = {comp.port for comp in comps if comp.op in COPYBACKS or comp.op == Req.EVICT}
-        for (snooped_line, _), seen in self.snoops.items():
-            if snooped_line == line and any(rnf in copyback_ports for rnf, _, _ in seen):
+        for key, seen in list(self.snoops.items()) + list(self.forwards.items()):
+            if key[0] == line and any(rnf in copyback_ports for rnf, _, _ in seen):
                 return True
         return False
 
     def _drain(self, line, final=False):
+        """Apply the held completions of line, and return the SF entries
+        that the order applied passed through, the first before any of them."""
         comps = self.held.get(line)
         if not comps:
-            return
+            return [self.entry(line)]
         if not final and self._blocking(line, comps):
-            return
+            return [self.entry(line)]
         del self.held[line]
         start = self.entry(line)
+        # A forward is ordered by its snoop, because it can complete after its release
+        comps = sorted(comps, key=lambda comp: comp.order_cycle)
         orders = [comps]
         if 1 < len(comps) <= 4:
             orders = [list(p) for p in itertools.permutations(comps)]
@@ -658,16 +719,17 @@ class HomeModel:
             orders.append(self._snooped_first(comps))
         first_errors = None
         for order in orders:
-            errors, end, holders = self._run(line, start, order)
+            errors, end, holders, states = self._run(line, start, order)
             if not errors:
                 self._commit(line, order, end, holders)
-                return
+                return states
             if first_errors is None:
                 first_errors = errors
         for message in first_errors:
             self.errors.error(message)
-        _, end, holders = self._run(line, start, comps)
+        _, end, holders, states = self._run(line, start, comps)
         self._commit(line, comps, end, holders)
+        return states
 
     @staticmethod
     def _snooped_first(comps):
@@ -710,11 +772,12 @@ class HomeModel:
         entry = SfEntry(start.presence, start.uniq)
         holders = set(self.excl_holders.get(line, ()))
         errors = []
+        states = [entry]
         for comp in order:
-            if not self._exclusive(line, comp, holders, errors):
-                continue
-            entry = self._apply(line, entry, comp, errors)
-        return errors, entry, holders
+            if self._exclusive(line, comp, holders, errors):
+                entry = self._apply(line, entry, comp, errors)
+            states.append(entry)
+        return errors, entry, holders, states
 
     def _exclusive(self, line, comp, holders, errors):
         """Monitor rules of one completion in line order. False for a failing
@@ -835,7 +898,7 @@ class HomeModel:
             self._drain(line, final=True)
         for line in list(self.bi):
             self._bi_close(line)
-        leftover = [key for key, value in self.snoops.items() if value]
+        leftover = [key for key, value in list(self.snoops.items()) + list(self.forwards.items()) if value]
         if leftover and self.strict:
-            lines = sorted({line for line, _ in leftover})[:4]
+            lines = sorted({key[0] for key in leftover})[:4]
             self.errors.error(f"snoops with no completed request, lines {[hex(x) for x in lines]}")
