@@ -4,6 +4,7 @@
 
 import pyuvm
 
+from khtb.directed import PreparedTest, same_set, snoop_entries
 from khtb.env import KhTest
 from khtb.flits import NODE_HN, CState, Dat, DatFlit, Err, ErrKind, Req, Snp, beat_of
 from khtb.nodes import Txn
@@ -217,6 +218,75 @@ class RequesterHoldsCredits(KhTest):
             assert txn.resp_state in (SC, UC, UD)
         bench.log.info(f"dct_forwards_during_hold={forwarded}/{len(reads)}")
         owner.forward = 0.75
+
+
+# -----------------------------------------------------------------------------
+# Forwarded ReadOnce completing after its release
+# -----------------------------------------------------------------------------
+
+class HeldReadOnce(PreparedTest):
+    """RN-I 8 grants no DAT credit, so the owner's forward waits in its FIFO."""
+
+    def prepare(self, bench):
+        self.held = bench.rn_links[RNI].rx["dat"]
+        self.held.hold = True
+
+    async def forward_read_once(self, bench, line):
+        owner = bench.rnf[0]
+        owner.snoop_plan[line] = {"forward": True}
+        read = bench.rni[0].submit(Txn(Req.READ_ONCE, line << 6))
+        await bench.wait_for(lambda: bench.snoops_to(0, line) == [Snp.ONCE_FWD], 500,
+                             "the forwarding snoop")
+        await bench.cycles(20)
+        return read
+
+    async def release(self, bench, read, data):
+        assert not read.done, "RN-I 8 received its CompData without a DAT credit"
+        self.held.hold = False
+        await bench.wait_for(lambda: read.done, 500, "the forwarded ReadOnce")
+        assert read.forwarded_by == 0, f"the ReadOnce was served by {read.forwarded_by}, not by the owner"
+        assert read.data == data and read.resp_state == I
+
+
+@pyuvm.test()
+class ForwardedReadOnceOvertaken(HeldReadOnce):
+    """Four reads of the line complete before the ReadOnce that was ordered ahead of them."""
+
+    async def body(self, bench):
+        line = LINE + 0x600
+        await bench.make_state(0, line, UD)
+        data = bench.rnf[0].cache[line].data
+        read = await self.forward_read_once(bench, line)
+
+        for port in range(1, 5):
+            await bench.op(port, Req.READ_SHARED, line, limit=500)
+        await self.release(bench, read, data)
+
+
+@pyuvm.test()
+class ForwardedReadOnceBeforeBackInvalidation(HeldReadOnce):
+    """The line of the ReadOnce is evicted from the SF, and back-invalidated, before its CompData arrives."""
+
+    async def body(self, bench):
+        # With four ways the in-row bits alone choose the victim, and after
+        # four allocations they point at the first
+        await bench.set_sf_ways(4)
+        olds = same_set(bench, LINE + 0x700, 4)
+        new_line = same_set(bench, LINE + 0x700, 1, start=4)[0]
+        victim = olds[0]
+
+        # Full set, with RN-F 0 the owner of the victim
+        await bench.make_state(0, victim, UD)
+        for line in olds[1:]:
+            await bench.make_state(1, line, UC)
+        data = bench.rnf[0].cache[victim].data
+        read = await self.forward_read_once(bench, victim)
+
+        await bench.op(2, Req.READ_SHARED, new_line, limit=500)
+        await bench.wait_for(lambda: any(context >= bench.num_trk for _, _, context in
+                                         snoop_entries(bench, 0, victim)), 500, "the back-invalidation")
+        assert bench.rnf[0].state_of(victim) == I, "RN-F 0 kept the victim line"
+        await self.release(bench, read, data)
 
 
 # -----------------------------------------------------------------------------
