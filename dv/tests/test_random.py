@@ -82,3 +82,8 @@ class BackpressureEveryChannelSeed20004(BackpressureEveryChannel):
 @pyuvm.test()
 class BackpressureEveryChannelSeed3004(BackpressureEveryChannel):
     seed = 3004
+
+
+@pyuvm.test()
+class RandomMixedSeed13002(RandomMixedSeed2):
+    seed = 13002

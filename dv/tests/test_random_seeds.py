@@ -15,8 +15,11 @@ BASE_LINE = 0x6000
 class SeededTraffic(KhTest):
     """Traffic shape drawn from the seed, then exactly one completion per request."""
 
+    # The shape's own seed, when it differs from the stimulus seed
+    shape_seed = None
+
     async def body(self, bench):
-        rng = random.Random(self.seed * 7919)
+        rng = random.Random((self.seed if self.shape_seed is None else self.shape_seed) * 7919)
         same_set = [BASE_LINE + 0x100 + k * bench.sf_sets for k in range(rng.choice((4, 18, 24)))]
         spread = [BASE_LINE + rng.randrange(0x400) for _ in range(rng.choice((4, 12, 32)))]
         lines = sorted(set(same_set + spread))
@@ -87,3 +90,11 @@ class Seed107(SeededTraffic):
 @pyuvm.test()
 class Seed108(SeededTraffic):
     seed = 108
+
+
+# Seeds found by sweeps of the random modules with varied stimulus, on the
+# traffic shape of the test they moved
+@pyuvm.test()
+class Seed10103(SeededTraffic):
+    seed = 10103
+    shape_seed = 103
