@@ -54,6 +54,8 @@ module kh_link_dat_merge #(
   logic [PORTS-1:0]              fwd_push;
   logic [PORTS-1:0]              fwd_full;
   logic [PORTS-1:0][ DIRECT-1:0] dir_push;
+  logic [PORTS-1:0][ DIRECT-1:0] dir_bypass;
+  logic [PORTS-1:0][ DIRECT-1:0] dir_store;
 
   always_comb begin
     for (int p = 0; p < PORTS; p++) begin
@@ -112,7 +114,18 @@ module kh_link_dat_merge #(
 
     // Direct FIFOs
     for (genvar d = 0; d < DIRECT; d++) begin : g_direct
-      assign dir_push[p][d] = i_dir_valid[d] && (i_dir_flit[d].tgt_id == NODE_ID_W'(p));
+      kh_dat_flit_t stored_head;
+      logic         stored_empty;
+
+      assign dir_push[p][d]   = i_dir_valid[d] && (i_dir_flit[d].tgt_id == NODE_ID_W'(p));
+
+      // A beat reaching an empty FIFO is offered to the egress in the same
+      // cycle and stored only if the egress does not take it. Read data
+      // comes from kh_mem's output register, so the bypass starts at a flop.
+      assign dir_bypass[p][d] = stored_empty && dir_push[p][d];
+      assign queue_empty[1+d] = stored_empty && !dir_push[p][d];
+      assign queue_head[1+d]  = stored_empty ? i_dir_flit[d] : stored_head;
+      assign dir_store[p][d]  = dir_push[p][d] && !(dir_bypass[p][d] && queue_pop[1+d]);
 
       kh_fifo #(
           .WIDTH(FLIT_W),
@@ -120,11 +133,11 @@ module kh_link_dat_merge #(
       ) u_dir_fifo (
           .i_clk(i_gclk),
           .i_rst_n(i_rst_n),
-          .i_push(dir_push[p][d]),
+          .i_push(dir_store[p][d]),
           .i_data(i_dir_flit[d]),
-          .i_pop(queue_pop[1+d]),
-          .o_data(queue_head[1+d]),
-          .o_empty(queue_empty[1+d]),
+          .i_pop(queue_pop[1+d] && !dir_bypass[p][d]),
+          .o_data(stored_head),
+          .o_empty(stored_empty),
           /* verilator lint_off PINCONNECTEMPTY */
           .o_full(),  // the source counts its own room
           /* verilator lint_on PINCONNECTEMPTY */
@@ -232,6 +245,10 @@ module kh_link_dat_merge #(
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_dir_valid[d] |-> (i_dir_flit[d].tgt_id < NODE_ID_W'(PORTS)));
   end
+  c_dir_bypass_sent :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) (dir_bypass & ~dir_store) != '0);
+  c_dir_bypass_stored :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) (dir_bypass & dir_store) != '0);
   for (genvar f = 0; f < FORWARD; f++) begin : g_fwd_check
     a_fwd_target_is_rn :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
