@@ -1,8 +1,8 @@
 # =============================================================================
-# bandwidth.mk  Read bandwidth on five seeds
+# bandwidth.mk  Read bandwidth on ten seeds
 # =============================================================================
 
-BANDWIDTH_SEEDS  := 1 2 3 4 5
+BANDWIDTH_SEEDS  := 1 2 3 4 5 6 7 8 9 10
 BANDWIDTH_TARGET := 0.85
 BANDWIDTH_DIRS   := $(foreach seed,$(BANDWIDTH_SEEDS),$(BUILD)/bandwidth/seed$(seed))
 
