@@ -116,7 +116,10 @@ one of two beats for each SN-F port's read returns (DMT), one of two beats
 for kh_dbuf, and one of ``FWD_DEPTH`` (4) beats for forwarded CompData.
 kh_mem and kh_dbuf count the room in their own FIFOs and send a beat only
 where it has room, so their beats never wait at the egress and a port that
-is slow to return DAT credits holds back only its own data.
+is slow to return DAT credits holds back only its own data. A beat from
+kh_mem that finds its FIFO empty is offered to the egress in the cycle it
+arrives and is stored only when the egress does not take it. The beat comes
+from kh_mem's output register, so the bypass begins at a flop.
 
 A ``DAT_COMP_DATA`` beat received from an RN-F with an RN port as
 ``tgt_id`` is a forward. It leaves the owner's ingress FIFO for the forward
@@ -205,38 +208,49 @@ the flow engine from the start uses the non-forwarding snoop.
 
 The read bandwidth target (interface specification, section 12.2) depends on
 how long each read holds its tracker entry, because 64 entries must cover
-every read in flight. The table below gives the mean time of each stage of a
-ReadShared in the measured window of ``make test TESTS=test_bandwidth``,
-which reached 0.856 of the SN-F read data bandwidth against a target of
-0.85 (seed 1). Allocation and release are taken from ``trk_valid``, and the entry
-from the ``dbid`` of CompData.
+every read in flight. The measured stream is all in the low class, so its
+reads and their Evicts share at most 60 entries. The table below gives the
+mean time of each stage of a ReadShared in the measured window of seed 1 of
+``make bandwidth-seeds``, which reached 0.872 of the SN-F read data
+bandwidth against a target of 0.85. Allocation and release are taken from
+``trk_valid``, and the entry from the ``dbid`` of CompData.
 
 ==============================================================  ==========
 Stage                                                           Cycles
 ==============================================================  ==========
-Allocation to ReadNoSnp at the SN-F port                        1.2
-ReadNoSnp to the first SN-F data beat                           42.9
-First SN-F beat to the last CompData beat at the requester      5.3
+Allocation to ReadNoSnp at the SN-F port                        1.1
+ReadNoSnp to the first SN-F data beat                           43.2
+First SN-F beat to the last CompData beat at the requester      3.2
 Last CompData beat to CompAck at the home node                  1.0
 CompAck to the entry's release                                  2.0
-Release to the entry's next allocation                          7.2
-RetryAck to PCrdGrant                                           36.7
-PCrdGrant to the re-sent request                                1.1
+Release to the entry's next allocation                          7.4
+RetryAck to PCrdGrant                                           40.8
+PCrdGrant to the re-sent request                                1.4
 ==============================================================  ==========
 
-The registered direct snoop is not on a miss's path, and the breakdown is
-the one measured before it was added (0.857 on seed 1). The five seeds of
-``make test TESTS=test_bandwidth SEED=N`` give the fractions below, every
-one above the target by 0.003 to 0.007.
+The data stage is at its floor of three cycles (the SN-F ingress slot,
+kh_mem's output register and the second beat) in most reads, because a beat
+that finds its direct egress FIFO empty is sent from kh_mem's output
+register without a cycle in the FIFO (section 3). Without that bypass the
+stage took 5.3 cycles. Two reads of one requester returned back to back on
+one SN-F port then found the two-beat FIFO full, and kh_mem parked the next
+beat and every beat behind it until the backlog cleared.
+
+The ten seeds of ``make bandwidth-seeds`` give the fractions below.
 
 ======  ========
 Seed    Fraction
 ======  ========
-1       0.856
-2       0.857
-3       0.853
-4       0.854
-5       0.855
+1       0.872
+2       0.870
+3       0.873
+4       0.870
+5       0.871
+6       0.871
+7       0.873
+8       0.868
+9       0.869
+10      0.873
 ======  ========
 
 5 Tracker
