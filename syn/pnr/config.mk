@@ -49,7 +49,9 @@ export PLACE_DENSITY     ?= 0.60
 export PRE_CTS_TCL  = $(PNR_SETTINGS_DIR)/reset_timed.tcl
 export POST_CTS_TCL = $(PNR_SETTINGS_DIR)/hold_repair.tcl
 
-export HOLD_SLACK_MARGIN  ?= 0
+# Hold is repaired on estimated wires to 20 ps, because the extracted routed
+# layout came out up to 16 ps faster at BC on register paths of dbuf and mem
+export HOLD_SLACK_MARGIN  ?= 20
 export SETUP_SLACK_MARGIN ?= 0
 
 # Figures of the finished layout, per corner, for the report
