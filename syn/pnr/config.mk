@@ -46,13 +46,16 @@ export PLACE_DENSITY     ?= 0.60
 
 # Placement buffers the reset net, so its paths into the registers are timed
 # from clock tree synthesis on
-export PRE_CTS_TCL  = $(PNR_SETTINGS_DIR)/reset_timed.tcl
-export POST_CTS_TCL = $(PNR_SETTINGS_DIR)/hold_repair.tcl
+export PRE_CTS_TCL           = $(PNR_SETTINGS_DIR)/reset_timed.tcl
+export POST_CTS_TCL          = $(PNR_SETTINGS_DIR)/hold_repair.tcl
+export POST_DETAIL_ROUTE_TCL = $(PNR_SETTINGS_DIR)/route_hold_repair.tcl
 
 # Hold is repaired on estimated wires to 20 ps, because the extracted routed
-# layout came out up to 16 ps faster at BC on register paths of dbuf and mem
-export HOLD_SLACK_MARGIN  ?= 20
-export SETUP_SLACK_MARGIN ?= 0
+# layout came out up to 16 ps faster at BC on register paths of dbuf and mem.
+# Misses left after routing are repaired to 5 ps on the extracted layout.
+export HOLD_SLACK_MARGIN       ?= 20
+export ROUTE_HOLD_SLACK_MARGIN ?= 5
+export SETUP_SLACK_MARGIN      ?= 0
 
 # Figures of the finished layout, per corner, for the report
 export POST_FINAL_REPORT_TCL = $(PNR_SETTINGS_DIR)/signoff_report.tcl
