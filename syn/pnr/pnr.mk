@@ -50,40 +50,51 @@ EQ_STATUS   := $(foreach b,$(PNR_BLOCKS),$(PNR_DIR)/$(b)/eq.status)
 
 .PHONY: pnr pnr-layout eqcheck pnr-report netlist-sim netlist-xcheck
 
+# The report reads every status file, so none is deleted as intermediate
+.PRECIOUS: $(PNR_DIR)/%/syn/synth.status
+
 # -----------------------------------------------------------------------------
 # Synthesis of one block, one run at a time
 # -----------------------------------------------------------------------------
 
-$(PNR_DIR)/%/syn/netlist.v: $(SYN_FILES) $(SYN_SDC)
+# The status file holds the exit code of synthesis, so that a block that
+# fails here is reported with the others and does not stop the run.
+$(PNR_DIR)/%/syn/synth.status: $(SYN_FILES) $(SYN_SDC)
 	@mkdir -p $(@D)
-	@rm -rf $(@D)/stages $(@D)/*.rpt $(@D)/*.v
+	@rm -rf $(@D)/stages $(@D)/*.rpt $(@D)/*.v $@
+	@status=0; \
 	flock $(PNR_DIR)/.synth.lock env \
 	  SYN_TOP="$(PNR_TOP_$*)" SYN_FILES="$(SYN_FILES)" SYN_DEFINES="$(PNR_DEFINES)" \
 	  SYN_PARAMS="$(PNR_PARAMS_$*)" SYN_LIBS="$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS)" \
 	  SYN_DONT_USE="$(SYN_DONT_USE)" SYN_SDC="$(SYN_SDC)" SYN_OUT="$(@D)" \
 	  SYN_THREADS="$(PNR_CORES)" SYN_EFFORT="$(SYN_EFFORT)" SYN_STAGES="$(@D)/stages" \
-	  $(SYNTH) > $(@D)/synth.log 2>&1 || { tail -30 $(@D)/synth.log; exit 1; }
-	cp $(@D)/$(PNR_TOP_$*).v $@
+	  $(SYNTH) > $(@D)/synth.log 2>&1 || status=$$?; \
+	if [ $$status -eq 0 ]; then cp $(@D)/$(PNR_TOP_$*).v $(@D)/netlist.v || status=1; fi; \
+	echo "status $$status" > $@; \
+	if [ $$status -ne 0 ]; then \
+	  tail -30 $(@D)/synth.log; echo "synthesis of $* failed"; \
+	fi
 
 # -----------------------------------------------------------------------------
 # Layout of one block
 # -----------------------------------------------------------------------------
 
 # The status file holds the flow's exit code and run time, so that one failed
-# block does not stop the others; the report decides. The flow runs its steps
-# one at a time whatever the outer make was given, because its side files
-# are not declared as targets. It is called as make, not $(MAKE), so that a
-# dry run of this Makefile does not start it.
-$(PNR_DIR)/%/layout.status: $(PNR_DIR)/%/syn/netlist.v syn/pnr/config.mk $(wildcard syn/pnr/*.tcl)
+# block does not stop the others, and the report decides. The flow runs its
+# steps one at a time whatever the outer make was given, because its side
+# files are not declared as targets. It is called as make, not $(MAKE), so
+# that a dry run of this Makefile does not start it.
+$(PNR_DIR)/%/layout.status: $(PNR_DIR)/%/syn/synth.status syn/pnr/config.mk $(wildcard syn/pnr/*.tcl)
 	@rm -rf $(PNR_DIR)/$*/flow $@
 	@mkdir -p $(PNR_DIR)/$*/flow
-	@floorplan=$$(python3 syn/pnr/die_area.py $< $(PNR_DIR)/$*/syn/area.rpt $(PNR_UTILIZATION)) \
-	  || { echo "status 1 seconds 0" > $@; exit 0; }; \
+	@grep -qx 'status 0' $< || { echo "status 1 seconds 0" > $@; echo "no layout of $*"; exit 0; }; \
+	floorplan=$$(python3 syn/pnr/die_area.py $(PNR_DIR)/$*/syn/netlist.v $(PNR_DIR)/$*/syn/area.rpt \
+	  $(PNR_UTILIZATION)) || { echo "status 1 seconds 0" > $@; exit 0; }; \
 	eval "set -- $$floorplan"; \
 	start=$$(date +%s); status=0; \
 	MAKEFLAGS= make -j1 -C $(PNR_DIR)/$*/flow -f $(FLOW_HOME)/Makefile "$$@" \
 	  DESIGN_CONFIG=$(PNR_SETTINGS_DIR)/config.mk WORK_HOME=$(CURDIR)/$(PNR_DIR)/$*/flow \
-	  PNR_BLOCK=$* PNR_TOP=$(PNR_TOP_$*) PNR_NETLIST=$(CURDIR)/$< \
+	  PNR_BLOCK=$* PNR_TOP=$(PNR_TOP_$*) PNR_NETLIST=$(CURDIR)/$(PNR_DIR)/$*/syn/netlist.v \
 	  PNR_SDC=$(CURDIR)/$(SYN_SDC) PNR_SETTINGS_DIR=$(PNR_SETTINGS_DIR) \
 	  NUM_CORES=$(PNR_CORES) $(PNR_FLOW_VARS) $(PNR_FLOW_STAGE) \
 	  > $(PNR_DIR)/$*/flow.log 2>&1 || status=$$?; \
@@ -134,8 +145,8 @@ NETLIST_MODELS := $(sort $(wildcard $(SYN_PLATFORM_DIR)/verilog/stdcell/asap7sc7
                   $(foreach m,$(SYN_MACROS),syn/models/$(m).sv)
 
 # The netlist comes from make synth CFG=reduced, which also fails on a missed
-# clock; the netlist is written before timing, and only its absence stops here
-$(NETLIST_V):
+# clock. The netlist is written before timing, so only its absence stops here.
+$(NETLIST_V): $(SYN_FILES) $(SYN_SDC)
 	$(MAKE) synth CFG=reduced || test -f $@
 
 # Packages, cell and macro models, the netlist, then the testbench

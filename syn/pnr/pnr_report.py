@@ -4,10 +4,11 @@
 # =============================================================================
 """Print one line per block from the layout reports and fail on any miss.
 
-A block passes when its flow ended with status 0, every net is routed, the
-router reports no DRC violation, setup and hold slack are not negative at
-every corner, and the routed netlist was proved equal to its RTL.  A missing
-report, a missing section or a line that is not understood fails the block.
+A block passes when its synthesis and flow ended with status 0, every net is
+routed, the router reports no DRC violation, setup and hold slack are not
+negative at every corner, and the routed netlist was proved equal to its RTL.
+A missing report, a missing section, a line that is not understood or a slack
+of a corner with no timed path fails the block.
 """
 
 import argparse
@@ -16,6 +17,10 @@ import sys
 from pathlib import Path
 
 CORNERS = ("WC", "BC")
+
+# The timer gives an infinite slack where no path is timed
+UNTIMED_SLACK = 1e20
+
 SECTIONS = ["cells", "routing", "area"] + [f"slack {c}" for c in CORNERS] + ["end"]
 
 NUMBER = r"(-?\d+(?:\.\d+)?(?:e[+-]?\d+)?)"
@@ -106,37 +111,57 @@ def block_line(directory, block):
     problems = []
     figures = {}
 
+    (syn_status,) = read_status(base / "syn" / "synth.status", ("status",))
+    if syn_status != 0:
+        problems.append(f"synthesis exit {syn_status}")
     status, seconds = read_status(base / "layout.status", ("status", "seconds"))
     if status != 0:
         problems.append(f"flow exit {status}")
     try:
         figures = read_signoff(reports / "6_signoff.rpt")
-        figures["drc"] = count_drc(reports / "5_route_drc.rpt")
     except ReportError as exc:
         problems.append(str(exc))
-    (eq_status,) = read_status(base / "eq.status", ("status",))
-    if eq_status != 0:
+    try:
+        drc = count_drc(reports / "5_route_drc.rpt")
+    except ReportError as exc:
+        drc = None
+        problems.append(str(exc))
+    try:
+        (eq_status,) = read_status(base / "eq.status", ("status",))
+    except ReportError as exc:
+        eq_status = None
+        problems.append(str(exc))
+    if eq_status:
         problems.append(f"eqcheck exit {eq_status}")
 
     if figures:
         if figures["unrouted"] != 0:
             problems.append("unrouted nets")
-        if figures["drc"] != 0:
+        if drc:
             problems.append("DRC violations")
         for corner in CORNERS:
             for kind in ("setup", "hold"):
-                if figures[f"{kind} {corner}"] < 0:
+                slack = figures[f"{kind} {corner}"]
+                if abs(slack) >= UNTIMED_SLACK:
+                    problems.append(f"no {kind} path timed at {corner}")
+                elif slack < 0:
                     problems.append(f"{kind} slack at {corner}")
         text = (
             f"{block:16s} {figures['cells']:8.0f} {figures['area']:9.1f} {figures['util']:5.0f}%"
             + "".join(
                 f" {figures['setup ' + c]:8.1f} {figures['hold ' + c]:7.1f}" for c in CORNERS
             )
-            + f" {figures['drc']:5d} {figures['unrouted']:5.0f} {seconds:6d}"
+            + f" {'-' if drc is None else drc:>5} {figures['unrouted']:5.0f} {seconds:6d}"
         )
     else:
         text = f"{block:16s} {'-':>8s} {'-':>9s} {'-':>6s}" + " " * 34 + f" {'-':>5s} {'-':>5s} {seconds:6d}"
-    text += f" {'pass' if eq_status == 0 else 'exit ' + str(eq_status):>7s}"
+    if eq_status is None:
+        verdict = "-"
+    elif eq_status == 0:
+        verdict = "pass"
+    else:
+        verdict = f"exit {eq_status}"
+    text += f" {verdict:>7s}"
     return text, problems
 
 
