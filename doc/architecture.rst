@@ -1756,27 +1756,107 @@ Block               Module                  Stands for
 
 The reset is a false path into register data pins until clock tree
 synthesis, because its net is unbuffered before placement, and it is timed
-from then on. The clock uncertainty of 100 ps counts against hold as well
-as setup, so hold repair puts delay buffers on almost every register to
-register path. The flow stops that repair at a fifth of the instance count,
-and a step after clock tree synthesis lets it add up to 80%. A block whose
-ports need more die edge than its utilization gives gets a square die sized
-by its pin count (``syn/pnr/die_area.py``).
+from then on. A block whose ports need more die edge than its utilization
+gives gets a square die sized by its pin count (``syn/pnr/die_area.py``).
+
+The clock uncertainty of 100 ps counts against hold as well as setup, so
+nearly every register to register path gets hold buffers. Input paths need
+the most, because the minimum input delay is counted from the ideal clock
+edge and the capturing register's clock arrives 150 to 250 ps later at BC.
+Hold is repaired at the three points listed below, each with the parasitics
+known at that point. After clock tree synthesis the flow's own pass stops
+at a fifth of the instance count, and a second pass may add as many buffers
+as there are instances.
+
+==========================  =====================  ===========  ==============
+Point                       Parasitics             Hold margin  Buffer limit
+==========================  =====================  ===========  ==============
+After clock tree synthesis  Placement estimate     20 ps        100% of cells
+After global routing        Global route estimate  20 ps        20% of cells
+After detailed routing      Extracted              5 ps         10% of cells
+==========================  =====================  ===========  ==============
+
+The margin of 20 ps covers the difference between the global route
+estimate and the extracted layout. Without it, ``dbuf`` and ``mem`` missed
+hold at BC by 8.7 and 7.8 ps, on 65 and 87 register paths whose hold slack
+fell by up to 16 ps from the estimate to the extraction. The worst were
+``in_flit_r`` to ``wr_data_r`` in ``dbuf``, whose capture clock arrives
+30 ps after the launch clock, and ``wr_r`` to the port opcodes in ``mem``.
+No miss ended at a port or a macro pin, so the macro halo stays at 2 um.
+The write-data pins of the ``dbuf`` macros lost up to 112 ps from the
+estimate but kept 15 ps of slack.
+
+The repair after detailed routing runs only where the extracted layout
+misses hold. It adds hold buffers, places them, routes the changed nets
+again in an incremental global and detailed route, and writes the DRC
+report of the block anew. Run on ``dbuf`` with no margin, it took the
+routed layout from -8.8 ps to 12.0 ps of hold slack with 398 buffers. With
+the margin it is not needed on either block.
 
 A block passes when every net is routed, the router reports no DRC
 violation, setup and hold slack are not negative at either corner, and the
 equivalence checker proves the routed netlist equal to the block's RTL,
 with the macros compared at their pins. ``syn/pnr/pnr_report.py`` reads the
-flow's reports and prints one line per block, and ``make pnr`` fails if any
-block fails or any report, section or line is missing or not understood.
-``make eqcheck`` runs the equivalence checks alone.
+flow's reports and prints one line per block. ``make pnr`` fails if any
+block fails, if a status file, report, section or line is missing or not
+understood, or if a corner has no timed path. ``make eqcheck`` runs the
+equivalence checks alone.
+
+Each block keeps the status of its synthesis, layout and equivalence check
+in ``build/pnr/<block>``, so a failure in one block does not stop the
+others. The full run is started as ``make -j4 pnr PNR_CORES=2``, which lays
+out four blocks at a time on two threads each. Synthesis runs one block at
+a time. A layout takes up to 2 GB of memory and leaves about 2 GB of files.
+A block is run again only when the RTL, the constraints or the layout
+settings change, and its folder must be deleted to run it again otherwise.
+
+13.4.1 Results
+~~~~~~~~~~~~~~
+
+The figures below were measured by ``make pnr``. The rows of ``dbuf`` and
+``mem`` were measured on the RTL of section 13.2 with the settings above.
+The other rows were measured on the RTL before the changes of section 13.3,
+with no hold margin and no repair after routing, and have not been run
+again. Synthesized cells are those of the block's own synthesis, and
+laid-out cells add the clock tree, buffers and hold buffers, without fill
+and tap cells. Slacks are in ps, and the run time is that of the layout
+alone on two threads of a shared machine.
+
+================  ==========  ==========  =======  =====  ========  =======  ========  =======  ===  ========  =========
+Block             Synth       Laid out    Area     Util   Setup WC  Hold WC  Setup BC  Hold BC  DRC  Time (s)  Equal
+                  cells       cells       (um2)
+================  ==========  ==========  =======  =====  ========  =======  ========  =======  ===  ========  =========
+admit             11,173      19,045      2,047    49%    65.8      46.5     550.3     8.5      0    518       proved
+pocq              49,960      78,600      8,589    49%    72.4      65.3     549.3     2.1      0    1,860     proved
+excl              11,181      22,770      2,669    60%    474.8     49.3     822.1     9.1      0    485       proved
+snp               15,049      31,750      3,478    60%    673.0     30.0     858.7     8.3      0    557       proved
+mem               42,312      108,315     13,284   61%    170.0     71.6     603.0     14.1     0    911       proved
+dbuf              39,892      98,684      11,697   12%    84.4      131.0    581.5     12.8     0    1,027     proved
+amo               12,596      26,507      2,977    59%    679.6     38.9     895.8     6.6      0    665       proved
+pwr               493         1,021       105      64%    834.2     56.8     1,369.1   11.4     0    298       proved
+regs              10,089      20,554      2,319    57%    865.9     29.3     1,385.6   6.3      0    438       proved
+sf_bank           19,364      32,148      9,928    40%    95.0      34.8     569.5     5.0      0    829       proved
+sf_vb             6,926       11,092      1,265    50%    214.0     56.5     630.7     9.2      0    452       proved
+link_dat_merge    26,401      82,253      8,399    49%    446.5     84.8     739.3     2.8      0    1,111     proved
+link_rx_dat       4,965       11,415      1,340    66%    871.1     87.2     942.0     10.1     0    426       proved
+================  ==========  ==========  =======  =====  ========  =======  ========  =======  ===  ========  =========
+
+Every net is routed in every block. The blocks with macros (``dbuf``,
+``sf_bank``) and the data merge, which has many ports, have dies sized by
+their ports, hence their lower utilization. Hold buffers are between a third
+and two thirds of the laid-out cells because of the hold uncertainty (47%
+in ``dbuf`` and 57% in ``mem``). The hold margin added 6,209 hold buffers
+to ``dbuf`` and 11,065 to ``mem``. Two units, ``pocq`` and ``mem``, are laid
+out whole although their synthesized size is above 40,000 cells.
 
 13.5 Netlist checks
 -------------------
 
 The synthesized netlist of the reduced build (``make synth CFG=reduced``)
 runs in the simulator with the platform's cell models and the macro models
-of ``syn/models``, without delays. Two checks use it, listed below.
+of ``syn/models``, without delays. The netlist is synthesized again when
+the RTL or the constraints are newer than it. Two checks use it, listed
+below.
 
 ==================  ===========================================================
 Target              Check
@@ -1794,48 +1874,6 @@ The netlist keeps none of the testbench's internal observation points, so
 ``KH_TB_NETLIST`` ties the clock-enable, SF macro enable and error event
 observations to zero and leaves the way count and AMO region to the
 registers. Those checks run on the RTL only. Both targets pass on the
-reduced netlist of section 13.2. The
-X check was also seen to fail on a copy of the netlist with one control
-output driven from an unknown value.
-
-13.4.1 Results
-~~~~~~~~~~~~~~
-
-The figures below were measured by ``make pnr`` on the RTL whose synthesis
-figures are given in section 13.2. Synthesized cells are
-those of the block's own synthesis, and laid-out cells add the clock tree,
-buffers and hold buffers, without fill and tap cells. Slacks are in ps, and
-the run time is that of the layout alone on two threads of a shared
-machine.
-
-================  ==========  ==========  =======  =====  ========  =======  ========  =======  ===  ========  =========
-Block             Synth       Laid out    Area     Util   Setup WC  Hold WC  Setup BC  Hold BC  DRC  Time (s)  Equal
-                  cells       cells       (um2)
-================  ==========  ==========  =======  =====  ========  =======  ========  =======  ===  ========  =========
-admit             11,173      19,045      2,047    49%    65.8      46.5     550.3     8.5      0    518       proved
-pocq              49,960      78,600      8,589    49%    72.4      65.3     549.3     2.1      0    1,860     proved
-excl              11,181      22,770      2,669    60%    474.8     49.3     822.1     9.1      0    485       proved
-snp               15,049      31,750      3,478    60%    673.0     30.0     858.7     8.3      0    557       proved
-mem               40,162      109,105     13,456   63%    184.8     14.5     611.6     -5.5     0    2,081     proved
-dbuf              41,478      92,426      11,195   29%    90.0      55.6     567.0     -12.4    0    2,162     proved
-amo               12,596      26,507      2,977    59%    679.6     38.9     895.8     6.6      0    665       proved
-pwr               493         1,021       105      64%    834.2     56.8     1,369.1   11.4     0    298       proved
-regs              10,089      20,554      2,319    57%    865.9     29.3     1,385.6   6.3      0    438       proved
-sf_bank           19,364      32,148      9,928    40%    95.0      34.8     569.5     5.0      0    829       proved
-sf_vb             6,926       11,092      1,265    50%    214.0     56.5     630.7     9.2      0    452       proved
-link_dat_merge    26,401      82,253      8,399    49%    446.5     84.8     739.3     2.8      0    1,111     proved
-link_rx_dat       4,965       11,415      1,340    66%    871.1     87.2     942.0     10.1     0    426       proved
-================  ==========  ==========  =======  =====  ========  =======  ========  =======  ===  ========  =========
-
-Every net is routed in every block. The blocks with macros (``dbuf``,
-``sf_bank``) and the data merge, which has many ports, have dies sized by
-their ports, hence their lower utilization. Hold buffers are between a third
-and two thirds of the laid-out cells, because of the hold uncertainty.
-Two blocks miss hold at BC after routing changed the delays that hold
-repair had fixed before it. ``dbuf`` misses by 12 ps on a register to
-register path whose capture clock arrives 30 ps after the launch clock.
-``mem`` misses by 5 ps on a register that feeds itself behind a port's
-clock gate. After its clock tree, 9,497 endpoints of ``mem`` failed hold by
-up to 256 ps (``wr_evt_r`` of port 0). Hold repair added 55,867 buffers,
-reached its limit with 77 ps still missing, and the repair after global
-routing closed all but the 5 ps above.
+reduced netlist of section 13.2. On a copy of that netlist whose
+``o_qactive`` is driven from an undriven net, the X check fails at every
+one of its 65 samples.
