@@ -64,10 +64,15 @@ module kh_amo
   // Request intake
   // ---------------------------------------------------------------------------
 
+  logic                        accept_valid_r;
+  kh_amo_req_t                 accept_req_r;
+  logic                        wait_valid_r;
+  kh_amo_req_t                 wait_req_r;
   logic                        issue_valid_r;
-  kh_ctx_t                     issue_ctx_r;
-  logic                        issue_beat_r;
+  kh_amo_req_t                 issue_req_r;
   phase_e                      issue_phase_r;
+  kh_amo_req_t                 next_req;
+  logic                        issue_start;
   logic                        req_fire;
   logic                        rd_fire;
   logic                        issue_last;
@@ -78,8 +83,45 @@ module kh_amo
 
   logic        [REQ_CNT_W-1:0] pend_count;
 
-  assign o_req_ready = !issue_valid_r && !pend_full;
+  assign o_req_ready = !accept_valid_r && !wait_valid_r;
   assign req_fire    = i_req_valid && o_req_ready;
+
+  // The request is registered on every enabled edge, with no load enable,
+  // because it arrives late from the tracker's arbiter. A request that
+  // cannot start its reads at once moves to the wait register.
+  always_ff @(posedge gclk) begin
+    accept_req_r <= i_req;
+  end
+
+  always_ff @(posedge gclk) begin
+    if (accept_valid_r) begin
+      wait_req_r <= accept_req_r;
+    end
+  end
+
+  always_ff @(posedge gclk) begin
+    if (!i_rst_n) begin
+      accept_valid_r <= 1'b0;
+      wait_valid_r   <= 1'b0;
+    end else begin
+      accept_valid_r <= req_fire;
+      if (issue_start) begin
+        wait_valid_r <= 1'b0;
+      end else if (accept_valid_r) begin
+        wait_valid_r <= 1'b1;
+      end
+    end
+  end
+
+  // Reads start once the last request's reads are done and the queue has room
+  assign next_req    = wait_valid_r ? wait_req_r : accept_req_r;
+  assign issue_start = (accept_valid_r || wait_valid_r) && !issue_valid_r && !pend_full;
+
+  always_ff @(posedge gclk) begin
+    if (issue_start) begin
+      issue_req_r <= next_req;
+    end
+  end
 
   // Requests whose beats are still to return, oldest first
   kh_fifo #(
@@ -88,8 +130,8 @@ module kh_amo
   ) u_pend (
       .i_clk  (gclk),
       .i_rst_n(i_rst_n),
-      .i_push (req_fire),
-      .i_data (i_req),
+      .i_push (issue_start),
+      .i_data (next_req),
       .i_pop  (pend_pop),
       .o_data (pend_req),
       .o_empty(pend_empty),
@@ -112,12 +154,12 @@ module kh_amo
   assign credit_take = rd_fire && (issue_phase_r != PHASE_TXN);
 
   always_comb begin
-    o_rd.ctx  = issue_ctx_r;
+    o_rd.ctx  = issue_req_r.ctx;
     o_rd.sel  = BUF_SEL_INITIAL;
-    o_rd.beat = issue_beat_r;
+    o_rd.beat = issue_req_r.offset[LINE_OFS_W-1];
     unique case (issue_phase_r)
       PHASE_TXN: o_rd.sel = BUF_SEL_TXN;
-      PHASE_COPY: o_rd.beat = ~issue_beat_r;
+      PHASE_COPY: o_rd.beat = ~issue_req_r.offset[LINE_OFS_W-1];
       default: ;
     endcase
   end
@@ -127,7 +169,7 @@ module kh_amo
       issue_valid_r <= 1'b0;
       issue_phase_r <= PHASE_TXN;
     end else begin
-      if (req_fire) begin
+      if (issue_start) begin
         issue_valid_r <= 1'b1;
         issue_phase_r <= PHASE_TXN;
       end else if (issue_last) begin
@@ -135,13 +177,6 @@ module kh_amo
       end else if (rd_fire) begin
         issue_phase_r <= phase_e'(issue_phase_r + 2'd1);
       end
-    end
-  end
-
-  always_ff @(posedge gclk) begin
-    if (req_fire) begin
-      issue_ctx_r  <= i_req.ctx;
-      issue_beat_r <= i_req.offset[LINE_OFS_W-1];
     end
   end
 
@@ -160,8 +195,10 @@ module kh_amo
   phase_e                ret_phase_r;
   logic   [  DATA_W-1:0] txn_data_r;
   logic   [POISON_W-1:0] txn_poison_r;
+  logic                  alu_load;
   logic                  alu_valid;
 
+  assign alu_load  = i_rd_data_valid && (ret_phase_r == PHASE_TXN);
   assign alu_valid = i_rd_data_valid && (ret_phase_r != PHASE_TXN);
   assign pend_pop  = i_rd_data_valid && (ret_phase_r == PHASE_COPY);
 
@@ -191,9 +228,10 @@ module kh_amo
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_cg_en      (o_cg_en),
+      .i_load       (alu_load),
+      .i_req        (pend_req),
       .i_valid      (alu_valid),
       .i_copy       (ret_phase_r == PHASE_COPY),
-      .i_req        (pend_req),
       .i_init_data  (i_rd_data.data),
       .i_init_poison(i_rd_data.poison),
       .i_txn_data   (txn_data_r),
@@ -237,19 +275,20 @@ module kh_amo
   );
 
   assign {wr_last, o_wr, o_wr_data} = wr_head;
-  assign o_wr_valid                 = !wr_empty;
-  assign wr_pop                     = o_wr_valid && i_wr_ready;
-  assign credit_give                = wr_pop;
+  assign o_wr_valid = !wr_empty;
+  assign wr_pop = o_wr_valid && i_wr_ready;
+  assign credit_give = wr_pop;
 
-  assign o_done_valid               = wr_pop && wr_last;
-  assign o_done_ctx                 = o_wr.ctx;
+  assign o_done_valid = wr_pop && wr_last;
+  assign o_done_ctx = o_wr.ctx;
 
   // ---------------------------------------------------------------------------
   // Activity
   // ---------------------------------------------------------------------------
 
-  assign o_busy                     = issue_valid_r || !pend_empty || alu_busy || !wr_empty;
-  assign o_cg_en                    = o_busy || i_req_valid;
+  assign o_busy = accept_valid_r || wait_valid_r || issue_valid_r || !pend_empty || alu_busy
+                  || !wr_empty;
+  assign o_cg_en = o_busy || i_req_valid;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -276,6 +315,14 @@ module kh_amo
       o_wr_data
   ));
 
+  // Only one of the two registers holds a request
+  a_intake_one :
+  assert property (disable iff (!i_rst_n) !(accept_valid_r && wait_valid_r));
+
+  // The issued request holds until its last read
+  a_issue_req_hold :
+  assert property (disable iff (!i_rst_n) issue_valid_r |=> $stable(issue_req_r));
+
   a_data_expected :
   assert property (disable iff (!i_rst_n) i_rd_data_valid |-> !pend_empty);
 
@@ -291,12 +338,17 @@ module kh_amo
 
   // Gated registers hold while the enable is low
   a_cg_hold_pend :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (req_fire || pend_pop) |-> o_cg_en)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (issue_start || pend_pop) |-> o_cg_en)
   else $error("atomic unit request queue moves with its clock enable low");
 
-  // A request or a read always moves the valid flag or the phase
+  a_cg_hold_intake :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (req_fire || accept_valid_r || issue_start) |-> o_cg_en)
+  else $error("atomic unit request registers change with their clock enable low");
+
+  // A start or a read always moves the valid flag or the phase
   a_cg_hold_issue :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (req_fire || rd_fire) |-> o_cg_en)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (issue_start || rd_fire) |-> o_cg_en)
   else $error("atomic unit read issue changes with its clock enable low");
 
   a_cg_hold_credit :
