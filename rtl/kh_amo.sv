@@ -73,6 +73,7 @@ module kh_amo
   phase_e                      issue_phase_r;
   kh_amo_req_t                 next_req;
   logic                        issue_start;
+  logic                        request_busy;
   logic                        req_fire;
   logic                        rd_fire;
   logic                        issue_last;
@@ -113,7 +114,7 @@ module kh_amo
     end
   end
 
-  // Reads start once the last request's reads are done and the queue has room
+  // Reads start once the previous request's reads are done and the queue has room
   assign next_req    = wait_valid_r ? wait_req_r : accept_req_r;
   assign issue_start = (accept_valid_r || wait_valid_r) && !issue_valid_r && !pend_full;
 
@@ -122,6 +123,8 @@ module kh_amo
       issue_req_r <= next_req;
     end
   end
+
+  assign request_busy = accept_valid_r || wait_valid_r || issue_valid_r;
 
   // Requests whose beats are still to return, oldest first
   kh_fifo #(
@@ -275,20 +278,19 @@ module kh_amo
   );
 
   assign {wr_last, o_wr, o_wr_data} = wr_head;
-  assign o_wr_valid = !wr_empty;
-  assign wr_pop = o_wr_valid && i_wr_ready;
-  assign credit_give = wr_pop;
+  assign o_wr_valid                 = !wr_empty;
+  assign wr_pop                     = o_wr_valid && i_wr_ready;
+  assign credit_give                = wr_pop;
 
-  assign o_done_valid = wr_pop && wr_last;
-  assign o_done_ctx = o_wr.ctx;
+  assign o_done_valid               = wr_pop && wr_last;
+  assign o_done_ctx                 = o_wr.ctx;
 
   // ---------------------------------------------------------------------------
   // Activity
   // ---------------------------------------------------------------------------
 
-  assign o_busy = accept_valid_r || wait_valid_r || issue_valid_r || !pend_empty || alu_busy
-                  || !wr_empty;
-  assign o_cg_en = o_busy || i_req_valid;
+  assign o_busy                     = request_busy || !pend_empty || alu_busy || !wr_empty;
+  assign o_cg_en                    = o_busy || i_req_valid;
 
   // ---------------------------------------------------------------------------
   // Assertions
