@@ -575,38 +575,64 @@ signed and unsigned maximum and minimum at 1 to 8 bytes, swap at 1 to 32
 bytes and compare-and-swap at 2 to 32 bytes, in either byte order. Four
 region registers (base, mask) choose near or far execution.
 
-Each request reads three beats in a fixed order: the TxnData beat holding
-the operand, the InitialData beat holding it, then the other InitialData
-beat. The TxnData beat is held in a register, and both InitialData beats pass
-through the same four stages, so NewData leaves in order and the copied beat
-marks the end of the request. The stages are listed in the table below.
+The request from the tracker is registered on every edge of the unit's
+gated clock, with no load condition, because the tracker's atomic arbiter
+drives it late. It starts its reads in the next cycle, or moves to a wait
+register while the previous request's reads are still being issued. Each
+request reads three beats in a fixed order: the TxnData beat holding the
+operand, the InitialData beat holding it, then the other InitialData beat.
+The pending-request queue holds a request from its first read to its last
+beat of read data.
 
-=====  ====================================================================
-Stage  Work
-=====  ====================================================================
-1      Operand chunk selected and shifted, byte order reversed, sign or
-       zero extended to 64 bits. Swap and compare merged into the beat,
-       the compare being a byte-wise equality over the half window.
-       NewData poison formed
-2      Low 32 bits of the sum and of the magnitude compare
-3      High 32 bits with the carry and borrow of stage 2, operation select
-4      Result placed back in its bytes and merged into the beat, written
-       into a four-entry output queue
-=====  ====================================================================
+The request at the head of the queue is decoded when its TxnData beat
+returns, at least a cycle before its first InitialData beat, so the ALU's
+first stage starts from flops. Two byte maps fold the offset, the size and
+the byte order into one select per byte: the operand map picks the operand
+bytes out of their 64-bit chunk, and the result map puts the result bytes
+back. The TxnData beat is held in a register, and both InitialData beats
+pass through the same three stages, so NewData leaves in order and the
+copied beat marks the end of the request. The decode and the stages are
+listed in the table below.
+
+======  ===================================================================
+Stage   Work
+======  ===================================================================
+Decode  Operand and TxnData byte windows, partner half of a compare,
+        operand and result byte maps, sign or zero fill, poison chunks
+1       Operand bytes picked through the operand map and sign or zero
+        extended to 64 bits. Swap and compare merged into the beat, the
+        compare being a byte-wise equality over the half window. NewData
+        poison formed
+2       64-bit sum by a parallel prefix, magnitude compare in 8-bit blocks,
+        operation select
+3       Result bytes placed through the result map and merged into the
+        beat, written into a four-entry output queue
+======  ===================================================================
+
+The adder and the comparator are written out as a prefix network and a
+chain of 8-bit blocks because synthesis builds a plain ``+`` or ``<`` as one
+ripple chain, which took 1.8 ns for 32 bits at the slow corner. A NewData
+beat enters the output queue two cycles after its InitialData beat. Without
+stalls, the first read follows the accept by two cycles and the done event
+follows it by eight.
 
 Reads of InitialData are issued only against free places in the output
-queue, so the pipeline never stalls. A request is accepted every fourth
-cycle at most (three reads and the accept), which is about eight times the
-3% atomic share of the mixed trace at one request per cycle, and two requests
-may have reads outstanding. The clock enable is high while a request is
-offered or any stage, read or queue entry is busy.
+queue, so the pipeline never stalls. A steady stream of requests is
+accepted at one every four cycles (a start cycle and three reads), which is
+about eight times the 3% atomic share of the mixed trace at one request per
+cycle, and two requests may have reads outstanding. The
+clock enable is high while a request is offered or any request register,
+stage, read or queue entry is busy.
 
 Synthesized alone at the slow corner, with the port delays of the top-level
-constraints, kh_amo meets the 2.78 ns clock with a worst slack of 176 ps in
-12,998 cells, 2,701 of them flops (``make synth CFG=full SYN_TOP=kh_amo
-SYN_FILES="rtl/kh_pkg.sv rtl/kh_fifo.sv rtl/kh_amo_alu.sv rtl/kh_amo.sv"
-SYN_OUT=build/syn/amo``). The worst path runs from the pending-request queue
-through the stage 1 compare and merge.
+constraints, kh_amo meets the 2.78 ns clock with a worst slack of 800 ps in
+11,605 cells, 2,466 of them flops (``make synth CFG=full SYN_TOP=kh_amo
+SYN_FILES="rtl/kh_pkg.sv rtl/kh_fifo.sv rtl/kh_clkgate.sv rtl/kh_amo_alu.sv
+rtl/kh_amo.sv" SYN_OUT=build/syn/amo``). The worst path runs from
+``i_wr_ready`` to ``o_done_valid`` through the output queue's pop. The worst
+path between two registers, at 956 ps, runs from the pending-request queue
+through the TxnData window of the decode. At the reduced sizes of the layout
+the worst slack is also 800 ps (``make build/pnr/amo/syn/netlist.v``).
 
 The tracker entry of an atomic asks kh_amo once the InitialData is in its
 buffer, every snoop has answered and both TxnData beats are in. A near
@@ -1159,9 +1185,10 @@ kh_snp                 snoop enable        Target queues, arbiters, group state,
 kh_mem port (2)        port enable         Request queue, slots and payloads, drain
                                            and parking RAM, output, events, errors
 kh_mem error report    report enable       Error arbiter of the two ports
-kh_amo, ALU            atomic enable       Request and write queues, issue and
-                                           credits, the three ALU stages (one gate
-                                           in each module, both on the one enable)
+kh_amo, ALU            atomic enable       Request registers and queues, issue and
+                                           credits, the ALU decode and stages (one
+                                           gate in each module, both on the one
+                                           enable)
 Receive channel (40)   channel enable      Credits and slots of one receive
                                            channel. The gate of a port's RSP
                                            channel also clocks its receive link
@@ -1666,6 +1693,12 @@ snoop.
 * kh_excl loads its request register on every edge of its gated clock,
   without a reset or load condition, because the tracker's monitor arbiter
   drives it late.
+* kh_amo loads the tracker's atomic request in the same way and starts its
+  reads a cycle later. Its ALU decodes the request with the TxnData beat,
+  so the first stage no longer starts at the request queue, and forms the
+  64-bit sum and compare in one stage with a prefix adder and block
+  comparator. The ALU has three stages instead of four, so an atomic takes
+  the same eight cycles from accept to done as before.
 * The admission entry budget is formed from the output registers and a
   spent-credit flag instead of a count of last cycle's spent credits
   (section 6).
