@@ -747,9 +747,12 @@ class KhBench:
 
     async def check_idle(self, quiet=64):
         start = self.cycle
-        # A write's SN-F Comp can still arrive after the drain, and it moves the
-        # last completion, so the window is measured from the latest one
-        await self.wait_for(lambda: self.cycle >= self.last_completion + IDLE_WINDOW,
+        # The requesters can be done while the home node still owes a memory
+        # write (an AtomicStore's NewData after its early Comp), and that
+        # write's SN-F Comp is the last completion. So the window starts once
+        # every write has landed, from the latest completion.
+        await self.wait_for(lambda: not self._writes_owed()
+                            and self.cycle >= self.last_completion + IDLE_WINDOW,
                             IDLE_WINDOW + 2000, "idle window")
         late = self.cycle - self.last_completion
         if self.enables_any:
@@ -764,6 +767,10 @@ class KhBench:
         if self._flit_count() != flits_before or self.busy():
             self.errors.error("home node sent a flit after every transaction had finished")
         del start
+
+    def _writes_owed(self):
+        return any(self.oracle.unwritten(line) and not self.oracle.history(line).unknown
+                   for line in self.oracle.pending_writes)
 
     def _flit_count(self):
         total = 0
