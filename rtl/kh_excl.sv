@@ -120,8 +120,28 @@ module kh_excl
   assign o_done_valid = done_valid_r;
   assign o_done       = done_r;
 
-  // A set still in the request register counts, so a clear never skips it
-  assign o_any_valid  = (mon_valid_r != '0) || set;
+  // ---------------------------------------------------------------------------
+  // Any monitor set
+  // ---------------------------------------------------------------------------
+
+  // Registered from the next monitor state and the incoming set, to keep
+  // the request decode of this unit off the tracker's clear skip and monitor
+  // arbiter. The flag still covers a set waiting in the request register,
+  // which a clear must not skip.
+  logic any_nxt;
+  logic any_r;
+
+  assign any_nxt = (mon_valid_nxt != '0) || (i_req_valid && (i_req.op == EXCL_SET));
+
+  always_ff @(posedge gclk) begin
+    if (!i_rst_n) begin
+      any_r <= 1'b0;
+    end else begin
+      any_r <= any_nxt;
+    end
+  end
+
+  assign o_any_valid = any_r;
 
   // ---------------------------------------------------------------------------
   // Clock gate
@@ -169,6 +189,12 @@ module kh_excl
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ((mon_valid_nxt != mon_valid_r) || set) |-> o_cg_en)
   else $error("exclusive monitors change with their clock enable low");
+  a_cg_hold_any :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (any_nxt != any_r) |-> o_cg_en)
+  else $error("exclusive monitor any flag changes with its clock enable low");
+  a_any_registered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_any_valid == ((mon_valid_r != '0) || set));
   a_cg_hold_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (req_valid_r || done_valid_r) |-> o_cg_en)

@@ -59,6 +59,7 @@ module kh_fv_excl #(
   kh_rnf_vec_t   connected_q;
   logic          done_valid_q;
   kh_excl_done_t done_q;
+  logic          any_q;
   logic [NUM_EXCL_MON-1:0] mon_valid_q;
   kh_line_t      mon_line_q [NUM_EXCL_MON];
 
@@ -70,6 +71,7 @@ module kh_fv_excl #(
     connected_q  <= u_dut.connected_r;
     done_valid_q <= u_dut.done_valid_r;
     done_q       <= u_dut.done_r;
+    any_q        <= u_dut.any_r;
     mon_valid_q  <= u_dut.mon_valid_r;
     mon_line_q   <= u_dut.mon_line_r;
   end
@@ -87,7 +89,15 @@ module kh_fv_excl #(
         assert (u_dut.done_valid_r == done_valid_q);
         assert (u_dut.done_r == done_q);
         assert (u_dut.mon_valid_r == mon_valid_q);
+        assert (u_dut.any_r == any_q);
         for (int m = 0; m < NUM_EXCL_MON; m++) assert (u_dut.mon_line_r[m] == mon_line_q[m]);
+      end
+
+      // The flag agrees with the monitors and a set in the request register.
+      // It holds from the first cycle out of reset, which the induction
+      // needs as a hypothesis for the hold check of the flag.
+      if (rst_n) begin
+        assert (u_dut.any_r == ((u_dut.mon_valid_r != '0) || u_dut.set));
       end
 
       // The request register loads on every gated edge and is read only

@@ -15,14 +15,15 @@ module kh_sva_excl
     input logic                             done_valid_r,
     input kh_excl_done_t                    done_r,
     input logic          [NUM_EXCL_MON-1:0] mon_valid_r,
+    input logic                             any_r,
     input kh_line_t                         mon_line_r   [NUM_EXCL_MON]
 );
 
   a_cg_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !o_cg_en |=> ({req_valid_r, connected_r, done_valid_r, done_r, mon_valid_r} ==
+    !o_cg_en |=> ({req_valid_r, connected_r, done_valid_r, done_r, mon_valid_r, any_r} ==
                   $past(
-      {req_valid_r, connected_r, done_valid_r, done_r, mon_valid_r}
+      {req_valid_r, connected_r, done_valid_r, done_r, mon_valid_r, any_r}
   )))
   else $error("exclusive monitor register moved across an edge with its clock enable low");
 
