@@ -1727,6 +1727,10 @@ snoop.
 * kh_excl loads its request register on every edge of its gated clock,
   without a reset or load condition, because the tracker's monitor arbiter
   drives it late.
+* kh_excl registers ``o_any_valid`` from its next monitor state and the
+  set entering its request register. The flag has the same value as before
+  in every cycle, and the tracker's clear skip, monitor arbiter and request
+  select start at that flop instead of at the request decode of kh_excl.
 * kh_amo loads the tracker's atomic request in the same way and starts its
   reads a cycle later. Its ALU decodes the request with the TxnData beat,
   so the first stage no longer starts at the request queue, and forms the
