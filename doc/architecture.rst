@@ -101,9 +101,67 @@ channel. A transmitter in DEACTIVATE returns its credits as flits with
 opcode 0, and the receiver lowers its acknowledge once all have come back
 and RUN has ended.
 
-The request buffer of each port keeps its head in a register ahead of a
-ring that holds the other entries, so kh_admit reads a flop, and its ready
-moves only the head register and the ring's read pointer. A data buffer
+The request buffer of each port holds two head slots ahead of a ring of
+``DEPTH - 2`` entries (one for an RN REQ channel). Each flit is checked and
+classified as it is written, and the ingress bits of section 6 are stored
+beside it, so kh_admit ranks every head from flops. kh_admit sees the older
+of the two slots, chosen by a register. Its ready clears that slot's valid
+bit and inverts the older-slot register, and neither the flit nor its bits
+move on a pop. A slot that is free at the start of a cycle is written in
+that cycle from the ring, or from the port when the ring is empty, so the
+write enables of the flit registers depend only on registered state and the
+arriving flit. The registers of one RN REQ buffer (``DEPTH`` 3) are listed
+below.
+
+==========================  ============  =====  ==============================================
+Register                    Bits          Reset  Content
+==========================  ============  =====  ==============================================
+``slot_r[2]``               95 each       none   Flit (90 bits) and ingress bits of a head slot
+``slot_valid_r[2]``         1 each        0      Slot holds a flit
+``older_r``                 1             0      Older slot, selects the flit to kh_admit
+``older_tag_r``             1             0      Copy of ``older_r``, selects the ingress bits
+``ring_r[DEPTH-2]``         95 each       none   Entries behind the head slots
+``rd_ptr_r``, ``wr_ptr_r``  log2 of ring  0      Ring pointers, absent with one ring entry
+``ring_count_r``            1             0      Flits held in the ring
+``count_r``                 2             0      Flits held in the slots and the ring
+``crd_out_r``               2             0      Credits granted and not yet used
+``offer_r``                 1             1      Credit offered in the next cycle
+==========================  ============  =====  ==============================================
+
+The copy of the older-slot register keeps the wide flit select off the
+pick's first gate, because ``older_r`` drives 90 mux selects and
+``older_tag_r`` only five. The head pair is updated as given in the table
+below, and push, fill and pop may all happen in one cycle.
+
+=========  ==================================  ===========================================
+Action     Condition                           Effect
+=========  ==================================  ===========================================
+Pop        ``i_ready`` and a slot valid        Valid bit of the older slot cleared, both
+                                               older-slot registers inverted
+Fill       A slot free at the start of the     The free slot is written from the ring's
+           cycle, and the ring holds a flit    read entry, or else from the port. With
+           or a flit is pushed                 both slots free, slot ``older_r`` is written
+Ring push  A flit pushed while both slots are  The flit is written at ``wr_ptr_r``
+           valid or the ring holds a flit
+=========  ==================================  ===========================================
+
+Two invariants hold and are asserted. When any slot is valid, the older slot
+is valid, so ``o_valid`` is the OR of the two valid bits. When the ring holds
+a flit, the older slot is valid, so a ring entry is never the oldest flit
+and at most one slot is free. The older slot therefore always holds the
+oldest flit. A flit that arrives while a slot is free, and the ring is
+empty, is written into that slot in its arrival cycle and seen by kh_admit
+in the next. With a fixed threshold the buffer presents the same flit in the
+same cycle, and offers the same credits, as the head register and two-entry
+ring that it replaces.
+
+The credit offer is formed as in the data buffers. The count in the offer
+leaves out the pop (``crd_out_nxt + count_r + push``), and the pop enters at
+the last gate, where a claim equal to ``DEPTH`` still offers a credit when a
+flit is popped. This is the same offer as before, so the credit loop stays
+at three cycles and three credits carry one request a cycle. ``o_busy`` is
+``count_r`` not zero, which keeps the channel clock running in the cycle that
+fills a slot from the ring. A data buffer
 takes the ready of its consumer (kh_dbuf, kh_mem or a forward FIFO) only
 into a pop flag and offers the slot's credit again at once. Its entries move
 up a place in the next cycle, and the head shown to the consumer is the
@@ -153,8 +211,9 @@ the outgoing flit is valid at its port.
 =====  ==========================================================================
 Cycle  Action
 =====  ==========================================================================
-0      REQ captured in the port ingress FIFO
-1      kh_admit picks a request per lane and checks the class limit
+0      REQ checked, classified and captured in a head slot of its ingress buffer
+1      kh_admit picks a request per lane from the stored bits and checks the
+       class limit. The ready moves a slot valid bit and the older-slot register
 2      kh_pocq allocates an entry and searches the CAM. A read issues its
        speculative ReadNoSnp
 3      The entry of a line with no owner requests its lookup, which enters
@@ -167,6 +226,8 @@ Cycle  Action
 8      Snoop valid at the RN-F (single-owner hit target 8)
 =====  ==========================================================================
 
+The request checks and the class compare sit on the port's input path in
+cycle 0, beside the credit count, so classifying at ingress adds no cycle.
 The lookup leaves from the entry's own state, so it follows the allocation
 by a cycle. The single-owner hit therefore meets its limit of 8 cycles with
 no margin, and any further register on that path breaks it. Both figures are
@@ -225,7 +286,10 @@ PCrdGrant to the re-sent request                                1.1
 ==============================================================  ==========
 
 The registered direct snoop is not on a miss's path, and the breakdown is
-the one measured before it was added (0.857 on seed 1). The five seeds of
+the one measured before it was added (0.857 on seed 1). The head slots of
+section 3 present every flit to kh_admit in the same cycle as a single head
+register, and with a fixed threshold the stored bits decide it as before, so
+no stage of the breakdown depends on them. The five seeds of
 ``make test TESTS=test_bandwidth SEED=N`` give the fractions below, every
 one above the target by 0.003 to 0.007.
 
@@ -322,8 +386,9 @@ kh_pocq_arb       Round-robin arbiter with a first request and an optional hold
 6 Admission, QoS and retry
 ==========================
 
-kh_admit maps each request to the high class when its QoS is at least a
-register threshold (reset 8). The reserve (reset 4) caps the low class at
+A request is in the high class when its QoS is at least a register
+threshold (reset 8). The class is decided as the flit enters its ingress
+buffer and is stored with it (section 6.1). The reserve (reset 4) caps the low class at
 ``NUM_TRK`` minus the reserve, counting entries allocated to it and entries
 reserved for its credits. High may use any free entry and wins arbitration.
 Every N-th freed entry (register, reset 4) goes to a waiting or owed
@@ -369,6 +434,67 @@ round-robin grant, and the far-atomic region is checked on every port in
 parallel with the pick. Bad requests, and a request with
 AllowRetry clear and no credit, are completed by kh_admit with NDERR and take
 no entry. Requests are held while the SF initialization sweep runs.
+
+6.1 Ingress bits
+----------------
+
+kh_link forms five bits from every REQ flit in the cycle it arrives, from
+the flit, the port type and the threshold, and writes them with the flit
+into its head slot or ring entry. They are the fields of ``kh_req_tag_t`` in
+``kh_pkg`` and are listed in the table below. The legality check moves from
+kh_admit into ``kh_pkg`` (``kh_req_legal``) and is otherwise unchanged.
+
+===========  ==================================================================
+Field        Value
+===========  ==================================================================
+``legal``    Opcode, size, alignment and ``snoopable`` agree with the port type
+``resend``   ``allow_retry`` clear
+``high``     ``pcrd_type[0]`` for a resend, otherwise ``qos`` at least the
+             threshold
+``lane1``    The opcode is taken by lane 1
+``pcrd_ok``  ``pcrd_type`` names class 0 or 1
+===========  ==================================================================
+
+kh_admit completes each head's state from these bits and its own registers.
+A head is rejected when it is not legal, or when it is a resend and
+``pcrd_ok`` is clear or its port has no credit left of class ``high``. The
+credit left per port and class is compared from ``granted_r`` and
+``consume_r`` alone, so the stored class only selects between two such
+compares. The
+lane and class masks, the RetryAck's ``pcrd_type``, the class of the owed
+credit, the error kind (``EVT_ERR_BAD_REQ`` when not legal, otherwise
+``EVT_ERR_NO_PCRD``) and the low-class demand of the token all read the
+stored bits. A request therefore has one class from its arrival until it is
+allocated, retried or completed with an error.
+
+The threshold reaches the compare of every RN port directly from the
+register block's output register. A write of ``QOS_HIGH_MIN`` classifies
+every request whose flit arrives from the cycle after the write's APB access
+phase. A request that arrived earlier keeps its class, also while it waits
+in its ingress queue during the initialization sweep or behind a credited
+resend. A resend takes the class of its credit whatever the threshold. The
+far-atomic region is still checked at admission, because it feeds only the
+allocation register and not the ready, so region changes keep their timing.
+
+The ingress bits are stored only for flits that take a slot. A link-credit
+return is never written, and a flit that uses a credit in DEACTIVATE is
+classified and admitted like any other. Reset clears the valid bits, the
+older-slot registers, the ring pointers and the counts, and never the flits
+or their bits, which are read only behind a valid bit.
+
+6.2 Ready path
+--------------
+
+The ready path starts at flops only: the stored bits through
+``older_tag_r``, the slot valid bits, kh_admit's credit registers, the
+tracker's free, low-class and closing counts, and the response FIFO levels.
+It runs through the entry budget, the class order, the two lane arbiters and
+the retry and error pickers to ``o_req_ready``. In kh_link the ready reaches,
+per port, the two slot valid bits, the two older-slot registers,
+``count_r`` and, at the last gate, ``offer_r``. It loads no flit register
+and no ring pointer, and no flit field lies on it. The stored bits join the
+path at the per-lane request masks, in parallel with the entry budget, so
+the tracker's free and low-class counts become the longest starts.
 
 7 Snoop filter
 ==============
@@ -736,8 +862,10 @@ plus the core side below.
 
 Ingress toward the core:
 
-* ``o_req_valid[NUM_RN]``, ``o_req_flit[NUM_RN]``, ``i_req_ready[NUM_RN]``
-  (handshake, to ``kh_admit``)
+* ``o_req_valid[NUM_RN]``, ``o_req_flit[NUM_RN]``, ``o_req_tag[NUM_RN]``
+  (``kh_req_tag_t``, the ingress bits of section 6.1), ``i_req_ready[NUM_RN]``
+  (handshake, to ``kh_admit``). The valid is the OR of the two slot valid
+  bits, and the flit and its bits are held until the ready.
 * ``o_rsp_valid[NUM_RN]``, ``o_rsp_flit[NUM_RN]`` (event, to ``kh_pocq``
   for CompAck and ``kh_snp`` for snoop responses)
 * ``o_dat_valid[NUM_RN]``, ``o_dat_flit[NUM_RN]``, ``i_dat_ready[NUM_RN]``
@@ -760,6 +888,11 @@ Egress from the core, each a handshake:
 * ``i_sn_req_valid[NUM_SNF]``, ``i_sn_req_flit[NUM_SNF]``, ``o_sn_req_ready[NUM_SNF]``
 * ``i_sn_dat_valid[NUM_SNF]``, ``i_sn_dat_flit[NUM_SNF]``, ``o_sn_dat_ready[NUM_SNF]``
 
+Configuration:
+
+* ``i_qos_high_min[QOS_W-1:0]``: class threshold, from the register block's
+  output register
+
 Status:
 
 * ``o_rn_rx_run[NUM_RN]``: receive link of the port is in RUN
@@ -770,9 +903,11 @@ Status:
 9.3 kh_admit
 ------------
 
-* ``i_cfg`` (``kh_cfg_t``)
+* ``i_cfg`` (``kh_cfg_t``). The threshold field is not read here.
 * ``i_enable``: requests are taken only while high (snoop filter initialized)
-* ``i_req_valid[NUM_RN]``, ``i_req_flit[NUM_RN]``, ``o_req_ready[NUM_RN]``
+* ``i_req_valid[NUM_RN]``, ``i_req_flit[NUM_RN]``, ``i_req_tag[NUM_RN]``
+  (``kh_req_tag_t``), ``o_req_ready[NUM_RN]``. The ready is asserted only
+  with the valid.
 * ``o_alloc_valid[2]``, ``o_alloc[2]`` (``kh_alloc_t``): event, registered,
   lane 0 and lane 1. The tracker accepts every allocation presented.
 * ``i_free_cnt[TRK_W:0]``, ``i_low_cnt[TRK_W:0]``: free tracker entries and
@@ -1628,6 +1763,8 @@ same cycle. The paths of the lookup result into the snoop unit, the line
 buffers, the tracker and the register block, which failed by up to 510 ps
 before the changes of section 13.3, all pass. A build of the same design
 before the last link changes reached -25.0 ps with 44 failing endpoints.
+These results precede the ingress bits and head slots of section 13.3,
+which are aimed at both kinds of path and have not yet been synthesized.
 
 13.3 Timing changes
 -------------------
@@ -1649,11 +1786,9 @@ snoop.
   AND-OR on the one-hot grant.
 * ``kh_rr_arb`` builds its lowest-request pick and its pointer update from a
   log-depth prefix OR instead of subtracts.
-* The request buffer of each port holds its head in a register ahead of a
-  ring, so the admission arbiter starts from a flop. The data buffers take
-  their consumer's ready into a pop flag and the credit offer only, and
-  move their entries a cycle later (section 3). A head read through the
-  pointers of a flop FIFO had cost up to 800 ps.
+* The data buffers take their consumer's ready into a pop flag and the
+  credit offer only, and move their entries a cycle later (section 3). A
+  head read through the pointers of a flop FIFO had cost up to 800 ps.
 * The forward slots of kh_link are placed from the snoops offered at the
   SNP egress and the valid bits, and written only when the snoop leaves. The
   lowest offering port takes the lowest free slot and the highest port the
@@ -1669,6 +1804,14 @@ snoop.
 * The admission entry budget is formed from the output registers and a
   spent-credit flag instead of a count of last cycle's spent credits
   (section 6).
+* Each REQ flit is checked and classified as it enters its ingress buffer,
+  and kh_admit picks from the stored bits (section 6.1). The request buffer
+  keeps two head slots, and a pop clears a valid bit and inverts the
+  older-slot register, so the ready no longer reaches the flit registers
+  (section 3). The head read is a two-way select on a flop, and its bits
+  have a select flop of their own. The threshold of the register block
+  reaches only the four-bit compare at each port. Neither latency of
+  section 4 changes.
 * ``kh_snp`` takes its request ready from the target queues alone. A full
   queue of one node holds back snoops to the others until it drains.
 * The tracker decides a flow's first snoop from the lookup result alone,

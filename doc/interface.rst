@@ -835,8 +835,10 @@ bad request.
 ---------------
 
 A request is in the high class when its ``qos`` is at least
-``QOS_HIGH_MIN`` (reset 8), and in the low class otherwise. A credited resend
-takes its class from ``pcrd_type``, whatever its ``qos``.
+``QOS_HIGH_MIN`` (reset 8) in the cycle its REQ flit is valid at the port,
+and in the low class otherwise. A credited resend takes its class from
+``pcrd_type``, whatever its ``qos``. The class does not change while the
+request waits in its ingress queue, and a RetryAck carries that class.
 
 The low class may hold at most ``NUM_TRK - HIGH_RESERVE`` tracker entries
 (reset reserve 4), counting both allocated entries and entries reserved for
@@ -2057,8 +2059,10 @@ requests in flight is given in the table below.
    * - Field
      - Change under traffic
    * - ``QOS_HIGH_MIN``
-     - Classifies requests chosen for allocation or retry from the next
-       cycle. A request resent with a credit keeps the class of its credit.
+     - Classifies every request whose REQ flit is valid at its port from the
+       cycle after the write's access phase. A request received earlier
+       keeps its class, also while it is held in its ingress queue. A
+       request resent with a credit keeps the class of its credit.
    * - ``HIGH_RESERVE``
      - The room of the low class is recomputed every cycle. Lowering the
        reserve lets the low class allocate at once. Raising it takes no entry
