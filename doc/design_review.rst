@@ -591,3 +591,164 @@ RTL was being written, not before it. IDs begin with T.
      - Not made. The read bandwidth target is met on five seeds without it,
        and section 5.4 is unchanged.
      - ``make bandwidth-seeds``
+
+7 Findings on admission from ingress-time fields
+================================================
+
+The design that checks and classifies each request as its REQ flit enters
+the link, and keeps two head slots ahead of a one-entry ring in each RN
+request buffer, was reviewed before its RTL by a reviewer who had no part
+in it, from the requirements and the documents. Each case was worked
+through cycle by cycle. The buffer was also compared with the head register
+and ring it replaces in a cycle model of both, over 2,000 random sequences
+of arrivals, credits and readies at ``DEPTH`` 3 to 6, which gave the same
+flit in the same cycle and the same credit offers in every cycle. The model
+was a review aid and is not kept in the tree. IDs begin with A.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 30 7 28 28
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix or reason
+     - Test or run
+   * - A1
+     - The new threshold rule has no test, and the testbench would fail the
+       design that meets it. With the tracker full and ``QOS_HIGH_MIN`` 8,
+       a port holds three ReadShared of ``qos`` 5 in its request buffer,
+       and the threshold is then written to 4. The queued requests are
+       retried with ``pcrd_type`` 0, as interface section 5.3 now requires,
+       but the RN model checks a RetryAck against the threshold it holds
+       when the RetryAck arrives (4), expects class 1 and reports an error.
+       A design that still classifies at admission returns class 1 and
+       passes.
+     - medium
+     - The testbench keeps the threshold by cycle, taking a written value
+       from the cycle after the write's access phase, and checks each
+       RetryAck against the value in the cycle its flit was valid at the
+       port. The test below is added with the RTL.
+     - ``test_regs.QosThresholdAtArrival``: SN-F latency 150 keeps the
+       tracker full while every RN-F keeps three ``qos`` 5 reads queued,
+       and ``QOS_HIGH_MIN`` goes from 8 to 4 under that load. Expected:
+       class 0 on every RetryAck for a flit valid up to the access phase,
+       class 1 after it. A design classifying at admission gives class 1
+       for the queued flits.
+   * - A2
+     - The receive-link proofs run the request buffer at 4 credits only
+       (``LINK_CREDITS``), where the ring has two entries and pointers. The
+       RN REQ buffer has 3, and its one ring entry has no pointers, so that
+       branch of the buffer is never elaborated by a proof. No property
+       checks that flits leave in arrival order, and the two invariants of
+       microarchitecture section 3 are assertions only. Note that a fill
+       from the ring in the same cycle as a push into the ring can only
+       happen with 4 or more credits, so the proof at 4 is still needed.
+     - minor
+     - Run the receive-link harness at 3 and 4 credits, and add an
+       ``order`` property (every flit taken on a credit leaves once, in
+       arrival order) with the two invariants as proved properties. Order
+       within a port is implied but not stated by interface section 5.5,
+       so no top-level test is proposed.
+     - ``make formal``, ``kh_link_rx_chan`` credit_bound, credit_return
+       and a new order property at 3 and 4 credits
+   * - A3
+     - Interface section 10.3 still said that every configuration change
+       takes effect from the cycle after the write, which the new
+       ``QOS_HIGH_MIN`` row contradicts for requests already queued.
+     - minor
+     - Corrected in the same commit. The sentence now defers to the table
+       of changes under traffic.
+     - ``test_regs.QosThresholdAtArrival`` (A1)
+   * - A4
+     - Gating row G22 drops the busy term of the REQ channel enable and
+       expects the hold assertion ``a_cg_hold_head`` of the buffer being
+       replaced.
+     - minor
+     - The hold assertion of the new buffer keeps that label, or the row
+       changes with the RTL. The new assertion must also cover the slot
+       valid bits, both older-slot registers and the ring count.
+     - ``make mutants``, row G22
+   * - A5
+     - A pop and an arrival in one cycle with 0, 1, 2 and 3 flits held.
+     - check
+     - Not a fault. With none held no pop is possible, and the flit goes
+       to slot ``older_r``. With one or two held it goes to the free slot
+       or the ring, and the older-slot register moves to the next flit.
+       With three held no credit is out, so no flit can arrive. A ring
+       entry is moved to the free slot in the cycle after the pop, before
+       the other slot can be popped, so the older slot is never empty
+       while a flit is held.
+     - Cycle model above, and the order property of A2
+   * - A6
+     - Three credits out and the credit loop.
+     - check
+     - Not a fault. Moving the pop to the last gate of the offer gives the
+       same offer as counting it in the sum. A pop in cycle t offers a
+       credit in t + 1, its flit arrives in t + 2 and is popped in t + 3,
+       so three credits carry one request a cycle.
+     - ``test_bandwidth``, ``test_links``
+   * - A7
+     - Is the channel clock running in every cycle that fills a slot from
+       the ring?
+     - check
+     - Not a fault. The ring holds a flit only while the older slot is
+       valid, so ``count_r`` is at least 2 and ``o_busy`` opens the gate. A
+       push is covered by the flit valid term, and a pop needs a valid
+       slot. Both older-slot registers change only on a pop.
+     - ``a_cg_hold_head``, row G22
+   * - A8
+     - A threshold write in the same cycle as an arrival, and while a
+       retried request is owed a credit of the class it had.
+     - check
+     - Not a fault. The compare reads the register output, so a flit valid
+       in the access phase takes the old class and one valid in the next
+       cycle the new one, as interface sections 5.3 and 10.3 say. The owed
+       class is recorded at the RetryAck and never read again from the
+       threshold, and the resend takes the class of its ``pcrd_type``.
+     - ``test_regs.QosThresholdAtArrival`` (A1), ``test_retry``
+   * - A9
+     - A credited resend whose ``pcrd_type`` disagrees with its ``qos``,
+       and an illegal request at the head.
+     - check
+     - Not a fault. ``high`` is ``pcrd_type[0]`` and ``pcrd_ok`` is
+       ``pcrd_type[1]`` clear, as in the present admission, so the credit
+       checked and spent is that of ``pcrd_type``. An illegal head is
+       completed with ``EVT_ERR_BAD_REQ`` from the stored ``legal`` bit, and
+       an illegal resend that holds a credit still spends it and returns
+       its entry.
+     - ``test_retry``, ``test_protocol``
+   * - A10
+     - Link deactivation and reset in mid-traffic with flits in the slots
+       and the ring.
+     - check
+     - Not a fault. A credit return takes its credit and no slot. Flits
+       sent in DEACTIVATE are stored and admitted as in RUN, and held flits
+       stay after the link stops. Reset clears the valid bits, both
+       older-slot registers, the ring pointers and the counts, and no flit or
+       ingress bit is read without its valid bit.
+     - ``test_reset``, ``test_links``
+   * - A11
+     - The lookup wait bound of interface section 13.1, the retry bound,
+       the low-class token and both lanes taking requests in one cycle.
+     - check
+     - Not a fault. The lookup bound starts at ``trk_lkup_req``, after
+       allocation, and no part of it changes. A port still presents one
+       head, so the two lanes never take from one port in a cycle, and the
+       resend room of lane 1, the token's low-class demand and the retry
+       class read the same stored bits.
+     - ``test_fairness``, ``test_retry``, ``test_random``
+   * - A12
+     - The timing claim, counted in gate levels from a stored bit to the
+       pop.
+     - check
+     - Consistent, but not yet measured. The tag select, credit select and
+       reject, lane and class masks, the twelve-port OR into the budget
+       passes, the round-robin pick, the ready OR and the pop into the
+       valid bits, older-slot registers, count and offer come to about 22
+       to 26 levels. The old path also held the legality decode, the
+       four-bit compare and the load of the 90-bit head register. The
+       input side adds the checks and the compare after the 834 ps input
+       delay, well inside the period. A synthesis trial of the two
+       older-slot registers alone kept both, so the copy is not merged.
+     - ``make synth CFG=reduced`` once the RTL is written

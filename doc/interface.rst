@@ -1978,7 +1978,8 @@ Offset      Name                  Access  Reset                       Contents
 
 The configuration fields are given below. A field reads back as written,
 and the clamped value given in the table is the one the design uses. A
-change takes effect from the cycle after the write.
+change takes effect from the cycle after the write, except where the table
+of changes under traffic below says otherwise.
 
 .. list-table::
    :header-rows: 1
