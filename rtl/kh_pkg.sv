@@ -376,6 +376,15 @@ package kh_pkg;
   // Admission to tracker
   // ---------------------------------------------------------------------------
 
+  // Ingress bits, formed as a REQ flit enters its buffer and stored with it
+  typedef struct packed {
+    logic legal;
+    logic resend;
+    logic high;
+    logic lane1;
+    logic pcrd_ok;
+  } kh_req_tag_t;
+
   typedef struct packed {
     kh_req_flit_t    req;
     logic [RN_W-1:0] port;
@@ -750,6 +759,60 @@ package kh_pkg;
   function automatic logic kh_is_write(input kh_req_op_e op);
     return op inside {REQ_WRITE_BACK_FULL, REQ_WRITE_CLEAN_FULL, REQ_WRITE_NO_SNP_FULL,
                       REQ_WRITE_NO_SNP_PTL, REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL};
+  endfunction
+
+  // Opcode, size, alignment and snoopable against the port type
+  function automatic logic kh_req_legal(input kh_req_op_e opcode, input logic [2:0] size,
+                                        input logic [LINE_OFS_W-1:0] offset, input logic snoopable,
+                                        input logic is_rnf);
+    logic                  full_line;
+    logic                  partial;
+    logic                  rni_op;
+    logic                  no_snoop;
+    logic                  size_ok;
+    logic                  atomic;
+    logic                  atomic_ok;
+    logic [LINE_OFS_W-1:0] offset_mask;
+    logic [LINE_OFS_W-1:0] half_mask;
+
+    full_line = opcode inside {REQ_READ_CLEAN, REQ_READ_SHARED, REQ_READ_NOT_SHARED_DIRTY,
+                                   REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE, REQ_MAKE_UNIQUE,
+                                   REQ_EVICT, REQ_WRITE_BACK_FULL, REQ_WRITE_CLEAN_FULL,
+                                   REQ_WRITE_NO_SNP_FULL, REQ_WRITE_UNIQUE_FULL,
+                                   REQ_CLEAN_SHARED, REQ_CLEAN_INVALID, REQ_MAKE_INVALID};
+    partial   = opcode inside {REQ_READ_NO_SNP, REQ_READ_ONCE, REQ_WRITE_NO_SNP_PTL,
+                                   REQ_WRITE_UNIQUE_PTL};
+    rni_op    = opcode inside {REQ_READ_NO_SNP, REQ_READ_ONCE, REQ_WRITE_NO_SNP_FULL,
+                                   REQ_WRITE_NO_SNP_PTL, REQ_WRITE_UNIQUE_FULL,
+                                   REQ_WRITE_UNIQUE_PTL, REQ_CLEAN_SHARED, REQ_CLEAN_INVALID,
+                                   REQ_MAKE_INVALID, REQ_ATOMIC_STORE, REQ_ATOMIC_LOAD,
+                                   REQ_ATOMIC_SWAP, REQ_ATOMIC_COMPARE};
+    no_snoop = opcode inside {REQ_READ_NO_SNP, REQ_WRITE_NO_SNP_FULL, REQ_WRITE_NO_SNP_PTL};
+
+    offset_mask = ~({LINE_OFS_W{1'b1}} << size);
+
+    // Atomics: a compare is aligned to its half window
+    atomic = kh_is_atomic(opcode);
+    half_mask = offset_mask >> 1;
+    unique case (opcode)
+      REQ_ATOMIC_STORE, REQ_ATOMIC_LOAD:
+      atomic_ok = (size <= 3'd3) && ((offset & offset_mask) == '0);
+      REQ_ATOMIC_SWAP: atomic_ok = (size <= 3'd5) && ((offset & offset_mask) == '0);
+      REQ_ATOMIC_COMPARE:
+      atomic_ok = (size >= 3'd1) && (size <= 3'd5) && ((offset & half_mask) == '0);
+      default: atomic_ok = 1'b0;
+    endcase
+
+    if (atomic) begin
+      size_ok = atomic_ok;
+    end else if (full_line) begin
+      size_ok = (size == 3'd6) && (offset == '0);
+    end else begin
+      size_ok = (size <= 3'd6) && ((offset & offset_mask) == '0);
+    end
+
+    return (full_line || partial || atomic) && (is_rnf || rni_op) && (snoopable == !no_snoop) &&
+           size_ok;
   endfunction
 
   function automatic kh_sf_op_e kh_sf_op(input kh_req_op_e op);
