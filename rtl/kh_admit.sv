@@ -7,13 +7,14 @@ module kh_admit
 (
     input logic    i_clk,
     input logic    i_rst_n,
-    /* verilator lint_off UNUSEDSIGNAL */  // sf_ways belongs to the snoop filter
+    /* verilator lint_off UNUSEDSIGNAL */  // the links classify, the snoop filter takes its ways
     input kh_cfg_t i_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic    i_enable,
 
     input  logic         [NUM_RN-1:0] i_req_valid,
     input  kh_req_flit_t [NUM_RN-1:0] i_req_flit,
+    input  kh_req_tag_t  [NUM_RN-1:0] i_req_tag,
     output logic         [NUM_RN-1:0] o_req_ready,
 
     output logic      [    1:0] o_alloc_valid,
@@ -43,63 +44,6 @@ module kh_admit
   localparam int RSP_DEPTH = 2;
 
   typedef logic [OWED_W-1:0] owed_t;
-
-  // ---------------------------------------------------------------------------
-  // Request checks
-  // ---------------------------------------------------------------------------
-
-  function automatic logic request_legal(input kh_req_op_e opcode, input logic [2:0] size,
-                                         input logic [LINE_OFS_W-1:0] offset, input logic snoopable,
-                                         input logic is_rnf);
-    logic                  full_line;
-    logic                  partial;
-    logic                  rni_op;
-    logic                  no_snoop;
-    logic                  size_ok;
-    logic                  atomic;
-    logic                  atomic_ok;
-    logic [LINE_OFS_W-1:0] offset_mask;
-    logic [LINE_OFS_W-1:0] half_mask;
-
-    full_line = opcode inside {REQ_READ_CLEAN, REQ_READ_SHARED, REQ_READ_NOT_SHARED_DIRTY,
-                                   REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE, REQ_MAKE_UNIQUE,
-                                   REQ_EVICT, REQ_WRITE_BACK_FULL, REQ_WRITE_CLEAN_FULL,
-                                   REQ_WRITE_NO_SNP_FULL, REQ_WRITE_UNIQUE_FULL,
-                                   REQ_CLEAN_SHARED, REQ_CLEAN_INVALID, REQ_MAKE_INVALID};
-    partial   = opcode inside {REQ_READ_NO_SNP, REQ_READ_ONCE, REQ_WRITE_NO_SNP_PTL,
-                                   REQ_WRITE_UNIQUE_PTL};
-    rni_op    = opcode inside {REQ_READ_NO_SNP, REQ_READ_ONCE, REQ_WRITE_NO_SNP_FULL,
-                                   REQ_WRITE_NO_SNP_PTL, REQ_WRITE_UNIQUE_FULL,
-                                   REQ_WRITE_UNIQUE_PTL, REQ_CLEAN_SHARED, REQ_CLEAN_INVALID,
-                                   REQ_MAKE_INVALID, REQ_ATOMIC_STORE, REQ_ATOMIC_LOAD,
-                                   REQ_ATOMIC_SWAP, REQ_ATOMIC_COMPARE};
-    no_snoop = opcode inside {REQ_READ_NO_SNP, REQ_WRITE_NO_SNP_FULL, REQ_WRITE_NO_SNP_PTL};
-
-    offset_mask = ~({LINE_OFS_W{1'b1}} << size);
-
-    // Atomics: a compare is aligned to its half window
-    atomic = kh_is_atomic(opcode);
-    half_mask = offset_mask >> 1;
-    unique case (opcode)
-      REQ_ATOMIC_STORE, REQ_ATOMIC_LOAD:
-      atomic_ok = (size <= 3'd3) && ((offset & offset_mask) == '0);
-      REQ_ATOMIC_SWAP: atomic_ok = (size <= 3'd5) && ((offset & offset_mask) == '0);
-      REQ_ATOMIC_COMPARE:
-      atomic_ok = (size >= 3'd1) && (size <= 3'd5) && ((offset & half_mask) == '0);
-      default: atomic_ok = 1'b0;
-    endcase
-
-    if (atomic) begin
-      size_ok = atomic_ok;
-    end else if (full_line) begin
-      size_ok = (size == 3'd6) && (offset == '0);
-    end else begin
-      size_ok = (size <= 3'd6) && ((offset & offset_mask) == '0);
-    end
-
-    return (full_line || partial || atomic) && (is_rnf || rni_op) && (snoopable == !no_snoop) &&
-           size_ok;
-  endfunction
 
   // ---------------------------------------------------------------------------
   // State
@@ -169,21 +113,15 @@ module kh_admit
     end
   end
 
+  // Every bit below was stored with the flit as it arrived
   always_comb begin
     for (int n = 0; n < NUM_RN; n++) begin
       head[n] = i_req_valid[n] && i_enable;
-      legal[n] = request_legal(
-        i_req_flit[n].opcode,
-        i_req_flit[n].size,
-        i_req_flit[n].addr[LINE_OFS_W-1:0],
-        i_req_flit[n].snoopable,
-        n < NUM_RNF
-      );
-      resend[n] = !i_req_flit[n].allow_retry;
-      high[n] = resend[n] ? i_req_flit[n].pcrd_type[0] : (i_req_flit[n].qos >= i_cfg.qos_high_min);
-      lane1[n] = kh_is_lane1(i_req_flit[n].opcode);
-      has_credit[n] = resend[n] && (i_req_flit[n].pcrd_type[PCRD_W-1:1] == '0) &&
-                      credit_left[n][high[n]];
+      legal[n] = i_req_tag[n].legal;
+      resend[n] = i_req_tag[n].resend;
+      high[n] = i_req_tag[n].high;
+      lane1[n] = i_req_tag[n].lane1;
+      has_credit[n] = resend[n] && i_req_tag[n].pcrd_ok && credit_left[n][high[n]];
       reject[n] = head[n] && (!legal[n] || (resend[n] && !has_credit[n]));
       usable[n] = head[n] && !reject[n];
       fresh[n] = usable[n] && !resend[n];

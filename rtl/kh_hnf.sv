@@ -97,6 +97,7 @@ module kh_hnf
   // Link ingress
   logic         [NUM_RN-1:0]  req_valid;
   kh_req_flit_t [NUM_RN-1:0]  req_flit;
+  kh_req_tag_t  [NUM_RN-1:0]  req_tag;
   logic         [NUM_RN-1:0]  req_ready;
   logic         [NUM_RN-1:0]  rsp_valid;
   kh_rsp_flit_t [NUM_RN-1:0]  rsp_flit;
@@ -345,6 +346,7 @@ module kh_hnf
     .o_sn_rxdat_lcrdv     (o_sn_rxdat_lcrdv),
     .o_req_valid          (req_valid),
     .o_req_flit           (req_flit),
+    .o_req_tag            (req_tag),
     .i_req_ready          (req_ready),
     .o_rsp_valid          (rsp_valid),
     .o_rsp_flit           (rsp_flit),
@@ -378,6 +380,7 @@ module kh_hnf
     .i_sn_dat_valid       (sn_dat_out_valid),
     .i_sn_dat_flit        (sn_dat_out_flit),
     .o_sn_dat_ready       (sn_dat_out_ready),
+    .i_qos_high_min       (cfg.qos_high_min),
     .i_quiesce            (quiesce),
     .o_rn_rx_link         (rn_rx_link),
     .o_rn_tx_link         (rn_tx_link),
@@ -405,6 +408,7 @@ module kh_hnf
     .i_enable      (sf_ready),
     .i_req_valid   (req_valid),
     .i_req_flit    (req_flit),
+    .i_req_tag     (req_tag),
     .o_req_ready   (req_ready),
     .o_alloc_valid (alloc_valid),
     .o_alloc       (alloc),

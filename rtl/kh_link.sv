@@ -66,6 +66,7 @@ module kh_link
 
     output logic         [ NUM_RN-1:0] o_req_valid,
     output kh_req_flit_t [ NUM_RN-1:0] o_req_flit,
+    output kh_req_tag_t  [ NUM_RN-1:0] o_req_tag,
     input  logic         [ NUM_RN-1:0] i_req_ready,
     output logic         [ NUM_RN-1:0] o_rsp_valid,
     output kh_rsp_flit_t [ NUM_RN-1:0] o_rsp_flit,
@@ -106,9 +107,10 @@ module kh_link
     output logic         [NUM_SNF-1:0] o_sn_dat_ready,
 
     // ---------------------------------------------------------------------------
-    // Status and errors
+    // Configuration, status and errors
     // ---------------------------------------------------------------------------
 
+    input  logic         [  QOS_W-1:0] i_qos_high_min,
     input  logic                     i_quiesce,
     output kh_link_state_e [NUM_RN-1:0]  o_rn_rx_link,
     output kh_link_state_e [NUM_RN-1:0]  o_rn_tx_link,
@@ -223,12 +225,28 @@ module kh_link
         .o_busy     (rx_ctl_busy)
     );
 
-    // Requests go straight into the admission arbiter, so their head is
-    // registered
+    // Ingress bits of the arriving request
+    kh_req_flit_t rx_req;
+    kh_req_tag_t  rx_tag;
+
+    assign rx_req = i_rn_rxreq_flit[n];
+
+    always_comb begin
+      rx_tag.legal   = kh_req_legal(rx_req.opcode, rx_req.size, rx_req.addr[LINE_OFS_W-1:0],
+                                    rx_req.snoopable, IS_RNF);
+      rx_tag.resend  = !rx_req.allow_retry;
+      rx_tag.high    = rx_tag.resend ? rx_req.pcrd_type[0] : (rx_req.qos >= i_qos_high_min);
+      rx_tag.lane1   = kh_is_lane1(rx_req.opcode);
+      rx_tag.pcrd_ok = rx_req.pcrd_type[PCRD_W-1:1] == '0;
+    end
+
+    // The ingress bits are stored above the flit, where the buffer reads them
+    // through its own copy of the older-slot register
     kh_link_rx_chan #(
-        .WIDTH   ($bits(kh_req_flit_t)),
-        .DEPTH   (RN_REQ_SLOTS),
-        .HEAD_REG(1'b1)
+        .WIDTH    ($bits(kh_req_tag_t) + $bits(kh_req_flit_t)),
+        .DEPTH    (RN_REQ_SLOTS),
+        .HEAD_PAIR(1'b1),
+        .TAG_W    ($bits(kh_req_tag_t))
     ) u_rx_req (
         .i_clk        (i_clk),
         .i_gclk       (rx_gclk[0]),
@@ -236,12 +254,12 @@ module kh_link
         .i_rst_n      (i_rst_n),
         .i_run        (rx_run),
         .i_flitv      (i_rn_rxreq_flitv[n]),
-        .i_flit       (i_rn_rxreq_flit[n]),
-        .i_lcrd_return(i_rn_rxreq_flit[n].opcode == REQ_LCRD_RETURN),
+        .i_flit       ({rx_tag, rx_req}),
+        .i_lcrd_return(rx_req.opcode == REQ_LCRD_RETURN),
         .i_drop       (1'b0),
         .o_lcrdv      (o_rn_rxreq_lcrdv[n]),
         .o_valid      (o_req_valid[n]),
-        .o_flit       (o_req_flit[n]),
+        .o_flit       ({o_req_tag[n], o_req_flit[n]}),
         .i_ready      (i_req_ready[n]),
         .o_push       (rx_push[0]),
         .o_no_credit  (rx_no_credit[0]),

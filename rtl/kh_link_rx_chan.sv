@@ -6,7 +6,8 @@ module kh_link_rx_chan #(
     parameter  int WIDTH = 8,
     parameter  int DEPTH = kh_pkg::LINK_CREDITS,
     parameter  bit EVENT = 1'b0,
-    parameter  bit HEAD_REG = 1'b0,
+    parameter  bit HEAD_PAIR = 1'b0,
+    parameter  int TAG_W = 1,
     localparam int CNT_W = $clog2(DEPTH + 1)
 ) (
     input  logic             i_clk,
@@ -111,71 +112,176 @@ module kh_link_rx_chan #(
         ((o_push != valid_r) || (o_push && (i_flit != flit_r))) |-> i_cg_en)
       else $error("receive event stage changes with the channel clock enable low");
 `endif
-    end else if (HEAD_REG) begin : g_head
-      // The head has a register of its own and the other entries sit in a
-      // ring behind it, so the consumer reads a flop and its ready moves
-      // only the head register and the ring's read pointer.
-      localparam int RING = DEPTH - 1;
+    end else if (HEAD_PAIR) begin : g_pair
+      // Two head slots ahead of a ring. The consumer sees the older slot,
+      // and its ready moves only the slot valid bits, the older-slot
+      // registers, the count and the offer. A free slot is written from the
+      // ring, or from the port when the ring is empty, so no flit register
+      // waits for the ready.
+      localparam int RING = DEPTH - 2;
       localparam int PTR_W = (RING > 1) ? $clog2(RING) : 1;
+      localparam int RING_W = $clog2(RING + 1);
+      localparam int FLIT_W = WIDTH - TAG_W;
 
-      logic [WIDTH-1:0] head_r;
-      logic [WIDTH-1:0] ring_r   [RING];
-      logic [PTR_W-1:0] wr_ptr_r;
-      logic [PTR_W-1:0] rd_ptr_r;
-      logic [CNT_W-1:0] count_r;
-      logic             ring_any;
-      logic             pop;
-      logic             to_head;
+      logic [       1:0][WIDTH-1:0] slot_r;
+      logic [       1:0]            slot_valid_r;
+      logic [       1:0]            slot_valid_nxt;
+      logic                         older_r;
+      logic                         older_nxt;
+      logic                         older_tag_r;
+      logic                         older_tag_nxt;
+      logic [ WIDTH-1:0]            ring_r         [RING];
+      logic [ WIDTH-1:0]            ring_head;
+      logic [ PTR_W-1:0]            wr_ptr;
+      logic [RING_W-1:0]            ring_count_r;
+      logic [RING_W-1:0]            ring_count_nxt;
+      logic [ CNT_W-1:0]            count_r;
+      logic [ CNT_W-1:0]            count_nxt;
+      logic                         pop;
+      logic                         ring_any;
+      logic                         both_valid;
+      logic                         fill;
+      logic                         fill_slot;
+      logic [ WIDTH-1:0]            fill_flit;
+      logic                         ring_push;
+      logic                         ring_pop;
 
-      function automatic logic [PTR_W-1:0] next_ptr(input logic [PTR_W-1:0] ptr);
-        if (ptr == PTR_W'(RING - 1)) return '0;
-        return ptr + 1'b1;
-      endfunction
+      if (DEPTH < 3) begin : g_depth_check
+        $error("a head pair needs at least one ring entry behind it");
+      end
 
-      assign o_valid  = (count_r != '0);
-      assign o_flit   = head_r;
-      assign pop      = i_ready && o_valid;
-      assign ring_any = (count_r > CNT_W'(1));
-      assign to_head  = (count_r == '0) || ((count_r == CNT_W'(1)) && pop);
+      // Head and pop
+      assign o_valid    = slot_valid_r != '0;
+      assign o_flit     = {slot_r[older_tag_r][WIDTH-1-:TAG_W], slot_r[older_r][FLIT_W-1:0]};
+      assign pop        = i_ready && o_valid;
+
+      // Fill and ring from registered state and the arriving flit only. The
+      // free slot is the older one when both are free, else the other one.
+      assign ring_any   = ring_count_r != '0;
+      assign both_valid = slot_valid_r == '1;
+      assign fill       = !both_valid && (ring_any || o_push);
+      assign fill_slot  = older_r ^ slot_valid_r[older_r];
+      assign fill_flit  = ring_any ? ring_head : i_flit;
+      assign ring_push  = o_push && (both_valid || ring_any);
+      assign ring_pop   = fill && ring_any;
+
+      always_comb begin
+        for (int s = 0; s < 2; s++) begin
+          slot_valid_nxt[s] = (slot_valid_r[s] && !(pop && (older_r == 1'(s)))) ||
+                              (fill && (fill_slot == 1'(s)));
+        end
+      end
+
+      assign older_nxt      = older_r ^ pop;
+      assign older_tag_nxt  = older_tag_r ^ pop;
+      assign ring_count_nxt = ring_count_r + RING_W'(ring_push) - RING_W'(ring_pop);
+      assign count_nxt      = count_r + CNT_W'(o_push) - CNT_W'(pop);
 
       always_ff @(posedge i_gclk) begin
         if (!i_rst_n) begin
-          count_r  <= '0;
-          wr_ptr_r <= '0;
-          rd_ptr_r <= '0;
+          slot_valid_r <= '0;
+          older_r      <= 1'b0;
+          older_tag_r  <= 1'b0;
+          ring_count_r <= '0;
+          count_r      <= '0;
         end else begin
-          count_r <= count_r + CNT_W'(o_push) - CNT_W'(pop);
-          if (o_push && !to_head) wr_ptr_r <= next_ptr(wr_ptr_r);
-          if (pop && ring_any) rd_ptr_r <= next_ptr(rd_ptr_r);
+          slot_valid_r <= slot_valid_nxt;
+          older_r      <= older_nxt;
+          older_tag_r  <= older_tag_nxt;
+          ring_count_r <= ring_count_nxt;
+          count_r      <= count_nxt;
         end
       end
 
-      // Storage is not reset, only the count and the pointers are
+      // Ring pointers
+      if (RING > 1) begin : g_ptr
+        logic [PTR_W-1:0] rd_ptr_r;
+        logic [PTR_W-1:0] wr_ptr_r;
+
+        function automatic logic [PTR_W-1:0] next_ptr(input logic [PTR_W-1:0] ptr);
+          if (ptr == PTR_W'(RING - 1)) return '0;
+          return ptr + 1'b1;
+        endfunction
+
+        always_ff @(posedge i_gclk) begin
+          if (!i_rst_n) begin
+            rd_ptr_r <= '0;
+            wr_ptr_r <= '0;
+          end else begin
+            if (ring_pop) rd_ptr_r <= next_ptr(rd_ptr_r);
+            if (ring_push) wr_ptr_r <= next_ptr(wr_ptr_r);
+          end
+        end
+
+        assign ring_head = ring_r[rd_ptr_r];
+        assign wr_ptr    = wr_ptr_r;
+      end else begin : g_no_ptr
+        assign ring_head = ring_r[0];
+        assign wr_ptr    = '0;
+      end
+
+      // Storage is not reset, and is read only behind a valid bit
       always_ff @(posedge i_gclk) begin
-        if (pop && ring_any) begin
-          head_r <= ring_r[rd_ptr_r];
-        end else if (o_push && to_head) begin
-          head_r <= i_flit;
+        for (int s = 0; s < 2; s++) begin
+          if (fill && (fill_slot == 1'(s))) slot_r[s] <= fill_flit;
         end
-        if (o_push && !to_head) ring_r[wr_ptr_r] <= i_flit;
+        if (ring_push) ring_r[wr_ptr] <= i_flit;
       end
 
+      // The pop enters the offer at its last gate
       assign occupancy     = count_r;
-      assign occupancy_nxt = count_r + CNT_W'(o_push) - CNT_W'(pop);
-      assign late_release  = 1'b0;
-      assign o_busy        = o_valid;
+      assign occupancy_nxt = count_r + CNT_W'(o_push);
+      assign late_release  = pop;
+      assign o_busy        = count_r != '0;
 
 `ifndef SYNTHESIS
+      // Reference order of the flits taken, for the order check only
+      logic [WIDTH-1:0] order_q    [$];
+      logic             order_any;
+      logic [WIDTH-1:0] order_head;
+
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n) begin
+          order_q.delete();
+        end else begin
+          if (pop && (order_q.size() != 0)) void'(order_q.pop_front());
+          if (o_push) order_q.push_back(i_flit);
+        end
+      end
+
+      always_comb begin
+        order_any  = order_q.size() != 0;
+        order_head = order_any ? order_q[0] : '0;
+      end
+
       a_no_overflow :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        o_push |-> ((count_r != CNT_W'(DEPTH)) || pop));
+        (!o_push || (count_r != CNT_W'(DEPTH))) &&
+        (!ring_push || ring_pop || (ring_count_r != RING_W'(RING))));
+      a_older_valid :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> slot_valid_r[older_r])
+      else $error("a head slot is valid while the older slot is empty");
+      a_ring_behind :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) ring_any |-> slot_valid_r[older_r])
+      else $error("the ring holds a flit while the older slot is empty");
+      a_count :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (older_tag_r == older_r) &&
+        (count_r == CNT_W'(slot_valid_r[0]) + CNT_W'(slot_valid_r[1]) + CNT_W'(ring_count_r)));
+      a_order :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (o_valid == order_any) && (!o_valid || (o_flit == order_head)))
+      else $error("request buffer presents a flit out of arrival order");
       a_valid_held :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
         (o_valid && !i_ready) |=> (o_valid && $stable(
           o_flit
       )));
       a_cg_hold_head :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_push || pop) |-> i_cg_en)
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        ((slot_valid_nxt != slot_valid_r) || (older_nxt != older_r) ||
+         (older_tag_nxt != older_tag_r) || (ring_count_nxt != ring_count_r) ||
+         (count_nxt != count_r) || fill || ring_push) |-> i_cg_en)
       else $error("receive buffer changes with the channel clock enable low");
 `endif
     end else begin : g_buffer

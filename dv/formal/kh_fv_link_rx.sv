@@ -109,9 +109,12 @@ module kh_fv_link_rx #(
       .o_busy     (ctl_busy)
   );
 
+  // The upper flit bit stands for the ingress bits, read through the copy
+  // of the older-slot register
   kh_link_rx_chan #(
-      .WIDTH   (WIDTH),
-      .HEAD_REG(1'b1)
+      .WIDTH    (WIDTH),
+      .HEAD_PAIR(1'b1),
+      .TAG_W    (1)
   ) u_fifo_chan (
       .i_clk        (i_clk),
       .i_gclk       (i_clk),
