@@ -3,7 +3,8 @@
 // =============================================================================
 
 module kh_fv_link_rx #(
-    parameter string PROPERTY = "all"
+    parameter string PROPERTY = "all",
+    parameter int    DEPTH    = kh_pkg::LINK_CREDITS
 ) (
     input logic i_clk,
     input logic i_req_change,
@@ -11,13 +12,15 @@ module kh_fv_link_rx #(
     input logic [1:0] i_send,
     input logic [1:0] i_flit,
     input logic i_ready,
-    input logic i_drop
+    input logic i_drop,
+    input logic i_watch
 );
 
   import kh_pkg::*;
 
-  localparam int DEPTH = LINK_CREDITS;
   localparam int CNT_W = $clog2(DEPTH + 1);
+  localparam int EVENT_DEPTH = LINK_CREDITS;
+  localparam int HELD_W = $clog2(((DEPTH > EVENT_DEPTH) ? DEPTH : EVENT_DEPTH) + 1);
   localparam int WIDTH = 2;
 
   // ---------------------------------------------------------------------------
@@ -45,7 +48,7 @@ module kh_fv_link_rx #(
   logic                  ack;
   logic                  run;
   logic [1:0]            crd_clear;
-  logic [1:0][CNT_W-1:0] held_r;
+  logic [1:0][HELD_W-1:0] held_r;
   logic [1:0]            lcrdv;
   logic [1:0]            flitv;
   logic                  partner_run;
@@ -71,7 +74,7 @@ module kh_fv_link_rx #(
   always_ff @(posedge i_clk) begin
     for (int c = 0; c < 2; c++) begin
       if (!rst_n) held_r[c] <= '0;
-      else held_r[c] <= held_r[c] + CNT_W'(lcrdv[c]) - CNT_W'(flitv[c]);
+      else held_r[c] <= held_r[c] + HELD_W'(lcrdv[c]) - HELD_W'(flitv[c]);
     end
   end
 
@@ -113,6 +116,7 @@ module kh_fv_link_rx #(
   // of the older-slot register
   kh_link_rx_chan #(
       .WIDTH    (WIDTH),
+      .DEPTH    (DEPTH),
       .HEAD_PAIR(1'b1),
       .TAG_W    (1)
   ) u_fifo_chan (
@@ -137,6 +141,7 @@ module kh_fv_link_rx #(
 
   kh_link_rx_chan #(
       .WIDTH(WIDTH),
+      .DEPTH(EVENT_DEPTH),
       .EVENT(1'b1)
   ) u_event_chan (
       .i_clk        (i_clk),
@@ -212,7 +217,7 @@ module kh_fv_link_rx #(
     always_ff @(posedge i_clk) begin
       if (rst_n) begin
         assert ((u_fifo_chan.crd_out_r + u_fifo_chan.occupancy) <= CNT_W'(DEPTH));
-        assert (u_event_chan.crd_out_r <= CNT_W'(DEPTH));
+        assert (int'(u_event_chan.crd_out_r) <= EVENT_DEPTH);
         for (int c = 0; c < 2; c++) begin
           if (lcrdv[c]) assert (run);
         end
@@ -225,8 +230,8 @@ module kh_fv_link_rx #(
   if (PROPERTY == "all" || PROPERTY == "credit_return") begin : g_credit_return
     always_ff @(posedge i_clk) begin
       if (rst_n) begin
-        assert (u_fifo_chan.crd_out_r == held_r[0]);
-        assert (u_event_chan.crd_out_r == held_r[1]);
+        assert (HELD_W'(u_fifo_chan.crd_out_r) == held_r[0]);
+        assert (HELD_W'(u_event_chan.crd_out_r) == held_r[1]);
         assert (no_credit == '0);
         for (int c = 0; c < 2; c++) begin
           if (flitv[c] && !partner_deact && !((c == 0) && i_drop)) assert (push[c]);
@@ -245,9 +250,75 @@ module kh_fv_link_rx #(
         assert (u_fifo_chan.crd_out_nxt == u_fifo_chan.crd_out_r);
         assert (u_fifo_chan.offer_nxt == u_fifo_chan.offer_r);
         assert (!push[0] && !(i_ready && valid[0]));
+        assert (u_fifo_chan.g_pair.slot_valid_nxt == u_fifo_chan.g_pair.slot_valid_r);
+        assert (u_fifo_chan.g_pair.older_nxt == u_fifo_chan.g_pair.older_r);
+        assert (u_fifo_chan.g_pair.older_tag_nxt == u_fifo_chan.g_pair.older_tag_r);
+        assert (u_fifo_chan.g_pair.ring_count_nxt == u_fifo_chan.g_pair.ring_count_r);
+        assert (!u_fifo_chan.g_pair.fill && !u_fifo_chan.g_pair.ring_push);
         assert (u_event_chan.crd_out_nxt == u_event_chan.crd_out_r);
         assert (u_event_chan.offer_nxt == u_event_chan.offer_r);
         assert (push[1] == valid[1]);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Watched flit
+  // ---------------------------------------------------------------------------
+
+  // The solver picks one flit as it is taken. The flits ahead of it are
+  // counted down as they leave, and it must be the head when none is left.
+  logic             pop;
+  logic             watch_r;
+  logic [WIDTH-1:0] watch_flit_r;
+  logic [CNT_W-1:0] ahead_r;
+
+  assign pop = i_ready && valid[0];
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      watch_r <= 1'b0;
+      ahead_r <= '0;
+    end else if (!watch_r) begin
+      if (push[0] && i_watch) begin
+        watch_r      <= 1'b1;
+        watch_flit_r <= i_flit;
+        ahead_r      <= u_fifo_chan.occupancy - CNT_W'(pop);
+      end
+    end else if (pop) begin
+      if (ahead_r == '0) watch_r <= 1'b0;
+      else ahead_r <= ahead_r - 1'b1;
+    end
+  end
+
+  // Every flit taken on a credit is held until it leaves, and leaves once,
+  // in arrival order
+  if (PROPERTY == "all" || PROPERTY == "order") begin : g_order
+    always_ff @(posedge i_clk) begin
+      if (rst_n && watch_r) begin
+        assert (u_fifo_chan.occupancy > ahead_r);
+        if (ahead_r == '0) assert (valid[0] && (flit_out[0] == watch_flit_r));
+      end
+    end
+  end
+
+  // Any valid slot implies a valid older slot, and so does a flit in the
+  // ring. Both older-slot registers agree, and the count covers the slots
+  // and the ring.
+  if (PROPERTY == "all" || PROPERTY == "invariants") begin : g_invariants
+    always_ff @(posedge i_clk) begin
+      if (rst_n) begin
+        if (u_fifo_chan.g_pair.slot_valid_r != '0) begin
+          assert (u_fifo_chan.g_pair.slot_valid_r[u_fifo_chan.g_pair.older_r]);
+        end
+        if (u_fifo_chan.g_pair.ring_count_r != '0) begin
+          assert (u_fifo_chan.g_pair.slot_valid_r[u_fifo_chan.g_pair.older_r]);
+        end
+        assert (u_fifo_chan.g_pair.older_tag_r == u_fifo_chan.g_pair.older_r);
+        assert (u_fifo_chan.g_pair.count_r ==
+                CNT_W'(u_fifo_chan.g_pair.slot_valid_r[0]) +
+                CNT_W'(u_fifo_chan.g_pair.slot_valid_r[1]) +
+                CNT_W'(u_fifo_chan.g_pair.ring_count_r));
       end
     end
   end
