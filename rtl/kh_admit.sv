@@ -136,10 +136,14 @@ module kh_admit
   // Entry budget
   // ---------------------------------------------------------------------------
 
-  logic signed [SUM_W-1:0] unreserved;
-  logic signed [SUM_W-1:0] claimable;
-  logic signed [SUM_W-1:0] avail;
-  logic signed [SUM_W-1:0] low_room;
+  logic signed [SUM_W-1:0] free_count;
+  logic signed [SUM_W-1:0] low_count;
+  logic signed [SUM_W-1:0] claimed;
+  logic signed [SUM_W-1:0] claimed_full;
+  logic signed [SUM_W-1:0] free_closing;
+  logic signed [SUM_W-1:0] low_spare;
+  logic signed [SUM_W-1:0] low_limit;
+  logic signed [SUM_W-1:0] low_limit_full;
   logic        [BUD_W-1:0] budget_init;
   logic        [BUD_W-1:0] grant_init;
   logic        [BUD_W-1:0] avail_init;
@@ -148,10 +152,16 @@ module kh_admit
   logic        [      1:0] fresh_inflight;
   logic        [      1:0] fresh_inflight_low;
 
-  function automatic logic [BUD_W-1:0] saturate(input logic signed [SUM_W-1:0] value);
-    if (value <= 0) return '0;
-    if (value >= SUM_W'((1 << BUD_W) - 1)) return '1;
-    return BUD_W'(value);
+  // Each budget is a count less what is claimed on it, saturated to 0 to 3.
+  // The register terms and constants are summed apart from the tracker's
+  // counts and met by two compares, so a count passes at most one adder and
+  // a compare on its way to the ready.
+  function automatic logic [BUD_W-1:0] budget_of(input logic none, input logic full,
+                                                 input logic [BUD_W-1:0] have,
+                                                 input logic [BUD_W-1:0] need);
+    if (none) return '0;
+    if (full) return '1;
+    return have - need;
   endfunction
 
   assign inflight           = 2'(o_alloc_valid[0]) + 2'(o_alloc_valid[1]);
@@ -166,22 +176,47 @@ module kh_admit
   // the allocations here instead of being taken off the reserved counts. A
   // credit spent by an error completion is added back. Both terms come from
   // the output registers, so no count of the spent credits is on this path.
-  assign unreserved = SUM_W'(i_free_cnt) - SUM_W'(reserved_sum_r) - SUM_W'(fresh_inflight) +
-                      SUM_W'(reject_spent_r != '0);
-  assign low_room   = SUM_W'(NUM_TRK) - SUM_W'(i_cfg.high_reserve) - SUM_W'(i_low_cnt) -
-                      SUM_W'(reserved_r[LOW]) - SUM_W'(fresh_inflight_low) +
-                      SUM_W'(reject_spent_r[LOW]);
+  assign claimed        = SUM_W'(reserved_sum_r) + SUM_W'(fresh_inflight) -
+                          SUM_W'(reject_spent_r != '0);
+  assign claimed_full   = claimed + SUM_W'((1 << BUD_W) - 1);
+  assign low_spare      = SUM_W'(NUM_TRK) - SUM_W'(reserved_r[LOW]) - SUM_W'(fresh_inflight_low) +
+                          SUM_W'(reject_spent_r[LOW]);
+  assign low_limit      = low_spare - SUM_W'(i_cfg.high_reserve);
+  assign low_limit_full = low_limit - SUM_W'((1 << BUD_W) - 1);
+  assign free_closing   = SUM_W'(i_free_cnt) + SUM_W'(i_closing_cnt);
+
+  // Signed copies of the counts, because claimed and low_limit can be
+  // negative and a compare with an unsigned operand would be unsigned
+  assign free_count = SUM_W'(i_free_cnt);
+  assign low_count  = SUM_W'(i_low_cnt);
 
   // Fresh requests take only free entries that no credit claims. Credits may
   // also be granted against closing entries, which free once their CompAck
   // arrives, and a credited resend then waits for a free entry.
-  assign avail     = SUM_W'(i_free_cnt) - SUM_W'(inflight);
-  assign claimable = unreserved + SUM_W'(i_closing_cnt);
-
-  assign budget_init = saturate(unreserved);
-  assign grant_init  = saturate(claimable);
-  assign avail_init  = saturate(avail);
-  assign cap_init    = saturate(low_room);
+  assign budget_init = budget_of(
+      free_count <= claimed,
+      free_count >= claimed_full,
+      BUD_W'(i_free_cnt),
+      BUD_W'(claimed)
+  );
+  assign grant_init = budget_of(
+      free_closing <= claimed,
+      free_closing >= claimed_full,
+      BUD_W'(free_closing),
+      BUD_W'(claimed)
+  );
+  assign avail_init = budget_of(
+      free_count <= SUM_W'(inflight),
+      free_count >= SUM_W'(inflight) + SUM_W'((1 << BUD_W) - 1),
+      BUD_W'(i_free_cnt),
+      BUD_W'(inflight)
+  );
+  assign cap_init = budget_of(
+      low_limit <= low_count,
+      low_limit_full >= low_count,
+      BUD_W'(low_limit),
+      BUD_W'(i_low_cnt)
+  );
 
   // ---------------------------------------------------------------------------
   // Claims on free entries
@@ -487,8 +522,7 @@ module kh_admit
     end
     for (int c = 0; c < CLASSES; c++) begin
       reserved_nxt[c]     = reserved_r[c] + CNT_W'(grant_fire[c]) - CNT_W'(consumed_prev[c]);
-      reject_spent_nxt[c] = reject_fire && resend[reject_idx] && has_credit[reject_idx] &&
-                            (high[reject_idx] == 1'(c));
+      reject_spent_nxt[c] = (reject_gnt & resend & has_credit & in_class[c]) != '0;
     end
     reserved_sum_nxt = (CNT_W + 1)'(reserved_nxt[LOW]) + (CNT_W + 1)'(reserved_nxt[HIGH]);
   end
@@ -581,13 +615,16 @@ module kh_admit
     end
   end
 
-  // The picked flit is taken through a one-hot select on the grant, and the
-  // far-atomic region is checked on every port beside the pick
+  // The picked flit and the rejected address are taken through one-hot
+  // selects on the grants, and the far-atomic region is checked on every
+  // port beside the pick
   logic         [NUM_RN-1:0] far;
   kh_req_flit_t [ LANES-1:0] lane_flit;
   logic         [ LANES-1:0] lane_resend;
   logic         [ LANES-1:0] lane_far;
   kh_alloc_t    [ LANES-1:0] lane_alloc;
+  logic                      reject_legal;
+  kh_addr_t                  reject_addr;
   kh_err_evt_t               reject_err;
 
   always_comb begin
@@ -604,6 +641,14 @@ module kh_admit
         end
       end
     end
+    reject_legal = 1'b0;
+    reject_addr  = '0;
+    for (int n = 0; n < NUM_RN; n++) begin
+      if (reject_gnt[n]) begin
+        reject_legal = reject_legal | legal[n];
+        reject_addr  = reject_addr | i_req_flit[n].addr;
+      end
+    end
   end
 
   always_comb begin
@@ -615,9 +660,9 @@ module kh_admit
       lane_alloc[l].far_exec = lane_far[l];
     end
     reject_err.count = ERR_CNT_W'(1);
-    reject_err.kind  = legal[reject_idx] ? EVT_ERR_NO_PCRD : EVT_ERR_BAD_REQ;
+    reject_err.kind  = reject_legal ? EVT_ERR_NO_PCRD : EVT_ERR_BAD_REQ;
     reject_err.port  = (RN_W + 1)'(reject_idx);
-    reject_err.addr  = i_req_flit[reject_idx].addr;
+    reject_err.addr  = reject_addr;
   end
 
   always_ff @(posedge gclk) begin
@@ -678,6 +723,31 @@ module kh_admit
   a_reserved_sum :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     reserved_sum_r == (CNT_W + 1)'(reserved_r[LOW]) + (CNT_W + 1)'(reserved_r[HIGH]));
+  // The budgets in full, as the plain sums of the counts and registers
+  logic signed [SUM_W-1:0] unreserved;
+  logic signed [SUM_W-1:0] claimable;
+  logic signed [SUM_W-1:0] avail;
+  logic signed [SUM_W-1:0] low_room;
+
+  function automatic logic [BUD_W-1:0] saturate(input logic signed [SUM_W-1:0] value);
+    if (value <= 0) return '0;
+    if (value >= SUM_W'((1 << BUD_W) - 1)) return '1;
+    return BUD_W'(value);
+  endfunction
+
+  assign unreserved = SUM_W'(i_free_cnt) - SUM_W'(reserved_sum_r) - SUM_W'(fresh_inflight) +
+                      SUM_W'(reject_spent_r != '0);
+  assign claimable  = unreserved + SUM_W'(i_closing_cnt);
+  assign avail      = SUM_W'(i_free_cnt) - SUM_W'(inflight);
+  assign low_room   = SUM_W'(NUM_TRK) - SUM_W'(i_cfg.high_reserve) - SUM_W'(i_low_cnt) -
+                      SUM_W'(reserved_r[LOW]) - SUM_W'(fresh_inflight_low) +
+                      SUM_W'(reject_spent_r[LOW]);
+
+  a_budget_sums :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (budget_init == saturate(unreserved)) && (grant_init == saturate(claimable)) &&
+    (avail_init == saturate(avail)) && (cap_init == saturate(low_room)))
+  else $error("admission budget differs from the saturated sum");
   a_reserved_backed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) claimable >= 0);
   a_fresh_beyond_credits :
