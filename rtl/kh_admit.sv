@@ -665,10 +665,11 @@ module kh_admit
     reject_err.addr  = reject_addr;
   end
 
+  // The allocation is read only under its valid bit. It is loaded on every
+  // edge of the gated clock, with no load condition, because the pick that
+  // would enable it comes late and reaches some 200 flops.
   always_ff @(posedge gclk) begin
-    for (int l = 0; l < LANES; l++) begin
-      if (lane_pick[l]) o_alloc[l] <= lane_alloc[l];
-    end
+    o_alloc <= lane_alloc;
     if (reject_fire) o_err <= reject_err;
   end
 
@@ -789,13 +790,8 @@ module kh_admit
       (owed_r[n][LOW] != '1) && (owed_r[n][HIGH] != '1));
   end
 
-  // Gated registers hold while the enable is low
-  logic [LANES-1:0] alloc_load;
-
-  always_comb begin
-    for (int l = 0; l < LANES; l++) alloc_load[l] = lane_pick[l] && (lane_alloc[l] != o_alloc[l]);
-  end
-
+  // Gated registers hold while the enable is low. The allocation register
+  // matters only when a pick loads it.
   a_cg_hold_credit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ((owed_nxt != owed_r) || (granted_nxt != granted_r) || (reserved_nxt != reserved_r) ||
@@ -810,7 +806,7 @@ module kh_admit
   else $error("admission low-class token state changes with the clock enable low");
   a_cg_hold_output :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ((lane_pick != o_alloc_valid) || (reject_fire != o_err_valid) || (alloc_load != '0) ||
+    ((lane_pick != o_alloc_valid) || (reject_fire != o_err_valid) || (lane_pick != '0) ||
      (reject_fire && (reject_err != o_err))) |-> o_cg_en)
   else $error("admission outputs change with the clock enable low");
   a_cg_hold_arb :
