@@ -428,10 +428,16 @@ budget instead leaves credited allocations on ``o_alloc`` out of its count
 of allocations in flight, and adds back a credit spent by an error
 completion from a flag register, so no count of spent credits lies on the
 path to the request ready. No credit is spent twice and no entry is counted
-twice, which ``a_spent_from_outputs`` checks against the spent credits. The
+twice, which ``a_spent_from_outputs`` checks against the spent credits.
+Each budget is saturated to 0 to 3. Its register terms and constants are
+summed apart from the tracker's counts, and the budget is formed from two
+compares of the count with that sum and from the low two bits of their
+difference, so a count passes at most one adder and a compare on its way to
+the ready. ``a_budget_sums`` checks every budget against its plain sum. The
 picked request is taken from its port through a one-hot select on the
-round-robin grant, and the far-atomic region is checked on every port in
-parallel with the pick. Bad requests, and a request with
+round-robin grant, and so are the address and legal bit of a rejected
+request. The far-atomic region is checked on every port in parallel with
+the pick. Bad requests, and a request with
 AllowRetry clear and no credit, are completed by kh_admit with NDERR and take
 no entry. Requests are held while the SF initialization sweep runs.
 
@@ -1541,13 +1547,21 @@ kh_pocq_arb      wait_bound        6 requesters     At most N-1 round-robin deci
 kh_link_rx_ctl   handshake         1 port           Acknowledge follows the request within a
                                                     cycle, RUN follows both
 kh_link_rx_ctl   stop_clear        1 port           No credit is out in STOP
-kh_link_rx_chan  credit_bound      4 credits        Credits out plus flits buffered never
+kh_link_rx_chan  credit_bound      3 and 4 credits  Credits out plus flits buffered never
                                                     exceed the buffer, credits only in RUN
-kh_link_rx_chan  credit_return     4 credits        Credits out equal those the partner
+kh_link_rx_chan  credit_return     3 and 4 credits  Credits out equal those the partner
                                                     holds, every flit on a credit is taken
                                                     unless it is dropped
-kh_link_rx_chan  cg_hold           1 port           Clock-gate hold of the state machine and
-                                                    both channel kinds
+kh_link_rx_chan  cg_hold           3 and 4 credits  Clock-gate hold of the state machine and
+                                                    both channel kinds, with the head slots
+                                                    and the ring of the request buffer
+kh_link_rx_chan  order             3 and 4 credits  A flit taken on a credit is held until
+                                                    the flits ahead of it have left, and is
+                                                    then the head
+kh_link_rx_chan  invariants        3 and 4 credits  The older slot is valid while any slot
+                                                    or the ring holds a flit, both
+                                                    older-slot registers agree, and the
+                                                    count covers the slots and the ring
 kh_link_tx_ctl   handshake         1 port           Request changes only once the
                                                     acknowledge has followed it
 kh_link_tx_chan  credit_count      15 credits       Count equals the partner's grants not
@@ -1606,7 +1620,14 @@ and two cycles for the finished-group and report registers.
 The line buffers hold their owner context and place per buffer, so the
 release property compares each buffer's owner with the released context.
 The receive link harness drives the drop input of one channel freely, and a
-dropped flit returns its credit without a push.
+dropped flit returns its credit without a push. Its request buffer carries
+a two-bit flit whose upper bit stands for the ingress bits, so the order
+property also covers the copy of the older-slot register. For the order
+property the solver picks one flit as it is taken, and the harness counts
+down the flits ahead of it as they leave. The order and invariant properties
+read registers of the head slots, so their concurrent forms sit in
+kh_link_rx_chan itself rather than in the bind module. There the order is
+checked against a queue of the flits taken.
 
 A partner may drop its request in the cycle after RUN is reached, while
 ``o_run`` is still high and no credit is out. The channel then grants a
@@ -1763,8 +1784,28 @@ same cycle. The paths of the lookup result into the snoop unit, the line
 buffers, the tracker and the register block, which failed by up to 510 ps
 before the changes of section 13.3, all pass. A build of the same design
 before the last link changes reached -25.0 ps with 44 failing endpoints.
-These results precede the ingress bits and head slots of section 13.3,
-which are aimed at both kinds of path and have not yet been synthesized.
+
+The figures above precede the ingress bits, the head slots and the
+admission budgets of section 13.3. The builds after those changes are given
+in the table below. The full build was synthesized before the last change
+to the allocation register of kh_admit, and the reduced build after it.
+
+=========  ==========  ========  ===================  ===============  ===============
+Build      Worst (ps)  Failing   Worst group          Admission worst  Request buffer
+                                                      (ps)             worst (ps)
+=========  ==========  ========  ===================  ===============  ===============
+Full       -263.7      348       kh_pocq to kh_dbuf   -15.7            67.4
+Reduced    -60.2       16        kh_link to kh_mem    122.3            197.6
+=========  ==========  ========  ===================  ===============  ===============
+
+No path into a request buffer fails. A path from the register block's
+reserve through the low-class budget and the pick into the allocation
+register of kh_admit failed by 15.7 ps in the full build. The other failing
+paths start in logic that these changes did not touch (the tracker entries
+and an RN data buffer), and their worst paths run through nets that
+synthesis left with a weak driver and a large fanout. In the build before these changes the same endpoints passed, the
+line buffers' used flag by 284.9 ps and kh_mem's completion flag by
+561.9 ps.
 
 13.3 Timing changes
 -------------------
@@ -1804,6 +1845,13 @@ snoop.
 * The admission entry budget is formed from the output registers and a
   spent-credit flag instead of a count of last cycle's spent credits
   (section 6).
+* The four admission budgets compare the tracker's counts with sums of the
+  register terms, in place of a saturated sum of four or five operands that
+  took about 900 ps from a register of kh_admit (section 6). The address
+  and legal bit of a rejected request are taken on the one-hot reject grant.
+  kh_admit loads its allocation register on every edge of its gated clock,
+  without a load condition, because the pick that enabled it arrived late at
+  some 200 flops. The register is read only under its valid bit.
 * Each REQ flit is checked and classified as it enters its ingress buffer,
   and kh_admit picks from the stored bits (section 6.1). The request buffer
   keeps two head slots, and a pop clears a valid bit and inverts the
