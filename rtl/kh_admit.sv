@@ -7,13 +7,14 @@ module kh_admit
 (
     input logic    i_clk,
     input logic    i_rst_n,
-    /* verilator lint_off UNUSEDSIGNAL */  // sf_ways belongs to the snoop filter
+    /* verilator lint_off UNUSEDSIGNAL */  // the links classify, the snoop filter takes its ways
     input kh_cfg_t i_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic    i_enable,
 
     input  logic         [NUM_RN-1:0] i_req_valid,
     input  kh_req_flit_t [NUM_RN-1:0] i_req_flit,
+    input  kh_req_tag_t  [NUM_RN-1:0] i_req_tag,
     output logic         [NUM_RN-1:0] o_req_ready,
 
     output logic      [    1:0] o_alloc_valid,
@@ -43,63 +44,6 @@ module kh_admit
   localparam int RSP_DEPTH = 2;
 
   typedef logic [OWED_W-1:0] owed_t;
-
-  // ---------------------------------------------------------------------------
-  // Request checks
-  // ---------------------------------------------------------------------------
-
-  function automatic logic request_legal(input kh_req_op_e opcode, input logic [2:0] size,
-                                         input logic [LINE_OFS_W-1:0] offset, input logic snoopable,
-                                         input logic is_rnf);
-    logic                  full_line;
-    logic                  partial;
-    logic                  rni_op;
-    logic                  no_snoop;
-    logic                  size_ok;
-    logic                  atomic;
-    logic                  atomic_ok;
-    logic [LINE_OFS_W-1:0] offset_mask;
-    logic [LINE_OFS_W-1:0] half_mask;
-
-    full_line = opcode inside {REQ_READ_CLEAN, REQ_READ_SHARED, REQ_READ_NOT_SHARED_DIRTY,
-                                   REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE, REQ_MAKE_UNIQUE,
-                                   REQ_EVICT, REQ_WRITE_BACK_FULL, REQ_WRITE_CLEAN_FULL,
-                                   REQ_WRITE_NO_SNP_FULL, REQ_WRITE_UNIQUE_FULL,
-                                   REQ_CLEAN_SHARED, REQ_CLEAN_INVALID, REQ_MAKE_INVALID};
-    partial   = opcode inside {REQ_READ_NO_SNP, REQ_READ_ONCE, REQ_WRITE_NO_SNP_PTL,
-                                   REQ_WRITE_UNIQUE_PTL};
-    rni_op    = opcode inside {REQ_READ_NO_SNP, REQ_READ_ONCE, REQ_WRITE_NO_SNP_FULL,
-                                   REQ_WRITE_NO_SNP_PTL, REQ_WRITE_UNIQUE_FULL,
-                                   REQ_WRITE_UNIQUE_PTL, REQ_CLEAN_SHARED, REQ_CLEAN_INVALID,
-                                   REQ_MAKE_INVALID, REQ_ATOMIC_STORE, REQ_ATOMIC_LOAD,
-                                   REQ_ATOMIC_SWAP, REQ_ATOMIC_COMPARE};
-    no_snoop = opcode inside {REQ_READ_NO_SNP, REQ_WRITE_NO_SNP_FULL, REQ_WRITE_NO_SNP_PTL};
-
-    offset_mask = ~({LINE_OFS_W{1'b1}} << size);
-
-    // Atomics: a compare is aligned to its half window
-    atomic = kh_is_atomic(opcode);
-    half_mask = offset_mask >> 1;
-    unique case (opcode)
-      REQ_ATOMIC_STORE, REQ_ATOMIC_LOAD:
-      atomic_ok = (size <= 3'd3) && ((offset & offset_mask) == '0);
-      REQ_ATOMIC_SWAP: atomic_ok = (size <= 3'd5) && ((offset & offset_mask) == '0);
-      REQ_ATOMIC_COMPARE:
-      atomic_ok = (size >= 3'd1) && (size <= 3'd5) && ((offset & half_mask) == '0);
-      default: atomic_ok = 1'b0;
-    endcase
-
-    if (atomic) begin
-      size_ok = atomic_ok;
-    end else if (full_line) begin
-      size_ok = (size == 3'd6) && (offset == '0);
-    end else begin
-      size_ok = (size <= 3'd6) && ((offset & offset_mask) == '0);
-    end
-
-    return (full_line || partial || atomic) && (is_rnf || rni_op) && (snoopable == !no_snoop) &&
-           size_ok;
-  endfunction
 
   // ---------------------------------------------------------------------------
   // State
@@ -170,21 +114,15 @@ module kh_admit
     end
   end
 
+  // Every bit below was stored with the flit as it arrived
   always_comb begin
     for (int n = 0; n < NUM_RN; n++) begin
       head[n] = i_req_valid[n] && i_enable;
-      legal[n] = request_legal(
-        i_req_flit[n].opcode,
-        i_req_flit[n].size,
-        i_req_flit[n].addr[LINE_OFS_W-1:0],
-        i_req_flit[n].snoopable,
-        n < NUM_RNF
-      );
-      resend[n] = !i_req_flit[n].allow_retry;
-      high[n] = resend[n] ? i_req_flit[n].pcrd_type[0] : (i_req_flit[n].qos >= i_cfg.qos_high_min);
-      lane1[n] = kh_is_lane1(i_req_flit[n].opcode);
-      has_credit[n] = resend[n] && (i_req_flit[n].pcrd_type[PCRD_W-1:1] == '0) &&
-                      credit_left[n][high[n]];
+      legal[n] = i_req_tag[n].legal;
+      resend[n] = i_req_tag[n].resend;
+      high[n] = i_req_tag[n].high;
+      lane1[n] = i_req_tag[n].lane1;
+      has_credit[n] = resend[n] && i_req_tag[n].pcrd_ok && credit_left[n][high[n]];
       reject[n] = head[n] && (!legal[n] || (resend[n] && !has_credit[n]));
       usable[n] = head[n] && !reject[n];
       fresh[n] = usable[n] && !resend[n];
@@ -199,10 +137,14 @@ module kh_admit
   // Entry budget
   // ---------------------------------------------------------------------------
 
-  logic signed [SUM_W-1:0] unreserved;
-  logic signed [SUM_W-1:0] claimable;
-  logic signed [SUM_W-1:0] avail;
-  logic signed [SUM_W-1:0] low_room;
+  logic signed [SUM_W-1:0] free_count;
+  logic signed [SUM_W-1:0] low_count;
+  logic signed [SUM_W-1:0] claimed;
+  logic signed [SUM_W-1:0] claimed_full;
+  logic signed [SUM_W-1:0] free_closing;
+  logic signed [SUM_W-1:0] low_spare;
+  logic signed [SUM_W-1:0] low_limit;
+  logic signed [SUM_W-1:0] low_limit_full;
   logic        [BUD_W-1:0] budget_init;
   logic        [BUD_W-1:0] grant_init;
   logic        [BUD_W-1:0] avail_init;
@@ -211,10 +153,16 @@ module kh_admit
   logic        [      1:0] fresh_inflight;
   logic        [      1:0] fresh_inflight_low;
 
-  function automatic logic [BUD_W-1:0] saturate(input logic signed [SUM_W-1:0] value);
-    if (value <= 0) return '0;
-    if (value >= SUM_W'((1 << BUD_W) - 1)) return '1;
-    return BUD_W'(value);
+  // Each budget is a count less what is claimed on it, saturated to 0 to 3.
+  // The register terms and constants are summed apart from the tracker's
+  // counts and met by two compares, so a count passes at most one adder and
+  // a compare on its way to the ready.
+  function automatic logic [BUD_W-1:0] budget_of(input logic none, input logic full,
+                                                 input logic [BUD_W-1:0] have,
+                                                 input logic [BUD_W-1:0] need);
+    if (none) return '0;
+    if (full) return '1;
+    return have - need;
   endfunction
 
   assign inflight           = 2'(o_alloc_valid[0]) + 2'(o_alloc_valid[1]);
@@ -229,22 +177,47 @@ module kh_admit
   // the allocations here instead of being taken off the reserved counts. A
   // credit spent by an error completion is added back. Both terms come from
   // the output registers, so no count of the spent credits is on this path.
-  assign unreserved = SUM_W'(i_free_cnt) - SUM_W'(reserved_sum_r) - SUM_W'(fresh_inflight) +
-                      SUM_W'(reject_spent_r != '0);
-  assign low_room   = SUM_W'(NUM_TRK) - SUM_W'(i_cfg.high_reserve) - SUM_W'(i_low_cnt) -
-                      SUM_W'(reserved_r[LOW]) - SUM_W'(fresh_inflight_low) +
-                      SUM_W'(reject_spent_r[LOW]);
+  assign claimed        = SUM_W'(reserved_sum_r) + SUM_W'(fresh_inflight) -
+                          SUM_W'(reject_spent_r != '0);
+  assign claimed_full   = claimed + SUM_W'((1 << BUD_W) - 1);
+  assign low_spare      = SUM_W'(NUM_TRK) - SUM_W'(reserved_r[LOW]) - SUM_W'(fresh_inflight_low) +
+                          SUM_W'(reject_spent_r[LOW]);
+  assign low_limit      = low_spare - SUM_W'(i_cfg.high_reserve);
+  assign low_limit_full = low_limit - SUM_W'((1 << BUD_W) - 1);
+  assign free_closing   = SUM_W'(i_free_cnt) + SUM_W'(i_closing_cnt);
+
+  // Signed copies of the counts, because claimed and low_limit can be
+  // negative and a compare with an unsigned operand would be unsigned
+  assign free_count = SUM_W'(i_free_cnt);
+  assign low_count  = SUM_W'(i_low_cnt);
 
   // Fresh requests take only free entries that no credit claims. Credits may
   // also be granted against closing entries, which free once their CompAck
   // arrives, and a credited resend then waits for a free entry.
-  assign avail     = SUM_W'(i_free_cnt) - SUM_W'(inflight);
-  assign claimable = unreserved + SUM_W'(i_closing_cnt);
-
-  assign budget_init = saturate(unreserved);
-  assign grant_init  = saturate(claimable);
-  assign avail_init  = saturate(avail);
-  assign cap_init    = saturate(low_room);
+  assign budget_init = budget_of(
+      free_count <= claimed,
+      free_count >= claimed_full,
+      BUD_W'(i_free_cnt),
+      BUD_W'(claimed)
+  );
+  assign grant_init = budget_of(
+      free_closing <= claimed,
+      free_closing >= claimed_full,
+      BUD_W'(free_closing),
+      BUD_W'(claimed)
+  );
+  assign avail_init = budget_of(
+      free_count <= SUM_W'(inflight),
+      free_count >= SUM_W'(inflight) + SUM_W'((1 << BUD_W) - 1),
+      BUD_W'(i_free_cnt),
+      BUD_W'(inflight)
+  );
+  assign cap_init = budget_of(
+      low_limit <= low_count,
+      low_limit_full >= low_count,
+      BUD_W'(low_limit),
+      BUD_W'(i_low_cnt)
+  );
 
   // ---------------------------------------------------------------------------
   // Claims on free entries
@@ -550,8 +523,7 @@ module kh_admit
     end
     for (int c = 0; c < CLASSES; c++) begin
       reserved_nxt[c]     = reserved_r[c] + CNT_W'(grant_fire[c]) - CNT_W'(consumed_prev[c]);
-      reject_spent_nxt[c] = reject_fire && resend[reject_idx] && has_credit[reject_idx] &&
-                            (high[reject_idx] == 1'(c));
+      reject_spent_nxt[c] = (reject_gnt & resend & has_credit & in_class[c]) != '0;
     end
     reserved_sum_nxt = (CNT_W + 1)'(reserved_nxt[LOW]) + (CNT_W + 1)'(reserved_nxt[HIGH]);
   end
@@ -644,13 +616,16 @@ module kh_admit
     end
   end
 
-  // The picked flit is taken through a one-hot select on the grant, and the
-  // far-atomic region is checked on every port beside the pick
+  // The picked flit and the rejected address are taken through one-hot
+  // selects on the grants, and the far-atomic region is checked on every
+  // port beside the pick
   logic         [NUM_RN-1:0] far;
   kh_req_flit_t [ LANES-1:0] lane_flit;
   logic         [ LANES-1:0] lane_resend;
   logic         [ LANES-1:0] lane_far;
   kh_alloc_t    [ LANES-1:0] lane_alloc;
+  logic                      reject_legal;
+  kh_addr_t                  reject_addr;
   kh_err_evt_t               reject_err;
 
   always_comb begin
@@ -667,6 +642,14 @@ module kh_admit
         end
       end
     end
+    reject_legal = 1'b0;
+    reject_addr  = '0;
+    for (int n = 0; n < NUM_RN; n++) begin
+      if (reject_gnt[n]) begin
+        reject_legal = reject_legal | legal[n];
+        reject_addr  = reject_addr | i_req_flit[n].addr;
+      end
+    end
   end
 
   always_comb begin
@@ -678,15 +661,16 @@ module kh_admit
       lane_alloc[l].far_exec = lane_far[l];
     end
     reject_err.count = ERR_CNT_W'(1);
-    reject_err.kind  = legal[reject_idx] ? EVT_ERR_NO_PCRD : EVT_ERR_BAD_REQ;
+    reject_err.kind  = reject_legal ? EVT_ERR_NO_PCRD : EVT_ERR_BAD_REQ;
     reject_err.port  = (RN_W + 1)'(reject_idx);
-    reject_err.addr  = i_req_flit[reject_idx].addr;
+    reject_err.addr  = reject_addr;
   end
 
+  // The allocation is read only under its valid bit. It is loaded on every
+  // edge of the gated clock, with no load condition, because the pick that
+  // would enable it comes late and reaches some 200 flops.
   always_ff @(posedge gclk) begin
-    for (int l = 0; l < LANES; l++) begin
-      if (lane_pick[l]) o_alloc[l] <= lane_alloc[l];
-    end
+    o_alloc <= lane_alloc;
     if (reject_fire) o_err <= reject_err;
   end
 
@@ -741,6 +725,31 @@ module kh_admit
   a_reserved_sum :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     reserved_sum_r == (CNT_W + 1)'(reserved_r[LOW]) + (CNT_W + 1)'(reserved_r[HIGH]));
+  // The budgets in full, as the plain sums of the counts and registers
+  logic signed [SUM_W-1:0] unreserved;
+  logic signed [SUM_W-1:0] claimable;
+  logic signed [SUM_W-1:0] avail;
+  logic signed [SUM_W-1:0] low_room;
+
+  function automatic logic [BUD_W-1:0] saturate(input logic signed [SUM_W-1:0] value);
+    if (value <= 0) return '0;
+    if (value >= SUM_W'((1 << BUD_W) - 1)) return '1;
+    return BUD_W'(value);
+  endfunction
+
+  assign unreserved = SUM_W'(i_free_cnt) - SUM_W'(reserved_sum_r) - SUM_W'(fresh_inflight) +
+                      SUM_W'(reject_spent_r != '0);
+  assign claimable  = unreserved + SUM_W'(i_closing_cnt);
+  assign avail      = SUM_W'(i_free_cnt) - SUM_W'(inflight);
+  assign low_room   = SUM_W'(NUM_TRK) - SUM_W'(i_cfg.high_reserve) - SUM_W'(i_low_cnt) -
+                      SUM_W'(reserved_r[LOW]) - SUM_W'(fresh_inflight_low) +
+                      SUM_W'(reject_spent_r[LOW]);
+
+  a_budget_sums :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (budget_init == saturate(unreserved)) && (grant_init == saturate(claimable)) &&
+    (avail_init == saturate(avail)) && (cap_init == saturate(low_room)))
+  else $error("admission budget differs from the saturated sum");
   a_reserved_backed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) claimable >= 0);
   a_fresh_beyond_credits :
@@ -782,13 +791,8 @@ module kh_admit
       (owed_r[n][LOW] != '1) && (owed_r[n][HIGH] != '1));
   end
 
-  // Gated registers hold while the enable is low
-  logic [LANES-1:0] alloc_load;
-
-  always_comb begin
-    for (int l = 0; l < LANES; l++) alloc_load[l] = lane_pick[l] && (lane_alloc[l] != o_alloc[l]);
-  end
-
+  // Gated registers hold while the enable is low. The allocation register
+  // matters only when a pick loads it.
   a_cg_hold_credit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ((owed_nxt != owed_r) || (granted_nxt != granted_r) || (reserved_nxt != reserved_r) ||
@@ -803,7 +807,7 @@ module kh_admit
   else $error("admission low-class token state changes with the clock enable low");
   a_cg_hold_output :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ((lane_pick != o_alloc_valid) || (reject_fire != o_err_valid) || (alloc_load != '0) ||
+    ((lane_pick != o_alloc_valid) || (reject_fire != o_err_valid) || (lane_pick != '0) ||
      (reject_fire && (reject_err != o_err))) |-> o_cg_en)
   else $error("admission outputs change with the clock enable low");
   a_cg_hold_arb :
