@@ -88,6 +88,8 @@ class ApbMaster:
                 bench.errors.error(f"APB access of {addr:#05x} took {waits} wait state(s), "
                                    f"{waits_allowed} allowed")
             self._idle()
+            if write and not slverr:
+                bench.register_written(addr, data, strb)
             # The access ends the idle window as a completion does
             bench.last_completion = max(bench.last_completion, bench.cycle)
             result = ApbResult(addr, write, data if write else rdata, slverr, waits, bench.cycle)

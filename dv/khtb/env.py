@@ -5,6 +5,7 @@
 import logging
 import os
 import random
+from bisect import bisect_right
 from collections import Counter
 
 import cocotb
@@ -26,6 +27,7 @@ CLOCK_NS = 10
 ERR_UNITS = 7
 ERR_W = 61
 AMO_REGION_W = 66
+QOS_HIGH_MIN_RESET = 8
 
 # Order of tb_ctrl, least significant field first
 CTRL_FIELDS = (
@@ -91,6 +93,31 @@ class Errors:
             raise AssertionError(f"{len(self.messages)} check(s) failed:\n{head}")
 
 
+class ThresholdLog:
+    """QOS_HIGH_MIN by cycle. Each value applies to REQ flits valid at a port from its first cycle."""
+
+    def __init__(self, reset_value):
+        self.reset_value = reset_value
+        self.starts = [0]
+        self.values = [reset_value]
+
+    @property
+    def current(self):
+        return self.values[-1]
+
+    def set(self, cycle, value):
+        if cycle < self.starts[-1]:
+            raise ValueError(f"QOS_HIGH_MIN change from cycle {cycle} precedes one from cycle {self.starts[-1]}")
+        self.starts.append(cycle)
+        self.values.append(value)
+
+    def restart(self, cycle):
+        self.set(cycle, self.reset_value)
+
+    def at(self, cycle):
+        return self.values[bisect_right(self.starts, cycle) - 1]
+
+
 class InputBus:
     """One input of kh_tb written only when its value changes."""
 
@@ -130,8 +157,10 @@ class KhBench:
         self.seed = seed
         self.num_trk = int(dut.tb_num_trk.value.to_unsigned())
         self.sf_sets = int(dut.tb_sf_sets.value.to_unsigned())
-        self.qos_high_min = 8
+        self.qos_threshold = ThresholdLog(QOS_HIGH_MIN_RESET)
+        self.regs = None
         self.cycle = 0
+        self.sampled_cycle = 0
         self.in_reset = True
         self.running = False
         self.watchdog = 1500
@@ -271,6 +300,7 @@ class KhBench:
         is sampled in the first cycle out of reset."""
         self.dut.i_rst_n.value = 0
         self.in_reset = True
+        self.qos_threshold.restart(self.sampled_cycle + 1)
         self._abort_all()
         for _ in range(cycles):
             await FallingEdge(self.dut.i_clk)
@@ -340,13 +370,14 @@ class KhBench:
         self.inflight_writes.clear()
 
     async def _edge_counts(self):
-        """Clock enables counted as the rising edge takes them.
+        """Clock enables counted as the rising edge takes them, and the cycle it samples.
 
         Some pipeline enables follow the port inputs, which the partners change
         on the falling edge, so they are read at the rising edge, before it
         updates any flop, and only in cycles the edge samples out of reset."""
         while self.running:
             await RisingEdge(self.dut.i_clk)
+            self.sampled_cycle = self.cycle
             if self.count_cg and read_int(self.dut.i_rst_n)[0]:
                 for index, handle in enumerate(self.cg_count_nets):
                     self.cg_counts[index] += read_int(handle)[0]
@@ -561,6 +592,25 @@ class KhBench:
         elif key == "req" and flit.opcode:
             self.req_sent_cycle[port] = cycle
             self.events["req"] += 1
+            self.rn[port].req_at_port(flit, cycle)
+
+    # -------------------------------------------------------------------------
+    # Register writes that change the checks
+    # -------------------------------------------------------------------------
+
+    def register_written(self, addr, data, strb):
+        """A write whose access phase the last rising edge sampled.
+
+        A new QOS_HIGH_MIN classifies REQ flits valid from the next cycle on."""
+        if self.regs is None or addr != self.regs.offset("QOS_CTRL"):
+            return
+        h = self.regs.h
+        shift = h["KH_QOS_HIGH_MIN_SHIFT"]
+        lanes = sum(0xFF << (8 * lane) for lane in range(4) if strb >> lane & 1)
+        word = ((self.qos_threshold.current << shift) & ~lanes) | (data & lanes)
+        value = (word >> shift) & h["KH_QOS_HIGH_MIN_MASK"]
+        if value != self.qos_threshold.current:
+            self.qos_threshold.set(self.sampled_cycle + 1, value)
 
     # -------------------------------------------------------------------------
     # Scoreboard hooks called by the partner models

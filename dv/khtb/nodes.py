@@ -73,6 +73,8 @@ class Txn:
         self.write_be = options.get("be")
         self.write_poison = options.get("poison", 0)
         self.sent_cycle = None
+        self.req_flit = None
+        self.port_cycle = None
         self.first_cycle = None
         self.done_cycle = None
         self.retries = 0
@@ -123,6 +125,7 @@ class Requester:
         self.completed = 0
         self.issued = 0
         self.retry_count = 0
+        self.retry_log = []
         self.grant_count = 0
         self.exclusive_failed = 0
         self.latencies = []
@@ -173,6 +176,8 @@ class Requester:
             setattr(flit, name, value)
         self.link.send("req", flit, cycle)
         txn.sent_cycle = cycle
+        txn.req_flit = flit
+        txn.port_cycle = None
         if txn.first_cycle is None:
             txn.first_cycle = cycle
             self.env.request_sent(self, txn)
@@ -200,6 +205,11 @@ class Requester:
 
     def prepare(self, txn, cycle):
         return True
+
+    def req_at_port(self, flit, cycle):
+        txn = self.outstanding.get(flit.txn_id)
+        if txn is not None and txn.req_flit is flit:
+            txn.port_cycle = cycle
 
     # -------------------------------------------------------------------------
     # Responses
@@ -249,15 +259,25 @@ class Requester:
         self.finish(txn, cycle)
 
     def _retry(self, txn, flit, cycle):
-        if txn.allow_retry == 0 or txn.sent_cycle is None:
+        sent = txn.req_flit
+        if sent is None or txn.port_cycle is None:
+            self.errors.error(f"{self.name()}: RetryAck for {txn} before its REQ flit was valid at the port")
+        elif not sent.allow_retry:
             self.errors.error(f"{self.name()}: RetryAck for {txn} sent without allow_retry")
         klass = flit.pcrd_type
         if klass not in (0, 1):
             self.errors.error(f"{self.name()}: RetryAck with pcrd_type {klass}")
             klass &= 1
-        expected = 1 if (self.qos if txn.qos is None else txn.qos) >= self.env.qos_high_min else 0
+
+        # Class from the threshold in force in the cycle the flit was valid at the port
+        arrival = cycle if txn.port_cycle is None else txn.port_cycle
+        qos = (self.qos if txn.qos is None else txn.qos) if sent is None else sent.qos
+        threshold = self.env.qos_threshold.at(arrival)
+        expected = int(qos >= threshold)
         if klass != expected:
-            self.errors.error(f"{self.name()}: RetryAck class {klass}, request class is {expected}")
+            self.errors.error(f"{self.name()}: RetryAck class {klass} for {txn}, request class is {expected} "
+                              f"(qos {qos} valid at the port in cycle {arrival}, QOS_HIGH_MIN {threshold})")
+        self.retry_log.append((arrival, cycle, klass))
         txn.retries += 1
         self.retry_count += 1
         txn.waiting_credit = True

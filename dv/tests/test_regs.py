@@ -220,6 +220,11 @@ class StatusFields(RegisterTest):
 # Configuration fields that drive the design
 # -----------------------------------------------------------------------------
 
+def qos_ctrl(h, high_min, reserve=4, period=4):
+    return (high_min << h["KH_QOS_HIGH_MIN_SHIFT"]) | (reserve << h["KH_QOS_HIGH_RESERVE_SHIFT"]) \
+        | (period << h["KH_QOS_LOW_PERIOD_SHIFT"])
+
+
 @pyuvm.test()
 class QosControl(RegisterTest):
     """QOS_HIGH_MIN moves requests to the high class; HIGH_RESERVE caps the low class."""
@@ -233,10 +238,7 @@ class QosControl(RegisterTest):
         outstanding = max(16, bench.num_trk // 4 + 2)
 
         # qos 5 is high once QOS_HIGH_MIN is 4: every RetryAck must say class 1
-        value = (4 << h["KH_QOS_HIGH_MIN_SHIFT"]) | (4 << h["KH_QOS_HIGH_RESERVE_SHIFT"]) \
-            | (4 << h["KH_QOS_LOW_PERIOD_SHIFT"])
-        await apb.write_ok(regs.offset("QOS_CTRL"), value)
-        bench.qos_high_min = 4
+        await apb.write_ok(regs.offset("QOS_CTRL"), qos_ctrl(h, 4))
         for port, rnf in enumerate(bench.rnf):
             rnf.max_outstanding = outstanding
             rnf.qos = 5
@@ -248,10 +250,7 @@ class QosControl(RegisterTest):
         # The low class is held to NUM_TRK - HIGH_RESERVE entries
         cap = 10
         reserve = bench.num_trk - cap
-        value = (8 << h["KH_QOS_HIGH_MIN_SHIFT"]) | (reserve << h["KH_QOS_HIGH_RESERVE_SHIFT"]) \
-            | (4 << h["KH_QOS_LOW_PERIOD_SHIFT"])
-        await apb.write_ok(regs.offset("QOS_CTRL"), value)
-        bench.qos_high_min = 8
+        await apb.write_ok(regs.offset("QOS_CTRL"), qos_ctrl(h, 8, reserve))
         for port, rnf in enumerate(bench.rnf):
             rnf.qos = 0
             rnf.workload = StreamReads(0x18_0000 + port, 8, 60, capacity=64, qos=0)
