@@ -2,6 +2,8 @@
 # test_regs.py  Register reset values, access types and status fields
 # =============================================================================
 
+from collections import Counter
+
 import pyuvm
 from cocotb.triggers import FallingEdge
 
@@ -265,6 +267,70 @@ class QosControl(RegisterTest):
               f"HIGH_RESERVE {reserve} allows {cap}")
         await apb.write_ok(regs.offset("QOS_CTRL"), regs["QOS_CTRL"].reset)
         for rnf in bench.rnf:
+            rnf.workload = None
+
+
+@pyuvm.test()
+class QosThresholdAtArrival(RegisterTest):
+    """QOS_HIGH_MIN lowered under a full tracker: queued requests keep the class they arrived with."""
+
+    async def body(self, bench):
+        regs = bench.regs
+        h = regs.h
+        for sn in bench.sn:
+            sn.latency = 150
+        reads = 100
+        for port, rnf in enumerate(bench.rnf):
+            rnf.max_outstanding = reads
+            rnf.qos = 5
+            rnf.workload = StreamReads(0x28_0000 + port, 8, reads, capacity=64, qos=5)
+
+        # Admission takes one read a cycle, so the request buffers stay full while the tracker fills. The
+        # write lands a dozen entries short of the low-class room, and the reads queued then are retried
+        # after it. Each allocated read issues one speculative read to memory, which counts the entries.
+        room = bench.num_trk - 4
+
+        def loaded():
+            memory_reads = sum(sn.reads_total for sn in bench.sn)
+            channels = [bench.rn_links[rnf.port].tx["req"] for rnf in bench.rnf]
+            held = all(channel.credits <= 1 and channel.queue for channel in channels)
+            return memory_reads >= room - 12 and held
+
+        await bench.wait_for(loaded, 4000, "the tracker to fill with every RN-F request buffer full")
+        await bench.apb.write_ok(regs.offset("QOS_CTRL"), qos_ctrl(h, 4))
+        boundary = bench.qos_threshold.starts[-1]
+        check(bench, bench.qos_threshold.current == 4, "the testbench did not follow the QOS_HIGH_MIN write")
+
+        try:
+            await bench.drain(60000)
+        finally:
+            seen = Counter()
+            arrivals = {0: [], 1: []}
+            for rnf in bench.rnf:
+                for arrival, cycle, klass in rnf.retry_log:
+                    side = "before" if arrival < boundary else "after"
+                    held = "_queued" if side == "before" and cycle > boundary else ""
+                    seen[f"{side}{held}_class{klass}"] += 1
+                    arrivals[klass].append(arrival)
+            bench.log.info(f"qos_threshold_first_cycle={boundary} retry_acks={dict(sorted(seen.items()))} "
+                           f"last_class0_arrival={max(arrivals[0], default=None)} "
+                           f"first_class1_arrival={min(arrivals[1], default=None)}")
+
+        # Flits valid up to the access phase are low, later ones high
+        check(bench, seen["before_class1"] + seen["before_queued_class1"] == 0,
+              f"{seen['before_class1'] + seen['before_queued_class1']} RetryAcks of class 1 for qos 5 flits "
+              f"valid under QOS_HIGH_MIN 8")
+        check(bench, seen["after_class0"] == 0,
+              f"{seen['after_class0']} RetryAcks of class 0 for qos 5 flits valid under QOS_HIGH_MIN 4")
+        check(bench, seen["before_queued_class0"] > 0,
+              "no RetryAck of class 0 after the write for a flit valid before it, so no queued request was checked")
+        check(bench, seen["after_class1"] > 0, "no RetryAck of class 1 for a flit valid after the write")
+
+        # Every read completed once
+        for rnf in bench.rnf:
+            check(bench, rnf.workload.remaining == 0 and rnf.completed == rnf.issued and not rnf.outstanding,
+                  f"RN-F {rnf.port}: {rnf.issued} issued, {rnf.completed} completed, "
+                  f"{len(rnf.outstanding)} outstanding")
             rnf.workload = None
 
 
