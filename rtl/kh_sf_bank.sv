@@ -485,7 +485,27 @@ module kh_sf_bank
       : '0;
 
   assign keep_op = s2_lkup_r.op inside {SF_OP_READ_ONCE, SF_OP_KEEP};
-  assign hit_change = hit && !keep_op && (new_entry != hit_entry);
+
+  // The change of a hit is found for every way beside the tag compare, and
+  // the match picks it. A hit's tag equals the lookup's, so only the state
+  // bits are compared, against the raw presence so that a stale bit of a
+  // disconnected node still counts as a change.
+  kh_sf_state_t [SF_WAYS-1:0] way_old;
+  kh_sf_state_t [SF_WAYS-1:0] way_next;
+  logic         [SF_WAYS-1:0] way_change;
+
+  always_comb begin
+    for (int i = 0; i < SF_WAYS; i++) begin
+      way_old[i]    = '{presence: way_entry[i].presence & i_connected, uniq: way_entry[i].uniq};
+      way_next[i]   = kh_sf_next_state(s2_lkup_r.op, own, way_old[i]);
+      way_change[i] = way_next[i] != kh_sf_state_t'{
+          presence: way_entry[i].presence,
+          uniq: way_entry[i].uniq
+      };
+    end
+  end
+
+  assign hit_change = !keep_op && ((match & way_change) != '0);
   // A miss's next state depends only on the take-back, so the victim request
   // does not wait for the hit entry's state
   kh_sf_state_t miss_state;
@@ -523,7 +543,20 @@ module kh_sf_bank
     else if (free_any) target_idx = free_idx;
   end
 
-  assign target_way = SF_WAYS'(1) << target_idx;
+  // The same choice one-hot, built from the match and the free ways directly
+  // so that the bypass flags do not wait for an encoder and a decoder
+  logic [SF_WAYS-1:0] free_way;
+  logic [SF_WAYS-1:0] victim_way;
+
+  always_comb begin
+    free_way = '0;
+    for (int i = SF_WAYS - 1; i >= 0; i--) begin
+      if (way_alloc[i] && !live[i]) free_way = SF_WAYS'(1) << i;
+    end
+  end
+
+  assign victim_way = SF_WAYS'(1) << victim_idx;
+  assign target_way = hit ? match : (free_any ? free_way : victim_way);
 
   assign o_vb_lkup_valid = s2_valid_r && !s2_sw_r;
   assign o_vb_lkup_line = s2_lkup_r.line;
@@ -582,22 +615,32 @@ module kh_sf_bank
     end
   end
 
+  // Rows with an uncorrectable way dropped and a correctable one fixed. With
+  // no error every flag is low, so the row is copied as it is viewed. A sweep
+  // step writes its own row and never reads these copies back, so they load
+  // on every valid L2 and err_any stays off their enables.
+  kh_sf_row_t repaired_row[SF_MACROS];
+
+  always_comb begin
+    for (int m = 0; m < SF_MACROS; m++) begin
+      repaired_row[m] = view_row[m];
+      for (int w = 0; w < WAYS_W; w++) begin
+        if (dbe[m*WAYS_W+w]) repaired_row[m].way[w] = '0;
+        else if (sbe[m*WAYS_W+w]) repaired_row[m].way[w] = check[m*WAYS_W+w].fixed;
+      end
+    end
+  end
+
   // L3 copies are taken only from a valid L2. Without the condition a change
   // of i_connected would reach them while the clock gate is closed.
   always_ff @(posedge gclk) begin
     if (s2_valid_r) begin
       s3_row_r  <= s2_row;
       s3_mask_r <= (s2_sw_r && (sw_kind_r == SWEEP_CLEAR)) ? sw_macros_r : s2_mask_r;
+      for (int m = 0; m < SF_MACROS; m++) s3_rows_r[m] <= repaired_row[m];
       if (err_any) begin
         s3_we_r  <= err_macro;
         s3_chg_r <= 1'b0;
-        for (int m = 0; m < SF_MACROS; m++) begin
-          s3_rows_r[m] <= view_row[m];
-          for (int w = 0; w < WAYS_W; w++) begin
-            if (dbe[m*WAYS_W+w]) s3_rows_r[m].way[w] <= '0;
-            else if (sbe[m*WAYS_W+w]) s3_rows_r[m].way[w] <= check[m*WAYS_W+w].fixed;
-          end
-        end
       end else if (s2_sw_r) begin
         s3_we_r      <= (sw_kind_r == SWEEP_CLEAR) ? sw_macros_r : SF_MACROS'(1) << s2_sw_macro_r;
         s3_chg_r     <= 1'b0;
@@ -611,7 +654,6 @@ module kh_sf_bank
         s3_chg_way_r   <= target_way;
         s3_chg_entry_r <= new_entry;
         s3_touch_r     <= new_valid;
-        for (int m = 0; m < SF_MACROS; m++) s3_rows_r[m] <= view_row[m];
       end
     end
   end
@@ -868,6 +910,12 @@ module kh_sf_bank
   assert property (@(posedge i_clk) disable iff (!i_rst_n) err_any |=> s2_valid_r && !err_any);
   a_unique_tag :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) l2_done |-> $onehot0(match));
+  a_target_way :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    l2_done |-> (target_way == (SF_WAYS'(1) << target_idx)));
+  a_hit_change :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    l2_done && hit |-> (hit_change == (!keep_op && (new_entry != hit_entry))));
   a_miss_state :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     l2_done && !hit |-> (miss_new_valid == new_valid));
