@@ -70,27 +70,36 @@ module kh_mem
   kh_mem_rd_t  rd_r;
   logic        wr_valid_r;
   kh_mem_wr_t  wr_r;
+  logic        wr_spare_valid_r;
+  kh_mem_wr_t  wr_spare_r;
   logic        dec_valid_r;
   kh_mem_dec_t dec_r;
 
   logic        rd_leave;
   logic        wr_leave;
+  logic        wr_load;
   logic        rd_dec_hit;
   logic        rd_cancelled;
   kh_mem_rd_t  rd_eff;
 
+  // A write that cannot enter the steering register waits in a spare one, so
+  // the write ready is a flop. The slot check behind a leaving write would
+  // otherwise reach the tracker's write arbiter in the same cycle.
   assign o_rd_ready = !rd_valid_r || rd_leave;
-  assign o_wr_ready = !wr_valid_r || wr_leave;
+  assign o_wr_ready = !wr_spare_valid_r;
+  assign wr_load    = !wr_valid_r || wr_leave;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rd_valid_r  <= 1'b0;
-      wr_valid_r  <= 1'b0;
-      dec_valid_r <= 1'b0;
+      rd_valid_r       <= 1'b0;
+      wr_valid_r       <= 1'b0;
+      wr_spare_valid_r <= 1'b0;
+      dec_valid_r      <= 1'b0;
     end else begin
       if (o_rd_ready) rd_valid_r <= i_rd_valid;
-      if (o_wr_ready) wr_valid_r <= i_wr_valid;
-      dec_valid_r <= i_dec_valid;
+      if (wr_load) wr_valid_r <= wr_spare_valid_r || i_wr_valid;
+      wr_spare_valid_r <= !wr_load && (wr_spare_valid_r || i_wr_valid);
+      dec_valid_r      <= i_dec_valid;
     end
   end
 
@@ -102,7 +111,8 @@ module kh_mem
     end else if (rd_dec_hit) begin
       rd_r <= rd_eff;
     end
-    if (o_wr_ready) wr_r <= i_wr;
+    if (wr_load) wr_r <= wr_spare_valid_r ? wr_spare_r : i_wr;
+    if (o_wr_ready) wr_spare_r <= i_wr;
     dec_r <= i_dec;
   end
 
@@ -276,6 +286,8 @@ module kh_mem
     i_wr_valid && !o_wr_ready |=> i_wr_valid && $stable(
       i_wr
   ));
+  a_wr_spare_behind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_spare_valid_r |-> wr_valid_r);
   a_rd_mode :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_rd_valid |-> i_rd.mode inside {RD_SPEC, RD_DMT, RD_BUF});
