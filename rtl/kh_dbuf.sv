@@ -166,28 +166,35 @@ module kh_dbuf
   assign used_nxt = (used_r & ~free_mask) | alloc_mask;
 
   // The next free-count flags are formed from flops for every change of the
-  // count, from three freed to three taken. The freed count picks one set per
-  // request size ahead of the grant, and the grant and its size pick last, so
-  // the tracker's allocation arbiter ends at a single mux. A context holds at
-  // most one buffer of each place, so the freed count is a sum of three ORs.
+  // count, from three freed to three taken. The count taken picks one set per
+  // freed count, and the freed count picks last, because the freed context
+  // arrives late from the tracker's free arbiter and is compared here with
+  // every owner. The freed count is kept as three at-least flags, which
+  // select without an adder. The grant drives only the count taken, which
+  // keeps its load off the tracker's allocation path.
   localparam int STEPS = 2 * MAX_BUFS + 1;
 
-  logic [1:0] freed;
-  logic [1:0] enough_nxt[STEPS][MAX_BUFS+1];
-  logic [1:0] enough_take[MAX_BUFS+1][MAX_BUFS+1];
-  logic [1:0] enough_sel[MAX_BUFS+1];
+  logic [MAX_BUFS-1:0] freed_place;
+  logic [MAX_BUFS-1:0] freed_least;
+  logic [         1:0] taken;
+  logic [         1:0] enough_nxt  [     STEPS] [MAX_BUFS+1];
+  logic [         1:0] enough_free [MAX_BUFS+1] [MAX_BUFS+1];
+  logic [         1:0] enough_sel  [MAX_BUFS+1];
 
+  // A context holds at most one buffer of each place
   always_comb begin
-    freed = '0;
     for (int k = 0; k < MAX_BUFS; k++) begin
-      logic owned;
-      owned = 1'b0;
+      freed_place[k] = 1'b0;
       for (int b = 0; b < NUM_DBUF; b++) begin
-        owned = owned || (free_mask[b] && (buf_sel_r[b] == kh_buf_sel_e'(k)));
+        freed_place[k] = freed_place[k] || (free_mask[b] && (buf_sel_r[b] == kh_buf_sel_e'(k)));
       end
-      freed = freed + 2'(owned);
     end
   end
+
+  assign freed_least[0] = |freed_place;
+  assign freed_least[1] = (freed_place[0] && freed_place[1]) || (freed_place[0] && freed_place[2])
+                       || (freed_place[1] && freed_place[2]);
+  assign freed_least[2] = &freed_place;
 
   always_comb begin
     for (int d = 0; d < STEPS; d++) begin
@@ -198,23 +205,24 @@ module kh_dbuf
     end
   end
 
-  // Sets for each taken count, picked by the freed count
+  assign taken = o_alloc_gnt ? i_alloc.count : '0;
+
+  // Sets for each freed count, picked by the count taken
   always_comb begin
-    for (int t = 0; t <= MAX_BUFS; t++) begin
+    for (int f = 0; f <= MAX_BUFS; f++) begin
       for (int c = 0; c <= MAX_BUFS; c++) begin
-        enough_take[t][c] = enough_nxt[MAX_BUFS+t][c];
-        for (int f = 1; f <= MAX_BUFS; f++) begin
-          if (freed == 2'(f)) enough_take[t][c] = enough_nxt[MAX_BUFS+t-f][c];
-        end
+        enough_free[f][c] = enough_nxt[MAX_BUFS+int'(taken)-f][c];
       end
     end
   end
 
-  // Late select by the grant and its size
+  // Late select by the freed count
   always_comb begin
     for (int c = 0; c <= MAX_BUFS; c++) begin
-      enough_sel[c] = enough_take[0][c];
-      if (o_alloc_gnt) enough_sel[c] = enough_take[i_alloc.count][c];
+      enough_sel[c] = enough_free[0][c];
+      for (int f = 1; f <= MAX_BUFS; f++) begin
+        if (freed_least[f-1]) enough_sel[c] = enough_free[f][c];
+      end
     end
   end
 
@@ -769,6 +777,11 @@ module kh_dbuf
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_valid |-> alloc_ctx_owns == '0);
   a_alloc_free_bufs :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (alloc_mask & used_r) == '0);
+  for (genvar c = 0; c <= MAX_BUFS; c++) begin : g_enough_check
+    a_enough_flags :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      enough_r[c] == {int'(free_count) >= c, int'(free_count) >= c + DBUF_RESERVE});
+  end
   a_alloc_not_freed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_alloc_valid && i_free_valid |-> i_alloc.ctx != i_free_ctx);
