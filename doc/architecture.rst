@@ -508,9 +508,11 @@ destination, so SN-F data can never block behind a flow that waits for it.
 Tracker reads, decisions and writes are registered at kh_mem's input before
 they are steered to a port. A decision that overtakes its read there is
 applied to the waiting read, and a cancelled read that never reached a slot
-is dropped. A read that reaches a port with an empty request queue is
-presented to the SN-F in the cycle it takes its slot, so the input register
-adds no cycle to the miss latency.
+is dropped. A write that arrives while the write register cannot empty is
+held in a second register behind it, and ``o_wr_ready`` is low only while
+that register is full, so the ready comes from a flop. A read that reaches a
+port with an empty request queue is presented to the SN-F in the cycle it
+takes its slot, so the input register adds no cycle to the miss latency.
 
 kh_mem takes every SN-F read beat in the cycle it arrives, whatever the state
 of its requester. A beat goes straight to the output register when its
@@ -885,7 +887,7 @@ models for error injection.
 
 * ``i_rd_valid``, ``i_rd`` (``kh_mem_rd_t``), ``o_rd_ready``
 * ``i_dec_valid``, ``i_dec`` (``kh_mem_dec_t``, event)
-* ``i_wr_valid``, ``i_wr`` (``kh_mem_wr_t``), ``o_wr_ready``
+* ``i_wr_valid``, ``i_wr`` (``kh_mem_wr_t``), ``o_wr_ready`` (from a register)
 * ``o_rd_evt_valid[NUM_SNF]``, ``o_rd_evt[NUM_SNF]``,
   ``o_wr_evt_valid[NUM_SNF]``, ``o_wr_evt[NUM_SNF]`` (events)
 * ``o_sn_req_valid[NUM_SNF]``, ``o_sn_req_flit[NUM_SNF]``, ``i_sn_req_ready[NUM_SNF]``
@@ -1716,6 +1718,24 @@ snoop.
 * Each line buffer's clock-gate enable is formed from the registered grant,
   the registered owner match of the merge stage, and the write stage. A send is registered in kh_dbuf before its buffer is looked
   up.
+* The SF bank finds whether a hit changes its entry for every way beside the
+  tag compare, comparing only the presence and unique bits, and the match
+  picks the result. The way to change is formed one-hot from the match, the
+  free ways and the victim, without an encoder and decoder. Both had been in
+  series with the compare on the path into the bypass flags.
+* The SF bank's L3 row copies load on every valid L2, with a repaired way
+  chosen by its own error flags. A sweep step never reads the copies back,
+  so the row-wide mux and enables no longer wait for the error summary.
+* kh_mem holds a write that cannot enter its write register in a second
+  register, so ``o_wr_ready`` is a flop. The slot check of the leaving write
+  had reached the tracker's write arbiter in the same cycle. The latency of
+  a write into an empty register is unchanged.
+* kh_dbuf picks the next free-count flags by the count taken first and by
+  the freed count last, since the freed context from the tracker's free
+  arbiter, compared with every owner, arrives after the grant. The freed
+  count is formed as three at-least flags instead of a sum. The grant
+  reaches the flags only through the count taken, which keeps its load off
+  the tracker's allocation path.
 
 13.4 Layout
 -----------
