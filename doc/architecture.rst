@@ -1720,9 +1720,9 @@ snoop.
   up.
 * The SF bank finds whether a hit changes its entry for every way beside the
   tag compare, comparing only the presence and unique bits, and the match
-  picks the result. The way to change is formed one-hot from the match, the
-  free ways and the victim, without an encoder and decoder. Both had been in
-  series with the compare on the path into the bypass flags.
+  picks the result. The hit entry's select, its next state and a compare of
+  the whole entry had been in series with the tag compare on the path into
+  the bypass flags.
 * The SF bank's L3 row copies load on every valid L2, with a repaired way
   chosen by its own error flags. A sweep step never reads the copies back,
   so the row-wide mux and enables no longer wait for the error summary.

@@ -543,20 +543,7 @@ module kh_sf_bank
     else if (free_any) target_idx = free_idx;
   end
 
-  // The same choice one-hot, built from the match and the free ways directly
-  // so that the bypass flags do not wait for an encoder and a decoder
-  logic [SF_WAYS-1:0] free_way;
-  logic [SF_WAYS-1:0] victim_way;
-
-  always_comb begin
-    free_way = '0;
-    for (int i = SF_WAYS - 1; i >= 0; i--) begin
-      if (way_alloc[i] && !live[i]) free_way = SF_WAYS'(1) << i;
-    end
-  end
-
-  assign victim_way = SF_WAYS'(1) << victim_idx;
-  assign target_way = hit ? match : (free_any ? free_way : victim_way);
+  assign target_way = SF_WAYS'(1) << target_idx;
 
   assign o_vb_lkup_valid = s2_valid_r && !s2_sw_r;
   assign o_vb_lkup_line = s2_lkup_r.line;
@@ -910,9 +897,6 @@ module kh_sf_bank
   assert property (@(posedge i_clk) disable iff (!i_rst_n) err_any |=> s2_valid_r && !err_any);
   a_unique_tag :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) l2_done |-> $onehot0(match));
-  a_target_way :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    l2_done |-> (target_way == (SF_WAYS'(1) << target_idx)));
   a_hit_change :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     l2_done && hit |-> (hit_change == (!keep_op && (new_entry != hit_entry))));
