@@ -35,8 +35,9 @@ PNR_PARAMS_sf_bank        := BANK=0
 PNR_PARAMS_link_dat_merge := PORTS=2
 PNR_PARAMS_link_rx_dat    := WIDTH=329
 
-# Sub-blocks of the links take the gated clock at a port of their own
-PNR_CLOCKS       = i_clk $(if $(filter link_%,$(1)),i_gclk)
+# Sub-blocks of the links and the SF victim buffer take the gated clock at a
+# port of their own
+PNR_CLOCKS       = i_clk $(if $(filter link_% sf_vb,$(1)),i_gclk)
 
 PNR_DIR          := $(BUILD)/pnr
 PNR_CORES        ?= 2
