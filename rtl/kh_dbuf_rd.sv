@@ -98,18 +98,25 @@ module kh_dbuf_rd
   // credits only stops its own lines. A send is registered before its buffer
   // is looked up and counts against its port's room while it waits there.
   logic                          send_valid_r;
+  logic         [    NUM_RN-1:0] send_port_r;
   kh_buf_send_t                  send_r;
   send_cmd_t                     send_cmd;
   send_cmd_t    [    NUM_RN-1:0] send_head;
   logic         [    NUM_RN-1:0] send_empty;
   logic         [    NUM_RN-1:0] send_pop;
-  logic         [SEND_CNT_W-1:0] send_count   [NUM_RN];
+  logic         [SEND_CNT_W-1:0] send_count    [NUM_RN];
+  logic         [    NUM_RN-1:0] send_room_one;
+  logic         [    NUM_RN-1:0] send_room_two;
 
+  // The port is decoded as the send is loaded, which keeps the compare off the
+  // room and ready path into the tracker's send arbiter
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       send_valid_r <= 1'b0;
+      send_port_r  <= '0;
     end else begin
       send_valid_r <= i_send_valid && o_send_ready;
+      send_port_r  <= (i_send_valid && o_send_ready) ? (NUM_RN'(1) << i_send.port) : '0;
     end
   end
 
@@ -133,7 +140,7 @@ module kh_dbuf_rd
     ) u_send_q (
         .i_clk(i_gclk),
         .i_rst_n(i_rst_n),
-        .i_push(send_valid_r && (send_r.port == RN_W'(n))),
+        .i_push(send_port_r[n]),
         .i_data(send_cmd),
         .i_pop(send_pop[n]),
         .o_data(send_head[n]),
@@ -144,8 +151,10 @@ module kh_dbuf_rd
         .o_count(send_count[n])
     );
 
-    assign o_send_room[n] = (32'(send_count[n]) + 32'(send_valid_r && (send_r.port == RN_W'(n))))
-                          < SEND_DEPTH;
+    // Room flags
+    assign send_room_one[n] = 32'(send_count[n]) < SEND_DEPTH;
+    assign send_room_two[n] = 32'(send_count[n]) < SEND_DEPTH - 1;
+    assign o_send_room[n]   = send_port_r[n] ? send_room_two[n] : send_room_one[n];
   end
 
   // Port numbers past the last RN have no room
@@ -481,6 +490,15 @@ module kh_dbuf_rd
 
 `ifndef SYNTHESIS
   logic [NUM_DBUF-1:0] send_hit;
+  logic [  NUM_RN-1:0] send_room_ref;
+
+  // Room as a count plus the pending push
+  always_comb begin
+    for (int n = 0; n < NUM_RN; n++) begin
+      send_room_ref[n] = (32'(send_count[n]) + 32'(send_valid_r && (send_r.port == RN_W'(n))))
+                       < SEND_DEPTH;
+    end
+  end
 
   always_comb begin
     for (int b = 0; b < NUM_DBUF; b++) begin
@@ -496,6 +514,11 @@ module kh_dbuf_rd
   a_send_port :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_send_valid |-> (32'(i_send.port) < NUM_RN));
+  a_send_port_decode :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    send_port_r == (send_valid_r ? (NUM_RN'(1) << send_r.port) : '0));
+  a_send_room_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_send_room == send_room_ref);
   a_send_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_send_valid && !o_send_ready |=> i_send_valid && $stable(
