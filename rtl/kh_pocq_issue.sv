@@ -259,6 +259,7 @@ module kh_pocq_issue
   logic [ NUM_RN-1:0] send_room;
   logic               send_load;
   logic               send_any;
+  logic               send_take;
   logic               send_valid_r;
   kh_buf_send_t       send_r;
   kh_buf_send_t       send_pick;
@@ -269,23 +270,25 @@ module kh_pocq_issue
 
   always_comb begin
     for (int i = 0; i < NUM_TRK; i++) begin
-      send_ok[i] = send_load && i_send_req[i] && send_room[i_send_pay[i].port];
+      send_ok[i] = i_send_req[i] && send_room[i_send_pay[i].port];
     end
   end
 
-  kh_pocq_arb #(
-      .N   (NUM_TRK),
-      .HOLD(1'b0)
+  // The ready comes late from the line buffers, so it is kept out of the
+  // requests. It only advances the pointer and takes the grant.
+  kh_rr_arb #(
+      .N(NUM_TRK)
   ) u_send_arb (
       .i_clk    (gclk),
       .i_rst_n  (i_rst_n),
       .i_req    (send_ok),
-      .i_first  ('0),
-      .i_ready  (1'b1),
-      .o_valid  (send_any),
+      .i_advance(send_load),
       .o_gnt    (send_arb_gnt),
       .o_gnt_idx(send_idx)
   );
+
+  assign send_any  = send_ok != '0;
+  assign send_take = send_any && send_load;
 
   always_comb begin
     send_pick = '0;
@@ -306,12 +309,12 @@ module kh_pocq_issue
   end
 
   always_ff @(posedge gclk) begin
-    if (send_any) send_r <= send_pick;
+    if (send_take) send_r <= send_pick;
   end
 
   assign o_buf_send_valid = send_valid_r;
   assign o_buf_send       = send_r;
-  assign o_send_gnt       = send_arb_gnt;
+  assign o_send_gnt       = send_load ? send_arb_gnt : '0;
 
   assign o_busy = dec_valid_r || wr_valid_r || send_valid_r;
 
