@@ -1997,6 +1997,12 @@ snoop.
   count is formed as three at-least flags instead of a sum. The grant
   reaches the flags only through the count taken, which keeps its load off
   the tracker's allocation path.
+* kh_dbuf decodes the port of its registered send as the send is loaded,
+  and a port's send room picks between the room-for-one and room-for-two
+  flags of its queue count by that decoded bit. The room is then formed from
+  flops alone. The tracker's send arbiter ranks the entries whose port has
+  room, and the ready of the line buffers only advances its pointer and
+  takes the grant. The sends and their order are the same in every cycle.
 
 13.4 Layout
 -----------
