@@ -550,14 +550,20 @@ module kh_snp
   a_done_state :
   assert property (disable iff (!i_rst_n) (active_r & ~open_r) == '0);
 
+  // A net sampled a cycle late ($past, $stable or the left side of |=>) is
+  // declared outside the generate loop. Verilator takes the past value of a
+  // net declared inside it from the loop's first copy.
+  logic [NUM_RNF-1:0] snp_stalled;
+
+  assign snp_stalled = o_snp_valid & ~i_snp_ready;
+
   for (genvar n = 0; n < NUM_RNF; n++) begin : g_assert_target
-    logic stalled;
     logic queued_any;
-    assign stalled    = o_snp_valid[n] && !i_snp_ready[n];
     assign queued_any = (node_column(queued_r, RNF_W'(n)) != '0);
 
     a_snp_hold :
-    assert property (disable iff (!i_rst_n) stalled |=> o_snp_valid[n] && $stable(o_snp_flit[n]));
+    assert property (disable iff (!i_rst_n)
+      snp_stalled[n] |=> o_snp_valid[n] && $stable(o_snp_flit[n]));
 
     a_push_room :
     assert property (disable iff (!i_rst_n) queue_push[n] |-> !queue_full[n]);
