@@ -487,7 +487,7 @@ module kh_link
 `ifndef SYNTHESIS
       a_snp_held :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        (i_snp_valid[n] && !snp_ready) |=> $stable(
+        (i_snp_valid[n] && !o_snp_ready[n]) |=> $stable(
           i_snp_flit[n]
       ));
 `endif
@@ -757,12 +757,12 @@ module kh_link
 `ifndef SYNTHESIS
     a_sn_req_held :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_sn_req_valid[k] && !req_ready) |=> $stable(
+      (i_sn_req_valid[k] && !o_sn_req_ready[k]) |=> $stable(
         i_sn_req_flit[k]
     ));
     a_sn_dat_held :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_sn_dat_valid[k] && !dat_ready) |=> $stable(
+      (i_sn_dat_valid[k] && !o_sn_dat_ready[k]) |=> $stable(
         i_sn_dat_flit[k]
     ));
     a_rx_state_legal :
