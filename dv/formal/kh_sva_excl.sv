@@ -27,21 +27,21 @@ module kh_sva_excl
   else $error("exclusive monitor register moved across an edge with its clock enable low");
 
   // Case equality, because a line is unknown until its monitor is first set.
-  // Under Verilator the gated lines are sampled after some gated edges and
-  // before others, which reports moves that did not happen. The check runs
-  // in the simulator, and the formal proof of kh_excl covers the property.
-`ifndef VERILATOR
+  // The lines are copied into a packed vector outside the loop. Verilator
+  // refuses $past of an unpacked port element, and takes the past value of a
+  // net declared inside a generate loop from the loop's first copy.
+  kh_line_t [NUM_EXCL_MON-1:0] mon_lines;
+
+  always_comb begin
+    for (int m = 0; m < NUM_EXCL_MON; m++) mon_lines[m] = mon_line_r[m];
+  end
+
   for (genvar m = 0; m < NUM_EXCL_MON; m++) begin : g_mon
-    kh_line_t line;
-
-    assign line = mon_line_r[m];
-
     a_cg_hold_line :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !o_cg_en |=> (line === $past(line)))
+      !o_cg_en |=> (mon_lines[m] === $past(mon_lines[m])))
     else $error("exclusive monitor line moved across an edge with its clock enable low");
   end
-`endif
 
   // The request register loads on every gated edge and is read only under
   // its valid bit, so it is checked where it is read
