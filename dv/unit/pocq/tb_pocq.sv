@@ -742,13 +742,32 @@ module tb_pocq;
   end
 
   // ---------------------------------------------------------------------------
+  // Request driver
+  // ---------------------------------------------------------------------------
+
+  // Tasks stage a request and wait for the next rising edge. The driver puts
+  // the staged requests on the lanes at the falling edge and clears them, so a
+  // lane drops after one cycle unless a task stages another. Valid is never
+  // set and cleared by two assignments at one edge, which Verilator orders by
+  // their place in the source when they sit in a loop of a waiting task.
+  kh_alloc_t [1:0] alloc_staged;
+  logic      [1:0] alloc_staged_valid;
+
+  always @(negedge i_clk) begin
+    alloc              = alloc_staged;
+    alloc_valid        = alloc_staged_valid;
+    alloc_staged_valid = '0;
+  end
+
+  // ---------------------------------------------------------------------------
   // Stimulus helpers
   // ---------------------------------------------------------------------------
 
   task automatic reset_all();
-    i_rst_n     = 1'b0;
-    alloc_valid = '0;
-    alloc       = '0;
+    i_rst_n            = 1'b0;
+    alloc_valid        = '0;
+    alloc              = '0;
+    alloc_staged_valid = '0;
     ready_pct   = 100;
     auto_ack    = 1'b1;
     dat_stall   = 1'b0;
@@ -825,11 +844,10 @@ module tb_pocq;
   task automatic issue(input int txn, input kh_req_op_e op, input int port, input kh_line_t line,
                        input bit ack = 1'b1, input int lane = 0);
     note_txn(txn, op, port, line, ack);
-    alloc[lane]       <= make_req(txn, op, port, line, ack);
-    alloc_valid[lane] <= 1'b1;
+    alloc_staged[lane]       = make_req(txn, op, port, line, ack);
+    alloc_staged_valid[lane] = 1'b1;
     @(posedge i_clk);
     txns[txn].alloc_cycle = cycle;
-    alloc_valid[lane] <= 1'b0;
   endtask
 
   task automatic issue_pair(input int txn0, input kh_req_op_e op0, input int port0,
@@ -837,11 +855,10 @@ module tb_pocq;
                             input int port1, input kh_line_t line1);
     note_txn(txn0, op0, port0, line0, 1'b1);
     note_txn(txn1, op1, port1, line1, 1'b1);
-    alloc[0]    <= make_req(txn0, op0, port0, line0, 1'b1);
-    alloc[1]    <= make_req(txn1, op1, port1, line1, 1'b1);
-    alloc_valid <= 2'b11;
+    alloc_staged[0]    = make_req(txn0, op0, port0, line0, 1'b1);
+    alloc_staged[1]    = make_req(txn1, op1, port1, line1, 1'b1);
+    alloc_staged_valid = 2'b11;
     @(posedge i_clk);
-    alloc_valid <= 2'b00;
   endtask
 
   task automatic wait_idle(input string name);

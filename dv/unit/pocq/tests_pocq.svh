@@ -100,6 +100,23 @@ task automatic t_read_once_miss();
   check(snp_log.size() == 0, "ReadOnce miss snooped");
 endtask
 
+// Requests issued from a loop on consecutive cycles are each allocated once
+task automatic t_back_to_back();
+  localparam int COUNT = 6;
+  begin_test("back_to_back");
+  for (int t = 0; t < COUNT; t++) issue(80 + t, REQ_READ_NO_SNP, 8, line_of(400 + t), 1'b0);
+  end_test("back_to_back");
+  for (int t = 1; t < COUNT; t++) begin
+    check(txns[80 + t].alloc_cycle == txns[80].alloc_cycle + t,
+          "back_to_back: requests not issued on consecutive cycles");
+  end
+  check(rd_log.size() == COUNT, $sformatf("back_to_back: %0d reads for %0d requests",
+                                          rd_log.size(), COUNT));
+  foreach (rd_log[i]) begin
+    check(rd_log[i].line == line_of(400 + i), "back_to_back: reads out of order");
+  end
+endtask
+
 task automatic t_read_shared(input string name, input kh_req_op_e op, input kh_rnf_vec_t pres,
                              input bit uniq, input kh_cstate_e want);
   kh_line_t l;
@@ -950,9 +967,9 @@ task automatic t_random(input int count, input int pct);
         end
       end
     end
-    alloc[0]    <= a[0];
-    alloc[1]    <= a[1];
-    alloc_valid <= {v[1], v[0]};
+    alloc_staged[0]    = a[0];
+    alloc_staged[1]    = a[1];
+    alloc_staged_valid = {v[1], v[0]};
     if (($urandom % 40) == 0 && vb_busy == '0 && victims < NUM_VB) begin
       ev_t ev;
       ev = '{default: 0};
@@ -966,7 +983,6 @@ task automatic t_random(input int count, input int pct);
       victims++;
     end
     @(posedge i_clk);
-    alloc_valid <= '0;
   end
   end_test(name);
   check(vb_log.size() == victims, {name, ": victims not all freed"});
@@ -979,6 +995,7 @@ endtask
 task automatic run_all();
   t_read_no_snp();
   t_read_once_miss();
+  t_back_to_back();
   t_read_shared("read_shared_miss", REQ_READ_SHARED, '0, 1'b0, CS_UC);
   t_read_shared("read_clean_s", REQ_READ_CLEAN, bit_of(0) | bit_of(2), 1'b0, CS_SC);
   t_read_shared("read_shared_u_own", REQ_READ_SHARED, bit_of(1), 1'b1, CS_UC);
