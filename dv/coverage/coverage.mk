@@ -14,10 +14,8 @@ COV_LIMIT ?= 90
 COV_SKIP  := test_sf_activity test_bandwidth test_reduced test_regs_reduced test_macro_build
 COV_TESTS ?= $(filter-out $(COV_SKIP),$(TESTS))
 
-# Unit testbenches in the full build: name, file list, top, pass line, seeds.
-# The snoop-filter and tracker testbenches fail under Verilator and are not run
-# (README.rst in this folder).
-COV_UNITS      := mem pwr regs linkerr
+# Unit testbenches in the full build: name, file list, top, pass line, seeds
+COV_UNITS      := sf mem pocq pwr regs linkerr
 COV_sf_F       := dv/unit/sf/tb_kh_sf.f
 COV_sf_TOP     := tb_kh_sf
 COV_sf_PASS    := ^TB PASS
@@ -60,8 +58,9 @@ COV_OPT    := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 COV_VPI     = --vpi -LDFLAGS "-Wl,-rpath,$(COV_LIB) -L$(COV_LIB) -lcocotbvpi_verilator"
 COV_LIB     = $(shell cocotb-config --lib-dir)
 COV_MAIN    = $(shell cocotb-config --share)/lib/verilator/verilator.cpp
-COV_SRC    := $(wildcard rtl/*.sv) $(RTL_F) dv/tb/kh_tb.sv dv/tb/kh_tb.f dv/tb/kh_tb_cover.sv \
-              dv/coverage/kh_tb_cov.f dv/coverage/public.vlt
+COV_SVA    := $(wildcard dv/formal/kh_sva_*.sv)
+COV_SRC    := $(wildcard rtl/*.sv) $(RTL_F) $(COV_SVA) dv/tb/kh_tb.sv dv/tb/kh_tb.f \
+              dv/tb/kh_tb_cover.sv dv/coverage/kh_tb_cov.f dv/coverage/public.vlt
 
 COV_TOP_BIN  := $(COV_OUT)/top/obj/Vtop
 COV_TOP_DATA := $(foreach t,$(COV_TESTS),$(COV_OUT)/top/$(t)/coverage.dat)
@@ -75,7 +74,7 @@ COV_RESULTS  := $(COV_TOP_DATA:coverage.dat=results.xml) $(COV_PY_DATA:coverage.
 # Verdict: every run passed, then the merged figures and cover points
 # -----------------------------------------------------------------------------
 
-coverage: $(COV_TOP_DATA) $(COV_UNIT_DATA) $(COV_PY_DATA)
+coverage: $(COV_TOP_DATA) $(COV_UNIT_DATA) $(COV_PY_DATA) | $(COV_OUT)/sampled.txt
 	cat dv/known_failures.txt dv/coverage/known_failures.txt > $(COV_OUT)/known.txt
 	python3 dv/check_results.py --known $(COV_OUT)/known.txt $(COV_RESULTS)
 	verilator_coverage --write $(COV_OUT)/merged.dat $^
@@ -84,8 +83,17 @@ coverage: $(COV_TOP_DATA) $(COV_UNIT_DATA) $(COV_PY_DATA)
 	  --uncovered $(COV_OUT)/uncovered.txt $(COV_OUT)/merged.dat \
 	  > $(COV_OUT)/report.txt; status=$$?; cat $(COV_OUT)/report.txt; exit $$status
 
-coverage-build: $(COV_TOP_BIN) \
+coverage-build: $(COV_OUT)/sampled.txt $(COV_TOP_BIN) \
   $(foreach u,$(COV_UNITS) $(COV_PY_UNITS),$(COV_OUT)/unit/$(u)/obj/Vtop)
+
+# Verilator takes the past value of a net declared in a generate loop from the
+# loop's first copy, so a property that reads one checks another lane
+$(COV_OUT)/sampled.txt: $(wildcard rtl/*.sv) $(RTL_F) $(COV_SVA) dv/coverage/check_sampled.py
+	@mkdir -p $(@D)
+	python3 dv/coverage/check_sampled.py --top $(TOP) -f $(RTL_F) $(COV_SVA) > $@.tmp \
+	  || { cat $@.tmp; rm -f $@.tmp; exit 1; }
+	@mv $@.tmp $@
+	@cat $@
 
 # -----------------------------------------------------------------------------
 # Top-level testbench with the cover points bound in

@@ -32,3 +32,7 @@ public_flat_rd -module "kh_hnf" -var "quiesce"
 public_flat_rd -module "kh_hnf" -var "qstate"
 public_flat_rd -module "kh_hnf" -var "err_valid"
 public_flat_rd -module "kh_hnf" -var "err"
+
+// Lookup results of the snoop filter, read by the disconnect tests
+public_flat_rd -module "kh_sf" -var "o_res_valid"
+public_flat_rd -module "kh_sf" -var "o_res"
