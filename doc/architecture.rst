@@ -536,8 +536,9 @@ pipeline reads the row (L1). It compares tags on the raw data while the
 syndromes are checked, and picks the lowest free way and the pseudo-LRU
 victim in parallel with the compare (L2). It encodes only the changed entry,
 merges it into the row and writes the one changed macro row (L3). A lookup
-that changes nothing writes nothing, and pseudo-LRU bits change only with an
-entry write. A write holds its macro for one cycle and stalls a read of that
+that changes nothing writes nothing, and the in-row pseudo-LRU bits change
+only with an entry write. A hit also points the set's flop bits away from its
+macro, which costs no macro enable. A write holds its macro for one cycle and stalls a read of that
 bank in that cycle. Rows being written are forwarded, unencoded, to younger
 lookups of the same row, so no lookup sees a stale row.
 

@@ -2658,8 +2658,10 @@ chooses 3 over 2. With 8 ways only macros 0 and 1 are chosen (bit 0 taken as
 0), and with 4 ways only macro 0. When an entry is written (allocated or
 changed), both levels are updated to point away from it: bit 0 becomes the
 inverse of bit 1 of its index, and the bit below it (bit 1 for indices 0 and
-1, bit 2 for 2 and 3) becomes the inverse of bit 0 of its index. A lookup
-that changes no entry changes no pseudo-LRU bit.
+1, bit 2 for 2 and 3) becomes the inverse of bit 0 of its index. A hit
+that changes no entry updates the macro level in the same way and leaves the
+row's ``plru`` bits unchanged, so it writes no macro. A miss that allocates
+nothing changes no pseudo-LRU bit.
 
 14 Features not yet built
 =========================
