@@ -899,7 +899,10 @@ following hold: its completion has been sent, its CompAck has arrived if one
 is expected, every line buffer it owns has drained, every SN-F write it
 issued has received its Comp, and every snoop it sent has been answered. A
 read that expects CompAck therefore holds its line until CompAck, so no snoop
-for the line reaches the requester before its data or Comp.
+for the line reaches the requester before its data or Comp. A ReadOnce
+served by direct cache transfer without CompAck is the exception: its
+completion is the owner's forwarded CompData, and it releases without waiting
+for it (section 6.8).
 
 Requests to different lines are not ordered with each other, except the
 ordered writes of an RN-I stream (section 6.12).
