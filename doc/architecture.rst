@@ -1784,18 +1784,19 @@ Timing is static timing of the synthesized netlist, with wire loads estimated
 from the area and no buffering beyond that of synthesis. Synthesis also
 reports an estimate that adds the buffering of layout, which is less strict
 and is not quoted. The figures below were measured by ``make synth`` and
-``make synth CFG=reduced``. Areas include the macros.
+``make synth CFG=reduced`` on the RTL of this release, each run twice with
+the same result. Areas include the macros.
 
 ==========================  ===============  ===============
 Figure                      Full             Reduced
 ==========================  ===============  ===============
-Cells                       693,500          518,369
-Registers                   118,521          100,564
+Cells                       692,119          519,207
+Registers                   118,301          100,339
 Clock gates                 176              128
-Area (um2)                  183,780          98,455
-Worst setup slack (ps)      -192.1           -149.0
-Total negative slack (ps)   -33,662          -13,385
-Failing endpoints           691              127
+Area (um2)                  184,051          98,891
+Worst setup slack (ps)      -169.1           -83.9
+Total negative slack (ps)   -3,030           -247
+Failing endpoints           62               5
 ==========================  ===============  ===============
 
 ``make area`` divides the last run's netlist among the top-level units. A
@@ -1808,67 +1809,50 @@ ports, each sized to its credit loop.
 =========  =========  =========  ======  ==========  ==========
 Unit       Cells      Registers  Macros  Area (um2)  Macro area
 =========  =========  =========  ======  ==========  ==========
-kh_link    243,326    57,844     0       35,204      0
-kh_admit   9,966      1,209      0       1,337       0
-kh_pocq    165,840    15,787     0       19,635      0
-kh_sf      118,161    14,514     32      103,520     88,060
-kh_snp     27,207     4,598      0       3,613       0
-kh_mem     45,881     9,204      8       8,073       1,835
-kh_dbuf    39,513     7,922      4       6,458       917
-kh_amo     12,358     2,691      0       1,798       0
-kh_excl    12,673     2,565      0       1,776       0
-kh_pwr     600        69         0       73          0
-kh_regs    17,975     2,118      0       2,293       0
-Total      693,500    118,521    44      183,780     90,812
+kh_link    232,847    57,772     0       33,966      0
+kh_admit   10,293     1,209      0       1,384       0
+kh_pocq    163,154    15,787     0       19,430      0
+kh_sf      119,645    14,514     32      103,781     88,060
+kh_snp     26,533     4,598      0       3,577       0
+kh_mem     58,016     9,284      8       9,638       1,835
+kh_dbuf    39,802     7,930      4       6,498       917
+kh_amo     11,468     2,454      0       1,709       0
+kh_excl    12,622     2,566      0       1,777       0
+kh_pwr     668        69         0       80          0
+kh_regs    17,071     2,118      0       2,211       0
+Total      692,119    118,301    44      184,051     90,812
 =========  =========  =========  ======  ==========  ==========
 
-The clock is not met. Paths in units that a change did not touch moved by
-up to about 150 ps from one build to the next, so a slack within that margin
-is no firm pass or fail. The failing endpoints are grouped in the table
-below by the unit where each path starts and the unit where it ends.
+The clock is not met. The failing endpoints are grouped in the table below
+by the unit where each path starts and the unit where it ends.
 
 =========  ==============  ==============  =========  ===============
 Build      Start unit      End unit        Failing    Worst (ps)
 =========  ==============  ==============  =========  ===============
-Full       kh_link         kh_link         670        -192.1
-Full       kh_mem          kh_pocq         2          -46.4
-Full       kh_pocq         kh_dbuf         3          -38.9
-Full       kh_pocq         kh_amo          16         -29.8
-Reduced    kh_regs         kh_link         90         -149.0
-Reduced    kh_amo          kh_amo          14         -78.4
-Reduced    kh_sf           kh_sf           23         -20.1
+Full       kh_pocq         kh_pocq         60         -169.1
+Full       kh_pocq         kh_dbuf         1          -35.1
+Full       kh_pocq         kh_amo          1          -17.0
+Reduced    kh_pocq         kh_pocq         4          -83.9
+Reduced    kh_pocq         kh_admit        1          -46.4
 =========  ==============  ==============  =========  ===============
 
-The links' paths start at one port's registered request head and run
-through admission's pick and its ready back into every port's head
-register. The reduced build's worst paths start at the QoS threshold of the
-register block, which admission compares with every request's QoS in the
-same cycle. The paths of the lookup result into the snoop unit, the line
-buffers, the tracker and the register block, which failed by up to 510 ps
-before the changes of section 13.3, all pass. A build of the same design
-before the last link changes reached -25.0 ps with 44 failing endpoints.
+Every remaining path starts at an entry's state register. Four end in the
+direct snoop's count of line buffers in use (``buf_used_r`` of
+kh_pocq_direct), through the buffer take and free counts, and the other 56
+of the full build end at entry clock-gate enables (worst -89.4 ps), which
+are held to the period less the 180 ps lead of the gate's clock (section
+13). The 670 paths of the links and the groups of the admission, atomic,
+snoop-filter, memory and line-buffer units that failed before the changes
+of section 13.3 all pass.
 
-The figures above precede the ingress bits, the head slots and the
-admission budgets of section 13.3. The builds after those changes are given
-in the table below. The full build was synthesized before the last change
-to the allocation register of kh_admit, and the reduced build after it.
-
-=========  ==========  ========  ===================  ===============  ===============
-Build      Worst (ps)  Failing   Worst group          Admission worst  Request buffer
-                                                      (ps)             worst (ps)
-=========  ==========  ========  ===================  ===============  ===============
-Full       -263.7      348       kh_pocq to kh_dbuf   -15.7            67.4
-Reduced    -60.2       16        kh_link to kh_mem    122.3            197.6
-=========  ==========  ========  ===================  ===============  ===============
-
-No path into a request buffer fails. A path from the register block's
-reserve through the low-class budget and the pick into the allocation
-register of kh_admit failed by 15.7 ps in the full build. The other failing
-paths start in logic that these changes did not touch (the tracker entries
-and an RN data buffer), and their worst paths run through nets that
-synthesis left with a weak driver and a large fanout. In the build before these changes the same endpoints passed, the
-line buffers' used flag by 284.9 ps and kh_mem's completion flag by
-561.9 ps.
+Synthesis does not give a stable figure for a path that a change did not
+touch. In the builds made while these changes were merged, the same
+endpoints moved by up to about 265 ps from one build to the next (the
+line-buffer send path from +161.6 to -104.1 ps with no change to it, the
+buffer-use count from +22.6 to -169.1 ps), and a path that misses by far
+relaxes the rest of the clock. The best whole build on the way reached
+-51.7 ps with 21 failing endpoints, and the reduced build +52.8 ps with
+none, before the line-buffer send change.
 
 13.3 Timing changes
 -------------------
@@ -2101,41 +2085,38 @@ settings change, and its folder must be deleted to run it again otherwise.
 13.4.1 Results
 ~~~~~~~~~~~~~~
 
-The figures below were measured by ``make pnr``. The rows of ``dbuf`` and
-``mem`` were measured on the RTL of section 13.2 with the settings above.
-The other rows were measured on the RTL before the changes of section 13.3,
-with no hold margin and no repair after routing, and have not been run
-again. Synthesized cells are those of the block's own synthesis, and
-laid-out cells add the clock tree, buffers and hold buffers, without fill
-and tap cells. Slacks are in ps, and the run time is that of the layout
-alone on two threads of a shared machine.
+The figures below were measured by ``make pnr`` on the RTL of section 13.2,
+with the settings above. Synthesized cells are those of the block's own
+synthesis, and laid-out cells add the clock tree, buffers and hold buffers,
+without fill and tap cells. Slacks are in ps, and the run time is that of
+the layout alone on two threads of a shared machine.
 
 ================  ==========  ==========  =======  =====  ========  =======  ========  =======  ===  ========  =========
 Block             Synth       Laid out    Area     Util   Setup WC  Hold WC  Setup BC  Hold BC  DRC  Time (s)  Equal
                   cells       cells       (um2)
 ================  ==========  ==========  =======  =====  ========  =======  ========  =======  ===  ========  =========
-admit             11,173      19,045      2,047    49%    65.8      46.5     550.3     8.5      0    518       proved
-pocq              49,960      78,600      8,589    49%    72.4      65.3     549.3     2.1      0    1,860     proved
-excl              11,181      22,770      2,669    60%    474.8     49.3     822.1     9.1      0    485       proved
-snp               15,049      31,750      3,478    60%    673.0     30.0     858.7     8.3      0    557       proved
-mem               42,312      108,315     13,284   61%    170.0     71.6     603.0     14.1     0    911       proved
-dbuf              39,892      98,684      11,697   12%    84.4      131.0    581.5     12.8     0    1,027     proved
-amo               12,596      26,507      2,977    59%    679.6     38.9     895.8     6.6      0    665       proved
-pwr               493         1,021       105      64%    834.2     56.8     1,369.1   11.4     0    298       proved
-regs              10,089      20,554      2,319    57%    865.9     29.3     1,385.6   6.3      0    438       proved
-sf_bank           19,364      32,148      9,928    40%    95.0      34.8     569.5     5.0      0    829       proved
-sf_vb             6,926       11,092      1,265    50%    214.0     56.5     630.7     9.2      0    452       proved
-link_dat_merge    26,401      82,253      8,399    49%    446.5     84.8     739.3     2.8      0    1,111     proved
-link_rx_dat       4,965       11,415      1,340    66%    871.1     87.2     942.0     10.1     0    426       proved
+admit             10,608      18,332      2,011    45%    35.4      47.1     538.4     19.8     0    140       proved
+pocq              50,554      81,920      8,922    50%    133.3     63.2     578.0     18.1     0    734       proved
+excl              11,053      26,951      2,843    64%    782.1     65.8     900.6     18.6     0    125       proved
+snp               15,300      33,005      3,581    62%    666.0     57.7     851.4     17.8     0    150       proved
+mem               42,396      108,512     13,373   61%    107.4     61.0     576.6     7.4      0    588       proved
+dbuf              39,684      98,590      11,714   12%    107.9     120.0    579.2     11.3     0    917       proved
+amo               11,167      26,975      3,003    63%    802.9     44.4     907.9     16.0     0    150       proved
+pwr               493         1,078       108      66%    808.5     41.8     1,358.1   20.5     0    117       proved
+regs              9,458       23,218      2,518    65%    808.4     26.1     1,358.6   17.2     0    124       proved
+sf_bank           19,060      34,111      10,047   41%    139.9     33.3     611.6     19.2     0    363       proved
+sf_vb             6,892       11,657      1,279    51%    220.2     68.3     630.5     20.1     0    102       proved
+link_dat_merge    27,704      86,848      9,343    46%    246.8     89.4     628.8     3.7      0    408       proved
+link_rx_dat       4,216       12,146      1,377    73%    852.3     54.3     933.0     19.4     0    112       proved
 ================  ==========  ==========  =======  =====  ========  =======  ========  =======  ===  ========  =========
 
-Every net is routed in every block. The blocks with macros (``dbuf``,
-``sf_bank``) and the data merge, which has many ports, have dies sized by
-their ports, hence their lower utilization. Hold buffers are between a third
-and two thirds of the laid-out cells because of the hold uncertainty (47%
-in ``dbuf`` and 57% in ``mem``). The hold margin added 6,209 hold buffers
-to ``dbuf`` and 11,065 to ``mem``. Two units, ``pocq`` and ``mem``, are laid
-out whole although their synthesized size is above 40,000 cells.
+Every net is routed in every block, and the repair after routing was not
+needed in any of them. The blocks with macros (``dbuf``, ``sf_bank``) and
+the data merge, which has many ports, have dies sized by their ports, hence
+their lower utilization. Hold buffers are about half of the laid-out cells
+of ``mem`` and ``dbuf`` because of the hold uncertainty and the 20 ps hold
+margin. Two units, ``pocq`` and ``mem``, are laid out whole although their
+synthesized size is above 40,000 cells.
 
 13.5 Netlist checks
 -------------------

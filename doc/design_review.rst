@@ -588,7 +588,7 @@ RTL was being written, not before it. IDs begin with T.
        was planned but written nowhere, and would weaken the bound on a
        credited resend's wait (interface section 5.4).
      - minor
-     - Not made. The read bandwidth target is met on five seeds without it,
+     - Not made. The read bandwidth target is met on ten seeds without it,
        and section 5.4 is unchanged.
      - ``make bandwidth-seeds``
 
