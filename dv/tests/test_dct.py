@@ -8,7 +8,8 @@ from khtb.directed import PreparedTest, same_set, snoop_entries
 from khtb.env import KhTest
 from khtb.flits import NODE_HN, CState, Dat, DatFlit, Err, ErrKind, Req, Snp, beat_of
 from khtb.nodes import Txn
-from khtb.regtest import RegisterTest
+from khtb.regtest import RegisterTest, attach_registers
+from khtb.ways import wait_ways, write_ways
 
 I, SC, UC, UD = CState.I, CState.SC, CState.UC, CState.UD
 RNI = 8
@@ -269,8 +270,11 @@ class ForwardedReadOnceBeforeBackInvalidation(HeldReadOnce):
 
     async def body(self, bench):
         # With four ways the in-row bits alone choose the victim, and after
-        # four allocations they point at the first
-        await bench.set_sf_ways(4)
+        # four allocations they point at the first. The way count is set
+        # through SF_WAY_CTRL, so the test runs on every build.
+        attach_registers(bench)
+        await write_ways(bench, 4)
+        await wait_ways(bench, 4)
         olds = same_set(bench, LINE + 0x700, 4)
         new_line = same_set(bench, LINE + 0x700, 1, start=4)[0]
         victim = olds[0]
