@@ -1424,10 +1424,8 @@ the cycle, the registered activity of the two cycles after them, which
 covers the sum stages, and the access phase of a write to ``ERR_FIRST``,
 ``CNT_CTRL`` or ``ERR_COUNT``, decoded from the address in the setup phase
 into a flop. Reads and other writes leave the gate closed, so
-``CNT_CG_PIPE``, which counts the enable, does not move while it is read. The registers below stay on the
-free-running clock, each for the reason given.
+``CNT_CG_PIPE``, which counts the enable, does not move while it is read.
 
-==============================  =======================================
 Each gated module ends with assertions labelled ``a_cg_hold_*`` that check,
 on the free-running clock, that no gated register would change while its
 enable is low. Registers written in ``_nxt``/``_r`` form compare the two, and
