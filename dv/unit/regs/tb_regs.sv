@@ -749,6 +749,164 @@ module tb_regs;
     expect_rd('h240 + 4 * int'(EVT_ERR_NO_CREDIT), 32'd1, "ERR_COUNT counted behind the gate");
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Two error events at every offset
+  // ---------------------------------------------------------------------------
+
+  // Kind each source raises in a flow: stray data at the links, a bad request
+  // at admission, an SN-F error at the tracker, a corrected entry at the SF,
+  // stray responses at the snoop unit and memory requester, stray data at the
+  // line buffers
+  function automatic kh_err_kind_e flow_kind(input int src);
+    unique case (src)
+      0:       return EVT_ERR_STRAY_DAT;
+      1:       return EVT_ERR_BAD_REQ;
+      2:       return EVT_ERR_SN_RESP;
+      3:       return EVT_ERR_SF_CORRECTED;
+      4, 5:    return EVT_ERR_STRAY_RSP;
+      default: return EVT_ERR_STRAY_DAT;
+    endcase
+  endfunction
+
+  function automatic int irq_bit(input kh_err_kind_e kind);
+    if (kind == EVT_ERR_SF_CORRECTED) return 0;
+    if (kind == EVT_ERR_SF_UNCORRECTED) return 1;
+    if (kind == EVT_ERR_SN_RESP) return 3;
+    return 2;
+  endfunction
+
+  function automatic kh_err_evt_t random_event(input kh_err_kind_e kind);
+    kh_err_evt_t evt;
+    evt.kind  = kind;
+    evt.count = ERR_CNT_W'($urandom_range(255, 1));
+    evt.port  = (RN_W + 1)'($urandom_range(14));
+    evt.addr  = {12'($urandom), 32'($urandom)};
+    return evt;
+  endfunction
+
+  // Source a raises its event in step 3 and source b in step 3 + offset. The
+  // register timed is read with its setup phase three cycles after the later
+  // event, and must already hold both. Payloads of sources without a valid
+  // event are random in every cycle. Expected values follow the error log
+  // rules: counts add per kind, the earlier event is captured, and of one
+  // cycle the lower source.
+  task automatic error_pair(input int a, input int b, input int offset, input bit same_kind,
+                            input bit time_irq, output bit ok);
+    kh_err_evt_t        evt        [2];
+    int                 src        [2];
+    int                 step       [2];
+    int                 last;
+    int                 first;
+    int                 timed_ofs;
+    logic        [31:0] timed_want;
+    logic        [31:0] timed_data;
+    logic        [31:0] count_want [ERR_KINDS];
+    logic        [31:0] irq_want;
+    logic        [31:0] data;
+    int                 fails_before;
+    string              tag;
+
+    fails_before = fails;
+    tag = $sformatf("sources %0d and %0d at offset %+0d, %s kinds, %s timed", a, b, offset,
+                    same_kind ? "same" : "flow", time_irq ? "IRQ_STATUS" : "ERR_COUNT");
+    src[0]  = a;
+    src[1]  = b;
+    step[0] = 3;
+    step[1] = 3 + offset;
+    for (int e = 0; e < 2; e++) begin
+      evt[e] = random_event(same_kind ? EVT_ERR_SN_RESP : flow_kind(src[e]));
+    end
+    last  = (step[1] > step[0]) ? 1 : 0;
+    first = (step[1] < step[0] || (step[1] == step[0] && b < a)) ? 1 : 0;
+
+    for (int k = 0; k < ERR_KINDS; k++) count_want[k] = '0;
+    irq_want = '0;
+    for (int e = 0; e < 2; e++) begin
+      count_want[evt[e].kind] += 32'(evt[e].count);
+      irq_want[irq_bit(evt[e].kind)] = 1'b1;
+    end
+    timed_ofs  = time_irq ? 'h400 : 'h240 + 4 * int'(evt[last].kind);
+    timed_want = time_irq ? irq_want : count_want[evt[last].kind];
+
+    reset_dut();
+    for (int s = 0; s <= step[last] + 5; s++) begin
+      @(negedge i_clk);
+      err_valid = '0;
+      for (int n = 0; n < NUM_ERR_SRC; n++) err[n] = random_event(kh_err_kind_e'($urandom_range(9)));
+      for (int e = 0; e < 2; e++) begin
+        if (s == step[e]) begin
+          err_valid[src[e]] = 1'b1;
+          err[src[e]]       = evt[e];
+        end
+      end
+      psel    = 1'b0;
+      penable = 1'b0;
+      if (s == step[last] + 3) begin
+        psel  = 1'b1;
+        paddr = 12'(timed_ofs);
+      end
+      if (s == step[last] + 4) begin
+        psel    = 1'b1;
+        penable = 1'b1;
+        #0.5;
+        timed_data = prdata;
+      end
+    end
+    idle_inputs();
+    check_eq(timed_data, timed_want, {tag, ": read three cycles after the later event"});
+
+    settle(4);
+    expect_rd('h200, {1'b1, 22'b0, evt[first].port, evt[first].kind}, {tag, ": ERR_FIRST"});
+    expect_rd('h204, evt[first].addr[31:0], {tag, ": ERR_ADDR_LO"});
+    expect_rd('h208, 32'(evt[first].addr[PA_W-1:32]), {tag, ": ERR_ADDR_HI"});
+    for (int k = 0; k < ERR_KINDS; k++) begin
+      expect_rd('h240 + 4 * k, count_want[k], $sformatf("%s: ERR_COUNT%0d", tag, k));
+    end
+    expect_rd('h400, irq_want, {tag, ": IRQ_STATUS"});
+    ok = (fails == fails_before);
+  endtask
+
+  // Every pair of sources, a source with itself included, at every offset
+  // from -3 to +3 cycles, with the same kind and with the kinds of a flow.
+  // The closing table gives the cases that failed per pair and offset.
+  task automatic test_error_offsets();
+    int    failed [NUM_ERR_SRC][NUM_ERR_SRC][7];
+    int    cases;
+    int    bad;
+    bit    ok;
+    string row;
+    begin_test("two error events at every offset");
+    cases = 0;
+    bad   = 0;
+    for (int a = 0; a < NUM_ERR_SRC; a++) begin
+      for (int b = a; b < NUM_ERR_SRC; b++) begin
+        for (int offset = -3; offset <= 3; offset++) begin
+          failed[a][b][offset+3] = 0;
+          // A unit reports one event a cycle
+          if (a == b && offset == 0) continue;
+          for (int variant = 0; variant < 4; variant++) begin
+            error_pair(a, b, offset, variant[0], variant[1], ok);
+            cases++;
+            if (!ok) begin
+              failed[a][b][offset+3]++;
+              bad++;
+            end
+          end
+        end
+      end
+    end
+    $display("    %0d cases, %0d failed; failed cases per pair, offsets -3 to +3:", cases, bad);
+    for (int a = 0; a < NUM_ERR_SRC; a++) begin
+      for (int b = a; b < NUM_ERR_SRC; b++) begin
+        row = $sformatf("      %0d,%0d:", a, b);
+        for (int offset = 0; offset < 7; offset++) begin
+          row = {row, (a == b && offset == 3) ? "  -" : $sformatf(" %2d", failed[a][b][offset])};
+        end
+        $display("%s", row);
+      end
+    end
+  endtask
+
   task automatic run_all();
     build_map();
     test_reset_values();
@@ -763,6 +921,7 @@ module tb_regs;
     test_counter_wrap();
     test_reset_midway();
     test_clock_gate();
+    test_error_offsets();
     close_test();
   endtask
 
