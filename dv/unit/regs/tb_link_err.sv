@@ -130,6 +130,140 @@ module tb_link_err;
     stray = '0;
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Two errors at every offset
+  // ---------------------------------------------------------------------------
+
+  // One error of a pair: a credit or source ID error of an input, or stray data
+  typedef struct {
+    bit stray;
+    int index;
+    bit src_id;
+  } raise_t;
+
+  task automatic raise_now(input raise_t r, input int step);
+    if (r.stray) begin
+      stray[r.index] = 1'b1;
+    end else begin
+      evt[r.index]    = 1'b1;
+      src_id[r.index] = r.src_id;
+      addr[r.index]   = {20'(step), 16'($urandom), 8'(r.index)};
+    end
+  endtask
+
+  task automatic note_raised();
+    @(posedge i_clk);
+    for (int j = 0; j < S; j++) begin
+      if (stray[j]) begin
+        stray_waiting[j]++;
+        raised++;
+        strays++;
+      end
+    end
+    for (int i = 0; i < N; i++) begin
+      if (evt[i]) begin
+        waiting[i][src_id[i] ? 1 : 0].push_back(addr[i]);
+        raised++;
+      end
+    end
+  endtask
+
+  // Error a in step 6 and error b in step 6 + offset. With load, every other
+  // input raises a credit error in step 4, so both wait behind a full round.
+  task automatic pair(input raise_t a, input raise_t b, input int offset, input bit load,
+                      output bit ok);
+    int fails_before;
+    fails_before = fails;
+    for (int step = 0; step < 12; step++) begin
+      @(negedge i_clk);
+      evt   = '0;
+      stray = '0;
+      if (load && step == 4) begin
+        for (int i = 0; i < N; i++) begin
+          if ((a.stray || i != a.index) && (b.stray || i != b.index)) begin
+            raise_now('{stray: 1'b0, index: i, src_id: 1'b0}, step);
+          end
+        end
+      end
+      if (step == 6) raise_now(a, step);
+      if (step == 6 + offset) raise_now(b, step);
+      note_raised();
+    end
+    @(negedge i_clk);
+    evt   = '0;
+    stray = '0;
+    repeat (2 * (2 * N + S) + 4) @(negedge i_clk);
+    checks++;
+    if (busy) begin
+      fails++;
+      $display("FAIL: collector still busy after the drain");
+    end
+    for (int i = 0; i < N; i++) begin
+      for (int k = 0; k < 2; k++) begin
+        checks++;
+        if (waiting[i][k].size() != 0) begin
+          fails++;
+          $display("FAIL: input %0d kind %0d has %0d errors never reported", i, k,
+                   waiting[i][k].size());
+          waiting[i][k].delete();
+        end
+      end
+    end
+    for (int j = 0; j < S; j++) begin
+      checks++;
+      if (stray_waiting[j] != 0) begin
+        fails++;
+        $display("FAIL: stray input %0d has %0d errors never reported", j, stray_waiting[j]);
+        stray_waiting[j] = 0;
+      end
+    end
+    ok = (fails == fails_before);
+  endtask
+
+  task automatic offsets();
+    raise_t a_list[6];
+    raise_t b_list[6];
+    string  names [6];
+    int     failed[6][7];
+    int     cases;
+    int     bad;
+    bit     ok;
+    string  row;
+    a_list = '{'{1'b0, 3, 1'b0}, '{1'b0, 3, 1'b0}, '{1'b0, 3, 1'b0}, '{1'b0, N - 1, 1'b1},
+               '{1'b1, 0, 1'b0}, '{1'b1, 1, 1'b0}};
+    b_list = '{'{1'b0, 17, 1'b1}, '{1'b0, 3, 1'b1}, '{1'b0, 3, 1'b0}, '{1'b1, S - 1, 1'b0},
+               '{1'b1, 2, 1'b0}, '{1'b1, 1, 1'b0}};
+    names  = '{"two inputs", "one input, both kinds", "one input twice", "input, stray",
+               "two strays", "one stray twice"};
+    cases  = 0;
+    bad    = 0;
+    for (int kind = 0; kind < 6; kind++) begin
+      for (int offset = -3; offset <= 3; offset++) begin
+        failed[kind][offset+3] = 0;
+        // One flit a cycle on an input, and one stray a cycle on a stray input
+        if (kind inside {1, 2, 5} && offset == 0) continue;
+        for (int load = 0; load < 2; load++) begin
+          pair(a_list[kind], b_list[kind], offset, load[0], ok);
+          cases++;
+          if (!ok) begin
+            failed[kind][offset+3]++;
+            bad++;
+          end
+        end
+      end
+    end
+    $display("two errors: %0d cases, %0d failed; failed per pair, offsets -3 to +3:", cases, bad);
+    for (int kind = 0; kind < 6; kind++) begin
+      row = {"  ", names[kind]};
+      while (row.len() < 24) row = {row, " "};
+      for (int offset = 0; offset < 7; offset++) begin
+        row = {row, (kind inside {1, 2, 5} && offset == 3) ? "  -" :
+                    $sformatf(" %2d", failed[kind][offset])};
+      end
+      $display("%s", row);
+    end
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -151,6 +285,7 @@ module tb_link_err;
     drive(CYCLES, 90);
     drive(CYCLES, 5);
     repeat (4 * N) @(negedge i_clk);
+    offsets();
 
     for (int i = 0; i < N; i++) begin
       for (int k = 0; k < 2; k++) begin
