@@ -118,7 +118,6 @@ module kh_pocq_err
   always_comb begin
     o_err_valid = err_any || (stray_pend_r != '0);
     o_err       = i_err_pay[err_idx];
-    o_err.count = ERR_CNT_W'(1);
     if (stray_take) o_err = stray_evt;
   end
 
@@ -135,6 +134,11 @@ module kh_pocq_err
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       stray_pend_r[p] |-> (stray_cnt_r[p] <= ERR_CNT_W'(2 * NUM_RN + 1)));
   end
+
+  a_flow_report_counts :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (err_any && !stray_take) |-> (i_err_pay[err_idx].count != '0))
+  else $error("tracker error report stands for no error");
 
   // Gated registers hold while the enable is low
   a_cg_hold_stray :
