@@ -1492,6 +1492,18 @@ robin, which bounds the wait of a held slot by the number of slots and keeps
 stray CompAcks detected by kh_pocq have one slot per port, and these take
 turns with the entries' flow errors.
 
+A tracker entry has two slots of its own: one for a missing CompAck, known
+at allocation, and one for SN-F errors with a two-bit count. A far atomic
+can raise two SN-F errors, one for its snoop response and one for the Comp
+of its snoop data write, and that Comp can arrive seven cycles after the
+snoop has finished (``test_atomics.FarAtomicSnoopAndWriteErrors``). The
+entry's report can wait longer, because the flow errors of every context
+share one round robin and leave every other cycle to pending stray
+CompAcks. The second error is then merged into the waiting report, which
+leaves with ``count`` 2, and kh_pocq_err passes the count on unchanged. An
+entry with a single error flag absorbed the second error, so the pair was
+logged as one event.
+
 kh_regs samples the seven error ports, adds their counts per kind in the
 next cycle and updates the saturating ``ERR_COUNT`` registers in the cycle
 after that. The first error is captured from the sampled events. The event
@@ -1536,7 +1548,11 @@ one serial order of writes and atomics.
 The snoop filter, the tracker, and the memory requester with the line
 buffers also have unit testbenches of their own. The last drives the SN-F
 side and the RN egress counts with models, and checks parked reads behind a
-stalled requester, far atomics and the atomic unit's buffer ports.
+stalled requester, far atomics and the atomic unit's buffer ports. The
+register block and the error reports of the links, the tracker and an SF
+bank are tested by making two error events meet at every offset from -3 to
++3 cycles, for every pair of sources, idle and behind waiting reports
+(``make test-regs``).
 
 Tests are directed and random on fixed seeds, with backpressure, errors and
 resets under traffic, and they measure the targets as the interface
