@@ -202,7 +202,7 @@ module kh_pocq_entry
                                     !store_wait && !pred_wr_wait) || fwd_ready);
   assign o_amo_req = st_r.valid && st_r.amo_todo && st_r.init_in && data_in && snoop_quiet;
   assign o_rsp_req = st_r.valid && ((i_active && (dbid_ready || comp_ready)) || st_r.rcpt_todo);
-  assign o_err_req = st_r.valid && st_r.err_todo;
+  assign o_err_req = st_r.valid && (st_r.ack_err_todo || st_r.sn_err_count != '0);
   assign o_excl_req = st_r.valid && i_active && st_r.excl_todo &&
                       (st_r.excl_op != EXCL_CLEAR || clear_ready);
 
@@ -212,7 +212,8 @@ module kh_pocq_entry
                      !st_r.dec_todo && !st_r.rd_done_wait && !st_r.snp_todo && !st_r.snp_wait &&
                      !st_r.buf_todo && !st_r.buf_held && !st_r.send_todo && !st_r.send_wait &&
                      !st_r.wr_todo && !st_r.wr_sent_wait && !st_r.wr_comp_wait && data_in &&
-                     !st_r.dbid_todo && !st_r.comp_todo && !st_r.err_todo && !amo_busy &&
+                     !st_r.dbid_todo && !st_r.comp_todo && !st_r.ack_err_todo &&
+                     st_r.sn_err_count == '0 && !amo_busy &&
                      !excl_busy && !st_r.ord_pred_valid && !st_r.rcpt_todo;
   // The CompAck frees the entry in the cycle it arrives
   assign o_release = o_closing && (!st_r.ack_wait || i_comp_ack);
@@ -353,13 +354,18 @@ module kh_pocq_entry
     o_excl.monitor = {st_r.port[RNF_W-1:0], st_r.lp_id};
     o_excl.line    = i_line;
 
-    o_err      = '0;
-    o_err.kind = st_r.err_kind;
-    o_err.addr = {i_line, st_r.offset};
-    o_err.port = {1'b0, st_r.port};
-    if (st_r.err_kind == EVT_ERR_SN_RESP) begin
-      o_err.addr = {i_line, LINE_OFS_W'(0)};
-      o_err.port = (RN_W + 1)'(kh_sn_node(kh_sn_port(i_line)));
+    // The CompAck error goes first. SN-F errors that meet a waiting report
+    // are merged into it.
+    o_err       = '0;
+    o_err.count = ERR_CNT_W'(1);
+    o_err.kind  = EVT_ERR_NO_COMP_ACK;
+    o_err.addr  = {i_line, st_r.offset};
+    o_err.port  = {1'b0, st_r.port};
+    if (!st_r.ack_err_todo) begin
+      o_err.count = ERR_CNT_W'(st_r.sn_err_count);
+      o_err.kind  = EVT_ERR_SN_RESP;
+      o_err.addr  = {i_line, LINE_OFS_W'(0)};
+      o_err.port  = (RN_W + 1)'(kh_sn_node(kh_sn_port(i_line)));
     end
   end
 
@@ -468,7 +474,10 @@ module kh_pocq_entry
       st_nxt.amo_wait = 1'b0;
       st_nxt.wr_todo  = 1'b1;
     end
-    if (i_err_gnt) st_nxt.err_todo = 1'b0;
+    if (i_err_gnt) begin
+      if (st_r.ack_err_todo) st_nxt.ack_err_todo = 1'b0;
+      else st_nxt.sn_err_count = '0;
+    end
     if (i_comp_ack) st_nxt.ack_wait = 1'b0;
 
     // Exclusive monitor. A failing store keeps its DBIDResp and data but
@@ -520,8 +529,7 @@ module kh_pocq_entry
       // The requester already has its completion, so the error is only logged
       if (i_wr_evt.resp_err != ERR_OK && st_r.flow != FLOW_WRITE_NO_SNP &&
           st_r.flow != FLOW_WRITE_UNIQUE && !st_r.comp_todo && !(atomic && st_r.send_todo)) begin
-        st_nxt.err_todo = 1'b1;
-        st_nxt.err_kind = EVT_ERR_SN_RESP;
+        st_nxt.sn_err_count = st_nxt.sn_err_count + 1'b1;
       end
     end
 
@@ -624,8 +632,7 @@ module kh_pocq_entry
             st_nxt.wr_todo = snp_dirty;
             // The SN-F's CompData cannot carry it, so it is logged
             if (i_snp_done.resp_err != ERR_OK && !amo_store) begin
-              st_nxt.err_todo = 1'b1;
-              st_nxt.err_kind = EVT_ERR_SN_RESP;
+              st_nxt.sn_err_count = st_nxt.sn_err_count + 1'b1;
             end
           end else if (snp_got) begin
             st_nxt.init_in    = 1'b1;
@@ -672,8 +679,7 @@ module kh_pocq_entry
       st_nxt.comp_state = (st_nxt.flow inside {FLOW_CLEAN_UNIQUE, FLOW_MAKE_UNIQUE}) ? CS_UC : CS_I;
       st_nxt.ack_wait = i_alloc_data.req.exp_comp_ack &&
           (kh_needs_comp_ack(st_nxt.opcode) || kh_pocq_is_read(st_nxt.opcode));
-      st_nxt.err_todo = kh_needs_comp_ack(st_nxt.opcode) && !i_alloc_data.req.exp_comp_ack;
-      st_nxt.err_kind = EVT_ERR_NO_COMP_ACK;
+      st_nxt.ack_err_todo = kh_needs_comp_ack(st_nxt.opcode) && !i_alloc_data.req.exp_comp_ack;
       st_nxt.lp_id = i_alloc_data.req.lp_id;
       st_nxt.ord_pred_valid = i_ord_pred_valid;
       st_nxt.ord_pred = i_ord_pred;
@@ -786,6 +792,10 @@ module kh_pocq_entry
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_amo_gnt |-> o_amo_req);
   a_amo_near_only :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_amo_req |-> atomic && !st_r.far_exec);
+  a_sn_err_count_no_wrap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (st_nxt.sn_err_count < st_r.sn_err_count) |-> i_err_gnt && !st_r.ack_err_todo)
+  else $error("tracker entry dropped a waiting SN-F error");
   a_write_comp_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_evt_valid |-> st_r.wr_comp_wait);
   a_read_event_expected :

@@ -222,8 +222,8 @@ package kh_pocq_pkg;
     logic                  comp_todo;
     kh_cstate_e            comp_state;
     logic                  ack_wait;
-    logic                  err_todo;
-    kh_err_kind_e          err_kind;
+    logic                  ack_err_todo;
+    logic [1:0]            sn_err_count;
     // atomics
     kh_amo_op_e            amo_op;
     logic [2:0]            size;

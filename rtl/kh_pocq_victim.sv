@@ -97,6 +97,7 @@ module kh_pocq_victim
     o_wr.full         = 1'b1;
 
     o_err             = '0;
+    o_err.count       = ERR_CNT_W'(1);
     o_err.kind        = EVT_ERR_SN_RESP;
     o_err.port        = (RN_W + 1)'(kh_sn_node(kh_sn_port(i_line)));
     o_err.addr        = {i_line, LINE_OFS_W'(0)};
