@@ -11,7 +11,7 @@ from khtb.flits import CState, Req
 from khtb.link import RUN, STOP
 from khtb.nodes import Txn
 from khtb.regcases import LINK_STATUS, STATUS, ResetValuesCase, check, compare_status, idle
-from khtb.regtest import RegisterTest, irq_level
+from khtb.regtest import RegisterTest, irq_level, wait_register
 from khtb.workload import StreamReads
 
 UNMAPPED = (0x014, 0x03C, 0x080, 0x0FC, 0x120, 0x1FC, 0x20C, 0x23C, 0x268, 0x2FC, 0x328, 0x3FC,
@@ -332,6 +332,100 @@ class QosThresholdAtArrival(RegisterTest):
                   f"RN-F {rnf.port}: {rnf.issued} issued, {rnf.completed} completed, "
                   f"{len(rnf.outstanding)} outstanding")
             rnf.workload = None
+
+
+QOS_FILL_LINE = 0x100_2000
+QOS_PROBE_LINE = 0x2C_0000
+PROBES = 12
+
+
+@pyuvm.test()
+class QosThresholdBothSides(RegisterTest):
+    """QOS_HIGH_MIN lowered and raised with a read valid at an RN-F port in every cycle around each write.
+
+    High-class reads hold every tracker entry, so each probe read is retried
+    and its RetryAck shows its class. The read valid in the write's access
+    phase must take the old threshold and the read valid in the cycle after
+    it the new one (interface specification, section 10.3)."""
+
+    async def body(self, bench):
+        regs = bench.regs
+        for sn in bench.sn:
+            sn.latency = 1000
+
+        # Tracker held full until memory answers
+        per_port = bench.num_trk // len(bench.rni)
+        for number, rni in enumerate(bench.rni):
+            rni.max_outstanding = per_port
+            for k in range(per_port):
+                rni.submit(Txn(Req.READ_NO_SNP, (QOS_FILL_LINE + number * per_port + k) << 6, qos=15))
+        await wait_register(bench, "OCC_STATUS",
+                            lambda value: regs.field(value, "KH_OCC_TRK_USED") == bench.num_trk,
+                            400, "every tracker entry allocated")
+
+        await self.boundary(bench, 8, 4, 0)
+        await self.boundary(bench, 4, 8, PROBES)
+
+    async def boundary(self, bench, old, new, first_probe):
+        """Write new over old with qos 5 reads valid in PROBES consecutive cycles around the access phase."""
+        regs = bench.regs
+        qos = 5
+        probes = {}
+        plan = {}
+
+        def submit(cycle):
+            for port, txn, when in plan.pop(cycle, []):
+                bench.rnf[port].submit(txn)
+                probes[when] = (port, txn)
+
+        bench.hooks.insert(0, submit)
+        await FallingEdge(bench.dut.i_clk)
+        base = bench.cycle
+        for k in range(PROBES):
+            line = QOS_PROBE_LINE + first_probe + k
+            # Issued by the model in the cycle before, so valid at the port in cycle `when`
+            when = base + 3 + k
+            plan.setdefault(when - 1, []).append((k % 8, Txn(Req.READ_SHARED, line << 6, qos=qos), when))
+        await bench.cycles(5)
+        await bench.apb.write_ok(regs.offset("QOS_CTRL"), qos_ctrl(regs.h, new))
+        first_new = bench.qos_threshold.starts[-1]
+        check(bench, bench.qos_threshold.current == new, "the testbench did not follow the QOS_HIGH_MIN write")
+        await bench.cycles(PROBES + 40)
+        bench.hooks.remove(submit)
+
+        old_class = int(qos >= old)
+        new_class = int(qos >= new)
+        classes = {}
+        for when, (port, txn) in sorted(probes.items()):
+            retries = [klass for arrival, _, klass in bench.rnf[port].retry_log if arrival == when]
+            if txn.port_cycle != when and not retries:
+                bench.errors.error(f"QOS_HIGH_MIN {old} to {new}: probe {txn} meant for cycle {when} was valid "
+                                   f"in cycle {txn.port_cycle}")
+                continue
+            if not retries:
+                bench.errors.error(f"QOS_HIGH_MIN {old} to {new}: probe {txn} valid in cycle {when} with every "
+                                   "tracker entry allocated was not retried")
+                continue
+            classes[when] = retries[0]
+        bench.log.info(f"QOS_HIGH_MIN {old} to {new}: first cycle of the new value {first_new}, RetryAck class "
+                       f"by cycle {dict(sorted(classes.items()))}")
+
+        # Both sides of the change
+        last_old = first_new - 1
+        for when, wanted, side in ((last_old, old_class, "access phase, last cycle of the old value"),
+                                   (first_new, new_class, "first cycle of the new value")):
+            if when not in classes:
+                bench.errors.error(f"QOS_HIGH_MIN {old} to {new}: no retried probe valid in cycle {when} ({side}), "
+                                   f"probes valid in {sorted(probes)}")
+            elif classes[when] != wanted:
+                bench.errors.error(f"QOS_HIGH_MIN {old} to {new}: qos {qos} read valid in cycle {when} ({side}) "
+                                   f"retried as class {classes[when]}, expected {wanted}")
+        for when, klass in classes.items():
+            if when in (last_old, first_new):
+                continue
+            wanted = old_class if when < first_new else new_class
+            check(bench, klass == wanted, f"QOS_HIGH_MIN {old} to {new}: qos {qos} read valid in cycle {when} "
+                  f"retried as class {klass}, expected {wanted}")
 
 
 # -----------------------------------------------------------------------------
