@@ -1451,11 +1451,13 @@ the poison of InitialData. CompData carries the InitialData with its poison.
 
 The completion carries the worst ``resp_err`` of the snoop responses and of
 the memory read of the InitialData (section 11.1). An SN-F error on the
-NewData write, or on a far atomic's write of snoop data, is carried by the
-requester's completion if that has not been sent when the SN-F answers, and
-is otherwise logged as ``EVT_ERR_SN_RESP``. The CompData of a far
-AtomicLoad, AtomicSwap or AtomicCompare carries the SN-F's ``resp_err``, and
-an error in its snoop responses is logged as ``EVT_ERR_SN_RESP``.
+NewData write, or on a far AtomicStore's write of snoop data, is carried by
+the requester's completion if that has not been sent when the SN-F answers,
+and is otherwise logged as ``EVT_ERR_SN_RESP``. The CompData of a far
+AtomicLoad, AtomicSwap or AtomicCompare carries the SN-F's ``resp_err``
+alone, so an error in its snoop responses and an SN-F error on its write of
+snoop data are each logged as ``EVT_ERR_SN_RESP``. Two such errors of one
+atomic are two events, whatever cycles they arrive in.
 
 6.11 Exclusive accesses
 -----------------------
@@ -2064,7 +2066,9 @@ requests in flight is given in the table below.
      - Change under traffic
    * - ``QOS_HIGH_MIN``
      - Classifies every request whose REQ flit is valid at its port from the
-       cycle after the write's access phase. A request received earlier
+       cycle after the access-phase cycle in which ``o_pready`` is high, so
+       an access phase extended by a wait state moves that cycle with it.
+       A request received earlier
        keeps its class, also while it is held in its ingress queue. A
        request resent with a credit keeps the class of its credit.
    * - ``HIGH_RESERVE``
