@@ -7,7 +7,7 @@ import random
 import pyuvm
 
 from khtb.errlog import ERR_KINDS, sn_node
-from khtb.flits import NODE_HN, CState, Dat, DatFlit, Err, ErrKind, Req, sn_port
+from khtb.flits import NODE_HN, CState, Dat, DatFlit, Err, ErrKind, Req, Rsp, RspFlit, sn_port
 from khtb.nodes import Txn
 from khtb.regtest import RegisterTest
 
@@ -34,8 +34,11 @@ TUNES = 4
 EXTRA_TRIALS = 12
 
 
-def far_atomic(line, data):
-    return Txn(Req.ATOMIC_LOAD, line << 6, size=3, fields={"endian": 0, "amo_op": 0}, data=data)
+def far_atomic(line, data, op=Req.ATOMIC_LOAD, size=3):
+    fields = {"endian": 0}
+    if op in (Req.ATOMIC_LOAD, Req.ATOMIC_STORE):
+        fields["amo_op"] = 0
+    return Txn(op, line << 6, size=size, fields=fields, data=data)
 
 
 def events_since(bench, start, kind, addr=None, port=None):
@@ -659,3 +662,181 @@ class FarAtomicErrorsVaried(RegisterTest):
         near = ", ".join(f"{gap}:{count}" for gap, count in sorted(close.items()))
         bench.log.info(f"far_atomics={index} logged_errors={total} two_event_gaps={gaps or 'none'} "
                        f"gaps_between_atomics_up_to_3={near or 'none'}")
+
+
+# -----------------------------------------------------------------------------
+# Far atomics with both errors beside a stream of stray CompAcks
+# -----------------------------------------------------------------------------
+
+FAR_KINDS = ((Req.ATOMIC_LOAD, 3), (Req.ATOMIC_SWAP, 3), (Req.ATOMIC_COMPARE, 4))
+STRAY_PORT = 9
+STRAY_INTERVALS = (1, 2)
+STRAY_LEADS = (19, 20, 21, 22)
+COMP_DATA_BEATS = ["CompData beat 0", "CompData beat 1"]
+
+
+class StrayStream:
+    """Stray CompAcks from one RN-I, offered every interval cycles and counted at the port.
+
+    At most two wait in the channel, one leaving and one behind it, so the
+    port sends one every cycle while it holds a RSP credit and the queue
+    never runs on after the stream stops."""
+
+    def __init__(self, bench, port, txn_id, interval):
+        self.bench = bench
+        self.channel = bench.rn_links[port].tx["rsp"]
+        self.where = f"RN{port}>HN"
+        self.flit = RspFlit(src_id=port, tgt_id=NODE_HN, txn_id=txn_id, opcode=Rsp.COMP_ACK)
+        self.interval = interval
+        self.running = True
+        self.sent = []
+        bench.hooks.append(self.offer)
+        bench.watchers.append(self.watch)
+
+    def offer(self, cycle):
+        if self.running and cycle % self.interval == 0 and len(self.channel.queue) < 2:
+            self.channel.push(self.flit.copy(), cycle)
+
+    def watch(self, cycle, where, flit):
+        if where == self.where and isinstance(flit, RspFlit) and flit.opcode == Rsp.COMP_ACK:
+            self.sent.append(cycle)
+
+    def remove(self):
+        self.bench.hooks.remove(self.offer)
+        self.bench.watchers.remove(self.watch)
+
+
+class Completions:
+    """Comp, CompDBIDResp and CompData beats sent to each RN, by port and TxnID."""
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.seen = {}
+        bench.watchers.append(self)
+
+    def __call__(self, cycle, where, flit):
+        if not where.startswith("HN>RN"):
+            return
+        key = (int(where[5:]), flit.txn_id)
+        if isinstance(flit, DatFlit) and flit.opcode == Dat.COMP_DATA:
+            self.seen.setdefault(key, []).append(f"CompData beat {flit.data_id}")
+        elif isinstance(flit, RspFlit) and flit.opcode in (Rsp.COMP, Rsp.COMP_DBID_RESP):
+            self.seen.setdefault(key, []).append(flit.op_name())
+
+    def remove(self):
+        self.bench.watchers.remove(self)
+
+
+@pyuvm.test()
+class FarAtomicErrorsBesideStrays(RegisterTest):
+    """Eight far atomics whose snoop data and its write both carry errors, while RN-I 9 sends stray CompAcks.
+
+    UD owners answer SnpUnique with DERR data and the SN-F answers the data
+    write with NDERR. The strays keep the tracker's error report busy, so an
+    atomic's first SN-F error can still be waiting when its second arrives.
+    Each atomic accounts for two errors, logged or carried by its CompData
+    (section 6.10), every stray is counted as EVT_ERR_STRAY_RSP with port 9
+    and address 0 (section 11.1), and each atomic gets exactly one CompData.
+    Strays come every cycle or every second cycle, from 19 to 22 cycles
+    before the atomics until the last one completes."""
+
+    async def body(self, bench):
+        bench.set_amo_regions([(FAR_BASE, FAR_MASK, True)])
+        rng = random.Random(83)
+        stray_ids = (5, bench.num_trk - 1)
+        totals = {ErrKind.SN_RESP: 0, ErrKind.STRAY_RSP: 0}
+        index = 0
+        carried = 0
+        merged = 0
+        bench.errlog.expect(ErrKind.STRAY_RSP, STRAY_PORT, 0, count=(1, 1 << 32), what="stray CompAcks")
+        rounds = [(interval, lead) for interval in STRAY_INTERVALS for lead in STRAY_LEADS]
+        for number, (interval, lead) in enumerate(rounds):
+            txns = []
+            for owner in range(8):
+                op, size = FAR_KINDS[(owner + number) % 3]
+                line = FAR_LINE + 0xD00 + index
+                index += 1
+                await bench.make_state(owner, line, CState.UD)
+                bench.rnf[owner].snoop_plan[line] = {"choice": DIRTY_PASSED, "resp_err": Err.DERR}
+                bench.sn[sn_port(line)].write_err[line] = Err.NDERR
+                txns.append(((owner + 1) % 8, far_atomic(line, rng.getrandbits(512), op, size)))
+            lines = [txn.line << 6 for _, txn in txns]
+            # The port of a far atomic's snoop error is not fixed by section 11.1
+            for node in (NODE_HN, sn_node(0), sn_node(1)):
+                bench.errlog.expect(ErrKind.SN_RESP, node, lines, count=(0, 4 * len(txns)),
+                                    what="far atomic snoop DERR and write NDERR")
+            await bench.settle()
+
+            # Strays from lead cycles before the atomics until every atomic is done
+            start = bench.cycle
+            completions = Completions(bench)
+            stream = StrayStream(bench, STRAY_PORT, stray_ids[number % 2], interval)
+            await bench.cycles(lead)
+            submitted = bench.cycle
+            for requester, txn in txns:
+                bench.rnf[requester].submit(txn)
+            await bench.wait_for(lambda: all(txn.done for _, txn in txns), TXN_LIMIT,
+                                 f"round {number} of far atomics")
+            finished = bench.cycle
+            stream.running = False
+            await bench.settle()
+            await bench.cycles(16)
+            stream.remove()
+            completions.remove()
+            label = f"round {number} (strays every {interval} cycles from {lead} cycles before)"
+
+            # Two errors of each atomic
+            for requester, txn in txns:
+                found = events_since(bench, start, ErrKind.SN_RESP, txn.line << 6)
+                seen = sum(event.count for _, _, event in found)
+                want = 1 if txn.resp_err == Err.NDERR else 2
+                carried += 2 - want
+                merged += sum(1 for _, _, event in found if event.count > 1)
+                totals[ErrKind.SN_RESP] += want
+                if seen != want:
+                    bench.errors.error(f"{label}: {txn} with snoop DERR and write NDERR logged {seen} errors, "
+                                       f"expected {want} (CompData carries {txn.resp_err.name}, events "
+                                       f"{[(cycle, unit, event) for cycle, unit, event in found]})")
+                if txn.resp_err not in (Err.OK, Err.NDERR):
+                    bench.errors.error(f"{label}: {txn} CompData carries {txn.resp_err.name}, expected the "
+                                       "SN-F's OK or the write's NDERR")
+                messages = sorted(completions.seen.get((requester, txn.txn_id), []))
+                if messages != COMP_DATA_BEATS:
+                    bench.errors.error(f"{label}: {txn} from RN-F {requester} received {messages}, expected "
+                                       "one CompData of two beats")
+            logged = sum(event.count for _, _, event in events_since(bench, start, ErrKind.SN_RESP))
+            if logged != sum(2 - (txn.resp_err == Err.NDERR) for _, txn in txns):
+                bench.errors.error(f"{label}: {logged} EVT_ERR_SN_RESP errors logged in all")
+
+            # Every stray counted, with its port and no address
+            sent = stream.sent
+            strays = events_since(bench, start, ErrKind.STRAY_RSP)
+            counted = sum(event.count for _, _, event in strays)
+            totals[ErrKind.STRAY_RSP] += len(sent)
+            if not sent or sent[0] > submitted or sent[-1] < finished:
+                span = f"{sent[0]} to {sent[-1]}" if sent else "none"
+                bench.errors.error(f"{label}: strays sent in cycles {span}, the atomics ran from {submitted} "
+                                   f"to {finished}")
+            if counted != len(sent):
+                bench.errors.error(f"{label}: {len(sent)} stray CompAcks sent, EVT_ERR_STRAY_RSP events stand "
+                                   f"for {counted}")
+            for cycle, _, event in strays:
+                if (event.port, event.addr) != (STRAY_PORT, 0):
+                    bench.errors.error(f"{label}: stray CompAck logged in cycle {cycle} with port {event.port} "
+                                       f"address {event.addr:#x}, expected port {STRAY_PORT} address 0")
+            gaps = [later - cycle for cycle, later in zip(sent, sent[1:])]
+            bench.log.info(f"{label}: strays_sent={len(sent)} longest_gap={max(gaps, default=0)} "
+                           f"stray_events={len(strays)} sn_resp_logged={logged} atomic_cycles={finished - submitted}")
+
+            # Counts against the stimulus, then the log and interrupt against the events
+            for kind, total in totals.items():
+                count = await bench.apb.read_ok(bench.regs.offset(f"ERR_COUNT[{int(kind)}]"))
+                if count != total:
+                    bench.errors.error(f"{label}: ERR_COUNT[{int(kind)}] ({kind.name}) reads {count}, the stimulus "
+                                       f"caused {total}")
+            await bench.errlog.compare_registers(bench.apb, bench.regs, label)
+            result = await bench.apb.write_ok(bench.regs.offset("ERR_FIRST"), bench.regs.h["KH_ERR_VALID"])
+            bench.errlog.capture_cleared(result.cycle)
+            bench.errors.check()
+        bench.log.info(f"far_atomics={index} sn_resp_errors={totals[ErrKind.SN_RESP]} carried={carried} "
+                       f"merged_events={merged} strays={totals[ErrKind.STRAY_RSP]}")
