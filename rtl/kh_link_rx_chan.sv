@@ -285,57 +285,118 @@ module kh_link_rx_chan #(
       else $error("receive buffer changes with the channel clock enable low");
 `endif
     end else begin : g_buffer
-      // The consumer's ready only sets a flag and frees the slot's credit.
-      // The entries move up a place in the next cycle, when the flag is a
-      // register, so the late ready reaches two flops and the head is one of
-      // the first two entries, picked by the flag. A credit offered at the pop
-      // brings its flit one cycle later, after the move.
-      logic [WIDTH-1:0] entry_r  [DEPTH];
+      // A ring with one-hot pointers. Each flit is written once, at the write
+      // pointer, and read where it lies, so the consumer's ready moves only
+      // the read pointer, the count and the offer. Each entry is on a clock
+      // gate of its own, open only in the cycle that writes it.
+      logic [WIDTH-1:0] entry_flit  [DEPTH];
+      logic [DEPTH-1:0] entry_write;
+      logic [DEPTH-1:0] entry_cg_en;
+      logic [DEPTH-1:0] entry_gclk;
+      logic [DEPTH-1:0] rd_sel_r;
+      logic [DEPTH-1:0] rd_sel_nxt;
+      logic [DEPTH-1:0] wr_sel_r;
+      logic [DEPTH-1:0] wr_sel_nxt;
       logic [CNT_W-1:0] count_r;
       logic [CNT_W-1:0] count_nxt;
-      logic [CNT_W-1:0] fill;
-      logic             popped_r;
       logic             pop;
 
-      assign o_valid   = count_r > CNT_W'(popped_r);
-      assign o_flit    = popped_r ? entry_r[1] : entry_r[0];
-      assign pop       = i_ready && o_valid;
-      assign fill      = count_r - CNT_W'(popped_r);
-      assign count_nxt = fill + CNT_W'(o_push);
+      if (DEPTH < 2) begin : g_depth_check
+        $error("a data buffer needs at least two entries");
+      end
+
+      // Head and pop
+      always_comb begin
+        o_flit = '0;
+        for (int e = 0; e < DEPTH; e++) begin
+          if (rd_sel_r[e]) o_flit = o_flit | entry_flit[e];
+        end
+      end
+
+      assign o_valid    = count_r != '0;
+      assign pop        = i_ready && o_valid;
+      assign count_nxt  = count_r + CNT_W'(o_push) - CNT_W'(pop);
+
+      // Pointers
+      assign rd_sel_nxt = pop ? {rd_sel_r[DEPTH-2:0], rd_sel_r[DEPTH-1]} : rd_sel_r;
+      assign wr_sel_nxt = o_push ? {wr_sel_r[DEPTH-2:0], wr_sel_r[DEPTH-1]} : wr_sel_r;
 
       always_ff @(posedge i_gclk) begin
         if (!i_rst_n) begin
+          rd_sel_r <= DEPTH'(1);
+          wr_sel_r <= DEPTH'(1);
           count_r  <= '0;
-          popped_r <= 1'b0;
         end else begin
+          rd_sel_r <= rd_sel_nxt;
+          wr_sel_r <= wr_sel_nxt;
           count_r  <= count_nxt;
-          popped_r <= pop;
         end
       end
 
-      // Storage is not reset, only the count and the flag are. Every flit
-      // that takes a credit is written to the first free entry, which a
-      // dropped flit or a credit return leaves free, so the late drop
-      // decision reaches the count alone.
-      always_ff @(posedge i_gclk) begin
-        for (int e = 0; e < DEPTH; e++) begin
-          if (take && (fill == CNT_W'(e))) begin
-            entry_r[e] <= i_flit;
-          end else if (popped_r && (e + 1 < DEPTH)) begin
-            entry_r[e] <= entry_r[(e+1)%DEPTH];
-          end
+      // Every flit that takes a credit is written at the write pointer, which
+      // a dropped flit or a credit return leaves in place, so the late drop
+      // decision reaches the pointer and the count alone. The entry's gate
+      // opens on the same condition, which is a port valid and two flops.
+      for (genvar e = 0; e < DEPTH; e++) begin : g_entry
+        logic [WIDTH-1:0] entry_r;
+
+        assign entry_write[e] = take && wr_sel_r[e];
+        assign entry_cg_en[e] = take && wr_sel_r[e];
+
+        kh_clkgate u_cg (
+            .i_clk    (i_clk),
+            .i_rst_n  (i_rst_n),
+            .i_en     (entry_cg_en[e]),
+            .i_test_en(1'b0),
+            .o_gclk   (entry_gclk[e])
+        );
+
+        // Storage is not reset, and is read only behind the count
+        always_ff @(posedge entry_gclk[e]) begin
+          if (entry_write[e]) entry_r <= i_flit;
         end
+
+        assign entry_flit[e] = entry_r;
       end
 
-      assign occupancy     = fill;
-      assign occupancy_nxt = count_nxt;
+      // The pop enters the offer at its last gate
+      assign occupancy     = count_r;
+      assign occupancy_nxt = count_r + CNT_W'(o_push);
       assign late_release  = pop;
-      assign o_busy        = (count_r != '0);
+      assign o_busy        = count_r != '0;
 
 `ifndef SYNTHESIS
+      // Reference order of the flits taken, for the order check only
+      logic [WIDTH-1:0] order_q    [$];
+      logic             order_any;
+      logic [WIDTH-1:0] order_head;
+
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n) begin
+          order_q.delete();
+        end else begin
+          if (pop && (order_q.size() != 0)) void'(order_q.pop_front());
+          if (o_push) order_q.push_back(i_flit);
+        end
+      end
+
+      always_comb begin
+        order_any  = order_q.size() != 0;
+        order_head = order_any ? order_q[0] : '0;
+      end
+
       a_no_overflow :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        o_push |-> (occupancy != CNT_W'(DEPTH)));
+        take |-> (count_r != CNT_W'(DEPTH)));
+      a_pointers :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        $onehot(rd_sel_r) && $onehot(wr_sel_r) &&
+        ((rd_sel_r == wr_sel_r) == ((count_r == '0) || (count_r == CNT_W'(DEPTH)))))
+      else $error("data buffer pointers disagree with its count");
+      a_order :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (o_valid == order_any) && (!o_valid || (o_flit == order_head)))
+      else $error("data buffer presents a flit out of arrival order");
       a_valid_held :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
         (o_valid && !i_ready) |=> (o_valid && $stable(
@@ -343,8 +404,15 @@ module kh_link_rx_chan #(
       )));
       a_cg_hold_buffer :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        (take || pop || popped_r) |-> i_cg_en)
+        ((rd_sel_nxt != rd_sel_r) || (wr_sel_nxt != wr_sel_r) || (count_nxt != count_r)) |->
+        i_cg_en)
       else $error("receive buffer changes with the channel clock enable low");
+      for (genvar e = 0; e < DEPTH; e++) begin : g_entry_check
+        a_cg_hold_entry :
+        assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          entry_write[e] |-> entry_cg_en[e])
+        else $error("data buffer entry written with its clock enable low");
+      end
 `endif
     end
   endgenerate

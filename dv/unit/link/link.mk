@@ -1,15 +1,18 @@
 # =============================================================================
-# link.mk  Forward slot testbench of the link
+# link.mk  Forward slot and data buffer testbenches of the link
 # =============================================================================
 
 ifndef SIM_SV
 include tools/tools.mk
 endif
 
-LINK_TB_F   := dv/unit/link/link.f
-LINK_TB_TOP := tb_link_fwd
-LINK_SEEDS  ?= 1 2
-LINK_OUT    := $(or $(BUILD),build)/unit/link
+LINK_TB_F    := dv/unit/link/link.f
+LINK_TB_TOP  := tb_link_fwd
+LINK_DAT_F   := dv/unit/link/link_rx_dat.f
+LINK_DAT_TOP := tb_link_rx_dat
+LINK_SEEDS   ?= 1 2
+LINK_OUT     := $(or $(BUILD),build)/unit/link
+LINK_RUNS    := $(foreach s,$(LINK_SEEDS),fwd_$(s) rx_dat_$(s))
 
 .PHONY: test-link
 
@@ -17,8 +20,8 @@ UNIT_TESTS += test-link
 
 # A run passes only if the simulator exits cleanly and the closing line counts
 # no failure
-test-link: $(addprefix $(LINK_OUT)/fwd_,$(addsuffix .ok,$(LINK_SEEDS)))
-	@echo "link unit: $(words $(LINK_SEEDS)) runs passed"
+test-link: $(addprefix $(LINK_OUT)/,$(addsuffix .ok,$(LINK_RUNS)))
+	@echo "link unit: $(words $(LINK_RUNS)) runs passed"
 
 $(LINK_OUT)/fwd_%.ok: FORCE
 	@mkdir -p $(LINK_OUT)
@@ -26,4 +29,12 @@ $(LINK_OUT)/fwd_%.ok: FORCE
 	$(call SIM_SV,$(LINK_TB_F),$(LINK_TB_TOP),$*) +seed=$* > $(LINK_OUT)/fwd_$*.log 2>&1 \
 	  || { tail -20 $(LINK_OUT)/fwd_$*.log; exit 1; }
 	@grep -Eq "^[0-9]+ passed, 0 failed" $(LINK_OUT)/fwd_$*.log || { tail -20 $(LINK_OUT)/fwd_$*.log; exit 1; }
+	@touch $@
+
+$(LINK_OUT)/rx_dat_%.ok: FORCE
+	@mkdir -p $(LINK_OUT)
+	@rm -f $@
+	$(call SIM_SV,$(LINK_DAT_F),$(LINK_DAT_TOP),$*) +seed=$* > $(LINK_OUT)/rx_dat_$*.log 2>&1 \
+	  || { tail -20 $(LINK_OUT)/rx_dat_$*.log; exit 1; }
+	@grep -Eq "^[0-9]+ passed, 0 failed" $(LINK_OUT)/rx_dat_$*.log || { tail -20 $(LINK_OUT)/rx_dat_$*.log; exit 1; }
 	@touch $@
