@@ -159,14 +159,17 @@ module kh_link
   logic         [    NUM_SNF-1:0]         sn_rx_held;
 
   logic                                   gclk_ingress;
-  logic                                   gclk_egress;
   logic         [     NUM_RN-1:0]         rn_cg_en;
   logic         [    NUM_SNF-1:0]         sn_cg_en;
+  logic         [     NUM_RN-1:0]         rn_tx_en;
+  logic         [     NUM_RN-1:0]         rn_tx_gclk;
+  logic         [    NUM_SNF-1:0]         sn_tx_gclk;
 
   logic         [     NUM_RN-1:0]         merge_out_valid;
   kh_dat_flit_t [     NUM_RN-1:0]         merge_out_flit;
   logic         [     NUM_RN-1:0]         merge_out_pop;
   logic                                   merge_busy;
+  logic                                   merge_cg_en;
   logic         [    NUM_RNF-1:0]         fwd_valid;
   kh_dat_flit_t [    NUM_RNF-1:0]         fwd_flit;
   logic         [    NUM_RNF-1:0]         fwd_ready;
@@ -381,10 +384,22 @@ module kh_link
     logic                 dat_ready;
     logic                 dat_flitv;
 
+    // The port's transmit gate also clocks its output arbiter in the data
+    // merge, which moves only when a beat leaves
+    assign rn_tx_en[n] = rn_tx_active[n] || merge_out_valid[n];
+
+    kh_clkgate u_cg_tx (
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
+        .i_en     (rn_tx_en[n]),
+        .i_test_en(1'b0),
+        .o_gclk   (rn_tx_gclk[n])
+    );
+
     kh_link_tx_ctl u_tx_ctl (
         .i_clk  (i_clk),
-        .i_gclk (gclk_egress),
-        .i_cg_en(o_cg_en_egress),
+        .i_gclk (rn_tx_gclk[n]),
+        .i_cg_en(rn_tx_en[n]),
         .i_rst_n(i_rst_n),
         .i_stop (i_quiesce),
         .i_ack  (i_rn_txlinkactiveack[n]),
@@ -403,7 +418,7 @@ module kh_link
     kh_rr_arb #(
         .N(2)
     ) u_rsp_arb (
-        .i_clk    (gclk_egress),
+        .i_clk    (rn_tx_gclk[n]),
         .i_rst_n  (i_rst_n),
         .i_req    (rsp_req),
         .i_advance(rsp_ready),
@@ -413,8 +428,8 @@ module kh_link
 
     kh_link_tx_chan u_tx_rsp (
         .i_clk      (i_clk),
-        .i_gclk     (gclk_egress),
-        .i_cg_en    (o_cg_en_egress),
+        .i_gclk     (rn_tx_gclk[n]),
+        .i_cg_en    (rn_tx_en[n]),
         .i_rst_n    (i_rst_n),
         .i_state    (tx_state),
         .i_lcrdv    (i_rn_txrsp_lcrdv[n]),
@@ -444,8 +459,8 @@ module kh_link
     // DAT egress from the merge FIFO
     kh_link_tx_chan u_tx_dat (
         .i_clk      (i_clk),
-        .i_gclk     (gclk_egress),
-        .i_cg_en    (o_cg_en_egress),
+        .i_gclk     (rn_tx_gclk[n]),
+        .i_cg_en    (rn_tx_en[n]),
         .i_rst_n    (i_rst_n),
         .i_state    (tx_state),
         .i_lcrdv    (i_rn_txdat_lcrdv[n]),
@@ -477,8 +492,8 @@ module kh_link
 
       kh_link_tx_chan u_tx_snp (
           .i_clk      (i_clk),
-          .i_gclk     (gclk_egress),
-          .i_cg_en    (o_cg_en_egress),
+          .i_gclk     (rn_tx_gclk[n]),
+          .i_cg_en    (rn_tx_en[n]),
           .i_rst_n    (i_rst_n),
           .i_state    (tx_state),
           .i_lcrdv    (i_rnf_txsnp_lcrdv[n]),
@@ -543,8 +558,8 @@ module kh_link
       (rx_state == LINK_STOP) |-> (rx_crd_clear == '1));
     a_cg_hold_rsp_arb :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (rsp_ready && (rsp_req != '0)) |-> o_cg_en_egress)
-    else $error("response egress arbiter moves with the egress clock enable low");
+      (rsp_ready && (rsp_req != '0)) |-> rn_tx_en[n])
+    else $error("response egress arbiter moves with the port's transmit clock enable low");
 `endif
   end
 
@@ -559,8 +574,8 @@ module kh_link
       .DEPTH  (DMT_DEPTH)
   ) u_dat_merge (
       .i_clk      (i_clk),
-      .i_gclk     (gclk_egress),
-      .i_cg_en    (o_cg_en_egress),
+      .i_gclk     (rn_tx_gclk),
+      .i_cg_en    (rn_tx_en),
       .i_rst_n    (i_rst_n),
       .i_buf_valid(i_buf_dat_valid),
       .i_buf_flit (i_buf_dat_flit),
@@ -575,7 +590,8 @@ module kh_link
       .o_valid    (merge_out_valid),
       .o_flit     (merge_out_flit),
       .i_pop      (merge_out_pop),
-      .o_busy     (merge_busy)
+      .o_busy     (merge_busy),
+      .o_cg_en    (merge_cg_en)
   );
 
   // ---------------------------------------------------------------------------
@@ -697,10 +713,18 @@ module kh_link
     logic                 req_ready;
     logic                 dat_ready;
 
+    kh_clkgate u_cg_tx (
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
+        .i_en     (sn_tx_active[k]),
+        .i_test_en(1'b0),
+        .o_gclk   (sn_tx_gclk[k])
+    );
+
     kh_link_tx_ctl u_tx_ctl (
         .i_clk  (i_clk),
-        .i_gclk (gclk_egress),
-        .i_cg_en(o_cg_en_egress),
+        .i_gclk (sn_tx_gclk[k]),
+        .i_cg_en(sn_tx_active[k]),
         .i_rst_n(i_rst_n),
         .i_stop (i_quiesce),
         .i_ack  (i_sn_txlinkactiveack[k]),
@@ -713,8 +737,8 @@ module kh_link
     // on the way, to hold the read latency budget.
     kh_link_tx_chan u_tx_req (
         .i_clk      (i_clk),
-        .i_gclk     (gclk_egress),
-        .i_cg_en    (o_cg_en_egress),
+        .i_gclk     (sn_tx_gclk[k]),
+        .i_cg_en    (sn_tx_active[k]),
         .i_rst_n    (i_rst_n),
         .i_state    (tx_state),
         .i_lcrdv    (i_sn_txreq_lcrdv[k]),
@@ -740,8 +764,8 @@ module kh_link
 
     kh_link_tx_chan u_tx_dat (
         .i_clk      (i_clk),
-        .i_gclk     (gclk_egress),
-        .i_cg_en    (o_cg_en_egress),
+        .i_gclk     (sn_tx_gclk[k]),
+        .i_cg_en    (sn_tx_active[k]),
         .i_rst_n    (i_rst_n),
         .i_state    (tx_state),
         .i_lcrdv    (i_sn_txdat_lcrdv[k]),
@@ -836,23 +860,15 @@ module kh_link
   // ---------------------------------------------------------------------------
 
   // Sub-blocks run their registers on a gated clock and their hold checks on
-  // the free-running one, so they take both. Each receive channel has a gate
-  // of its own, and the shared ingress gate clocks the error collector and
-  // the forward slots.
+  // the free-running one, so they take both. Each receive channel and each
+  // transmit link has a gate of its own, and the shared ingress gate clocks
+  // the error collector and the forward slots.
   kh_clkgate u_cg_ingress (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
       .i_en     (o_cg_en_ingress),
       .i_test_en(1'b0),
       .o_gclk   (gclk_ingress)
-  );
-
-  kh_clkgate u_cg_egress (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_en     (o_cg_en_egress),
-      .i_test_en(1'b0),
-      .o_gclk   (gclk_egress)
   );
 
   // ---------------------------------------------------------------------------
@@ -871,9 +887,10 @@ module kh_link
   assign o_tx_stopped    = (rn_tx_stopped == '1) && (sn_tx_stopped == '1);
   assign o_idle = (rn_rx_held == '0) && (sn_rx_held == '0) && !merge_busy;
   assign o_cg_en_ingress = (rn_cg_en != '0) || (sn_cg_en != '0) || err_busy;
-  assign o_cg_en_egress  = (rn_tx_active != '0) || (sn_tx_active != '0) || merge_busy ||
-                           (i_buf_dat_valid != '0) || (fwd_valid != '0) ||
-                           (i_mem_dat_valid != '0);
+
+  // The egress enable gates no register itself. It shows whether any
+  // transmit link or data merge FIFO gate is open.
+  assign o_cg_en_egress = (rn_tx_en != '0) || (sn_tx_active != '0) || merge_cg_en;
 
   // ---------------------------------------------------------------------------
   // Assertions

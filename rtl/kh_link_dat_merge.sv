@@ -11,8 +11,8 @@ module kh_link_dat_merge #(
     localparam int CNT_W     = $clog2(DEPTH + 1)
 ) (
     input  logic                                                     i_clk,
-    input  logic                                                     i_gclk,
-    input  logic                                                     i_cg_en,
+    input  logic                 [  PORTS-1:0]                       i_gclk,
+    input  logic                 [  PORTS-1:0]                       i_cg_en,
     input  logic                                                     i_rst_n,
     input  logic                 [  PORTS-1:0]                       i_buf_valid,
     input  kh_pkg::kh_dat_flit_t [  PORTS-1:0]                       i_buf_flit,
@@ -27,7 +27,8 @@ module kh_link_dat_merge #(
     output logic                 [  PORTS-1:0]                       o_valid,
     output kh_pkg::kh_dat_flit_t [  PORTS-1:0]                       o_flit,
     input  logic                 [  PORTS-1:0]                       i_pop,
-    output logic                                                     o_busy
+    output logic                                                     o_busy,
+    output logic                                                     o_cg_en
 );
 
   import kh_pkg::*;
@@ -56,6 +57,8 @@ module kh_link_dat_merge #(
   logic [PORTS-1:0][ DIRECT-1:0] dir_push;
   logic [PORTS-1:0][ DIRECT-1:0] dir_bypass;
   logic [PORTS-1:0][ DIRECT-1:0] dir_store;
+  logic [PORTS-1:0][ DIRECT-1:0] dir_pop;
+  logic [PORTS-1:0][ QUEUES-1:0] queue_cg_en;
 
   always_comb begin
     for (int p = 0; p < PORTS; p++) begin
@@ -80,20 +83,35 @@ module kh_link_dat_merge #(
   // Per-port FIFOs and output arbitration
   // ---------------------------------------------------------------------------
 
+  // Every FIFO has a clock gate of its own, open only in a cycle that pushes
+  // or pops it. The output arbiter of a port is on the port's transmit clock,
+  // which runs whenever the port has a beat to send.
   for (genvar p = 0; p < PORTS; p++) begin : g_port
     logic         [QUEUES-1:0] queue_empty;
     logic         [QUEUES-1:0] queue_gnt;
     logic         [QUEUES-1:0] queue_pop;
     kh_dat_flit_t [QUEUES-1:0] queue_head;
+    logic         [QUEUES-1:0] queue_gclk;
+
+    for (genvar q = 0; q < QUEUES; q++) begin : g_cg
+      kh_clkgate u_cg (
+          .i_clk    (i_clk),
+          .i_rst_n  (i_rst_n),
+          .i_en     (queue_cg_en[p][q]),
+          .i_test_en(1'b0),
+          .o_gclk   (queue_gclk[q])
+      );
+    end
 
     // Line-buffer FIFO
-    assign port_push[p] = i_buf_valid[p];
+    assign port_push[p]      = i_buf_valid[p];
+    assign queue_cg_en[p][0] = port_push[p] || queue_pop[0];
 
     kh_fifo #(
         .WIDTH(FLIT_W),
         .DEPTH(DEPTH)
     ) u_fifo (
-        .i_clk(i_gclk),
+        .i_clk(queue_gclk[0]),
         .i_rst_n(i_rst_n),
         .i_push(port_push[p]),
         .i_data(i_buf_flit[p]),
@@ -126,16 +144,19 @@ module kh_link_dat_merge #(
       assign queue_empty[1+d] = stored_empty && !dir_push[p][d];
       assign queue_head[1+d]  = stored_empty ? i_dir_flit[d] : stored_head;
       assign dir_store[p][d]  = dir_push[p][d] && !(dir_bypass[p][d] && queue_pop[1+d]);
+      assign dir_pop[p][d]    = queue_pop[1+d] && !dir_bypass[p][d];
+
+      assign queue_cg_en[p][1+d] = dir_store[p][d] || dir_pop[p][d];
 
       kh_fifo #(
           .WIDTH(FLIT_W),
           .DEPTH(DEPTH)
       ) u_dir_fifo (
-          .i_clk(i_gclk),
+          .i_clk(queue_gclk[1+d]),
           .i_rst_n(i_rst_n),
           .i_push(dir_store[p][d]),
           .i_data(i_dir_flit[d]),
-          .i_pop(queue_pop[1+d] && !dir_bypass[p][d]),
+          .i_pop(dir_pop[p][d]),
           .o_data(stored_head),
           .o_empty(stored_empty),
           /* verilator lint_off PINCONNECTEMPTY */
@@ -158,10 +179,13 @@ module kh_link_dat_merge #(
 
     assign fwd_push[p] = (fwd_req[p] != '0) && !fwd_full[p];
 
+    // The forward arbiter moves only on a push, so it shares the FIFO's gate
+    assign queue_cg_en[p][QUEUE_FWD] = fwd_push[p] || queue_pop[QUEUE_FWD];
+
     kh_rr_arb #(
         .N(FORWARD)
     ) u_fwd_arb (
-        .i_clk    (i_gclk),
+        .i_clk    (queue_gclk[QUEUE_FWD]),
         .i_rst_n  (i_rst_n),
         .i_req    (fwd_req[p]),
         .i_advance(fwd_push[p]),
@@ -180,7 +204,7 @@ module kh_link_dat_merge #(
         .WIDTH(FLIT_W),
         .DEPTH(FWD_DEPTH)
     ) u_fwd_fifo (
-        .i_clk  (i_gclk),
+        .i_clk  (queue_gclk[QUEUE_FWD]),
         .i_rst_n(i_rst_n),
         .i_push (fwd_push[p]),
         .i_data (fwd_in),
@@ -203,7 +227,7 @@ module kh_link_dat_merge #(
     kh_rr_arb #(
         .N(QUEUES)
     ) u_out_arb (
-        .i_clk    (i_gclk),
+        .i_clk    (i_gclk[p]),
         .i_rst_n  (i_rst_n),
         .i_req    (queue_valid[p]),
         .i_advance(i_pop[p]),
@@ -229,6 +253,8 @@ module kh_link_dat_merge #(
     o_busy = 1'b0;
     for (int p = 0; p < PORTS; p++) o_busy = o_busy || (queue_valid[p] != '0);
   end
+
+  assign o_cg_en = queue_cg_en != '0;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -258,11 +284,25 @@ module kh_link_dat_merge #(
     a_pop_valid :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop[p] |-> o_valid[p]);
 
-    // Every FIFO and arbiter of the port moves only on a push or a pop
-    a_cg_hold_queue :
+    // Each FIFO moves only on its own push or pop, the forward arbiter on a
+    // forward push and the output arbiter on a pop
+    a_cg_hold_buf :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (port_push[p] || (dir_push[p] != '0) || fwd_push[p] || i_pop[p]) |-> i_cg_en)
-    else $error("data egress queues change with the egress clock enable low");
+      (port_push[p] || g_port[p].queue_pop[0]) |-> queue_cg_en[p][0])
+    else $error("line-buffer egress FIFO changes with its clock enable low");
+    a_cg_hold_fwd :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (fwd_push[p] || g_port[p].queue_pop[QUEUE_FWD]) |-> queue_cg_en[p][QUEUE_FWD])
+    else $error("forward egress FIFO or arbiter changes with its clock enable low");
+    a_cg_hold_out_arb :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop[p] |-> i_cg_en[p])
+    else $error("egress output arbiter moves with the port's transmit clock enable low");
+    for (genvar d = 0; d < DIRECT; d++) begin : g_dir_hold
+      a_cg_hold_dir :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (dir_store[p][d] || dir_pop[p][d]) |-> queue_cg_en[p][1+d])
+      else $error("direct egress FIFO changes with its clock enable low");
+    end
   end
 `endif
 

@@ -69,7 +69,7 @@ module kh_link_tx_chan (
   a_cg_hold_channel :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ((crd_nxt != crd_r) || (i_state != state_r)) |-> i_cg_en)
-  else $error("transmit channel state changes with the egress clock enable low");
+  else $error("transmit channel state changes with the transmit clock enable low");
 `endif
 
 endmodule

@@ -61,7 +61,7 @@ module kh_link_tx_ctl (
 `ifndef SYNTHESIS
   a_cg_hold_state :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (req_nxt != req_r) |-> i_cg_en)
-  else $error("transmit link request changes with the egress clock enable low");
+  else $error("transmit link request changes with the transmit clock enable low");
 `endif
 
 endmodule
