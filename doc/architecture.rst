@@ -161,13 +161,37 @@ the last gate, where a claim equal to ``DEPTH`` still offers a credit when a
 flit is popped. This is the same offer as before, so the credit loop stays
 at three cycles and three credits carry one request a cycle. ``o_busy`` is
 ``count_r`` not zero, which keeps the channel clock running in the cycle that
-fills a slot from the ring. A data buffer
-takes the ready of its consumer (kh_dbuf, kh_mem or a forward FIFO) only
-into a pop flag and offers the slot's credit again at once. Its entries move
-up a place in the next cycle, and the head shown to the consumer is the
-first or the second entry, chosen by the flag register. A credit offered at
-the pop brings its flit one cycle later, after the entries have moved. Every
-buffer can pass a flit in every cycle.
+fills a slot from the ring.
+
+A data buffer is a ring of ``DEPTH`` entries with one-hot read and write
+pointers, and each flit is written once. A flit that takes a credit is
+written into the entry at the write pointer and stays there until the
+consumer (kh_dbuf, kh_mem or a forward FIFO) takes it. The consumer sees the
+entry at the read pointer through an AND-OR of the entries, and its ready
+moves only the read pointer, the count and the credit offer, which is formed
+as in the request buffer. A dropped flit or a credit return is written as
+well, because the stray check decides late in the cycle, but it leaves the
+write pointer in place, so its entry stays free. Each entry is on a clock
+gate of its own that is open only in the cycle that writes it (section 10).
+The registers of one RN DAT buffer (``DEPTH`` 3) are listed below.
+
+==========================  ============  =====  ==============================================
+Register                    Bits          Reset  Content
+==========================  ============  =====  ==============================================
+``g_entry[DEPTH].entry_r``  329 each      none   Flit, on the entry's own gated clock
+``rd_sel_r``                ``DEPTH``     1      One-hot read pointer, selects the head
+``wr_sel_r``                ``DEPTH``     1      One-hot write pointer, selects the entry written
+``count_r``                 2             0      Flits held
+``crd_out_r``               2             0      Credits granted and not yet used
+``offer_r``                 1             1      Credit offered in the next cycle
+==========================  ============  =====  ==============================================
+
+The buffer presents the same flit in the same cycle, and offers the same
+credits, as the buffer it replaced, which moved every entry up a place a
+cycle after each pop and so rewrote up to two flits for each flit taken.
+Every buffer can pass a flit in every cycle, and ``make test-link`` measures
+this for both depths (``tb_link_rx_dat``), together with the arrival order
+and one entry clock edge for each flit taken.
 
 Each outgoing RN DAT channel has four egress FIFOs, drained round-robin:
 one of two beats for each SN-F port's read returns (DMT), one of two beats
@@ -1350,14 +1374,25 @@ kh_amo, ALU            atomic enable       Request registers and queues, issue a
                                            credits, the ALU decode and stages (one
                                            gate in each module, both on the one
                                            enable)
-Receive channel (40)   channel enable      Credits and slots of one receive
+Receive channel (40)   channel enable      Credits of one receive channel, and
+                                           the slots of a REQ channel, the
+                                           stage of an RSP channel or the
+                                           pointers and count of a DAT
                                            channel. The gate of a port's RSP
                                            channel also clocks its receive link
                                            state machine.
+DAT buffer entry (44)  entry write         One flit of an RN or SN-F DAT
+                                           receive buffer
 Link ingress           ingress enable      Error collector, forward slots
-Link egress            egress enable       Transmit link requests, transmit
-                                           credits and channel state, response
-                                           arbiters, the data egress merge
+Transmit link (14)     transmit enable     The port's transmit link request,
+                                           credits and channel state, its
+                                           response arbiter and, for an RN
+                                           port, its output arbiter in the data
+                                           merge
+Data merge FIFO (48)   push or pop         One egress FIFO of an RN port (line
+                                           buffer, read data of either SN-F
+                                           port, forwarded data), and the
+                                           forward FIFO's arbiter
 kh_excl                monitor enable      Request and result stages, connected
                                            set, monitor valid bits and lines
 SF shared logic        SF shared enable    Victim buffer, sweep start and finish,
@@ -1391,10 +1426,50 @@ of every receive channel and the error collector's busy flag. A channel's
 enable is high while a flit or a credit moves on it or its slots hold a
 flit, and the enable of an RSP channel also while its link changes state.
 An RN-F port's share of the ingress enable also covers a forwarding snoop
-waiting at its SNP egress, because the forward slots record it. The monitor
-enable of kh_excl is taken from registers alone: a request in its stages, a
-change of the connected set, and a monitor still valid for a node that is
-no longer connected, which is then cleared.
+waiting at its SNP egress, because the forward slots record it. The enable
+of a DAT buffer entry is the write of that entry, a flit valid at the port
+with a credit out and the entry's write pointer bit, so it is a subset of
+its channel's enable and the ingress enable covers it.
+
+The link egress enable, bit 10 of ``cg_en_pipe``, gates no register
+itself. It is the OR of the enables of the fourteen transmit link gates and
+the 48 data merge FIFO gates, so it is high whenever any of them is open. A
+port's transmit enable is high while its link changes state, a credit
+arrives or is returned, a response or snoop waits, and, for an RN port,
+while the data merge offers the port a beat. A data merge FIFO's enable is
+its own push or pop. It is formed from the valid and target of the arriving
+beat and the port's output grant, which start at kh_mem's output register,
+kh_dbuf's send register and the DAT receive buffers, and pass through a few
+gates.
+
+The link registers behind each kind of gate are listed below. They were
+counted from the clock connections of the netlist of ``make synth
+CFG=reduced``, and the links are the same in both builds. No register of
+kh_link is on the free-running clock.
+
+==============================  =====  =========  ========
+Gate                            Gates  Registers  Per gate
+==============================  =====  =========  ========
+Data merge FIFO, forwarded      12     15,972     1,331
+RN DAT buffer entry             36     11,604     322
+Data merge FIFO, line buffer    12     7,608      634
+Data merge FIFO, SN-F port 0    12     6,816      568
+Data merge FIFO, SN-F port 1    12     6,816      568
+RN REQ receive channel          12     2,964      247
+Link ingress                    1      2,860      2,860
+SN-F DAT buffer entry           8      2,192      274
+Transmit link, RN port          12     276        23
+RN RSP receive channel          12     252        21
+RN DAT receive channel          12     132        11
+SN-F RSP receive channel        2      58         29
+SN-F DAT receive channel        2      30         15
+Transmit link, SN-F port        2      26         13
+Total                           147    57,606
+==============================  =====  =========  ========
+
+The monitor enable of kh_excl is taken from registers alone: a request in
+its stages, a change of the connected set, and a monitor still valid for a
+node that is no longer connected, which is then cleared.
 
 
 The tracker's shared enable is high while any context is valid, an allocation or a victim
@@ -1440,7 +1515,7 @@ A few enables gained terms when the gates were placed, because a register
 changed with the enable low: the admission enable covers a wrap or clear of
 the low-grant period, the enable of an RSP receive channel the cycle in
 which its link enters RUN, the link ingress enable the cycle in which an
-error report drops, the egress
+error report drops, a port's transmit
 enable a snoop flit leaving and a transmit channel following its link
 state, and the SF bank enable a node sweep draining its last step. The
 link's transmit flit valids are ANDed with ``i_rst_n``, as its receive
@@ -1533,9 +1608,10 @@ presence vector covers every copy, every request receives exactly one
 completion and frees its entry, and per line every observed value belongs to
 one serial order of writes and atomics.
 
-The snoop filter, the tracker, and the memory requester with the line
-buffers also have unit testbenches of their own. The last drives the SN-F
-side and the RN egress counts with models, and checks parked reads behind a
+The snoop filter, the tracker, the memory requester with the line
+buffers, and the links' forward slots and data receive buffers also have
+unit testbenches of their own. The memory requester's drives the SN-F side
+and the RN egress counts with models, and checks parked reads behind a
 stalled requester, far atomics and the atomic unit's buffer ports.
 
 Tests are directed and random on fixed seeds, with backpressure, errors and
@@ -1872,18 +1948,19 @@ snoop.
   AND-OR on the one-hot grant.
 * ``kh_rr_arb`` builds its lowest-request pick and its pointer update from a
   log-depth prefix OR instead of subtracts.
-* The data buffers take their consumer's ready into a pop flag and the
-  credit offer only, and move their entries a cycle later (section 3). A
-  head read through the pointers of a flop FIFO had cost up to 800 ps.
+* The data buffers take their consumer's ready into the one-hot read
+  pointer, the count and the credit offer only, and present the head as an
+  AND-OR of the entries on that pointer (section 3). A head read through
+  the binary pointers of a flop FIFO had cost up to 800 ps.
 * The forward slots of kh_link are placed from the snoops offered at the
   SNP egress and the valid bits, and written only when the snoop leaves. The
   lowest offering port takes the lowest free slot and the highest port the
   highest, and at most two forwards to one requester are offered at once, so
   neither a link acknowledge nor a received flit reaches the placement. A
   slot freed by a received flit is reused in the next cycle at the
-  earliest. A received data flit is written to the first free entry of its
-  buffer whatever the stray check decides, so the check reaches only the
-  buffer's count.
+  earliest. A received data flit is written to the entry at its buffer's
+  write pointer whatever the stray check decides, so the check reaches only
+  the pointer and the count.
 * kh_excl loads its request register on every edge of its gated clock,
   without a reset or load condition, because the tracker's monitor arbiter
   drives it late.
