@@ -1442,30 +1442,31 @@ beat and the port's output grant, which start at kh_mem's output register,
 kh_dbuf's send register and the DAT receive buffers, and pass through a few
 gates.
 
-The link registers behind each kind of gate are listed below. They were
-counted from the clock connections of the netlist of ``make synth
-CFG=reduced``, and the links are the same in both builds. No register of
-kh_link is on the free-running clock.
+The link registers behind each kind of gate are listed below, counted from
+the clock connections of the netlists of ``make synth`` (full build) and
+``make synth CFG=reduced``. The two differ only where a narrower tracker
+index leaves flit bits constant. No register of kh_link is on the
+free-running clock.
 
-==============================  =====  =========  ========
-Gate                            Gates  Registers  Per gate
-==============================  =====  =========  ========
-Data merge FIFO, forwarded      12     15,972     1,331
-RN DAT buffer entry             36     11,604     322
-Data merge FIFO, line buffer    12     7,608      634
-Data merge FIFO, SN-F port 0    12     6,816      568
-Data merge FIFO, SN-F port 1    12     6,816      568
-RN REQ receive channel          12     2,964      247
-Link ingress                    1      2,860      2,860
-SN-F DAT buffer entry           8      2,192      274
-Transmit link, RN port          12     276        23
-RN RSP receive channel          12     252        21
-RN DAT receive channel          12     132        11
-SN-F RSP receive channel        2      58         29
-SN-F DAT receive channel        2      30         15
-Transmit link, SN-F port        2      26         13
-Total                           147    57,606
-==============================  =====  =========  ========
+==============================  =====  =========  =========
+Gate                            Gates  Full       Reduced
+==============================  =====  =========  =========
+Data merge FIFO, forwarded      12     15,972     15,972
+RN DAT buffer entry             36     11,604     11,604
+Data merge FIFO, line buffer    12     7,656      7,608
+Data merge FIFO, SN-F port 0    12     6,864      6,816
+Data merge FIFO, SN-F port 1    12     6,864      6,816
+RN REQ receive channel          12     2,964      2,964
+Link ingress                    1      2,956      2,860
+SN-F DAT buffer entry           8      2,192      2,192
+Transmit link, RN port          12     276        276
+RN RSP receive channel          12     252        252
+RN DAT receive channel          12     132        132
+SN-F RSP receive channel        2      58         58
+SN-F DAT receive channel        2      30         30
+Transmit link, SN-F port        2      26         26
+Total                           147    57,846     57,606
+==============================  =====  =========  =========
 
 The monitor enable of kh_excl is taken from registers alone: a request in
 its stages, a change of the connected set, and a monitor still valid for a
