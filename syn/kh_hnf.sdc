@@ -8,10 +8,11 @@
 # Clock
 # -----------------------------------------------------------------------------
 
-set clk_port        i_clk
-set clk_period      2780
-set clk_uncertainty 100
-set clk_transition  20
+set clk_port         i_clk
+set clk_period       2780
+set clk_setup_margin 100
+set clk_hold_margin  30
+set clk_transition   20
 
 # A sub-block laid out alone also takes the gated clock at a port of its own
 set clk_ports [get_ports $clk_port]
@@ -20,8 +21,14 @@ if {[llength [get_ports -quiet i_gclk]] > 0} {
 }
 
 create_clock -name core_clk -period $clk_period $clk_ports
-set_clock_uncertainty $clk_uncertainty [get_clocks core_clk]
-set_clock_transition  $clk_transition  [get_clocks core_clk]
+set_clock_transition $clk_transition [get_clocks core_clk]
+
+# Hold takes a smaller uncertainty than setup. A hold check launches and
+# captures on the same edge, so the cycle-to-cycle jitter in the setup figure
+# does not apply to it. The 30 ps cover the variation between clock branches
+# that the propagated clock of the layout does not show.
+set_clock_uncertainty -setup $clk_setup_margin [get_clocks core_clk]
+set_clock_uncertainty -hold  $clk_hold_margin  [get_clocks core_clk]
 
 # -----------------------------------------------------------------------------
 # Ports

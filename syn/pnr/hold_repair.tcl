@@ -2,8 +2,8 @@
 # hold_repair.tcl  Hold repair past the flow's buffer limit
 # =============================================================================
 
-# The clock uncertainty counts against hold too, so nearly every register
-# pair needs delay added. The flow's own pass stops at a fifth of the
+# The hold uncertainty and the margin count against every register pair,
+# so many of them need delay added. The flow's own pass stops at a fifth of the
 # instance count in buffers, and this pass may add as many buffers as there
 # are instances. What a pass at its limit leaves is repaired after global
 # routing.
