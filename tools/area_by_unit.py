@@ -4,7 +4,8 @@
 # =============================================================================
 """Reads the flat netlist that tools/synth.tcl writes, the Liberty files it
 was mapped to and its area report, and prints the cells, registers, macros
-and area of each top-level unit instance.
+and area of each top-level unit instance, with its clock gates and the
+register bits whose clock pin is on the clock port itself (free clock).
 
 gatesyn names registers, macros and clock gates by their RTL hierarchy
 (u_sf.g_bank[0]...), while the combinational cells get plain numbers. Each
@@ -32,6 +33,7 @@ DIR_RE = re.compile(r'^\s*direction\s*:\s*"?(\w+)"?\s*;?')
 AREA_RE = re.compile(r'^\s*area\s*:\s*"?([\d.eE+-]+)"?\s*;?\s*$')
 SEQ_RE = re.compile(r'^\s*(ff|latch)\s*\(')
 ICG_RE = re.compile(r'^\s*clock_gating_integrated_cell\s*:')
+CLOCK_PIN_RE = re.compile(r'^\s*clock\s*:\s*"?true"?\s*;?')
 
 DECL_RE = re.compile(r'^  (input|output|wire) ')
 INST_RE = re.compile(r'^  ([A-Za-z_][\w]*) +(\\\S+|[A-Za-z_][\w$]*) +\($')
@@ -65,8 +67,8 @@ def read_liberty(paths, macro_paths):
         with open_text(path) as lib:
             for line in lib:
                 if match := CELL_RE.match(line):
-                    current = {"area": None, "outputs": set(), "seq": False, "icg": False,
-                               "macro": path in macro_paths, "file": path}
+                    current = {"area": None, "outputs": set(), "clocks": set(), "seq": False,
+                               "icg": False, "macro": path in macro_paths, "file": path}
                     cells[match.group(1)] = current
                     cell_depth = depth
                     pin = None
@@ -76,6 +78,8 @@ def read_liberty(paths, macro_paths):
                     elif (match := DIR_RE.match(line)) and pin is not None:
                         if match.group(1) == "output":
                             current["outputs"].add(pin)
+                    elif CLOCK_PIN_RE.match(line) and pin is not None:
+                        current["clocks"].add(pin)
                     elif (match := AREA_RE.match(line)) and current["area"] is None:
                         current["area"] = float(match.group(1))
                     elif SEQ_RE.match(line):
@@ -97,7 +101,7 @@ def unit_of(name):
 
 
 def read_netlist(path, library):
-    """Cells as (type, unit or None, input nets, output nets), with net ids."""
+    """Cells as (type, unit or None, input nets, output nets, clock net name), with net ids."""
     net_ids = {}
     cells = []
     ports_out = set()
@@ -130,7 +134,7 @@ def read_netlist(path, library):
                 kind, name = match.groups()
                 if kind not in library:
                     fail(f"{path}:{number}: cell type {kind} is in no Liberty file")
-                current = (kind, unit_of(name), [], [])
+                current = (kind, unit_of(name), [], [], [])
                 continue
             if current is not None and (match := CONN_RE.match(text)):
                 pin, expression = match.groups()
@@ -138,6 +142,8 @@ def read_netlist(path, library):
                 nets = [net for net in nets if net is not None]
                 target = current[3] if pin in library[current[0]]["outputs"] else current[2]
                 target.extend(nets)
+                if pin in library[current[0]]["clocks"]:
+                    current[4].append(expression.strip())
                 continue
             if current is not None and text == "  );":
                 cells.append(current)
@@ -152,7 +158,7 @@ def read_netlist(path, library):
 def assign_units(cells, net_count):
     driver = [-1] * net_count
     sinks = [[] for _ in range(net_count)]
-    for index, (_, _, inputs, outputs) in enumerate(cells):
+    for index, (_, _, inputs, outputs, _) in enumerate(cells):
         for net in outputs:
             driver[net] = index
         for net in inputs:
@@ -198,6 +204,7 @@ def main():
     parser.add_argument("--area-report", required=True)
     parser.add_argument("--lib", nargs="+", required=True, help="standard-cell Liberty files")
     parser.add_argument("--macro-lib", nargs="*", default=[], help="Liberty files of the macros")
+    parser.add_argument("--clock", default="i_clk", help="clock port of the top")
     args = parser.parse_args()
 
     library = read_liberty(args.lib, args.macro_lib)
@@ -206,15 +213,21 @@ def main():
         fail(f"{args.netlist}: no cells")
     units = assign_units(cells, len(net_ids))
 
-    rows = {name: {"cells": 0, "registers": 0, "macros": 0, "area": 0.0, "macro_area": 0.0}
-            for name in UNITS + [TOP]}
-    for (kind, _, _, _), name in zip(cells, units):
+    rows = {name: {"cells": 0, "registers": 0, "macros": 0, "area": 0.0, "macro_area": 0.0,
+                   "gates": 0, "free": 0} for name in UNITS + [TOP]}
+    for (kind, _, _, _, clocks), name in zip(cells, units):
         cell = library[kind]
         row = rows[name]
         row["cells"] += 1
         row["area"] += cell["area"]
+        if cell["icg"]:
+            row["gates"] += 1
         if cell["seq"] and not cell["icg"]:
             row["registers"] += 1
+            if not cell["macro"] and not clocks:
+                fail(f"a register of type {kind} has no clock pin connected")
+            if not cell["macro"] and clocks[0] == args.clock:
+                row["free"] += 1
         if cell["macro"]:
             row["macros"] += 1
             row["macro_area"] += cell["area"]
@@ -225,16 +238,17 @@ def main():
         fail(f"cell areas add to {total_area:.3f} um2, the area report gives {reported:.3f}")
 
     print(f"{'unit':<10} {'cells':>9} {'registers':>10} {'macros':>7} {'area um2':>11} "
-          f"{'macro um2':>10} {'share':>6}")
+          f"{'macro um2':>10} {'share':>6} {'gates':>6} {'free bits':>10}")
     for name in UNITS + [TOP]:
         row = rows[name]
         print(f"{name:<10} {row['cells']:>9,} {row['registers']:>10,} {row['macros']:>7} "
               f"{row['area']:>11,.1f} {row['macro_area']:>10,.1f} "
-              f"{100.0 * row['area'] / total_area:>5.1f}%")
+              f"{100.0 * row['area'] / total_area:>5.1f}% {row['gates']:>6,} {row['free']:>10,}")
     print(f"{'total':<10} {sum(r['cells'] for r in rows.values()):>9,} "
           f"{sum(r['registers'] for r in rows.values()):>10,} "
           f"{sum(r['macros'] for r in rows.values()):>7} {total_area:>11,.1f} "
-          f"{sum(r['macro_area'] for r in rows.values()):>10,.1f} {100.0:>5.1f}%")
+          f"{sum(r['macro_area'] for r in rows.values()):>10,.1f} {100.0:>5.1f}% "
+          f"{sum(r['gates'] for r in rows.values()):>6,} {sum(r['free'] for r in rows.values()):>10,}")
     return 0
 
 
