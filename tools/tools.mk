@@ -39,3 +39,9 @@ EQCHECK := $(CURDIR)/tools/eqcheck.sh
 
 # Simulator: a gate netlist with the kit's cell models, functions only
 SIM_NETLIST := -nospecify
+
+# Power: one netlist on one port dump, by synthesis
+POWER_ESTIMATE := gatesyn $(CURDIR)/tools/power.tcl
+
+# Power: idle power and energy per request from the two estimates
+POWER_SUMMARY := python3 $(CURDIR)/tools/power_report.py
