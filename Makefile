@@ -12,7 +12,9 @@ TB_TOP     := kh_tb
 SEED       ?= 1
 # The longest modules start first, so that a parallel run ends sooner
 LONG_TESTS := test_sf_activity test_power_ways test_bandwidth test_all_flows
-TESTS      ?= $(LONG_TESTS) $(filter-out $(LONG_TESTS),$(sort $(basename $(notdir \
+# Modules run only by their own targets, with defines of their own
+OWN_TARGET_TESTS := test_power_trace
+TESTS      ?= $(LONG_TESTS) $(filter-out $(LONG_TESTS) $(OWN_TARGET_TESTS),$(sort $(basename $(notdir \
               $(wildcard dv/tests/test_*.py)))))
 # Modules run from a random initial state instead of the simulator's default
 RANDOM_INIT_TESTS := test_random_init
@@ -31,6 +33,7 @@ LINT_FLAGS := --lint-only -Wall --top-module $(TOP)
 CFG        ?= full
 
 include syn/syn.mk
+include syn/power.mk
 include $(sort $(wildcard dv/unit/*/*.mk))
 include dv/bandwidth.mk
 include dv/formal/formal.mk

@@ -319,4 +319,28 @@ module kh_tb
   end
 `endif
 
+  // ---------------------------------------------------------------------------
+  // Port dump for the power estimate
+  // ---------------------------------------------------------------------------
+
+  // The dump starts at time 0, so that a netlist run on it goes through the
+  // same reset, and ends when the test raises tb_dump_off. Level 1 of this
+  // scope holds the ports of the design under their own names.
+`ifdef KH_TB_PORT_VCD
+  logic  tb_dump_off;
+  string tb_dump_file;
+
+  initial begin
+    tb_dump_off = 1'b0;
+    if (!$value$plusargs("kh_port_vcd=%s", tb_dump_file)) begin
+      $fatal(1, "no +kh_port_vcd= file for the port dump");
+    end
+    $dumpfile(tb_dump_file);
+    $dumpvars(1, kh_tb);
+    wait (tb_dump_off === 1'b1);
+    $dumpoff;
+    $dumpflush;
+  end
+`endif
+
 endmodule

@@ -1,0 +1,77 @@
+# =============================================================================
+# power.mk  Idle power and energy per request of a synthesized netlist
+# =============================================================================
+
+# The stimulus runs on the RTL of the build whose netlist is measured, and
+# only its port dump reaches synthesis, so the configuration must come
+# through the register block and not from a testbench force.
+POWER_CFG     ?= reduced
+POWER_CYCLES  ?= 640
+POWER_DIR      = $(BUILD)/power/$(POWER_CFG)_$(POWER_CYCLES)
+POWER_NETLIST := $(BUILD)/syn/$(POWER_CFG)/$(TOP).v
+POWER_TEST    := test_power_trace
+POWER_HALF    := $(shell echo $$(( $(POWER_CYCLES) / 2 )))
+
+# Every dump starts at reset. The second half of the full dump less its
+# first half leaves out the reset and the links coming up, and so gives the
+# idle power and the energy of the trace once it runs.
+#
+# Synthesis runs a netlist on fewer clocks of a dump the larger the design
+# (between 640 and 768 of the reduced netlist). The short run is the loaded
+# one with its dump cut 16 cycles earlier, and an estimate equal to that of
+# the loaded run shows that the end of the dump was not read.
+POWER_RUNS := idle idle_half load load_half load_short
+
+POWER_FILTER_idle       := PowerIdle
+POWER_FILTER_idle_half  := PowerIdle
+POWER_FILTER_load       := PowerQuarterLoad
+POWER_FILTER_load_half  := PowerQuarterLoad
+POWER_FILTER_load_short := PowerQuarterLoad
+POWER_CYCLES_idle       := $(POWER_CYCLES)
+POWER_CYCLES_idle_half  := $(POWER_HALF)
+POWER_CYCLES_load       := $(POWER_CYCLES)
+POWER_CYCLES_load_half  := $(POWER_HALF)
+POWER_CYCLES_load_short := $(shell echo $$(( $(POWER_CYCLES) - 16 )))
+
+.PHONY: power
+
+# The dumps take minutes, so they stay for the next estimate
+.PRECIOUS: $(POWER_DIR)/%/window.json
+
+power: $(foreach run,$(POWER_RUNS),$(POWER_DIR)/$(run)/power.rpt)
+	$(POWER_SUMMARY) $(POWER_DIR)
+
+# -----------------------------------------------------------------------------
+# Netlist of the measured build
+# -----------------------------------------------------------------------------
+
+# A missed clock fails synthesis after the netlist is written, and the
+# estimate is still made on that netlist
+$(BUILD)/syn/full/$(TOP).v: $(SYN_FILES) $(SYN_SDC)
+	$(MAKE) synth CFG=full || test -f $@
+
+# -----------------------------------------------------------------------------
+# Port dump of one run in the simulator
+# -----------------------------------------------------------------------------
+
+$(POWER_DIR)/%/window.json: $(SYN_FILES) dv/tb/kh_tb.sv dv/tests/$(POWER_TEST).py dv/khtb/trace.py
+	@rm -f $@ $(@D)/ports.vcd
+	-COCOTB_TEST_FILTER=$(POWER_FILTER_$*) KH_POWER_WINDOW=$(abspath $@) KH_POWER_CYCLES=$(POWER_CYCLES_$*) \
+	  $(SIM_COCOTB) $(TB_F) $(TB_TOP) $(POWER_TEST) $(@D) $(SEED) \
+	  $(call SIM_DEFINE,KH_TB_PORT_VCD) $(call SIM_DEFINE,KH_TB_CFG_FROM_REGISTER) \
+	  $(if $(filter reduced,$(POWER_CFG)),$(call SIM_DEFINE,KH_CFG_REDUCED)) \
+	  +kh_port_vcd=$(abspath $(@D))/ports.vcd
+	python3 dv/check_results.py $(@D)/results.xml
+	@test -s $(@D)/ports.vcd || { echo "no port dump in $(@D)"; exit 1; }
+	@test -s $@ || { echo "no window figures in $@"; exit 1; }
+
+# -----------------------------------------------------------------------------
+# Power of the netlist on one dump, by synthesis
+# -----------------------------------------------------------------------------
+
+$(POWER_DIR)/%/power.rpt: $(POWER_DIR)/%/window.json $(POWER_NETLIST)
+	@rm -f $@
+	POWER_TOP="$(TOP)" POWER_NETLIST="$(POWER_NETLIST)" POWER_SDC="$(SYN_SDC)" \
+	  POWER_LIBS="$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS)" POWER_VCD="$(@D)/ports.vcd" \
+	  POWER_SCOPE="$(TB_TOP)" POWER_OUT="$@" $(POWER_ESTIMATE) > $(@D)/power.log 2>&1 \
+	  || { tail -30 $(@D)/power.log; exit 1; }
