@@ -1715,7 +1715,8 @@ and the settings in ``syn/syn.mk``. The constraints are listed below.
 Constraint                  Value
 ==========================  =============================================
 Clock period                2,780 ps
-Clock uncertainty           100 ps
+Clock uncertainty, setup    100 ps
+Clock uncertainty, hold     30 ps
 Clock transition            20 ps
 Input delay, max and min    834 ps and 139 ps (30% and 5% of the period)
 Output delay, max and min   834 ps and 56 ps (30% and 2% of the period)
@@ -1732,6 +1733,12 @@ are timed, because a gate that misses the reset edge keeps its registers out
 of reset. Every other input is timed with its minimum and maximum delay.
 A sub-block laid out alone with a gated clock port (``i_gclk``) takes the
 same clock at that port.
+
+The hold uncertainty is set apart from the setup uncertainty. A hold check
+launches and captures on the same clock edge, so the jitter between
+successive edges that the setup figure covers does not apply to it. The
+30 ps left for hold cover the variation between clock branches that the
+propagated clock of the layout does not show. Synthesis times setup only.
 
 A gate's clock pin is reached ahead of the registers behind it, by the delay
 of the gate and of its own branch of the clock tree. After clock tree
@@ -2029,9 +2036,9 @@ synthesis, because its net is unbuffered before placement, and it is timed
 from then on. A block whose ports need more die edge than its utilization
 gives gets a square die sized by its pin count (``syn/pnr/die_area.py``).
 
-The clock uncertainty of 100 ps counts against hold as well as setup, so
-nearly every register to register path gets hold buffers. Input paths need
-the most, because the minimum input delay is counted from the ideal clock
+The hold uncertainty of 30 ps and the hold margin below count against
+every hold check, so many register to register paths still get hold
+buffers. Input paths need the most, because the minimum input delay is counted from the ideal clock
 edge and the capturing register's clock arrives 150 to 250 ps later at BC.
 Hold is repaired at the three points listed below, each with the parasitics
 known at that point. After clock tree synthesis the flow's own pass stops
@@ -2084,7 +2091,8 @@ settings change, and its folder must be deleted to run it again otherwise.
 ~~~~~~~~~~~~~~
 
 The figures below were measured by ``make pnr`` on the RTL of section 13.2,
-with the settings above. Synthesized cells are those of the block's own
+with the settings above but for the hold uncertainty, which was then 100 ps
+as for setup. Synthesized cells are those of the block's own
 synthesis, and laid-out cells add the clock tree, buffers and hold buffers,
 without fill and tap cells. Slacks are in ps, and the run time is that of
 the layout alone on two threads of a shared machine.
@@ -2111,10 +2119,26 @@ link_rx_dat       4,216       12,146      1,377    73%    852.3     54.3     933
 Every net is routed in every block, and the repair after routing was not
 needed in any of them. The blocks with macros (``dbuf``, ``sf_bank``) and
 the data merge, which has many ports, have dies sized by their ports, hence
-their lower utilization. Hold buffers are about half of the laid-out cells
-of ``mem`` and ``dbuf`` because of the hold uncertainty and the 20 ps hold
-margin. Two units, ``pocq`` and ``mem``, are laid out whole although their
+their lower utilization. Hold buffers were about half of the laid-out cells
+of ``mem`` and ``dbuf`` because of the hold uncertainty of 100 ps and the
+20 ps hold margin. Two units, ``pocq`` and ``mem``, are laid out whole although their
 synthesized size is above 40,000 cells.
+
+With the hold uncertainty at 30 ps, ``mem`` and ``dbuf`` were laid out and
+checked again by the block targets of ``make pnr``, from synthesized
+netlists equal in size to those above. Their laid-out cells fell by 38%,
+and both still pass, as shown in the table below. The other blocks have not
+been laid out again.
+
+=====  ===========  ========  ======  ====  ========  =======  ========  =======  ===  ========  ======
+Block  Hold         Laid out  Area    Util  Setup WC  Hold WC  Setup BC  Hold BC  DRC  Time (s)  Equal
+       uncertainty  cells     (um2)
+=====  ===========  ========  ======  ====  ========  =======  ========  =======  ===  ========  ======
+mem    100 ps       108,512   13,373  61%   107.4     61.0     576.6     7.4      0    588       proved
+mem    30 ps        66,961    9,908   45%   184.6     40.7     610.1     17.4     0    430       proved
+dbuf   100 ps       98,590    11,714  12%   107.9     120.0    579.2     11.3     0    917       proved
+dbuf   30 ps        61,417    8,455   9%    127.0     47.4     596.1     14.0     0    1,393     proved
+=====  ===========  ========  ======  ====  ========  =======  ========  =======  ===  ========  ======
 
 13.5 Netlist checks
 -------------------
@@ -2144,3 +2168,66 @@ registers. Those checks run on the RTL only. Both targets pass on the
 reduced netlist of section 13.2. On a copy of that netlist whose
 ``o_qactive`` is driven from an undriven net, the X check fails at every
 one of its 65 samples.
+
+13.6 Power
+----------
+
+``make power`` estimates the idle power and the energy per request of the
+synthesized netlist of the reduced build. The simulator runs the reduced
+RTL through ``kh_tb`` with ``test_power_trace``, and the testbench dumps the
+ports of the design from time 0 (``KH_TB_PORT_VCD``). Synthesis then reads
+the netlist as it stands, runs it on each dump without delays, and reports
+the internal, switching and leakage power of the registers and of the other
+cells, with the libraries of section 13 and the clock of 2,780 ps. The
+estimate has no clock tree, and it gives no figure per unit. The
+configuration comes through the register block, because the netlist sees
+nothing but the ports.
+
+Each dump starts at reset, so that the netlist goes through its own reset
+and the links come up in it. A dump of 640 cycles and one of 320 cycles with
+the same stimulus are taken for each load, and the difference of their
+energies is the energy of cycles 320 to 640, after reset and link-up. The
+runs are listed below.
+
+==============  ======  =====================================================
+Run             Cycles  Stimulus
+==============  ======  =====================================================
+``idle``        640     Links up, no request
+``idle_half``   320     The same
+``load``        640     The mixed trace of ``test_sf_activity`` at one new
+                        request in four cycles, from the links coming up
+``load_half``   320     The same
+``load_short``  624     The same
+==============  ======  =====================================================
+
+The idle power is the energy of the second half of the idle run over its
+time. The energy per request is the energy of the second half of the loaded
+run less that of the idle run, over the requests completed in that half.
+Synthesis runs a netlist on fewer clocks of a dump the larger the netlist,
+without saying how many. Of the reduced netlist it ran between 640 and 768,
+so the dumps are kept short. An estimate of ``load_short`` equal to that of
+``load`` would show that the end of the dump was not read, and the target
+fails then. It also fails on a missing report, a line that it cannot read,
+a figure of zero, or a loaded half that draws no more than the idle one.
+
+The figures below were measured by ``make power`` on the RTL of section
+13.2. Power is that of cycles 320 to 640.
+
+=====================================  =======  =======  =======
+Figure                                 Idle     Load     Added
+=====================================  =======  =======  =======
+Registers (mW)                         0.87     15.59    14.72
+Other cells and macros (mW)            29.27    41.55    12.28
+Total (mW)                             30.14    57.13    27.00
+Leakage, over the whole dump (mW)      4.62     4.61
+Requests completed                              75
+Energy per request, registers (pJ)                       174.6
+Energy per request, other cells (pJ)                     145.6
+Energy per request (pJ)                                  320.2
+=====================================  =======  =======  =======
+
+Most of the idle power is the internal power that the macro models charge
+at every edge of their clock pins, which stay on the free clock. The energy
+per request carries the limits of a short run. About 75 requests complete
+in the measured half, and the snoop filter and the caches start empty, so
+nearly every coherent read misses.
