@@ -56,7 +56,8 @@ $(BUILD)/syn/full/$(TOP).v: $(SYN_FILES) $(SYN_SDC)
 
 $(POWER_DIR)/%/window.json: $(SYN_FILES) dv/tb/kh_tb.sv dv/tests/$(POWER_TEST).py dv/khtb/trace.py
 	@rm -f $@ $(@D)/ports.vcd
-	-COCOTB_TEST_FILTER=$(POWER_FILTER_$*) KH_POWER_WINDOW=$(abspath $@) KH_POWER_CYCLES=$(POWER_CYCLES_$*) \
+	-COCOTB_TEST_FILTER=$(POWER_FILTER_$*) KH_POWER_WINDOW=$(abspath $@) \
+	  KH_POWER_CYCLES=$(POWER_CYCLES_$*) KH_POWER_FROM=$(POWER_HALF) \
 	  $(SIM_COCOTB) $(TB_F) $(TB_TOP) $(POWER_TEST) $(@D) $(SEED) \
 	  $(call SIM_DEFINE,KH_TB_PORT_VCD) $(call SIM_DEFINE,KH_TB_CFG_FROM_REGISTER) \
 	  $(if $(filter reduced,$(POWER_CFG)),$(call SIM_DEFINE,KH_CFG_REDUCED)) \

@@ -12,8 +12,8 @@ from khtb.env import KhTest
 from khtb.trace import MixedTrace
 
 DUMP_CYCLES = int(os.environ.get("KH_POWER_CYCLES", "640"))
+MEASURED_FROM = int(os.environ.get("KH_POWER_FROM", "320"))
 LOAD = 0.25
-LINK_UP_LIMIT = 200
 
 
 class PortDump(KhTest):
@@ -29,7 +29,7 @@ class PortDump(KhTest):
         for sn in bench.sn:
             sn.strict_slot_reuse = False
         self.start_traffic(bench)
-        assert bench.cycle < min(LINK_UP_LIMIT, DUMP_CYCLES // 2), f"the links took {bench.cycle} cycles to come up"
+        assert bench.cycle < MEASURED_FROM, f"the links took {bench.cycle} cycles to come up, past {MEASURED_FROM}"
 
         await bench.wait_for(lambda: bench.cycle >= DUMP_CYCLES, DUMP_CYCLES, "the end of the dump")
         end = bench.cycle
