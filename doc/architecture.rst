@@ -2231,3 +2231,10 @@ at every edge of their clock pins, which stay on the free clock. The energy
 per request carries the limits of a short run. About 75 requests complete
 in the measured half, and the snoop filter and the caches start empty, so
 nearly every coherent read misses.
+
+The full build is not measured. Its snoop filter initializes 512 sets after
+reset before the RN-Fs can connect, at cycle 518 in the testbench, and
+synthesis runs its netlist on fewer than 1,152 clocks of a dump. The
+estimates of an idle dump of 2,048 cycles (``make power POWER_CFG=full``
+with ``POWER_CYCLES=2048``) whole and cut at 1,152 cycles were equal, so a
+measured half would start before the links are up.
