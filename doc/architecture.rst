@@ -2124,11 +2124,12 @@ of ``mem`` and ``dbuf`` because of the hold uncertainty of 100 ps and the
 20 ps hold margin. Two units, ``pocq`` and ``mem``, are laid out whole although their
 synthesized size is above 40,000 cells.
 
-With the hold uncertainty at 30 ps, ``mem`` and ``dbuf`` were laid out and
-checked again by the block targets of ``make pnr``, from synthesized
-netlists equal in size to those above. Their laid-out cells fell by 38%,
-and both still pass, as shown in the table below. The other blocks have not
-been laid out again.
+With the hold uncertainty at 30 ps, ``mem``, ``dbuf`` and ``amo`` were laid
+out and checked again by the block targets of ``make pnr``, from
+synthesized netlists equal in size to those above. Their laid-out cells
+fell by 38% (``mem`` and ``dbuf``) and 43% (``amo``), and all three still
+pass, as shown in the table below. The other blocks have not been laid out
+again.
 
 =====  ===========  ========  ======  ====  ========  =======  ========  =======  ===  ========  ======
 Block  Hold         Laid out  Area    Util  Setup WC  Hold WC  Setup BC  Hold BC  DRC  Time (s)  Equal
@@ -2138,6 +2139,8 @@ mem    100 ps       108,512   13,373  61%   107.4     61.0     576.6     7.4    
 mem    30 ps        66,961    9,908   45%   184.6     40.7     610.1     17.4     0    430       proved
 dbuf   100 ps       98,590    11,714  12%   107.9     120.0    579.2     11.3     0    917       proved
 dbuf   30 ps        61,417    8,455   9%    127.0     47.4     596.1     14.0     0    1,393     proved
+amo    100 ps       26,975    3,003   63%   802.9     44.4     907.9     16.0     0    150       proved
+amo    30 ps        15,310    2,087   43%   805.2     29.8     908.8     18.3     0    138       proved
 =====  ===========  ========  ======  ====  ========  =======  ========  =======  ===  ========  ======
 
 13.5 Netlist checks
