@@ -14,10 +14,12 @@ set clk_setup_margin 100
 set clk_hold_margin  30
 set clk_transition   20
 
-# A sub-block laid out alone also takes the gated clock at a port of its own
+# A sub-block laid out alone also takes its gated clocks at a port of their
+# own, which is a vector with one bit per gate in the data merge. The bits
+# are joined into one flat list, so that each is left out of the data inputs.
 set clk_ports [get_ports $clk_port]
 if {[llength [get_ports -quiet i_gclk]] > 0} {
-  lappend clk_ports [get_ports i_gclk]
+  set clk_ports [concat $clk_ports [get_ports i_gclk]]
 }
 
 create_clock -name core_clk -period $clk_period $clk_ports
