@@ -216,7 +216,7 @@ module kh_fv_link_rx #(
   if (PROPERTY == "all" || PROPERTY == "credit_bound") begin : g_credit_bound
     always_ff @(posedge i_clk) begin
       if (rst_n) begin
-        assert ((u_fifo_chan.crd_out_r + u_fifo_chan.occupancy) <= CNT_W'(DEPTH));
+        assert ((int'(u_fifo_chan.crd_out_r) + int'(u_fifo_chan.occupancy)) <= DEPTH);
         assert (int'(u_event_chan.crd_out_r) <= EVENT_DEPTH);
         for (int c = 0; c < 2; c++) begin
           if (lcrdv[c]) assert (run);
