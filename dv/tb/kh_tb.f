@@ -1,6 +1,7 @@
 -f rtl/kh_hnf.f
 dv/tb/kh_tb.sv
 dv/formal/kh_sva_link_rx_chan.sv
+dv/formal/kh_sva_link_rx_dat.sv
 dv/formal/kh_sva_link_rx_ctl.sv
 dv/formal/kh_sva_link_tx_chan.sv
 dv/formal/kh_sva_link_tx_ctl.sv
