@@ -36,8 +36,11 @@ PNR_PARAMS_link_dat_merge := PORTS=2
 PNR_PARAMS_link_rx_dat    := WIDTH=329
 
 # Sub-blocks of the links and the SF victim buffer take the gated clock at a
-# port of their own
-PNR_CLOCKS       = i_clk $(if $(filter link_% sf_vb,$(1)),i_gclk)
+# port of their own. The data merge has one gated clock per port, and the
+# equivalence check names each bit, two for the two ports above.
+PNR_GCLK_link_dat_merge := i_gclk[0] i_gclk[1]
+
+PNR_CLOCKS       = i_clk $(if $(filter link_% sf_vb,$(1)),$(or $(PNR_GCLK_$(1)),i_gclk))
 
 PNR_DIR          := $(BUILD)/pnr
 PNR_CORES        ?= 2
