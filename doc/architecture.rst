@@ -1670,79 +1670,96 @@ which ``make formal`` prints. Registers without a reset start at zero in the
 proofs of the CAM, the snoop unit and the line buffers. Each of them is written before it is
 read, so its start value cannot be seen.
 
-===============  ================  ===============  ========================================
-Unit             Property          Size             Statement
-===============  ================  ===============  ========================================
-kh_rr_arb        grant_legal       8 requesters     Grant one-hot, requested, and given
-                                                    whenever a request is present
-kh_rr_arb        wait_bound        8 requesters     A held request sees at most N-1 grants
-                                                    to others
-kh_pocq_arb      grant_legal       6 requesters     As above, with first requests, with and
-                                                    without the grant hold
-kh_pocq_arb      grant_held        6 requesters     A grant not taken is offered again
-kh_pocq_arb      wait_bound        6 requesters     At most N-1 round-robin decisions for
-                                                    others, with and without the hold
-kh_link_rx_ctl   handshake         1 port           Acknowledge follows the request within a
-                                                    cycle, RUN follows both
-kh_link_rx_ctl   stop_clear        1 port           No credit is out in STOP
-kh_link_rx_chan  credit_bound      3 and 4 credits  Credits out plus flits buffered never
-                                                    exceed the buffer, credits only in RUN
-kh_link_rx_chan  credit_return     3 and 4 credits  Credits out equal those the partner
-                                                    holds, every flit on a credit is taken
-                                                    unless it is dropped
-kh_link_rx_chan  cg_hold           3 and 4 credits  Clock-gate hold of the state machine and
-                                                    both channel kinds, with the head slots
-                                                    and the ring of the request buffer
-kh_link_rx_chan  order             3 and 4 credits  A flit taken on a credit is held until
-                                                    the flits ahead of it have left, and is
-                                                    then the head
-kh_link_rx_chan  invariants        3 and 4 credits  The older slot is valid while any slot
-                                                    or the ring holds a flit, both
-                                                    older-slot registers agree, and the
-                                                    count covers the slots and the ring
-kh_link_tx_ctl   handshake         1 port           Request changes only once the
-                                                    acknowledge has followed it
-kh_link_tx_chan  credit_count      15 credits       Count equals the partner's grants not
-                                                    yet used, flits only on a credit
-kh_link_tx_chan  credit_return     15 credits       One credit back a cycle in DEACTIVATE,
-                                                    none held in STOP
-kh_link_tx_chan  cg_hold           1 port           Clock-gate hold of the state machine and
-                                                    the channel
-kh_pocq_free     none_lost         formal, reduced  Free list is exactly the entries not in
-                                                    use, counted, with both lane pointers on
-                                                    free entries
-kh_pocq_free     alloc_unique      formal           Each lane takes its own free entry
-kh_pocq_free     counts            formal           Low-class and closing counts match their
-                                                    entries
-kh_dbuf          alloc_unique      formal           A grant takes exactly the buffers asked
-                                                    for, all of them free
-kh_dbuf          none_lost         formal           Every buffer in use names one owner
-                                                    context and one place in it, and a
-                                                    release frees exactly the owner's
-                                                    buffers (bounded)
-kh_pocq_cam      one_active        formal           At most one active context per line
-                                                    (bounded)
-kh_pocq_cam      arrival_order     formal           No request is active while an older
-                                                    request of its line is valid (bounded)
-kh_pocq_cam      links             formal           Every waiter is linked behind a waiter
-                                                    of its own line (bounded)
-kh_snp           done_once         formal           A group ends once, after every target
-                                                    has answered (bounded)
-kh_snp           cg_hold           formal           Clock-gate hold of the queues, groups,
-                                                    outcomes, finished groups and reports
-                                                    (bounded)
-kh_sf_pkg        clean             full             A codeword checks clean
-kh_sf_pkg        single_corrected  full, reduced    Every single flip is corrected
-kh_sf_pkg        double_flagged    full, reduced    Every double flip is flagged and never
-                                                    taken for a single one
-kh_pocq_entry    cg_hold           full             Entry state holds with the enable low
-kh_pocq_victim   cg_hold           full             Victim context state holds with the
-                                                    enable low
-kh_excl          cg_hold           full             Monitors, connected set and result
-                                                    registers hold with the enable low, and
-                                                    a valid request was loaded on an
-                                                    enabled edge
-===============  ================  ===============  ========================================
+===============  =================  ===============  ========================================
+Unit             Property           Size             Statement
+===============  =================  ===============  ========================================
+kh_rr_arb        grant_legal        8 requesters     Grant one-hot, requested, and given
+                                                     whenever a request is present
+kh_rr_arb        wait_bound         8 requesters     A held request sees at most N-1 grants
+                                                     to others
+kh_pocq_arb      grant_legal        6 requesters     As above, with first requests, with and
+                                                     without the grant hold
+kh_pocq_arb      grant_held         6 requesters     A grant not taken is offered again
+kh_pocq_arb      wait_bound         6 requesters     At most N-1 round-robin decisions for
+                                                     others, with and without the hold
+kh_link_rx_ctl   handshake          1 port           Acknowledge follows the request within a
+                                                     cycle, RUN follows both
+kh_link_rx_ctl   stop_clear         1 port           No credit is out in STOP
+kh_link_rx_chan  credit_bound       3 and 4 credits  Credits out plus flits buffered never
+                                                     exceed the buffer, credits only in RUN
+kh_link_rx_chan  credit_return      3 and 4 credits  Credits out equal those the partner
+                                                     holds, every flit on a credit is taken
+                                                     unless it is dropped
+kh_link_rx_chan  cg_hold            3 and 4 credits  Clock-gate hold of the state machine and
+                                                     both channel kinds, with the head slots
+                                                     and the ring of the request buffer
+kh_link_rx_chan  order              3 and 4 credits  A flit taken on a credit is held until
+                                                     the flits ahead of it have left, and is
+                                                     then the head
+kh_link_rx_chan  invariants         3 and 4 credits  The older slot is valid while any slot
+                                                     or the ring holds a flit, both
+                                                     older-slot registers agree, and the
+                                                     count covers the slots and the ring
+kh_link_rx_chan  dat_credit_bound   3 and 4 credits  As credit_bound, for the data channel
+                                                     and the count of its buffer
+kh_link_rx_chan  dat_credit_return  3 and 4 credits  As credit_return, a dropped flit or
+                                                     credit return is never pushed, and no
+                                                     credit is out in STOP
+kh_link_rx_chan  dat_order          3 and 4 credits  As order, for the data buffer
+kh_link_rx_chan  dat_write_once     3 and 4 credits  A flit taken writes exactly one entry,
+                                                     at the write pointer and never a live
+                                                     one, a live entry's gate stays closed
+                                                     and the entry keeps its flit
+kh_link_rx_chan  dat_cg_hold        3 and 4 credits  Clock-gate hold of the state machine,
+                                                     the credits, pointers and count, and of
+                                                     each entry behind its own gate
+kh_link_rx_chan  dat_invariants     3 and 4 credits  Both pointers one-hot at the indices of
+                                                     a reference ring, the count equal to
+                                                     its count, and the pointers equal only
+                                                     when the buffer is empty or full
+kh_link_tx_ctl   handshake          1 port           Request changes only once the
+                                                     acknowledge has followed it
+kh_link_tx_chan  credit_count       15 credits       Count equals the partner's grants not
+                                                     yet used, flits only on a credit
+kh_link_tx_chan  credit_return      15 credits       One credit back a cycle in DEACTIVATE,
+                                                     none held in STOP
+kh_link_tx_chan  cg_hold            1 port           Clock-gate hold of the state machine and
+                                                     the channel
+kh_pocq_free     none_lost          formal, reduced  Free list is exactly the entries not in
+                                                     use, counted, with both lane pointers on
+                                                     free entries
+kh_pocq_free     alloc_unique       formal           Each lane takes its own free entry
+kh_pocq_free     counts             formal           Low-class and closing counts match their
+                                                     entries
+kh_dbuf          alloc_unique       formal           A grant takes exactly the buffers asked
+                                                     for, all of them free
+kh_dbuf          none_lost          formal           Every buffer in use names one owner
+                                                     context and one place in it, and a
+                                                     release frees exactly the owner's
+                                                     buffers (bounded)
+kh_pocq_cam      one_active         formal           At most one active context per line
+                                                     (bounded)
+kh_pocq_cam      arrival_order      formal           No request is active while an older
+                                                     request of its line is valid (bounded)
+kh_pocq_cam      links              formal           Every waiter is linked behind a waiter
+                                                     of its own line (bounded)
+kh_snp           done_once          formal           A group ends once, after every target
+                                                     has answered (bounded)
+kh_snp           cg_hold            formal           Clock-gate hold of the queues, groups,
+                                                     outcomes, finished groups and reports
+                                                     (bounded)
+kh_sf_pkg        clean              full             A codeword checks clean
+kh_sf_pkg        single_corrected   full, reduced    Every single flip is corrected
+kh_sf_pkg        double_flagged     full, reduced    Every double flip is flagged and never
+                                                     taken for a single one
+kh_pocq_entry    cg_hold            full             Entry state holds with the enable low
+kh_pocq_victim   cg_hold            full             Victim context state holds with the
+                                                     enable low
+kh_excl          cg_hold            full             Monitors, connected set and result
+                                                     registers hold with the enable low, and
+                                                     a valid request was loaded on an
+                                                     enabled edge
+===============  =================  ===============  ========================================
 
 The CAM, snoop-unit and buffer-release checks are bounded, because property
 directed reachability ran for 10 to 25 minutes at the formal size without an
@@ -1766,6 +1783,45 @@ down the flits ahead of it as they leave. The order and invariant properties
 read registers of the head slots, so their concurrent forms sit in
 kh_link_rx_chan itself rather than in the bind module. There the order is
 checked against a queue of the flits taken.
+
+A second receive harness builds the data channel, with its write-once ring,
+behind the link state machine, at the depths of the RN data channel (3) and
+the SN-F data channel (4). It keeps a reference ring of its own, whose read
+index, write index and count move on the channel's push and on the
+consumer's ready. An entry is live from the push that writes it to the pop
+that reads it. The entry gates are wires in the proof, so the hold property
+compares each entry with its value one cycle earlier whenever its own
+enable was low. The bind module ``kh_sva_link_rx_dat`` reaches the pointers
+and entries by name in the generate block of the data buffer, which only the
+data channels have, and checks the head against a copy of the flits kept in
+its reference ring.
+
+Every data channel property fails on at least one of the faults listed
+below, each planted in a copy of kh_link_rx_chan, at both depths unless
+noted. The same faults make ``kh_sva_link_rx_dat`` fire in the data buffer
+testbench (``make test-link``).
+
+===========================================  ====================================
+Fault                                        Data channel proofs that fail
+===========================================  ====================================
+One credit offered beyond the free entries   dat_credit_bound, dat_order,
+                                             dat_write_once, dat_cg_hold,
+                                             dat_invariants
+Dropped flit pushed                          dat_credit_return
+Write pointer moved by a dropped flit        dat_order, dat_write_once,
+                                             dat_invariants
+Entry written at the read pointer            dat_order, dat_write_once,
+                                             dat_cg_hold
+Entry gate opened only for a pushed flit     dat_cg_hold
+Read pointer moved by ready when empty       dat_order, dat_cg_hold,
+                                             dat_invariants
+Head read at the write pointer               dat_order
+Pop not counted when a push meets it         dat_credit_bound, dat_order,
+                                             dat_invariants, dat_write_once
+                                             (depth 3 only)
+Write pointer reset to the second entry      dat_order, dat_write_once,
+                                             dat_invariants
+===========================================  ====================================
 
 A partner may drop its request in the cycle after RUN is reached, while
 ``o_run`` is still high and no credit is out. The channel then grants a
@@ -1825,7 +1881,8 @@ does not time it into the registers. Its paths into the clock-gate enables
 are timed, because a gate that misses the reset edge keeps its registers out
 of reset. Every other input is timed with its minimum and maximum delay.
 A sub-block laid out alone with a gated clock port (``i_gclk``) takes the
-same clock at that port.
+same clock at that port, at each of its bits where it is a vector, as in the
+data merge with one bit per port.
 
 The hold uncertainty is set apart from the setup uncertainty. A hold check
 launches and captures on the same clock edge, so the jitter between
