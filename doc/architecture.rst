@@ -2279,8 +2279,8 @@ With the hold uncertainty at 30 ps, ``mem``, ``dbuf`` and ``amo`` were laid
 out and checked again by the block targets of ``make pnr``, from
 synthesized netlists equal in size to those above. Their laid-out cells
 fell by 38% (``mem`` and ``dbuf``) and 43% (``amo``), and all three still
-pass, as shown in the table below. The other blocks have not been laid out
-again.
+pass, as shown in the table below. Of the other blocks, only the two link
+blocks have been laid out again.
 
 =====  ===========  ========  ======  ====  ========  =======  ========  =======  ===  ========  ======
 Block  Hold         Laid out  Area    Util  Setup WC  Hold WC  Setup BC  Hold BC  DRC  Time (s)  Equal
@@ -2293,6 +2293,23 @@ dbuf   30 ps        61,417    8,455   9%    127.0     47.4     596.1     14.0   
 amo    100 ps       26,975    3,003   63%   802.9     44.4     907.9     16.0     0    150       proved
 amo    30 ps        15,310    2,087   43%   805.2     29.8     908.8     18.3     0    138       proved
 =====  ===========  ========  ======  ====  ========  =======  ========  =======  ===  ========  ======
+
+The data merge and the data receiver were laid out again once their clock
+gates were split per port, per FIFO and per buffer entry, at each hold
+uncertainty. Synthesis gave 27,407 cells (6,614 flops) for the data merge
+and 4,709 cells (1,331 flops) for the receiver. Every register of both
+blocks is clocked, with the data merge taking the clock at each bit of its
+gated clock port. The results are listed below.
+
+==============  ===========  ========  =====  ====  ========  =======  ========  =======  ===  ========  ======
+Block           Hold         Laid out  Area   Util  Setup WC  Hold WC  Setup BC  Hold BC  DRC  Time (s)  Equal
+                uncertainty  cells     (um2)
+==============  ===========  ========  =====  ====  ========  =======  ========  =======  ===  ========  ======
+link_dat_merge  100 ps       88,979    9,623  48%   266.9     55.4     628.6     12.2     0    343       proved
+link_dat_merge  30 ps        54,220    6,264  31%   195.8     45.5     602.2     19.6     0    204       proved
+link_rx_dat     100 ps       12,211    1,418  72%   844.2     30.7     929.9     19.3     0    117       proved
+link_rx_dat     30 ps        7,557     943    48%   850.4     48.8     933.8     21.3     0    87        proved
+==============  ===========  ========  =====  ====  ========  =======  ========  =======  ===  ========  ======
 
 13.5 Netlist checks
 -------------------
