@@ -153,7 +153,13 @@ module tb_link_rx_dat;
           if (lcrd_return) returned++;
           else if (drop) dropped++;
         end
-        if (push) begin
+        // A flit is kept when it is neither a credit return nor dropped
+        if (push !== (flitv && !lcrd_return && !drop)) begin
+          fails++;
+          $display("FAIL: depth %0d push %b for flit valid %b, return %b, drop %b at %0t", DEPTH,
+                   push, flitv, lcrd_return, drop, $time);
+        end
+        if (flitv && !lcrd_return && !drop) begin
           pushed++;
           window_pushes++;
           expect_q.push_back(flit);
