@@ -8,6 +8,7 @@ import pyuvm
 
 from khtb.env import KhTest
 from khtb.timeline import ReadTimeline
+from khtb.trackergates import TrackerGateFigure
 from khtb.workload import StreamReads
 
 TARGET = 0.85
@@ -38,6 +39,8 @@ class ReadBandwidth(KhTest):
         digest = hashlib.sha1(repr([r.workload.first_lines for r in bench.rnf]).encode()).hexdigest()[:12]
         print(f"read_stimulus_digest={digest}")
         bench.log.info(f"read_stimulus_digest={digest}")
+        gates = TrackerGateFigure(bench)
+        await gates.start()
         timeline = ReadTimeline(bench)
         start = sum(link.tx["dat"].sent for link in bench.sn_links)
         first = bench.cycle
@@ -47,6 +50,7 @@ class ReadBandwidth(KhTest):
         timeline.start(first, bench.cycle)
         for rnf in bench.rnf:
             rnf.workload.remaining = 0
+        await gates.stop(type(self).__name__)
         bandwidth = beats / (2 * cycles)
         print(f"read_bandwidth_fraction={bandwidth:.3f}")
         bench.log.info(f"read_bandwidth_fraction={bandwidth:.3f} beats={beats} cycles={cycles}")

@@ -8,6 +8,7 @@ from khtb.counting import CounterWindow, wait_idle_enables
 from khtb.env import KhTest
 from khtb.regtest import RegisterTest
 from khtb.trace import MixedTrace
+from khtb.trackergates import TrackerGateFigure
 
 ENABLES_16_WAYS = 4.5
 ENABLES_4_WAYS = 1.3
@@ -18,6 +19,7 @@ class SfActivity(KhTest):
     limit = ENABLES_16_WAYS
     warmup = 2000
     measured = 20000
+    tracker_gates = False
 
     async def body(self, bench):
         if self.ways != 16:
@@ -31,10 +33,15 @@ class SfActivity(KhTest):
         start_count = len(trace.requests)
         bench.sf_macro_count = 0
         bench.count_sf = True
+        if self.tracker_gates:
+            gates = TrackerGateFigure(bench)
+            await gates.start()
         await bench.wait_for(lambda: trace.created >= self.warmup + self.measured, 200000, "the trace")
         bench.count_sf = False
         bench.hooks.remove(trace)
         window = trace.requests[start_count:]
+        if self.tracker_gates:
+            await gates.stop(type(self).__name__)
         await bench.drain(40000)
         allocated = sum(1 for t in window if t.done and not t.bad and t.result is None)
         enables = bench.sf_macro_count / max(allocated, 1)
@@ -45,7 +52,7 @@ class SfActivity(KhTest):
 
 @pyuvm.test()
 class SfActivity16Ways(SfActivity):
-    pass
+    tracker_gates = True
 
 
 @pyuvm.test()
