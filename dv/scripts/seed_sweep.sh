@@ -46,10 +46,11 @@ random_init=$(make -s -C "$src" --eval 'print-%: ; @echo $($*)' print-RANDOM_INI
 # Verilator: one build, shared by every run
 # -----------------------------------------------------------------------------
 
+# The build takes four compile jobs at least, because one is too slow by far
 binary=build/coverage/top/obj/Vtop
 if [ "$simulator" = verilator ]; then
   echo "building $src/$binary"
-  nice -n 10 make -s -C "$src" -j "$jobs" "$binary"
+  nice -n 10 make -s -C "$src" -j "$(( jobs > 4 ? jobs : 4 ))" "$binary"
 fi
 
 # -----------------------------------------------------------------------------
