@@ -398,7 +398,11 @@ class KhBench:
         raw, has_x = read_int(self.ctrl)
         ctrl = {name: (raw >> lsb) & mask for name, (lsb, mask) in CTRL_LAYOUT.items()}
         self.ctrl_now = ctrl
-        if ctrl["o_tb_err_valid"]:
+        # A simulator may start i_clk high, so the first cycle of reset can be
+        # sampled before any edge has reset a flop. Its error valids are left
+        # out, as are its other outputs below.
+        first_reset_cycle = self.in_reset and self.reset_cycles_seen == 0
+        if ctrl["o_tb_err_valid"] and not first_reset_cycle:
             self._error_events(ctrl["o_tb_err_valid"], cycle)
 
         if self.in_reset:
