@@ -33,10 +33,12 @@ modules=${*:-test_random test_random_seeds test_random_init}
 root=$(git rev-parse --show-toplevel)
 sweep=$root/build/sweep_$(git -C "$root" rev-parse --short HEAD)
 src=$sweep/src
+# Two sweeps of one commit may start together, so the first to finish its copy keeps it
 if [ ! -d "$src" ]; then
-  mkdir -p "$src.tmp"
-  git -C "$root" archive HEAD | tar -x -C "$src.tmp"
-  mv "$src.tmp" "$src"
+  mkdir -p "$sweep"
+  copy=$(mktemp -d "$sweep/src.XXXXXX")
+  git -C "$root" archive HEAD | tar -x -C "$copy"
+  mv -T "$copy" "$src" 2> /dev/null || rm -rf "$copy"
 fi
 
 # The modules that start from a random initial state, as the Makefile has them
