@@ -87,3 +87,14 @@ class BackpressureEveryChannelSeed3004(BackpressureEveryChannel):
 @pyuvm.test()
 class RandomMixedSeed13002(RandomMixedSeed2):
     seed = 13002
+
+
+# Seed 97004 fails only after seed 77004 has run in the same simulation, so the pair is kept in order
+@pyuvm.test()
+class BackpressureEveryChannelSeed77004(BackpressureEveryChannel):
+    seed = 77004
+
+
+@pyuvm.test()
+class BackpressureEveryChannelSeed97004(BackpressureEveryChannel):
+    seed = 97004
