@@ -695,8 +695,8 @@ bits, with byte masks and poison in flops. Each buffer records its owner
 context and its place (InitialData, TxnData, NewData) in the owner's set, and
 a context's buffer is found by comparing all 32, so no array is indexed by a
 context. The allocation grant compares the request with free-count flags
-registered a cycle ahead, and a granted buffer's byte levels and poison are
-cleared in the next cycle. Beats are written by DataID in
+formed from the map's registers, and a granted buffer's byte levels and
+poison are cleared in the next cycle. Beats are written by DataID in
 either order and read out in order. A merge is a read-modify-write of one
 beat in which requester write data wins over snooped dirty data, which wins
 over memory data. Poison follows each 64-bit chunk, and a chunk wholly
@@ -1946,12 +1946,9 @@ snoop.
   room was a sum and compare in front of the slot arbiter.
 * kh_dbuf finds a context's buffers by comparing the owner held with each
   buffer, in place of arrays of 80 contexts indexed by context number. Its
-  grant selects free-count flags registered a cycle ahead, and the byte
-  levels and poison of a granted buffer are cleared from the registered
-  grant, so the lookup result reaches no more than the map and the grant.
-  The next flags are formed for every request size from the free count and
-  the count being freed, and the grant and its size pick one set last, so
-  the tracker's allocation arbiter ends at that mux.
+  grant selects a free-count flag by the request size, and the byte levels
+  and poison of a granted buffer are cleared from the registered grant, so
+  the lookup result reaches no more than the map and the grant.
 * An incoming beat's context is compared with every buffer's owner at the
   write arbiter, a stage ahead of the merge, and the merge selects the old
   byte levels and poison by the one-hot hit. A buffer freed in between drops
@@ -1974,12 +1971,16 @@ snoop.
   register, so ``o_wr_ready`` is a flop. The slot check of the leaving write
   had reached the tracker's write arbiter in the same cycle. The latency of
   a write into an empty register is unchanged.
-* kh_dbuf picks the next free-count flags by the count taken first and by
-  the freed count last, since the freed context from the tracker's free
-  arbiter, compared with every owner, arrives after the grant. The freed
-  count is formed as three at-least flags instead of a sum. The grant
-  reaches the flags only through the count taken, which keeps its load off
-  the tracker's allocation path.
+* kh_dbuf forms its free-count flags from the map's registers in the cycle
+  of the request, in place of flags registered a cycle ahead from the grant
+  and the freed count. The tracker's allocation request only selects a
+  flag, and its grant and the freed context, which is compared with every
+  owner, reach no further than the map. Either path had failed into the
+  registered flags, by up to 74 ps in the full build (``make synth``).
+* kh_dbuf decodes whether a beat comes from the atomic unit or an SN-F port
+  from the one-hot write grant as the beat enters the merge stage. The
+  source number had been compared there first, in front of the place select
+  of every buffer's hit.
 * kh_dbuf decodes the port of its registered send as the send is loaded,
   and a port's send room picks between the room-for-one and room-for-two
   flags of its queue count by that decoded bit. The room is then formed from

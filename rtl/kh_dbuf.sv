@@ -128,13 +128,13 @@ module kh_dbuf
   kh_ctx_t                    buf_ctx_r    [  NUM_DBUF];
   kh_buf_sel_e                buf_sel_r    [  NUM_DBUF];
   logic        [NUM_DBUF-1:0] alloc_mask_r;
-  logic        [         1:0] enough_r     [MAX_BUFS+1];
 
   logic        [NUM_DBUF-1:0] pick         [  MAX_BUFS];
   logic        [NUM_DBUF-1:0] alloc_mask;
   logic        [NUM_DBUF-1:0] free_mask;
   logic        [NUM_DBUF-1:0] used_nxt;
   logic        [   CNT_W-1:0] free_count;
+  logic        [         1:0] enough       [MAX_BUFS+1];
   logic                       alloc_ok;
 
   assign pick[0] = lowest(~used_r);
@@ -144,10 +144,17 @@ module kh_dbuf
   assign free_count = count_ones(~used_r);
   assign alloc_ok = ctx_in_range(TXN_ID_W'(i_alloc.ctx)) && (i_alloc.count != '0);
 
-  // All or nothing, granted in the cycle of the request. The free count is
-  // compared with every request size a cycle ahead, so the grant is a select
-  // of flops.
-  assign o_alloc_gnt = i_alloc_valid && alloc_ok && enough_r[i_alloc.count][i_alloc.use_reserve];
+  // All or nothing, granted in the cycle of the request. The free count of
+  // the map is compared with every request size, and the request only
+  // selects a flag. The grant and the freed context reach only the map.
+  always_comb begin
+    for (int c = 0; c <= MAX_BUFS; c++) begin
+      enough[c][1] = int'(free_count) >= c;
+      enough[c][0] = int'(free_count) >= c + DBUF_RESERVE;
+    end
+  end
+
+  assign o_alloc_gnt = i_alloc_valid && alloc_ok && enough[i_alloc.count][i_alloc.use_reserve];
 
   always_comb begin
     alloc_mask = '0;
@@ -166,78 +173,13 @@ module kh_dbuf
 
   assign used_nxt = (used_r & ~free_mask) | alloc_mask;
 
-  // The next free-count flags are formed from flops for every change of the
-  // count, from three freed to three taken. The count taken picks one set per
-  // freed count, and the freed count picks last, because the freed context
-  // arrives late from the tracker's free arbiter and is compared here with
-  // every owner. The freed count is kept as three at-least flags, which
-  // select without an adder. The grant drives only the count taken, which
-  // keeps its load off the tracker's allocation path.
-  localparam int STEPS = 2 * MAX_BUFS + 1;
-
-  logic [MAX_BUFS-1:0] freed_place;
-  logic [MAX_BUFS-1:0] freed_least;
-  logic [         1:0] taken;
-  logic [         1:0] enough_nxt  [     STEPS] [MAX_BUFS+1];
-  logic [         1:0] enough_free [MAX_BUFS+1] [MAX_BUFS+1];
-  logic [         1:0] enough_sel  [MAX_BUFS+1];
-
-  // A context holds at most one buffer of each place
-  always_comb begin
-    for (int k = 0; k < MAX_BUFS; k++) begin
-      freed_place[k] = 1'b0;
-      for (int b = 0; b < NUM_DBUF; b++) begin
-        freed_place[k] = freed_place[k] || (free_mask[b] && (buf_sel_r[b] == kh_buf_sel_e'(k)));
-      end
-    end
-  end
-
-  assign freed_least[0] = |freed_place;
-  assign freed_least[1] = (freed_place[0] && freed_place[1]) || (freed_place[0] && freed_place[2])
-                       || (freed_place[1] && freed_place[2]);
-  assign freed_least[2] = &freed_place;
-
-  always_comb begin
-    for (int d = 0; d < STEPS; d++) begin
-      for (int c = 0; c <= MAX_BUFS; c++) begin
-        enough_nxt[d][c][1] = 32'(free_count) + MAX_BUFS >= c + d;
-        enough_nxt[d][c][0] = 32'(free_count) + MAX_BUFS >= c + d + DBUF_RESERVE;
-      end
-    end
-  end
-
-  assign taken = o_alloc_gnt ? i_alloc.count : '0;
-
-  // Sets for each freed count, picked by the count taken
-  always_comb begin
-    for (int f = 0; f <= MAX_BUFS; f++) begin
-      for (int c = 0; c <= MAX_BUFS; c++) begin
-        enough_free[f][c] = enough_nxt[MAX_BUFS+int'(taken)-f][c];
-      end
-    end
-  end
-
-  // Late select by the freed count
-  always_comb begin
-    for (int c = 0; c <= MAX_BUFS; c++) begin
-      enough_sel[c] = enough_free[0][c];
-      for (int f = 1; f <= MAX_BUFS; f++) begin
-        if (freed_least[f-1]) enough_sel[c] = enough_free[f][c];
-      end
-    end
-  end
-
   always_ff @(posedge shared_gclk) begin
     if (!i_rst_n) begin
       used_r       <= '0;
       alloc_mask_r <= '0;
-      for (int c = 0; c <= MAX_BUFS; c++) enough_r[c] <= '1;
     end else begin
       used_r       <= used_nxt;
       alloc_mask_r <= alloc_mask;
-      for (int c = 0; c <= MAX_BUFS; c++) begin
-        enough_r[c] <= enough_sel[c];
-      end
     end
   end
 
@@ -332,6 +274,8 @@ module kh_dbuf
 
   logic                            in_valid_r;
   logic         [       SRC_W-1:0] in_src_r;
+  logic                            in_amo_r;
+  logic                            in_mem_r;
   logic         [    NUM_DBUF-1:0] in_ctx_match_r;
   logic                            in_three_r;
   kh_buf_sel_e                     in_amo_sel_r;
@@ -367,6 +311,8 @@ module kh_dbuf
   always_ff @(posedge shared_gclk) begin
     if (|src_gnt) begin
       in_src_r       <= src_pick;
+      in_amo_r       <= src_gnt[SRC_AMO];
+      in_mem_r       <= |src_gnt[SRC_AMO-1:NUM_RN];
       in_flit_r      <= src_flit;
       in_ctx_match_r <= src_ctx_match;
       in_three_r     <= src_three;
@@ -375,8 +321,10 @@ module kh_dbuf
   end
 
   assign in_ctx    = in_flit_r.txn_id[CTX_W-1:0];
-  assign in_is_amo = (in_src_r == SRC_W'(SRC_AMO));
-  assign in_is_mem = (in_src_r >= SRC_W'(NUM_RN)) && !in_is_amo;
+  // The source kind is decoded from the one-hot grant as it is loaded. It
+  // selects the beat's place and level for every buffer's hit.
+  assign in_is_amo = in_amo_r;
+  assign in_is_mem = in_mem_r;
   assign in_derr   = (in_flit_r.resp_err == ERR_DERR);
 
   // A buffer freed since the compare drops out, so its beat is a stray. A
@@ -779,11 +727,10 @@ module kh_dbuf
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_valid |-> alloc_ctx_owns == '0);
   a_alloc_free_bufs :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (alloc_mask & used_r) == '0);
-  for (genvar c = 0; c <= MAX_BUFS; c++) begin : g_enough_check
-    a_enough_flags :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      enough_r[c] == {int'(free_count) >= c, int'(free_count) >= c + DBUF_RESERVE});
-  end
+  a_source_kind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    in_valid_r |-> (in_amo_r == (in_src_r == SRC_W'(SRC_AMO))) &&
+    (in_mem_r == ((in_src_r >= SRC_W'(NUM_RN)) && (in_src_r != SRC_W'(SRC_AMO)))));
   a_alloc_not_freed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_alloc_valid && i_free_valid |-> i_alloc.ctx != i_free_ctx);
