@@ -1904,9 +1904,17 @@ snoop.
   register terms, in place of a saturated sum of four or five operands that
   took about 900 ps from a register of kh_admit (section 6). The address
   and legal bit of a rejected request are taken on the one-hot reject grant.
-  kh_admit loads its allocation register on every edge of its gated clock,
-  without a load condition, because the pick that enabled it arrived late at
-  some 200 flops. The register is read only under its valid bit.
+  kh_admit loads each lane of its allocation register while a usable head
+  waits on the lane, which covers every pick. A load on the pick itself
+  left the request ready into the links 32.9 ps short in the reduced build
+  (``make synth CFG=reduced``), because the pick enabled some 170 flops per
+  lane.
+* The admission reject arbiter forms its round-robin pick and next pointer
+  for each of the four ways in which the two credit grants can fire, and
+  the fired grants choose among them last. The grants come from the
+  tracker's counts through the budgets, and as a mask on the reject
+  candidates they had failed the arbiter's pointer by 46.4 ps in the
+  reduced build.
 * Each REQ flit is checked and classified as it enters its ingress buffer,
   and kh_admit picks from the stored bits (section 6.1). The request buffer
   keeps two head slots, and a pop clears a valid bit and inverts the

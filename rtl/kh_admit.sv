@@ -403,17 +403,56 @@ module kh_admit
   assign reject_cand = reject & ~rsp_full & ~grant_here;
   assign reject_fire = (reject_cand != '0);
 
-  // One error completion a cycle keeps every one of them in the error log
-  kh_rr_arb #(
-      .N(NUM_RN)
-  ) u_reject_arb (
-      .i_clk    (gclk),
-      .i_rst_n  (i_rst_n),
-      .i_req    (reject_cand),
-      .i_advance(reject_fire),
-      .o_gnt    (reject_gnt),
-      .o_gnt_idx(reject_idx)
-  );
+  // One error completion a cycle keeps every one of them in the error log.
+  // The round-robin pick is formed for each of the four ways the two credit
+  // grants can fire, and the fired grants choose last, because they come
+  // from the tracker's counts through the budgets.
+  localparam int FIRE_WAYS = 1 << CLASSES;
+
+  function automatic logic [NUM_RN-1:0] below_any(input logic [NUM_RN-1:0] vec);
+    logic [NUM_RN-1:0] acc;
+    acc = vec << 1;
+    for (int span = 1; span < NUM_RN; span = span * 2) acc = acc | (acc << span);
+    return acc;
+  endfunction
+
+  logic [   NUM_RN-1:0]             reject_mask_r;
+  logic [FIRE_WAYS-1:0][NUM_RN-1:0] reject_way_cand;
+  logic [FIRE_WAYS-1:0][NUM_RN-1:0] reject_way_masked;
+  logic [FIRE_WAYS-1:0][NUM_RN-1:0] reject_way_gnt;
+  logic [FIRE_WAYS-1:0][NUM_RN-1:0] reject_way_mask;
+
+  always_comb begin
+    for (int w = 0; w < FIRE_WAYS; w++) begin
+      reject_way_cand[w] = reject & ~rsp_full;
+      for (int c = 0; c < CLASSES; c++) begin
+        if (w[c]) reject_way_cand[w] = reject_way_cand[w] & ~grant_gnt[c];
+      end
+      reject_way_masked[w] = reject_way_cand[w] & reject_mask_r;
+      reject_way_gnt[w] = (reject_way_masked[w] != '0) ?
+          (reject_way_masked[w] & ~below_any(reject_way_masked[w])) :
+          (reject_way_cand[w] & ~below_any(reject_way_cand[w]));
+      if (reject_way_cand[w] != '0) reject_way_mask[w] = below_any(reject_way_gnt[w]);
+      else reject_way_mask[w] = reject_mask_r;
+    end
+  end
+
+  assign reject_gnt = reject_way_gnt[grant_fire];
+
+  always_comb begin
+    reject_idx = '0;
+    for (int n = 0; n < NUM_RN; n++) begin
+      reject_idx = reject_idx | (RN_W'(n) & {RN_W{reject_gnt[n]}});
+    end
+  end
+
+  always_ff @(posedge gclk) begin
+    if (!i_rst_n) begin
+      reject_mask_r <= '1;
+    end else begin
+      reject_mask_r <= reject_way_mask[grant_fire];
+    end
+  end
 
   assign o_req_ready = alloc_take | retry | reject_gnt;
 
@@ -666,11 +705,19 @@ module kh_admit
     reject_err.addr  = reject_addr;
   end
 
-  // The allocation is read only under its valid bit. It is loaded on every
-  // edge of the gated clock, with no load condition, because the pick that
-  // would enable it comes late and reaches some 200 flops.
+  // Each lane loads while a usable head waits on it, which covers every pick.
+  // The pick comes late through the budgets, and as the load enable of some
+  // 170 flops per lane it left the request ready 32.9 ps short.
+  logic [LANES-1:0] lane_want;
+
+  always_comb begin
+    for (int l = 0; l < LANES; l++) lane_want[l] = (usable & in_lane[l]) != '0;
+  end
+
   always_ff @(posedge gclk) begin
-    o_alloc <= lane_alloc;
+    for (int l = 0; l < LANES; l++) begin
+      if (lane_want[l]) o_alloc[l] <= lane_alloc[l];
+    end
     if (reject_fire) o_err <= reject_err;
   end
 
@@ -764,6 +811,11 @@ module kh_admit
   a_one_alloc_per_port :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ((alloc_take & (retry | reject_gnt)) == '0));
+  a_reject_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(reject_gnt));
+  a_reject_requested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((reject_gnt & ~reject_cand) == '0) && (reject_fire == (reject_gnt != '0)));
   a_resend_not_retried :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (retry & resend) == '0);
   a_alloc_lane :
@@ -805,9 +857,11 @@ module kh_admit
      (i_free_cnt != free_prev_r) || (inflight != alloc_prev_r) || (freed_nxt != freed_r)) |->
     o_cg_en)
   else $error("admission low-class token state changes with the clock enable low");
+  a_alloc_wanted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (lane_pick & ~lane_want) == '0);
   a_cg_hold_output :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ((lane_pick != o_alloc_valid) || (reject_fire != o_err_valid) || (lane_pick != '0) ||
+    ((lane_pick != o_alloc_valid) || (reject_fire != o_err_valid) || (lane_want != '0) ||
      (reject_fire && (reject_err != o_err))) |-> o_cg_en)
   else $error("admission outputs change with the clock enable low");
   a_cg_hold_arb :
