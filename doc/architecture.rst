@@ -1884,9 +1884,7 @@ snoop.
   earliest. A received data flit is written to the first free entry of its
   buffer whatever the stray check decides, so the check reaches only the
   buffer's count.
-* kh_excl loads its request register on every edge of its gated clock,
-  without a reset or load condition, because the tracker's monitor arbiter
-  drives it late.
+* kh_excl loads its request register only with a valid request.
 * kh_excl registers ``o_any_valid`` from its next monitor state and the
   set entering its request register. The flag has the same value as before
   in every cycle, and the tracker's clear skip, monitor arbiter and request

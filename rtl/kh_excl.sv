@@ -38,11 +38,8 @@ module kh_excl
     end
   end
 
-  // The request is read only under its valid flag. It is loaded on every
-  // edge of the gated clock, with no reset or load condition in front of the
-  // register, because the tracker's monitor arbiter drives it late.
   always_ff @(posedge gclk) begin
-    req_r <= i_req;
+    if (i_req_valid) req_r <= i_req;
   end
 
   // ---------------------------------------------------------------------------
