@@ -723,9 +723,8 @@ signed and unsigned maximum and minimum at 1 to 8 bytes, swap at 1 to 32
 bytes and compare-and-swap at 2 to 32 bytes, in either byte order. Four
 region registers (base, mask) choose near or far execution.
 
-The request from the tracker is registered on every edge of the unit's
-gated clock, with no load condition, because the tracker's atomic arbiter
-drives it late. It starts its reads in the next cycle, or moves to a wait
+The request from the tracker is registered when the unit accepts it. It
+starts its reads in the next cycle, or moves to a wait
 register while the previous request's reads are still being issued. Each
 request reads three beats in a fixed order: the TxnData beat holding the
 operand, the InitialData beat holding it, then the other InitialData beat.
@@ -1889,11 +1888,11 @@ snoop.
   set entering its request register. The flag has the same value as before
   in every cycle, and the tracker's clear skip, monitor arbiter and request
   select start at that flop instead of at the request decode of kh_excl.
-* kh_amo loads the tracker's atomic request in the same way and starts its
-  reads a cycle later. Its ALU decodes the request with the TxnData beat,
-  so the first stage no longer starts at the request queue, and forms the
-  64-bit sum and compare in one stage with a prefix adder and block
-  comparator. The ALU has three stages instead of four, so an atomic takes
+* kh_amo loads the tracker's atomic request only when it accepts one, and
+  starts its reads a cycle later. Its ALU decodes the request with the
+  TxnData beat, so the first stage no longer starts at the request queue,
+  and forms the 64-bit sum and compare in one stage with a prefix adder and
+  block comparator. The ALU has three stages instead of four, so an atomic takes
   the same eight cycles from accept to done as before.
 * The admission entry budget is formed from the output registers and a
   spent-credit flag instead of a count of last cycle's spent credits

@@ -88,11 +88,9 @@ module kh_amo
   assign o_req_ready = !accept_valid_r && !wait_valid_r;
   assign req_fire    = i_req_valid && o_req_ready;
 
-  // The request is registered on every enabled edge, with no load enable,
-  // because it arrives late from the tracker's arbiter. A request that
-  // cannot start its reads at once moves to the wait register.
+  // A request that cannot start its reads at once moves to the wait register
   always_ff @(posedge gclk) begin
-    accept_req_r <= i_req;
+    if (req_fire) accept_req_r <= i_req;
   end
 
   always_ff @(posedge gclk) begin
