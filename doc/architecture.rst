@@ -654,9 +654,9 @@ destination, so SN-F data can never block behind a flow that waits for it.
 Tracker reads, decisions and writes are registered at kh_mem's input before
 they are steered to a port. A decision that overtakes its read there is
 applied to the waiting read, and a cancelled read that never reached a slot
-is dropped. A write that arrives while the write register cannot empty is
-held in a second register behind it, and ``o_wr_ready`` is low only while
-that register is full, so the ready comes from a flop. A read that reaches a
+is dropped. ``o_wr_ready`` is registered from the next state of the write
+register and of the port slots, so it is a flop and equals the write
+register's load condition in every cycle. A read that reaches a
 port with an empty request queue is presented to the SN-F in the cycle it
 takes its slot, so the input register adds no cycle to the miss latency.
 
@@ -1972,10 +1972,14 @@ snoop.
 * The SF bank's L3 row copies load on every valid L2, with a repaired way
   chosen by its own error flags. A sweep step never reads the copies back,
   so the row-wide mux and enables no longer wait for the error summary.
-* kh_mem holds a write that cannot enter its write register in a second
-  register, so ``o_wr_ready`` is a flop. The slot check of the leaving write
-  had reached the tracker's write arbiter in the same cycle. The latency of
-  a write into an empty register is unchanged.
+* kh_mem registers ``o_wr_ready`` from the next state of its write register
+  and of the port slots, so the ready is a flop and equals the write
+  register's load condition in every cycle (``a_wr_ready_load``). The slot
+  check of the leaving write had reached the tracker's write arbiter in the
+  same cycle. The second write register that had held a write unable to
+  enter is removed, which saves 79 registers and about 630 cells of the
+  full build (``make area``), and the write register loads only with a
+  valid write. The latency of a write into an empty register is unchanged.
 * kh_dbuf forms its free-count flags from the map's registers in the cycle
   of the request, in place of flags registered a cycle ahead from the grant
   and the freed count. The tracker's allocation request only selects a

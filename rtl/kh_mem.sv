@@ -70,49 +70,49 @@ module kh_mem
   kh_mem_rd_t  rd_r;
   logic        wr_valid_r;
   kh_mem_wr_t  wr_r;
-  logic        wr_spare_valid_r;
-  kh_mem_wr_t  wr_spare_r;
+  logic        wr_ready_r;
   logic        dec_valid_r;
   kh_mem_dec_t dec_r;
 
   logic        rd_leave;
   logic        wr_leave;
   logic        wr_load;
+  logic        wr_load_nxt;
   logic        rd_dec_hit;
   logic        rd_cancelled;
   kh_mem_rd_t  rd_eff;
 
-  // A write that cannot enter the steering register waits in a spare one, so
-  // the write ready is a flop. The slot check behind a leaving write would
-  // otherwise reach the tracker's write arbiter in the same cycle.
+  // The write ready is registered from the next state of the write register
+  // and of the port slots, so it equals this cycle's load and is still a flop.
+  // The slot check behind a leaving write would otherwise reach the tracker's
+  // write arbiter in the same cycle.
   assign o_rd_ready = !rd_valid_r || rd_leave;
-  assign o_wr_ready = !wr_spare_valid_r;
+  assign o_wr_ready = wr_ready_r;
   assign wr_load    = !wr_valid_r || wr_leave;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rd_valid_r       <= 1'b0;
-      wr_valid_r       <= 1'b0;
-      wr_spare_valid_r <= 1'b0;
-      dec_valid_r      <= 1'b0;
+      rd_valid_r  <= 1'b0;
+      wr_valid_r  <= 1'b0;
+      wr_ready_r  <= 1'b1;
+      dec_valid_r <= 1'b0;
     end else begin
       if (o_rd_ready) rd_valid_r <= i_rd_valid;
-      if (wr_load) wr_valid_r <= wr_spare_valid_r || i_wr_valid;
-      wr_spare_valid_r <= !wr_load && (wr_spare_valid_r || i_wr_valid);
-      dec_valid_r      <= i_dec_valid;
+      if (wr_load) wr_valid_r <= i_wr_valid;
+      wr_ready_r  <= wr_load_nxt;
+      dec_valid_r <= i_dec_valid;
     end
   end
 
-  // Payloads load on the ready alone, which comes from flops. A payload taken
-  // without its valid is never read.
+  // The read payload loads on the ready alone, which comes from flops. A
+  // payload taken without its valid is never read.
   always_ff @(posedge i_clk) begin
     if (o_rd_ready) begin
       rd_r <= i_rd;
     end else if (rd_dec_hit) begin
       rd_r <= rd_eff;
     end
-    if (wr_load) wr_r <= wr_spare_valid_r ? wr_spare_r : i_wr;
-    if (o_wr_ready) wr_spare_r <= i_wr;
+    if (wr_load && i_wr_valid) wr_r <= i_wr;
     dec_r <= i_dec;
   end
 
@@ -179,6 +179,16 @@ module kh_mem
   assign rd_leave = (rd_take != '0) || rd_cancelled;
   assign wr_leave = (wr_take != '0);
 
+  // Load of the next cycle: the register will be empty, or its write will
+  // find room at its port
+  logic               wr_valid_nxt;
+  logic [  SNF_W-1:0] wr_port_nxt;
+  logic [NUM_SNF-1:0] wr_room_nxt;
+
+  assign wr_valid_nxt = wr_load ? i_wr_valid : wr_valid_r;
+  assign wr_port_nxt  = wr_load ? kh_sn_port(i_wr.line) : wr_port;
+  assign wr_load_nxt  = !wr_valid_nxt || wr_room_nxt[wr_port_nxt];
+
   // ---------------------------------------------------------------------------
   // Ports
   // ---------------------------------------------------------------------------
@@ -195,6 +205,7 @@ module kh_mem
         .i_rst_n        (i_rst_n),
         .o_rd_room      (rd_room[p]),
         .o_wr_room      (wr_room[p]),
+        .o_wr_room_nxt  (wr_room_nxt[p]),
         .i_rd_take      (rd_take[p]),
         .i_rd           (rd_eff),
         .i_wr_take      (wr_take[p]),
@@ -287,8 +298,8 @@ module kh_mem
     i_wr_valid && !o_wr_ready |=> i_wr_valid && $stable(
       i_wr
   ));
-  a_wr_spare_behind :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_spare_valid_r |-> wr_valid_r);
+  a_wr_ready_load :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wr_ready == wr_load);
   a_rd_mode :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_rd_valid |-> i_rd.mode inside {RD_SPEC, RD_DMT, RD_BUF});

@@ -13,6 +13,7 @@ module kh_mem_port
     // Requests routed to this port
     output logic        o_rd_room,
     output logic        o_wr_room,
+    output logic        o_wr_room_nxt,
     input  logic        i_rd_take,
     input  kh_mem_rd_t  i_rd,
     input  logic        i_wr_take,
@@ -463,6 +464,19 @@ module kh_mem_port
     end
   end
 
+  // Busy slots of the next cycle, which also give the write room of the next
+  // cycle to the request register
+  logic [SN_SLOTS-1:0] busy_nxt;
+
+  always_comb begin
+    busy_nxt = busy_r & ~retire;
+    if (alloc) busy_nxt[alloc_slot] = 1'b1;
+    if (head_removed) busy_nxt[head] = 1'b0;
+    if (out_last_load && !write_r[out_slot]) busy_nxt[out_slot] = 1'b0;
+  end
+
+  assign o_wr_room_nxt = !(&busy_nxt);
+
   always_ff @(posedge gclk) begin
     if (!i_rst_n) begin
       busy_r        <= '0;
@@ -475,11 +489,10 @@ module kh_mem_port
       buf_rd_pend_r <= '0;
       sending_r     <= '0;
     end else begin
-      busy_r <= busy_r & ~retire;
+      busy_r <= busy_nxt;
 
       // Allocation
       if (alloc) begin
-        busy_r[alloc_slot]      <= 1'b1;
         queued_r[alloc_slot]    <= !bypass_sent;
         decided_r[alloc_slot]   <= i_wr_take || (i_rd.mode != RD_SPEC);
         dropped_r[alloc_slot]   <= 1'b0;
@@ -489,7 +502,6 @@ module kh_mem_port
 
       // Leaving the queue
       if (queue_pop) queued_r[head] <= 1'b0;
-      if (head_removed) busy_r[head] <= 1'b0;
 
       // Decision, taken once; a late one after a dropped first beat is answered
       for (int s = 0; s < SN_SLOTS; s++) begin
@@ -505,13 +517,7 @@ module kh_mem_port
 
       // Read beats
       if (dat_drop_first) dropped_r[dat_slot] <= 1'b1;
-      if (out_last_load) begin
-        if (write_r[out_slot]) begin
-          have_comp_r[out_slot] <= 1'b1;
-        end else begin
-          busy_r[out_slot] <= 1'b0;
-        end
-      end
+      if (out_last_load && write_r[out_slot]) have_comp_r[out_slot] <= 1'b1;
 
       // Write responses
       if (rsp_comp) have_comp_r[rsp_slot] <= 1'b1;
