@@ -1912,6 +1912,12 @@ snoop.
   tracker's counts through the budgets, and as a mask on the reject
   candidates they had failed the arbiter's pointer by 46.4 ps in the
   reduced build.
+* Each admission lane arbiter forms its pick and next pointer for the four
+  values of its lane's resend room and fresh allowance, and these two
+  flags, which come from the tracker's counts through the budgets, choose
+  among them last. The pick had been formed after the flags, in front of
+  the request ready and of the allocation's flit select, and one full build
+  failed both by up to 83.7 ps.
 * Each REQ flit is checked and classified as it enters its ingress buffer,
   and kh_admit picks from the stored bits (section 6.1). The request buffer
   keeps two head slots, and a pop clears a valid bit and inverts the

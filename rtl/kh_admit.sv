@@ -283,7 +283,22 @@ module kh_admit
   // Lane pick
   // ---------------------------------------------------------------------------
 
-  logic [ LANES-1:0][CLASSES-1:0][NUM_RN-1:0] lane_cand;
+  // Round-robin helpers: bit i of below_any is set when a bit below i is set
+  function automatic logic [NUM_RN-1:0] below_any(input logic [NUM_RN-1:0] vec);
+    logic [NUM_RN-1:0] acc;
+    acc = vec << 1;
+    for (int span = 1; span < NUM_RN; span = span * 2) acc = acc | (acc << span);
+    return acc;
+  endfunction
+
+  function automatic logic [NUM_RN-1:0] rr_pick(input logic [NUM_RN-1:0] req,
+                                                input logic [NUM_RN-1:0] mask);
+    logic [NUM_RN-1:0] masked;
+    masked = req & mask;
+    if (masked != '0) return masked & ~below_any(masked);
+    return req & ~below_any(req);
+  endfunction
+
   logic [ LANES-1:0][CLASSES-1:0][NUM_RN-1:0] lane_gnt;
   logic [ LANES-1:0][CLASSES-1:0][  RN_W-1:0] lane_gnt_idx;
   logic [ LANES-1:0][CLASSES-1:0]             lane_advance;
@@ -304,28 +319,50 @@ module kh_admit
   assign resend_room[1] = (avail_init > BUD_W'(1)) ||
                           ((avail_init != '0) && ((usable & in_lane[0] & resend) == '0));
 
+  // Each lane arbiter forms its pick and next pointer for the four values of
+  // the lane's resend room and fresh allowance, which come late through the
+  // budgets and choose among them last
+  localparam int ROOM_WAYS = 4;
+
+  logic [LANES-1:0][CLASSES-1:0][   NUM_RN-1:0]             lane_mask_r;
+  logic [LANES-1:0][CLASSES-1:0][ROOM_WAYS-1:0][NUM_RN-1:0] lane_way_gnt;
+  logic [LANES-1:0][CLASSES-1:0][ROOM_WAYS-1:0][NUM_RN-1:0] lane_way_mask;
+  logic [LANES-1:0][CLASSES-1:0][ROOM_WAYS-1:0]             lane_way_any;
+  logic [LANES-1:0][CLASSES-1:0][          1:0]             lane_way;
+  logic [LANES-1:0][CLASSES-1:0]                            lane_any;
+
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
       for (int c = 0; c < CLASSES; c++) begin
-        lane_cand[l][c] = usable & in_lane[l] & in_class[c] &
-                          ((resend & {NUM_RN{resend_room[l]}}) |
-                           (~resend & {NUM_RN{fresh_ok[l][c]}}));
+        for (int w = 0; w < ROOM_WAYS; w++) begin
+          logic [NUM_RN-1:0] cand;
+          cand = usable & in_lane[l] & in_class[c] &
+                 ((resend & {NUM_RN{w[1]}}) | (~resend & {NUM_RN{w[0]}}));
+          lane_way_gnt[l][c][w] = rr_pick(cand, lane_mask_r[l][c]);
+          lane_way_mask[l][c][w] = below_any(lane_way_gnt[l][c][w]);
+          lane_way_any[l][c][w] = (cand != '0);
+        end
+        lane_way[l][c]     = {resend_room[l], fresh_ok[l][c]};
+        lane_gnt[l][c]     = lane_way_gnt[l][c][lane_way[l][c]];
+        lane_any[l][c]     = lane_way_any[l][c][lane_way[l][c]];
+        lane_gnt_idx[l][c] = '0;
+        for (int n = 0; n < NUM_RN; n++) begin
+          lane_gnt_idx[l][c] = lane_gnt_idx[l][c] | (RN_W'(n) & {RN_W{lane_gnt[l][c][n]}});
+        end
       end
     end
   end
 
-  for (genvar l = 0; l < LANES; l++) begin : g_lane
-    for (genvar c = 0; c < CLASSES; c++) begin : g_class
-      kh_rr_arb #(
-          .N(NUM_RN)
-      ) u_arb (
-          .i_clk    (gclk),
-          .i_rst_n  (i_rst_n),
-          .i_req    (lane_cand[l][c]),
-          .i_advance(lane_advance[l][c]),
-          .o_gnt    (lane_gnt[l][c]),
-          .o_gnt_idx(lane_gnt_idx[l][c])
-      );
+  // Next pointer is one above the winner
+  always_ff @(posedge gclk) begin
+    for (int l = 0; l < LANES; l++) begin
+      for (int c = 0; c < CLASSES; c++) begin
+        if (!i_rst_n) begin
+          lane_mask_r[l][c] <= '1;
+        end else if (lane_advance[l][c]) begin
+          lane_mask_r[l][c] <= lane_way_mask[l][c][lane_way[l][c]];
+        end
+      end
     end
   end
 
@@ -333,8 +370,8 @@ module kh_admit
     alloc_take   = '0;
     lane_advance = '0;
     for (int l = 0; l < LANES; l++) begin
-      lane_pick[l] = (lane_cand[l] != '0);
-      lane_high[l] = (lane_cand[l][first_class] != '0) ? first_class : !first_class;
+      lane_pick[l] = (lane_any[l] != '0);
+      lane_high[l] = lane_any[l][first_class] ? first_class : !first_class;
       lane_port[l] = lane_gnt_idx[l][lane_high[l]];
       if (lane_pick[l]) begin
         lane_advance[l][lane_high[l]] = 1'b1;
@@ -409,16 +446,8 @@ module kh_admit
   // from the tracker's counts through the budgets.
   localparam int FIRE_WAYS = 1 << CLASSES;
 
-  function automatic logic [NUM_RN-1:0] below_any(input logic [NUM_RN-1:0] vec);
-    logic [NUM_RN-1:0] acc;
-    acc = vec << 1;
-    for (int span = 1; span < NUM_RN; span = span * 2) acc = acc | (acc << span);
-    return acc;
-  endfunction
-
   logic [   NUM_RN-1:0]             reject_mask_r;
   logic [FIRE_WAYS-1:0][NUM_RN-1:0] reject_way_cand;
-  logic [FIRE_WAYS-1:0][NUM_RN-1:0] reject_way_masked;
   logic [FIRE_WAYS-1:0][NUM_RN-1:0] reject_way_gnt;
   logic [FIRE_WAYS-1:0][NUM_RN-1:0] reject_way_mask;
 
@@ -428,10 +457,7 @@ module kh_admit
       for (int c = 0; c < CLASSES; c++) begin
         if (w[c]) reject_way_cand[w] = reject_way_cand[w] & ~grant_gnt[c];
       end
-      reject_way_masked[w] = reject_way_cand[w] & reject_mask_r;
-      reject_way_gnt[w] = (reject_way_masked[w] != '0) ?
-          (reject_way_masked[w] & ~below_any(reject_way_masked[w])) :
-          (reject_way_cand[w] & ~below_any(reject_way_cand[w]));
+      reject_way_gnt[w] = rr_pick(reject_way_cand[w], reject_mask_r);
       if (reject_way_cand[w] != '0) reject_way_mask[w] = below_any(reject_way_gnt[w]);
       else reject_way_mask[w] = reject_mask_r;
     end
@@ -811,6 +837,28 @@ module kh_admit
   a_one_alloc_per_port :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ((alloc_take & (retry | reject_gnt)) == '0));
+  logic [LANES-1:0][CLASSES-1:0][NUM_RN-1:0] lane_cand;
+
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      for (int c = 0; c < CLASSES; c++) begin
+        lane_cand[l][c] = usable & in_lane[l] & in_class[c] &
+                          ((resend & {NUM_RN{resend_room[l]}}) |
+                           (~resend & {NUM_RN{fresh_ok[l][c]}}));
+      end
+    end
+  end
+
+  for (genvar l = 0; l < LANES; l++) begin : g_lane_check
+    for (genvar c = 0; c < CLASSES; c++) begin : g_class_check
+      a_lane_pick :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        $onehot0(lane_gnt[l][c]) && ((lane_gnt[l][c] & ~lane_cand[l][c]) == '0) &&
+        (lane_any[l][c] == (lane_cand[l][c] != '0)) &&
+        (lane_any[l][c] == (lane_gnt[l][c] != '0)));
+    end
+  end
+
   a_reject_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(reject_gnt));
   a_reject_requested :
