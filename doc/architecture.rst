@@ -1359,6 +1359,7 @@ Link egress            egress enable       Transmit link requests, transmit
                                            arbiters, the data egress merge
 kh_excl                monitor enable      Request and result stages, connected
                                            set, monitor valid bits and lines
+kh_excl request        request valid       The request
 SF shared logic        SF shared enable    Victim buffer, sweep start and finish,
                                            victim and error arbiters, victim, error
                                            and occupancy outputs
@@ -1883,7 +1884,11 @@ snoop.
   earliest. A received data flit is written to the first free entry of its
   buffer whatever the stray check decides, so the check reaches only the
   buffer's count.
-* kh_excl loads its request register only with a valid request.
+* kh_excl clocks its request register through a gate of its own, opened by
+  the tracker's request valid, which leaves the tracker early. The request
+  arrives late from the tracker's arbiter select, so it still meets no load
+  mux. A load mux on the valid had left the register 20.1 ps short in one
+  full build.
 * kh_excl registers ``o_any_valid`` from its next monitor state and the
   set entering its request register. The flag has the same value as before
   in every cycle, and the tracker's clear skip, monitor arbiter and request

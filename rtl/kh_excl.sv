@@ -38,8 +38,21 @@ module kh_excl
     end
   end
 
-  always_ff @(posedge gclk) begin
-    if (i_req_valid) req_r <= i_req;
+  // The request register has a gate of its own, opened by the request
+  // valid, which leaves the tracker early. The request itself arrives late
+  // from the monitor arbiter's select, so it meets no load mux here.
+  logic req_gclk;
+
+  kh_clkgate u_req_cg (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_en     (i_req_valid),
+      .i_test_en(1'b0),
+      .o_gclk   (req_gclk)
+  );
+
+  always_ff @(posedge req_gclk) begin
+    req_r <= i_req;
   end
 
   // ---------------------------------------------------------------------------
@@ -192,6 +205,10 @@ module kh_excl
   a_any_registered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_any_valid == ((mon_valid_r != '0) || set));
+  // Case equality, because the register is unknown until the first request
+  a_cg_hold_request_reg :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_req_valid |=> req_r === $past(req_r))
+  else $error("exclusive monitor request register changes without a request");
   a_cg_hold_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (req_valid_r || done_valid_r) |-> o_cg_en)
