@@ -723,11 +723,12 @@ signed and unsigned maximum and minimum at 1 to 8 bytes, swap at 1 to 32
 bytes and compare-and-swap at 2 to 32 bytes, in either byte order. Four
 region registers (base, mask) choose near or far execution.
 
-The request from the tracker is registered when the unit accepts it. It
-starts its reads in the next cycle, or moves to a wait
-register while the previous request's reads are still being issued. Each
-request reads three beats in a fixed order: the TxnData beat holding the
-operand, the InitialData beat holding it, then the other InitialData beat.
+The request from the tracker is registered when the unit accepts it,
+through a clock gate of its own. It starts its reads in the next cycle, or
+moves to a wait register while the previous request's reads are still being
+issued. Each request reads three beats in a fixed order: the TxnData beat
+holding the operand, the InitialData beat holding it, then the other
+InitialData beat.
 The pending-request queue holds a request from its first read to its last
 beat of read data.
 
@@ -1349,6 +1350,7 @@ kh_amo, ALU            atomic enable       Request registers and queues, issue a
                                            credits, the ALU decode and stages (one
                                            gate in each module, both on the one
                                            enable)
+kh_amo intake          accepted request    The accepted request
 Receive channel (40)   channel enable      Credits and slots of one receive
                                            channel. The gate of a port's RSP
                                            channel also clocks its receive link
@@ -1884,21 +1886,22 @@ snoop.
   earliest. A received data flit is written to the first free entry of its
   buffer whatever the stray check decides, so the check reaches only the
   buffer's count.
-* kh_excl clocks its request register through a gate of its own, opened by
-  the tracker's request valid, which leaves the tracker early. The request
-  arrives late from the tracker's arbiter select, so it still meets no load
-  mux. A load mux on the valid had left the register 20.1 ps short in one
+* kh_excl and kh_amo clock their request registers through gates of their
+  own, opened by the tracker's request valid (for kh_amo, an accepted
+  request), which leaves the tracker early. The request arrives late from
+  the tracker's arbiter select, so it still meets no load mux. A load mux
+  on the valid had left kh_excl's request register 20.1 ps short in one
   full build.
 * kh_excl registers ``o_any_valid`` from its next monitor state and the
   set entering its request register. The flag has the same value as before
   in every cycle, and the tracker's clear skip, monitor arbiter and request
   select start at that flop instead of at the request decode of kh_excl.
-* kh_amo loads the tracker's atomic request only when it accepts one, and
-  starts its reads a cycle later. Its ALU decodes the request with the
-  TxnData beat, so the first stage no longer starts at the request queue,
-  and forms the 64-bit sum and compare in one stage with a prefix adder and
-  block comparator. The ALU has three stages instead of four, so an atomic takes
-  the same eight cycles from accept to done as before.
+* kh_amo starts the reads of an atomic request a cycle after it accepts the
+  request. Its ALU decodes the request with the TxnData beat, so the first
+  stage no longer starts at the request queue, and forms the 64-bit sum and
+  compare in one stage with a prefix adder and block comparator. The ALU has
+  three stages instead of four, so an atomic takes the same eight cycles
+  from accept to done as before.
 * The admission entry budget is formed from the output registers and a
   spent-credit flag instead of a count of last cycle's spent credits
   (section 6).

@@ -88,9 +88,22 @@ module kh_amo
   assign o_req_ready = !accept_valid_r && !wait_valid_r;
   assign req_fire    = i_req_valid && o_req_ready;
 
-  // A request that cannot start its reads at once moves to the wait register
-  always_ff @(posedge gclk) begin
-    if (req_fire) accept_req_r <= i_req;
+  // The intake register has a gate of its own, opened by an accepted
+  // request, whose valid leaves the tracker early. The request itself arrives
+  // late from the atomic arbiter's select, so it meets no load mux here. A
+  // request that cannot start its reads at once moves to the wait register.
+  logic accept_gclk;
+
+  kh_clkgate u_accept_cg (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_en     (req_fire),
+      .i_test_en(1'b0),
+      .o_gclk   (accept_gclk)
+  );
+
+  always_ff @(posedge accept_gclk) begin
+    accept_req_r <= i_req;
   end
 
   always_ff @(posedge gclk) begin
@@ -341,6 +354,13 @@ module kh_amo
   a_cg_hold_pend :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (issue_start || pend_pop) |-> o_cg_en)
   else $error("atomic unit request queue moves with its clock enable low");
+
+  // Case equality, because the register is unknown until the first request
+  a_cg_hold_accept_reg :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !req_fire |=> accept_req_r === $past(
+      accept_req_r
+  ))
+  else $error("atomic unit intake register changes without an accepted request");
 
   a_cg_hold_intake :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
