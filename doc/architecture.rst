@@ -2004,12 +2004,14 @@ snoop.
   from the one-hot write grant as the beat enters the merge stage. The
   source number had been compared there first, in front of the place select
   of every buffer's hit.
-* kh_dbuf decodes the port of its registered send as the send is loaded,
-  and a port's send room picks between the room-for-one and room-for-two
-  flags of its queue count by that decoded bit. The room is then formed from
-  flops alone. The tracker's send arbiter ranks the entries whose port has
-  room, and the ready of the line buffers only advances its pointer and
-  takes the grant. The sends and their order are the same in every cycle.
+* kh_dbuf decodes the port of its registered send as the send is loaded, and
+  registers each port's send room from the queue count, the registered send
+  and the send being taken, with the read grant's pop picking last.
+  ``o_send_room`` is then a flop, where the room select had failed in front
+  of the arbiter by up to 78.7 ps in the full build. The tracker's send
+  arbiter ranks the entries whose port has room, and the ready of the line
+  buffers only advances its pointer and takes the grant. The sends and their
+  order are the same in every cycle.
 
 13.4 Layout
 -----------

@@ -104,19 +104,23 @@ module kh_dbuf_rd
   send_cmd_t    [    NUM_RN-1:0] send_head;
   logic         [    NUM_RN-1:0] send_empty;
   logic         [    NUM_RN-1:0] send_pop;
-  logic         [SEND_CNT_W-1:0] send_count    [NUM_RN];
-  logic         [    NUM_RN-1:0] send_room_one;
-  logic         [    NUM_RN-1:0] send_room_two;
+  logic         [SEND_CNT_W-1:0] send_count     [NUM_RN];
+  logic         [    NUM_RN-1:0] send_port_nxt;
+  logic         [    NUM_RN-1:0] send_room_r;
+  logic         [    NUM_RN-1:0] send_room_keep;
+  logic         [    NUM_RN-1:0] send_room_pop;
 
   // The port is decoded as the send is loaded, which keeps the compare off the
   // room and ready path into the tracker's send arbiter
+  assign send_port_nxt = (i_send_valid && o_send_ready) ? (NUM_RN'(1) << i_send.port) : '0;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       send_valid_r <= 1'b0;
       send_port_r  <= '0;
     end else begin
       send_valid_r <= i_send_valid && o_send_ready;
-      send_port_r  <= (i_send_valid && o_send_ready) ? (NUM_RN'(1) << i_send.port) : '0;
+      send_port_r  <= send_port_nxt;
     end
   end
 
@@ -151,11 +155,24 @@ module kh_dbuf_rd
         .o_count(send_count[n])
     );
 
-    // Room flags
-    assign send_room_one[n] = 32'(send_count[n]) < SEND_DEPTH;
-    assign send_room_two[n] = 32'(send_count[n]) < SEND_DEPTH - 1;
-    assign o_send_room[n]   = send_port_r[n] ? send_room_two[n] : send_room_one[n];
+    // Room of the next cycle, with and without a pop, which the late read
+    // grant picks
+    assign send_room_keep[n] =
+        (32'(send_count[n]) + 32'(send_port_r[n]) + 32'(send_port_nxt[n])) < SEND_DEPTH;
+    assign send_room_pop[n] =
+        (32'(send_count[n]) + 32'(send_port_r[n]) + 32'(send_port_nxt[n])) < SEND_DEPTH + 1;
   end
+
+  // The room is registered, so the tracker's send arbiter starts at a flop
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      send_room_r <= '1;
+    end else begin
+      send_room_r <= (send_pop & send_room_pop) | (~send_pop & send_room_keep);
+    end
+  end
+
+  assign o_send_room = send_room_r;
 
   // Port numbers past the last RN have no room
   logic [2**RN_W-1:0] send_room_all;
