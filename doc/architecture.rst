@@ -1990,7 +1990,8 @@ snoop.
   and of the port slots, so the ready is a flop and equals the write
   register's load condition in every cycle (``a_wr_ready_load``). The slot
   check of the leaving write had reached the tracker's write arbiter in the
-  same cycle. The second write register that had held a write unable to
+  same cycle. A read slot freed by its last beat, which comes late from the
+  line buffers' write grant, is added to the room of the next cycle last. The second write register that had held a write unable to
   enter is removed, which saves 79 registers and about 630 cells of the
   full build (``make area``), and the write register loads only with a
   valid write. The latency of a write into an empty register is unchanged.

@@ -465,17 +465,26 @@ module kh_mem_port
   end
 
   // Busy slots of the next cycle, which also give the write room of the next
-  // cycle to the request register
+  // cycle to the request register. A read slot freed by its last beat comes
+  // late from the line buffers' write grant, so it is added to the room last.
+  logic [SN_SLOTS-1:0] busy_base;
   logic [SN_SLOTS-1:0] busy_nxt;
+  logic                read_done;
 
   always_comb begin
-    busy_nxt = busy_r & ~retire;
-    if (alloc) busy_nxt[alloc_slot] = 1'b1;
-    if (head_removed) busy_nxt[head] = 1'b0;
-    if (out_last_load && !write_r[out_slot]) busy_nxt[out_slot] = 1'b0;
+    busy_base = busy_r & ~retire;
+    if (alloc) busy_base[alloc_slot] = 1'b1;
+    if (head_removed) busy_base[head] = 1'b0;
   end
 
-  assign o_wr_room_nxt = !(&busy_nxt);
+  assign read_done = out_last_load && !write_r[out_slot];
+
+  always_comb begin
+    busy_nxt = busy_base;
+    if (read_done) busy_nxt[out_slot] = 1'b0;
+  end
+
+  assign o_wr_room_nxt = !(&busy_base) || read_done;
 
   always_ff @(posedge gclk) begin
     if (!i_rst_n) begin
@@ -773,6 +782,8 @@ module kh_mem_port
                    || drop_emit || dat_drop_first || out_last_load
                    || rsp_comp || rsp_dbid || buf_rd_load || (sent_hit != '0);
 
+  a_wr_room_nxt :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wr_room_nxt == !(&busy_nxt));
   a_cg_hold_slots :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) slot_write |-> o_cg_en)
   else $error("memory port slot state changes with its clock enable low");
