@@ -1380,13 +1380,13 @@ enable is bit 11 of ``cg_en_pipe``, the tracker's shared enable bit 12, the
 line-buffer shared enable bit 13, the SF shared enable bit 14, the register
 enable bit 15 and the memory error report enable bit 16.
 
-In the netlist of ``make synth`` (full build), 1,600 of the 118,521
+In the netlist of ``make synth`` (full build), 1,621 of the 118,232
 registers have the clock port itself on their clock pin: 1,308 in the
 register block (the APB state, configuration, status and event samples,
-``CNT_CYCLES`` and ``CNT_CG_PIPE``), 182 in the memory requester's input
-registers and drain room, 69 in the power manager, 24 in the line buffers'
-send register and 17 in the snoop filter. They were counted from the
-netlist's clock connections.
+``CNT_CYCLES`` and ``CNT_CG_PIPE``), 183 in the memory requester's input
+registers, write ready and drain room, 69 in the power manager, 44 in the
+line buffers' send register and send room and 17 in the snoop filter. They
+were counted from the netlist's clock connections.
 
 The link ingress enable, bit 9 of ``cg_en_pipe``, is the OR of the enables
 of every receive channel and the error collector's busy flag. A channel's
@@ -1407,9 +1407,10 @@ only.
 
 A gate enable is formed from flops or from the valids of a neighbour's
 queue or register, so the request registers in front of a gate stay on the
-free clock: kh_mem's read, decision and write registers, kh_dbuf's send
-register, and the registered room of each RN port in kh_mem's drain,
-which follows egress FIFOs that drain while the port's gate is closed. The
+free clock: kh_mem's read, decision and write registers and write ready,
+kh_dbuf's send register and send room, and the registered room of each RN
+port in kh_mem's drain, which follows egress FIFOs that drain while the
+port's gate is closed. The
 line-buffer shared enable also takes ``i_alloc_valid`` and ``i_free_valid``
 directly, because the grant and the free act in the cycle of the request. The memory error report enable is
 the OR of the four held reports, a subset of the port enables.
