@@ -1335,8 +1335,9 @@ Line-buffer shared     shared enable       Buffer map, write arbiter, merge and 
                                            stages, atomic read stage, send and write
                                            queues, read arbiter and stage, sent events
 Admission              admission enable    Credit counters, low-class token state,
-                                           arbiters, response FIFOs, outputs to
-                                           the tracker
+                                           arbiters, response FIFOs, valid and
+                                           error outputs to the tracker
+Admission lane (2)     usable head         The lane's allocation output
 SF bank (4)            bank enable         Initialization and sweep sequencers,
                                            lookup queue, L2 and L3 stages, bypass,
                                            pseudo-LRU writes, damaged sets, result,
@@ -1910,11 +1911,13 @@ snoop.
   register terms, in place of a saturated sum of four or five operands that
   took about 900 ps from a register of kh_admit (section 6). The address
   and legal bit of a rejected request are taken on the one-hot reject grant.
-  kh_admit loads each lane of its allocation register while a usable head
-  waits on the lane, which covers every pick. A load on the pick itself
-  left the request ready into the links 32.9 ps short in the reduced build
-  (``make synth CFG=reduced``), because the pick enabled some 170 flops per
-  lane.
+  kh_admit clocks each lane of its allocation register through a gate of
+  its own, open while a usable head waits on the lane, which covers every
+  pick. The pick and its flit select come late through the budgets and meet
+  no load mux. In the reduced build (``make synth CFG=reduced``) a load mux
+  on that condition left the register 2.4 ps short, and a load on the pick,
+  which enables some 170 flops per lane, left the request ready into the
+  links 32.9 ps short.
 * The admission reject arbiter forms its round-robin pick and next pointer
   for each of the four ways in which the two credit grants can fire, and
   the fired grants choose among them last. The grants come from the

@@ -731,19 +731,37 @@ module kh_admit
     reject_err.addr  = reject_addr;
   end
 
-  // Each lane loads while a usable head waits on it, which covers every pick.
-  // The pick comes late through the budgets, and as the load enable of some
-  // 170 flops per lane it left the request ready 32.9 ps short.
+  // Each lane of the allocation register has a gate of its own, open while a
+  // usable head waits on the lane, which covers every pick. The pick and its
+  // flit select come late through the budgets, so they meet no load mux. A
+  // mux on this condition left the register 2.4 ps short, and one on the
+  // pick, which enables some 170 flops per lane, the request ready 32.9 ps.
   logic [LANES-1:0] lane_want;
 
   always_comb begin
     for (int l = 0; l < LANES; l++) lane_want[l] = (usable & in_lane[l]) != '0;
   end
 
-  always_ff @(posedge gclk) begin
-    for (int l = 0; l < LANES; l++) begin
-      if (lane_want[l]) o_alloc[l] <= lane_alloc[l];
+  for (genvar l = 0; l < LANES; l++) begin : g_alloc
+    logic      alloc_gclk;
+    kh_alloc_t alloc_r;
+
+    kh_clkgate u_cg (
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
+        .i_en     (lane_want[l]),
+        .i_test_en(1'b0),
+        .o_gclk   (alloc_gclk)
+    );
+
+    always_ff @(posedge alloc_gclk) begin
+      alloc_r <= lane_alloc[l];
     end
+
+    assign o_alloc[l] = alloc_r;
+  end
+
+  always_ff @(posedge gclk) begin
     if (reject_fire) o_err <= reject_err;
   end
 
@@ -907,9 +925,17 @@ module kh_admit
   else $error("admission low-class token state changes with the clock enable low");
   a_alloc_wanted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (lane_pick & ~lane_want) == '0);
+
+  // Case equality, because a lane is unknown until its first head
+  for (genvar l = 0; l < LANES; l++) begin : g_alloc_check
+    a_cg_hold_alloc :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !lane_want[l] |=> o_alloc[l] === $past(o_alloc[l]))
+    else $error("admission allocation register changes with no head on its lane");
+  end
   a_cg_hold_output :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ((lane_pick != o_alloc_valid) || (reject_fire != o_err_valid) || (lane_want != '0) ||
+    ((lane_pick != o_alloc_valid) || (reject_fire != o_err_valid) ||
      (reject_fire && (reject_err != o_err))) |-> o_cg_en)
   else $error("admission outputs change with the clock enable low");
   a_cg_hold_arb :
