@@ -205,10 +205,12 @@ module kh_excl
   a_any_registered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_any_valid == ((mon_valid_r != '0) || set));
-  // Case equality, because the register is unknown until the first request
+  // Loads exactly with a request. Case equality, because the register is
+  // unknown until the first request.
   a_cg_hold_request_reg :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_req_valid |=> req_r === $past(req_r))
-  else $error("exclusive monitor request register changes without a request");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    1'b1 |=> req_r === $past(i_req_valid ? i_req : req_r))
+  else $error("exclusive monitor request register does not follow its request valid");
   a_cg_hold_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (req_valid_r || done_valid_r) |-> o_cg_en)
