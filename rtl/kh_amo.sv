@@ -355,12 +355,13 @@ module kh_amo
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (issue_start || pend_pop) |-> o_cg_en)
   else $error("atomic unit request queue moves with its clock enable low");
 
-  // Case equality, because the register is unknown until the first request
+  // Loads exactly with an accepted request. Case equality, because the
+  // register is unknown until the first request.
   a_cg_hold_accept_reg :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !req_fire |=> accept_req_r === $past(
-      accept_req_r
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 1'b1 |=> accept_req_r === $past(
+      req_fire ? i_req : accept_req_r
   ))
-  else $error("atomic unit intake register changes without an accepted request");
+  else $error("atomic unit intake register does not follow an accepted request");
 
   a_cg_hold_intake :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
