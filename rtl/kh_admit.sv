@@ -926,12 +926,13 @@ module kh_admit
   a_alloc_wanted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (lane_pick & ~lane_want) == '0);
 
-  // Case equality, because a lane is unknown until its first head
+  // Loads exactly while a head waits. Case equality, because a lane is
+  // unknown until its first head.
   for (genvar l = 0; l < LANES; l++) begin : g_alloc_check
     a_cg_hold_alloc :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !lane_want[l] |=> o_alloc[l] === $past(o_alloc[l]))
-    else $error("admission allocation register changes with no head on its lane");
+      1'b1 |=> o_alloc[l] === $past(lane_want[l] ? lane_alloc[l] : o_alloc[l]))
+    else $error("admission allocation register does not follow its lane's heads");
   end
   a_cg_hold_output :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
