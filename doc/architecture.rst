@@ -1929,7 +1929,9 @@ snoop.
   flags, which come from the tracker's counts through the budgets, choose
   among them last. The pick had been formed after the flags, in front of
   the request ready and of the allocation's flit select, and one full build
-  failed both by up to 83.7 ps.
+  failed both by up to 83.7 ps. The next pointer of these arbiters and of
+  the reject arbiter is taken from the prefix of the requests themselves,
+  which equals the prefix of the pick, so no second prefix follows the pick.
 * Each REQ flit is checked and classified as it enters its ingress buffer,
   and kh_admit picks from the stored bits (section 6.1). The request buffer
   keeps two head slots, and a pop clears a valid bit and inverts the

@@ -299,6 +299,16 @@ module kh_admit
     return req & ~below_any(req);
   endfunction
 
+  // Next pointer, one above the pick. The bits above the lowest request are
+  // those above any request, so the pick's prefix is not formed a second time.
+  function automatic logic [NUM_RN-1:0] rr_next(input logic [NUM_RN-1:0] req,
+                                                input logic [NUM_RN-1:0] mask);
+    logic [NUM_RN-1:0] masked;
+    masked = req & mask;
+    if (masked != '0) return below_any(masked);
+    return below_any(req);
+  endfunction
+
   logic [ LANES-1:0][CLASSES-1:0][NUM_RN-1:0] lane_gnt;
   logic [ LANES-1:0][CLASSES-1:0][  RN_W-1:0] lane_gnt_idx;
   logic [ LANES-1:0][CLASSES-1:0]             lane_advance;
@@ -339,7 +349,7 @@ module kh_admit
           cand = usable & in_lane[l] & in_class[c] &
                  ((resend & {NUM_RN{w[1]}}) | (~resend & {NUM_RN{w[0]}}));
           lane_way_gnt[l][c][w] = rr_pick(cand, lane_mask_r[l][c]);
-          lane_way_mask[l][c][w] = below_any(lane_way_gnt[l][c][w]);
+          lane_way_mask[l][c][w] = rr_next(cand, lane_mask_r[l][c]);
           lane_way_any[l][c][w] = (cand != '0);
         end
         lane_way[l][c]     = {resend_room[l], fresh_ok[l][c]};
@@ -353,7 +363,6 @@ module kh_admit
     end
   end
 
-  // Next pointer is one above the winner
   always_ff @(posedge gclk) begin
     for (int l = 0; l < LANES; l++) begin
       for (int c = 0; c < CLASSES; c++) begin
@@ -458,8 +467,11 @@ module kh_admit
         if (w[c]) reject_way_cand[w] = reject_way_cand[w] & ~grant_gnt[c];
       end
       reject_way_gnt[w] = rr_pick(reject_way_cand[w], reject_mask_r);
-      if (reject_way_cand[w] != '0) reject_way_mask[w] = below_any(reject_way_gnt[w]);
-      else reject_way_mask[w] = reject_mask_r;
+      if (reject_way_cand[w] != '0) begin
+        reject_way_mask[w] = rr_next(reject_way_cand[w], reject_mask_r);
+      end else begin
+        reject_way_mask[w] = reject_mask_r;
+      end
     end
   end
 
@@ -877,6 +889,17 @@ module kh_admit
     end
   end
 
+  for (genvar l = 0; l < LANES; l++) begin : g_lane_next_check
+    for (genvar c = 0; c < CLASSES; c++) begin : g_class_next_check
+      a_lane_next :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        lane_advance[l][c] |-> lane_way_mask[l][c][lane_way[l][c]] == below_any(lane_gnt[l][c]));
+    end
+  end
+
+  a_reject_next :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    reject_fire |-> reject_way_mask[grant_fire] == below_any(reject_gnt));
   a_reject_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(reject_gnt));
   a_reject_requested :
