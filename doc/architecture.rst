@@ -1997,10 +1997,11 @@ snoop.
   register's load condition in every cycle (``a_wr_ready_load``). The slot
   check of the leaving write had reached the tracker's write arbiter in the
   same cycle. A read slot freed by its last beat, which comes late from the
-  line buffers' write grant, is added to the room of the next cycle last. The second write register that had held a write unable to
-  enter is removed, which saves 79 registers and about 630 cells of the
-  full build (``make area``), and the write register loads only with a
-  valid write. The latency of a write into an empty register is unchanged.
+  line buffers' write grant, is added to the room of the next cycle last.
+  The second write register that had held a write unable to enter is
+  removed, which saves 79 registers and about 400 cells of the full build
+  (``make area``), and the write register loads only with a valid write. The
+  latency of a write into an empty register is unchanged.
 * kh_dbuf forms its free-count flags from the map's registers in the cycle
   of the request, in place of flags registered a cycle ahead from the grant
   and the freed count. The tracker's allocation request only selects a
