@@ -678,9 +678,9 @@ destination, so SN-F data can never block behind a flow that waits for it.
 Tracker reads, decisions and writes are registered at kh_mem's input before
 they are steered to a port. A decision that overtakes its read there is
 applied to the waiting read, and a cancelled read that never reached a slot
-is dropped. A write that arrives while the write register cannot empty is
-held in a second register behind it, and ``o_wr_ready`` is low only while
-that register is full, so the ready comes from a flop. A read that reaches a
+is dropped. ``o_wr_ready`` is registered from the next state of the write
+register and of the port slots, so it is a flop and equals the write
+register's load condition in every cycle. A read that reaches a
 port with an empty request queue is presented to the SN-F in the cycle it
 takes its slot, so the input register adds no cycle to the miss latency.
 
@@ -719,8 +719,8 @@ bits, with byte masks and poison in flops. Each buffer records its owner
 context and its place (InitialData, TxnData, NewData) in the owner's set, and
 a context's buffer is found by comparing all 32, so no array is indexed by a
 context. The allocation grant compares the request with free-count flags
-registered a cycle ahead, and a granted buffer's byte levels and poison are
-cleared in the next cycle. Beats are written by DataID in
+formed from the map's registers, and a granted buffer's byte levels and
+poison are cleared in the next cycle. Beats are written by DataID in
 either order and read out in order. A merge is a read-modify-write of one
 beat in which requester write data wins over snooped dirty data, which wins
 over memory data. Poison follows each 64-bit chunk, and a chunk wholly
@@ -747,12 +747,12 @@ signed and unsigned maximum and minimum at 1 to 8 bytes, swap at 1 to 32
 bytes and compare-and-swap at 2 to 32 bytes, in either byte order. Four
 region registers (base, mask) choose near or far execution.
 
-The request from the tracker is registered on every edge of the unit's
-gated clock, with no load condition, because the tracker's atomic arbiter
-drives it late. It starts its reads in the next cycle, or moves to a wait
-register while the previous request's reads are still being issued. Each
-request reads three beats in a fixed order: the TxnData beat holding the
-operand, the InitialData beat holding it, then the other InitialData beat.
+The request from the tracker is registered when the unit accepts it,
+through a clock gate of its own. It starts its reads in the next cycle, or
+moves to a wait register while the previous request's reads are still being
+issued. Each request reads three beats in a fixed order: the TxnData beat
+holding the operand, the InitialData beat holding it, then the other
+InitialData beat.
 The pending-request queue holds a request from its first read to its last
 beat of read data.
 
@@ -1359,8 +1359,9 @@ Line-buffer shared     shared enable       Buffer map, write arbiter, merge and 
                                            stages, atomic read stage, send and write
                                            queues, read arbiter and stage, sent events
 Admission              admission enable    Credit counters, low-class token state,
-                                           arbiters, response FIFOs, outputs to
-                                           the tracker
+                                           arbiters, response FIFOs, valid and
+                                           error outputs to the tracker
+Admission lane (2)     usable head         The lane's allocation output
 SF bank (4)            bank enable         Initialization and sweep sequencers,
                                            lookup queue, L2 and L3 stages, bypass,
                                            pseudo-LRU writes, damaged sets, result,
@@ -1374,6 +1375,7 @@ kh_amo, ALU            atomic enable       Request registers and queues, issue a
                                            credits, the ALU decode and stages (one
                                            gate in each module, both on the one
                                            enable)
+kh_amo intake          accepted request    The accepted request
 Receive channel (40)   channel enable      Credits of one receive channel, and
                                            the slots of a REQ channel, the
                                            stage of an RSP channel or the
@@ -1395,6 +1397,7 @@ Data merge FIFO (48)   push or pop         One egress FIFO of an RN port (line
                                            forward FIFO's arbiter
 kh_excl                monitor enable      Request and result stages, connected
                                            set, monitor valid bits and lines
+kh_excl request        request valid       The request
 SF shared logic        SF shared enable    Victim buffer, sweep start and finish,
                                            victim and error arbiters, victim, error
                                            and occupancy outputs
@@ -1413,13 +1416,13 @@ enable is bit 11 of ``cg_en_pipe``, the tracker's shared enable bit 12, the
 line-buffer shared enable bit 13, the SF shared enable bit 14, the register
 enable bit 15 and the memory error report enable bit 16.
 
-In the netlist of ``make synth`` (full build), 1,600 of the 118,521
+In the netlist of ``make synth`` (full build), 1,621 of the 118,232
 registers have the clock port itself on their clock pin: 1,308 in the
 register block (the APB state, configuration, status and event samples,
-``CNT_CYCLES`` and ``CNT_CG_PIPE``), 182 in the memory requester's input
-registers and drain room, 69 in the power manager, 24 in the line buffers'
-send register and 17 in the snoop filter. They were counted from the
-netlist's clock connections.
+``CNT_CYCLES`` and ``CNT_CG_PIPE``), 183 in the memory requester's input
+registers, write ready and drain room, 69 in the power manager, 44 in the
+line buffers' send register and send room and 17 in the snoop filter. They
+were counted from the netlist's clock connections.
 
 The link ingress enable, bit 9 of ``cg_en_pipe``, is the OR of the enables
 of every receive channel and the error collector's busy flag. A channel's
@@ -1481,9 +1484,10 @@ only.
 
 A gate enable is formed from flops or from the valids of a neighbour's
 queue or register, so the request registers in front of a gate stay on the
-free clock: kh_mem's read, decision and write registers, kh_dbuf's send
-register, and the registered room of each RN port in kh_mem's drain,
-which follows egress FIFOs that drain while the port's gate is closed. The
+free clock: kh_mem's read, decision and write registers and write ready,
+kh_dbuf's send register and send room, and the registered room of each RN
+port in kh_mem's drain, which follows egress FIFOs that drain while the
+port's gate is closed. The
 line-buffer shared enable also takes ``i_alloc_valid`` and ``i_free_valid``
 directly, because the grant and the free act in the cycle of the request. The memory error report enable is
 the OR of the four held reports, a subset of the port enables.
@@ -2042,19 +2046,22 @@ snoop.
   earliest. A received data flit is written to the entry at its buffer's
   write pointer whatever the stray check decides, so the check reaches only
   the pointer and the count.
-* kh_excl loads its request register on every edge of its gated clock,
-  without a reset or load condition, because the tracker's monitor arbiter
-  drives it late.
+* kh_excl and kh_amo clock their request registers through gates of their
+  own, opened by the tracker's request valid (for kh_amo, an accepted
+  request), which leaves the tracker early. The request arrives late from
+  the tracker's arbiter select, so it still meets no load mux. A load mux
+  on the valid had left kh_excl's request register 20.1 ps short in one
+  full build.
 * kh_excl registers ``o_any_valid`` from its next monitor state and the
   set entering its request register. The flag has the same value as before
   in every cycle, and the tracker's clear skip, monitor arbiter and request
   select start at that flop instead of at the request decode of kh_excl.
-* kh_amo loads the tracker's atomic request in the same way and starts its
-  reads a cycle later. Its ALU decodes the request with the TxnData beat,
-  so the first stage no longer starts at the request queue, and forms the
-  64-bit sum and compare in one stage with a prefix adder and block
-  comparator. The ALU has three stages instead of four, so an atomic takes
-  the same eight cycles from accept to done as before.
+* kh_amo starts the reads of an atomic request a cycle after it accepts the
+  request. Its ALU decodes the request with the TxnData beat, so the first
+  stage no longer starts at the request queue, and forms the 64-bit sum and
+  compare in one stage with a prefix adder and block comparator. The ALU has
+  three stages instead of four, so an atomic takes the same eight cycles
+  from accept to done as before.
 * The admission entry budget is formed from the output registers and a
   spent-credit flag instead of a count of last cycle's spent credits
   (section 6).
@@ -2062,9 +2069,27 @@ snoop.
   register terms, in place of a saturated sum of four or five operands that
   took about 900 ps from a register of kh_admit (section 6). The address
   and legal bit of a rejected request are taken on the one-hot reject grant.
-  kh_admit loads its allocation register on every edge of its gated clock,
-  without a load condition, because the pick that enabled it arrived late at
-  some 200 flops. The register is read only under its valid bit.
+  kh_admit clocks each lane of its allocation register through a gate of
+  its own, open while a usable head waits on the lane, which covers every
+  pick. The pick and its flit select come late through the budgets and meet
+  no load mux. In the reduced build (``make synth CFG=reduced``) a load mux
+  on that condition left the register 2.4 ps short, and a load on the pick,
+  which enables some 170 flops per lane, left the request ready into the
+  links 32.9 ps short.
+* The admission reject arbiter forms its round-robin pick and next pointer
+  for each of the four ways in which the two credit grants can fire, and
+  the fired grants choose among them last. The grants come from the
+  tracker's counts through the budgets, and as a mask on the reject
+  candidates they had failed the arbiter's pointer by 46.4 ps in the
+  reduced build.
+* Each admission lane arbiter forms its pick and next pointer for the four
+  values of its lane's resend room and fresh allowance, and these two
+  flags, which come from the tracker's counts through the budgets, choose
+  among them last. The pick had been formed after the flags, in front of
+  the request ready and of the allocation's flit select, and one full build
+  failed both by up to 83.7 ps. The next pointer of these arbiters and of
+  the reject arbiter is taken from the prefix of the requests themselves,
+  which equals the prefix of the pick, so no second prefix follows the pick.
 * Each REQ flit is checked and classified as it enters its ingress buffer,
   and kh_admit picks from the stored bits (section 6.1). The request buffer
   keeps two head slots, and a pop clears a valid bit and inverts the
@@ -2104,12 +2129,9 @@ snoop.
   room was a sum and compare in front of the slot arbiter.
 * kh_dbuf finds a context's buffers by comparing the owner held with each
   buffer, in place of arrays of 80 contexts indexed by context number. Its
-  grant selects free-count flags registered a cycle ahead, and the byte
-  levels and poison of a granted buffer are cleared from the registered
-  grant, so the lookup result reaches no more than the map and the grant.
-  The next flags are formed for every request size from the free count and
-  the count being freed, and the grant and its size pick one set last, so
-  the tracker's allocation arbiter ends at that mux.
+  grant selects a free-count flag by the request size, and the byte levels
+  and poison of a granted buffer are cleared from the registered grant, so
+  the lookup result reaches no more than the map and the grant.
 * An incoming beat's context is compared with every buffer's owner at the
   write arbiter, a stage ahead of the merge, and the merge selects the old
   byte levels and poison by the one-hot hit. A buffer freed in between drops
@@ -2128,22 +2150,34 @@ snoop.
 * The SF bank's L3 row copies load on every valid L2, with a repaired way
   chosen by its own error flags. A sweep step never reads the copies back,
   so the row-wide mux and enables no longer wait for the error summary.
-* kh_mem holds a write that cannot enter its write register in a second
-  register, so ``o_wr_ready`` is a flop. The slot check of the leaving write
-  had reached the tracker's write arbiter in the same cycle. The latency of
-  a write into an empty register is unchanged.
-* kh_dbuf picks the next free-count flags by the count taken first and by
-  the freed count last, since the freed context from the tracker's free
-  arbiter, compared with every owner, arrives after the grant. The freed
-  count is formed as three at-least flags instead of a sum. The grant
-  reaches the flags only through the count taken, which keeps its load off
-  the tracker's allocation path.
-* kh_dbuf decodes the port of its registered send as the send is loaded,
-  and a port's send room picks between the room-for-one and room-for-two
-  flags of its queue count by that decoded bit. The room is then formed from
-  flops alone. The tracker's send arbiter ranks the entries whose port has
-  room, and the ready of the line buffers only advances its pointer and
-  takes the grant. The sends and their order are the same in every cycle.
+* kh_mem registers ``o_wr_ready`` from the next state of its write register
+  and of the port slots, so the ready is a flop and equals the write
+  register's load condition in every cycle (``a_wr_ready_load``). The slot
+  check of the leaving write had reached the tracker's write arbiter in the
+  same cycle. A read slot freed by its last beat, which comes late from the
+  line buffers' write grant, is added to the room of the next cycle last.
+  The second write register that had held a write unable to enter is
+  removed, which saves 79 registers and about 400 cells of the full build
+  (``make area``), and the write register loads only with a valid write. The
+  latency of a write into an empty register is unchanged.
+* kh_dbuf forms its free-count flags from the map's registers in the cycle
+  of the request, in place of flags registered a cycle ahead from the grant
+  and the freed count. The tracker's allocation request only selects a
+  flag, and its grant and the freed context, which is compared with every
+  owner, reach no further than the map. Either path had failed into the
+  registered flags, by up to 74 ps in the full build (``make synth``).
+* kh_dbuf decodes whether a beat comes from the atomic unit or an SN-F port
+  from the one-hot write grant as the beat enters the merge stage. The
+  source number had been compared there first, in front of the place select
+  of every buffer's hit.
+* kh_dbuf decodes the port of its registered send as the send is loaded, and
+  registers each port's send room from the queue count, the registered send
+  and the send being taken, with the read grant's pop picking last.
+  ``o_send_room`` is then a flop, where the room select had failed in front
+  of the arbiter by up to 78.7 ps in the full build. The tracker's send
+  arbiter ranks the entries whose port has room, and the ready of the line
+  buffers only advances its pointer and takes the grant. The sends and their
+  order are the same in every cycle.
 
 13.4 Layout
 -----------

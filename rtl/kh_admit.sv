@@ -283,7 +283,32 @@ module kh_admit
   // Lane pick
   // ---------------------------------------------------------------------------
 
-  logic [ LANES-1:0][CLASSES-1:0][NUM_RN-1:0] lane_cand;
+  // Round-robin helpers: bit i of below_any is set when a bit below i is set
+  function automatic logic [NUM_RN-1:0] below_any(input logic [NUM_RN-1:0] vec);
+    logic [NUM_RN-1:0] acc;
+    acc = vec << 1;
+    for (int span = 1; span < NUM_RN; span = span * 2) acc = acc | (acc << span);
+    return acc;
+  endfunction
+
+  function automatic logic [NUM_RN-1:0] rr_pick(input logic [NUM_RN-1:0] req,
+                                                input logic [NUM_RN-1:0] mask);
+    logic [NUM_RN-1:0] masked;
+    masked = req & mask;
+    if (masked != '0) return masked & ~below_any(masked);
+    return req & ~below_any(req);
+  endfunction
+
+  // Next pointer, one above the pick. The bits above the lowest request are
+  // those above any request, so the pick's prefix is not formed a second time.
+  function automatic logic [NUM_RN-1:0] rr_next(input logic [NUM_RN-1:0] req,
+                                                input logic [NUM_RN-1:0] mask);
+    logic [NUM_RN-1:0] masked;
+    masked = req & mask;
+    if (masked != '0) return below_any(masked);
+    return below_any(req);
+  endfunction
+
   logic [ LANES-1:0][CLASSES-1:0][NUM_RN-1:0] lane_gnt;
   logic [ LANES-1:0][CLASSES-1:0][  RN_W-1:0] lane_gnt_idx;
   logic [ LANES-1:0][CLASSES-1:0]             lane_advance;
@@ -304,28 +329,49 @@ module kh_admit
   assign resend_room[1] = (avail_init > BUD_W'(1)) ||
                           ((avail_init != '0) && ((usable & in_lane[0] & resend) == '0));
 
+  // Each lane arbiter forms its pick and next pointer for the four values of
+  // the lane's resend room and fresh allowance, which come late through the
+  // budgets and choose among them last
+  localparam int ROOM_WAYS = 4;
+
+  logic [LANES-1:0][CLASSES-1:0][   NUM_RN-1:0]             lane_mask_r;
+  logic [LANES-1:0][CLASSES-1:0][ROOM_WAYS-1:0][NUM_RN-1:0] lane_way_gnt;
+  logic [LANES-1:0][CLASSES-1:0][ROOM_WAYS-1:0][NUM_RN-1:0] lane_way_mask;
+  logic [LANES-1:0][CLASSES-1:0][ROOM_WAYS-1:0]             lane_way_any;
+  logic [LANES-1:0][CLASSES-1:0][          1:0]             lane_way;
+  logic [LANES-1:0][CLASSES-1:0]                            lane_any;
+
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
       for (int c = 0; c < CLASSES; c++) begin
-        lane_cand[l][c] = usable & in_lane[l] & in_class[c] &
-                          ((resend & {NUM_RN{resend_room[l]}}) |
-                           (~resend & {NUM_RN{fresh_ok[l][c]}}));
+        for (int w = 0; w < ROOM_WAYS; w++) begin
+          logic [NUM_RN-1:0] cand;
+          cand = usable & in_lane[l] & in_class[c] &
+                 ((resend & {NUM_RN{w[1]}}) | (~resend & {NUM_RN{w[0]}}));
+          lane_way_gnt[l][c][w] = rr_pick(cand, lane_mask_r[l][c]);
+          lane_way_mask[l][c][w] = rr_next(cand, lane_mask_r[l][c]);
+          lane_way_any[l][c][w] = (cand != '0);
+        end
+        lane_way[l][c]     = {resend_room[l], fresh_ok[l][c]};
+        lane_gnt[l][c]     = lane_way_gnt[l][c][lane_way[l][c]];
+        lane_any[l][c]     = lane_way_any[l][c][lane_way[l][c]];
+        lane_gnt_idx[l][c] = '0;
+        for (int n = 0; n < NUM_RN; n++) begin
+          lane_gnt_idx[l][c] = lane_gnt_idx[l][c] | (RN_W'(n) & {RN_W{lane_gnt[l][c][n]}});
+        end
       end
     end
   end
 
-  for (genvar l = 0; l < LANES; l++) begin : g_lane
-    for (genvar c = 0; c < CLASSES; c++) begin : g_class
-      kh_rr_arb #(
-          .N(NUM_RN)
-      ) u_arb (
-          .i_clk    (gclk),
-          .i_rst_n  (i_rst_n),
-          .i_req    (lane_cand[l][c]),
-          .i_advance(lane_advance[l][c]),
-          .o_gnt    (lane_gnt[l][c]),
-          .o_gnt_idx(lane_gnt_idx[l][c])
-      );
+  always_ff @(posedge gclk) begin
+    for (int l = 0; l < LANES; l++) begin
+      for (int c = 0; c < CLASSES; c++) begin
+        if (!i_rst_n) begin
+          lane_mask_r[l][c] <= '1;
+        end else if (lane_advance[l][c]) begin
+          lane_mask_r[l][c] <= lane_way_mask[l][c][lane_way[l][c]];
+        end
+      end
     end
   end
 
@@ -333,8 +379,8 @@ module kh_admit
     alloc_take   = '0;
     lane_advance = '0;
     for (int l = 0; l < LANES; l++) begin
-      lane_pick[l] = (lane_cand[l] != '0);
-      lane_high[l] = (lane_cand[l][first_class] != '0) ? first_class : !first_class;
+      lane_pick[l] = (lane_any[l] != '0);
+      lane_high[l] = lane_any[l][first_class] ? first_class : !first_class;
       lane_port[l] = lane_gnt_idx[l][lane_high[l]];
       if (lane_pick[l]) begin
         lane_advance[l][lane_high[l]] = 1'b1;
@@ -403,17 +449,48 @@ module kh_admit
   assign reject_cand = reject & ~rsp_full & ~grant_here;
   assign reject_fire = (reject_cand != '0);
 
-  // One error completion a cycle keeps every one of them in the error log
-  kh_rr_arb #(
-      .N(NUM_RN)
-  ) u_reject_arb (
-      .i_clk    (gclk),
-      .i_rst_n  (i_rst_n),
-      .i_req    (reject_cand),
-      .i_advance(reject_fire),
-      .o_gnt    (reject_gnt),
-      .o_gnt_idx(reject_idx)
-  );
+  // One error completion a cycle keeps every one of them in the error log.
+  // The round-robin pick is formed for each of the four ways the two credit
+  // grants can fire, and the fired grants choose last, because they come
+  // from the tracker's counts through the budgets.
+  localparam int FIRE_WAYS = 1 << CLASSES;
+
+  logic [   NUM_RN-1:0]             reject_mask_r;
+  logic [FIRE_WAYS-1:0][NUM_RN-1:0] reject_way_cand;
+  logic [FIRE_WAYS-1:0][NUM_RN-1:0] reject_way_gnt;
+  logic [FIRE_WAYS-1:0][NUM_RN-1:0] reject_way_mask;
+
+  always_comb begin
+    for (int w = 0; w < FIRE_WAYS; w++) begin
+      reject_way_cand[w] = reject & ~rsp_full;
+      for (int c = 0; c < CLASSES; c++) begin
+        if (w[c]) reject_way_cand[w] = reject_way_cand[w] & ~grant_gnt[c];
+      end
+      reject_way_gnt[w] = rr_pick(reject_way_cand[w], reject_mask_r);
+      if (reject_way_cand[w] != '0) begin
+        reject_way_mask[w] = rr_next(reject_way_cand[w], reject_mask_r);
+      end else begin
+        reject_way_mask[w] = reject_mask_r;
+      end
+    end
+  end
+
+  assign reject_gnt = reject_way_gnt[grant_fire];
+
+  always_comb begin
+    reject_idx = '0;
+    for (int n = 0; n < NUM_RN; n++) begin
+      reject_idx = reject_idx | (RN_W'(n) & {RN_W{reject_gnt[n]}});
+    end
+  end
+
+  always_ff @(posedge gclk) begin
+    if (!i_rst_n) begin
+      reject_mask_r <= '1;
+    end else begin
+      reject_mask_r <= reject_way_mask[grant_fire];
+    end
+  end
 
   assign o_req_ready = alloc_take | retry | reject_gnt;
 
@@ -666,11 +743,37 @@ module kh_admit
     reject_err.addr  = reject_addr;
   end
 
-  // The allocation is read only under its valid bit. It is loaded on every
-  // edge of the gated clock, with no load condition, because the pick that
-  // would enable it comes late and reaches some 200 flops.
+  // Each lane of the allocation register has a gate of its own, open while a
+  // usable head waits on the lane, which covers every pick. The pick and its
+  // flit select come late through the budgets, so they meet no load mux. A
+  // mux on this condition left the register 2.4 ps short, and one on the
+  // pick, which enables some 170 flops per lane, the request ready 32.9 ps.
+  logic [LANES-1:0] lane_want;
+
+  always_comb begin
+    for (int l = 0; l < LANES; l++) lane_want[l] = (usable & in_lane[l]) != '0;
+  end
+
+  for (genvar l = 0; l < LANES; l++) begin : g_alloc
+    logic      alloc_gclk;
+    kh_alloc_t alloc_r;
+
+    kh_clkgate u_cg (
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
+        .i_en     (lane_want[l]),
+        .i_test_en(1'b0),
+        .o_gclk   (alloc_gclk)
+    );
+
+    always_ff @(posedge alloc_gclk) begin
+      alloc_r <= lane_alloc[l];
+    end
+
+    assign o_alloc[l] = alloc_r;
+  end
+
   always_ff @(posedge gclk) begin
-    o_alloc <= lane_alloc;
     if (reject_fire) o_err <= reject_err;
   end
 
@@ -764,6 +867,44 @@ module kh_admit
   a_one_alloc_per_port :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ((alloc_take & (retry | reject_gnt)) == '0));
+  logic [LANES-1:0][CLASSES-1:0][NUM_RN-1:0] lane_cand;
+
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      for (int c = 0; c < CLASSES; c++) begin
+        lane_cand[l][c] = usable & in_lane[l] & in_class[c] &
+                          ((resend & {NUM_RN{resend_room[l]}}) |
+                           (~resend & {NUM_RN{fresh_ok[l][c]}}));
+      end
+    end
+  end
+
+  for (genvar l = 0; l < LANES; l++) begin : g_lane_check
+    for (genvar c = 0; c < CLASSES; c++) begin : g_class_check
+      a_lane_pick :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        $onehot0(lane_gnt[l][c]) && ((lane_gnt[l][c] & ~lane_cand[l][c]) == '0) &&
+        (lane_any[l][c] == (lane_cand[l][c] != '0)) &&
+        (lane_any[l][c] == (lane_gnt[l][c] != '0)));
+    end
+  end
+
+  for (genvar l = 0; l < LANES; l++) begin : g_lane_next_check
+    for (genvar c = 0; c < CLASSES; c++) begin : g_class_next_check
+      a_lane_next :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        lane_advance[l][c] |-> lane_way_mask[l][c][lane_way[l][c]] == below_any(lane_gnt[l][c]));
+    end
+  end
+
+  a_reject_next :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    reject_fire |-> reject_way_mask[grant_fire] == below_any(reject_gnt));
+  a_reject_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(reject_gnt));
+  a_reject_requested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((reject_gnt & ~reject_cand) == '0) && (reject_fire == (reject_gnt != '0)));
   a_resend_not_retried :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (retry & resend) == '0);
   a_alloc_lane :
@@ -805,9 +946,20 @@ module kh_admit
      (i_free_cnt != free_prev_r) || (inflight != alloc_prev_r) || (freed_nxt != freed_r)) |->
     o_cg_en)
   else $error("admission low-class token state changes with the clock enable low");
+  a_alloc_wanted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (lane_pick & ~lane_want) == '0);
+
+  // Loads exactly while a head waits. Case equality, because a lane is
+  // unknown until its first head.
+  for (genvar l = 0; l < LANES; l++) begin : g_alloc_check
+    a_cg_hold_alloc :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      1'b1 |=> o_alloc[l] === $past(lane_want[l] ? lane_alloc[l] : o_alloc[l]))
+    else $error("admission allocation register does not follow its lane's heads");
+  end
   a_cg_hold_output :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ((lane_pick != o_alloc_valid) || (reject_fire != o_err_valid) || (lane_pick != '0) ||
+    ((lane_pick != o_alloc_valid) || (reject_fire != o_err_valid) ||
      (reject_fire && (reject_err != o_err))) |-> o_cg_en)
   else $error("admission outputs change with the clock enable low");
   a_cg_hold_arb :

@@ -38,10 +38,20 @@ module kh_excl
     end
   end
 
-  // The request is read only under its valid flag. It is loaded on every
-  // edge of the gated clock, with no reset or load condition in front of the
-  // register, because the tracker's monitor arbiter drives it late.
-  always_ff @(posedge gclk) begin
+  // The request register has a gate of its own, opened by the request
+  // valid, which leaves the tracker early. The request itself arrives late
+  // from the monitor arbiter's select, so it meets no load mux here.
+  logic req_gclk;
+
+  kh_clkgate u_req_cg (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_en     (i_req_valid),
+      .i_test_en(1'b0),
+      .o_gclk   (req_gclk)
+  );
+
+  always_ff @(posedge req_gclk) begin
     req_r <= i_req;
   end
 
@@ -195,6 +205,12 @@ module kh_excl
   a_any_registered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_any_valid == ((mon_valid_r != '0) || set));
+  // Loads exactly with a request. Case equality, because the register is
+  // unknown until the first request.
+  a_cg_hold_request_reg :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    1'b1 |=> req_r === $past(i_req_valid ? i_req : req_r))
+  else $error("exclusive monitor request register does not follow its request valid");
   a_cg_hold_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (req_valid_r || done_valid_r) |-> o_cg_en)

@@ -13,6 +13,7 @@ module kh_mem_port
     // Requests routed to this port
     output logic        o_rd_room,
     output logic        o_wr_room,
+    output logic        o_wr_room_nxt,
     input  logic        i_rd_take,
     input  kh_mem_rd_t  i_rd,
     input  logic        i_wr_take,
@@ -463,6 +464,28 @@ module kh_mem_port
     end
   end
 
+  // Busy slots of the next cycle, which also give the write room of the next
+  // cycle to the request register. A read slot freed by its last beat comes
+  // late from the line buffers' write grant, so it is added to the room last.
+  logic [SN_SLOTS-1:0] busy_base;
+  logic [SN_SLOTS-1:0] busy_nxt;
+  logic                read_done;
+
+  always_comb begin
+    busy_base = busy_r & ~retire;
+    if (alloc) busy_base[alloc_slot] = 1'b1;
+    if (head_removed) busy_base[head] = 1'b0;
+  end
+
+  assign read_done = out_last_load && !write_r[out_slot];
+
+  always_comb begin
+    busy_nxt = busy_base;
+    if (read_done) busy_nxt[out_slot] = 1'b0;
+  end
+
+  assign o_wr_room_nxt = !(&busy_base) || read_done;
+
   always_ff @(posedge gclk) begin
     if (!i_rst_n) begin
       busy_r        <= '0;
@@ -475,11 +498,10 @@ module kh_mem_port
       buf_rd_pend_r <= '0;
       sending_r     <= '0;
     end else begin
-      busy_r <= busy_r & ~retire;
+      busy_r <= busy_nxt;
 
       // Allocation
       if (alloc) begin
-        busy_r[alloc_slot]      <= 1'b1;
         queued_r[alloc_slot]    <= !bypass_sent;
         decided_r[alloc_slot]   <= i_wr_take || (i_rd.mode != RD_SPEC);
         dropped_r[alloc_slot]   <= 1'b0;
@@ -489,7 +511,6 @@ module kh_mem_port
 
       // Leaving the queue
       if (queue_pop) queued_r[head] <= 1'b0;
-      if (head_removed) busy_r[head] <= 1'b0;
 
       // Decision, taken once; a late one after a dropped first beat is answered
       for (int s = 0; s < SN_SLOTS; s++) begin
@@ -505,13 +526,7 @@ module kh_mem_port
 
       // Read beats
       if (dat_drop_first) dropped_r[dat_slot] <= 1'b1;
-      if (out_last_load) begin
-        if (write_r[out_slot]) begin
-          have_comp_r[out_slot] <= 1'b1;
-        end else begin
-          busy_r[out_slot] <= 1'b0;
-        end
-      end
+      if (out_last_load && write_r[out_slot]) have_comp_r[out_slot] <= 1'b1;
 
       // Write responses
       if (rsp_comp) have_comp_r[rsp_slot] <= 1'b1;
@@ -767,6 +782,8 @@ module kh_mem_port
                    || drop_emit || dat_drop_first || out_last_load
                    || rsp_comp || rsp_dbid || buf_rd_load || (sent_hit != '0);
 
+  a_wr_room_nxt :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wr_room_nxt == !(&busy_nxt));
   a_cg_hold_slots :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) slot_write |-> o_cg_en)
   else $error("memory port slot state changes with its clock enable low");
