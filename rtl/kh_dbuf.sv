@@ -371,7 +371,9 @@ module kh_dbuf
   assign in_row   = {in_buf, in_flit_r.data_id};
 
   // Old levels and poison are selected by the one-hot hit, which keeps the
-  // encode and decode of the buffer number off the merge path
+  // encode and decode of the buffer number off the merge path. The hit waits
+  // for a beat in the stage, because the merge registers keep the last beat,
+  // whose context match can name buffers since given to other contexts.
   logic [ROWS-1:0] in_row_hit;
   logic [POISON_W-1:0] in_old_poison;
 
@@ -379,7 +381,7 @@ module kh_dbuf
     in_old_level  = '0;
     in_old_poison = '0;
     for (int r = 0; r < ROWS; r++) begin
-      in_row_hit[r] = in_hit[r/BEATS] && (in_flit_r.data_id == BEAT_W'(r % BEATS));
+      in_row_hit[r] = in_valid_r && in_hit[r/BEATS] && (in_flit_r.data_id == BEAT_W'(r % BEATS));
       in_old_level  = in_old_level | (line_level[r] & {(BE_W * LEVEL_W) {in_row_hit[r]}});
       in_old_poison = in_old_poison | (line_poison[r] & {POISON_W{in_row_hit[r]}});
     end
@@ -769,6 +771,10 @@ module kh_dbuf
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     amo_rd_go || amo_rd_valid_r |-> o_cg_en_shared)
   else $error("line buffer atomic read stage changes with the shared clock enable low");
+
+  a_row_hit_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(in_row_hit))
+  else $error("line buffer beat hits more than one row");
 
   // Case inequality, because a line is unknown until its first allocation
   for (genvar r = 0; r < ROWS; r++) begin : g_row_check
