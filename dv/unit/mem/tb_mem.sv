@@ -1141,6 +1141,49 @@ module tb_mem;
     check(req_log[0].size() == 1 && req_log[0][0].flit.opcode == REQ_WRITE_NO_SNP_FULL, "write request");
   endtask
 
+  // The merge registers keep a context's last beat after the context is freed.
+  // Its buffers are then handed out one at a time, all as InitialData, so the
+  // kept match names two buffers of the beat's place while no beat is in the
+  // stage. The second grant finds the TxnData row of the old context still
+  // full. Neither line may take levels from the other.
+  task automatic case_stale_match();
+    begin_test("stale_match");
+    alloc_bufs(21, 3);
+    amo_write(21, BUF_SEL_TXN, 0, pattern(2100, 0), '0);
+    amo_write(21, BUF_SEL_INITIAL, 0, pattern(2101, 0), '0);
+    repeat (4) @(negedge i_clk);
+    free_valid = 1'b1;
+    free_ctx   = kh_ctx_t'(21);
+    @(negedge i_clk);
+    free_valid = 1'b0;
+    alloc_bufs(22, 1);
+    alloc_bufs(23, 1);
+    repeat (4) @(negedge i_clk);
+
+    // Snoop data must still win over the empty levels of both new lines
+    rn_data(0, 22, DAT_SNP_RESP_DATA, 0, pattern(2200, 0), '1, '0);
+    rn_data(0, 23, DAT_SNP_RESP_DATA, 0, pattern(2300, 0), '1, '0);
+    repeat (4) @(negedge i_clk);
+    for (int c = 22; c <= 23; c++) begin
+      amo_data_log.delete();
+      @(negedge i_clk);
+      amo_rd_valid = 1'b1;
+      amo_rd       = '{ctx: kh_ctx_t'(c), sel: BUF_SEL_INITIAL, beat: 1'b0};
+      forever begin
+        @(posedge i_clk);
+        if (amo_rd_ready) break;
+      end
+      @(negedge i_clk);
+      amo_rd_valid = 1'b0;
+      repeat (2) @(negedge i_clk);
+      check(amo_data_log.size() == 1, $sformatf("context %0d read not answered once", c));
+      if (amo_data_log.size() == 1) begin
+        check(amo_data_log[0].beat.data == pattern(c * 100, 0) && amo_data_log[0].beat.poison == '0,
+              $sformatf("context %0d snoop data not taken", c));
+      end
+    end
+  endtask
+
   // A requester whose egress is held stops only its own lines: its queue
   // fills and its room drops, and lines to another requester still leave
   task automatic send_line(input int ctx, input int port, input int txn);
@@ -1216,6 +1259,7 @@ module tb_mem;
         case_far_atomic_store();
         case_far_atomic_dbid_error();
         case_atomic_buffers();
+        case_stale_match();
         case_held_requester();
         case_random(150);
         begin_test("");
