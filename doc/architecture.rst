@@ -2116,7 +2116,10 @@ snoop.
   out of the hit, so its beat is a stray. Whether the context holds three
   buffers is also found at the write arbiter. The hit row loads its merged
   levels and poison without waiting for the write decision, because a beat
-  that takes no byte merges to the row's own value.
+  that takes no byte merges to the row's own value. The hit is taken only
+  while a beat is in the merge stage. The stage's registers keep the last
+  beat, and its owner match can name buffers given since to other contexts,
+  two of them in the same place.
 * Each line buffer's clock-gate enable is formed from the registered grant,
   the registered owner match of the merge stage, and the write stage. A send is registered in kh_dbuf before its buffer is looked
   up.
