@@ -100,8 +100,8 @@ module kh_fv_excl #(
         assert (u_dut.any_r == ((u_dut.mon_valid_r != '0) || u_dut.set));
       end
 
-      // The request register loads on every gated edge and is read only
-      // under its valid bit, so it is checked where it is read
+      // The request register loads on each edge of its own gate, which the
+      // request valid opens, and is read only under its valid bit
       if (rst_n && !init_q && u_dut.req_valid_r) begin
         assert (cg_en_q);
         assert (u_dut.req_r == req_in_q);

@@ -44,8 +44,8 @@ module kh_sva_excl
     else $error("exclusive monitor line moved across an edge with its clock enable low");
   end
 
-  // The request register loads on every gated edge and is read only under
-  // its valid bit, so it is checked where it is read
+  // The request register loads on each edge of its own gate, which the
+  // request valid opens, and is read only under its valid bit
   a_req_loaded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     $past(i_rst_n) && req_valid_r |-> $past(o_cg_en) && (req_r == $past(i_req)))
