@@ -179,6 +179,36 @@ module kh_tb
   );
 
   // ---------------------------------------------------------------------------
+  // Assertions off until the first reset edge
+  // ---------------------------------------------------------------------------
+
+  // Before its first reset edge the design holds whatever values the simulator
+  // drew, so no assertion is judged there. Verilator draws the clock and reset
+  // ports apart from their copies inside, which can give a rising edge at time
+  // 0 with a random reset and with the clock-gate latches still random. Only a
+  // rising edge behind a low clock phase counts, because the gate latches take
+  // reset during that phase.
+  logic tb_clock_fell;
+  logic tb_reset_seen;
+
+  initial begin
+    tb_clock_fell = 1'b0;
+    tb_reset_seen = 1'b0;
+    $assertoff;
+  end
+
+  always @(negedge i_clk) begin
+    tb_clock_fell <= 1'b1;
+  end
+
+  always @(posedge i_clk) begin
+    if (tb_clock_fell && !i_rst_n && !tb_reset_seen) begin
+      tb_reset_seen <= 1'b1;
+      $asserton;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Build sizes read by the testbench
   // ---------------------------------------------------------------------------
 
