@@ -208,6 +208,10 @@ module kh_tb
     end
   end
 
+  final begin
+    if (!tb_reset_seen) $error("no reset edge seen, so no assertion was checked");
+  end
+
   // ---------------------------------------------------------------------------
   // Build sizes read by the testbench
   // ---------------------------------------------------------------------------
