@@ -339,7 +339,9 @@ sent, its CompAck has arrived when expected, its buffers have drained, every
 SN-F write it issued has its Comp and every snoop has been answered. A
 missing required CompAck is logged and not awaited. The line stays locked
 until CompAck, so no snoop reaches a requester before its data or Comp. An
-entry's clock enable is high only in cycles in which its state can change.
+entry's clock enable is formed from its own state and from registered
+inputs, and is high in every cycle in which its state can change (section
+10).
 
 A CompAck releases its entry in the cycle it arrives. An Evict sends its
 Comp as soon as it is the active transaction on its line, beside its lookup,
@@ -1403,6 +1405,117 @@ direct-snoop, error or release registers is set. Each of these is a
 register or an incoming valid, so the enable passes through a few gates
 only.
 
+**Tracker entry enables.** An entry's enable is formed from the entry's
+own registers and from inputs that leave a register with no logic shared
+across entries in between. It holds the requests that the entry raises to
+the tracker's arbiters, never their grants, the events that the entry waits
+for, the allocation and the registered wake and release signals. No grant,
+arbiter, shared count or CAM compare reaches it. The terms are listed
+below. A request term is the entry's own request output, or a superset of
+it where the request also reads another entry's state.
+
+========================  ==============================  =====================================
+Term                      Source registers                Next-state change covered
+========================  ==============================  =====================================
+Allocation                Admission output valid, free    Whole state loaded
+                          list's first and last free
+                          entry (compare with the index)
+``o_release``             Entry state, CAM active bit,    State cleared, ``ack_wait`` cleared
+                          CompAck as below                by the releasing CompAck
+CompAck                   Receive RSP register of each    ``ack_wait`` cleared
+                          RN port, TxnID compared with
+                          the index, ``ack_wait``
+``o_lkup_req``            Entry state, CAM active bit     Lookup grant
+Lookup result             SF bank result registers,       Lookup result fields, replay, first
+                          context compared                snoop, buffer, decision, read state
+``replay_wait`` and wake  Entry state, wake register      Replay returns to ``lkup_todo``
+                          of kh_pocq
+``o_rd_req``              Entry state, CAM active bit     Read grant
+``o_dec_req``             Entry state                     Decision grant
+Write asked               Entry state                     Write grant, far atomic forward
+``o_snp_pend``            Entry state                     Snoop grant of the engine or the
+                                                          direct path, forward choice
+``o_buf_req``             Entry state, CAM active bit     Buffer grant of the engine or the
+                                                          direct path, atomic read-ahead
+``o_free_req``            Entry state                     Free grant
+``o_send_req``            Entry state                     Send grant
+Response asked            Entry state, CAM active bit     Response grant (ReadReceipt,
+                                                          DBIDResp, Comp)
+``o_err_req``             Entry state                     Error report grant
+``o_amo_req``             Entry state                     Atomic request grant
+``amo_wait``              Entry state                     Atomic done, NewData write set up
+``o_excl_req``            Entry state, CAM active bit     Monitor grant and clear skip
+``excl_wait``             Entry state                     Monitor result, failed store
+Memory read event         Memory port event register,     Read done or dropped, InitialData,
+                          or its pick of a dropped slot   far atomic data, visibility mark
+Memory write event        Memory port event register      SN-F Comp, write error, visibility
+Snoop outcome             kh_snp done register            Snoop outcome and its next steps
+Data event                Line-buffer write register      Beats received, CopyBack write
+Sent event                Line-buffer sent register and   Send or SN-F write data gone
+                          its pick of a pending event
+Predecessor released      Ordering unit's release         ``ord_pred_valid`` cleared
+                          register, picked by the
+                          entry's own ``ord_pred``
+========================  ==============================  =====================================
+
+Two requests also read the predecessor of an RN-I ordered stream, whose
+done flags are formed from another entry's state. Their terms leave that
+condition out. Write asked is ``o_wr_req`` without the wait for the
+predecessor's SN-F Comp, and Response asked is ``o_rsp_req`` without the
+wait for the predecessor's Comp. The atomic done and the monitor result are
+taken from the entry's wait flags instead of the event, because the atomic
+done is a handshake with the memory requester's ready and the monitor
+answers two cycles after its grant. The forward choice arrives in the cycle
+of the direct snoop, while ``snp_todo`` is set, so it needs no term of its
+own.
+
+The replay wake is a register of kh_pocq, loaded with the free of a victim
+or the last step of the replay tick of the cycle before. It has the value
+of the former combinational wake in every cycle, so replays start when they
+did.
+
+A grant with the gate closed is a design error, and assertions catch it
+rather than the enable opening late. Each entry asserts that every grant
+and awaited event finds its enable high (``a_cg_gnt_open``), and that every
+grant finds its own request term set. The cases that this relies on are
+listed below.
+
+=============================  ==================================================
+Case                           Why the request term is set
+=============================  ==================================================
+Grant held for a ready         The lookup, read, snoop, response, atomic and
+                               error arbiters hold a grant that the port does
+                               not accept. ``a_held_request_kept`` keeps the
+                               request, and the request terms above never read
+                               the predecessor flags that could drop it.
+Direct snoop grant             The registered snoop is granted in the cycle after
+                               the result, while ``buf_todo`` still masks
+                               ``o_snp_req``. The result set ``snp_todo``, so
+                               ``o_snp_pend`` is high (``a_snoop_granted_once``).
+Direct buffer grant            The result set ``buf_todo`` and the entry is
+                               active, so ``o_buf_req`` is high
+                               (``a_buffer_granted_once``).
+Forward choice                 Set with the direct snoop from the same result,
+                               so ``o_snp_pend`` is high (``a_fwd_take_pending``).
+Clear skip                     Formed from the entry's own monitor request.
+Atomic done, monitor result    Awaited with ``amo_wait`` or ``excl_wait`` set
+                               (``a_amo_done_expected``, ``a_excl_done_expected``).
+=============================  ==================================================
+
+The hold assertion of the entry (``a_cg_hold_state``) stays, and the state is
+still written only while the gate is open. The price is that the clock now
+runs in cycles in which the entry asks and is not granted: a lookup behind
+other entries of its bank, a read or write behind a full memory queue, a
+response behind a port without credit, a buffer request while the line
+buffers are full, a snoop that waits for its buffer, and a write or Comp of
+an ordered stream that waits for its predecessor. ``CNT_CG_TRK`` counts
+these cycles with the others.
+
+A victim context follows the same rule. Its terms are the victim load and
+the take-back of the SF results, ``o_release_req`` for the release grant,
+its snoop, buffer, write, free and error requests, and its snoop outcome,
+sent and write events.
+
 A gate enable is formed from flops or from the valids of a neighbour's
 queue or register, so the request registers in front of a gate stay on the
 free clock: kh_mem's read, decision and write registers, kh_dbuf's send
@@ -1870,6 +1983,30 @@ snoop.
   grant. Until then the take-back compare reads the pending copy and the
   valid view is formed from the registered events. The victim is picked by
   AND-OR on the one-hot grant.
+* A tracker entry's clock-gate enable is formed from its own state, its
+  requests to the tracker's arbiters, the events it waits for, the
+  allocation and the registered wake and release signals (section 10). No
+  grant, arbiter, shared count or CAM compare lies on the path, which had
+  run from one entry's state through every arbiter of the tracker into the
+  64 gates. The enable is high in some cycles where the entry asks and is
+  not granted, so ``CNT_CG_TRK`` per allocated request rises.
+* The direct snoop's count of line buffers in use (``buf_used_r``) adds the
+  take and the free of the cycle before from two event registers, which
+  hold the count of the granted allocation and the count of the granted
+  free, each taken on the one-hot grant. The count therefore lags by one
+  cycle. The decision reads no room register. It forms the buffers in use
+  at the start of the decision cycle from flops alone, as the count plus
+  the registered take less the registered free, and takes the direct path
+  only while that sum plus 3 is at most ``NUM_DBUF - DBUF_RESERVE - 1``
+  (27). The 3 covers an engine allocation of an atomic's three buffers in
+  the decision cycle, which the decision cannot see, and a free in that
+  cycle is not counted. The direct allocation of one buffer without the
+  reserve one cycle later then finds at most 27 buffers in use, which the
+  line buffers grant, so the direct path takes the engine path's place at
+  the same point as before (24 or fewer in use) and never asks for a buffer
+  that is not there (``a_direct_buffer_granted``). The two event registers
+  keep the tracker's shared enable high while they are set. Neither latency
+  of section 4 changes, because the count is zero when the tracker is idle.
 * ``kh_rr_arb`` builds its lowest-request pick and its pointer update from a
   log-depth prefix OR instead of subtracts.
 * The data buffers take their consumer's ready into a pop flag and the
