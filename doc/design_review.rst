@@ -752,3 +752,181 @@ was a review aid and is not kept in the tree. IDs begin with A.
        delay, well inside the period. A synthesis trial of the two
        older-slot registers alone kept both, so the copy is not merged.
      - ``make synth CFG=reduced`` once the RTL is written
+
+8 Findings on the tracker gate enables and the buffer count
+============================================================
+
+The design that forms each tracker entry's gate enable from the entry's own
+registers, requests and registered events, and updates the direct snoop's
+buffer count from registered take and free events (microarchitecture
+sections 5, 10 and 13.3), was reviewed before its RTL by a reviewer who had
+no part in it, from the specification and the release RTL. Each case was
+worked through cycle by cycle against the flows of the specification. Runs
+were made on copies of the tree that are not kept: E2 on the release RTL,
+and the entry and victim enables as the design lists them, with an
+assertion that every grant finds its enable high, in the clock-gate proofs
+and the tests named in E1 and E9. IDs begin with E.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 30 7 28 28
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix or reason
+     - Test or run
+   * - E1
+     - The clock-gate proofs of the entry and the victim context
+       (``kh_pocq_entry`` and ``kh_pocq_victim`` cg_hold, microarchitecture
+       section 12.1) drive every grant freely and assume nothing, so with
+       the grants out of the enable their induction step fails. The step
+       found starts from an invalid entry that sees ``i_buf_gnt`` with
+       every other input low. ``buf_held`` is set while every term of the
+       new enable is low, because each request term needs ``valid``. The
+       design names only the simulation assertion ``a_cg_gnt_open``.
+     - medium
+     - Each harness assumes that every grant left out of the enable arrives
+       only with its term. The lookup, read, decision, write, buffer, free,
+       send, response, error, atomic and monitor grants and the clear skip
+       come with their request terms, the snoop grant and the forward
+       choice with ``o_snp_pend``, the atomic done with ``amo_wait`` and
+       the monitor result with ``excl_wait``. The victim's release, buffer,
+       free, snoop, write and error grants come with its requests. These
+       are rules that kh_pocq keeps, so ``a_cg_gnt_open`` checks them in
+       every test, and section 12.1 states that the two proofs hold under
+       them.
+     - Seen on a copy of the tree with the enables as listed. Both proofs
+       fail by induction (the release passes), and both pass with the
+       assumptions above. ``make formal`` with the assumptions, and
+       ``a_cg_gnt_open`` in every test.
+   * - E2
+     - The held-grant case of the design rests on ``a_held_request_kept``,
+       which the response arbiters already break for an RN-I ordered write
+       stream. Writes W0 (entry A) and W1 (entry B, behind A) of one stream
+       have their DBIDResp, data and SN-F Comp while the RN-I holds its RSP
+       credits. In cycle c one credit returns and A's Comp leaves. In c + 1
+       A releases, and B, whose predecessor's Comp has gone, asks for its
+       Comp and is held for the next credit. In c + 2 A is free and reports
+       nothing done, while B's ``ord_pred_valid`` clears only in c + 3 from
+       the ordering unit's registered release. B's ``o_rsp_req`` falls with
+       its grant held, so the port's response valid drops before ready, and
+       the Comp is offered again in c + 3. The new response term stays high
+       and no state is lost, but the assertion that the design cites fires.
+     - medium
+     - The ordering unit reports a released predecessor as done in the
+       cycle of its registered release (``release_r[pred]`` ORed into both
+       the write and the Comp done flags). A follower's requests then never
+       fall while its predecessor leaves. The write of the follower may go
+       one cycle earlier, which is correct, because the predecessor has
+       released.
+     - Seen on the release RTL in the tracker unit testbench (seed 1, one
+       credit in cycle 73, ``a_rsp_held``, ``a_held_request_kept`` and
+       ``a_grant_requested`` in cycle 75). Proposed tracker unit case: two
+       ordered writes of one stream, the RN-I port's RSP ready low from the
+       second DBIDResp, opened for one cycle after both SN-F Comps and low
+       for two more. Expected: no assertion, Comps in stream order. With
+       the fix on the same copy the case passes, and so do the other 58
+       cases on seeds 1 and 2.
+   * - E3
+     - Interface section 9.3 says an entry's enable is high only in cycles
+       in which its state can change. The new enable is also high where no
+       change is possible: the cycle after a monitor grant (the result
+       comes two cycles after it), every ALU stage of a near atomic, a
+       snoop waiting for its buffer, and an ordered write or Comp waiting
+       for its predecessor. Microarchitecture section 5 was changed, the
+       specification was not.
+     - low
+     - Section 9.3 is reworded with the RTL. The enable is high in every
+       cycle in which the entry's state changes, and otherwise only while
+       the entry asks for a grant or awaits an answer.
+     - Idle check of every test
+   * - E4
+     - Gating rows G1 and G2 (entry) and G3 (victim) match text of the
+       present enables (``i_comp_ack``, ``i_buf_gnt``, ``i_remove``). That
+       text goes with the change, so the rows do not apply and
+       ``make mutants`` fails them. Mutant rows M26, M27 and M29 (entry)
+       and M64 (direct path) name lines that move if the new terms are
+       declared above them.
+     - low
+     - G1 drops the CompAck term, G2 the buffer request term (a WriteNoSnp
+       waiting for its buffer has no other term high) and G3 the victim's
+       remove term, with the same labels. A new row drops the response term.
+       The line numbers of the four mutant rows are checked with the RTL.
+     - ``make mutants``, rows G1 to G3, the new row, and M26, M27, M29 and
+       M64
+   * - E5
+     - The direct decision with the buffer count near its limit, and a
+       direct path refused for good.
+     - check
+     - Not a fault. ``buf_used_r`` in cycle t holds the buffers in use at
+       the start of t - 1, so the count plus the registered take less the
+       registered free is the exact figure at the start of the decision
+       cycle D. One allocation of at most three buffers is granted per
+       cycle, and a direct allocation takes the place of any other, so at
+       most 24 + 3 = 27 are in use in D + 1 and the direct buffer without
+       the reserve is granted (at most 28 of 32 with 4 held back). With 24
+       in use, an atomic allocated by the engine in D and a direct decision
+       in D end at exactly 28. The figure is exact, so the path refuses
+       only above 24 in use, as with the registered room bit, and returns
+       with the first free that brings the count down. The free event
+       never exceeds the count, so nothing wraps. Both event registers must
+       be reset with the count, because a stale free event after a reset
+       would wrap it and refuse the direct path until the next reset.
+     - ``a_direct_buffer_granted``, ``a_buffers_counted``, tracker unit
+       cases ``direct_snoop_without_buffer`` and ``direct_two_results``,
+       ``test_dct``. Proposed tracker unit case: 24 buffers held, an
+       atomic's allocation in the decision cycle, and the direct buffer
+       granted as the 28th.
+   * - E6
+     - Events that pass through the sender's own output logic: the memory
+       port's pick of a dropped slot and the line buffers' round robin of
+       sent events.
+     - check
+     - Not a fault. Both picks read only the sender's registers (the drop
+       flags, the done register and the slot contexts, and the pending
+       sent flags with the arbiter's pointer). No tracker grant, ready or
+       count lies before them. The path is the pick, the context select and
+       the 64 index compares. Should it come near the gate lead, the
+       dropped-slot event can be registered in the port, because a dropped
+       read keeps its slot until its event has left.
+     - ``make synth``, both builds, entry enable endpoints
+   * - E7
+     - The per-entry 64:1 select of the registered release by
+       ``ord_pred`` in the enable path.
+     - check
+     - Not a fault, and no new cost. The same select already feeds the
+       entry's next state. It reads the ordering unit's release register
+       with the entry's own ``ord_pred``, about six levels.
+     - ``make synth``, both builds
+   * - E8
+     - The room compare made in the decision cycle from registers instead
+       of a registered room bit.
+     - check
+     - Not a fault. The compare reads three registers and runs beside the
+       result's bank pick, context decode and direct flags, so only the
+       last AND of the decision follows it. A registered room bit would be
+       formed from a count one cycle older and would have to allow for one
+       more allocation, which lowers the direct limit from 24 to 21 in use.
+     - ``make synth``, ``test_dct``, ``test_latency``
+   * - E9
+     - Release rules, wait-list hand-over, replay after a victim or a
+       hazard, disconnect drain, exclusives, near and far atomics, direct
+       transfer, reset in mid-operation and idle gating, against the
+       specification.
+     - check
+     - Not a fault. Each release condition of interface section 5.5 is an
+       event or request term of the list. A hand-over changes only the CAM's
+       active bit, and the waiter's requests rise from that register in the
+       next cycle. The wake register equals the former wake in every cycle,
+       a tick parked at its last value included, because both load on the
+       tracker's shared clock. The pending snoop targets read entry
+       registers only. The gates are open while reset is low. Every new
+       term needs ``valid`` or is a one-cycle event, so an idle tracker has
+       every entry and victim enable low.
+     - The enables as listed, run on a copy of the tree with
+       ``a_cg_gnt_open``: the tracker unit testbench (58 cases, seeds 1 and
+       2, both builds), ``test_all_flows`` (random traffic with ordered
+       streams, exclusives, far atomics and a disconnect, and a reset under
+       full traffic) and ``test_dct`` (8 cases). Every case passed with no
+       assertion, the idle check included.
