@@ -279,20 +279,29 @@ module kh_pocq
   end
 
   // Replayed lookups go again when a victim entry frees, or after a few
-  // cycles in case the free was seen before the replay arrived
+  // cycles in case the free was seen before the replay arrived. The wake is
+  // registered for the entry gate enables. It loads on the same clock as the
+  // tick and the victim free, so it equals their decode in every cycle.
   logic [      NUM_TRK-1:0] entry_replay_wait;
   logic [REPLAY_TICK_W-1:0] replay_tick_r;
+  logic [REPLAY_TICK_W-1:0] replay_tick_nxt;
+  logic                     replay_wake_r;
   logic                     replay_wake;
+  logic                     victim_release_any;
+
+  assign replay_tick_nxt = (entry_replay_wait != '0) ? replay_tick_r + 1'b1 : replay_tick_r;
 
   always_ff @(posedge gclk) begin
     if (!i_rst_n) begin
       replay_tick_r <= '0;
-    end else if (entry_replay_wait != '0) begin
-      replay_tick_r <= replay_tick_r + 1'b1;
+      replay_wake_r <= 1'b0;
+    end else begin
+      replay_tick_r <= replay_tick_nxt;
+      replay_wake_r <= victim_release_any || (replay_tick_nxt == '1);
     end
   end
 
-  assign replay_wake = o_vb_free_valid || (replay_tick_r == '1);
+  assign replay_wake = replay_wake_r;
 
   // ---------------------------------------------------------------------------
   // Context requests
@@ -534,7 +543,6 @@ module kh_pocq
   // One victim frees per cycle, and the free is reported the cycle after the
   // line has been handed on
   logic [VB_W-1:0] victim_release_idx;
-  logic            victim_release_any;
   logic [VB_W-1:0] vb_free_r;
 
   kh_pocq_arb #(
@@ -741,8 +749,12 @@ module kh_pocq
   end
   a_cg_hold_local :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ((entry_replay_wait != '0) || victim_release_any || vb_free_valid_r) |-> o_cg_en)
+    ((entry_replay_wait != '0) || victim_release_any || vb_free_valid_r ||
+     (replay_wake_r != (victim_release_any || (replay_tick_nxt == '1)))) |-> o_cg_en)
   else $error("tracker replay and victim free registers change with their clock enable low");
+  a_wake_matches_decode :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    replay_wake_r == (vb_free_valid_r || (replay_tick_r == '1)));
   a_one_victim_per_cycle_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(victim_release));
 `endif

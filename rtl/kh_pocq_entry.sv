@@ -170,7 +170,10 @@ module kh_pocq_entry
   // ---------------------------------------------------------------------------
 
   logic dbid_ready;
+  logic comp_ask;
   logic comp_ready;
+  logic wr_ask;
+  logic rsp_ask;
   logic fwd_ready;
   logic amo_comp_ready;
 
@@ -183,8 +186,9 @@ module kh_pocq_entry
 
   // An Evict needs nothing from its lookup to complete, so its Comp goes out
   // beside the lookup. The entry still holds the line until the SF is updated.
-  assign comp_ready = st_r.comp_todo && !store_wait && !pred_comp_wait &&
+  assign comp_ask   = st_r.comp_todo && !store_wait &&
                       (atomic ? amo_comp_ready : (work_done || st_r.flow == FLOW_EVICT));
+  assign comp_ready = comp_ask && !pred_comp_wait;
 
   // A far atomic goes to the SN-F after the snoop data write has its Comp
   assign fwd_ready = st_r.fwd_todo && st_r.buf_held && data_in && snoop_quiet && !st_r.wr_todo &&
@@ -205,6 +209,11 @@ module kh_pocq_entry
   assign o_err_req = st_r.valid && st_r.err_todo;
   assign o_excl_req = st_r.valid && i_active && st_r.excl_todo &&
                       (st_r.excl_op != EXCL_CLEAR || clear_ready);
+
+  // Write and response asked, without the ordered stream's predecessor
+  assign wr_ask  = st_r.valid && ((st_r.wr_todo && st_r.buf_held && data_in && snoop_quiet &&
+                                   !store_wait) || fwd_ready);
+  assign rsp_ask = st_r.valid && ((i_active && (dbid_ready || comp_ask)) || st_r.rcpt_todo);
 
   // Closing: every message to the requester has left and only its CompAck is
   // awaited, which the home node always accepts
@@ -712,12 +721,22 @@ module kh_pocq_entry
   logic gclk;
 
   // Clock enable and gate
-  assign o_cg_en = i_alloc || o_release || i_res_valid || (st_r.replay_wait && i_wake) ||
-                   i_rd_evt_valid || i_wr_evt_valid || i_snp_done_valid || i_dat_evt_valid ||
-                   i_sent_evt_valid || i_comp_ack || i_lkup_gnt || i_rd_gnt || i_dec_gnt ||
-                   i_wr_gnt || i_snp_gnt || i_buf_gnt || i_free_gnt || i_send_gnt || i_rsp_gnt ||
-                   i_err_gnt || i_amo_gnt || i_amo_done || i_excl_gnt || i_excl_skip ||
-                   i_excl_done || i_fwd_take || (st_r.ord_pred_valid && i_pred_release);
+  logic alloc_en;
+  logic request_en;
+  logic wait_en;
+  logic event_en;
+
+  // The enable reads the entry's own registers, its requests and events that
+  // leave a register. Grants are left out to keep the arbiters off the path
+  // into the gate, so every grant must find its own request set.
+  assign alloc_en   = i_alloc || o_release || i_comp_ack;
+  assign request_en = o_lkup_req || o_rd_req || o_dec_req || wr_ask || o_snp_pend || o_buf_req ||
+                      o_free_req || o_send_req || rsp_ask || o_err_req || o_amo_req || o_excl_req;
+  assign wait_en    = (st_r.replay_wait && i_wake) || (st_r.valid && st_r.amo_wait) ||
+                      (st_r.valid && st_r.excl_wait) || (st_r.ord_pred_valid && i_pred_release);
+  assign event_en   = i_res_valid || i_rd_evt_valid || i_wr_evt_valid || i_snp_done_valid ||
+                      i_dat_evt_valid || i_sent_evt_valid;
+  assign o_cg_en    = alloc_en || request_en || wait_en || event_en;
 
   kh_clkgate u_cg (
       .i_clk    (i_clk),
@@ -795,6 +814,35 @@ module kh_pocq_entry
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_snp_gnt |-> o_snp_pend);
   a_buffer_granted_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_buf_gnt |-> o_buf_req);
+
+  // Grants and awaited answers find the gate open
+  a_cg_gnt_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_lkup_gnt || i_rd_gnt || i_dec_gnt || i_wr_gnt || i_snp_gnt || i_buf_gnt || i_free_gnt ||
+     i_send_gnt || i_rsp_gnt || i_err_gnt || i_amo_gnt || i_amo_done || i_excl_gnt ||
+     i_excl_skip || i_excl_done || i_fwd_take || i_comp_ack || i_res_valid || i_rd_evt_valid ||
+     i_wr_evt_valid || i_snp_done_valid || i_dat_evt_valid || i_sent_evt_valid) |-> o_cg_en)
+  else $error("tracker entry grant or event with its clock gate closed");
+
+  // Each grant comes with its own request term
+  a_lkup_gnt_requested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_lkup_gnt |-> o_lkup_req);
+  a_rd_gnt_requested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_gnt |-> o_rd_req);
+  a_dec_gnt_requested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_dec_gnt |-> o_dec_req);
+  a_wr_gnt_requested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_gnt |-> wr_ask);
+  a_free_gnt_requested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_free_gnt |-> o_free_req);
+  a_send_gnt_requested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_send_gnt |-> o_send_req);
+  a_rsp_gnt_requested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rsp_gnt |-> rsp_ask);
+  a_err_gnt_requested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_err_gnt |-> o_err_req);
+  a_fwd_take_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fwd_take |-> o_snp_pend);
 `endif
 
 endmodule

@@ -158,8 +158,9 @@ module kh_pocq_victim
   // Registers
   // ---------------------------------------------------------------------------
 
-  assign o_cg_en = i_load || i_remove || i_release_gnt || i_buf_gnt || i_free_gnt || i_snp_gnt ||
-                   i_wr_gnt || i_err_gnt || i_snp_done_valid || i_sent_evt_valid ||
+  // Requests stand in for their grants, as in a tracker entry
+  assign o_cg_en = i_load || i_remove || o_release_req || o_snp_pend || o_buf_req || o_wr_req ||
+                   o_free_req || o_err_req || i_snp_done_valid || i_sent_evt_valid ||
                    i_wr_evt_valid;
 
   kh_clkgate u_cg (
@@ -199,6 +200,25 @@ module kh_pocq_victim
     i_sent_evt_valid |-> (i_sent_evt.dest == SENT_TO_SN && st_r.wr_sent_wait));
   a_write_comp_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_evt_valid |-> st_r.wr_comp_wait);
+
+  // Grants find the gate open and their own request set
+  a_cg_gnt_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_release_gnt || i_snp_gnt || i_buf_gnt || i_free_gnt || i_wr_gnt || i_err_gnt ||
+     i_snp_done_valid || i_sent_evt_valid || i_wr_evt_valid) |-> o_cg_en)
+  else $error("victim context grant or event with its clock gate closed");
+  a_release_gnt_requested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_release_gnt |-> o_release_req);
+  a_snp_gnt_requested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_snp_gnt |-> o_snp_pend);
+  a_buf_gnt_requested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_buf_gnt |-> o_buf_req);
+  a_free_gnt_requested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_free_gnt |-> o_free_req);
+  a_wr_gnt_requested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_gnt |-> o_wr_req);
+  a_err_gnt_requested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_err_gnt |-> o_err_req);
 `endif
 
 endmodule
