@@ -110,9 +110,9 @@ module kh_pocq_direct
   // cycle, so a stream of results cannot starve a back-invalidation.
   logic snp_yield_r;
   logic buf_yield_r;
-  logic buf_room_r;
+  logic buf_room;
 
-  assign decide_buf = direct_any && direct_snp.buffer && buf_room_r && !buf_yield_r;
+  assign decide_buf = direct_any && direct_snp.buffer && buf_room && !buf_yield_r;
   assign decide_snp = direct_any && !snp_yield_r && (!direct_snp.buffer || decide_buf);
 
   // ---------------------------------------------------------------------------
@@ -289,41 +289,48 @@ module kh_pocq_direct
 
   // Buffers in use, counted as the line buffers count them. An atomic holds
   // three buffers, every other context one at most, and a free returns them
-  // in the next cycle.
+  // in the next cycle. The take and free of a cycle are registered from the
+  // one-hot grants and added one cycle later, to keep the grants off the
+  // count.
   localparam int BUF_CNT_W     = 2;
   localparam int BUF_DELTA_MAX = 3;
+  localparam int ROOM_MAX      = NUM_DBUF - 1 - DBUF_RESERVE;
 
   logic [     DBUF_W:0] buf_used_r;
   logic [     DBUF_W:0] buf_used_nxt;
-  logic                 buf_taken;
-  logic [BUF_CNT_W-1:0] buf_take_cnt;
-  logic [BUF_CNT_W-1:0] buf_free_cnt;
+  logic [BUF_CNT_W-1:0] take_nxt;
+  logic [BUF_CNT_W-1:0] free_nxt;
+  logic [BUF_CNT_W-1:0] take_r;
+  logic [BUF_CNT_W-1:0] free_r;
 
-  assign buf_taken    = o_buf_alloc_valid && i_buf_alloc_gnt;
-  assign buf_take_cnt = buf_taken ? o_buf_alloc.count : '0;
-  assign buf_free_cnt = o_buf_free_valid ? i_buf_pay[free_idx].count : '0;
-  assign buf_used_nxt = buf_used_r + (DBUF_W + 1)'(buf_take_cnt) - (DBUF_W + 1)'(buf_free_cnt);
-
-  // A decision allocates one cycle later, after an engine allocation of up
-  // to three buffers that the decision cannot see, so the room is kept for
-  // that too. It is chosen among ten compares of the count, so the late grant
-  // only drives a mux.
-  localparam int ROOM_MAX = NUM_DBUF - 1 - DBUF_RESERVE;
-  localparam int ROOM_AT  = 3 * BUF_DELTA_MAX;
-
-  logic [ROOM_AT:0] room_at;
-
-  for (genvar d = 0; d <= ROOM_AT; d++) begin : g_room
-    assign room_at[d] = int'(buf_used_r) + d - BUF_DELTA_MAX <= ROOM_MAX;
+  always_comb begin
+    take_nxt = '0;
+    free_nxt = '0;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      take_nxt = take_nxt | (buf_arb_gnt[c] ? i_buf_pay[c].count : '0);
+      free_nxt = free_nxt | (free_arb_gnt[c] ? i_buf_pay[c].count : '0);
+    end
+    if (dbuf_valid_r) take_nxt = 2'd1;
+    if (!i_buf_alloc_gnt) take_nxt = '0;
   end
+
+  assign buf_used_nxt = buf_used_r + (DBUF_W + 1)'(take_r) - (DBUF_W + 1)'(free_r);
+
+  // The sum is the count at the start of this cycle. A decision allocates
+  // one cycle later, after an engine allocation of up to three buffers that
+  // it cannot see, so the room is kept for that too. A free of this cycle is
+  // not counted.
+  assign buf_room = int'(buf_used_nxt) + BUF_DELTA_MAX <= ROOM_MAX;
 
   always_ff @(posedge gclk) begin
     if (!i_rst_n) begin
       buf_used_r <= '0;
-      buf_room_r <= 1'b1;
+      take_r     <= '0;
+      free_r     <= '0;
     end else begin
       buf_used_r <= buf_used_nxt;
-      buf_room_r <= room_at[2*BUF_DELTA_MAX+int'(buf_take_cnt)-int'(buf_free_cnt)];
+      take_r     <= take_nxt;
+      free_r     <= free_nxt;
     end
   end
 
@@ -352,7 +359,8 @@ module kh_pocq_direct
   // Activity
   // ---------------------------------------------------------------------------
 
-  assign o_busy = dsnp_valid_r || dbuf_valid_r || (fwd_take_r != '0);
+  assign o_busy = dsnp_valid_r || dbuf_valid_r || (fwd_take_r != '0) || (take_r != '0) ||
+                  (free_r != '0);
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -378,6 +386,15 @@ module kh_pocq_direct
     o_buf_alloc_valid |-> o_buf_alloc.count inside {2'd1, 2'd2, 2'd3});
   a_buffers_counted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(buf_used_r) <= NUM_DBUF);
+  a_free_counted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    int'(free_r) <= int'(buf_used_r) + int'(take_r));
+  a_take_matches_alloc :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    take_nxt == ((o_buf_alloc_valid && i_buf_alloc_gnt) ? o_buf_alloc.count : '0));
+  a_free_matches_pick :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    free_nxt == (o_buf_free_valid ? i_buf_pay[free_idx].count : '0));
   a_snp_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_snp_req_valid && !i_snp_req_ready) |=> (o_snp_req_valid && $stable(
@@ -396,7 +413,8 @@ module kh_pocq_direct
   else $error("snoop and buffer arbiters move with their clock enable low");
   a_cg_hold_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ((i_fwd_pop != '0) || (i_fwd_cancel != '0) || (buf_used_nxt != buf_used_r)) |-> i_cg_en)
+    ((i_fwd_pop != '0) || (i_fwd_cancel != '0) || (buf_used_nxt != buf_used_r) ||
+     (take_nxt != take_r) || (free_nxt != free_r)) |-> i_cg_en)
   else $error("forward room or buffer count changes with its clock enable low");
 `endif
 
