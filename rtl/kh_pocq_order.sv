@@ -58,7 +58,8 @@ module kh_pocq_order
   // The last ordered write allocated in each RN-I stream, which the next one
   // of the stream follows. Releases are seen a cycle late to keep them off
   // the CompAck path. A released entry is free and reports nothing done in
-  // that cycle, so a follower only waits one cycle longer.
+  // that cycle, so its registered release counts as done. A follower's write
+  // and Comp requests then never fall while a held grant waits.
   logic [ NUM_STREAMS-1:0] tail_valid_r;
   logic [       TRK_W-1:0] tail_r         [NUM_STREAMS];
   logic [ NUM_STREAMS-1:0] tail_valid_nxt;
@@ -112,9 +113,9 @@ module kh_pocq_order
     for (int i = 0; i < NUM_TRK; i++) begin
       o_alloc_pred_valid[i] = pred_valid && (i_alloc_idx == TRK_W'(i));
       o_alloc_pred[i]       = o_alloc_pred_valid[i] ? pred : '0;
-      o_pred_wr_done[i]     = i_wr_done[i_entry_pred[i]];
-      o_pred_comp_done[i]   = i_comp_done[i_entry_pred[i]];
       o_pred_release[i]     = release_r[i_entry_pred[i]];
+      o_pred_wr_done[i]     = i_wr_done[i_entry_pred[i]] || o_pred_release[i];
+      o_pred_comp_done[i]   = i_comp_done[i_entry_pred[i]] || o_pred_release[i];
     end
   end
 

@@ -195,6 +195,7 @@ module tb_pocq;
   bit  sf_hold;
   bit  snp_stall;
   bit  send_stall;
+  logic [NUM_RN-1:0] rsp_stall;
   int  wr_comp_lat;
   int  wr_sent_lat;
 
@@ -517,7 +518,9 @@ module tb_pocq;
     snp_req_ready  <= !snp_stall && (($urandom % 100) < ready_pct);
     buf_send_ready <= !send_stall && (($urandom % 100) < ready_pct);
     for (int p = 0; p < NUM_RN; p++) buf_send_room[p] <= ($urandom % 100) < ready_pct;
-    for (int p = 0; p < NUM_RN; p++) rsp_out_ready[p] <= ($urandom % 100) < ready_pct;
+    for (int p = 0; p < NUM_RN; p++) begin
+      rsp_out_ready[p] <= !rsp_stall[p] && (($urandom % 100) < ready_pct);
+    end
   end
 
   // Line buffers as the real unit grants them: all or nothing, keeping the
@@ -775,6 +778,7 @@ module tb_pocq;
     sf_hold     = 1'b0;
     snp_stall   = 1'b0;
     send_stall  = 1'b0;
+    rsp_stall   = '0;
     wr_comp_lat = WR_LAT;
     wr_sent_lat = 3;
     txns.delete();

@@ -696,6 +696,52 @@ task automatic t_comp_ack_wait();
   end_test("comp_ack_wait");
 endtask
 
+// Two ordered writes of one RN-I stream whose Comps meet a port that takes
+// one response and then stalls. The second Comp is held while the first
+// write releases, and its request must stay up through the release.
+task automatic t_ordered_comp_held();
+  kh_line_t l0;
+  kh_line_t l1;
+  int       port;
+  int       c0;
+  int       c1;
+  string    name;
+  name = "ordered_comp_held";
+  begin_test(name);
+  port = NUM_RNF;
+  l0   = line_of(60);
+  l1   = line_of(61);
+  for (int t = 0; t < 2; t++) begin
+    note_txn(40 + t, REQ_WRITE_NO_SNP_FULL, port, t == 0 ? l0 : l1, 1'b0);
+    alloc_staged[0]               = make_req(40 + t, REQ_WRITE_NO_SNP_FULL, port,
+                                             t == 0 ? l0 : l1, 1'b0);
+    alloc_staged[0].req.order     = 1'b1;
+    alloc_staged[0].req.stream_id = '0;
+    alloc_staged_valid[0]         = 1'b1;
+    @(posedge i_clk);
+    txns[40 + t].alloc_cycle = cycle;
+  end
+
+  // Stall from the second DBIDResp until both SN-F Comps are in
+  while (find_rsp(41, RSP_DBID_RESP) < 0) @(posedge i_clk);
+  rsp_stall[port] = 1'b1;
+  while (wr_log.size() < 2) @(posedge i_clk);
+  repeat (wr_comp_lat + 6) @(posedge i_clk);
+
+  // One response taken, then two cycles without
+  rsp_stall[port] = 1'b0;
+  @(posedge i_clk);
+  rsp_stall[port] = 1'b1;
+  repeat (3) @(posedge i_clk);
+  rsp_stall[port] = 1'b0;
+  end_test(name);
+
+  c0 = find_rsp(40, RSP_COMP);
+  c1 = find_rsp(41, RSP_COMP);
+  check(c0 >= 0 && c1 > c0, {name, ": Comps out of stream order"});
+  check(wr_log.size() == 2 && wr_log[0].line == l0, {name, ": writes out of stream order"});
+endtask
+
 // -----------------------------------------------------------------------------
 // Same-line ordering
 // -----------------------------------------------------------------------------
@@ -1041,6 +1087,7 @@ task automatic run_all();
   t_victim_snoop_error();
   t_no_comp_ack();
   t_comp_ack_wait();
+  t_ordered_comp_held();
   t_collision_order();
   t_victim_owner();
   t_victim_behind_owner();
