@@ -1683,6 +1683,18 @@ gated register would change across an edge with the enable low, so the
 gated clock gives the same behaviour. The harness of a link drives the enable
 with only the terms that the link takes from that port.
 
+A tracker entry and a victim context leave their grants out of the enable
+(section 10), so their two clock-gate proofs hold under assumptions that
+the tracker keeps. Each grant arrives only with its request term: the
+lookup, read, decision, write, buffer, free, send, response, error, atomic
+and monitor grants and the monitor's clear skip with the entry's own
+request, the snoop grant and the forward choice while a snoop is pending,
+the atomic done with ``amo_wait`` set and the monitor result with
+``excl_wait`` set. A victim context's release, snoop, buffer, free, write
+and error grants arrive only with its own requests. The entry and the
+victim assert the same rules in simulation (``a_cg_gnt_open`` and one
+assertion per grant), so every test checks them.
+
 The properties are listed below. The size is that of the build named, and
 the formal size (``KH_CFG_FORMAL``) has four tracker entries and two victim
 contexts. A property marked bounded is checked to a fixed depth from reset,

@@ -192,6 +192,32 @@ module kh_fv_pocq_entry #(
   );
 
   // ---------------------------------------------------------------------------
+  // Grants with their request terms
+  // ---------------------------------------------------------------------------
+
+  // The enable leaves the grants out, so each grant and awaited answer comes
+  // only with the term that stands in for it, as the tracker's arbiters keep
+  // it (a_cg_gnt_open)
+  always_comb begin
+    if (rst_n) begin
+      if (i_lkup_gnt) assume (dut_lkup_req);
+      if (i_rd_gnt) assume (dut_rd_req);
+      if (i_dec_gnt) assume (dut_dec_req);
+      if (i_wr_gnt) assume (u_dut.wr_ask);
+      if (i_buf_gnt) assume (dut_buf_req);
+      if (i_free_gnt) assume (dut_free_req);
+      if (i_send_gnt) assume (dut_send_req);
+      if (i_rsp_gnt) assume (u_dut.rsp_ask);
+      if (i_err_gnt) assume (dut_err_req);
+      if (i_amo_gnt) assume (dut_amo_req);
+      if (i_excl_gnt || i_excl_skip) assume (dut_excl_req);
+      if (i_snp_gnt || i_fwd_take) assume (dut_snp_pend);
+      if (i_amo_done) assume (u_dut.st_r.amo_wait);
+      if (i_excl_done) assume (u_dut.st_r.excl_wait);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Gated state one cycle back
   // ---------------------------------------------------------------------------
 

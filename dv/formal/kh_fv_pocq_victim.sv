@@ -49,6 +49,7 @@ module kh_fv_pocq_victim #(
   logic          release_req;
   logic          snp_req;
   kh_snp_req_t   snp;
+  logic          snp_pend;
   logic          buf_req;
   kh_buf_alloc_t buf_alloc;
   logic          free_req;
@@ -70,6 +71,7 @@ module kh_fv_pocq_victim #(
       .i_release_gnt   (i_release_gnt),
       .o_snp_req       (snp_req),
       .o_snp           (snp),
+      .o_snp_pend      (snp_pend),
       .i_snp_gnt       (i_snp_gnt),
       .i_snp_done_valid(i_snp_done_valid),
       .i_snp_done      (i_snp_done),
@@ -90,6 +92,23 @@ module kh_fv_pocq_victim #(
       .i_err_gnt       (i_err_gnt),
       .o_cg_en         (cg_en)
   );
+
+  // ---------------------------------------------------------------------------
+  // Grants with their requests
+  // ---------------------------------------------------------------------------
+
+  // The enable leaves the grants out, so each grant comes only with its own
+  // request, as the tracker's arbiters keep it (a_cg_gnt_open)
+  always_comb begin
+    if (rst_n) begin
+      if (i_release_gnt) assume (release_req);
+      if (i_snp_gnt) assume (snp_pend);
+      if (i_buf_gnt) assume (buf_req);
+      if (i_free_gnt) assume (free_req);
+      if (i_wr_gnt) assume (wr_req);
+      if (i_err_gnt) assume (err_req);
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Gated state one cycle back
