@@ -1803,8 +1803,9 @@ until the clean-up sweep clears it. The rules below define it exactly.
 ---------------------------------
 
 The home node derives a clock enable for each tracker entry, each line
-buffer and each pipeline. An entry's enable is high only in cycles in which
-its state can change. A sweep is work, and its last row and last
+buffer and each pipeline. A tracker entry's enable is high in every cycle
+in which its state changes, and otherwise only while the entry asks for a
+grant or awaits an answer. A sweep is work, and its last row and last
 back-invalidation count as completions. The enables are observed by the
 testbench (section 13.1).
 
