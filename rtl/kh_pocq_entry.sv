@@ -738,8 +738,8 @@ module kh_pocq_entry
   assign alloc_en   = i_alloc || o_release || i_comp_ack;
   assign request_en = o_lkup_req || o_rd_req || o_dec_req || wr_ask || o_snp_pend || o_buf_req ||
                       o_free_req || o_send_req || rsp_ask || o_err_req || o_amo_req || o_excl_req;
-  assign wait_en    = (st_r.replay_wait && i_wake) || (st_r.valid && st_r.amo_wait) ||
-                      (st_r.valid && st_r.excl_wait) || (st_r.ord_pred_valid && i_pred_release);
+  assign wait_en    = (st_r.replay_wait && i_wake) || st_r.amo_wait || st_r.excl_wait ||
+                      (st_r.ord_pred_valid && i_pred_release);
   assign event_en   = i_res_valid || i_rd_evt_valid || i_wr_evt_valid || i_snp_done_valid ||
                       i_dat_evt_valid || i_sent_evt_valid;
   assign o_cg_en    = alloc_en || request_en || wait_en || event_en;
