@@ -286,7 +286,6 @@ module kh_pocq
   logic [REPLAY_TICK_W-1:0] replay_tick_r;
   logic [REPLAY_TICK_W-1:0] replay_tick_nxt;
   logic                     replay_wake_r;
-  logic                     replay_wake;
   logic                     victim_release_any;
 
   assign replay_tick_nxt = (entry_replay_wait != '0) ? replay_tick_r + 1'b1 : replay_tick_r;
@@ -300,8 +299,6 @@ module kh_pocq
       replay_wake_r <= victim_release_any || (replay_tick_nxt == '1);
     end
   end
-
-  assign replay_wake = replay_wake_r;
 
   // ---------------------------------------------------------------------------
   // Context requests
@@ -389,7 +386,7 @@ module kh_pocq
         .i_lkup_gnt      (lkup_gnt[i]),
         .i_res_valid     (res_hit[i]),
         .i_res           (res_sel[i]),
-        .i_wake          (replay_wake),
+        .i_wake          (replay_wake_r),
         .o_rd_req        (rd_req[i]),
         .o_rd            (rd_pay[i]),
         .i_rd_gnt        (rd_gnt[i]),
