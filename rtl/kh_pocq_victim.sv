@@ -160,7 +160,7 @@ module kh_pocq_victim
   // ---------------------------------------------------------------------------
 
   // Requests stand in for their grants, as in a tracker entry
-  assign o_cg_en = i_load || i_remove || o_release_req || o_snp_pend || o_buf_req || o_wr_req ||
+  assign o_cg_en = i_load || i_remove || o_release_req || o_snp_req || o_buf_req || o_wr_req ||
                    o_free_req || o_err_req || i_snp_done_valid || i_sent_evt_valid ||
                    i_wr_evt_valid;
 
@@ -211,7 +211,7 @@ module kh_pocq_victim
   a_release_gnt_requested :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_release_gnt |-> o_release_req);
   a_snp_gnt_requested :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_snp_gnt |-> o_snp_pend);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_snp_gnt |-> o_snp_req);
   a_buf_gnt_requested :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_buf_gnt |-> o_buf_req);
   a_free_gnt_requested :

@@ -102,7 +102,7 @@ module kh_fv_pocq_victim #(
   always_comb begin
     if (rst_n) begin
       if (i_release_gnt) assume (release_req);
-      if (i_snp_gnt) assume (snp_pend);
+      if (i_snp_gnt) assume (snp_req);
       if (i_buf_gnt) assume (buf_req);
       if (i_free_gnt) assume (free_req);
       if (i_wr_gnt) assume (wr_req);
