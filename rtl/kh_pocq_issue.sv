@@ -338,14 +338,7 @@ module kh_pocq_issue
       .o_gnt_idx(amo_idx)
   );
 
-  // One-hot select on the grant, as for the other requests
-  always_comb begin
-    o_amo_req = '0;
-    for (int i = 0; i < NUM_TRK; i++) begin
-      if (amo_arb_gnt[i]) o_amo_req = o_amo_req | i_amo_pay[i];
-    end
-  end
-
+  assign o_amo_req = i_amo_pay[amo_idx];
   assign o_amo_gnt = i_amo_req_ready ? amo_arb_gnt : '0;
 
   // ---------------------------------------------------------------------------
@@ -379,12 +372,7 @@ module kh_pocq_issue
       .o_gnt_idx(excl_idx)
   );
 
-  always_comb begin
-    o_excl_req = '0;
-    for (int i = 0; i < NUM_TRK; i++) begin
-      if (o_excl_gnt[i]) o_excl_req = o_excl_req | i_excl_pay[i];
-    end
-  end
+  assign o_excl_req = i_excl_pay[excl_idx];
 
   // ---------------------------------------------------------------------------
   // Responses
@@ -451,12 +439,6 @@ module kh_pocq_issue
   a_rd_select :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_mem_rd_valid |-> (o_mem_rd == i_rd_pay[rd_idx]));
-  a_amo_select :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_amo_req_valid |-> (o_amo_req == i_amo_pay[amo_idx]));
-  a_excl_select :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_excl_req_valid |-> (o_excl_req == i_excl_pay[excl_idx]));
   a_wr_select :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_any |-> (wr_pick == i_wr_pay[wr_idx]));
   a_send_room :
