@@ -796,10 +796,12 @@ and the tests named in E1 and E9. IDs begin with E.
        are rules that kh_pocq keeps, so ``a_cg_gnt_open`` checks them in
        every test, and section 12.1 states that the two proofs hold under
        them.
-     - Seen on a copy of the tree with the enables as listed. Both proofs
-       fail by induction (the release passes), and both pass with the
-       assumptions above. ``make formal`` with the assumptions, and
-       ``a_cg_gnt_open`` in every test.
+     - The two cg_hold proofs of ``dv/formal`` with the assumptions pass
+       unbounded, and on a copy without them both fail by induction. An
+       entry enable that read ``valid`` with its atomic and monitor wait
+       flags also failed by induction, so those two terms read the flags
+       alone. ``a_cg_gnt_open`` and one assertion per grant run in the
+       tracker unit testbench and in every top-level test listed under E9.
    * - E2
      - The held-grant case of the design rests on ``a_held_request_kept``,
        which the response arbiters already break for an RN-I ordered write
@@ -820,14 +822,13 @@ and the tests named in E1 and E9. IDs begin with E.
        fall while its predecessor leaves. The write of the follower may go
        one cycle earlier, which is correct, because the predecessor has
        released.
-     - Seen on the release RTL in the tracker unit testbench (seed 1, one
-       credit in cycle 73, ``a_rsp_held``, ``a_held_request_kept`` and
-       ``a_grant_requested`` in cycle 75). Proposed tracker unit case: two
-       ordered writes of one stream, the RN-I port's RSP ready low from the
-       second DBIDResp, opened for one cycle after both SN-F Comps and low
-       for two more. Expected: no assertion, Comps in stream order. With
-       the fix on the same copy the case passes, and so do the other 58
-       cases on seeds 1 and 2.
+     - Tracker unit case ``ordered_comp_held``: two ordered writes of one
+       stream, the RN-I port's RSP ready low from the second DBIDResp,
+       opened for one cycle after both SN-F Comps and low for two more.
+       With the ordering unit of the release it fails (``a_rsp_held``,
+       ``a_held_request_kept`` and ``a_grant_requested``), and with the fix
+       it passes with its Comps in stream order, as do the other 58 cases
+       on seeds 1 and 2 of both builds (``make test-pocq``).
    * - E3
      - Interface section 9.3 says an entry's enable is high only in cycles
        in which its state can change. The new enable is also high where no
@@ -840,7 +841,8 @@ and the tests named in E1 and E9. IDs begin with E.
      - Section 9.3 is reworded with the RTL. The enable is high in every
        cycle in which the entry's state changes, and otherwise only while
        the entry asks for a grant or awaits an answer.
-     - Idle check of every test
+     - Idle check at the end of every case of ``make test-pocq`` and of
+       every top-level test listed under E9
    * - E4
      - Gating rows G1 and G2 (entry) and G3 (victim) match text of the
        present enables (``i_comp_ack``, ``i_buf_gnt``, ``i_remove``). That
@@ -853,8 +855,12 @@ and the tests named in E1 and E9. IDs begin with E.
        waiting for its buffer has no other term high) and G3 the victim's
        remove term, with the same labels. A new row drops the response term.
        The line numbers of the four mutant rows are checked with the RTL.
-     - ``make mutants``, rows G1 to G3, the new row, and M26, M27, M29 and
-       M64
+     - ``dv/mutants/gating.py`` rows G1 to G3 and G26 (the response term),
+       each caught by ``a_cg_hold_state``. G3 was first missed, because the
+       pending snoop term stayed high while a victim waited for its line.
+       The victim enable takes its snoop request instead, which needs the
+       line, and G3 is caught. ``dv/mutants/run.py``: M26, M29 and M64
+       killed, M27 waived as before, each found at its drawn line.
    * - E5
      - The direct decision with the buffer count near its limit, and a
        direct path refused for good.
@@ -873,11 +879,12 @@ and the tests named in E1 and E9. IDs begin with E.
        never exceeds the count, so nothing wraps. Both event registers must
        be reset with the count, because a stale free event after a reset
        would wrap it and refuse the direct path until the next reset.
-     - ``a_direct_buffer_granted``, ``a_buffers_counted``, tracker unit
-       cases ``direct_snoop_without_buffer`` and ``direct_two_results``,
-       ``test_dct``. Proposed tracker unit case: 24 buffers held, an
-       atomic's allocation in the decision cycle, and the direct buffer
-       granted as the 28th.
+     - ``a_direct_buffer_granted``, ``a_buffers_counted``,
+       ``a_free_counted`` and the take and free pick checks in
+       ``make test-pocq``, ``test_dct`` and ``test_latency``. The proposed
+       tracker unit case (24 buffers held, an atomic's allocation in the
+       decision cycle, the direct buffer granted as the 28th) is not
+       written.
    * - E6
      - Events that pass through the sender's own output logic: the memory
        port's pick of a dropped slot and the line buffers' round robin of
