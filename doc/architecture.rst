@@ -161,13 +161,37 @@ the last gate, where a claim equal to ``DEPTH`` still offers a credit when a
 flit is popped. This is the same offer as before, so the credit loop stays
 at three cycles and three credits carry one request a cycle. ``o_busy`` is
 ``count_r`` not zero, which keeps the channel clock running in the cycle that
-fills a slot from the ring. A data buffer
-takes the ready of its consumer (kh_dbuf, kh_mem or a forward FIFO) only
-into a pop flag and offers the slot's credit again at once. Its entries move
-up a place in the next cycle, and the head shown to the consumer is the
-first or the second entry, chosen by the flag register. A credit offered at
-the pop brings its flit one cycle later, after the entries have moved. Every
-buffer can pass a flit in every cycle.
+fills a slot from the ring.
+
+A data buffer is a ring of ``DEPTH`` entries with one-hot read and write
+pointers, and each flit is written once. A flit that takes a credit is
+written into the entry at the write pointer and stays there until the
+consumer (kh_dbuf, kh_mem or a forward FIFO) takes it. The consumer sees the
+entry at the read pointer through an AND-OR of the entries, and its ready
+moves only the read pointer, the count and the credit offer, which is formed
+as in the request buffer. A dropped flit or a credit return is written as
+well, because the stray check decides late in the cycle, but it leaves the
+write pointer in place, so its entry stays free. Each entry is on a clock
+gate of its own that is open only in the cycle that writes it (section 10).
+The registers of one RN DAT buffer (``DEPTH`` 3) are listed below.
+
+==========================  ============  =====  ==============================================
+Register                    Bits          Reset  Content
+==========================  ============  =====  ==============================================
+``g_entry[DEPTH].entry_r``  329 each      none   Flit, on the entry's own gated clock
+``rd_sel_r``                ``DEPTH``     1      One-hot read pointer, selects the head
+``wr_sel_r``                ``DEPTH``     1      One-hot write pointer, selects the entry written
+``count_r``                 2             0      Flits held
+``crd_out_r``               2             0      Credits granted and not yet used
+``offer_r``                 1             1      Credit offered in the next cycle
+==========================  ============  =====  ==============================================
+
+The buffer presents the same flit in the same cycle, and offers the same
+credits, as the buffer it replaced, which moved every entry up a place a
+cycle after each pop and so rewrote up to two flits for each flit taken.
+Every buffer can pass a flit in every cycle, and ``make test-link`` measures
+this for both depths (``tb_link_rx_dat``), together with the arrival order
+and one entry clock edge for each flit taken.
 
 Each outgoing RN DAT channel has four egress FIFOs, drained round-robin:
 one of two beats for each SN-F port's read returns (DMT), one of two beats
@@ -1352,14 +1376,25 @@ kh_amo, ALU            atomic enable       Request registers and queues, issue a
                                            credits, the ALU decode and stages (one
                                            gate in each module, both on the one
                                            enable)
-Receive channel (40)   channel enable      Credits and slots of one receive
+Receive channel (40)   channel enable      Credits of one receive channel, and
+                                           the slots of a REQ channel, the
+                                           stage of an RSP channel or the
+                                           pointers and count of a DAT
                                            channel. The gate of a port's RSP
                                            channel also clocks its receive link
                                            state machine.
+DAT buffer entry (44)  entry write         One flit of an RN or SN-F DAT
+                                           receive buffer
 Link ingress           ingress enable      Error collector, forward slots
-Link egress            egress enable       Transmit link requests, transmit
-                                           credits and channel state, response
-                                           arbiters, the data egress merge
+Transmit link (14)     transmit enable     The port's transmit link request,
+                                           credits and channel state, its
+                                           response arbiter and, for an RN
+                                           port, its output arbiter in the data
+                                           merge
+Data merge FIFO (48)   push or pop         One egress FIFO of an RN port (line
+                                           buffer, read data of either SN-F
+                                           port, forwarded data), and the
+                                           forward FIFO's arbiter
 kh_excl                monitor enable      Request and result stages, connected
                                            set, monitor valid bits and lines
 SF shared logic        SF shared enable    Victim buffer, sweep start and finish,
@@ -1393,10 +1428,51 @@ of every receive channel and the error collector's busy flag. A channel's
 enable is high while a flit or a credit moves on it or its slots hold a
 flit, and the enable of an RSP channel also while its link changes state.
 An RN-F port's share of the ingress enable also covers a forwarding snoop
-waiting at its SNP egress, because the forward slots record it. The monitor
-enable of kh_excl is taken from registers alone: a request in its stages, a
-change of the connected set, and a monitor still valid for a node that is
-no longer connected, which is then cleared.
+waiting at its SNP egress, because the forward slots record it. The enable
+of a DAT buffer entry is the write of that entry, a flit valid at the port
+with a credit out and the entry's write pointer bit, so it is a subset of
+its channel's enable and the ingress enable covers it.
+
+The link egress enable, bit 10 of ``cg_en_pipe``, gates no register
+itself. It is the OR of the enables of the fourteen transmit link gates and
+the 48 data merge FIFO gates, so it is high whenever any of them is open. A
+port's transmit enable is high while its link changes state, a credit
+arrives or is returned, a response or snoop waits, and, for an RN port,
+while the data merge offers the port a beat. A data merge FIFO's enable is
+its own push or pop. It is formed from the valid and target of the arriving
+beat and the port's output grant, which start at kh_mem's output register,
+kh_dbuf's send register and the DAT receive buffers, and pass through a few
+gates.
+
+The link registers behind each kind of gate are listed below, counted from
+the clock connections of the netlists of ``make synth`` (full build) and
+``make synth CFG=reduced``. The two differ only where a narrower tracker
+index leaves flit bits constant. No register of kh_link is on the
+free-running clock.
+
+==============================  =====  =========  =========
+Gate                            Gates  Full       Reduced
+==============================  =====  =========  =========
+Data merge FIFO, forwarded      12     15,972     15,972
+RN DAT buffer entry             36     11,604     11,604
+Data merge FIFO, line buffer    12     7,656      7,608
+Data merge FIFO, SN-F port 0    12     6,864      6,816
+Data merge FIFO, SN-F port 1    12     6,864      6,816
+RN REQ receive channel          12     2,964      2,964
+Link ingress                    1      2,956      2,860
+SN-F DAT buffer entry           8      2,192      2,192
+Transmit link, RN port          12     276        276
+RN RSP receive channel          12     252        252
+RN DAT receive channel          12     132        132
+SN-F RSP receive channel        2      58         58
+SN-F DAT receive channel        2      30         30
+Transmit link, SN-F port        2      26         26
+Total                           147    57,846     57,606
+==============================  =====  =========  =========
+
+The monitor enable of kh_excl is taken from registers alone: a request in
+its stages, a change of the connected set, and a monitor still valid for a
+node that is no longer connected, which is then cleared.
 
 
 The tracker's shared enable is high while any context is valid, an allocation or a victim
@@ -1553,7 +1629,7 @@ A few enables gained terms when the gates were placed, because a register
 changed with the enable low: the admission enable covers a wrap or clear of
 the low-grant period, the enable of an RSP receive channel the cycle in
 which its link enters RUN, the link ingress enable the cycle in which an
-error report drops, the egress
+error report drops, a port's transmit
 enable a snoop flit leaving and a transmit channel following its link
 state, and the SF bank enable a node sweep draining its last step. The
 link's transmit flit valids are ANDed with ``i_rst_n``, as its receive
@@ -1658,9 +1734,10 @@ presence vector covers every copy, every request receives exactly one
 completion and frees its entry, and per line every observed value belongs to
 one serial order of writes and atomics.
 
-The snoop filter, the tracker, and the memory requester with the line
-buffers also have unit testbenches of their own. The last drives the SN-F
-side and the RN egress counts with models, and checks parked reads behind a
+The snoop filter, the tracker, the memory requester with the line
+buffers, and the links' forward slots and data receive buffers also have
+unit testbenches of their own. The memory requester's drives the SN-F side
+and the RN egress counts with models, and checks parked reads behind a
 stalled requester, far atomics and the atomic unit's buffer ports. The
 register block and the error reports of the links, the tracker and an SF
 bank are tested by making two error events meet at every offset from -3 to
@@ -1856,7 +1933,8 @@ and the settings in ``syn/syn.mk``. The constraints are listed below.
 Constraint                  Value
 ==========================  =============================================
 Clock period                2,780 ps
-Clock uncertainty           100 ps
+Clock uncertainty, setup    100 ps
+Clock uncertainty, hold     30 ps
 Clock transition            20 ps
 Input delay, max and min    834 ps and 139 ps (30% and 5% of the period)
 Output delay, max and min   834 ps and 56 ps (30% and 2% of the period)
@@ -1873,6 +1951,12 @@ are timed, because a gate that misses the reset edge keeps its registers out
 of reset. Every other input is timed with its minimum and maximum delay.
 A sub-block laid out alone with a gated clock port (``i_gclk``) takes the
 same clock at that port.
+
+The hold uncertainty is set apart from the setup uncertainty. A hold check
+launches and captures on the same clock edge, so the jitter between
+successive edges that the setup figure covers does not apply to it. The
+30 ps left for hold cover the variation between clock branches that the
+propagated clock of the layout does not show. Synthesis times setup only.
 
 A gate's clock pin is reached ahead of the registers behind it, by the delay
 of the gate and of its own branch of the clock tree. After clock tree
@@ -2037,18 +2121,19 @@ snoop.
   of section 4 changes, because the count is zero when the tracker is idle.
 * ``kh_rr_arb`` builds its lowest-request pick and its pointer update from a
   log-depth prefix OR instead of subtracts.
-* The data buffers take their consumer's ready into a pop flag and the
-  credit offer only, and move their entries a cycle later (section 3). A
-  head read through the pointers of a flop FIFO had cost up to 800 ps.
+* The data buffers take their consumer's ready into the one-hot read
+  pointer, the count and the credit offer only, and present the head as an
+  AND-OR of the entries on that pointer (section 3). A head read through
+  the binary pointers of a flop FIFO had cost up to 800 ps.
 * The forward slots of kh_link are placed from the snoops offered at the
   SNP egress and the valid bits, and written only when the snoop leaves. The
   lowest offering port takes the lowest free slot and the highest port the
   highest, and at most two forwards to one requester are offered at once, so
   neither a link acknowledge nor a received flit reaches the placement. A
   slot freed by a received flit is reused in the next cycle at the
-  earliest. A received data flit is written to the first free entry of its
-  buffer whatever the stray check decides, so the check reaches only the
-  buffer's count.
+  earliest. A received data flit is written to the entry at its buffer's
+  write pointer whatever the stray check decides, so the check reaches only
+  the pointer and the count.
 * kh_excl loads its request register on every edge of its gated clock,
   without a reset or load condition, because the tracker's monitor arbiter
   drives it late.
@@ -2194,9 +2279,9 @@ synthesis, because its net is unbuffered before placement, and it is timed
 from then on. A block whose ports need more die edge than its utilization
 gives gets a square die sized by its pin count (``syn/pnr/die_area.py``).
 
-The clock uncertainty of 100 ps counts against hold as well as setup, so
-nearly every register to register path gets hold buffers. Input paths need
-the most, because the minimum input delay is counted from the ideal clock
+The hold uncertainty of 30 ps and the hold margin below count against
+every hold check, so many register to register paths still get hold
+buffers. Input paths need the most, because the minimum input delay is counted from the ideal clock
 edge and the capturing register's clock arrives 150 to 250 ps later at BC.
 Hold is repaired at the three points listed below, each with the parasitics
 known at that point. After clock tree synthesis the flow's own pass stops
@@ -2249,7 +2334,8 @@ settings change, and its folder must be deleted to run it again otherwise.
 ~~~~~~~~~~~~~~
 
 The figures below were measured by ``make pnr`` on the RTL of section 13.2,
-with the settings above. Synthesized cells are those of the block's own
+with the settings above but for the hold uncertainty, which was then 100 ps
+as for setup. Synthesized cells are those of the block's own
 synthesis, and laid-out cells add the clock tree, buffers and hold buffers,
 without fill and tap cells. Slacks are in ps, and the run time is that of
 the layout alone on two threads of a shared machine.
@@ -2276,10 +2362,29 @@ link_rx_dat       4,216       12,146      1,377    73%    852.3     54.3     933
 Every net is routed in every block, and the repair after routing was not
 needed in any of them. The blocks with macros (``dbuf``, ``sf_bank``) and
 the data merge, which has many ports, have dies sized by their ports, hence
-their lower utilization. Hold buffers are about half of the laid-out cells
-of ``mem`` and ``dbuf`` because of the hold uncertainty and the 20 ps hold
-margin. Two units, ``pocq`` and ``mem``, are laid out whole although their
+their lower utilization. Hold buffers were about half of the laid-out cells
+of ``mem`` and ``dbuf`` because of the hold uncertainty of 100 ps and the
+20 ps hold margin. Two units, ``pocq`` and ``mem``, are laid out whole although their
 synthesized size is above 40,000 cells.
+
+With the hold uncertainty at 30 ps, ``mem``, ``dbuf`` and ``amo`` were laid
+out and checked again by the block targets of ``make pnr``, from
+synthesized netlists equal in size to those above. Their laid-out cells
+fell by 38% (``mem`` and ``dbuf``) and 43% (``amo``), and all three still
+pass, as shown in the table below. The other blocks have not been laid out
+again.
+
+=====  ===========  ========  ======  ====  ========  =======  ========  =======  ===  ========  ======
+Block  Hold         Laid out  Area    Util  Setup WC  Hold WC  Setup BC  Hold BC  DRC  Time (s)  Equal
+       uncertainty  cells     (um2)
+=====  ===========  ========  ======  ====  ========  =======  ========  =======  ===  ========  ======
+mem    100 ps       108,512   13,373  61%   107.4     61.0     576.6     7.4      0    588       proved
+mem    30 ps        66,961    9,908   45%   184.6     40.7     610.1     17.4     0    430       proved
+dbuf   100 ps       98,590    11,714  12%   107.9     120.0    579.2     11.3     0    917       proved
+dbuf   30 ps        61,417    8,455   9%    127.0     47.4     596.1     14.0     0    1,393     proved
+amo    100 ps       26,975    3,003   63%   802.9     44.4     907.9     16.0     0    150       proved
+amo    30 ps        15,310    2,087   43%   805.2     29.8     908.8     18.3     0    138       proved
+=====  ===========  ========  ======  ====  ========  =======  ========  =======  ===  ========  ======
 
 13.5 Netlist checks
 -------------------
@@ -2309,3 +2414,73 @@ registers. Those checks run on the RTL only. Both targets pass on the
 reduced netlist of section 13.2. On a copy of that netlist whose
 ``o_qactive`` is driven from an undriven net, the X check fails at every
 one of its 65 samples.
+
+13.6 Power
+----------
+
+``make power`` estimates the idle power and the energy per request of the
+synthesized netlist of the reduced build. The simulator runs the reduced
+RTL through ``kh_tb`` with ``test_power_trace``, and the testbench dumps the
+ports of the design from time 0 (``KH_TB_PORT_VCD``). Synthesis then reads
+the netlist as it stands, runs it on each dump without delays, and reports
+the internal, switching and leakage power of the registers and of the other
+cells, with the libraries of section 13 and the clock of 2,780 ps. The
+estimate has no clock tree, and it gives no figure per unit. The
+configuration comes through the register block, because the netlist sees
+nothing but the ports.
+
+Each dump starts at reset, so that the netlist goes through its own reset
+and the links come up in it. A dump of 640 cycles and one of 320 cycles with
+the same stimulus are taken for each load, and the difference of their
+energies is the energy of cycles 320 to 640, after reset and link-up. The
+runs are listed below.
+
+==============  ======  =====================================================
+Run             Cycles  Stimulus
+==============  ======  =====================================================
+``idle``        640     Links up, no request
+``idle_half``   320     The same
+``load``        640     The mixed trace of ``test_sf_activity`` at one new
+                        request in four cycles, from the links coming up
+``load_half``   320     The same
+``load_short``  624     The same
+==============  ======  =====================================================
+
+The idle power is the energy of the second half of the idle run over its
+time. The energy per request is the energy of the second half of the loaded
+run less that of the idle run, over the requests completed in that half.
+Synthesis runs a netlist on fewer clocks of a dump the larger the netlist,
+without saying how many. Of the reduced netlist it ran between 640 and 768,
+so the dumps are kept short. An estimate of ``load_short`` equal to that of
+``load`` would show that the end of the dump was not read, and the target
+fails then. It also fails on a missing report, a line that it cannot read,
+a figure of zero, or a loaded half that draws no more than the idle one.
+
+The figures below were measured by ``make power`` on the RTL of section
+13.2. Power is that of cycles 320 to 640.
+
+=====================================  =======  =======  =======
+Figure                                 Idle     Load     Added
+=====================================  =======  =======  =======
+Registers (mW)                         0.87     15.59    14.72
+Other cells and macros (mW)            29.27    41.55    12.28
+Total (mW)                             30.14    57.13    27.00
+Leakage, over the whole dump (mW)      4.62     4.61
+Requests completed                              75
+Energy per request, registers (pJ)                       174.6
+Energy per request, other cells (pJ)                     145.6
+Energy per request (pJ)                                  320.2
+=====================================  =======  =======  =======
+
+Most of the idle power is the internal power that the macro models charge
+at every edge of their clock pins, which stay on the free clock. The energy
+per request carries the limits of a short run. About 75 requests complete
+in the measured half, and the snoop filter and the caches start empty, so
+nearly every coherent read misses.
+
+The full build is not measured. Its snoop filter initializes 512 sets after
+reset before the RN-Fs can connect, at cycle 518 in the testbench, and
+synthesis runs its netlist on fewer than 1,152 clocks of a dump. The
+estimates of an idle dump of 2,048 cycles (``make power POWER_CFG=full``
+with ``POWER_CYCLES=2048``) whole and cut at 1,152 cycles were equal, so a
+measured half would start before the links are up.
