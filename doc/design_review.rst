@@ -855,7 +855,7 @@ and the tests named in E1 and E9. IDs begin with E.
        waiting for its buffer has no other term high) and G3 the victim's
        remove term, with the same labels. A new row drops the response term.
        The line numbers of the four mutant rows are checked with the RTL.
-     - ``dv/mutants/gating.py`` rows G1 to G3 and G26 (the response term),
+     - ``dv/mutants/gating.py`` rows G1 to G3 and G32 (the response term),
        each caught by ``a_cg_hold_state``. G3 was first missed, because the
        pending snoop term stayed high while a victim waited for its line.
        The victim enable takes its snoop request instead, which needs the
