@@ -2007,25 +2007,27 @@ Timing is static timing of the synthesized netlist, with wire loads estimated
 from the area and no buffering beyond that of synthesis. Synthesis also
 reports an estimate that adds the buffering of layout, which is less strict
 and is not quoted. The figures below were measured by ``make synth`` and
-``make synth CFG=reduced`` on the RTL of this release, each run twice with
-the same result. Areas include the macros.
+``make synth CFG=reduced`` on the RTL with the tracker entry enables formed
+from the entries' own registers and the registered buffer count (section
+13.3), one run of each. Areas include the macros.
 
-==========================  ===============  ===============
-Figure                      Full             Reduced
-==========================  ===============  ===============
-Cells                       692,119          519,207
-Registers                   118,301          100,339
-Clock gates                 176              128
-Area (um2)                  184,051          98,891
-Worst setup slack (ps)      -169.1           -83.9
-Total negative slack (ps)   -3,030           -247
-Failing endpoints           62               5
-==========================  ===============  ===============
+==============================  ===============  ===============
+Figure                          Full             Reduced
+==============================  ===============  ===============
+Cells                           695,630          517,489
+Registers                       118,248          100,383
+Clock gates                     281              233
+Area (um2)                      184,247          98,651
+Worst setup slack (ps)          -133.9           +97.9
+Total negative slack (ps)       -3,136           0
+Failing endpoints               64               0
+Endpoints within 50 ps of fail  17               0
+==============================  ===============  ===============
 
 ``make area`` divides the last run's netlist among the top-level units. A
 numbered combinational cell is counted in the unit of the nearest register,
-macro or clock gate that it feeds. The full build divides as shown in the
-table below. The links hold about half of the registers, most of them in
+macro or clock gate that it feeds. The full build of the release divides as
+shown in the table below. The links hold about half of the registers, most of them in
 the egress FIFOs of the data merge and the receive buffers of fourteen
 ports, each sized to its credit loop.
 
@@ -2046,27 +2048,37 @@ kh_regs    17,071     2,118      0       2,211       0
 Total      692,119    118,301    44      184,051     90,812
 =========  =========  =========  ======  ==========  ==========
 
-The clock is not met. The failing endpoints are grouped in the table below
-by the unit where each path starts and the unit where it ends.
+The reduced build meets the clock. The full build does not, and its failing
+endpoints are grouped in the table below by the unit where each path starts
+and the unit where it ends.
 
 =========  ==============  ==============  =========  ===============
 Build      Start unit      End unit        Failing    Worst (ps)
 =========  ==============  ==============  =========  ===============
-Full       kh_pocq         kh_pocq         60         -169.1
-Full       kh_pocq         kh_dbuf         1          -35.1
-Full       kh_pocq         kh_amo          1          -17.0
-Reduced    kh_pocq         kh_pocq         4          -83.9
-Reduced    kh_pocq         kh_admit        1          -46.4
+Full       kh_pocq         kh_excl         33         -133.9
+Full       kh_pocq         kh_amo          18         -104.1
+Full       kh_pocq         kh_pocq         12         -49.6
+Full       kh_pocq         kh_regs         1          -18.4
 =========  ==============  ==============  =========  ===============
 
-Every remaining path starts at an entry's state register. Four end in the
-direct snoop's count of line buffers in use (``buf_used_r`` of
-kh_pocq_direct), through the buffer take and free counts, and the other 56
-of the full build end at entry clock-gate enables (worst -89.4 ps), which
-are held to the period less the 180 ps lead of the gate's clock (section
-13). The 670 paths of the links and the groups of the admission, atomic,
-snoop-filter, memory and line-buffer units that failed before the changes
-of section 13.3 all pass.
+Every failing path starts at an entry's state register. Those into the
+exclusive monitor and the atomic unit pass the monitor and atomic request
+arbiters and the indexed select of their payload, the 12 inside the tracker
+end at the pointer of the write request arbiter, and the one into the
+register block ends at its error log input. The entry clock-gate enables,
+held to the period less the 180 ps lead of the gate's clock (section 13),
+have a worst slack of +560.4 ps in the full build and +717.3 ps in the
+reduced build, and the direct snoop's take and free event registers +422.1
+ps. No path into the buffer count fails.
+
+Two full builds were made before the last merge of the link changes. The
+first, with the same tracker RTL, gave -68.4 ps with 20 failing endpoints
+(the monitor, atomic and snoop-filter report paths). The second picked the
+atomic and monitor payloads by a one-hot select on the grant. Their paths no
+longer failed, but the build gave -192.9 ps with 218 failing endpoints,
+101 of them from an entry through the buffer request arbiter into kh_dbuf
+and 108 inside the tracker (worst at the monitor arbiter's pointer), so the
+select was taken back.
 
 Synthesis does not give a stable figure for a path that a change did not
 touch. In the builds made while these changes were merged, the same
