@@ -897,7 +897,9 @@ and the tests named in E1 and E9. IDs begin with E.
        the 64 index compares. Should it come near the gate lead, the
        dropped-slot event can be registered in the port, because a dropped
        read keeps its slot until its event has left.
-     - ``make synth``, both builds, entry enable endpoints
+     - ``make synth``, both builds. The worst entry enable endpoints start
+       at the line buffers' pending sent flags or the free list and have
+       +560.4 ps (full) and +717.3 ps (reduced) of slack.
    * - E7
      - The per-entry 64:1 select of the registered release by
        ``ord_pred`` in the enable path.
@@ -905,7 +907,8 @@ and the tests named in E1 and E9. IDs begin with E.
      - Not a fault, and no new cost. The same select already feeds the
        entry's next state. It reads the ordering unit's release register
        with the entry's own ``ord_pred``, about six levels.
-     - ``make synth``, both builds
+     - ``make synth``, both builds. No entry enable endpoint fails, and none
+       is within 500 ps of failing.
    * - E8
      - The room compare made in the decision cycle from registers instead
        of a registered room bit.
@@ -915,7 +918,10 @@ and the tests named in E1 and E9. IDs begin with E.
        last AND of the decision follows it. A registered room bit would be
        formed from a count one cycle older and would have to allow for one
        more allocation, which lowers the direct limit from 24 to 21 in use.
-     - ``make synth``, ``test_dct``, ``test_latency``
+     - ``make synth``, both builds, with no failing path into the count or
+       the direct decision. ``test_dct`` (8 cases) and ``test_latency``
+       (SF miss to ReadNoSnp 4 cycles, single-owner hit to its forwarding
+       snoop 8 cycles) pass.
    * - E9
      - Release rules, wait-list hand-over, replay after a victim or a
        hazard, disconnect drain, exclusives, near and far atomics, direct
@@ -931,9 +937,9 @@ and the tests named in E1 and E9. IDs begin with E.
        registers only. The gates are open while reset is low. Every new
        term needs ``valid`` or is a one-cycle event, so an idle tracker has
        every entry and victim enable low.
-     - The enables as listed, run on a copy of the tree with
-       ``a_cg_gnt_open``: the tracker unit testbench (58 cases, seeds 1 and
-       2, both builds), ``test_all_flows`` (random traffic with ordered
-       streams, exclusives, far atomics and a disconnect, and a reset under
-       full traffic) and ``test_dct`` (8 cases). Every case passed with no
-       assertion, the idle check included.
+     - On the RTL with ``a_cg_gnt_open`` and the per-grant assertions: the
+       tracker unit testbench (59 cases, seeds 1 and 2, both builds), and
+       ``test_latency``, ``test_flows``, ``test_all_flows``, ``test_dct``,
+       ``test_retry``, ``test_atomics``, ``test_exclusive``,
+       ``test_power_disconnect`` and ``test_reduced`` (61 cases). Every
+       case passed with no assertion, the idle check included.
