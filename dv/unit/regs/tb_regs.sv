@@ -807,8 +807,9 @@ module tb_regs;
     string              tag;
 
     fails_before = fails;
-    tag = $sformatf("sources %0d and %0d at offset %+0d, %s kinds, %s timed", a, b, offset,
-                    same_kind ? "same" : "flow", time_irq ? "IRQ_STATUS" : "ERR_COUNT");
+    tag = $sformatf("sources %0d and %0d at offset %s%0d, %s kinds, %s timed", a, b,
+                    offset > 0 ? "+" : "", offset, same_kind ? "same" : "flow",
+                    time_irq ? "IRQ_STATUS" : "ERR_COUNT");
     src[0]  = a;
     src[1]  = b;
     step[0] = 3;
