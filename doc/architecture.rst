@@ -1418,13 +1418,33 @@ enable is bit 11 of ``cg_en_pipe``, the tracker's shared enable bit 12, the
 line-buffer shared enable bit 13, the SF shared enable bit 14, the register
 enable bit 15 and the memory error report enable bit 16.
 
-In the netlist of ``make synth`` (full build), 1,621 of the 118,232
-registers have the clock port itself on their clock pin: 1,308 in the
-register block (the APB state, configuration, status and event samples,
-``CNT_CYCLES`` and ``CNT_CG_PIPE``), 183 in the memory requester's input
-registers, write ready and drain room, 69 in the power manager, 44 in the
-line buffers' send register and send room and 17 in the snoop filter. They
-were counted from the netlist's clock connections.
+The clock gates and the registers that have the clock port itself on
+their clock pin are counted per unit by ``make area`` from the clock
+connections of the netlist, as listed below for both builds of this
+release. The register block's are its APB state, configuration, status and
+event samples, ``CNT_CYCLES`` and ``CNT_CG_PIPE``. The memory requester's
+are its input registers, write ready and drain room, the line buffers'
+their send register and send room.
+
+=========  ============  ================  ===============  ==================
+Unit       Gates, full   Free bits, full   Gates, reduced   Free bits, reduced
+=========  ============  ================  ===============  ==================
+kh_link    147           0                 147              0
+kh_admit   3             0                 3                0
+kh_pocq    87            0                 39               0
+kh_sf      5             17                5                1
+kh_snp     1             0                 1                0
+kh_mem     3             181               3                175
+kh_dbuf    33            44                33               42
+kh_amo     3             0                 3                0
+kh_excl    2             0                 2                0
+kh_pwr     0             69                0                69
+kh_regs    1             1,307             1                1,255
+Total      285           1,618             237              1,542
+=========  ============  ================  ===============  ==================
+
+The full build has 118,179 registers and the reduced build 100,316, so
+1.4% and 1.5% of them run on the free clock.
 
 The link ingress enable, bit 9 of ``cg_en_pipe``, is the OR of the enables
 of every receive channel and the error collector's busy flag. A channel's
@@ -2068,87 +2088,67 @@ Timing is static timing of the synthesized netlist, with wire loads estimated
 from the area and no buffering beyond that of synthesis. Synthesis also
 reports an estimate that adds the buffering of layout, which is less strict
 and is not quoted. The figures below were measured by ``make synth`` and
-``make synth CFG=reduced`` on the RTL with the tracker entry enables formed
-from the entries' own registers and the registered buffer count (section
-13.3), one run of each. Areas include the macros.
+``make synth CFG=reduced`` on the RTL of this release, one run of each,
+beside those of the previous release. Areas include the macros.
 
-==============================  ===============  ===============
-Figure                          Full             Reduced
-==============================  ===============  ===============
-Cells                           695,630          517,489
-Registers                       118,248          100,383
-Clock gates                     281              233
-Area (um2)                      184,247          98,651
-Worst setup slack (ps)          -133.9           +97.9
-Total negative slack (ps)       -3,136           0
-Failing endpoints               64               0
-Endpoints within 50 ps of fail  17               0
-==============================  ===============  ===============
+==============================  ==========  ==========  ==========  ==========
+Figure                          Full        Reduced     Full, 1.0   Red., 1.0
+==============================  ==========  ==========  ==========  ==========
+Cells                           698,552     518,169     692,119     519,207
+Registers                       118,179     100,316     118,301     100,339
+Clock gates                     285         237         176         128
+Area (um2)                      184,451     98,799      184,051     98,891
+Worst setup slack (ps)          +5.7        +5.3        -169.1      -83.9
+Total negative slack (ps)       0           0           -3,030      -247
+Failing endpoints               0           0           62          5
+Endpoints within 50 ps of fail  10          27
+==============================  ==========  ==========  ==========  ==========
+
+Both builds meet the clock. The paths closest to failing are the line
+buffers' registered send room into the tracker's send arbiter and an SF
+bank's result into the tracker's CAM (full build), and a DAT receive
+buffer's read pointer into kh_mem's write room (reduced build). The entry
+clock-gate enables, held to the period less the 180 ps lead of the gate's
+clock (section 13), have a worst slack of +543.9 ps in the full build and
++767.2 ps in the reduced build, where they missed by up to 89.4 ps before.
+The direct snoop's take and free event registers have +508.6 ps and
++383.8 ps, and no path into the buffer count is among the 20,000 worst
+endpoints of either build.
 
 ``make area`` divides the last run's netlist among the top-level units. A
 numbered combinational cell is counted in the unit of the nearest register,
-macro or clock gate that it feeds. The full build of the release divides as
-shown in the table below. The links hold about half of the registers, most of them in
+macro or clock gate that it feeds. The full build divides as shown in the
+table below. The links hold about half of the registers, most of them in
 the egress FIFOs of the data merge and the receive buffers of fourteen
 ports, each sized to its credit loop.
 
 =========  =========  =========  ======  ==========  ==========
 Unit       Cells      Registers  Macros  Area (um2)  Macro area
 =========  =========  =========  ======  ==========  ==========
-kh_link    232,847    57,772     0       33,966      0
-kh_admit   10,293     1,209      0       1,384       0
-kh_pocq    163,154    15,787     0       19,430      0
-kh_sf      119,645    14,514     32      103,781     88,060
-kh_snp     26,533     4,598      0       3,577       0
-kh_mem     58,016     9,284      8       9,638       1,835
-kh_dbuf    39,802     7,930      4       6,498       917
-kh_amo     11,468     2,454      0       1,709       0
-kh_excl    12,622     2,566      0       1,777       0
-kh_pwr     668        69         0       80          0
-kh_regs    17,071     2,118      0       2,211       0
-Total      692,119    118,301    44      184,051     90,812
+kh_link    235,418    57,846     0       34,014      0
+kh_admit   11,128     1,209      0       1,466       0
+kh_pocq    167,338    15,663     0       19,843      0
+kh_sf      120,229    14,514     32      103,732     88,060
+kh_snp     26,336     4,598      0       3,566       0
+kh_mem     56,921     9,203      8       9,505       1,835
+kh_dbuf    38,606     7,940      4       6,442       917
+kh_amo     11,232     2,454      0       1,713       0
+kh_excl    12,724     2,566      0       1,783       0
+kh_pwr     596        69         0       73          0
+kh_regs    18,024     2,117      0       2,315       0
+Total      698,552    118,179    44      184,451     90,812
 =========  =========  =========  ======  ==========  ==========
 
-The reduced build meets the clock. The full build does not, and its failing
-endpoints are grouped in the table below by the unit where each path starts
-and the unit where it ends.
-
-=========  ==============  ==============  =========  ===============
-Build      Start unit      End unit        Failing    Worst (ps)
-=========  ==============  ==============  =========  ===============
-Full       kh_pocq         kh_excl         33         -133.9
-Full       kh_pocq         kh_amo          18         -104.1
-Full       kh_pocq         kh_pocq         12         -49.6
-Full       kh_pocq         kh_regs         1          -18.4
-=========  ==============  ==============  =========  ===============
-
-Every failing path starts at an entry's state register. Those into the
-exclusive monitor and the atomic unit pass the monitor and atomic request
-arbiters and the indexed select of their payload, the 12 inside the tracker
-end at the pointer of the write request arbiter, and the one into the
-register block ends at its error log input. The entry clock-gate enables,
-held to the period less the 180 ps lead of the gate's clock (section 13),
-have a worst slack of +560.4 ps in the full build and +717.3 ps in the
-reduced build, and the direct snoop's take and free event registers +422.1
-ps. No path into the buffer count fails.
-
-Two full builds were made before the last merge of the link changes. The
-first, with the same tracker RTL, gave -68.4 ps with 20 failing endpoints
-(the monitor, atomic and snoop-filter report paths). The second picked the
-atomic and monitor payloads by a one-hot select on the grant. Their paths no
-longer failed, but the build gave -192.9 ps with 218 failing endpoints,
-101 of them from an entry through the buffer request arbiter into kh_dbuf
-and 108 inside the tracker (worst at the monitor arbiter's pointer), so the
-select was taken back.
-
 Synthesis does not give a stable figure for a path that a change did not
-touch. In the builds made while these changes were merged, the same
-endpoints moved by up to about 265 ps from one build to the next (the
-line-buffer send path from +161.6 to -104.1 ps with no change to it, the
-buffer-use count from +22.6 to -169.1 ps), and a path that misses by far
-relaxes the rest of the clock. The best whole build on the way reached
--51.7 ps with 21 failing endpoints, and the reduced build +52.8 ps with
-none, before the line-buffer send change.
+touch, and the margins above are small. In the builds made while the
+changes of section 13.3 were merged, the same endpoints moved by up to
+about 300 ps from one build to the next with no change to their logic
+(kh_mem's completion flags from +179.0 to -37.6 ps in two reduced builds),
+and a path that misses by far relaxes the rest of the clock. Two full
+builds of the tracker change alone gave -68.4 ps with 20 failing endpoints
+and, with the atomic and monitor payloads picked by a one-hot select on the
+grant, -192.9 ps with 218; the select was taken back. A build of the same
+RTL made later may therefore miss by some tens of picoseconds.
 
 13.3 Timing changes
 -------------------
@@ -2439,75 +2439,47 @@ settings change, and its folder must be deleted to run it again otherwise.
 13.4.1 Results
 ~~~~~~~~~~~~~~
 
-The figures below were measured by ``make pnr`` on the RTL of section 13.2,
-with the settings above but for the hold uncertainty, which was then 100 ps
-as for setup. Synthesized cells are those of the block's own
+The figures below were measured by ``make pnr`` on the RTL of this release,
+with the settings above. Synthesized cells are those of the block's own
 synthesis, and laid-out cells add the clock tree, buffers and hold buffers,
-without fill and tap cells. Slacks are in ps, and the run time is that of
-the layout alone on two threads of a shared machine.
+without fill and tap cells. The laid-out cells of the previous release,
+whose hold uncertainty was 100 ps as for setup, are given beside them.
+Slacks are in ps, and the run time is that of the layout alone on two
+threads of a machine that ran other work beside it.
 
-================  ==========  ==========  =======  =====  ========  =======  ========  =======  ===  ========  =========
-Block             Synth       Laid out    Area     Util   Setup WC  Hold WC  Setup BC  Hold BC  DRC  Time (s)  Equal
-                  cells       cells       (um2)
-================  ==========  ==========  =======  =====  ========  =======  ========  =======  ===  ========  =========
-admit             10,608      18,332      2,011    45%    35.4      47.1     538.4     19.8     0    140       proved
-pocq              50,554      81,920      8,922    50%    133.3     63.2     578.0     18.1     0    734       proved
-excl              11,053      26,951      2,843    64%    782.1     65.8     900.6     18.6     0    125       proved
-snp               15,300      33,005      3,581    62%    666.0     57.7     851.4     17.8     0    150       proved
-mem               42,396      108,512     13,373   61%    107.4     61.0     576.6     7.4      0    588       proved
-dbuf              39,684      98,590      11,714   12%    107.9     120.0    579.2     11.3     0    917       proved
-amo               11,167      26,975      3,003    63%    802.9     44.4     907.9     16.0     0    150       proved
-pwr               493         1,078       108      66%    808.5     41.8     1,358.1   20.5     0    117       proved
-regs              9,458       23,218      2,518    65%    808.4     26.1     1,358.6   17.2     0    124       proved
-sf_bank           19,060      34,111      10,047   41%    139.9     33.3     611.6     19.2     0    363       proved
-sf_vb             6,892       11,657      1,279    51%    220.2     68.3     630.5     20.1     0    102       proved
-link_dat_merge    27,704      86,848      9,343    46%    246.8     89.4     628.8     3.7      0    408       proved
-link_rx_dat       4,216       12,146      1,377    73%    852.3     54.3     933.0     19.4     0    112       proved
-================  ==========  ==========  =======  =====  ========  =======  ========  =======  ===  ========  =========
+================  ==========  ==========  ==========  =======  =====  ========  =======  ========  =======  ===  ========  =========
+Block             Synth       Laid out,   Laid out    Area     Util   Setup WC  Hold WC  Setup BC  Hold BC  DRC  Time (s)  Equal
+                  cells       1.0         cells       (um2)
+================  ==========  ==========  ==========  =======  =====  ========  =======  ========  =======  ===  ========  =========
+admit             11,423      18,332      14,568      1,692    38%    82.2      37.6     564.5     18.8     0    191       proved
+pocq              50,187      81,920      59,268      7,052    40%    64.2      35.9     544.5     18.5     0    1,716     proved
+excl              11,043      26,951      14,445      1,853    42%    759.6     75.0     894.0     25.4     0    1,192     proved
+snp               15,300      33,005      19,279      2,387    41%    684.0     38.6     859.3     19.2     0    186       proved
+mem               42,164      108,512     67,294      9,877    45%    139.0     40.4     592.0     18.4     0    392       proved
+dbuf              39,819      98,590      63,910      8,650    9%     129.1     71.1     644.8     15.7     0    425       proved
+amo               11,160      26,975      15,098      2,073    43%    832.7     36.3     923.6     18.7     0    1,398     proved
+pwr               493         1,078       763         82       50%    951.6     74.5     1,419.7   19.6     0    184       proved
+regs              9,458       23,218      14,500      1,793    46%    1,033.0   35.7     1,472.5   16.8     0    241       proved
+sf_bank           19,060      34,111      25,613      9,327    38%    140.8     43.2     595.9     19.4     0    370       proved
+sf_vb             6,892       11,657      7,707       975      39%    224.7     52.8     633.4     20.2     0    237       proved
+link_dat_merge    27,407      86,848      54,220      6,264    31%    195.8     45.5     602.2     19.6     0    489       proved
+link_rx_dat       4,709       12,146      7,557       943      48%    850.4     48.8     933.8     21.3     0    213       proved
+================  ==========  ==========  ==========  =======  =====  ========  =======  ========  =======  ===  ========  =========
 
 Every net is routed in every block, and the repair after routing was not
-needed in any of them. The blocks with macros (``dbuf``, ``sf_bank``) and
-the data merge, which has many ports, have dies sized by their ports, hence
-their lower utilization. Hold buffers were about half of the laid-out cells
-of ``mem`` and ``dbuf`` because of the hold uncertainty of 100 ps and the
-20 ps hold margin. Two units, ``pocq`` and ``mem``, are laid out whole although their
+needed in any of them. The blocks were laid out in three groups as the
+RTL of their units became final: the snoop filter, snoop, register, power
+and link blocks first, then ``dbuf``, ``mem`` and ``admit``, then ``pocq``,
+``amo`` and ``excl``. No file that a block reads changed between its run
+and this release. The blocks with macros (``dbuf``, ``sf_bank``) and the
+data merge, which has many ports, have dies sized by their ports, hence
+their lower utilization. The laid-out cells fell by 21% to 46% from the
+previous release, most of it from the hold uncertainty of 30 ps instead of
+100 ps: ``mem`` and ``dbuf``, whose hold buffers had been about half of
+their cells, fell by 38% and 35% with synthesized sizes nearly unchanged.
+The data merge takes its clock at each bit of its per-port gated clock
+port. Two units, ``pocq`` and ``mem``, are laid out whole although their
 synthesized size is above 40,000 cells.
-
-With the hold uncertainty at 30 ps, ``mem``, ``dbuf`` and ``amo`` were laid
-out and checked again by the block targets of ``make pnr``, from
-synthesized netlists equal in size to those above. Their laid-out cells
-fell by 38% (``mem`` and ``dbuf``) and 43% (``amo``), and all three still
-pass, as shown in the table below. Of the other blocks, only the two link
-blocks have been laid out again.
-
-=====  ===========  ========  ======  ====  ========  =======  ========  =======  ===  ========  ======
-Block  Hold         Laid out  Area    Util  Setup WC  Hold WC  Setup BC  Hold BC  DRC  Time (s)  Equal
-       uncertainty  cells     (um2)
-=====  ===========  ========  ======  ====  ========  =======  ========  =======  ===  ========  ======
-mem    100 ps       108,512   13,373  61%   107.4     61.0     576.6     7.4      0    588       proved
-mem    30 ps        66,961    9,908   45%   184.6     40.7     610.1     17.4     0    430       proved
-dbuf   100 ps       98,590    11,714  12%   107.9     120.0    579.2     11.3     0    917       proved
-dbuf   30 ps        61,417    8,455   9%    127.0     47.4     596.1     14.0     0    1,393     proved
-amo    100 ps       26,975    3,003   63%   802.9     44.4     907.9     16.0     0    150       proved
-amo    30 ps        15,310    2,087   43%   805.2     29.8     908.8     18.3     0    138       proved
-=====  ===========  ========  ======  ====  ========  =======  ========  =======  ===  ========  ======
-
-The data merge and the data receiver were laid out again once their clock
-gates were split per port, per FIFO and per buffer entry, at each hold
-uncertainty. Synthesis gave 27,407 cells (6,614 flops) for the data merge
-and 4,709 cells (1,331 flops) for the receiver. Every register of both
-blocks is clocked, with the data merge taking the clock at each bit of its
-gated clock port. The results are listed below.
-
-==============  ===========  ========  =====  ====  ========  =======  ========  =======  ===  ========  ======
-Block           Hold         Laid out  Area   Util  Setup WC  Hold WC  Setup BC  Hold BC  DRC  Time (s)  Equal
-                uncertainty  cells     (um2)
-==============  ===========  ========  =====  ====  ========  =======  ========  =======  ===  ========  ======
-link_dat_merge  100 ps       88,979    9,623  48%   266.9     55.4     628.6     12.2     0    343       proved
-link_dat_merge  30 ps        54,220    6,264  31%   195.8     45.5     602.2     19.6     0    204       proved
-link_rx_dat     100 ps       12,211    1,418  72%   844.2     30.7     929.9     19.3     0    117       proved
-link_rx_dat     30 ps        7,557     943    48%   850.4     48.8     933.8     21.3     0    87        proved
-==============  ===========  ========  =====  ====  ========  =======  ========  =======  ===  ========  ======
 
 13.5 Netlist checks
 -------------------
@@ -2579,21 +2551,35 @@ so the dumps are kept short. An estimate of ``load_short`` equal to that of
 fails then. It also fails on a missing report, a line that it cannot read,
 a figure of zero, or a loaded half that draws no more than the idle one.
 
-The figures below were measured by ``make power`` on the RTL of section
-13.2. Power is that of cycles 320 to 640.
+The figures below were measured by ``make power`` on three RTL versions:
+the previous release, the RTL with the link gates and write-once data
+buffers of section 10 but before the tracker enable and data-path changes
+of section 13.3, and this release. Power is that of cycles 320
+to 640, and the idle power barely moves because it is mostly that of the
+macros.
 
-=====================================  =======  =======  =======
-Figure                                 Idle     Load     Added
-=====================================  =======  =======  =======
-Registers (mW)                         0.87     15.59    14.72
-Other cells and macros (mW)            29.27    41.55    12.28
-Total (mW)                             30.14    57.13    27.00
-Leakage, over the whole dump (mW)      4.62     4.61
-Requests completed                              75
-Energy per request, registers (pJ)                       174.6
-Energy per request, other cells (pJ)                     145.6
-Energy per request (pJ)                                  320.2
-=====================================  =======  =======  =======
+=====================================  ========  ========  ========
+Figure                                 1.0       Links     1.1
+=====================================  ========  ========  ========
+Idle power (mW)                        30.14     30.20     30.23
+Loaded power (mW)                      57.13     44.05     44.06
+Added by the load, registers (mW)      14.72     5.23      5.21
+Added by the load, other cells (mW)    12.28     8.62      8.62
+Leakage, over the whole dump (mW)      4.62      4.62      4.63
+Requests completed                     75        75        75
+Energy per request, registers (pJ)     174.6     62.1      61.8
+Energy per request, other cells (pJ)   145.6     102.3     102.2
+Energy per request (pJ)                320.2     164.3     164.1
+=====================================  ========  ========  ========
+
+Nearly all of the saving is in the link registers. Under load the shared
+egress gate had been open in almost every cycle and clocked some 37,000
+register bits, and the data receive buffers rewrote up to two flits at each
+pop. The entry enables of the tracker now also run while an entry asks and
+is not granted, which adds about 3% to the tracker's enable cycles per
+request on the mixed trace (``CNT_CG_TRK`` per ``CNT_REQ`` from 7.39 to
+7.63, ``test_sf_activity``) and 25% under the read bandwidth load (5.34 to
+6.65, ``test_bandwidth``), and did not move the estimate.
 
 Most of the idle power is the internal power that the macro models charge
 at every edge of their clock pins, which stay on the free clock. The energy
