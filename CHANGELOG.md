@@ -1,5 +1,97 @@
 # Changelog
 
+## 1.1
+
+Release 1.1 meets the clock after synthesis of both builds, lowers the
+clock power per request and closes the open verification points of
+release 1.0. Every tracker entry's clock-gate enable is now formed from the
+entry's own registers, and the direct snoop's buffer count from registered
+events. The links clock each storage register only when it is written. Two
+faults that lost or corrupted state were found and fixed: a tracker entry
+could log one of two SN-F errors of one flow, and a line buffer's merge
+stage could take the byte levels of a second buffer. The README gives the
+figures and the known issues.
+
+### Added
+
+- `make power`: idle power and energy per request of the reduced netlist,
+  from synthesis's power estimate on port dumps of the idle node and of the
+  mixed trace at quarter load (`test_power_trace`).
+- `make area` counts the clock gates and the register bits on the
+  free-running clock of each unit.
+- `test_sf_activity` and `test_bandwidth` report `CNT_CG_TRK` per
+  `CNT_REQ`, the tracker's clock-enable cycles per allocated request.
+- Error events meeting at every offset from -3 to +3 cycles: unit
+  testbenches of the register block, the links' error collector, the
+  tracker's error report and an SF bank's error report, and the top-level
+  `test_error_meetings`, which sweeps every pair of sources that can report
+  in one flow and runs far atomics with two errors beside stray CompAcks.
+- `test_regs.QosThresholdBothSides` pins a QoS threshold change to the
+  cycle on both sides.
+- A proof of the DAT receive channel with its data buffer at depths 3 and
+  4, bound into the simulations as well, and `make formal-link`.
+- The seed sweep runs under Verilator too, on one build for every seed,
+  with a time limit per run.
+- Gating rows for the new clock gates of the links, the exclusive monitor,
+  the atomic unit and the admission lanes, and for the tracker entry's
+  response term.
+- Seed tests `test_random.BackpressureEveryChannelSeed77004` and
+  `BackpressureEveryChannelSeed97004`, run in that order, and the memory
+  unit case `stale_match`.
+
+### Changed
+
+- A tracker entry's and a victim context's clock-gate enable is formed from
+  its own registers, requests and registered events, with a registered
+  replay wake, and no grant, arbiter, shared count or CAM compare reaches
+  it. An entry's clock now also runs while it asks and is not granted.
+  The change was reviewed before its RTL (design review section 8).
+- The direct snoop's count of line buffers in use is updated from
+  registered take and free events, and the direct decision reads the count
+  and both events.
+- The ordering unit counts a predecessor as done in the cycle of its
+  registered release, so a held Comp request of an ordered RN-I write no
+  longer falls before its grant.
+- The links' data receive buffers write each flit once into a ring, with a
+  clock gate per entry. The shared egress gate is replaced by a gate per
+  transmit link and per data merge FIFO.
+- The exclusive monitor's and the atomic unit's request registers and
+  each admission lane's allocation register have clock gates of their own,
+  so they load only with a request.
+- kh_mem's spare write register is removed. Its write ready is registered
+  from the next state, and the tracker keeps a write in its output register
+  while kh_mem's write register is full.
+- Admission forms its reject and lane picks for every value of the late
+  grant and room flags. The line buffers form their free-count flags from
+  the map in the cycle of the request, register each port's send room, and
+  decode a beat's source from the write grant.
+- The clock uncertainty of hold checks is 30 ps, apart from the 100 ps of
+  setup.
+- The testbench holds every assertion off until the design's first reset
+  edge, and fails a run that never sees one.
+- The specification states the cycle from which a new QoS threshold
+  applies when the access phase waits, that an SN-F error on a far
+  AtomicLoad, AtomicSwap or AtomicCompare's write of snoop data is logged,
+  and what a tracker entry's enable covers.
+
+### Fixed
+
+- A tracker entry kept one waiting flag for its errors, so a second SN-F
+  error of one flow (a far atomic's snoop response and its write of the
+  snoop data) was lost when it arrived before the first was granted. The
+  entry now counts its SN-F errors apart from a missing CompAck, and the
+  report carries the count.
+- The line buffers' merge stage kept its owner match after the beat had
+  left. Once a freed context's buffers were granted again, the kept match
+  could hit two buffers of one place, and their rows took the OR of both
+  byte levels. The row hit now takes the stage's valid.
+- The data buffer unit testbench took the flits it expected from the
+  design's push, so a dropped flit that was kept went unseen.
+- The request-buffer proof summed its credit bound at two bits, so a sum of
+  four wrapped.
+- The layout's constraints gave input delays to the data merge's per-port
+  gated clock ports, and its equivalence check named the vector port.
+
 ## 1.0
 
 The first release holds every feature of the requirements, built and tested
