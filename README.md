@@ -101,10 +101,14 @@ The features below are built and tested at the top level.
   is lost, event counters and the interrupt (`test_regs`, `test_errlog`,
   `test_counters`).
 - Clock gates per tracker entry, victim context, line buffer, receive
-  channel and pipeline, and for the shared logic of the tracker, the line
-  buffers, the snoop filter, the register block and the memory requester's
-  error report, each driven by its clock enable from flops or a few gates,
-  with assertions that no gated register changes while its enable is low.
+  channel, data receive buffer entry, transmit link, data merge FIFO and
+  pipeline, and for the shared logic of the tracker, the line buffers, the
+  snoop filter, the register block and the memory requester's error
+  report, each driven by its clock enable from flops or a few gates, with
+  assertions that no gated register changes while its enable is low. A
+  tracker entry's enable comes from its own registers, requests and
+  registered events alone, and the data receive buffers write each flit
+  once.
   The gate wrapper holds every gate open during reset. What stays on the free-running clock, and why, is listed in
   microarchitecture section 10. `make mutants` shows that dropping a term of
   each gate's enable is caught by those assertions (`dv/mutants/gating.tsv`).
@@ -112,8 +116,8 @@ The features below are built and tested at the top level.
 ## Measured results
 
 Each figure below was measured by the named test, which `make test` runs,
-or by the named make target. The targets are those of the requirements and
-apply to the full build.
+or by the named make target, on the RTL of release 1.1. The targets are
+those of the requirements and apply to the full build.
 
 | Target | Requirement | Measured | Test or target |
 |---|---|---|---|
@@ -124,54 +128,84 @@ apply to the full build.
 | SF macro enables per request, mixed trace at quarter load, 4 ways held from reset | at most 1.3 | 1.13 | `test_sf_activity.SfActivity4Ways` |
 | SF macro enables per request, mixed trace at quarter load, after a forced shrink from 16 to 4 ways through `SF_WAY_CTRL` | at most 1.3 | 1.13 | `test_power_ways.ActivityAfterShrink` |
 | Tracker, buffer and pipeline clock enables low after the last completion | within 32 cycles | met in every test | checked at the end of every test |
-| Worst setup slack at 360 MHz (2.78 ns), ASAP7 slow corner, after synthesis, full build | no negative slack | -169.1 ps, 62 failing endpoints, the same on two runs (missed, see known issues) | `make synth` |
-| The same, reduced build | no negative slack | -83.9 ps, 5 failing endpoints, the same on two runs (missed, see known issues) | `make synth CFG=reduced` |
+| Worst setup slack at 360 MHz (2.78 ns), ASAP7 slow corner, after synthesis, full build | no negative slack | +5.7 ps, no failing endpoint, 10 within 50 ps (see known issues) | `make synth` |
+| The same, reduced build | no negative slack | +5.3 ps, no failing endpoint, 27 within 50 ps | `make synth CFG=reduced` |
 | Layout of the reduced build, block by block, at 360 MHz, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | 13 of 13 blocks pass (table below) | `make pnr` |
 | Routed netlists equal to their RTL | proved | 13 of 13 proved | `make eqcheck` (run by `make pnr`) |
 | Synthesized reduced netlist runs a top-level test | passes | `test_smoke` passes | `make netlist-sim` |
 | Synthesized reduced netlist out of reset from an unknown start | every control output known | passes | `make netlist-xcheck` |
-| Line and branch coverage of the RTL (Verilator's line and branch points) | at least 90% each | 99.8% of lines (1,884 of 1,888 points), 98.3% of branches (1,186 of 1,206), under Verilator with every test and unit testbench passing; 322 of 383 cover points hit, every hole with its reason | `make coverage` |
-| Formal properties | proved at small sizes | 42 of 42, of which 6 bounded (depth 7 to 8) in the CAM, snoop-unit and line-buffer proofs | `make formal` |
-| Mutants (deliberate test bugs) | none surviving, at most two waived | 69 killed, 3 proved equivalent, 3 equivalent and waived with their arguments, none surviving; 25 of 25 clock-enable faults caught by their hold assertions | `make mutants` |
+| Line and branch coverage of the RTL (Verilator's line and branch points) | at least 90% each | 99.8% of lines (1,929 of 1,933 points), 98.4% of branches (1,212 of 1,232), under Verilator with every test and unit testbench passing; 324 of 383 cover points hit, every hole with its reason | `make coverage` |
+| Formal properties | proved at small sizes | 54 of 54, of which 6 bounded (depth 7 to 8) in the CAM, snoop-unit and line-buffer proofs | `make formal` |
+| Mutants (deliberate test bugs) | none surviving, at most two waived | 69 killed, 3 proved equivalent, 3 equivalent and waived with their arguments, none surviving; 35 of 35 clock-enable faults caught by their hold assertions | `make mutants` |
 
 The single-owner hit is measured on the forwarding snoop and meets its
 limit with no margin. The first 4-way figure is taken with the way count
 held at 4 from reset through the configuration net, the second after the
 power manager has shrunk the snoop filter during the test.
 
-The layout figures below were measured by `make pnr` on the RTL of this
-release. Cells are those of the laid-out block with its clock tree and
-buffers, without fill and tap cells, slacks are in ps, and the time is that
-of the layout of one block on two threads, with other work on the machine.
-The blocks are listed in microarchitecture section 13.4.
+The requirements set no figure for the power per request. The figures
+below were measured by `make power` on the reduced netlist and by the
+named tests on the full build, for the previous release and this one
+(microarchitecture section 13.6).
 
-| Block | Cells | Area (um2) | Utilization | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Time (s) | Equivalence |
-|---|---|---|---|---|---|---|---|---|---|---|
-| admit | 18,332 | 2,011 | 45% | 35.4 | 47.1 | 538.4 | 19.8 | 0 | 140 | proved |
-| pocq | 81,920 | 8,922 | 50% | 133.3 | 63.2 | 578.0 | 18.1 | 0 | 734 | proved |
-| excl | 26,951 | 2,843 | 64% | 782.1 | 65.8 | 900.6 | 18.6 | 0 | 125 | proved |
-| snp | 33,005 | 3,581 | 62% | 666.0 | 57.7 | 851.4 | 17.8 | 0 | 150 | proved |
-| mem | 108,512 | 13,373 | 61% | 107.4 | 61.0 | 576.6 | 7.4 | 0 | 588 | proved |
-| dbuf | 98,590 | 11,714 | 12% | 107.9 | 120.0 | 579.2 | 11.3 | 0 | 917 | proved |
-| amo | 26,975 | 3,003 | 63% | 802.9 | 44.4 | 907.9 | 16.0 | 0 | 150 | proved |
-| pwr | 1,078 | 108 | 66% | 808.5 | 41.8 | 1,358.1 | 20.5 | 0 | 117 | proved |
-| regs | 23,218 | 2,518 | 65% | 808.4 | 26.1 | 1,358.6 | 17.2 | 0 | 124 | proved |
-| sf_bank | 34,111 | 10,047 | 41% | 139.9 | 33.3 | 611.6 | 19.2 | 0 | 363 | proved |
-| sf_vb | 11,657 | 1,279 | 51% | 220.2 | 68.3 | 630.5 | 20.1 | 0 | 102 | proved |
-| link_dat_merge | 86,848 | 9,343 | 46% | 246.8 | 89.4 | 628.8 | 3.7 | 0 | 408 | proved |
-| link_rx_dat | 12,146 | 1,377 | 73% | 852.3 | 54.3 | 933.0 | 19.4 | 0 | 112 | proved |
+| Figure | Release 1.0 | Release 1.1 | Test or target |
+|---|---|---|---|
+| Idle power, links up, no traffic | 30.14 mW | 30.23 mW | `make power` |
+| Energy per request, mixed trace at quarter load | 320.2 pJ | 164.1 pJ | `make power` |
+| The same, registers only | 174.6 pJ | 61.8 pJ | `make power` |
+| Tracker entry clock-enable cycles per allocated request (`CNT_CG_TRK` per `CNT_REQ`), mixed trace at quarter load | 7.39 | 7.63 | `test_sf_activity.SfActivity16Ways` |
+| The same, read bandwidth run | 5.34 | 6.65 | `test_bandwidth.ReadBandwidth` |
+| Clock gates, full and reduced build | 176, 128 | 285, 237 | `make area` |
+| Register bits on the free-running clock, full and reduced build | 1,688 and 1,609 | 1,618 and 1,542 | `make area` |
+
+An entry's clock now also runs while the entry asks and is not granted,
+which costs the higher enable counts above. The saving is almost all in the
+link registers, which are now clocked per port, per FIFO and per buffer
+entry, and written once per flit.
+
+The layout figures below were measured by `make pnr` on the RTL of this
+release, with the laid-out cells of release 1.0 beside them. Cells are those
+of the laid-out block with its clock tree and buffers, without fill and tap
+cells, slacks are in ps, and the time is that of the layout of one block on
+two threads, with other work on the machine. The blocks are listed in
+microarchitecture section 13.4. The hold uncertainty is now 30 ps, apart
+from the 100 ps of setup, which accounts for most of the fall in cells.
+
+| Block | Cells, 1.0 | Cells | Area (um2) | Utilization | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Time (s) | Equivalence |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| admit | 18,332 | 14,568 | 1,692 | 38% | 82.2 | 37.6 | 564.5 | 18.8 | 0 | 191 | proved |
+| pocq | 81,920 | 59,268 | 7,052 | 40% | 64.2 | 35.9 | 544.5 | 18.5 | 0 | 1,716 | proved |
+| excl | 26,951 | 14,445 | 1,853 | 42% | 759.6 | 75.0 | 894.0 | 25.4 | 0 | 1,192 | proved |
+| snp | 33,005 | 19,279 | 2,387 | 41% | 684.0 | 38.6 | 859.3 | 19.2 | 0 | 186 | proved |
+| mem | 108,512 | 67,294 | 9,877 | 45% | 139.0 | 40.4 | 592.0 | 18.4 | 0 | 392 | proved |
+| dbuf | 98,590 | 63,910 | 8,650 | 9% | 129.1 | 71.1 | 644.8 | 15.7 | 0 | 425 | proved |
+| amo | 26,975 | 15,098 | 2,073 | 43% | 832.7 | 36.3 | 923.6 | 18.7 | 0 | 1,398 | proved |
+| pwr | 1,078 | 763 | 82 | 50% | 951.6 | 74.5 | 1,419.7 | 19.6 | 0 | 184 | proved |
+| regs | 23,218 | 14,500 | 1,793 | 46% | 1,033.0 | 35.7 | 1,472.5 | 16.8 | 0 | 241 | proved |
+| sf_bank | 34,111 | 25,613 | 9,327 | 38% | 140.8 | 43.2 | 595.9 | 19.4 | 0 | 370 | proved |
+| sf_vb | 11,657 | 7,707 | 975 | 39% | 224.7 | 52.8 | 633.4 | 20.2 | 0 | 237 | proved |
+| link_dat_merge | 86,848 | 54,220 | 6,264 | 31% | 195.8 | 45.5 | 602.2 | 19.6 | 0 | 489 | proved |
+| link_rx_dat | 12,146 | 7,557 | 943 | 48% | 850.4 | 48.8 | 933.8 | 21.3 | 0 | 213 | proved |
 
 Every net of every block is routed. The netlist checks ran on the reduced
 netlist of `make synth CFG=reduced` above, with the cell and macro models
 and without delays.
 
-The random modules (`test_random`, `test_random_seeds`, `test_random_init`)
-were run under the simulator on seeds 1 to 49 each by
-`dv/scripts/seed_sweep.sh`, on the RTL before most of the timing changes of
-this release. The
-four failures found were faults of the testbench and its reference model,
-each fixed with its seed kept as a test (CHANGELOG). Seeds 1 to 26 ran
-before those fixes, and every seed that failed passes after them.
+On the RTL of this release, the random modules (`test_random`,
+`test_random_seeds`, `test_random_init`) ran on seeds 1 to 18 each under
+Verilator (55 runs, 52 passed) and on seeds 1 and 2 each under the
+simulator (6 runs, 5 passed), by `dv/scripts/seed_sweep.sh`. Under each
+simulator `test_random` on seed 1 reached the sweep's limit of 20 minutes
+while layout and CI runs loaded the machine, and passed when run again
+alone, in 9 minutes under the simulator and in about a minute under
+Verilator (the second run is among those counted). `test_random` failed
+under Verilator on seeds 14 and 17, as listed in the known issues. Before the changes of
+this release, seeds 50 to 80 ran under the simulator (93 runs, 92 passed)
+and seeds 50 to 69 under Verilator (60 runs, 57 passed). Their failures
+were a line-buffer fault, kept as the seed pair
+`test_random.BackpressureEveryChannelSeed77004` and `...Seed97004`, and
+assertions judged before the first reset edge under Verilator's random
+start, and both are fixed (CHANGELOG).
 
 ## Running
 
@@ -199,12 +233,15 @@ assertions.
 `make test TESTS=test_flows` runs one module, and `SEED=N` moves every test
 to other random stimulus. `make bandwidth-seeds` runs the read bandwidth on
 seeds 1 to 10. `make model` runs the two protocol models, outside CI, and
-`dv/scripts/seed_sweep.sh` runs the random modules over many seeds. `make
+`dv/scripts/seed_sweep.sh` runs the random modules over many seeds, under
+the simulator or, with `-v`, under Verilator. `make
 synth` synthesizes the full build onto ASAP7 at the slow corner and prints
 the worst setup slack and the failing paths grouped by unit, `make synth
 CFG=reduced` does the same for the reduced build, and both fail while the
-slack is negative. `make area` prints cells, registers and area per unit of
-the last synthesis. `make pnr` lays out the reduced build block by block
+slack is negative. `make area` prints cells, registers, area, clock gates
+and free-clock register bits per unit of the last synthesis, and `make
+power` estimates the idle power and the energy per request of the reduced
+netlist from port dumps of two simulations. `make pnr` lays out the reduced build block by block
 (the whole reduced build is past 500,000 cells, so each unit is laid out
 alone, the snoop filter as one bank and its victim buffer, and the link's
 data merge at two of its twelve ports), `make eqcheck` proves each routed
@@ -212,14 +249,12 @@ block equal to its RTL, and `make netlist-sim` and `make netlist-xcheck`
 run a top-level test and the reset check on the synthesized netlist.
 
 On a clean clone with eight cores and an empty HOME, `.ci/run` (the
-packages, then the six targets above) took 41 minutes, with layout and
-bandwidth runs on the machine beside it. Every target passed except
-`make coverage`, in which `test_dct.ForwardedReadOnceBeforeBackInvalidation`
-timed out under Verilator, because it set its way count through the
-testbench's force, which the coverage build does not have. The test now
-sets it through `SF_WAY_CTRL`, and `test_dct` and `make coverage` were run
-again on the final tree and passed. The whole of `.ci/run` was not
-repeated.
+packages, then the six targets above) took 32 minutes on the tree of this
+release, with bandwidth and seed-sweep runs on the machine beside it, and
+every target passed: 202 top-level tests, every unit testbench, 54 of 54
+proofs, the coverage figures above and every mutant and gating row. A run
+before it failed only in `make coverage`, because Verilator refused a
+format flag in the register unit testbench, which was then changed.
 
 The tools needed are Verilator, slang, Yosys with eqy and SymbiYosys, the
 team's simulator and synthesis tools (see `tools/README.rst`), and the
@@ -247,29 +282,32 @@ Each line gives the issue and its reason or the figure measured. Failing
 tests would be listed in `dv/known_failures.txt`, so that CI reports them
 without failing, and none is listed.
 
-- The clock is missed after synthesis, after two rounds of timing changes.
-  The full build's worst setup slack is -169.1 ps with 62 failing
-  endpoints (`make synth`), every one from a tracker entry's state: four
-  into the direct snoop's count of line buffers in use, 56 into entry
-  clock-gate enables held to the period less the 180 ps lead of the gate's
-  clock (worst -89.4 ps), and one each into the line buffers and the atomic
-  unit. The reduced build's worst slack is -83.9 ps with 5 failing
-  endpoints (`make synth CFG=reduced`), the same buffer count and one path
-  into admission's reject arbiter. Synthesis moves untouched paths by up to
-  about 265 ps between builds, and the best builds made on the way reached
-  -51.7 ps (full) and +52.8 ps (reduced) (microarchitecture section 13.2).
-  Every block of the reduced build meets the clock at both corners after
-  layout.
+- The clock is met after synthesis with little margin: +5.7 ps in the full
+  build, with 10 endpoints within 50 ps of failing, and +5.3 ps in the
+  reduced build, with 27 (`make synth`, `make synth CFG=reduced`).
+  Synthesis moves paths that a change did not touch by up to about 300 ps
+  from one build to the next, and builds of the tracker and line-buffer
+  changes made on the way missed by up to 192.9 ps, so a later build of
+  the same RTL may miss (microarchitecture section 13.2).
 - The clock-gate enable margin of 180 ps was measured on one block (the
   atomic unit). It stays in force after clock tree synthesis, where the
   real lead is also timed, so the layout's enables are pessimistic by about
   that much.
 - The tracker and the memory requester are laid out whole although they
-  synthesize to 50,554 and 42,396 cells at the reduced sizes, above the
-  40,000 cells past which the requirements allow smaller units. Hold buffers are about half of the
-  laid-out cells of the memory requester and the line buffers, because the
-  100 ps clock uncertainty applies to hold and the flow repairs hold to a
-  20 ps margin.
+  synthesize to more than 40,000 cells at the reduced sizes, past which the
+  requirements allow smaller units.
+- The power figures of `make power` come from 320 cycles of the reduced
+  netlist with 75 requests, from port activity alone and without a clock
+  tree, so they are rough. About 23 mW of the idle figure is the clock-pin
+  power of the RAM macro models, which stay on the free-running clock.
+  Synthesis reads fewer clocks of a dump than the full build needs to start,
+  so the full build is not measured, and its estimate has no split by unit.
+- Synthesis clock-gate insertion on enable registers was tried on the
+  reduced build and is not used. It took the energy per request from 320.2
+  to 140.8 pJ on the release RTL, but the inserted gates' enables missed the
+  clock by up to 288.6 ps, because the 180 ps gate lead cannot be applied to
+  gates that the constraints do not yet see, and the reset's false path had
+  to be removed for it to find any enable.
 - The netlist run does not observe clock enables, SF macro enables or error
   events, because the netlist keeps no internal names.
 - Three surviving mutants are waived as equivalent, each with its argument
@@ -280,21 +318,46 @@ without failing, and none is listed.
 - The CAM, snoop-unit and line-buffer release proofs are bounded (depth 7,
   8 and 7). The snoop unit's report bound, kh_mem's slots, admission's
   credit counts, the SF lookup bound and the clock-gate hold of the
-  data-path units are not proved (microarchitecture section 12.1).
+  data-path units are not proved (microarchitecture section 12.1). The
+  tracker entry and victim clock-gate proofs assume that every grant comes
+  with its request, which `a_cg_gnt_open` checks in every test.
 - Verilator 5.052 reads the past value of a net declared inside a generate
   loop from the loop's first copy, and applies two nonblocking assignments
   made to one variable in one time step by a task that waits on a clock in
   source order. The design and testbenches avoid both, and `make coverage`
   fails on a property that samples a loop-local net late
-  (`dv/coverage/README.rst`). Nothing checks the second pattern. 61 cover
-  points are never hit, each with its reason in `dv/coverage/holes.txt`.
-- The random modules ran over 49 seeds each, not the 200 that were planned,
-  for lack of machine time, and only under the team simulator. kh_mem's
-  request-hold assertion, which fired once in an early random run, did not
-  fire in them or in any other run.
-- `.ci/run` took 41 minutes with other work on the machine, past the aim of
-  about half an hour. `make coverage` takes about 25 minutes of it, most of
-  that the Verilator build of the top.
+  (`dv/coverage/README.rst`). Nothing checks the second pattern. Under
+  Verilator, an implication that is checked in the same cycle at the first
+  reset edge may or may not be evaluated there, because the testbench turns
+  the assertions on at that edge. Cover points never hit are listed with
+  their reasons in `dv/coverage/holes.txt`.
+- The random modules ran on seeds 1 to 18 under Verilator and 1 and 2
+  under the simulator on the RTL of this release, not the 50 and 200 seeds
+  each that were planned, for machine time: a run of `test_random` or
+  `test_random_seeds` takes 4 to 10 minutes under the simulator, so 200
+  seeds of the three modules take about 13 hours on one core.
+- Two runs of `test_random` failed under Verilator in the sweep of this
+  release, and their cause is not found. On seed 14,
+  `BackpressureEveryChannelSeed20004` saw a ReadOnce from port 4 to line
+  0x200a complete with no snoop where the reference model expected one to
+  RN-F 0. On seed 17, `SameLineCollisions` found clock enables still high
+  40 cycles after the last completion. Either may be a fault of the design
+  (a missed snoop, an enable held high) or of the testbench under Verilator,
+  and neither seed was run under the simulator
+  (`dv/scripts/seed_sweep.sh -v 14 14 1 test_random`).
+- `.ci/run` took 32 minutes with other work on the machine, past the aim of
+  about half an hour. `make coverage` takes most of it, mainly the
+  Verilator build of the top.
+- The tracker unit case proposed for the buffer count at its limit (24
+  buffers held and an atomic's allocation in the decision cycle) is not
+  written. The count and its bound are checked by assertions in every test
+  (design review E5).
+- A victim context reports a back-invalidation's snoop and write errors as
+  two events of count one rather than one merged event. The counts are
+  right.
+- `test_error_meetings` sweeps a corrected SF error against the other
+  sources, but not an uncorrectable one, because repeated uncorrectable
+  errors fill a bank's damaged-set table.
 - A credited resend may wait at the head of its REQ ingress queue until an
   entry's CompAck arrives, which also holds the port's later requests, high
   class included. No bound is asserted, because the wait is the requesters'
@@ -310,24 +373,18 @@ without failing, and none is listed.
 - After an uncorrectable entry whose presence bits read wrong, the SF
   occupancy is off by one per such entry until the next node clean-up sweep
   recounts it, and the count lags by two cycles (interface section 9.2).
-- A far atomic whose snoop response and dirty-data write both carry errors
-  was once seen to log one event. `test_atomics.FarAtomicSnoopAndWriteErrors`
-  passes singly and with eight at once, and no fix was made for it.
 - `ERR_COUNT` saturation is not reached in simulation. Counter wrap is
   tested only by preloading a counter in the register unit testbench.
 - The reference model cannot see when a lookup happens, so for a node whose
   SYSCOREQ falls it accepts a snoop or no snoop for any request sent up to
   the cycle of the fall, a window slightly wider than the specification's.
-- `test_regs.QosThresholdAtArrival` pins the early side of the threshold
-  change (a flit valid in the write's access phase keeps the old class),
-  but not the late side to the cycle: a design that applied the new
-  threshold up to about four cycles late would pass it.
 - The protocol models leave out the speculative reads of plain reads,
   correctable errors, node and clear sweeps, forwarding snoops, exclusives
   and the two admission lanes, and the way-shutdown run has no injected
   error (`doc/protocol_model.rst`).
 - kh_hnf.sv, kh_sf_bank.sv, kh_link.sv, kh_pocq_entry.sv and kh_admit.sv
-  are past the house limit of about 600 lines of logic per file.
+  are past the house limit of about 600 lines of logic per file, and
+  kh_dbuf.sv, kh_mem_port.sv and kh_pocq.sv are at it.
 - Tests of the full build assume 64 tracker entries, and the bandwidth target
   cannot be met by the reduced build's 16 entries. Only `test_reduced` and
   `test_regs_reduced` run on the reduced build in CI.
