@@ -18,7 +18,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = Path(__file__).resolve().parent / "mutants.tsv"
-HEADER = "id\tunit\tfile\tline\tkind\toperator\told\tnew\ttest"
+HEADER = "id\tunit\tfile\tline\tkind\toperator\told\tnew\ttest\tfrom"
 NOTE = ("# Deliberate test bugs: each row is a one-line RTL fault that the runner applies "
         "to a copy of the tree, never to the design itself")
 
@@ -125,7 +125,7 @@ def main():
 
     for rel, number, kind, name, old, new in picked:
         rows.append("\t".join([f"M{next_id:02d}", args.unit, rel, str(number), kind, name,
-                               old.strip(), new.strip(), args.test]))
+                               old.strip(), new.strip(), args.test, "-"]))
         next_id += 1
     TABLE.write_text("\n".join(notes + rows) + "\n")
     print(f"drew {len(picked)} mutants for {args.unit}")

@@ -2,7 +2,7 @@
 # =============================================================================
 # run.py  Apply each listed mutant to a copy and run its test
 # =============================================================================
-"""Run the mutants of the units listed in units_in_ci.txt, or of the named units.
+"""Run every mutant of the table, or those of the named units or IDs.
 
 Each mutant is applied to its own copy of the tree. A mutant is killed when its
 test fails (an assertion, a check or the testbench's cycle watchdog). A copy
@@ -22,9 +22,9 @@ from pathlib import Path
 HERE = Path(__file__).resolve().parent
 ROOT = HERE.parents[1]
 TABLE = HERE / "mutants.tsv"
-UNITS = HERE / "units_in_ci.txt"
 WAIVED = HERE / "waived.txt"
 TIME_LIMIT = 900
+MAX_WAIVED = 2
 
 
 def read_rows():
@@ -174,9 +174,10 @@ def main():
     parser.add_argument("--test", default=None, help="run this test instead of the listed one")
     args = parser.parse_args()
 
-    units = set(args.units) or set(listed(UNITS))
     waived = listed(WAIVED)
-    rows = [row for row in read_rows() if row["unit"] in units]
+    rows = read_rows()
+    if args.units:
+        rows = [row for row in rows if row["unit"] in args.units]
     if args.ids:
         rows = [row for row in read_rows() if row["id"] in args.ids]
     if args.test:
@@ -189,7 +190,7 @@ def main():
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         results = list(pool.map(run_one, rows))
 
-    killed = survived = broken = proved = 0
+    killed = survived = broken = proved = excused = 0
     for row, verdict, note in sorted(results, key=lambda item: item[0]["id"]):
         label = f"{row['id']} {row['unit']} {row['file']}:{row['line']} {row['operator']}"
         if verdict == "killed":
@@ -202,6 +203,7 @@ def main():
             survived += 1
             print(f"SURVIVED  {label}: equivalence not proved")
         elif verdict == "survived" and row["id"] in waived:
+            excused += 1
             print(f"WAIVED    {label}: {waived[row['id']]}")
         elif verdict == "survived":
             survived += 1
@@ -210,7 +212,15 @@ def main():
             broken += 1
             print(f"NOT RUN   {label}: {verdict} {note.strip()[:200]}")
 
-    print(f"mutants: {killed} killed, {proved} proved equivalent, {survived} survived, {broken} not run")
+    print(f"mutants: {len(results)} run, {killed} killed, {proved} proved equivalent, "
+          f"{excused} waived, {survived} survived, {broken} not run")
+    unknown = sorted(set(waived) - {row["id"] for row in read_rows()})
+    if unknown:
+        print(f"waivers name rows that are not in the table: {' '.join(unknown)}")
+    if len(waived) > MAX_WAIVED:
+        print(f"{len(waived)} rows waived, at most {MAX_WAIVED} allowed")
+    if len(waived) > MAX_WAIVED or unknown:
+        return 1
     return 0 if survived == 0 and broken == 0 else 1
 
 
