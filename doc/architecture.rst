@@ -597,6 +597,16 @@ so a take-back never needs a free entry. Any other lookup that needs a victim
 while the buffer is full is replayed once to its tracker entry, which
 re-queues it when an entry frees.
 
+The tracker also re-queues every waiting lookup when its three-bit replay
+tick completes, because a free can come before the replay arrives. The tick
+advances only in cycles in which at least one entry waits for a replay, and
+the wake follows in the cycle after it reaches seven. It is zero after reset
+and wraps to zero in the cycle of its wake. If a free has already re-queued
+every waiting lookup, the tick stops at seven and its wake stays high until
+the next replay. A lookup whose replay finds the tick at zero, and which no
+free wakes, therefore raises its lookup request again in the ninth cycle
+after its replay result, however long other entries have been valid.
+
 Sweeps (initialization, disconnect clean-up, way shutdown) are operations in
 the same bank pipelines, and are therefore ordered with lookups and see the
 same bypass. The initialization sweep writes every row of every macro to
