@@ -252,6 +252,59 @@ task automatic t_replay();
   check(dec_log.size() == 1 && dec_log[0].state == CS_UC, "replayed read not confirmed");
 endtask
 
+// After reset and with no victim free, each replay finds the replay tick at
+// zero and waits eight cycles. Another entry is held open first, so a tick
+// that also counted cycles with no lookup waiting would wake the replay early.
+task automatic t_replay_tick(input int held);
+  localparam int REPLAYS = 2;
+  localparam int TICK_STEPS = 8;
+  string    name;
+  kh_line_t l;
+  int       c;
+  int       result_cycle;
+  int       waits [$];
+  bit       waiting;
+  name = $sformatf("replay_tick_held%0d", held);
+  begin_test(name);
+  hold_ack[41] = 1'b1;
+  issue(41, REQ_READ_UNIQUE, 3, line_of(41));
+  repeat (held) @(posedge i_clk);
+
+  l = line_of(42);
+  sf_replay[l] = REPLAYS;
+  issue(42, REQ_READ_SHARED, 2, l);
+  #0.1;
+  c = ctx_of(42);
+  check(c >= 0, {name, ": no entry for the replayed read"});
+
+  // Cycles from each replay result to the rise of the entry's lookup bit
+  waiting = 1'b0;
+  for (int n = 0; n < 200 && c >= 0 && waits.size() < REPLAYS; n++) begin
+    @(posedge i_clk);
+    #0.1;
+    if (waiting && lkup_req[c]) begin
+      waits.push_back(cycle - result_cycle - 1);
+      waiting = 1'b0;
+    end
+    for (int b = 0; b < SF_BANKS; b++) begin
+      if (sf_res_valid[b] && int'(sf_res[b].ctx) == c && sf_res[b].replay) begin
+        result_cycle = cycle;
+        waiting      = 1'b1;
+      end
+    end
+  end
+  check(vb_log.size() == 0, {name, ": a victim entry freed"});
+  check(waits.size() == REPLAYS, {name, ": replayed lookup not asked again"});
+  foreach (waits[i]) begin
+    check(waits[i] == TICK_STEPS,
+          $sformatf("%s: replay %0d waited %0d cycles, not %0d", name, i, waits[i], TICK_STEPS));
+  end
+
+  send_ack(41);
+  end_test(name);
+  check(lkup_log.size() == REPLAYS + 2, {name, ": lookups"});
+endtask
+
 // -----------------------------------------------------------------------------
 // Direct snoop path
 // -----------------------------------------------------------------------------
@@ -1062,6 +1115,8 @@ task automatic run_all();
   t_damaged();
   t_spec_drop();
   t_replay();
+  t_replay_tick(0);
+  t_replay_tick(5);
   t_clean_unique(1'b0);
   t_clean_unique(1'b1);
   t_make_unique();
