@@ -45,23 +45,63 @@ def listed(path):
     return out
 
 
-def drawn_version(row):
-    """The file as it was when the row was drawn, from the commit adding the row."""
-    key = row["id"] + "\t" + row["unit"]
-    commits = subprocess.run(["git", "log", "--format=%H", "-S", key, "--", str(TABLE.relative_to(ROOT))],
+def table_history():
+    """Rows of the table at each commit that changed it, oldest first."""
+    commits = subprocess.run(["git", "log", "--reverse", "--topo-order", "--format=%H", "--",
+                              str(TABLE.relative_to(ROOT))],
                              cwd=ROOT, capture_output=True, text=True).stdout.split()
-    if not commits:
-        return None
-    shown = subprocess.run(["git", "show", f"{commits[-1]}:{row['file']}"], cwd=ROOT,
+    history = []
+    for commit in commits:
+        text = subprocess.run(["git", "show", f"{commit}:{TABLE.relative_to(ROOT)}"], cwd=ROOT,
+                              capture_output=True, text=True).stdout
+        lines = [line for line in text.splitlines() if line.strip() and not line.startswith("#")]
+        if not lines:
+            continue
+        keys = lines[0].split("\t")
+        history.append((commit, {fields[0]: dict(zip(keys, fields))
+                                 for fields in (line.split("\t") for line in lines[1:])}))
+    return history
+
+
+HISTORY = None
+PLACE = ("file", "line", "old", "new")
+
+
+def show(commit, name):
+    shown = subprocess.run(["git", "show", f"{commit}:{name}"], cwd=ROOT,
                            capture_output=True, text=True)
     return shown.stdout.split("\n") if shown.returncode == 0 else None
+
+
+def drawn_version(row):
+    """The file as it was in the first commit giving the row its present place.
+
+    A row's line number refers to the file of the commit, on whichever branch,
+    that wrote its file, line and fault. None when the row is not yet
+    committed, an empty list when no commit holds the drawn text at that line,
+    so the row cannot be followed and counts as gone.
+    """
+    global HISTORY
+    if HISTORY is None:
+        HISTORY = table_history()
+    committed = False
+    for commit, rows in HISTORY:
+        old = rows.get(row["id"])
+        if old is None or any(old.get(key) != row[key] for key in PLACE):
+            continue
+        committed = True
+        lines = show(commit, row["file"])
+        want = int(row["line"]) - 1
+        if lines and want < len(lines) and lines[want].split("//")[0].strip() == row["old"]:
+            return lines
+    return [] if committed else None
 
 
 def locate(lines, row):
     """Line index now holding the drawn line, followed through later edits."""
     want = int(row["line"]) - 1
     old_lines = drawn_version(row)
-    if old_lines is not None and want < len(old_lines):
+    if old_lines is not None:
         matcher = difflib.SequenceMatcher(None, old_lines, lines, autojunk=False)
         for tag, a0, a1, b0, _ in matcher.get_opcodes():
             if tag == "equal" and a0 <= want < a1:
@@ -167,6 +207,8 @@ def run_one(row):
 
 
 def main():
+    global HISTORY
+    HISTORY = table_history()
     parser = argparse.ArgumentParser()
     parser.add_argument("units", nargs="*")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
