@@ -2,15 +2,45 @@
 # =============================================================================
 # prove.py  Equivalence proof of a surviving mutant against the design
 # =============================================================================
-"""Prove with eqy that a mutant leaves its module's behaviour unchanged.
+"""Prove that a mutant leaves its module's behaviour unchanged.
 
 The module holding the mutated line (one module per file) is read twice, once
-as drawn in the design and once with the mutant applied, and eqy compares the
-two partition by partition.
+as drawn in the design and once with the mutant applied. The words after
+'equivalent' in the row's test column choose the method and the build:
+
+    top=MODULE       module compared, when not the mutated file's own
+    define=NAME      build define, for example KH_RAM_MACROS
+    param=NAME=VALUE parameter of the top module
+    method=partition eqy compares the two partition by partition (default)
+    method=reset     SymbiYosys proves a miter of the two from reset
+    reset=PORT       active-low reset of method=reset (default i_rst_n)
+    clock=PORT       clock of method=reset (default i_clk)
+
+Memory ports are collected straight after reading, before any optimisation,
+so both copies keep them in source order. eqy pairs the ports of a memory by
+position, and the optimiser reorders them when the mutant shifts the
+numbering of cells.
+
+The partition method proves each register's next value and each output from
+the matched registers and inputs, so it holds in every state, reachable or
+not. It adds no assumption.
+
+The reset method is for a mutant that differs only in states the design never
+reaches after reset. The two copies share every input, and an assertion
+compares every output in every cycle. Every register starts with the same,
+otherwise free, value in both copies, and reset is asserted in the first
+cycle, after which it is free. A register found in one copy only starts
+free, which can only make the proof fail. The proof is unbounded (abc pdr);
+any other verdict, a bounded one included, is 'not proved'. Registers must
+all be clocked by the clock port, because gated clocks are not modelled, and
+black boxes are not supported.
 """
 
 import argparse
+import json
 import os
+import re
+import signal
 import subprocess
 import sys
 from pathlib import Path
@@ -19,6 +49,10 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 import run  # noqa: E402
 
 FILE_LIST = run.ROOT / "rtl" / "kh_hnf.f"
+METHODS = ("partition", "reset")
+PROOF_LIMIT = run.TIME_LIMIT - 100
+REGISTERS = {"$dff", "$dffe", "$sdff", "$sdffe", "$sdffce", "$adff", "$adffe",
+             "$aldff", "$aldffe", "$dffsr", "$dffsre", "$ff"}
 
 
 def macro_stubs():
@@ -33,30 +67,219 @@ def macro_stubs():
 
 
 def settings(test):
-    """Top, defines and parameters given after 'equivalent' in a row's test column.
+    """Method, top, defines and parameters given after 'equivalent' in a row's test column.
 
-    For example 'equivalent top=kh_ram_sp define=KH_RAM_MACROS param=DEPTH=512'.
+    For example 'equivalent top=kh_ram_sp define=KH_RAM_MACROS param=DEPTH=512'
+    or 'equivalent method=reset'.
     """
-    top, defines, params = None, [], []
+    found = {"method": "partition", "top": None, "defines": [], "params": [],
+             "reset": "i_rst_n", "clock": "i_clk"}
     for word in test.split()[1:]:
         key, _, value = word.partition("=")
-        if key == "top":
-            top = value
+        if key in ("top", "reset", "clock") and value:
+            found[key] = value
+        elif key == "method" and value in METHODS:
+            found["method"] = value
         elif key == "define":
-            defines.append(value)
+            found["defines"].append(value)
         elif key == "param":
-            params.append(value)
+            found["params"].append(value)
         else:
             raise ValueError(f"unknown proof setting {word!r}")
-    return top, defines, params
+    return found
+
+
+def run_tool(command, work, log_name):
+    """Exit status and output of a proof tool; status None past the proof limit."""
+    process = subprocess.Popen(command, cwd=work, stdout=subprocess.PIPE,
+                               stderr=subprocess.STDOUT, text=True, start_new_session=True)
+    try:
+        log, _ = process.communicate(timeout=PROOF_LIMIT)
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        log, _ = process.communicate()
+        log += f"\nstopped after {PROOF_LIMIT} s\n"
+        status = None
+    else:
+        status = process.returncode
+    (work / log_name).write_text(log)
+    return status, log
+
+
+def read_design(flags, files, top, map_memories=False):
+    """Yosys lines reading one copy.
+
+    Memory ports are collected straight after reading, in source order, because
+    eqy pairs the ports of a memory by position and the optimiser reorders
+    them when the mutant shifts the numbering of cells.
+    """
+    text = (f"read_slang {flags} {files} --top {top}\n"
+            "memory_collect\n"
+            f"prep -top {top}\n")
+    if map_memories:
+        text += "memory_map\nopt_clean\n"
+    return text
+
+
+# -----------------------------------------------------------------------------
+# Partition by partition
+# -----------------------------------------------------------------------------
+
+def prove_partitions(work, flags, gold, gate, top, jobs):
+    (work / "proof.eqy").write_text(
+        "[gold]\n"
+        f"{read_design(flags, gold, top)}\n"
+        "[gate]\n"
+        f"{read_design(flags, gate, top)}\n"
+        "[strategy sat]\n"
+        "use sat\n"
+        "depth 5\n")
+    status, log = run_tool(["eqy", "-f", "proof.eqy", "-j", str(jobs), "-d", "run"],
+                           work, "proof.log")
+    if status is None:
+        return False, f"stopped after {PROOF_LIMIT} s"
+    if status == 0 and "DONE (PASS" in log:
+        return True, "every partition"
+    return False, "see proof.log"
+
+
+# -----------------------------------------------------------------------------
+# Miter from reset
+# -----------------------------------------------------------------------------
+
+def escaped(name):
+    return "\\" + name + " "
+
+
+def register_pairs(miter, clock):
+    """Paired state bits of the two copies, or an error text.
+
+    Each register bit of the gold copy is paired with the bit of the same
+    name in the mutant, when that bit is a register too.
+    """
+    module = miter["modules"]["miter"]
+    clock_bits = module["ports"][f"in_{clock}"]["bits"]
+    state = set()
+    for name, cell in module["cells"].items():
+        kind = cell["type"]
+        if not kind.startswith("$"):
+            return None, f"black box {kind} ({name}) is not supported"
+        if kind in ("$dlatch", "$adlatch", "$dlatchsr", "$mem", "$mem_v2"):
+            return None, f"{kind} {name} is not supported"
+        if kind not in REGISTERS:
+            continue
+        if kind != "$ff" and cell["connections"]["CLK"] != clock_bits:
+            return None, f"register {name} is not clocked by {clock}"
+        state.update(bit for bit in cell["connections"]["Q"] if isinstance(bit, int))
+
+    aliases = {}
+    for name, net in module["netnames"].items():
+        if net["hide_name"] or not name.startswith(("gold.", "gate.")):
+            continue
+        for index, bit in enumerate(net["bits"]):
+            if bit in state:
+                aliases.setdefault(bit, []).append((name, index))
+    named = {alias: bit for bit, names in aliases.items() for alias in names}
+    pairs = []
+    for bit, names in aliases.items():
+        for name, index in sorted(names):
+            other = named.get(("gate." + name[5:], index))
+            if name.startswith("gold.") and other is not None:
+                pairs.append((name, index))
+                break
+    return sorted(pairs), None
+
+
+def check_module(miter, pairs, reset):
+    """Top module of the proof: inputs shared, reset in the first cycle, outputs compared."""
+    module = miter["modules"]["miter"]
+    inputs = [(name, len(port["bits"])) for name, port in module["ports"].items()
+              if port["direction"] == "input"]
+    exposed = sorted({name for name, _ in pairs} | {"gate." + name[5:] for name, _ in pairs})
+    widths = {name: len(module["netnames"][name]["bits"]) for name in exposed}
+    lines = ["module kh_seq_check ("]
+    lines += [f"    input [{width - 1}:0] {name}," for name, width in inputs[:-1]]
+    lines += [f"    input [{width - 1}:0] {name}" for name, width in inputs[-1:]]
+    lines += [");", "", "  wire trigger;"]
+    lines += [f"  wire [{widths[name] - 1}:0] {escaped(name)};" for name in exposed]
+    lines += ["", "  miter u_miter ("]
+    ports = [f"      .{name}({name})" for name, _ in inputs]
+    ports += [f"      .{escaped(name)}({escaped(name)})" for name in exposed]
+    ports += ["      .trigger(trigger)"]
+    lines += [",\n".join(ports), "  );", ""]
+    lines += ["  always @* begin", "    if ($initstate) begin", f"      assume (!in_{reset});"]
+    lines += [f"      assume ({escaped(name)}[{index}] == {escaped('gate.' + name[5:])}[{index}]);"
+              for name, index in pairs]
+    lines += ["    end", "    assert (!trigger);", "  end", "", "endmodule", ""]
+    return "\n".join(lines), exposed
+
+
+def prove_from_reset(work, flags, gold, gate, top, found, stubs):
+    if stubs:
+        return False, "black boxes are not supported by method=reset"
+    (work / "miter.ys").write_text(
+        f"{read_design(flags, gold, top, True)}"
+        "flatten\n"
+        f"rename {top} gold\n"
+        "design -stash gold\n"
+        f"{read_design(flags, gate, top, True)}"
+        "flatten\n"
+        f"rename {top} gate\n"
+        "design -stash gate\n"
+        "design -copy-from gold -as gold gold\n"
+        "design -copy-from gate -as gate gate\n"
+        "miter -equiv -flatten gold gate miter\n"
+        "hierarchy -top miter\n"
+        "write_rtlil miter.il\n"
+        "write_json miter.json\n")
+    status, log = run_tool(["yosys", "-q", "-l", "miter.log", "miter.ys"], work, "yosys.log")
+    if status != 0:
+        return False, "miter not built, see miter.log"
+    miter = json.loads((work / "miter.json").read_text())
+    ports = miter["modules"]["miter"]["ports"]
+    for port in (found["clock"], found["reset"]):
+        if f"in_{port}" not in ports:
+            return False, f"no port {port}"
+    pairs, error = register_pairs(miter, found["clock"])
+    if error:
+        return False, error
+    text, exposed = check_module(miter, pairs, found["reset"])
+    (work / "check.v").write_text(text)
+    (work / "state.sel").write_text("".join(f"miter/{name}\n" for name in exposed))
+
+    # Register outputs are made ports of the miter so the check can see them;
+    # the comparison of outputs was built before, so it does not cover them
+    (work / "proof.sby").write_text(
+        "[options]\n"
+        "mode prove\n\n"
+        "[engines]\n"
+        "abc pdr\n\n"
+        "[script]\n"
+        "read_rtlil miter.il\n"
+        "select -read state.sel\n"
+        "expose\n"
+        "select -clear\n"
+        "read_verilog -formal check.v\n"
+        "prep -top kh_seq_check\n"
+        "select -assert-count 1 t:$check r:FLAVOR=assert %i\n\n"
+        "[files]\n"
+        "miter.il\n"
+        "state.sel\n"
+        "check.v\n")
+    status, log = run_tool(["sby", "-f", "proof.sby", "-d", "run"], work, "proof.log")
+    if status is None:
+        return False, f"stopped after {PROOF_LIMIT} s"
+    unbounded = re.search(r"engine_0 \(abc pdr\) returned PASS", log) is not None
+    if status == 0 and "DONE (PASS" in log and unbounded:
+        return True, f"from reset, {len(pairs)} register bits paired"
+    return False, "see proof.log"
 
 
 def prove(row, jobs, top=None, defines=()):
     work = run.ROOT / "build" / "proofs" / row["id"]
     work.mkdir(parents=True, exist_ok=True)
-    row_top, row_defines, params = settings(row["test"])
-    top = top or row_top
-    defines = list(defines) + row_defines
+    found = settings(row["test"])
+    defines = list(defines) + found["defines"]
     sources = [line.strip() for line in FILE_LIST.read_text().splitlines()
                if line.strip() and not line.strip().startswith("#")]
     lines = (run.ROOT / row["file"]).read_text().split("\n")
@@ -68,36 +291,26 @@ def prove(row, jobs, top=None, defines=()):
     mutated = work / Path(row["file"]).name
     mutated.write_text("\n".join(lines))
 
-    top = top or Path(row["file"]).stem
+    top = top or found["top"] or Path(row["file"]).stem
     flags = " ".join(["-DSYNTHESIS", "--unroll-limit=200000"]
                      + [f"-D{name}" for name in defines]
-                     + [f"-G {value}" for value in params])
+                     + [f"-G {value}" for value in found["params"]])
     gold = " ".join(str(run.ROOT / name) for name in sources)
-    if "KH_RAM_MACROS" in defines:
-        # The RAM macros stay black boxes, compared at their pins
-        stubs = work / "macro_stubs.sv"
-        stubs.write_text(macro_stubs())
-        gold = f"{stubs} {gold}"
     gate = " ".join(str(mutated) if name == row["file"] else str(run.ROOT / name) for name in sources)
-    if "KH_RAM_MACROS" in defines:
-        gate = f"{stubs} {gate}"
-    config = work / "proof.eqy"
-    config.write_text(
-        "[gold]\n"
-        f"read_slang {flags} {gold} --top {top}\n"
-        f"prep -top {top}\n\n"
-        "[gate]\n"
-        f"read_slang {flags} {gate} --top {top}\n"
-        f"prep -top {top}\n\n"
-        "[strategy sat]\n"
-        "use sat\n"
-        "depth 5\n")
-    result = subprocess.run(["eqy", "-f", "proof.eqy", "-j", str(jobs), "-d", "run"], cwd=work,
-                            capture_output=True, text=True)
-    log = result.stdout + result.stderr
-    (work / "proof.log").write_text(log)
-    passed = result.returncode == 0 and "DONE (PASS" in log
-    print(f"{row['id']}: {'proved equivalent' if passed else 'not proved'} ({top})")
+    stubs = "KH_RAM_MACROS" in defines
+    if stubs:
+        # The RAM macros stay black boxes, compared at their pins
+        stub_file = work / "macro_stubs.sv"
+        stub_file.write_text(macro_stubs())
+        gold = f"{stub_file} {gold}"
+        gate = f"{stub_file} {gate}"
+
+    if found["method"] == "reset":
+        passed, note = prove_from_reset(work, flags, gold, gate, top, found, stubs)
+    else:
+        passed, note = prove_partitions(work, flags, gold, gate, top, jobs)
+    verdict = "proved equivalent" if passed else "not proved"
+    print(f"{row['id']}: {verdict} ({top}, method={found['method']}: {note})")
     return passed
 
 
