@@ -310,11 +310,12 @@ without failing, and none is listed.
   to be removed for it to find any enable.
 - The netlist run does not observe clock enables, SF macro enables or error
   events, because the netlist keeps no internal names.
-- Three surviving mutants are waived as equivalent, each with its argument
-  in `dv/mutants/waived.txt`, because no proof of them runs. M27 moves a
-  replay within its bound, M45 sets a reset value that is overwritten before
-  it is read, and M20 reads one step past the slot array, which the proof's
-  front end folds into constants.
+- M27 is waived as equivalent, with its argument in
+  `dv/mutants/waived.txt`, because no proof of it runs. It moves a replay
+  within its bound. M20 (one step past the slot array) is proved partition
+  by partition, and M45 (a reset value overwritten before it is read) by a
+  miter from reset, which assumes reset in the first cycle and equal
+  starting registers (`dv/README.rst`, section 5).
 - The CAM, snoop-unit and line-buffer release proofs are bounded (depth 7,
   8 and 7). The snoop unit's report bound, kh_mem's slots, admission's
   credit counts, the SF lookup bound and the clock-gate hold of the
