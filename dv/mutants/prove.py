@@ -89,6 +89,14 @@ def settings(test):
     return found
 
 
+def claim(test):
+    """What a passed proof of the row shows, with the assumption it rests on."""
+    if settings(test)["method"] == "reset":
+        return ("from reset, assuming reset in the first cycle and every register "
+                "starting equal in both copies")
+    return "in every state, without assumption"
+
+
 def run_tool(command, work, log_name):
     """Exit status and output of a proof tool; status None past the proof limit."""
     process = subprocess.Popen(command, cwd=work, stdout=subprocess.PIPE,
@@ -139,7 +147,8 @@ def prove_partitions(work, flags, gold, gate, top, jobs):
     if status is None:
         return False, f"stopped after {PROOF_LIMIT} s"
     if status == 0 and "DONE (PASS" in log:
-        return True, "every partition"
+        count = len((work / "run" / "partition.list").read_text().splitlines())
+        return True, f"{count} partitions"
     return False, "see proof.log"
 
 
@@ -271,7 +280,7 @@ def prove_from_reset(work, flags, gold, gate, top, found, stubs):
         return False, f"stopped after {PROOF_LIMIT} s"
     unbounded = re.search(r"engine_0 \(abc pdr\) returned PASS", log) is not None
     if status == 0 and "DONE (PASS" in log and unbounded:
-        return True, f"from reset, {len(pairs)} register bits paired"
+        return True, f"{len(pairs)} register bits paired"
     return False, "see proof.log"
 
 
@@ -309,7 +318,7 @@ def prove(row, jobs, top=None, defines=()):
         passed, note = prove_from_reset(work, flags, gold, gate, top, found, stubs)
     else:
         passed, note = prove_partitions(work, flags, gold, gate, top, jobs)
-    verdict = "proved equivalent" if passed else "not proved"
+    verdict = f"proved equivalent {claim(row['test'])}" if passed else "not proved"
     print(f"{row['id']}: {verdict} ({top}, method={found['method']}: {note})")
     return passed
 

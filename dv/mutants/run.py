@@ -197,8 +197,9 @@ def main():
             killed += 1
             print(f"KILLED    {label} by {row['test']}")
         elif verdict == "proved":
+            import prove
             proved += 1
-            print(f"PROVED    {label} equivalent to the design")
+            print(f"PROVED    {label} equivalent to the design {prove.claim(row['test'])}")
         elif verdict == "not proved":
             survived += 1
             print(f"SURVIVED  {label}: equivalence not proved")
