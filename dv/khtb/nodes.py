@@ -386,7 +386,8 @@ class Requester:
                                              txn.resp_err, cycle, txn.sent_cycle,
                                              expect_bad=txn.expect_bad, flit_errs=txn.flit_errs,
                                              excl=excl_monitor(self.port, txn.op, txn.fields),
-                                             forwarded_by=txn.forwarded_by, txn_id=txn.txn_id))
+                                             forwarded_by=txn.forwarded_by, txn_id=txn.txn_id,
+                                             comp_ack=txn.exp_comp_ack and txn.send_comp_ack))
 
     def finish(self, txn, cycle):
         txn.done = True

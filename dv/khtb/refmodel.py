@@ -232,7 +232,7 @@ class Completion:
 
     def __init__(self, port, op, line, ctx, resp_state, resp_err, cycle, sent_cycle,
                  bad=False, expect_bad=False, flit_errs=(), excl=None,
-                 forwarded_by=None, txn_id=None):
+                 forwarded_by=None, txn_id=None, comp_ack=False):
         self.port = port
         self.txn_id = txn_id
         self.op = op
@@ -249,6 +249,8 @@ class Completion:
         # as one
         self.excl = excl
         self.forwarded_by = forwarded_by
+        # A CompAck was sent, so the request held its line until it arrived
+        self.comp_ack = comp_ack
 
 
 # -----------------------------------------------------------------------------
@@ -725,11 +727,76 @@ class HomeModel:
                 return states
             if first_errors is None:
                 first_errors = errors
+        if len(comps) > 4:
+            for base in orders:
+                order = self._early_releases_ahead(line, start, base)
+                if order is not None:
+                    _, end, holders, states = self._run(line, start, order)
+                    self._commit(line, order, end, holders)
+                    return states
         for message in first_errors:
             self.errors.error(message)
         _, end, holders, states = self._run(line, start, comps)
         self._commit(line, comps, end, holders)
         return states
+
+    @staticmethod
+    def _released_early(comp):
+        """The request released without waiting for a CompAck, so its
+        completion can reach its port after that of a request ordered behind it."""
+        return comp.op not in COMP_ACK_REQUIRED and not getattr(comp, "comp_ack", False)
+
+    @staticmethod
+    def _moves_ahead(order, index, highest):
+        """Orders with order[index] moved ahead, to each place from highest
+        down. A completion seen at or before the cycle the request was sent
+        was ordered before it, so no move passes one."""
+        comp = order[index]
+        for place in range(index - 1, -1, -1):
+            if order[place].cycle <= comp.sent_cycle:
+                return
+            if place <= highest:
+                yield order[:place] + [comp] + order[place:index] + order[index + 1:]
+
+    def _first_fault(self, line, start, order):
+        """Index of the first completion of order that breaks a rule, or None."""
+        entry = SfEntry(start.presence, start.uniq)
+        holders = set(self.excl_holders.get(line, ()))
+        for index, comp in enumerate(order):
+            errors = []
+            if self._exclusive(line, comp, holders, errors):
+                entry = self._apply(line, entry, comp, errors)
+            if errors:
+                return index
+        return None
+
+    def _early_releases_ahead(self, line, start, order):
+        """An order that passes, found from order by moving completions of
+        requests that released early ahead of the first completion that fails,
+        or None.
+
+        Each step moves one such completion, the failing one or a later one,
+        to the nearest place at which every completion up to the failing
+        position passes, so the steps end within one per completion."""
+        order = list(order)
+        fault = self._first_fault(line, start, order)
+        while fault is not None:
+            # Only a place at or before the failing position can help it
+            candidates = [self._moves_ahead(order, index, fault) for index in range(fault, len(order))
+                          if self._released_early(order[index])]
+            step = None
+            for moves in candidates:
+                for candidate in moves:
+                    index = self._first_fault(line, start, candidate)
+                    if index is None or index > fault:
+                        step = candidate, index
+                        break
+                if step is not None:
+                    break
+            if step is None:
+                return None
+            order, fault = step
+        return order
 
     @staticmethod
     def _snooped_first(comps):
