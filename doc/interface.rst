@@ -1653,7 +1653,11 @@ the testbench must accept both.
    * - Two requests to one line from different ports
      - Serialized in allocation order, which is free. The later one
        becomes active only after the earlier releases, so the earlier's
-       completion (and CompAck, when expected) comes first.
+       completion (and CompAck, when expected) is sent first. CompData
+       counts as sent when its last beat enters the egress queue of its
+       port. Without CompAck, the earlier's last beat can therefore reach
+       its port after the later's completion reaches another port, while
+       the earlier requester withholds DAT credits.
    * - Two requests to one line from one RN-I
      - Served in arrival order on that port.
    * - Lane 0 and lane 1 allocate the same line in one cycle
