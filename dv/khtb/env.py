@@ -803,24 +803,35 @@ class KhBench:
         start = self.cycle
         # The requesters can be done while the home node still owes a memory
         # write (an AtomicStore's NewData after its early Comp), and that
-        # write's SN-F Comp is the last completion. So the window starts once
-        # every write has landed, from the latest completion.
-        await self.wait_for(lambda: not self._writes_owed()
+        # write's SN-F Comp is the last completion. The write data lands at
+        # the SN-F before that Comp is sent, so the window starts once every
+        # write has landed and the SN-F ports and links are quiet again, from
+        # the latest completion.
+        await self.wait_for(lambda: not self._writes_owed() and not self.busy()
                             and self.cycle >= self.last_completion + IDLE_WINDOW,
                             IDLE_WINDOW + 2000, "idle window")
         late = self.cycle - self.last_completion
         if self.enables_any:
-            self.errors.error(f"clock enables still high {late} cycles after the last completion")
+            self.errors.error(f"clock enables still high {late} cycles after the last completion "
+                              f"({self._enables_text()})")
         flits_before = self._flit_count()
         for _ in range(quiet):
             await FallingEdge(self.dut.i_clk)
             if self.enables_any:
                 self.errors.error(f"clock enable high while idle, {self.cycle - self.last_completion} "
-                                  "cycles after the last completion")
+                                  f"cycles after the last completion ({self._enables_text()})")
                 break
         if self._flit_count() != flits_before or self.busy():
             self.errors.error("home node sent a flit after every transaction had finished")
         del start
+
+    def _enables_text(self):
+        # Read on a failure only, from the nets of interface specification section 13.1
+        parts = []
+        for name in ("cg_en_trk", "cg_en_buf", "cg_en_pipe"):
+            value, has_x = read_int(getattr(self.dut.u_dut, name))
+            parts.append(f"{name}={value:#x}{' with X' if has_x else ''}")
+        return " ".join(parts)
 
     def _writes_owed(self):
         return any(self.oracle.unwritten(line) and not self.oracle.history(line).unknown
