@@ -199,7 +199,12 @@ simulator `test_random` on seed 1 reached the sweep's limit of 20 minutes
 while layout and CI runs loaded the machine, and passed when run again
 alone, in 9 minutes under the simulator and in about a minute under
 Verilator (the second run is among those counted). `test_random` failed
-under Verilator on seeds 14 and 17, as listed in the known issues. Before the changes of
+under Verilator on seeds 14 and 17. Both failures were the testbench's:
+the reference model did not accept a ReadOnce without CompAck whose last
+beat, held by the requester's DAT credits, reached its port after the next
+request of the line completed, and the idle check started its window
+before the last SN-F Comp of an AtomicStore's memory write. Both seeds
+pass under both simulators with the testbench fixed. Before the changes of
 this release, seeds 50 to 80 ran under the simulator (93 runs, 92 passed)
 and seeds 50 to 69 under Verilator (60 runs, 57 passed). Their failures
 were a line-buffer fault, kept as the seed pair
@@ -331,15 +336,12 @@ without failing, and none is listed.
   each that were planned, for machine time: a run of `test_random` or
   `test_random_seeds` takes 4 to 10 minutes under the simulator, so 200
   seeds of the three modules take about 13 hours on one core.
-- Two runs of `test_random` failed under Verilator in the sweep of this
-  release, and their cause is not found. On seed 14,
-  `BackpressureEveryChannelSeed20004` saw a ReadOnce from port 4 to line
-  0x200a complete with no snoop where the reference model expected one to
-  RN-F 0. On seed 17, `SameLineCollisions` found clock enables still high
-  40 cycles after the last completion. Either may be a fault of the design
-  (a missed snoop, an enable held high) or of the testbench under Verilator,
-  and neither seed was run under the simulator
-  (`dv/scripts/seed_sweep.sh -v 14 14 1 test_random`).
+- An AtomicStore's speculative read is dropped and read again when the
+  flow's decision to keep its data reaches the SN-F port in the cycle of
+  the first data beat, because a beat is decided from the registered
+  decision only (microarchitecture section 8). The data is right, and the
+  flow takes about 14 cycles and one SN-F read more. It was seen in
+  `test_random.SameLineCollisions` on sweep seed 17.
 - `.ci/run` took 32 minutes with other work on the machine, past the aim of
   about half an hour. `make coverage` takes most of it, mainly the
   Verilator build of the top.
