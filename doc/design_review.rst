@@ -860,7 +860,8 @@ and the tests named in E1 and E9. IDs begin with E.
        pending snoop term stayed high while a victim waited for its line.
        The victim enable takes its snoop request instead, which needs the
        line, and G3 is caught. ``dv/mutants/run.py``: M26, M29 and M64
-       killed, M27 waived as before, each found at its drawn line.
+       killed, M27 waived as before, each found at its drawn line. M27
+       is now killed by the replay-tick cases of ``make test-pocq``.
    * - E5
      - The direct decision with the buffer count near its limit, and a
        direct path refused for good.
