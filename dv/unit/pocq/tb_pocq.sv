@@ -10,6 +10,7 @@ module tb_pocq;
   localparam int SNP_LAT = 4;
   localparam int MEM_LAT = 6;
   localparam int WR_LAT  = 5;
+  localparam int AMO_LAT = 4;
   localparam int TIMEOUT = 3000;
 
   logic i_clk = 1'b0;
@@ -81,6 +82,8 @@ module tb_pocq;
   logic                        amo_req_valid;
   kh_amo_req_t                 amo_req;
   logic [NUM_TRK-1:0]          amo_visible;
+  logic                        amo_done_valid;
+  kh_ctx_t                     amo_done_ctx;
   logic                        excl_req_valid;
   kh_excl_req_t                excl_req;
   logic                        excl_done_valid;
@@ -151,8 +154,8 @@ module tb_pocq;
     .o_amo_req_valid    (amo_req_valid),
     .o_amo_req          (amo_req),
     .i_amo_req_ready    (1'b1),
-    .i_amo_done_valid   (1'b0),
-    .i_amo_done_ctx     ('0),
+    .i_amo_done_valid   (amo_done_valid),
+    .i_amo_done_ctx     (amo_done_ctx),
     .o_amo_visible      (amo_visible),
     .o_excl_req_valid   (excl_req_valid),
     .o_excl_req         (excl_req),
@@ -225,6 +228,8 @@ module tb_pocq;
   bit          snp_dirty [kh_line_t];
   kh_resp_err_e snp_err [kh_line_t];
   int          mem_drop [kh_line_t];
+  bit          dat_hold [kh_line_t];
+  bit          done_hold [kh_line_t];
   kh_resp_err_e mem_wr_err [kh_line_t];
   kh_resp_t    cb_resp [kh_line_t];
 
@@ -233,7 +238,7 @@ module tb_pocq;
   typedef struct {int cyc; int ctx; kh_rd_dec_e action; kh_cstate_e state;} dec_log_t;
   typedef struct {int cyc; int ctx; kh_line_t line; bit full;} wr_log_t;
   typedef struct {int cyc; int ctx; kh_line_t line; kh_snp_op_e op; kh_rnf_vec_t targets;} snp_log_t;
-  typedef struct {int cyc; int ctx; bit reserve;} buf_log_t;
+  typedef struct {int cyc; int ctx; bit reserve; int count;} buf_log_t;
   typedef struct {int cyc; int ctx; kh_resp_t resp;} send_log_t;
   typedef struct {int cyc; int port; kh_rsp_flit_t flit;} rsp_log_t;
   typedef struct {int cyc; kh_err_evt_t evt;} err_log_t;
@@ -279,7 +284,7 @@ module tb_pocq;
   // ---------------------------------------------------------------------------
 
   typedef enum {
-    EV_SF_RES, EV_SNP_DONE, EV_RD_EVT, EV_WR_EVT, EV_SENT, EV_DAT, EV_ACK, EV_VICTIM
+    EV_SF_RES, EV_SNP_DONE, EV_RD_EVT, EV_WR_EVT, EV_SENT, EV_DAT, EV_ACK, EV_VICTIM, EV_AMO_DONE
   } ev_kind_e;
 
   typedef struct {
@@ -310,6 +315,7 @@ module tb_pocq;
   int       held_bufs;
   int       held_seen;
   bit       buf_held [int];
+  int       buf_count [int];
   bit       spec_open [int];
 
   // ---------------------------------------------------------------------------
@@ -384,6 +390,7 @@ module tb_pocq;
     bit  dat_used;
     bit  ack_used [NUM_RN];
     bit  victim_used;
+    bit  amo_used;
 
     keep.delete();
     sf_res_valid     <= '0;
@@ -394,6 +401,7 @@ module tb_pocq;
     sent_evt_valid   <= 1'b0;
     dat_evt_valid    <= 1'b0;
     rsp_in_valid     <= '0;
+    amo_done_valid   <= 1'b0;
     if (!i_rst_n) begin
       events.delete();
     end else begin
@@ -403,6 +411,7 @@ module tb_pocq;
       foreach (ack_used[p]) ack_used[p] = 1'b0;
       snp_used  = 1'b0;
       victim_used = 1'b0;
+      amo_used  = 1'b0;
       sent_used = 1'b0;
       dat_used  = 1'b0;
       foreach (events[i]) begin
@@ -430,7 +439,7 @@ module tb_pocq;
                 done = 1'b1;
               end
             end
-            EV_SNP_DONE: if (!snp_used && !done_stall) begin
+            EV_SNP_DONE: if (!snp_used && !done_stall && !done_hold.exists(ev.line)) begin
               snp_used = 1'b1;
               snp_done_valid      <= 1'b1;
               snp_done            <= '0;
@@ -450,7 +459,7 @@ module tb_pocq;
                 mem_rd_evt[s].ctx      <= kh_ctx_t'(ev.ctx);
                 mem_rd_evt[s].kind     <= ev.mem_kind;
                 done = 1'b1;
-                if (ev.mem_kind == MEM_EVT_RD_DONE && ctx_txn.exists(ev.ctx))
+                if (ev.mem_kind == MEM_EVT_RD_DONE && !ev.flag && ctx_txn.exists(ev.ctx))
                   txns[ctx_txn[ev.ctx]].completions++;
               end
             end
@@ -475,7 +484,8 @@ module tb_pocq;
               done = 1'b1;
               if (!ev.flag && ctx_txn.exists(ev.ctx)) txns[ctx_txn[ev.ctx]].completions++;
             end
-            EV_DAT: if (!dat_used && !dat_stall) begin
+            EV_DAT: if (!dat_used && !dat_stall && !(ctx_txn.exists(ev.ctx) &&
+                        dat_hold.exists(txns[ctx_txn[ev.ctx]].line))) begin
               dat_used = 1'b1;
               dat_evt_valid   <= 1'b1;
               dat_evt         <= '0;
@@ -501,6 +511,12 @@ module tb_pocq;
               sf_victim       <= ev.victim;
               done = 1'b1;
             end
+            EV_AMO_DONE: if (!amo_used) begin
+              amo_used = 1'b1;
+              amo_done_valid <= 1'b1;
+              amo_done_ctx   <= kh_ctx_t'(ev.ctx);
+              done = 1'b1;
+            end
             default: ;
           endcase
         end
@@ -523,10 +539,11 @@ module tb_pocq;
     end
   end
 
-  // Line buffers as the real unit grants them: all or nothing, keeping the
-  // reserve for the requests that may use it. The grant reads the count as
-  // registered at the last edge, because the monitor updates held_bufs at the
-  // edge itself and a gated register in the tracker samples a delta later.
+  // Line buffers as the real unit grants them: all or nothing, counting an
+  // atomic's three, and keeping the reserve for the requests that may use
+  // it. The grant reads the count as registered at the last edge, because
+  // the monitor updates held_bufs at the edge itself and a gated register in
+  // the tracker samples a delta later.
   assign buf_alloc_gnt = buf_alloc_valid && (NUM_DBUF - held_seen >= int'(buf_alloc.count) +
                                              (buf_alloc.use_reserve ? 0 : DBUF_RESERVE));
 
@@ -573,6 +590,16 @@ module tb_pocq;
               txns[int'(mem_rd.txn_id)].port == int'(mem_rd.port), "read for the wrong requester");
         if (mem_rd.mode == RD_SPEC) begin
           spec_open[int'(mem_rd.ctx)] = 1'b1;
+        end else if (mem_rd.mode == RD_BUF) begin
+          // An atomic's InitialData goes to its buffer, not the requester
+          ev = '{default: 0};
+          ev.due = cycle + MEM_LAT;
+          ev.kind = EV_RD_EVT;
+          ev.ctx = int'(mem_rd.ctx);
+          ev.line = mem_rd.line;
+          ev.mem_kind = MEM_EVT_RD_DONE;
+          ev.flag = 1'b1;
+          schedule(ev);
         end else begin
           ev = '{default: 0};
           ev.due = cycle + MEM_LAT;
@@ -598,6 +625,16 @@ module tb_pocq;
         dec_log.push_back('{cycle, c, mem_dec.action, mem_dec.resp.state});
         check(spec_open.exists(c) && spec_open[c], "decision without an open speculative read");
         spec_open[c] = 1'b0;
+        if (mem_dec.action == DEC_TO_BUF) begin
+          ev = '{default: 0};
+          ev.kind = EV_RD_EVT;
+          ev.ctx = c;
+          ev.line = ctx_line[c];
+          ev.due = cycle + MEM_LAT;
+          ev.mem_kind = MEM_EVT_RD_DONE;
+          ev.flag = 1'b1;
+          schedule(ev);
+        end
         if (mem_dec.action == DEC_CONFIRM) begin
           ev = '{default: 0};
           ev.kind = EV_RD_EVT;
@@ -645,10 +682,11 @@ module tb_pocq;
       if (buf_alloc_valid && buf_alloc_gnt) begin
         int c;
         c = int'(buf_alloc.ctx);
-        buf_log.push_back('{cycle, c, buf_alloc.use_reserve});
+        buf_log.push_back('{cycle, c, buf_alloc.use_reserve, int'(buf_alloc.count)});
         check(!(buf_held.exists(c) && buf_held[c]), "second buffer for one context");
-        buf_held[c] = 1'b1;
-        held_bufs++;
+        buf_held[c]  = 1'b1;
+        buf_count[c] = int'(buf_alloc.count);
+        held_bufs += buf_count[c];
       end
       if (snp_req_valid && snp_req_ready) begin
         snp_log.push_back('{cycle, int'(snp_req.ctx), snp_req.line, snp_req.opcode,
@@ -657,6 +695,7 @@ module tb_pocq;
         ev = '{default: 0};
         ev.kind = EV_SNP_DONE;
         ev.ctx  = int'(snp_req.ctx);
+        ev.line = snp_req.line;
         ev.due  = cycle + SNP_LAT;
         // A holder returns data only where a U copy can exist, which the
         // tracker shows by owning a buffer
@@ -671,8 +710,8 @@ module tb_pocq;
         c = int'(buf_free_ctx);
         free_log.push_back(c);
         check(buf_held.exists(c) && buf_held[c], "free of a buffer not held");
+        if (buf_held.exists(c) && buf_held[c]) held_bufs -= buf_count[c];
         buf_held[c] = 1'b0;
-        held_bufs--;
       end
       if (buf_send_valid && buf_send_ready) begin
         int c;
@@ -737,6 +776,13 @@ module tb_pocq;
           end
         end
       end
+      if (amo_req_valid) begin
+        ev = '{default: 0};
+        ev.kind = EV_AMO_DONE;
+        ev.ctx  = int'(amo_req.ctx);
+        ev.due  = cycle + AMO_LAT;
+        schedule(ev);
+      end
       if (err_valid) err_log.push_back('{cycle, err});
       if (vb_free_valid) vb_log.push_back('{cycle, int'(vb_free)});
       if (sf_victim_valid) victim_cycles.push_back(cycle);
@@ -793,6 +839,8 @@ module tb_pocq;
     snp_dirty.delete();
     snp_err.delete();
     mem_drop.delete();
+    dat_hold.delete();
+    done_hold.delete();
     mem_wr_err.delete();
     cb_resp.delete();
     lkup_log.delete();
@@ -813,6 +861,7 @@ module tb_pocq;
     ctx_txn.delete();
     ctx_line.delete();
     buf_held.delete();
+    buf_count.delete();
     spec_open.delete();
     held_bufs = 0;
     repeat (4) @(posedge i_clk);
