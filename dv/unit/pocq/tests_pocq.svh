@@ -429,6 +429,221 @@ task automatic t_direct_behind_held();
   check(send_log.size() == 1 && send_log[0].resp.state == CS_SC, "CompData SC");
 endtask
 
+// Victims waiting on their snoops and writes waiting for their data hold the
+// given number of line buffers. Each holder is released by its own line.
+task automatic hold_buffers(input string name, input int count);
+  int held;
+  held = 0;
+  for (int v = 0; v < NUM_VB && held < count; v++) begin
+    done_hold[line_of(200 + v)] = 1'b1;
+    inject_victim(v, line_of(200 + v), bit_of(6), 1'b1);
+    held++;
+  end
+  for (int w = 0; held < count; w++) begin
+    dat_hold[line_of(300 + w)] = 1'b1;
+    issue(60 + w, REQ_WRITE_NO_SNP_FULL, 9, line_of(300 + w), 1'b0);
+    held++;
+  end
+  repeat (8) @(posedge i_clk);
+  check(held_bufs == count, $sformatf("%s: %0d buffers held, not %0d", name, held_bufs, count));
+endtask
+
+// Latest record of a context or line, because a freed entry is reused
+function automatic int buf_alloc_at(input int ctx);
+  int k;
+  k = -1;
+  foreach (buf_log[i]) if (buf_log[i].ctx == ctx) k = i;
+  return k;
+endfunction
+
+function automatic int snoop_at(input kh_line_t l);
+  int k;
+  k = -1;
+  foreach (snp_log[i]) if (snp_log[i].line == l) k = i;
+  return k;
+endfunction
+
+function automatic int result_of(input int ctx);
+  int k;
+  k = -1;
+  foreach (res_log[i]) if (res_log[i].ctx == ctx && !res_log[i].replay) k = i;
+  return k;
+endfunction
+
+function automatic int find_send(input int ctx);
+  foreach (send_log[i]) if (send_log[i].ctx == ctx) return i;
+  return -1;
+endfunction
+
+function automatic int find_free(input int ctx);
+  foreach (free_log[i]) if (free_log[i] == ctx) return i;
+  return -1;
+endfunction
+
+// With 24 buffers in use, the engine grants an atomic its three buffers in
+// the cycle the direct path decides a read's snoop. The direct buffer one
+// cycle later is the 28th in use, the last outside the reserve, and is
+// granted.
+task automatic t_direct_buffer_limit_atomic();
+  // Room for the atomic's three buffers and the direct one
+  localparam int HELD = NUM_DBUF - DBUF_RESERVE - 4;
+  // Issue cycles from the read to the atomic that put the atomic's buffer
+  // grant in the cycle of the read's lookup result
+  localparam int ATOMIC_GAP = 2;
+  string     name;
+  kh_line_t  l;
+  kh_line_t  la;
+  kh_alloc_t a;
+  int        r;
+  int        cr;
+  int        ca;
+  int        br;
+  int        ba;
+  int        s;
+  name = "direct_buffer_limit_atomic";
+  begin_test(name);
+  l  = line_of(19);
+  la = line_of(90);
+  sf_presence[l] = bit_of(3);
+  sf_uniq[l]     = 1'b1;
+  snp_got[l]     = 1'b1;
+  hold_buffers(name, HELD);
+
+  issue(40, REQ_READ_SHARED, 1, l);
+  repeat (ATOMIC_GAP - 1) @(posedge i_clk);
+  note_txn(41, REQ_ATOMIC_LOAD, 2, la, 1'b0);
+  a          = make_req(41, REQ_ATOMIC_LOAD, 2, la, 1'b0);
+  a.req.size = 3'd3;
+  alloc_staged[0]       = a;
+  alloc_staged_valid[0] = 1'b1;
+  @(posedge i_clk);
+  txns[41].alloc_cycle = cycle;
+
+  // Counted in the cycle after the direct allocation
+  r = -1;
+  for (int n = 0; n < 20; n++) begin
+    @(posedge i_clk);
+    #0.1;
+    r = result_of(ctx_of(40));
+    if (r >= 0 && cycle - 1 > res_log[r].cyc) break;
+  end
+  cr = ctx_of(40);
+  ca = ctx_of(41);
+  br = buf_alloc_at(cr);
+  ba = buf_alloc_at(ca);
+  s  = snoop_at(l);
+  check(r >= 0, {name, ": no lookup result for the read"});
+  check(ba >= 0 && buf_log[ba].count == 3, {name, ": atomic not granted three buffers"});
+  if (r >= 0 && ba >= 0) begin
+    check(buf_log[ba].cyc == res_log[r].cyc,
+          $sformatf("%s: atomic buffers in cycle %0d, read result in cycle %0d", name,
+                    buf_log[ba].cyc, res_log[r].cyc));
+  end
+  check(br >= 0 && r >= 0 && buf_log[br].cyc == res_log[r].cyc + 1 && buf_log[br].count == 1 &&
+        !buf_log[br].reserve, {name, ": direct buffer not granted after the result"});
+  check(s >= 0 && r >= 0 && snp_log[s].cyc == res_log[r].cyc + 1 && snp_log[s].ctx == cr,
+        {name, ": snoop not sent on the direct path"});
+  check(br >= 0 && s >= 0 && buf_log[br].cyc == snp_log[s].cyc,
+        {name, ": buffer not bound with the snoop"});
+  check(free_log.size() == 0, {name, ": a buffer freed before the count was read"});
+  check(held_bufs == NUM_DBUF - DBUF_RESERVE,
+        $sformatf("%s: %0d buffers in use, not %0d", name, held_bufs, NUM_DBUF - DBUF_RESERVE));
+
+  dat_hold.delete();
+  done_hold.delete();
+  end_test(name);
+  check(find_send(cr) >= 0 && send_log[find_send(cr)].resp.state == CS_SC,
+        {name, ": read not given CompData SC"});
+  check(find_send(ca) >= 0 && send_log[find_send(ca)].resp.state == CS_I,
+        {name, ": atomic not given CompData I"});
+endtask
+
+// With 25 buffers in use the direct path stands aside and the read's snoop
+// and buffer go through the engine. A free that brings the count to 24 lets
+// the next read take the direct path again.
+task automatic t_direct_buffer_limit_refused();
+  localparam int HELD = NUM_DBUF - DBUF_RESERVE - 3;
+  string    name;
+  kh_line_t la;
+  kh_line_t lb;
+  int       ca;
+  int       cb;
+  int       cw;
+  int       r;
+  int       b;
+  int       s;
+  int       n;
+  name = "direct_buffer_limit_refused";
+  begin_test(name);
+  la = line_of(19);
+  lb = line_of(20);
+  sf_presence[la] = bit_of(3);
+  sf_uniq[la]     = 1'b1;
+  snp_got[la]     = 1'b1;
+  sf_presence[lb] = bit_of(5);
+  sf_uniq[lb]     = 1'b1;
+  snp_got[lb]     = 1'b1;
+  hold_buffers(name, HELD);
+
+  // Refused with 25 in use
+  issue(40, REQ_READ_SHARED, 1, la);
+  @(posedge i_clk);
+  #0.1;
+  ca = ctx_of(40);
+  n  = 0;
+  while (find_free(ca) < 0 && n < 200) begin
+    @(posedge i_clk);
+    n++;
+  end
+  #0.1;
+  r = result_of(ca);
+  b = buf_alloc_at(ca);
+  s = snoop_at(la);
+  check(r >= 0, {name, ": no lookup result for the first read"});
+  check(s >= 0 && r >= 0 && snp_log[s].cyc > res_log[r].cyc + 1,
+        {name, ": direct snoop sent with 25 in use"});
+  check(b >= 0 && s >= 0 && buf_log[b].cyc < snp_log[s].cyc,
+        {name, ": first read's buffer not taken through the engine"});
+  check(find_free(ca) >= 0, {name, ": first read kept its buffer"});
+  repeat (2) @(posedge i_clk);
+  check(held_bufs == HELD,
+        $sformatf("%s: %0d buffers in use after the first read", name, held_bufs));
+
+  // One write gets its data and frees its buffer
+  cw = ctx_of(60);
+  dat_hold.delete(line_of(300));
+  n = 0;
+  while (find_free(cw) < 0 && n < 200) begin
+    @(posedge i_clk);
+    n++;
+  end
+  @(posedge i_clk);
+  #0.1;
+  check(find_free(cw) >= 0, {name, ": released write did not free its buffer"});
+  check(held_bufs == HELD - 1,
+        $sformatf("%s: %0d buffers in use after the free", name, held_bufs));
+
+  // Accepted with 24 in use
+  issue(41, REQ_READ_SHARED, 2, lb);
+  repeat (8) @(posedge i_clk);
+  #0.1;
+  cb = ctx_of(41);
+  r  = result_of(cb);
+  b  = buf_alloc_at(cb);
+  s  = snoop_at(lb);
+  check(r >= 0, {name, ": no lookup result for the second read"});
+  check(b >= 0 && r >= 0 && buf_log[b].cyc == res_log[r].cyc + 1 && !buf_log[b].reserve,
+        {name, ": direct buffer not taken after the free"});
+  check(s >= 0 && r >= 0 && snp_log[s].cyc == res_log[r].cyc + 1,
+        {name, ": direct snoop not sent after the free"});
+  check(b >= 0 && s >= 0 && buf_log[b].cyc == snp_log[s].cyc,
+        {name, ": buffer not bound with the snoop after the free"});
+
+  dat_hold.delete();
+  done_hold.delete();
+  end_test(name);
+endtask
+
 // -----------------------------------------------------------------------------
 // Memory write response order
 // -----------------------------------------------------------------------------
@@ -1109,6 +1324,8 @@ task automatic run_all();
   t_direct_fallback(1'b0);
   t_direct_two_results();
   t_direct_behind_held();
+  t_direct_buffer_limit_atomic();
+  t_direct_buffer_limit_refused();
   t_comp_before_data();
   t_write_comp_first(1'b0);
   t_write_comp_first(1'b1);
