@@ -882,10 +882,13 @@ and the tests named in E1 and E9. IDs begin with E.
        would wrap it and refuse the direct path until the next reset.
      - ``a_direct_buffer_granted``, ``a_buffers_counted``,
        ``a_free_counted`` and the take and free pick checks in
-       ``make test-pocq``, ``test_dct`` and ``test_latency``. The proposed
-       tracker unit case (24 buffers held, an atomic's allocation in the
-       decision cycle, the direct buffer granted as the 28th) is not
-       written.
+       ``make test-pocq``, ``test_dct`` and ``test_latency``. Tracker unit
+       cases of ``make test-pocq``: ``direct_buffer_limit_atomic`` holds 24
+       buffers, puts an atomic's allocation in the decision cycle and sees
+       the direct buffer granted as the 28th, and
+       ``direct_buffer_limit_refused`` sees the path refused with 25 in use
+       and taken again after one free brings the count to 24. Both pass on
+       seeds 1 and 2 of both builds.
    * - E6
      - Events that pass through the sender's own output logic: the memory
        port's pick of a dropped slot and the line buffers' round robin of

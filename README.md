@@ -345,10 +345,6 @@ without failing, and none is listed.
 - `.ci/run` took 32 minutes with other work on the machine, past the aim of
   about half an hour. `make coverage` takes most of it, mainly the
   Verilator build of the top.
-- The tracker unit case proposed for the buffer count at its limit (24
-  buffers held and an atomic's allocation in the decision cycle) is not
-  written. The count and its bound are checked by assertions in every test
-  (design review E5).
 - A victim context reports a back-invalidation's snoop and write errors as
   two events of count one rather than one merged event. The counts are
   right.
