@@ -13,17 +13,39 @@ as drawn in the design and once with the mutant applied. The words after
     param=NAME=VALUE parameter of the top module
     method=partition eqy compares the two partition by partition (default)
     method=reset     SymbiYosys proves a miter of the two from reset
+    method=pairs     yosys proves each pair of signals of equal name
     reset=PORT       active-low reset of method=reset (default i_rst_n)
     clock=PORT       clock of method=reset (default i_clk)
+    arrays=registers unpacked arrays are read as registers, not memories
 
 Memory ports are collected straight after reading, before any optimisation,
 so both copies keep them in source order. eqy pairs the ports of a memory by
 position, and the optimiser reorders them when the mutant shifts the
 numbering of cells.
 
+With arrays=registers every unpacked array is read as registers under its
+own name, which both copies share. This is for a mutant that adds or drops a
+write of an array, which would leave the two copies with memories of
+different port counts that eqy cannot pair.
+
 The partition method proves each register's next value and each output from
 the matched registers and inputs, so it holds in every state, reachable or
 not. It adds no assumption.
+
+The pairs method proves, in one yosys run (equiv_make, equiv_simple), that
+every pair of named signals of equal name, outputs and registers included,
+carries the same value whenever the pairs that feed it and the shared inputs
+do. No cone reaches back more than one register stage, so by induction over
+clock edges the copies agree in every state that starts with paired
+registers equal. A register found in one copy only is free, and so are the
+undefined bits of the mutant. Any pair left unproved fails the proof. The
+solver steps every register in every cycle, but each next value is proved
+for any value of its sources, so the proof holds for any pattern of edges of
+any clock, provided a paired register has the same clock and edge in both
+copies. That is checked, because the solver itself ignores clocks. Memories,
+black boxes and registers with an asynchronous reset or load are refused.
+The method is for a module that the partition method cannot pair, or only
+in close to the time limit.
 
 The reset method is for a mutant that differs only in states the design never
 reaches after reset. The two copies share every input, and an assertion
@@ -49,10 +71,12 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 import run  # noqa: E402
 
 FILE_LIST = run.ROOT / "rtl" / "kh_hnf.f"
-METHODS = ("partition", "reset")
+METHODS = ("partition", "reset", "pairs")
+ARRAYS = ("memories", "registers")
 PROOF_LIMIT = run.TIME_LIMIT - 100
 REGISTERS = {"$dff", "$dffe", "$sdff", "$sdffe", "$sdffce", "$adff", "$adffe",
              "$aldff", "$aldffe", "$dffsr", "$dffsre", "$ff"}
+ASYNCHRONOUS = {"$adff", "$adffe", "$aldff", "$aldffe", "$dffsr", "$dffsre"}
 
 
 def macro_stubs():
@@ -73,13 +97,15 @@ def settings(test):
     or 'equivalent method=reset'.
     """
     found = {"method": "partition", "top": None, "defines": [], "params": [],
-             "reset": "i_rst_n", "clock": "i_clk"}
+             "reset": "i_rst_n", "clock": "i_clk", "arrays": "memories"}
     for word in test.split()[1:]:
         key, _, value = word.partition("=")
         if key in ("top", "reset", "clock") and value:
             found[key] = value
         elif key == "method" and value in METHODS:
             found["method"] = value
+        elif key == "arrays" and value in ARRAYS:
+            found["arrays"] = value
         elif key == "define":
             found["defines"].append(value)
         elif key == "param":
@@ -91,9 +117,12 @@ def settings(test):
 
 def claim(test):
     """What a passed proof of the row shows, with the assumption it rests on."""
-    if settings(test)["method"] == "reset":
+    method = settings(test)["method"]
+    if method == "reset":
         return ("from reset, assuming reset in the first cycle and every register "
                 "starting equal in both copies")
+    if method == "pairs":
+        return "in every state, assuming registers of equal name start equal in both copies"
     return "in every state, without assumption"
 
 
@@ -149,6 +178,93 @@ def prove_partitions(work, flags, gold, gate, top, jobs):
     if status == 0 and "DONE (PASS" in log:
         count = len((work / "run" / "partition.list").read_text().splitlines())
         return True, f"{count} partitions"
+    return False, "see proof.log"
+
+
+# -----------------------------------------------------------------------------
+# Signal pairs of equal name
+# -----------------------------------------------------------------------------
+
+def register_clocks(module):
+    """Clock of every named register bit of one copy, or an error text.
+
+    A bit is keyed by wire name and index, and a clock is given as its edge
+    with each name its net carries.
+    """
+    names = {}
+    for name, net in module["netnames"].items():
+        if not net["hide_name"]:
+            for index, bit in enumerate(net["bits"]):
+                names.setdefault(bit, set()).add((name, index))
+    clocks = {}
+    for name, cell in module["cells"].items():
+        kind = cell["type"]
+        if not kind.startswith("$"):
+            return None, f"black box {kind} ({name}) is not supported"
+        if kind.startswith(("$mem", "$dlatch", "$adlatch")) or kind in ASYNCHRONOUS:
+            return None, f"{kind} {name} is not supported"
+        if kind not in REGISTERS:
+            continue
+        if kind == "$ff":
+            clock = {"every cycle"}
+        else:
+            edge = "rising" if int(str(cell["parameters"]["CLK_POLARITY"]), 2) else "falling"
+            clock = {f"{edge} {alias}[{index}]"
+                     for alias, index in names.get(cell["connections"]["CLK"][0], ())}
+            if not clock:
+                return None, f"register {name} has a clock without a name"
+        for bit in cell["connections"]["Q"]:
+            for alias in names.get(bit, ()):
+                clocks[alias] = clock
+    return clocks, None
+
+
+def prove_pairs(work, flags, gold, gate, top, stubs):
+    if stubs:
+        return False, "black boxes are not supported by method=pairs"
+    (work / "copies.ys").write_text(
+        f"{read_design(flags, gold, top)}"
+        "flatten\n"
+        f"rename {top} gold\n"
+        "design -stash gold\n"
+        f"{read_design(flags, gate, top)}"
+        "flatten\n"
+        f"rename {top} gate\n"
+        "setundef -undriven -anyseq\n"
+        "setundef -anyseq\n"
+        "design -stash gate\n"
+        "design -copy-from gold -as gold gold\n"
+        "design -copy-from gate -as gate gate\n"
+        "write_rtlil copies.il\n"
+        "write_json copies.json\n")
+    status, log = run_tool(["yosys", "-q", "-l", "copies.log", "copies.ys"], work, "yosys.log")
+    if status != 0:
+        return False, "copies not read, see copies.log"
+
+    # The solver steps every register in every cycle, so a register must
+    # have the same clock in both copies
+    modules = json.loads((work / "copies.json").read_text())["modules"]
+    gold_clocks, error = register_clocks(modules["gold"])
+    if not error:
+        gate_clocks, error = register_clocks(modules["gate"])
+    if error:
+        return False, error
+    for name in sorted(gold_clocks.keys() & gate_clocks.keys()):
+        if not gold_clocks[name] & gate_clocks[name]:
+            return False, f"register {name[0]}[{name[1]}] changes clock"
+
+    (work / "pairs.ys").write_text(
+        "read_rtlil copies.il\n"
+        "equiv_make gold gate equiv\n"
+        "hierarchy -top equiv\n"
+        "equiv_simple\n"
+        "equiv_status -assert\n")
+    status, log = run_tool(["yosys", "-l", "proof.log", "pairs.ys"], work, "pairs.log")
+    if status is None:
+        return False, f"stopped after {PROOF_LIMIT} s"
+    found = re.findall(r"Of those cells (\d+) are proven and (\d+) are unproven", log)
+    if status == 0 and found and found[-1][1] == "0" and int(found[-1][0]) > 0:
+        return True, f"{found[-1][0]} signal bits paired"
     return False, "see proof.log"
 
 
@@ -304,6 +420,8 @@ def prove(row, jobs, top=None, defines=()):
     flags = " ".join(["-DSYNTHESIS", "--unroll-limit=200000"]
                      + [f"-D{name}" for name in defines]
                      + [f"-G {value}" for value in found["params"]])
+    if found["arrays"] == "registers":
+        flags += " --no-implicit-memories"
     gold = " ".join(str(run.ROOT / name) for name in sources)
     gate = " ".join(str(mutated) if name == row["file"] else str(run.ROOT / name) for name in sources)
     stubs = "KH_RAM_MACROS" in defines
@@ -316,6 +434,8 @@ def prove(row, jobs, top=None, defines=()):
 
     if found["method"] == "reset":
         passed, note = prove_from_reset(work, flags, gold, gate, top, found, stubs)
+    elif found["method"] == "pairs":
+        passed, note = prove_pairs(work, flags, gold, gate, top, stubs)
     else:
         passed, note = prove_partitions(work, flags, gold, gate, top, jobs)
     verdict = f"proved equivalent {claim(row['test'])}" if passed else "not proved"
