@@ -1,5 +1,57 @@
 # Changelog
 
+## Unreleased
+
+The RTL is unchanged since release 1.1. Every deliberate test bug of the
+mutant table is now killed by a test or proved equivalent, none is waived,
+and rows that had left the table are back. Two failures of the random
+seed sweep were traced to the testbench and fixed there.
+
+### Added
+
+- Mutant rows M102 to M114 put back the faults of rows that left the table
+  while the job of their lines is still done, on the lines that now do it
+  (`from` column, testbench guide section 5.2).
+- Mutant proofs from reset (`method=reset`): SymbiYosys proves a miter of a
+  module and its mutant unbounded, for faults that differ only in states
+  never reached after reset.
+- Mutant proofs by named pairs (`method=pairs`, with `arrays=registers`):
+  every named signal of the two copies is paired and proved equal from the
+  other pairs, for modules with gated clocks whose arrays the mutant gives
+  another write port.
+- Tracker testbench cases `replay_tick_held0` and `replay_tick_held5`: a
+  replayed lookup with no victim free waits the eight steps of the replay
+  tick, also while another entry is held open.
+- Tracker testbench cases `direct_buffer_limit_atomic` and
+  `direct_buffer_limit_refused`: with 24 line buffers held, a direct snoop
+  decided in the cycle of an atomic's allocation is granted the 28th buffer,
+  and with 25 held the direct path is refused until a free brings the count
+  down (design review E5). The testbench's line-buffer model counts an
+  allocation's size, and its atomic unit answers.
+
+### Changed
+
+- `make mutants` runs the whole table, prints the counts of killed, proved,
+  waived, surviving and not-run rows, and fails with more than two waived.
+- The mutant runner follows a row from the commit that gave it its file,
+  line and fault, and no longer moves a row to the nearest line of equal
+  text. M24, whose line was gone, left the table.
+- Mutant proofs collect memory ports before optimisation, so eqy pairs
+  them in source order. M20, M45 and M114 are proved, and M27 is killed by
+  the tracker testbench.
+- Specification section 8: two requests to one line complete in the order
+  their completions are sent, and CompData counts as sent when its last
+  beat enters its port's egress queue.
+- Microarchitecture section 7 describes the replay tick.
+
+### Fixed
+
+- The reference model did not accept a ReadOnce without CompAck whose last
+  beat, held by the requester's DAT credits, reached its port after the
+  next request of the line completed.
+- The idle check could start its window before the last SN-F Comp of an
+  AtomicStore's memory write.
+
 ## 1.1
 
 Release 1.1 meets the clock after synthesis of both builds, lowers the

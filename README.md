@@ -136,7 +136,7 @@ those of the requirements and apply to the full build.
 | Synthesized reduced netlist out of reset from an unknown start | every control output known | passes | `make netlist-xcheck` |
 | Line and branch coverage of the RTL (Verilator's line and branch points) | at least 90% each | 99.8% of lines (1,929 of 1,933 points), 98.4% of branches (1,212 of 1,232), under Verilator with every test and unit testbench passing; 324 of 383 cover points hit, every hole with its reason | `make coverage` |
 | Formal properties | proved at small sizes | 54 of 54, of which 6 bounded (depth 7 to 8) in the CAM, snoop-unit and line-buffer proofs | `make formal` |
-| Mutants (deliberate test bugs) | none surviving, at most two waived | 69 killed, 3 proved equivalent, 3 equivalent and waived with their arguments, none surviving; 35 of 35 clock-enable faults caught by their hold assertions | `make mutants` |
+| Mutants (deliberate test bugs) | none surviving, at most two waived | 87 rows: 79 killed, 8 proved equivalent (two of them under a stated assumption), none waived, none surviving; 35 of 35 clock-enable faults caught by their hold assertions | `make mutants` |
 
 The single-owner hit is measured on the forwarding snoop and meets its
 limit with no margin. The first 4-way figure is taken with the way count
