@@ -204,7 +204,11 @@ the reference model did not accept a ReadOnce without CompAck whose last
 beat, held by the requester's DAT credits, reached its port after the next
 request of the line completed, and the idle check started its window
 before the last SN-F Comp of an AtomicStore's memory write. Both seeds
-pass under both simulators with the testbench fixed. Before the changes of
+pass under both simulators with the testbench fixed. With those fixes the
+random modules ran on seeds 1 to 40 each under Verilator (120 runs, 118
+passed). `test_random` and `test_random_seeds` on seed 35 reached the limit
+of 20 minutes while `.ci/run` loaded the machine, and passed when run again
+alone, in about a minute each. Before the changes of
 this release, seeds 50 to 80 ran under the simulator (93 runs, 92 passed)
 and seeds 50 to 69 under Verilator (60 runs, 57 passed). Their failures
 were a line-buffer fault, kept as the seed pair
@@ -254,12 +258,11 @@ block equal to its RTL, and `make netlist-sim` and `make netlist-xcheck`
 run a top-level test and the reset check on the synthesized netlist.
 
 On a clean clone with eight cores and an empty HOME, `.ci/run` (the
-packages, then the six targets above) took 32 minutes on the tree of this
-release, with bandwidth and seed-sweep runs on the machine beside it, and
-every target passed: 202 top-level tests, every unit testbench, 54 of 54
-proofs, the coverage figures above and every mutant and gating row. A run
-before it failed only in `make coverage`, because Verilator refused a
-format flag in the register unit testbench, which was then changed.
+packages, then the six targets above) took 32 minutes on the present tree,
+with a seed sweep on the machine beside it, and every target passed: 202
+top-level tests, every unit testbench, 54 of 54 proofs, the coverage
+figures above, 87 of 87 mutant rows (79 killed, 8 proved) and 35 of 35
+gating rows.
 
 The tools needed are Verilator, slang, Yosys with eqy and SymbiYosys, the
 team's simulator and synthesis tools (see `tools/README.rst`), and the
@@ -331,7 +334,7 @@ without failing, and none is listed.
   reset edge may or may not be evaluated there, because the testbench turns
   the assertions on at that edge. Cover points never hit are listed with
   their reasons in `dv/coverage/holes.txt`.
-- The random modules ran on seeds 1 to 18 under Verilator and 1 and 2
+- The random modules ran on seeds 1 to 40 under Verilator and 1 and 2
   under the simulator on the RTL of this release, not the 50 and 200 seeds
   each that were planned, for machine time: a run of `test_random` or
   `test_random_seeds` takes 4 to 10 minutes under the simulator, so 200
