@@ -590,16 +590,6 @@ module tb_pocq;
               txns[int'(mem_rd.txn_id)].port == int'(mem_rd.port), "read for the wrong requester");
         if (mem_rd.mode == RD_SPEC) begin
           spec_open[int'(mem_rd.ctx)] = 1'b1;
-        end else if (mem_rd.mode == RD_BUF) begin
-          // An atomic's InitialData goes to its buffer, not the requester
-          ev = '{default: 0};
-          ev.due = cycle + MEM_LAT;
-          ev.kind = EV_RD_EVT;
-          ev.ctx = int'(mem_rd.ctx);
-          ev.line = mem_rd.line;
-          ev.mem_kind = MEM_EVT_RD_DONE;
-          ev.flag = 1'b1;
-          schedule(ev);
         end else begin
           ev = '{default: 0};
           ev.due = cycle + MEM_LAT;
@@ -607,8 +597,10 @@ module tb_pocq;
           ev.ctx = int'(mem_rd.ctx);
           ev.line = mem_rd.line;
           ev.mem_kind = MEM_EVT_RD_DONE;
+          // An atomic's InitialData goes to its buffer, not the requester
+          ev.flag = (mem_rd.mode == RD_BUF);
           schedule(ev);
-          if (ctx_txn.exists(int'(mem_rd.ctx))) begin
+          if (mem_rd.mode != RD_BUF && ctx_txn.exists(int'(mem_rd.ctx))) begin
             txns[ctx_txn[int'(mem_rd.ctx)]].state = mem_rd.resp.state;
             if (auto_ack && wants_ack(ctx_txn[int'(mem_rd.ctx)])) begin
               ev.kind = EV_ACK;
