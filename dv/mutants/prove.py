@@ -158,6 +158,21 @@ def read_design(flags, files, top, map_memories=False):
     return text
 
 
+def both_copies(flags, gold, gate, top, map_memories=False, gate_steps=""):
+    """Yosys lines leaving the design as module gold and the mutant as gate."""
+    return (f"{read_design(flags, gold, top, map_memories)}"
+            "flatten\n"
+            f"rename {top} gold\n"
+            "design -stash gold\n"
+            f"{read_design(flags, gate, top, map_memories)}"
+            "flatten\n"
+            f"rename {top} gate\n"
+            f"{gate_steps}"
+            "design -stash gate\n"
+            "design -copy-from gold -as gold gold\n"
+            "design -copy-from gate -as gate gate\n")
+
+
 # -----------------------------------------------------------------------------
 # Partition by partition
 # -----------------------------------------------------------------------------
@@ -223,19 +238,9 @@ def prove_pairs(work, flags, gold, gate, top, stubs):
     if stubs:
         return False, "black boxes are not supported by method=pairs"
     (work / "copies.ys").write_text(
-        f"{read_design(flags, gold, top)}"
-        "flatten\n"
-        f"rename {top} gold\n"
-        "design -stash gold\n"
-        f"{read_design(flags, gate, top)}"
-        "flatten\n"
-        f"rename {top} gate\n"
-        "setundef -undriven -anyseq\n"
-        "setundef -anyseq\n"
-        "design -stash gate\n"
-        "design -copy-from gold -as gold gold\n"
-        "design -copy-from gate -as gate gate\n"
-        "write_rtlil copies.il\n"
+        both_copies(flags, gold, gate, top,
+                    gate_steps="setundef -undriven -anyseq\nsetundef -anyseq\n")
+        + "write_rtlil copies.il\n"
         "write_json copies.json\n")
     status, log = run_tool(["yosys", "-q", "-l", "copies.log", "copies.ys"], work, "yosys.log")
     if status != 0:
@@ -343,17 +348,8 @@ def prove_from_reset(work, flags, gold, gate, top, found, stubs):
     if stubs:
         return False, "black boxes are not supported by method=reset"
     (work / "miter.ys").write_text(
-        f"{read_design(flags, gold, top, True)}"
-        "flatten\n"
-        f"rename {top} gold\n"
-        "design -stash gold\n"
-        f"{read_design(flags, gate, top, True)}"
-        "flatten\n"
-        f"rename {top} gate\n"
-        "design -stash gate\n"
-        "design -copy-from gold -as gold gold\n"
-        "design -copy-from gate -as gate gate\n"
-        "miter -equiv -flatten gold gate miter\n"
+        both_copies(flags, gold, gate, top, map_memories=True)
+        + "miter -equiv -flatten gold gate miter\n"
         "hierarchy -top miter\n"
         "write_rtlil miter.il\n"
         "write_json miter.json\n")
