@@ -115,11 +115,11 @@ area:
 include syn/pnr/pnr.mk
 
 # -----------------------------------------------------------------------------
-# Mutants of the units whose own tests pass, then the clock-enable faults
+# The clock-enable faults, then the mutant table, whose counts end the output
 # -----------------------------------------------------------------------------
 
 mutants:
-	python3 dv/mutants/run.py; status=$$?; python3 dv/mutants/gating.py || status=1; exit $$status
+	python3 dv/mutants/gating.py; status=$$?; python3 dv/mutants/run.py || status=1; exit $$status
 
 # -----------------------------------------------------------------------------
 # Protocol models, outside CI

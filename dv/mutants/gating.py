@@ -111,7 +111,7 @@ def run_one(row, limit):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--jobs", type=int, default=run.CPUS)
     parser.add_argument("--ids", nargs="*", default=None, help="only these row IDs")
     parser.add_argument("--time-limit", type=int, default=run.TIME_LIMIT,
                         help="wall-clock seconds a target may run")

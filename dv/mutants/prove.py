@@ -442,7 +442,7 @@ def prove(row, jobs, top=None, defines=()):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("ids", nargs="*", help="mutant IDs; default every row whose test is 'equivalent'")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--jobs", type=int, default=run.CPUS)
     parser.add_argument("--top", default=None, help="module compared, when not the mutated file's own")
     parser.add_argument("--define", action="append", default=[], help="build define, for example KH_CFG_REDUCED")
     args = parser.parse_args()

@@ -11,11 +11,13 @@ that does not build, or a simulator crash, is not a kill.
 
 import argparse
 import difflib
+import hashlib
 import os
 import shutil
 import signal
 import subprocess
 import sys
+import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
@@ -25,6 +27,8 @@ TABLE = HERE / "mutants.tsv"
 WAIVED = HERE / "waived.txt"
 TIME_LIMIT = 900
 MAX_WAIVED = 2
+# Cores this process may run on, which can be fewer than the machine has
+CPUS = len(os.sched_getaffinity(0)) if hasattr(os, "sched_getaffinity") else (os.cpu_count() or 2)
 
 
 def read_rows():
@@ -97,7 +101,7 @@ def drawn_version(row):
     return [] if committed else None
 
 
-def locate(lines, row):
+def followed(lines, row):
     """Line index now holding the drawn line, followed through later edits."""
     want = int(row["line"]) - 1
     old_lines = drawn_version(row)
@@ -114,6 +118,75 @@ def locate(lines, row):
     if not hits:
         return None
     return min(hits, key=lambda i: abs(i - want))
+
+
+def neighbourhood(lines, index):
+    """Digest of a line and the three lines either side, without comments or indentation."""
+    part = [text.split("//")[0].strip() for text in lines[max(0, index - 3):index + 4]]
+    return hashlib.sha1("\n".join(part).encode()).hexdigest()[:10]
+
+
+def placed(lines, index):
+    """The 'now' and 'near' columns of a row found at index, or '-' for a row whose line is gone."""
+    if index is None:
+        return "-", "-"
+    return str(index + 1), neighbourhood(lines, index)
+
+
+def locate(lines, row):
+    """Line index of the row in the present tree, or None.
+
+    A row is applied at its present line (column 'now') when that line holds
+    the drawn text and its neighbourhood is the recorded one (column 'near'),
+    so a clone without history applies every row where a clone with it would.
+    A row not yet placed there is followed from the commit that drew it.
+    """
+    if "now" not in row:
+        return followed(lines, row)
+    if row["now"] == "-":
+        return None
+    index = int(row["now"]) - 1
+    if (index < len(lines) and lines[index].split("//")[0].strip() == row["old"]
+            and neighbourhood(lines, index) == row["near"]):
+        return index
+    return None
+
+
+def has_history():
+    """True when the clone holds the whole history, so rows can be followed from their draw."""
+    shallow = subprocess.run(["git", "rev-parse", "--is-shallow-repository"], cwd=ROOT,
+                             capture_output=True, text=True)
+    return shallow.returncode == 0 and shallow.stdout.strip() == "false"
+
+
+def table_problems(rows):
+    """Rows whose recorded present line is not their drawn line followed through the history."""
+    problems = []
+    for row in rows:
+        lines = (ROOT / row["file"]).read_text().split("\n")
+        index = followed(lines, row)
+        if placed(lines, index) != (row["now"], row["near"]):
+            now = "gone" if index is None else f"line {index + 1}"
+            problems.append(f"{row['id']}: the table records line {row['now']} (near {row['near']}) "
+                            f"but its drawn line followed through the history is {now}")
+    return problems
+
+
+def follow_table():
+    """Rewrite the 'now' and 'near' columns from the history; the other columns stay."""
+    text = TABLE.read_text().splitlines()
+    keys = next(line for line in text if not line.startswith("#")).split("\t")
+    out = []
+    for line in text:
+        fields = line.split("\t")
+        if line.startswith("#") or fields == keys or not line.strip():
+            out.append(line)
+            continue
+        row = dict(zip(keys, fields))
+        lines = (ROOT / row["file"]).read_text().split("\n")
+        row["now"], row["near"] = placed(lines, followed(lines, row))
+        out.append("\t".join(row[key] for key in keys))
+    TABLE.write_text("\n".join(out) + "\n")
 
 
 def make_copy(work):
@@ -182,28 +255,39 @@ def unfinished(log):
     return "no results file" in log and "watchdog" not in log
 
 
+def is_proof(row):
+    return row["test"].split()[0] == "equivalent"
+
+
 def run_one(row):
-    if row["test"].split()[0] == "equivalent":
+    """Row, verdict, note and the seconds the row took."""
+    start = time.monotonic()
+    verdict, note = judge(row)
+    return row, verdict, note, time.monotonic() - start
+
+
+def judge(row):
+    if is_proof(row):
         import prove
-        proved = prove.prove(row, jobs=max(1, (os.cpu_count() or 2) // 2))
-        return row, "proved" if proved else "not proved", ""
+        proved = prove.prove(row, jobs=max(1, CPUS // 2))
+        return ("proved", "") if proved else ("not proved", "")
     work = ROOT / "build" / "mutants" / row["id"]
     if not apply_row(row, work, locate):
-        return row, "gone", "drawn text no longer in the file"
+        return "gone", "drawn text no longer in the file"
 
     # A mutant that does not compile is no kill
     error = build_error(work)
     if error is not None:
-        return row, "no-build", error
+        return "no-build", error
 
     status, log = run_test(work, row["test"], "mutant.log")
     if status is None:
-        return row, "time-out", f"test ran past {TIME_LIMIT} s of wall-clock time"
+        return "time-out", f"test ran past {TIME_LIMIT} s of wall-clock time"
     if status == 0:
-        return row, "survived", ""
+        return "survived", ""
     if unfinished(log):
-        return row, "no-result", "simulation did not finish"
-    return row, "killed", ""
+        return "no-result", "simulation did not finish"
+    return "killed", ""
 
 
 def main():
@@ -211,10 +295,21 @@ def main():
     HISTORY = table_history()
     parser = argparse.ArgumentParser()
     parser.add_argument("units", nargs="*")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--jobs", type=int, default=CPUS)
     parser.add_argument("--ids", nargs="*", default=None, help="only these mutant IDs")
     parser.add_argument("--test", default=None, help="run this test instead of the listed one")
+    parser.add_argument("--follow", action="store_true",
+                        help="write each row's present line and neighbourhood from the history")
     args = parser.parse_args()
+
+    history = has_history()
+    if args.follow:
+        if not history:
+            print("--follow needs the whole history, and this clone has only part of it")
+            return 1
+        follow_table()
+        print(f"present lines of {len(read_rows())} rows written from the history")
+        return 0
 
     waived = listed(WAIVED)
     rows = read_rows()
@@ -229,12 +324,35 @@ def main():
         print("no mutants selected")
         return 1
 
+    # Each row's recorded present line must be its drawn line followed
+    # through the history; a clone without the history applies the rows at
+    # their recorded lines and checks only the text and neighbourhood there
+    if history:
+        problems = table_problems(rows)
+        for problem in problems:
+            print(f"TABLE     {problem}")
+        print(f"table: recorded lines of {len(rows)} rows checked against the history, "
+              f"{len(problems)} differ (python3 dv/mutants/run.py --follow rewrites them)")
+    else:
+        problems = []
+        print("table: this clone has only part of the history, so the recorded present lines "
+              "were not checked against the drawn lines; each row is applied at its recorded "
+              "line only if that line holds its drawn text and recorded neighbourhood")
+
+    # Proofs are the longest rows: they start first, so that none is left
+    # running alone at the end
+    order = sorted(rows, key=lambda row: not is_proof(row))
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = list(pool.map(run_one, rows))
+        results = list(pool.map(run_one, order))
 
     killed = survived = broken = proved = excused = 0
-    for row, verdict, note in sorted(results, key=lambda item: item[0]["id"]):
-        label = f"{row['id']} {row['unit']} {row['file']}:{row['line']} {row['operator']}"
+    failing = []
+    for row, verdict, note, seconds in sorted(results, key=lambda item: item[0]["id"]):
+        label = (f"{row['id']} {row['unit']} {row['file']}:{row['line']} {row['operator']} "
+                 f"[{seconds:.0f} s]")
+        if verdict not in ("killed", "proved") and not (verdict == "survived"
+                                                         and row["id"] in waived):
+            failing.append(f"{row['id']} {verdict}")
         if verdict == "killed":
             killed += 1
             print(f"KILLED    {label} by {row['test']}")
@@ -257,12 +375,14 @@ def main():
 
     print(f"mutants: {len(results)} run, {killed} killed, {proved} proved equivalent, "
           f"{excused} waived, {survived} survived, {broken} not run")
+    if failing:
+        print(f"rows neither killed, proved nor waived: {', '.join(failing)}")
     unknown = sorted(set(waived) - {row["id"] for row in read_rows()})
     if unknown:
         print(f"waivers name rows that are not in the table: {' '.join(unknown)}")
     if len(waived) > MAX_WAIVED:
         print(f"{len(waived)} rows waived, at most {MAX_WAIVED} allowed")
-    if len(waived) > MAX_WAIVED or unknown:
+    if len(waived) > MAX_WAIVED or unknown or problems:
         return 1
     return 0 if survived == 0 and broken == 0 else 1
 
