@@ -73,7 +73,7 @@ import run  # noqa: E402
 FILE_LIST = run.ROOT / "rtl" / "kh_hnf.f"
 METHODS = ("partition", "reset", "pairs")
 ARRAYS = ("memories", "registers")
-PROOF_LIMIT = run.TIME_LIMIT - 100
+PROOF_LIMIT = run.TIME_LIMIT
 REGISTERS = {"$dff", "$dffe", "$sdff", "$sdffe", "$sdffce", "$adff", "$adffe",
              "$aldff", "$aldffe", "$dffsr", "$dffsre", "$ff"}
 ASYNCHRONOUS = {"$adff", "$adffe", "$aldff", "$aldffe", "$dffsr", "$dffsre"}

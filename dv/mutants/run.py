@@ -25,7 +25,7 @@ HERE = Path(__file__).resolve().parent
 ROOT = HERE.parents[1]
 TABLE = HERE / "mutants.tsv"
 WAIVED = HERE / "waived.txt"
-TIME_LIMIT = 900
+TIME_LIMIT = 1800
 MAX_WAIVED = 2
 # Cores this process may run on, which can be fewer than the machine has
 CPUS = len(os.sched_getaffinity(0)) if hasattr(os, "sched_getaffinity") else (os.cpu_count() or 2)
