@@ -35,7 +35,7 @@ AREA_REPORT := python3 $(CURDIR)/tools/area_by_unit.py
 PNR_FLOW_VARS := OPENROAD_EXE=$(shell command -v laypnr)
 
 # Equivalence of a routed block with its RTL
-EQCHECK := $(CURDIR)/tools/eqcheck.sh
+EQUIV_CHECK := $(CURDIR)/tools/eqcheck.sh
 
 # Simulator: a gate netlist with the kit's cell models, functions only
 SIM_NETLIST := -nospecify
