@@ -2435,7 +2435,7 @@ equivalence checker proves the routed netlist equal to the block's RTL,
 with the macros compared at their pins. ``syn/pnr/pnr_report.py`` reads the
 flow's reports and prints one line per block. ``make pnr`` fails if any
 block fails, if a status file, report, section or line is missing or not
-understood, or if a corner has no timed path. ``make eqcheck`` runs the
+understood, or if a corner has no timed path. ``make pnr-equiv`` runs the
 equivalence checks alone.
 
 Each block keeps the status of its synthesis, layout and equivalence check

@@ -52,7 +52,7 @@ PNR_UTILIZATION  ?= 35
 PNR_STATUS  := $(foreach b,$(PNR_BLOCKS),$(PNR_DIR)/$(b)/layout.status)
 EQ_STATUS   := $(foreach b,$(PNR_BLOCKS),$(PNR_DIR)/$(b)/eq.status)
 
-.PHONY: pnr pnr-layout eqcheck pnr-report netlist-sim netlist-xcheck
+.PHONY: pnr pnr-layout pnr-equiv pnr-report netlist-sim netlist-xcheck
 
 # The report reads every status file, so none is deleted as intermediate
 .PRECIOUS: $(PNR_DIR)/%/syn/synth.status
@@ -115,7 +115,7 @@ $(PNR_DIR)/%/eq.status: $(PNR_DIR)/%/layout.status
 	@rm -f $@
 	@status=0; \
 	if [ -f $(call PNR_ROUTED,$*) ]; then \
-	  $(EQCHECK) $(PNR_DIR)/$*/eq $(PNR_TOP_$*) $(call PNR_ROUTED,$*) \
+	  $(EQUIV_CHECK) $(PNR_DIR)/$*/eq $(PNR_TOP_$*) $(call PNR_ROUTED,$*) \
 	    $(PNR_DIR)/$*/syn/stages $(RTL_F) "$(PNR_DEFINES)" "$(PNR_PARAMS_$*)" \
 	    "$(call PNR_CLOCKS,$*)" $(SYN_CELL_LIBS) $(SYN_MACRO_LIBS) || status=$$?; \
 	else \
@@ -129,7 +129,7 @@ $(PNR_DIR)/%/eq.status: $(PNR_DIR)/%/layout.status
 
 pnr-layout: $(PNR_STATUS)
 
-eqcheck: $(EQ_STATUS)
+pnr-equiv: $(EQ_STATUS)
 
 pnr: $(PNR_STATUS) $(EQ_STATUS)
 	python3 syn/pnr/pnr_report.py --dir $(PNR_DIR) $(PNR_BLOCKS)

@@ -132,7 +132,7 @@ def block_line(directory, block):
         eq_status = None
         problems.append(str(exc))
     if eq_status:
-        problems.append(f"eqcheck exit {eq_status}")
+        problems.append(f"equivalence check exit {eq_status}")
 
     if figures:
         if figures["unrouted"] != 0:
@@ -173,7 +173,7 @@ def main():
 
     corners = "".join(f" {'setup ' + c:>8s} {'hold ' + c:>7s}" for c in CORNERS)
     print(f"{'block':16s} {'cells':>8s} {'area um2':>9s} {'util':>6s}{corners}"
-          f" {'drc':>5s} {'unrt':>5s} {'secs':>6s} {'eqcheck':>7s}")
+          f" {'drc':>5s} {'unrt':>5s} {'secs':>6s} {'equiv':>7s}")
     failed = []
     for block in args.blocks:
         try:

@@ -200,7 +200,7 @@ and the README's known issues give the figures and every other open point.
 - SF occupancy recounted by every node sweep.
 - `make coverage` (line, branch and cover points under Verilator), `make
   formal` (35 SymbiYosys properties), `make bandwidth-seeds`, `make area`,
-  `make pnr`, `make eqcheck`, `make netlist-sim` and `make netlist-xcheck`.
+  `make pnr`, `make pnr-equiv`, `make netlist-sim` and `make netlist-xcheck`.
 - Flows on the RAM macro build (`test_macro_build`), and directed tests for
   the review findings P1 and D3, interrupt causes of unlogged SN-F errors,
   far atomics with two errors, line-buffer isolation and occupancy drift.

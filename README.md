@@ -131,7 +131,7 @@ those of the requirements and apply to the full build.
 | Worst setup slack at 360 MHz (2.78 ns), ASAP7 slow corner, after synthesis, full build | no negative slack | +5.7 ps, no failing endpoint, 10 within 50 ps (see known issues) | `make synth` |
 | The same, reduced build | no negative slack | +5.3 ps, no failing endpoint, 27 within 50 ps | `make synth CFG=reduced` |
 | Layout of the reduced build, block by block, at 360 MHz, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | 13 of 13 blocks pass (table below) | `make pnr` |
-| Routed netlists equal to their RTL | proved | 13 of 13 proved | `make eqcheck` (run by `make pnr`) |
+| Routed netlists equal to their RTL | proved | 13 of 13 proved | `make pnr-equiv` (run by `make pnr`) |
 | Synthesized reduced netlist runs a top-level test | passes | `test_smoke` passes | `make netlist-sim` |
 | Synthesized reduced netlist out of reset from an unknown start | every control output known | passes | `make netlist-xcheck` |
 | Line and branch coverage of the RTL (Verilator's line and branch points) | at least 90% each | 99.8% of lines (1,929 of 1,933 points), 98.4% of branches (1,212 of 1,232), under Verilator with every test and unit testbench passing; 324 of 383 cover points hit, every hole with its reason | `make coverage` |
@@ -253,7 +253,7 @@ power` estimates the idle power and the energy per request of the reduced
 netlist from port dumps of two simulations. `make pnr` lays out the reduced build block by block
 (the whole reduced build is past 500,000 cells, so each unit is laid out
 alone, the snoop filter as one bank and its victim buffer, and the link's
-data merge at two of its twelve ports), `make eqcheck` proves each routed
+data merge at two of its twelve ports), `make pnr-equiv` proves each routed
 block equal to its RTL, and `make netlist-sim` and `make netlist-xcheck`
 run a top-level test and the reset check on the synthesized netlist.
 
