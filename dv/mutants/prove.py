@@ -406,7 +406,7 @@ def prove(row, jobs, top=None, defines=()):
     lines = (run.ROOT / row["file"]).read_text().split("\n")
     index = run.locate(lines, row)
     if index is None:
-        print(f"{row['id']}: drawn line not found")
+        print(f"{row['id']}: drawn text and neighbourhood not at the recorded line")
         return False
     lines[index] = lines[index].replace(row["old"], row["new"], 1)
     mutated = work / Path(row["file"]).name

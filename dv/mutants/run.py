@@ -139,7 +139,7 @@ def locate(lines, row):
     A row is applied at its present line (column 'now') when that line holds
     the drawn text and its neighbourhood is the recorded one (column 'near'),
     so a clone without history applies every row where a clone with it would.
-    A row not yet placed there is followed from the commit that drew it.
+    Only a table without these columns is followed through the history here.
     """
     if "now" not in row:
         return followed(lines, row)
@@ -273,7 +273,7 @@ def judge(row):
         return ("proved", "") if proved else ("not proved", "")
     work = ROOT / "build" / "mutants" / row["id"]
     if not apply_row(row, work, locate):
-        return "gone", "drawn text no longer in the file"
+        return "gone", "drawn text and neighbourhood not at the recorded line"
 
     # A mutant that does not compile is no kill
     error = build_error(work)
