@@ -31,11 +31,24 @@ seed sweep were traced to the testbench and fixed there.
 
 ### Changed
 
-- `make mutants` runs the whole table, prints the counts of killed, proved,
-  waived, surviving and not-run rows, and fails with more than two waived.
-- The mutant runner follows a row from the commit that gave it its file,
-  line and fault, and no longer moves a row to the nearest line of equal
-  text. M24, whose line was gone, left the table.
+- `make mutants` runs the gating rows first and then the whole mutant
+  table. The runner starts the proofs first, prints the seconds of each row,
+  then the counts of killed, proved, waived, surviving and not-run rows, and
+  then every row neither killed, proved nor waived. It fails with more than
+  two waived rows.
+- Each mutant row records its present line (`now`) and a digest of the
+  lines around it (`near`), written by `run.py --follow`, which follows the
+  row from the commit that gave it its file, line and fault. The runner
+  applies a row only at that line, so a clone without history runs every
+  row, and a clone with history first checks every recorded line. No row
+  moves to the nearest line of equal text any more. M24, whose line was
+  gone, left the table.
+- A mutant row's test run, and each step of its proof, may take 1800 s of
+  wall-clock time (900 s for a test and 800 s for a proof before). Job
+  counts default to the cores the process may run on.
+- `.ci/run` fetches the history of a shallow clone where its origin can be
+  reached, and says so where it cannot.
+- The routed-netlist equivalence target is named `make pnr-equiv`.
 - Mutant proofs collect memory ports before optimisation, so eqy pairs
   them in source order. M20, M45 and M114 are proved, and M27 is killed by
   the tracker testbench.
@@ -51,6 +64,9 @@ seed sweep were traced to the testbench and fixed there.
   next request of the line completed.
 - The idle check could start its window before the last SN-F Comp of an
   AtomicStore's memory write.
+
+- A clone without history, as CI takes, counted 52 mutant rows as gone,
+  because the runner could place them only through the history.
 
 ## 1.1
 
