@@ -97,9 +97,8 @@ def main():
     text = TABLE.read_text().splitlines() if TABLE.exists() else [NOTE, PLACE_NOTE, HEADER]
     notes = [line for line in text if line.startswith("#")]
     rows = [line for line in text if not line.startswith("#")]
-    # A line already drawn is taken, both where it was drawn and where it is now
-    taken = {(r.split("\t")[2], r.split("\t")[3]) for r in rows[1:]}
-    taken |= {(r.split("\t")[2], r.split("\t")[10]) for r in rows[1:]}
+    # A line already drawn is taken where it stands now
+    taken = {(r.split("\t")[2], r.split("\t")[10]) for r in rows[1:]}
     next_id = 1 + max((int(r.split("\t")[0][1:]) for r in rows[1:]), default=0)
 
     if args.file:
@@ -109,8 +108,12 @@ def main():
     pool = []
     for path in files:
         rel = str(path.relative_to(ROOT))
+        lines = path.read_text().split("\n")
+        places = [(text.split("//")[0].strip(), run.neighbourhood(lines, i))
+                  for i, text in enumerate(lines)]
         for number, kind, name, old, new in candidates(path):
-            if (rel, str(number)) not in taken:
+            # A line whose text and neighbourhood stand twice could not be told apart
+            if (rel, str(number)) not in taken and places.count(places[number - 1]) == 1:
                 pool.append((rel, number, kind, name, old, new))
     if not pool:
         print(f"no candidate lines for {args.unit}", file=sys.stderr)

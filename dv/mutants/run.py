@@ -34,7 +34,16 @@ CPUS = len(os.sched_getaffinity(0)) if hasattr(os, "sched_getaffinity") else (os
 def read_rows():
     lines = [line for line in TABLE.read_text().splitlines() if not line.startswith("#")]
     keys = lines[0].split("\t")
-    return [dict(zip(keys, line.split("\t"))) for line in lines[1:] if line.strip()]
+    rows = []
+    for line in lines[1:]:
+        if not line.strip():
+            continue
+        fields = line.split("\t")
+        if len(fields) != len(keys):
+            raise SystemExit(f"{TABLE.name}: row {fields[0]} has {len(fields)} fields, "
+                             f"the header {len(keys)}")
+        rows.append(dict(zip(keys, fields)))
+    return rows
 
 
 def listed(path):
@@ -145,11 +154,12 @@ def locate(lines, row):
         return followed(lines, row)
     if row["now"] == "-":
         return None
+    # The recorded line must be the only one holding the text and neighbourhood,
+    # so that a copied block cannot take the row
     index = int(row["now"]) - 1
-    if (index < len(lines) and lines[index].split("//")[0].strip() == row["old"]
-            and neighbourhood(lines, index) == row["near"]):
-        return index
-    return None
+    hits = [i for i, text in enumerate(lines)
+            if text.split("//")[0].strip() == row["old"] and neighbourhood(lines, i) == row["near"]]
+    return index if hits == [index] else None
 
 
 def has_history():
@@ -161,19 +171,28 @@ def has_history():
 
 def table_problems(rows):
     """Rows whose recorded present line is not their drawn line followed through the history."""
-    problems = []
+    problems = {}
     for row in rows:
-        lines = (ROOT / row["file"]).read_text().split("\n")
+        path = ROOT / row["file"]
+        if not path.is_file():
+            problems[row["id"]] = f"{row['id']}: {row['file']} is not in the tree"
+            continue
+        lines = path.read_text().split("\n")
         index = followed(lines, row)
         if placed(lines, index) != (row["now"], row["near"]):
             now = "gone" if index is None else f"line {index + 1}"
-            problems.append(f"{row['id']}: the table records line {row['now']} (near {row['near']}) "
-                            f"but its drawn line followed through the history is {now}")
+            problems[row["id"]] = (f"{row['id']}: the table records line {row['now']} "
+                                   f"(near {row['near']}) but its drawn line followed "
+                                   f"through the history is {now}")
     return problems
 
 
 def follow_table():
-    """Rewrite the 'now' and 'near' columns from the history; the other columns stay."""
+    """Rewrite the 'now' and 'near' columns from the history; the other columns stay.
+
+    Every row whose columns change is printed, so that the moves can be read
+    before they are committed.
+    """
     text = TABLE.read_text().splitlines()
     keys = next(line for line in text if not line.startswith("#")).split("\t")
     out = []
@@ -182,9 +201,16 @@ def follow_table():
         if line.startswith("#") or fields == keys or not line.strip():
             out.append(line)
             continue
+        if len(fields) != len(keys):
+            raise SystemExit(f"{TABLE.name}: row {fields[0]} has {len(fields)} fields, "
+                             f"the header {len(keys)}")
         row = dict(zip(keys, fields))
         lines = (ROOT / row["file"]).read_text().split("\n")
+        was = (row["now"], row["near"])
         row["now"], row["near"] = placed(lines, followed(lines, row))
+        if (row["now"], row["near"]) != was:
+            print(f"{row['id']} {row['file']}: line {was[0]} ({was[1]}) "
+                  f"now {row['now']} ({row['near']})")
         out.append("\t".join(row[key] for key in keys))
     TABLE.write_text("\n".join(out) + "\n")
 
@@ -259,10 +285,15 @@ def is_proof(row):
     return row["test"].split()[0] == "equivalent"
 
 
-def run_one(row):
+def run_one(row, problems=()):
     """Row, verdict, note and the seconds the row took."""
     start = time.monotonic()
-    verdict, note = judge(row)
+    if row["id"] in problems:
+        return row, "off its line", "recorded line differs from the history", 0.0
+    try:
+        verdict, note = judge(row)
+    except Exception as error:  # noqa: BLE001 - one row's fault must not lose the counts
+        verdict, note = "runner error", f"{type(error).__name__}: {error}"
     return row, verdict, note, time.monotonic() - start
 
 
@@ -317,6 +348,10 @@ def main():
         rows = [row for row in rows if row["unit"] in args.units]
     if args.ids:
         rows = [row for row in read_rows() if row["id"] in args.ids]
+        unknown_ids = sorted(set(args.ids) - {row["id"] for row in rows})
+        if unknown_ids:
+            print(f"not in the table: {' '.join(unknown_ids)}")
+            return 1
     if args.test:
         for row in rows:
             row["test"] = args.test
@@ -329,13 +364,14 @@ def main():
     # their recorded lines and checks only the text and neighbourhood there
     if history:
         problems = table_problems(rows)
-        for problem in problems:
+        for problem in problems.values():
             print(f"TABLE     {problem}")
         print(f"table: recorded lines of {len(rows)} rows checked against the history, "
-              f"{len(problems)} differ (python3 dv/mutants/run.py --follow rewrites them)")
+              f"{len(problems)} differ and are not run "
+              f"(python3 dv/mutants/run.py --follow rewrites them)")
     else:
-        problems = []
-        print("table: this clone has only part of the history, so the recorded present lines "
+        problems = {}
+        print("table: this clone has no whole history, so the recorded present lines "
               "were not checked against the drawn lines; each row is applied at its recorded "
               "line only if that line holds its drawn text and recorded neighbourhood")
 
@@ -343,12 +379,12 @@ def main():
     # running alone at the end
     order = sorted(rows, key=lambda row: not is_proof(row))
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = list(pool.map(run_one, order))
+        results = list(pool.map(lambda row: run_one(row, problems), order))
 
     killed = survived = broken = proved = excused = 0
     failing = []
     for row, verdict, note, seconds in sorted(results, key=lambda item: item[0]["id"]):
-        label = (f"{row['id']} {row['unit']} {row['file']}:{row['line']} {row['operator']} "
+        label = (f"{row['id']} {row['unit']} {row['file']}:{row['now']} {row['operator']} "
                  f"[{seconds:.0f} s]")
         if verdict not in ("killed", "proved") and not (verdict == "survived"
                                                          and row["id"] in waived):
