@@ -9,11 +9,10 @@ module tb_sf_report;
 
   logic i_clk = 1'b0;
   logic i_rst_n;
-  int   cycle;
 
   always #1 i_clk = ~i_clk;
 
-  always @(posedge i_clk) cycle <= cycle + 1;
+  `include "kh_tb_offsets.svh"
 
   kh_line_t                   line;
   logic                       err;
@@ -74,17 +73,7 @@ module tb_sf_report;
   // Lines of the errors raised and not yet reported, oldest first, per kind.
   // A report of count c carries the oldest line and covers the c oldest.
   kh_line_t waiting[2][$];
-  int       checks;
-  int       fails;
   int       merged;
-
-  task automatic check(input bit ok, input string what);
-    checks++;
-    if (!ok) begin
-      fails++;
-      $display("    FAIL at cycle %0d: %s", cycle, what);
-    end
-  endtask
 
   always @(posedge i_clk) begin
     if (i_rst_n && err) waiting[int'(dbe)].push_back(line);
@@ -154,64 +143,31 @@ module tb_sf_report;
     ok = (fails == fails_before);
   endtask
 
-  int seed;
+  // Pairs: corrected twice, corrected then uncorrectable, uncorrectable twice.
+  // A bank reports one lookup a cycle, so two errors never share a cycle.
+  function automatic bit can_share_cycle(input int index);
+    return 1'b0;
+  endfunction
+
+  task automatic offset_case(input int index, input int offset, input int variant, output bit ok);
+    pair(index == 2, index >= 1, offset, variant[0], ok);
+  endtask
 
   initial begin
-    string names [3];
-    int    failed[3][7];
-    int    cases;
-    int    bad;
-    bit    ok;
-    string row;
-
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    void'($urandom(seed));
-    checks  = 0;
-    fails   = 0;
+    bench_start();
     merged  = 0;
-    cycle   = 0;
     err     = 1'b0;
     dbe     = 1'b0;
     hold    = 1'b0;
     line    = '0;
     i_rst_n = 1'b0;
-    names   = '{"corrected twice", "corrected, uncorr.", "uncorrectable twice"};
-    cases   = 0;
-    bad     = 0;
 
-    // A bank reports one lookup a cycle, so two errors never share a cycle
-    for (int kind = 0; kind < 3; kind++) begin
-      for (int offset = -3; offset <= 3; offset++) begin
-        failed[kind][offset+3] = 0;
-        if (offset == 0) continue;
-        for (int load = 0; load < 2; load++) begin
-          pair(kind == 2, kind >= 1, offset, load[0], ok);
-          cases++;
-          if (!ok) begin
-            failed[kind][offset+3]++;
-            bad++;
-          end
-        end
-      end
-    end
+    sweep_offsets("SF bank error report",
+                  '{"corrected twice", "corrected, uncorr.", "uncorrectable twice"}, 2);
 
-    $display("SF bank error report: %0d cases, %0d failed; failed per pair, offsets -3 to +3:",
-             cases, bad);
-    for (int kind = 0; kind < 3; kind++) begin
-      row = {"  ", names[kind]};
-      while (row.len() < 24) row = {row, " "};
-      for (int offset = 0; offset < 7; offset++) begin
-        row = {row, (offset == 3) ? "  -" : $sformatf(" %2d", failed[kind][offset])};
-      end
-      $display("%s", row);
-    end
     check(merged > 0, "no report stood for more than one error");
     $display("    %0d reports stood for more than one error", merged);
-    $display("SF bank error report unit testbench: %0d checks, %0d failed", checks, fails);
-    if (fails == 0) $display("1 passed, 0 failed");
-    else $display("0 passed, 1 failed");
-    if (fails != 0) $error("SF bank error report unit testbench failed");
-    $finish;
+    bench_finish("SF bank error report");
   end
 
 endmodule
