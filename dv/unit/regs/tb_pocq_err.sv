@@ -11,11 +11,10 @@ module tb_pocq_err;
 
   logic i_clk = 1'b0;
   logic i_rst_n;
-  int   cycle;
 
   always #1 i_clk = ~i_clk;
 
-  always @(posedge i_clk) cycle <= cycle + 1;
+  `include "kh_tb_offsets.svh"
 
   logic        [ NUM_RN-1:0] stray;
   logic        [NUM_CTX-1:0] err_req;
@@ -75,21 +74,11 @@ module tb_pocq_err;
   // Scoreboard
   // ---------------------------------------------------------------------------
 
-  int checks;
-  int fails;
   int merged;
   int raised_ctx   [NUM_CTX];
   int reported_ctx [NUM_CTX];
   int raised_port  [NUM_RN];
   int reported_port[NUM_RN];
-
-  task automatic check(input bit ok, input string what);
-    checks++;
-    if (!ok) begin
-      fails++;
-      $display("    FAIL at cycle %0d: %s", cycle, what);
-    end
-  endtask
 
   always @(posedge i_clk) begin
     if (i_rst_n) begin
@@ -195,82 +184,46 @@ module tb_pocq_err;
     ok = (fails == fails_before);
   endtask
 
-  int seed;
+  localparam src_e PAIR_A[5] = '{SRC_CTX_A, SRC_CTX_A, SRC_CTX_A, SRC_PORT_A, SRC_PORT_A};
+  localparam src_e PAIR_B[5] = '{SRC_CTX_B, SRC_CTX_A, SRC_PORT_A, SRC_PORT_B, SRC_PORT_A};
+
+  // A context or a port raises one error a cycle
+  function automatic bit can_share_cycle(input int index);
+    return PAIR_A[index] != PAIR_B[index];
+  endfunction
+
+  // Variants 0 to 3 start at a different first context and port, and 4 to 7
+  // repeat them busy
+  task automatic offset_case(input int index, input int offset, input int variant, output bit ok);
+    ctx_pick[0]  = (variant % 4 == 0) ? 0 : (variant % 4 == 1) ? NUM_CTX - 1 :
+                   (variant % 4 == 2) ? NUM_TRK : NUM_TRK / 2;
+    ctx_pick[1] = (ctx_pick[0] + 1 + $urandom_range(NUM_CTX - 2)) % NUM_CTX;
+    port_pick[0] = (variant % 2) ? NUM_RN / 2 : 0;
+    port_pick[1] = (port_pick[0] + 1 + $urandom_range(NUM_RN - 3)) % (NUM_RN - 1);
+    pair(PAIR_A[index], PAIR_B[index], offset, variant >= 4, ok);
+  endtask
 
   initial begin
-    src_e  a_list[5];
-    src_e  b_list[5];
-    string names [5];
-    int    failed[5][7];
-    int    cases;
-    int    bad;
-    bit    ok;
-    string row;
-
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    void'($urandom(seed));
-    checks = 0;
-    fails = 0;
-    merged = 0;
-    cycle = 0;
-    raise = '0;
-    stray = '0;
+    bench_start();
+    merged  = 0;
+    raise   = '0;
+    stray   = '0;
     i_rst_n = 1'b0;
 
-    a_list = '{SRC_CTX_A, SRC_CTX_A, SRC_CTX_A, SRC_PORT_A, SRC_PORT_A};
-    b_list = '{SRC_CTX_B, SRC_CTX_A, SRC_PORT_A, SRC_PORT_B, SRC_PORT_A};
-    names = '{
-        "context, context",
-        "one context twice",
-        "context, stray",
-        "stray, stray",
-        "one port twice"
-    };
-    cases = 0;
-    bad = 0;
-    for (int kind = 0; kind < 5; kind++) begin
-      for (int offset = -3; offset <= 3; offset++) begin
-        failed[kind][offset+3] = 0;
-        if (a_list[kind] == b_list[kind] && offset == 0) continue;
-        for (int variant = 0; variant < 8; variant++) begin
-          ctx_pick[0]  = (variant % 4 == 0) ? 0 : (variant % 4 == 1) ? NUM_CTX - 1 :
-                         (variant % 4 == 2) ? NUM_TRK : NUM_TRK / 2;
-          ctx_pick[1] = (ctx_pick[0] + 1 + $urandom_range(NUM_CTX - 2)) % NUM_CTX;
-          port_pick[0] = (variant % 2) ? NUM_RN / 2 : 0;
-          port_pick[1] = (port_pick[0] + 1 + $urandom_range(NUM_RN - 3)) % (NUM_RN - 1);
-          pair(a_list[kind], b_list[kind], offset, variant >= 4, ok);
-          cases++;
-          if (!ok) begin
-            failed[kind][offset+3]++;
-            bad++;
-          end
-        end
-      end
-    end
+    sweep_offsets("tracker error report",
+                  '{
+                      "context, context",
+                      "one context twice",
+                      "context, stray",
+                      "stray, stray",
+                      "one port twice"
+                  },
+                  8);
 
-    $display("tracker error report: %0d cases, %0d failed; failed per pair, offsets -3 to +3:",
-             cases, bad);
-    for (int kind = 0; kind < 5; kind++) begin
-      row = {"  ", names[kind]};
-      while (row.len() < 20) row = {row, " "};
-      for (int offset = 0; offset < 7; offset++) begin
-        row = {
-          row,
-          (a_list[kind] == b_list[kind] && offset == 3) ? "  -" : $sformatf(
-              " %2d", failed[kind][offset]
-          )
-        };
-      end
-      $display("%s", row);
-    end
     // The busy cases must have made some errors meet a waiting report
     check(merged > 0, "no report stood for more than one error");
     $display("    %0d reports stood for more than one error", merged);
-    $display("tracker error report unit testbench: %0d checks, %0d failed", checks, fails);
-    if (fails == 0) $display("1 passed, 0 failed");
-    else $display("0 passed, 1 failed");
-    if (fails != 0) $error("tracker error report unit testbench failed");
-    $finish;
+    bench_finish("tracker error report");
   end
 
 endmodule
