@@ -15,6 +15,8 @@ module tb_link_err;
 
   always #1 i_clk = ~i_clk;
 
+  `include "kh_tb_offsets.svh"
+
   logic        [N-1:0]         evt;
   logic        [N-1:0]         src_id;
   logic        [N-1:0][RN_W:0] port;
@@ -50,9 +52,6 @@ module tb_link_err;
   int       raised;
   int       reported;
   int       strays;
-  int       fails;
-  int       checks;
-  int       seed;
 
   always_comb begin
     for (int i = 0; i < N; i++) port[i] = (RN_W + 1)'(i % 16);
@@ -220,60 +219,40 @@ module tb_link_err;
     ok = (fails == fails_before);
   endtask
 
-  task automatic offsets();
-    raise_t a_list[6];
-    raise_t b_list[6];
-    string  names [6];
-    int     failed[6][7];
-    int     cases;
-    int     bad;
-    bit     ok;
-    string  row;
-    a_list = '{'{1'b0, 3, 1'b0}, '{1'b0, 3, 1'b0}, '{1'b0, 3, 1'b0}, '{1'b0, N - 1, 1'b1},
-               '{1'b1, 0, 1'b0}, '{1'b1, 1, 1'b0}};
-    b_list = '{'{1'b0, 17, 1'b1}, '{1'b0, 3, 1'b1}, '{1'b0, 3, 1'b0}, '{1'b1, S - 1, 1'b0},
-               '{1'b1, 2, 1'b0}, '{1'b1, 1, 1'b0}};
-    names  = '{"two inputs", "one input, both kinds", "one input twice", "input, stray",
-               "two strays", "one stray twice"};
-    cases  = 0;
-    bad    = 0;
-    for (int kind = 0; kind < 6; kind++) begin
-      for (int offset = -3; offset <= 3; offset++) begin
-        failed[kind][offset+3] = 0;
-        // One flit a cycle on an input, and one stray a cycle on a stray input
-        if (kind inside {1, 2, 5} && offset == 0) continue;
-        for (int load = 0; load < 2; load++) begin
-          pair(a_list[kind], b_list[kind], offset, load[0], ok);
-          cases++;
-          if (!ok) begin
-            failed[kind][offset+3]++;
-            bad++;
-          end
-        end
-      end
-    end
-    $display("two errors: %0d cases, %0d failed; failed per pair, offsets -3 to +3:", cases, bad);
-    for (int kind = 0; kind < 6; kind++) begin
-      row = {"  ", names[kind]};
-      while (row.len() < 24) row = {row, " "};
-      for (int offset = 0; offset < 7; offset++) begin
-        row = {row, (kind inside {1, 2, 5} && offset == 3) ? "  -" :
-                    $sformatf(" %2d", failed[kind][offset])};
-      end
-      $display("%s", row);
-    end
+  // Kept as variables, since Verilator faults on a parameter array of structs
+  raise_t pair_a[6] = '{
+      '{1'b0, 3, 1'b0},
+      '{1'b0, 3, 1'b0},
+      '{1'b0, 3, 1'b0},
+      '{1'b0, N - 1, 1'b1},
+      '{1'b1, 0, 1'b0},
+      '{1'b1, 1, 1'b0}
+  };
+  raise_t pair_b[6] = '{
+      '{1'b0, 17, 1'b1},
+      '{1'b0, 3, 1'b1},
+      '{1'b0, 3, 1'b0},
+      '{1'b1, S - 1, 1'b0},
+      '{1'b1, 2, 1'b0},
+      '{1'b1, 1, 1'b0}
+  };
+
+  // One flit a cycle on an input, and one stray a cycle on a stray input
+  function automatic bit can_share_cycle(input int index);
+    return pair_a[index].stray != pair_b[index].stray || pair_a[index].index != pair_b[index].index;
+  endfunction
+
+  task automatic offset_case(input int index, input int offset, input int variant, output bit ok);
+    pair(pair_a[index], pair_b[index], offset, variant[0], ok);
   endtask
 
   initial begin
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    void'($urandom(seed));
-    fails    = 0;
-    checks   = 0;
+    bench_start();
     raised   = 0;
     reported = 0;
-    strays  = 0;
-    evt     = '0;
-    stray   = '0;
+    strays   = 0;
+    evt      = '0;
+    stray    = '0;
     for (int j = 0; j < S; j++) stray_waiting[j] = 0;
     src_id  = '0;
     addr    = '0;
@@ -285,7 +264,16 @@ module tb_link_err;
     drive(CYCLES, 90);
     drive(CYCLES, 5);
     repeat (4 * N) @(negedge i_clk);
-    offsets();
+    sweep_offsets("two errors",
+                  '{
+                      "two inputs",
+                      "one input, both kinds",
+                      "one input twice",
+                      "input, stray",
+                      "two strays",
+                      "one stray twice"
+                  },
+                  2);
 
     for (int i = 0; i < N; i++) begin
       for (int k = 0; k < 2; k++) begin
@@ -314,11 +302,7 @@ module tb_link_err;
       fails++;
       $display("FAIL: %0d errors raised, %0d reported", raised, reported);
     end
-    $display("link error unit testbench: %0d checks, %0d failed", checks, fails);
-    if (fails == 0) $display("1 passed, 0 failed");
-    else $display("0 passed, 1 failed");
-    if (fails != 0) $error("link error unit testbench failed");
-    $finish;
+    bench_finish("link error");
   end
 
 endmodule
