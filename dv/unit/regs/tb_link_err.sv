@@ -100,6 +100,47 @@ module tb_link_err;
     end
   end
 
+  // Errors left unreported are dropped once counted, so the next case starts
+  // clean
+  task automatic check_drained();
+    for (int i = 0; i < N; i++) begin
+      for (int k = 0; k < 2; k++) begin
+        checks++;
+        if (waiting[i][k].size() != 0) begin
+          fails++;
+          $display("FAIL: input %0d kind %0d has %0d errors never reported", i, k,
+                   waiting[i][k].size());
+          waiting[i][k].delete();
+        end
+      end
+    end
+    for (int j = 0; j < S; j++) begin
+      checks++;
+      if (stray_waiting[j] != 0) begin
+        fails++;
+        $display("FAIL: stray input %0d has %0d errors never reported", j, stray_waiting[j]);
+        stray_waiting[j] = 0;
+      end
+    end
+  endtask
+
+  task automatic note_raised();
+    @(posedge i_clk);
+    for (int j = 0; j < S; j++) begin
+      if (stray[j]) begin
+        stray_waiting[j]++;
+        raised++;
+        strays++;
+      end
+    end
+    for (int i = 0; i < N; i++) begin
+      if (evt[i]) begin
+        waiting[i][src_id[i] ? 1 : 0].push_back(addr[i]);
+        raised++;
+      end
+    end
+  endtask
+
   task automatic drive(input int cycles, input int percent);
     for (int c = 0; c < cycles; c++) begin
       @(negedge i_clk);
@@ -109,20 +150,7 @@ module tb_link_err;
         addr[i]   = {20'(c), 16'($urandom), 8'(i)};
       end
       for (int j = 0; j < S; j++) stray[j] = ($urandom_range(99) < percent);
-      @(posedge i_clk);
-      for (int j = 0; j < S; j++) begin
-        if (stray[j]) begin
-          stray_waiting[j]++;
-          raised++;
-          strays++;
-        end
-      end
-      for (int i = 0; i < N; i++) begin
-        if (evt[i]) begin
-          waiting[i][src_id[i] ? 1 : 0].push_back(addr[i]);
-          raised++;
-        end
-      end
+      note_raised();
     end
     @(negedge i_clk);
     evt   = '0;
@@ -147,23 +175,6 @@ module tb_link_err;
       evt[r.index]    = 1'b1;
       src_id[r.index] = r.src_id;
       addr[r.index]   = {20'(step), 16'($urandom), 8'(r.index)};
-    end
-  endtask
-
-  task automatic note_raised();
-    @(posedge i_clk);
-    for (int j = 0; j < S; j++) begin
-      if (stray[j]) begin
-        stray_waiting[j]++;
-        raised++;
-        strays++;
-      end
-    end
-    for (int i = 0; i < N; i++) begin
-      if (evt[i]) begin
-        waiting[i][src_id[i] ? 1 : 0].push_back(addr[i]);
-        raised++;
-      end
     end
   endtask
 
@@ -197,25 +208,7 @@ module tb_link_err;
       fails++;
       $display("FAIL: collector still busy after the drain");
     end
-    for (int i = 0; i < N; i++) begin
-      for (int k = 0; k < 2; k++) begin
-        checks++;
-        if (waiting[i][k].size() != 0) begin
-          fails++;
-          $display("FAIL: input %0d kind %0d has %0d errors never reported", i, k,
-                   waiting[i][k].size());
-          waiting[i][k].delete();
-        end
-      end
-    end
-    for (int j = 0; j < S; j++) begin
-      checks++;
-      if (stray_waiting[j] != 0) begin
-        fails++;
-        $display("FAIL: stray input %0d has %0d errors never reported", j, stray_waiting[j]);
-        stray_waiting[j] = 0;
-      end
-    end
+    check_drained();
     ok = (fails == fails_before);
   endtask
 
@@ -275,23 +268,7 @@ module tb_link_err;
                   },
                   2);
 
-    for (int i = 0; i < N; i++) begin
-      for (int k = 0; k < 2; k++) begin
-        checks++;
-        if (waiting[i][k].size() != 0) begin
-          fails++;
-          $display("FAIL: input %0d kind %0d has %0d errors never reported", i, k,
-                   waiting[i][k].size());
-        end
-      end
-    end
-    for (int j = 0; j < S; j++) begin
-      checks++;
-      if (stray_waiting[j] != 0) begin
-        fails++;
-        $display("FAIL: stray input %0d has %0d errors never reported", j, stray_waiting[j]);
-      end
-    end
+    check_drained();
     checks++;
     if (strays < CYCLES * S / 2) begin
       fails++;
