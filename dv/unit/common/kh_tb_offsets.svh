@@ -51,10 +51,12 @@ endtask
 // ---------------------------------------------------------------------------
 
 // Every pair at every offset, each in the given number of variants. The
-// closing table gives the failed cases per pair and offset, with a dash
-// where the two events may not share a cycle.
+// closing table gives the failed cases per pair and offset. A dash marks a
+// cell where no case ran, so an offset left out shows as a dash and never as
+// a clean zero.
 task automatic sweep_offsets(input string title, input string names[$], input int variants);
   int    failed[MAX_PAIRS][OFFSET_SPAN];
+  int    ran   [MAX_PAIRS][OFFSET_SPAN];
   int    cases;
   int    bad;
   bit    ok;
@@ -67,10 +69,12 @@ task automatic sweep_offsets(input string title, input string names[$], input in
   for (int pair = 0; pair < names.size(); pair++) begin
     for (int offset = -OFFSET_MAX; offset <= OFFSET_MAX; offset++) begin
       failed[pair][offset+OFFSET_MAX] = 0;
+      ran[pair][offset+OFFSET_MAX]    = 0;
       if (offset == 0 && !can_share_cycle(pair)) continue;
       for (int variant = 0; variant < variants; variant++) begin
         offset_case(pair, offset, variant, ok);
         cases++;
+        ran[pair][offset+OFFSET_MAX]++;
         if (!ok) begin
           failed[pair][offset+OFFSET_MAX]++;
           bad++;
@@ -85,7 +89,7 @@ task automatic sweep_offsets(input string title, input string names[$], input in
     row = {"  ", names[pair]};
     while (row.len() < LABEL_WIDTH) row = {row, " "};
     for (int offset = -OFFSET_MAX; offset <= OFFSET_MAX; offset++) begin
-      if (offset == 0 && !can_share_cycle(pair)) row = {row, "  -"};
+      if (ran[pair][offset+OFFSET_MAX] == 0) row = {row, "  -"};
       else row = {row, $sformatf(" %2d", failed[pair][offset+OFFSET_MAX])};
     end
     $display("%s", row);
