@@ -32,7 +32,7 @@ test-regs: $(addprefix $(REGS_OUT)/,$(addsuffix .ok,$(REGS_RUNS)))
 $(REGS_OUT)/full_%.ok: FORCE
 	@mkdir -p $(REGS_OUT)
 	@rm -f $@
-	$(call SIM_SV,$(REGS_TB_F),$(REGS_TB_TOP),$*) > $(REGS_OUT)/full_$*.log 2>&1 \
+	$(call SIM_SV,$(REGS_TB_F),$(REGS_TB_TOP),$*) +seed=$* > $(REGS_OUT)/full_$*.log 2>&1 \
 	  || { tail -20 $(REGS_OUT)/full_$*.log; exit 1; }
 	@grep -Eq "^[0-9]+ passed, 0 failed" $(REGS_OUT)/full_$*.log || { tail -20 $(REGS_OUT)/full_$*.log; exit 1; }
 	@touch $@
@@ -40,7 +40,7 @@ $(REGS_OUT)/full_%.ok: FORCE
 $(REGS_OUT)/reduced_%.ok: FORCE
 	@mkdir -p $(REGS_OUT)
 	@rm -f $@
-	$(call SIM_SV,$(REGS_TB_F),$(REGS_TB_TOP),$*) -DKH_CFG_REDUCED > $(REGS_OUT)/reduced_$*.log 2>&1 \
+	$(call SIM_SV,$(REGS_TB_F),$(REGS_TB_TOP),$*) +seed=$* -DKH_CFG_REDUCED > $(REGS_OUT)/reduced_$*.log 2>&1 \
 	  || { tail -20 $(REGS_OUT)/reduced_$*.log; exit 1; }
 	@grep -Eq "^[0-9]+ passed, 0 failed" $(REGS_OUT)/reduced_$*.log || { tail -20 $(REGS_OUT)/reduced_$*.log; exit 1; }
 	@touch $@
@@ -48,7 +48,7 @@ $(REGS_OUT)/reduced_%.ok: FORCE
 $(REGS_OUT)/link_err_%.ok: FORCE
 	@mkdir -p $(REGS_OUT)
 	@rm -f $@
-	$(call SIM_SV,$(ERR_TB_F),$(ERR_TB_TOP),$*) > $(REGS_OUT)/link_err_$*.log 2>&1 \
+	$(call SIM_SV,$(ERR_TB_F),$(ERR_TB_TOP),$*) +seed=$* > $(REGS_OUT)/link_err_$*.log 2>&1 \
 	  || { tail -20 $(REGS_OUT)/link_err_$*.log; exit 1; }
 	@grep -Eq "^[0-9]+ passed, 0 failed" $(REGS_OUT)/link_err_$*.log || { tail -20 $(REGS_OUT)/link_err_$*.log; exit 1; }
 	@touch $@
@@ -56,7 +56,7 @@ $(REGS_OUT)/link_err_%.ok: FORCE
 $(REGS_OUT)/pocq_err_%.ok: FORCE
 	@mkdir -p $(REGS_OUT)
 	@rm -f $@
-	$(call SIM_SV,$(POCQ_ERR_TB_F),$(POCQ_ERR_TB_TOP),$*) > $(REGS_OUT)/pocq_err_$*.log 2>&1 \
+	$(call SIM_SV,$(POCQ_ERR_TB_F),$(POCQ_ERR_TB_TOP),$*) +seed=$* > $(REGS_OUT)/pocq_err_$*.log 2>&1 \
 	  || { tail -20 $(REGS_OUT)/pocq_err_$*.log; exit 1; }
 	@grep -Eq "^[0-9]+ passed, 0 failed" $(REGS_OUT)/pocq_err_$*.log || { tail -20 $(REGS_OUT)/pocq_err_$*.log; exit 1; }
 	@touch $@
@@ -64,7 +64,7 @@ $(REGS_OUT)/pocq_err_%.ok: FORCE
 $(REGS_OUT)/pocq_err_reduced_%.ok: FORCE
 	@mkdir -p $(REGS_OUT)
 	@rm -f $@
-	$(call SIM_SV,$(POCQ_ERR_TB_F),$(POCQ_ERR_TB_TOP),$*) -DKH_CFG_REDUCED > $(REGS_OUT)/pocq_err_reduced_$*.log 2>&1 \
+	$(call SIM_SV,$(POCQ_ERR_TB_F),$(POCQ_ERR_TB_TOP),$*) +seed=$* -DKH_CFG_REDUCED > $(REGS_OUT)/pocq_err_reduced_$*.log 2>&1 \
 	  || { tail -20 $(REGS_OUT)/pocq_err_reduced_$*.log; exit 1; }
 	@grep -Eq "^[0-9]+ passed, 0 failed" $(REGS_OUT)/pocq_err_reduced_$*.log || { tail -20 $(REGS_OUT)/pocq_err_reduced_$*.log; exit 1; }
 	@touch $@
@@ -72,7 +72,7 @@ $(REGS_OUT)/pocq_err_reduced_%.ok: FORCE
 $(REGS_OUT)/sf_report_%.ok: FORCE
 	@mkdir -p $(REGS_OUT)
 	@rm -f $@
-	$(call SIM_SV,$(SF_REP_TB_F),$(SF_REP_TB_TOP),$*) > $(REGS_OUT)/sf_report_$*.log 2>&1 \
+	$(call SIM_SV,$(SF_REP_TB_F),$(SF_REP_TB_TOP),$*) +seed=$* > $(REGS_OUT)/sf_report_$*.log 2>&1 \
 	  || { tail -20 $(REGS_OUT)/sf_report_$*.log; exit 1; }
 	@grep -Eq "^[0-9]+ passed, 0 failed" $(REGS_OUT)/sf_report_$*.log || { tail -20 $(REGS_OUT)/sf_report_$*.log; exit 1; }
 	@touch $@
