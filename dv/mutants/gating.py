@@ -89,8 +89,20 @@ def run_one(row, limit):
     if error is not None:
         return row, "no-build", error
 
+    # A top-level module ends at its first failed test. When that test did not
+    # trip the row's assertion, the whole module runs again, because a later
+    # test may be the one that trips it
+    verdict = judge(row, work, limit, early=True)
+    if verdict[1] == "other" and run.stops_early(row["target"]):
+        row, verdict, note = judge(row, work, limit, early=False)
+        return row, verdict, f"whole module run again: {note}"
+    return verdict
+
+
+def judge(row, work, limit, early):
     env = dict(os.environ, SIM_ERROR_LIMIT=str(ERROR_LIMIT))
-    status, log = run.run_test(work, row["target"], "gating.log", env=env, limit=limit)
+    status, log = run.run_test(work, row["target"], "gating.log", env=env, limit=limit,
+                               early=early)
     if status is None:
         return row, "time-out", f"target ran past {limit} s of wall-clock time"
     if status == 0:

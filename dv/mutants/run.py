@@ -25,6 +25,7 @@ HERE = Path(__file__).resolve().parent
 ROOT = HERE.parents[1]
 TABLE = HERE / "mutants.tsv"
 WAIVED = HERE / "waived.txt"
+KNOWN = ROOT / "dv" / "known_failures.txt"
 TIME_LIMIT = 1800
 MAX_WAIVED = 2
 # Cores this process may run on, which can be fewer than the machine has
@@ -210,6 +211,19 @@ def command_for(test):
     return ["make", "-s", test, "SF_SEEDS=1", "POCQ_SEEDS=1"]
 
 
+def stops_early(test):
+    """True when a run of test ends its module at the first failed test.
+
+    Only a top-level module is stopped early, and only when none of its tests
+    is a known failure, because a known failure would otherwise end the module
+    and fail every test after it.
+    """
+    if not test.startswith("test_"):
+        return False
+    module = test.split(".")[0]
+    return not any(name.split(".")[0] == module for name in listed(KNOWN))
+
+
 def apply_row(row, work, find):
     """Copy the tree to work and change the line that find picks; False if none."""
     make_copy(work)
@@ -233,13 +247,20 @@ def build_error(work):
     return build.stdout[-400:] + build.stderr[-400:]
 
 
-def run_test(work, test, log_name, env=None, limit=TIME_LIMIT):
+def run_test(work, test, log_name, env=None, limit=TIME_LIMIT, early=True):
     """Exit status and output of the test in the copy; status None on a time-out."""
+    # Any failed test already fails the module, so a module that stops at its
+    # first failed test ends with the same verdict, sooner
+    env = dict(env or os.environ)
+    env.pop("COCOTB_MAX_FAILURES", None)
+    if early and stops_early(test):
+        env["COCOTB_MAX_FAILURES"] = "1"
+
     # The test runs in a session of its own, so a time-out also stops the
     # simulators that make started
     process = subprocess.Popen(command_for(test), cwd=work, stdout=subprocess.PIPE,
                                stderr=subprocess.STDOUT, text=True,
-                               env=env or dict(os.environ), start_new_session=True)
+                               env=env, start_new_session=True)
     try:
         log, _ = process.communicate(timeout=limit)
     except subprocess.TimeoutExpired:

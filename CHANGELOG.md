@@ -33,6 +33,9 @@ seed sweep were traced to the testbench and fixed there.
 
 - `make mutants` runs the whole table, prints the counts of killed, proved,
   waived, surviving and not-run rows, and fails with more than two waived.
+- A mutant or gating row whose test is a top-level module ends that module
+  at its first failed test, which shortens the killed rows. A gating row
+  whose stopped run lacks its hold assertion runs the whole module again.
 - The mutant runner follows a row from the commit that gave it its file,
   line and fault, and no longer moves a row to the nearest line of equal
   text. M24, whose line was gone, left the table.
