@@ -49,6 +49,9 @@ seed sweep were traced to the testbench and fixed there.
 - `.ci/run` fetches the history of a shallow clone where its origin can be
   reached, and says so where it cannot.
 - The routed-netlist equivalence target is named `make pnr-equiv`.
+- A mutant or gating row whose test is a top-level module ends that module
+  at its first failed test, which shortens the killed rows. A gating row
+  whose stopped run lacks its hold assertion runs the whole module again.
 - Mutant proofs collect memory ports before optimisation, so eqy pairs
   them in source order. M20, M45 and M114 are proved, and M27 is killed by
   the tracker testbench.
