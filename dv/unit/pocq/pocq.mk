@@ -25,7 +25,7 @@ test-pocq: $(addprefix $(POCQ_OUT)/,$(addsuffix .ok,$(POCQ_RUNS)))
 $(POCQ_OUT)/full_%.ok: FORCE
 	@mkdir -p $(POCQ_OUT)
 	@rm -f $@
-	$(call SIM_SV,$(POCQ_TB_F),$(POCQ_TB_TOP),$*) > $(POCQ_OUT)/full_$*.log 2>&1 \
+	$(call SIM_SV,$(POCQ_TB_F),$(POCQ_TB_TOP),$*) +seed=$* > $(POCQ_OUT)/full_$*.log 2>&1 \
 	  || { tail -20 $(POCQ_OUT)/full_$*.log; exit 1; }
 	@grep -Eq "^[0-9]+ passed, 0 failed" $(POCQ_OUT)/full_$*.log || { tail -20 $(POCQ_OUT)/full_$*.log; exit 1; }
 	@touch $@
@@ -33,7 +33,7 @@ $(POCQ_OUT)/full_%.ok: FORCE
 $(POCQ_OUT)/reduced_%.ok: FORCE
 	@mkdir -p $(POCQ_OUT)
 	@rm -f $@
-	$(call SIM_SV,$(POCQ_TB_F),$(POCQ_TB_TOP),$*) -DKH_CFG_REDUCED > $(POCQ_OUT)/reduced_$*.log 2>&1 \
+	$(call SIM_SV,$(POCQ_TB_F),$(POCQ_TB_TOP),$*) +seed=$* -DKH_CFG_REDUCED > $(POCQ_OUT)/reduced_$*.log 2>&1 \
 	  || { tail -20 $(POCQ_OUT)/reduced_$*.log; exit 1; }
 	@grep -Eq "^[0-9]+ passed, 0 failed" $(POCQ_OUT)/reduced_$*.log || { tail -20 $(POCQ_OUT)/reduced_$*.log; exit 1; }
 	@touch $@
