@@ -29,6 +29,10 @@ seed sweep were traced to the testbench and fixed there.
   down (design review E5). The testbench's line-buffer model counts an
   allocation's size, and its atomic unit answers.
 
+- The three error-report unit testbenches (tracker, SF bank, link) share
+  one sweep of two events at every offset from -3 to +3 cycles, whose table
+  marks an offset where no case ran.
+
 ### Changed
 
 - `make mutants` runs the gating rows first and then the whole mutant
@@ -68,6 +72,8 @@ seed sweep were traced to the testbench and fixed there.
 - The idle check could start its window before the last SN-F Comp of an
   AtomicStore's memory write.
 
+- The tracker and register unit runs under the simulator did not pass their
+  seed to the testbench, so a second seed repeated the first one's stream.
 - A clone without history, as CI takes, counted 52 mutant rows as gone,
   because the runner could place them only through the history.
 
