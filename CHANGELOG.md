@@ -28,7 +28,6 @@ seed sweep were traced to the testbench and fixed there.
   and with 25 held the direct path is refused until a free brings the count
   down (design review E5). The testbench's line-buffer model counts an
   allocation's size, and its atomic unit answers.
-
 - The three error-report unit testbenches (tracker, SF bank, link) share
   one sweep of two events at every offset from -3 to +3 cycles, whose table
   marks an offset where no case ran.
@@ -71,7 +70,6 @@ seed sweep were traced to the testbench and fixed there.
   next request of the line completed.
 - The idle check could start its window before the last SN-F Comp of an
   AtomicStore's memory write.
-
 - The tracker and register unit runs under the simulator did not pass their
   seed to the testbench, so a second seed repeated the first one's stream.
 - A clone without history, as CI takes, counted 52 mutant rows as gone,
