@@ -38,6 +38,9 @@ module kh_link_rx_chan #(
   logic [CNT_W-1:0] occupancy_nxt;
   logic [  CNT_W:0] claimed_nxt;
   logic             late_release;
+  /* verilator lint_off UNUSEDSIGNAL */  // the event stage has no order check
+  logic             pop;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ---------------------------------------------------------------------------
   // Credit grant
@@ -96,6 +99,7 @@ module kh_link_rx_chan #(
 
       assign o_valid       = valid_r;
       assign o_flit        = flit_r;
+      assign pop           = valid_r;
       assign occupancy     = '0;
       assign occupancy_nxt = '0;
       assign late_release  = 1'b0;
@@ -137,7 +141,6 @@ module kh_link_rx_chan #(
       logic [RING_W-1:0]            ring_count_nxt;
       logic [ CNT_W-1:0]            count_r;
       logic [ CNT_W-1:0]            count_nxt;
-      logic                         pop;
       logic                         ring_any;
       logic                         both_valid;
       logic                         fill;
@@ -235,25 +238,6 @@ module kh_link_rx_chan #(
       assign o_busy        = count_r != '0;
 
 `ifndef SYNTHESIS
-      // Reference order of the flits taken, for the order check only
-      logic [WIDTH-1:0] order_q    [$];
-      logic             order_any;
-      logic [WIDTH-1:0] order_head;
-
-      always_ff @(posedge i_clk) begin
-        if (!i_rst_n) begin
-          order_q.delete();
-        end else begin
-          if (pop && (order_q.size() != 0)) void'(order_q.pop_front());
-          if (o_push) order_q.push_back(i_flit);
-        end
-      end
-
-      always_comb begin
-        order_any  = order_q.size() != 0;
-        order_head = order_any ? order_q[0] : '0;
-      end
-
       a_no_overflow :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
         (!o_push || (count_r != CNT_W'(DEPTH))) &&
@@ -268,10 +252,6 @@ module kh_link_rx_chan #(
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
         (older_tag_r == older_r) &&
         (count_r == CNT_W'(slot_valid_r[0]) + CNT_W'(slot_valid_r[1]) + CNT_W'(ring_count_r)));
-      a_order :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        (o_valid == order_any) && (!o_valid || (o_flit == order_head)))
-      else $error("request buffer presents a flit out of arrival order");
       a_valid_held :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
         (o_valid && !i_ready) |=> (o_valid && $stable(
@@ -299,7 +279,6 @@ module kh_link_rx_chan #(
       logic [DEPTH-1:0] wr_sel_nxt;
       logic [CNT_W-1:0] count_r;
       logic [CNT_W-1:0] count_nxt;
-      logic             pop;
 
       if (DEPTH < 2) begin : g_depth_check
         $error("a data buffer needs at least two entries");
@@ -366,25 +345,6 @@ module kh_link_rx_chan #(
       assign o_busy        = count_r != '0;
 
 `ifndef SYNTHESIS
-      // Reference order of the flits taken, for the order check only
-      logic [WIDTH-1:0] order_q    [$];
-      logic             order_any;
-      logic [WIDTH-1:0] order_head;
-
-      always_ff @(posedge i_clk) begin
-        if (!i_rst_n) begin
-          order_q.delete();
-        end else begin
-          if (pop && (order_q.size() != 0)) void'(order_q.pop_front());
-          if (o_push) order_q.push_back(i_flit);
-        end
-      end
-
-      always_comb begin
-        order_any  = order_q.size() != 0;
-        order_head = order_any ? order_q[0] : '0;
-      end
-
       a_no_overflow :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
         take |-> (count_r != CNT_W'(DEPTH)));
@@ -393,10 +353,6 @@ module kh_link_rx_chan #(
         $onehot(rd_sel_r) && $onehot(wr_sel_r) &&
         ((rd_sel_r == wr_sel_r) == ((count_r == '0) || (count_r == CNT_W'(DEPTH)))))
       else $error("data buffer pointers disagree with its count");
-      a_order :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        (o_valid == order_any) && (!o_valid || (o_flit == order_head)))
-      else $error("data buffer presents a flit out of arrival order");
       a_valid_held :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
         (o_valid && !i_ready) |=> (o_valid && $stable(
@@ -431,6 +387,32 @@ module kh_link_rx_chan #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ((crd_out_nxt != crd_out_r) || (offer_nxt != offer_r)) |-> i_cg_en)
   else $error("receive credit count changes with the channel clock enable low");
+
+  // Flits taken by a buffered channel, oldest first
+  if (!EVENT) begin : g_order
+    logic [WIDTH-1:0] order_q    [$];
+    logic             order_any;
+    logic [WIDTH-1:0] order_head;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        order_q.delete();
+      end else begin
+        if (pop && (order_q.size() != 0)) void'(order_q.pop_front());
+        if (o_push) order_q.push_back(i_flit);
+      end
+    end
+
+    always_comb begin
+      order_any  = order_q.size() != 0;
+      order_head = order_any ? order_q[0] : '0;
+    end
+
+    a_order :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_valid == order_any) && (!o_valid || (o_flit == order_head)))
+    else $error("receive buffer presents a flit out of arrival order");
+  end
 `endif
 
 endmodule
