@@ -2,7 +2,8 @@
 
 ## Unreleased
 
-The RTL is unchanged since release 1.1. Every deliberate test bug of the
+The synthesized logic is unchanged since release 1.1, and the only RTL
+edit is in a simulation-only check. Every deliberate test bug of the
 mutant table is now killed by a test or proved equivalent, none is waived,
 and rows that had left the table are back. Two failures of the random
 seed sweep were traced to the testbench and fixed there.
@@ -52,6 +53,9 @@ seed sweep were traced to the testbench and fixed there.
 - `.ci/run` fetches the history of a shallow clone where its origin can be
   reached, and says so where it cannot.
 - The routed-netlist equivalence target is named `make pnr-equiv`.
+- The link receive channel's arrival-order check is written once, below its
+  two storage branches, and shown by eqy to leave the synthesized logic of
+  each of its four parameter sets unchanged.
 - A mutant or gating row whose test is a top-level module ends that module
   at its first failed test, which shortens the killed rows. A gating row
   whose stopped run lacks its hold assertion runs the whole module again.
