@@ -234,10 +234,14 @@ under Verilator and fails under 90% line or branch coverage of `rtl/` or on
 a cover point that is never hit and has no listed reason
 (`dv/coverage/README.rst`). `make formal` runs the SymbiYosys proofs of
 `dv/formal` and fails on any failed or undecided proof (microarchitecture
-section 12.1, `dv/formal/results.rst`). `make mutants` runs the deliberate
-test bugs of `dv/mutants/mutants.tsv` against their tests and the
+section 12.1, `dv/formal/results.rst`). `make mutants` runs the
 clock-enable faults of `dv/mutants/gating.tsv` against their hold
-assertions.
+assertions, then the deliberate test bugs of `dv/mutants/mutants.tsv`
+against their tests or proofs, and ends with the table's counts. Each
+mutant row is applied at its recorded present line, so a shallow clone
+runs every row (`dv/README.rst` section 5.1). `.ci/run` installs the Python
+packages, fetches the history of a shallow clone where its origin can be
+reached, and runs the test command.
 
 `make test TESTS=test_flows` runs one module, and `SEED=N` moves every test
 to other random stimulus. `make bandwidth-seeds` runs the read bandwidth on
