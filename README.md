@@ -208,9 +208,12 @@ pass under both simulators with the testbench fixed. With those fixes the
 random modules ran on seeds 1 to 40 each under Verilator (120 runs, 118
 passed). `test_random` and `test_random_seeds` on seed 35 reached the limit
 of 20 minutes while `.ci/run` loaded the machine, and passed when run again
-alone, in about a minute each. Before the changes of
-this release, seeds 50 to 80 ran under the simulator (93 runs, 92 passed)
-and seeds 50 to 69 under Verilator (60 runs, 57 passed). Their failures
+alone, in about a minute each. Under the simulator the random modules then
+ran on seeds 3 to 24 each (66 runs, 66 passed), two runs at a time on a
+loaded machine, in 2 to 7 minutes for a run of `test_random` or
+`test_random_seeds` and under a minute for `test_random_init`. Before the
+changes of this release, seeds 50 to 80 ran under the simulator (93 runs,
+92 passed) and seeds 50 to 69 under Verilator (60 runs, 57 passed). Their failures
 were a line-buffer fault, kept as the seed pair
 `test_random.BackpressureEveryChannelSeed77004` and `...Seed97004`, and
 assertions judged before the first reset edge under Verilator's random
@@ -334,10 +337,10 @@ without failing, and none is listed.
   reset edge may or may not be evaluated there, because the testbench turns
   the assertions on at that edge. Cover points never hit are listed with
   their reasons in `dv/coverage/holes.txt`.
-- The random modules ran on seeds 1 to 40 under Verilator and 1 and 2
+- The random modules ran on seeds 1 to 40 under Verilator and 1 to 24
   under the simulator on the RTL of this release, not the 50 and 200 seeds
   each that were planned, for machine time: a run of `test_random` or
-  `test_random_seeds` takes 4 to 10 minutes under the simulator, so 200
+  `test_random_seeds` takes 2 to 10 minutes under the simulator, so 200
   seeds of the three modules take about 13 hours on one core.
 - An AtomicStore's speculative read is dropped and read again when the
   flow's decision to keep its data reaches the SN-F port in the cycle of
