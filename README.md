@@ -211,7 +211,9 @@ of 20 minutes while `.ci/run` loaded the machine, and passed when run again
 alone, in about a minute each. Under the simulator the random modules then
 ran on seeds 3 to 24 each (66 runs, 66 passed), two runs at a time on a
 loaded machine, in 2 to 7 minutes for a run of `test_random` or
-`test_random_seeds` and under a minute for `test_random_init`. Before the
+`test_random_seeds` and under a minute for `test_random_init`. These sweeps
+ran before the link receive channel's simulation-only order check was
+written once, a change that leaves the synthesized logic as it was. Before the
 changes of this release, seeds 50 to 80 ran under the simulator (93 runs,
 92 passed) and seeds 50 to 69 under Verilator (60 runs, 57 passed). Their failures
 were a line-buffer fault, kept as the seed pair
