@@ -134,7 +134,7 @@ those of the requirements and apply to the full build.
 | Routed netlists equal to their RTL | proved | 13 of 13 proved | `make pnr-equiv` (run by `make pnr`) |
 | Synthesized reduced netlist runs a top-level test | passes | `test_smoke` passes | `make netlist-sim` |
 | Synthesized reduced netlist out of reset from an unknown start | every control output known | passes | `make netlist-xcheck` |
-| Line and branch coverage of the RTL (Verilator's line and branch points) | at least 90% each | 99.8% of lines (1,929 of 1,933 points), 98.4% of branches (1,212 of 1,232), under Verilator with every test and unit testbench passing; 324 of 383 cover points hit, every hole with its reason | `make coverage` |
+| Line and branch coverage of the RTL (Verilator's line and branch points) | at least 90% each | 99.8% of lines (1,925 of 1,929 points), 98.4% of branches (1,204 of 1,224), under Verilator with every test and unit testbench passing; 324 of 383 cover points hit, every hole with its reason | `make coverage` |
 | Formal properties | proved at small sizes | 54 of 54, of which 6 bounded (depth 7 to 8) in the CAM, snoop-unit and line-buffer proofs | `make formal` |
 | Mutants (deliberate test bugs) | none surviving, at most two waived | 87 rows: 79 killed, 8 proved equivalent (two of them under a stated assumption), none waived, none surviving; 35 of 35 clock-enable faults caught by their hold assertions | `make mutants` |
 
@@ -266,12 +266,13 @@ data merge at two of its twelve ports), `make pnr-equiv` proves each routed
 block equal to its RTL, and `make netlist-sim` and `make netlist-xcheck`
 run a top-level test and the reset check on the synthesized netlist.
 
-On a clean clone with eight cores and an empty HOME, `.ci/run` (the
-packages, then the six targets above) took 32 minutes on the present tree,
-with a seed sweep on the machine beside it, and every target passed: 202
-top-level tests, every unit testbench, 54 of 54 proofs, the coverage
-figures above, 87 of 87 mutant rows (79 killed, 8 proved) and 35 of 35
-gating rows.
+On a shallow clone of the present tree (one commit, no origin to fetch
+from) with eight cores and an empty HOME, `.ci/run` (the packages, then
+the six targets above) took 27 minutes on an otherwise idle machine, and
+every target passed: 202 top-level tests, every unit testbench, 54 of 54
+proofs, the coverage figures above, 87 of 87 mutant rows (79 killed,
+8 proved) and 35 of 35 gating rows. The same run on the code of this tree
+took 53 minutes while a second CI run and seed sweeps loaded the machine.
 
 The tools needed are Verilator, slang, Yosys with eqy and SymbiYosys, the
 team's simulator and synthesis tools (see `tools/README.rst`), and the
@@ -354,9 +355,9 @@ without failing, and none is listed.
   decision only (microarchitecture section 8). The data is right, and the
   flow takes about 14 cycles and one SN-F read more. It was seen in
   `test_random.SameLineCollisions` on sweep seed 17.
-- `.ci/run` took 32 minutes with other work on the machine, past the aim of
-  about half an hour. `make coverage` takes most of it, mainly the
-  Verilator build of the top.
+- `.ci/run` takes about half an hour on eight idle cores (27 minutes) and
+  far longer on fewer or busy cores, against the aim of about half an hour.
+  `make coverage` takes most of it, mainly the Verilator build of the top.
 - A victim context reports a back-invalidation's snoop and write errors as
   two events of count one rather than one merged event. The counts are
   right.
