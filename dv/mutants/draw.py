@@ -109,7 +109,7 @@ def main():
     for path in files:
         rel = str(path.relative_to(ROOT))
         lines = path.read_text().split("\n")
-        places = [(text.split("//")[0].strip(), run.neighbourhood(lines, i))
+        places = [(run.code(text), run.neighbourhood(lines, i))
                   for i, text in enumerate(lines)]
         for number, kind, name, old, new in candidates(path):
             # A line whose text and neighbourhood stand twice could not be told apart

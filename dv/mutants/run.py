@@ -32,19 +32,24 @@ MAX_WAIVED = 2
 CPUS = len(os.sched_getaffinity(0)) if hasattr(os, "sched_getaffinity") else (os.cpu_count() or 2)
 
 
+def code(text):
+    """A source line without its comment or indentation, as the table holds it."""
+    return text.split("//")[0].strip()
+
+
+def table_row(keys, line):
+    """One row of the table as a dict; a row of another width stops the run."""
+    fields = line.split("\t")
+    if len(fields) != len(keys):
+        raise SystemExit(f"{TABLE.name}: row {fields[0]} has {len(fields)} fields, "
+                         f"the header {len(keys)}")
+    return dict(zip(keys, fields))
+
+
 def read_rows():
     lines = [line for line in TABLE.read_text().splitlines() if not line.startswith("#")]
     keys = lines[0].split("\t")
-    rows = []
-    for line in lines[1:]:
-        if not line.strip():
-            continue
-        fields = line.split("\t")
-        if len(fields) != len(keys):
-            raise SystemExit(f"{TABLE.name}: row {fields[0]} has {len(fields)} fields, "
-                             f"the header {len(keys)}")
-        rows.append(dict(zip(keys, fields)))
-    return rows
+    return [table_row(keys, line) for line in lines[1:] if line.strip()]
 
 
 def listed(path):
@@ -106,7 +111,7 @@ def drawn_version(row):
         committed = True
         lines = show(commit, row["file"])
         want = int(row["line"]) - 1
-        if lines and want < len(lines) and lines[want].split("//")[0].strip() == row["old"]:
+        if lines and want < len(lines) and code(lines[want]) == row["old"]:
             return lines
     return [] if committed else None
 
@@ -120,11 +125,11 @@ def followed(lines, row):
         for tag, a0, a1, b0, _ in matcher.get_opcodes():
             if tag == "equal" and a0 <= want < a1:
                 index = b0 + (want - a0)
-                if lines[index].split("//")[0].strip() == row["old"]:
+                if code(lines[index]) == row["old"]:
                     return index
         return None
     # Not yet committed: the nearest line holding the drawn text
-    hits = [i for i, text in enumerate(lines) if text.split("//")[0].strip() == row["old"]]
+    hits = [i for i, text in enumerate(lines) if code(text) == row["old"]]
     if not hits:
         return None
     return min(hits, key=lambda i: abs(i - want))
@@ -132,7 +137,7 @@ def followed(lines, row):
 
 def neighbourhood(lines, index):
     """Digest of a line and the three lines either side, without comments or indentation."""
-    part = [text.split("//")[0].strip() for text in lines[max(0, index - 3):index + 4]]
+    part = [code(text) for text in lines[max(0, index - 3):index + 4]]
     return hashlib.sha1("\n".join(part).encode()).hexdigest()[:10]
 
 
@@ -159,7 +164,7 @@ def locate(lines, row):
     # so that a copied block cannot take the row
     index = int(row["now"]) - 1
     hits = [i for i, text in enumerate(lines)
-            if text.split("//")[0].strip() == row["old"] and neighbourhood(lines, i) == row["near"]]
+            if code(text) == row["old"] and neighbourhood(lines, i) == row["near"]]
     return index if hits == [index] else None
 
 
@@ -202,10 +207,7 @@ def follow_table():
         if line.startswith("#") or fields == keys or not line.strip():
             out.append(line)
             continue
-        if len(fields) != len(keys):
-            raise SystemExit(f"{TABLE.name}: row {fields[0]} has {len(fields)} fields, "
-                             f"the header {len(keys)}")
-        row = dict(zip(keys, fields))
+        row = table_row(keys, line)
         lines = (ROOT / row["file"]).read_text().split("\n")
         was = (row["now"], row["near"])
         row["now"], row["near"] = placed(lines, followed(lines, row))
@@ -343,8 +345,6 @@ def judge(row):
 
 
 def main():
-    global HISTORY
-    HISTORY = table_history()
     parser = argparse.ArgumentParser()
     parser.add_argument("units", nargs="*")
     parser.add_argument("--jobs", type=int, default=CPUS)
@@ -364,11 +364,12 @@ def main():
         return 0
 
     waived = listed(WAIVED)
-    rows = read_rows()
+    table = read_rows()
+    rows = table
     if args.units:
         rows = [row for row in rows if row["unit"] in args.units]
     if args.ids:
-        rows = [row for row in read_rows() if row["id"] in args.ids]
+        rows = [row for row in table if row["id"] in args.ids]
         unknown_ids = sorted(set(args.ids) - {row["id"] for row in rows})
         if unknown_ids:
             print(f"not in the table: {' '.join(unknown_ids)}")
@@ -434,7 +435,7 @@ def main():
           f"{excused} waived, {survived} survived, {broken} not run")
     if failing:
         print(f"rows neither killed, proved nor waived: {', '.join(failing)}")
-    unknown = sorted(set(waived) - {row["id"] for row in read_rows()})
+    unknown = sorted(set(waived) - {row["id"] for row in table})
     if unknown:
         print(f"waivers name rows that are not in the table: {' '.join(unknown)}")
     if len(waived) > MAX_WAIVED:
