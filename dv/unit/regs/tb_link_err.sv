@@ -105,22 +105,16 @@ module tb_link_err;
   task automatic check_drained();
     for (int i = 0; i < N; i++) begin
       for (int k = 0; k < 2; k++) begin
-        checks++;
-        if (waiting[i][k].size() != 0) begin
-          fails++;
-          $display("FAIL: input %0d kind %0d has %0d errors never reported", i, k,
-                   waiting[i][k].size());
-          waiting[i][k].delete();
-        end
+        check(waiting[i][k].size() == 0,
+              $sformatf("input %0d kind %0d has %0d errors never reported", i, k,
+                        waiting[i][k].size()));
+        waiting[i][k].delete();
       end
     end
     for (int j = 0; j < S; j++) begin
-      checks++;
-      if (stray_waiting[j] != 0) begin
-        fails++;
-        $display("FAIL: stray input %0d has %0d errors never reported", j, stray_waiting[j]);
-        stray_waiting[j] = 0;
-      end
+      check(stray_waiting[j] == 0,
+            $sformatf("stray input %0d has %0d errors never reported", j, stray_waiting[j]));
+      stray_waiting[j] = 0;
     end
   endtask
 
@@ -203,11 +197,7 @@ module tb_link_err;
     evt   = '0;
     stray = '0;
     repeat (2 * (2 * N + S) + 4) @(negedge i_clk);
-    checks++;
-    if (busy) begin
-      fails++;
-      $display("FAIL: collector still busy after the drain");
-    end
+    check(!busy, "collector still busy after the drain");
     check_drained();
     ok = (fails == fails_before);
   endtask
@@ -269,16 +259,9 @@ module tb_link_err;
                   2);
 
     check_drained();
-    checks++;
-    if (strays < CYCLES * S / 2) begin
-      fails++;
-      $display("FAIL: only %0d stray errors raised", strays);
-    end
-    checks++;
-    if (raised != reported || raised < CYCLES * N / 2) begin
-      fails++;
-      $display("FAIL: %0d errors raised, %0d reported", raised, reported);
-    end
+    check(strays >= CYCLES * S / 2, $sformatf("only %0d stray errors raised", strays));
+    check(raised == reported && raised >= CYCLES * N / 2,
+          $sformatf("%0d errors raised, %0d reported", raised, reported));
     bench_finish("link error");
   end
 
