@@ -37,4 +37,7 @@ set clock [lindex [all_clocks] 0]
 set report [open $::env(POWER_OUT) w]
 puts $report "period_ps [get_property $clock period]"
 close $report
-report_power >> $::env(POWER_OUT)
+
+# Ten significant digits, so that the estimates of one dump on libraries
+# with some cells' power taken out can be subtracted
+report_power -digits 9 >> $::env(POWER_OUT)
