@@ -22,6 +22,29 @@ POWER_HALF    := $(shell echo $$(( $(POWER_CYCLES) / 2 )))
 # the loaded run shows that the end of the dump was not read.
 POWER_RUNS := idle idle_half load load_half load_short
 
+# Synthesis reports registers and other cells only. Each dump but the short
+# one is estimated twice more, once with the macros' power taken out of
+# their libraries and once with the clock gates' power taken out, and the
+# differences give those groups.
+POWER_SPLIT_RUNS     := idle idle_half load load_half
+POWER_GATE_CELLS     := ICG*
+POWER_GATE_LIB       := $(strip $(foreach lib,$(SYN_CELL_LIBS),$(if $(findstring _SEQ_,$(notdir $(lib))),$(lib))))
+POWER_LIB_DIR         = $(BUILD)/power/libs
+POWER_NO_MACRO_LIBS   = $(foreach m,$(SYN_MACROS),$(POWER_LIB_DIR)/$(m).lib)
+POWER_NO_GATE_LIB     = $(POWER_LIB_DIR)/$(notdir $(POWER_GATE_LIB))
+POWER_REPORTS         = $(foreach run,$(POWER_RUNS),$(POWER_DIR)/$(run)/power.rpt) \
+                        $(foreach run,$(POWER_SPLIT_RUNS),$(POWER_DIR)/$(run)/no_macros.rpt \
+                          $(POWER_DIR)/$(run)/no_gates.rpt)
+
+# An estimate is made again when its script changes
+POWER_SCRIPT         := $(wildcard $(POWER_ESTIMATE))
+
+# Libraries of each estimate, standard cells first and macros last
+POWER_LIBS_power      = $(SYN_CELL_LIBS) $(SYN_MACRO_LIBS)
+POWER_LIBS_no_macros  = $(SYN_CELL_LIBS) $(POWER_NO_MACRO_LIBS)
+POWER_LIBS_no_gates   = $(patsubst $(POWER_GATE_LIB),$(POWER_NO_GATE_LIB),$(SYN_CELL_LIBS)) \
+                        $(SYN_MACRO_LIBS)
+
 POWER_FILTER_idle       := PowerIdle
 POWER_FILTER_idle_half  := PowerIdle
 POWER_FILTER_load       := PowerQuarterLoad
@@ -35,11 +58,19 @@ POWER_CYCLES_load_short := $(shell echo $$(( $(POWER_CYCLES) - 16 )))
 
 .PHONY: power
 
+# The platform keeps its clock gates in the sequential library
+ifneq ($(filter power,$(MAKECMDGOALS)),)
+ifneq ($(words $(POWER_GATE_LIB)),1)
+$(error no single sequential library among the cell libraries: $(POWER_GATE_LIB))
+endif
+endif
+
 # The dumps take minutes, so they stay for the next estimate
 .PRECIOUS: $(POWER_DIR)/%/window.json
 
-power: $(foreach run,$(POWER_RUNS),$(POWER_DIR)/$(run)/power.rpt)
-	$(POWER_SUMMARY) $(POWER_DIR)
+power: $(POWER_REPORTS)
+	$(POWER_SUMMARY) $(POWER_DIR) --netlist $(POWER_NETLIST) --macro-cells $(SYN_MACROS) \
+	  --gate-cells '$(POWER_GATE_CELLS)'
 
 # -----------------------------------------------------------------------------
 # Netlist of the measured build
@@ -70,9 +101,31 @@ $(POWER_DIR)/%/window.json: $(SYN_FILES) dv/tb/kh_tb.sv dv/tests/$(POWER_TEST).p
 # Power of the netlist on one dump, by synthesis
 # -----------------------------------------------------------------------------
 
-$(POWER_DIR)/%/power.rpt: $(POWER_DIR)/%/window.json $(POWER_NETLIST)
-	@rm -f $@
-	POWER_TOP="$(TOP)" POWER_NETLIST="$(POWER_NETLIST)" POWER_SDC="$(SYN_SDC)" \
-	  POWER_LIBS="$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS)" POWER_VCD="$(@D)/ports.vcd" \
-	  POWER_SCOPE="$(TB_TOP)" POWER_OUT="$@" $(POWER_ESTIMATE) > $(@D)/power.log 2>&1 \
-	  || { tail -30 $(@D)/power.log; exit 1; }
+define POWER_RUN
+@rm -f $@
+POWER_TOP="$(TOP)" POWER_NETLIST="$(POWER_NETLIST)" POWER_SDC="$(SYN_SDC)" \
+  POWER_LIBS="$(POWER_LIBS_$(1))" POWER_VCD="$(@D)/ports.vcd" \
+  POWER_SCOPE="$(TB_TOP)" POWER_OUT="$@" $(POWER_ESTIMATE) > $(@D)/$(1).log 2>&1 \
+  || { tail -30 $(@D)/$(1).log; exit 1; }
+endef
+
+$(POWER_DIR)/%/power.rpt: $(POWER_DIR)/%/window.json $(POWER_NETLIST) $(POWER_SCRIPT)
+	$(call POWER_RUN,power)
+
+$(POWER_DIR)/%/no_macros.rpt: $(POWER_DIR)/%/window.json $(POWER_NETLIST) $(POWER_SCRIPT) \
+                              $(POWER_NO_MACRO_LIBS)
+	$(call POWER_RUN,no_macros)
+
+$(POWER_DIR)/%/no_gates.rpt: $(POWER_DIR)/%/window.json $(POWER_NETLIST) $(POWER_SCRIPT) \
+                             $(POWER_NO_GATE_LIB)
+	$(call POWER_RUN,no_gates)
+
+# -----------------------------------------------------------------------------
+# Libraries with the power of macros or of clock gates taken out
+# -----------------------------------------------------------------------------
+
+$(POWER_NO_MACRO_LIBS): $(POWER_LIB_DIR)/%.lib: $(SYN_LIB_DIR)/%.lib syn/liberty_no_power.py
+	python3 syn/liberty_no_power.py $< $@
+
+$(POWER_NO_GATE_LIB): $(POWER_GATE_LIB) syn/liberty_no_power.py
+	python3 syn/liberty_no_power.py $< $@ --cells '$(POWER_GATE_CELLS)'
