@@ -2530,9 +2530,9 @@ ports of the design from time 0 (``KH_TB_PORT_VCD``). Synthesis then reads
 the netlist as it stands, runs it on each dump without delays, and reports
 the internal, switching and leakage power of the registers and of the other
 cells, with the libraries of section 13 and the clock of 2,780 ps. The
-estimate has no clock tree, and it gives no figure per unit. The
-configuration comes through the register block, because the netlist sees
-nothing but the ports.
+estimate has no clock tree, and it gives no figure per unit. The target
+splits both figures by cell kind (section 13.6.1). The configuration comes
+through the register block, because the netlist sees nothing but the ports.
 
 Each dump starts at reset, so that the netlist goes through its own reset
 and the links come up in it. A dump of 640 cycles and one of 320 cycles with
@@ -2560,6 +2560,7 @@ so the dumps are kept short. An estimate of ``load_short`` equal to that of
 ``load`` would show that the end of the dump was not read, and the target
 fails then. It also fails on a missing report, a line that it cannot read,
 a figure of zero, or a loaded half that draws no more than the idle one.
+The checks of the split are given in section 13.6.1.
 
 The figures below were measured by ``make power`` on three RTL versions:
 the previous release, the RTL with the link gates and write-once data
@@ -2582,6 +2583,10 @@ Energy per request, other cells (pJ)   145.6     102.3     102.2
 Energy per request (pJ)                320.2     164.3     164.1
 =====================================  ========  ========  ========
 
+These figures were taken before the split of section 13.6.1. Their rows of
+registers and other cells are the two rows of the synthesis report, each
+with its own leakage.
+
 Nearly all of the saving is in the link registers. Under load the shared
 egress gate had been open in almost every cycle and clocked some 37,000
 register bits, and the data receive buffers rewrote up to two flits at each
@@ -2591,8 +2596,9 @@ request on the mixed trace (``CNT_CG_TRK`` per ``CNT_REQ`` from 7.39 to
 7.63, ``test_sf_activity``) and 25% under the read bandwidth load (5.34 to
 6.65, ``test_bandwidth``), and did not move the estimate.
 
-Most of the idle power is the internal power that the macro models charge
-at every edge of their clock pins, which stay on the free clock. The energy
+Most of the idle power (23.22 of 30.23 mW, section 13.6.1) is the internal
+power that the macro models charge at every edge of their clock pins, which
+stay on the free clock. The energy
 per request carries the limits of a short run. About 75 requests complete
 in the measured half, and the snoop filter and the caches start empty, so
 nearly every coherent read misses.
@@ -2603,3 +2609,83 @@ synthesis runs its netlist on fewer than 1,152 clocks of a dump. The
 estimates of an idle dump of 2,048 cycles (``make power POWER_CFG=full``
 with ``POWER_CYCLES=2048``) whole and cut at 1,152 cycles were equal, so a
 measured half would start before the links are up.
+
+13.6.1 Split by cell kind
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Synthesis reports the flip-flops as registers and counts the macros and the
+clock gates among the other cells. Each dump but that of ``load_short`` is
+therefore estimated three times on the same netlist: with the libraries of
+section 13, with copies of the three macro libraries whose cells carry no
+internal or leakage power, and with a copy of the sequential library whose
+``ICG*`` cells carry none. ``syn/liberty_no_power.py`` writes the copies
+into the build folder. They keep the timing, functions and pin
+capacitances, so the netlist runs and loads its nets as before, and the
+other cells' internal and leakage power drop by exactly that of the macros
+or of the clock gates. The groups are listed below. Each is taken over the
+same second half as the totals, and the groups add up to the total.
+
+===========  ===============================================================
+Group        Contents
+===========  ===============================================================
+Macros       Internal power of the ``fakeram7_*`` and ``fakeregfile_*``
+             instances
+Registers    Internal and switching power of the flip-flops
+Clock gates  Internal power of the ``ICG*`` instances
+Other cells  The rest of the internal and switching power, including the
+             switching of the nets that macros and clock gates drive
+Leakage      Leakage of every cell, the macros and clock gates included
+===========  ===============================================================
+
+The leakage depends on the cells' states, so the load moves it slightly,
+and the split of the added power and of the energy per request carries that
+change in its leakage row. Beyond the checks of section 13.6, the target
+fails in the cases listed below.
+
+==========================================  ==================================
+Case                                        Meaning
+==========================================  ==================================
+A report lacks the row of registers, other  The report cannot be split
+cells or total, or a total is not the sum
+of its rows
+The register row or a switching figure      The three estimates of one dump
+differs between the estimates of a dump     did not run alike
+No drop in internal or leakage power with   A group that must be above zero
+the macros' or clock gates' power taken     is zero
+out, while the netlist holds such
+instances
+Any drop without such instances             Power was taken out of cells that
+                                            are not in the group
+Registers, other cells or leakage of zero   A group that must be above zero
+or below                                    is missing
+==========================================  ==================================
+
+The split below was measured by ``make power`` on the reduced netlist of
+release 1.1 (section 13.2, with 28 macros and 237 clock gates), over cycles
+320 to 640 with 75 requests completed. The totals are those of the table in
+section 13.6. The macros draw most of the idle power and, with the
+registers, most of the energy per request, and the clock gates draw almost
+nothing. Of the idle leakage, 3.61 mW is that of the macros.
+
+========================================  ========
+Figure                                    1.1
+========================================  ========
+Idle power, macros (mW)                   23.22
+Idle power, registers (mW)                0.54
+Idle power, clock gates (mW)              0.03
+Idle power, other cells (mW)              1.82
+Idle power, leakage (mW)                  4.63
+Idle power (mW)                           30.23
+Added by the load, macros (mW)            6.34
+Added by the load, registers (mW)         5.21
+Added by the load, clock gates (mW)       0.00
+Added by the load, other cells (mW)       2.27
+Added by the load, leakage (mW)           -0.01
+Added by the load (mW)                    13.83
+Energy per request, macros (pJ)           75.2
+Energy per request, registers (pJ)        61.9
+Energy per request, clock gates (pJ)      0.1
+Energy per request, other cells (pJ)      27.0
+Energy per request, leakage (pJ)          -0.1
+Energy per request (pJ)                   164.1
+========================================  ========

@@ -259,7 +259,8 @@ CFG=reduced` does the same for the reduced build, and both fail while the
 slack is negative. `make area` prints cells, registers, area, clock gates
 and free-clock register bits per unit of the last synthesis, and `make
 power` estimates the idle power and the energy per request of the reduced
-netlist from port dumps of two simulations. `make pnr` lays out the reduced build block by block
+netlist from port dumps of two simulations, and splits both into macros,
+registers, clock gates, other cells and leakage. `make pnr` lays out the reduced build block by block
 (the whole reduced build is past 500,000 cells, so each unit is laid out
 alone, the snoop filter as one bank and its victim buffer, and the link's
 data merge at two of its twelve ports), `make pnr-equiv` proves each routed
@@ -316,8 +317,9 @@ without failing, and none is listed.
   requirements allow smaller units.
 - The power figures of `make power` come from 320 cycles of the reduced
   netlist with 75 requests, from port activity alone and without a clock
-  tree, so they are rough. About 23 mW of the idle figure is the clock-pin
-  power of the RAM macro models, which stay on the free-running clock.
+  tree, so they are rough. Of the idle figure, 23.22 mW is the clock-pin
+  power of the RAM macro models, which stay on the free-running clock
+  (`make power`, microarchitecture section 13.6.1).
   Synthesis reads fewer clocks of a dump than the full build needs to start,
   so the full build is not measured, and its estimate has no split by unit.
 - Synthesis clock-gate insertion on enable registers was tried on the
