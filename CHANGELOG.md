@@ -66,6 +66,12 @@ seed sweep were traced to the testbench and fixed there.
   their completions are sent, and CompData counts as sent when its last
   beat enters its port's egress queue.
 - Microarchitecture section 7 describes the replay tick.
+- `make power` splits the idle power, the power added by the load and the
+  energy per request into macros, registers, clock gates, other cells and
+  leakage. Synthesis estimates each dump twice more, with the macros' and
+  with the clock gates' power taken out of copies of their libraries, and
+  the target fails when the estimates differ elsewhere or a group that the
+  netlist holds comes out zero (microarchitecture section 13.6.1).
 
 ### Fixed
 
