@@ -783,6 +783,10 @@ class RnfModel(Requester):
             self.errors.error(f"{self.name()}: {txn} got CompData {state.name} with pass_dirty {txn.beats[0].pass_dirty}")
         if state == SC and txn.op == Req.READ_UNIQUE:
             self.errors.error(f"{self.name()}: ReadUnique got CompData SC")
+        if txn.resp_err == Err.DERR and state in (SC, UC):
+            # A clean copy poisoned by DERR is no value of the line, so it is
+            # dropped at once, as a silent eviction that the SF still covers
+            return
         self.set_state(txn.line, state, data, poison)
 
     def dataless_comp(self, txn, flit, cycle):
