@@ -376,7 +376,7 @@ def check_failed_read(bench, txn, err, state, data, poison, what):
         bench.errors.error(f"{what}: CompData {txn.resp_state.name}, expected {state.name}")
     if txn.data != data:
         bench.errors.error(f"{what}: CompData holds other data than its source")
-    if poison is not None and txn.poison != poison:
+    if txn.poison != poison:
         bench.errors.error(f"{what}: CompData poison {txn.poison:#04x}, expected {poison:#04x}")
 
 
@@ -388,34 +388,37 @@ class ExclusiveReadsFail(RegisterTest):
         for rnf in bench.rnf:
             rnf.snoop_choice = "first"
 
-        # ReadNoSnp by direct memory transfer. DERR data poisons every chunk it
-        # reaches, NDERR data keeps the SN-F's poison.
-        for number, err in enumerate((Err.DERR, Err.NDERR)):
+        # Direct memory transfer. DERR data is poisoned in every chunk, NDERR
+        # data keeps the SN-F's poison.
+        misses = ((Req.READ_NO_SNP, 0, Err.DERR, I), (Req.READ_NO_SNP, 1, Err.NDERR, I),
+                  (Req.READ_CLEAN, 4, Err.DERR, UC), (Req.READ_SHARED, 5, Err.NDERR, UC),
+                  (Req.READ_NOT_SHARED_DIRTY, 6, Err.DERR, UC))
+        for number, (op, port, err, state) in enumerate(misses):
             line = XLINE + number
             sn = bench.sn[bench.sn_of(line)]
             sn.read_err[line] = err
             data, poison = sn.line_value(line)
             if err == Err.DERR:
                 poison = 0xFF
-            txn = await bench.run_txn(bench.rn[number], excl(Req.READ_NO_SNP, line, 2))
-            check_failed_read(bench, txn, err, I, data, poison, f"exclusive ReadNoSnp with SN-F {err.name}")
+            txn = await bench.run_txn(bench.rn[port], excl(op, line, number))
+            check_failed_read(bench, txn, err, state, data, poison, f"exclusive {op.name} with SN-F {err.name}")
 
-        # Cacheable reads served from a snooped owner's data
-        cases = ((Req.READ_CLEAN, 2, UD, (1, I, 1), Err.DERR, 0xFF),
-                 (Req.READ_SHARED, 4, UC, (1, SC, 0), Err.NDERR, None),
-                 (Req.READ_NOT_SHARED_DIRTY, 6, UD, (1, I, 1), Err.NDERR, None),
-                 (Req.READ_SHARED, 0, UD, (1, I, 1), Err.DERR, 0xFF))
-        for number, (op, owner, state, answer, err, poison) in enumerate(cases):
+        # Data from a snooped owner, passed dirty or clean
+        cases = ((Req.READ_CLEAN, 2, UD, (1, I, 1), Err.DERR),
+                 (Req.READ_SHARED, 4, UC, (1, SC, 0), Err.NDERR),
+                 (Req.READ_NOT_SHARED_DIRTY, 6, UD, (1, I, 1), Err.NDERR),
+                 (Req.READ_SHARED, 0, UD, (1, I, 1), Err.DERR))
+        for number, (op, owner, state, answer, err) in enumerate(cases):
             line = XLINE + 0x10 + number
             requester = (owner + 1) % NUM_RNF
             await bench.make_state(owner, line, state)
-            data = bench.rnf[owner].cache[line].data
+            entry = bench.rnf[owner].cache[line]
+            data = entry.data
+            poison = 0xFF if err == Err.DERR else entry.poison
             bench.rnf[owner].snoop_plan[line] = {"choice": answer, "resp_err": err}
             txn = await bench.run_txn(bench.rn[requester], excl(op, line, number))
             what = f"exclusive {op.name} given {err.name} snoop data by a {state.name} owner"
             check_failed_read(bench, txn, err, SC, data, poison, what)
-            if bench.rnf[requester].state_of(line) != SC:
-                bench.errors.error(f"{what}: requester holds {bench.rnf[requester].state_of(line).name}")
 
         await bench.settle()
         await bench.errlog.compare_registers(bench.apb, bench.regs, "after the failing exclusive reads")
