@@ -2,13 +2,24 @@
 # test_snoop_errors.py  Snoop responses carrying RespErr
 # =============================================================================
 
+import random
+
 import pyuvm
 
+from khtb.amo import new_line
+from khtb.directed import PreparedTest
 from khtb.env import KhTest
-from khtb.flits import CState, Err, Req
+from khtb.flits import CState, Err, Req, Snp
+from khtb.nodes import Txn
+from khtb.regtest import attach_registers
 
 I, SC, UC, UD = CState.I, CState.SC, CState.UC, CState.UD
 LINE = 0xB000
+RNI = 8
+HELD_RNF = 7
+FAR_BASE = 0x2000_0000
+FAR_MASK = ((1 << 44) - 1) & ~((1 << 29) - 1)
+FAR_LINE = FAR_BASE >> 6
 
 # Snoop answers as (carries data, state after, pass_dirty)
 DATA_I_PD = (1, I, 1)
@@ -16,6 +27,7 @@ DATA_UC = (1, UC, 0)
 RESP_I = (0, I, 0)
 RESP_SC = (0, SC, 0)
 RESP_UC = (0, UC, 0)
+FORWARD = {"forward": True}
 
 
 def plan(bench, port, line, choice, resp_err):
@@ -194,3 +206,280 @@ class SnoopRespErrToCompletion(SnoopErrorBase):
         plan(bench, 3, line, DATA_I_PD, Err.DERR)
         txn = await bench.op(4, Req.CLEAN_SHARED, line, comp_err_ok=True)
         reaches("CleanShared, UD holder answers DataI PD DERR", txn)
+
+
+# -----------------------------------------------------------------------------
+# Reads whose requester has no room for a forward
+# -----------------------------------------------------------------------------
+
+class HeldRequesterBase(PreparedTest, SnoopErrorBase):
+    """The requester grants no DAT credit, so two forwards fill its forward FIFO.
+
+    A read that looks up a single U owner while that FIFO has no room for a
+    line is sent the non-forwarding snoop (interface section 6.8)."""
+
+    requester = None
+    forward_op = None
+    direct_op = None
+
+    def prepare(self, bench):
+        self.held = bench.rn_links[self.requester].rx["dat"]
+        self.held.hold = True
+
+    async def fill_forward_fifo(self, bench, found, lines, op):
+        owner = bench.rnf[0]
+        reads = []
+        for line in lines:
+            await bench.make_state(0, line, UC)
+            owner.snoop_plan[line] = dict(FORWARD)
+            since = bench.cycle
+            reads.append(bench.rn[self.requester].submit(Txn(op, line << 6)))
+            await bench.wait_for(lambda: bench.snoops_to(0, line, since), 500, "the forwarding snoop")
+            found.check(f"{op.name} of line {line:#x} with room for a forward",
+                        bench.snoops_to(0, line, since) == [self.forward_op],
+                        f"snoops {[s.name for s in bench.snoops_to(0, line, since)]}")
+        return reads
+
+    async def direct(self, bench, found, owner, line, op, answer, err):
+        plan(bench, owner, line, answer, err)
+        since = bench.cycle
+        txn = bench.rn[self.requester].submit(Txn(op, line << 6, comp_err_ok=True))
+        await bench.wait_for(lambda: bench.snoops_to(owner, line, since), 500, f"the snoop of {op.name}")
+        found.check(f"{op.name} of line {line:#x} with a full forward FIFO",
+                    bench.snoops_to(owner, line, since) == [self.direct_op],
+                    f"snoops {[s.name for s in bench.snoops_to(owner, line, since)]}")
+        return txn
+
+    async def release(self, bench, txns):
+        await bench.cycles(20)
+        early = [t for t in txns if t.done]
+        self.held.hold = False
+        await bench.wait_for(lambda: all(t.done for t in txns), 3000, "the reads after the release")
+        return early
+
+    async def after(self, bench, found):
+        for line, want in self.memory_after.items():
+            seen = memory(bench, line)
+            found.check(f"memory of line {line:#x} after a snoop error", seen == want,
+                        f"poison {seen[1]:#04x}, expected {want[1]:#04x}, "
+                        f"data {'matches' if seen[0] == want[0] else 'differs'}")
+        await check_error_registers(bench)
+
+
+@pyuvm.test()
+class SnoopOnceError(HeldRequesterBase):
+    """ReadOnce from an RN-I sent SnpOnce, answered with DERR data and with NDERR."""
+
+    requester = RNI
+    forward_op = Snp.ONCE_FWD
+    direct_op = Snp.ONCE
+
+    async def cases(self, bench, found):
+        base = LINE + 0x20
+        forwarded = await self.fill_forward_fifo(bench, found, [base, base + 1], Req.READ_ONCE)
+
+        # Dirty owner passes its line with DERR
+        dirty = base + 2
+        await bench.make_state(1, dirty, UD)
+        dirty_data = bench.rnf[1].cache[dirty].data
+        first = await self.direct(bench, found, 1, dirty, Req.READ_ONCE, DATA_I_PD, Err.DERR)
+
+        # Clean owner keeps its line and answers without data
+        clean = base + 3
+        await bench.make_state(2, clean, UC)
+        clean_data = memory(bench, clean)[0]
+        second = await self.direct(bench, found, 2, clean, Req.READ_ONCE, RESP_UC, Err.NDERR)
+
+        early = await self.release(bench, forwarded + [first, second])
+        found.check("ReadOnce with held DAT credits", not early, f"{early} completed without a DAT credit")
+        found.check("SnpOnce, UD owner answers DataI PD DERR",
+                    (first.resp_state, first.resp_err, first.data, first.poison) == (I, Err.DERR, dirty_data, 0xFF),
+                    f"CompData {first.resp_state.name} {first.resp_err.name} poison {first.poison:#04x}, "
+                    f"data {'matches' if first.data == dirty_data else 'differs'}")
+        found.check("SnpOnce, UC owner answers RespUC NDERR",
+                    (second.resp_state, second.resp_err, second.data, second.poison) == (I, Err.NDERR, clean_data, 0),
+                    f"CompData {second.resp_state.name} {second.resp_err.name} poison {second.poison:#04x}, "
+                    f"data {'matches' if second.data == clean_data else 'differs'}")
+        found.check("SnpOnce, UC owner answers RespUC NDERR", bench.rnf[2].state_of(clean) == UC,
+                    f"owner left in {bench.rnf[2].state_of(clean).name}")
+        self.memory_after = {dirty: (dirty_data, 0xFF), clean: (clean_data, 0)}
+
+
+@pyuvm.test()
+class SnoopNotSharedDirtyError(HeldRequesterBase):
+    """ReadClean and ReadNotSharedDirty sent SnpNotSharedDirty, answered with DERR data and with NDERR."""
+
+    requester = HELD_RNF
+    forward_op = Snp.NOT_SHARED_DIRTY_FWD
+    direct_op = Snp.NOT_SHARED_DIRTY
+
+    async def cases(self, bench, found):
+        base = LINE + 0x30
+        forwarded = await self.fill_forward_fifo(bench, found, [base, base + 1], Req.READ_SHARED)
+
+        dirty = base + 2
+        await bench.make_state(1, dirty, UD)
+        dirty_data = bench.rnf[1].cache[dirty].data
+        first = await self.direct(bench, found, 1, dirty, Req.READ_CLEAN, DATA_I_PD, Err.DERR)
+
+        clean = base + 3
+        await bench.make_state(2, clean, UC)
+        clean_data = memory(bench, clean)[0]
+        second = await self.direct(bench, found, 2, clean, Req.READ_NOT_SHARED_DIRTY, RESP_SC, Err.NDERR)
+
+        early = await self.release(bench, forwarded + [first, second])
+        found.check("shared reads with held DAT credits", not early, f"{early} completed without a DAT credit")
+        found.check("ReadClean, UD owner answers DataI PD DERR",
+                    (first.resp_state, first.resp_err, first.data, first.poison) == (SC, Err.DERR, dirty_data, 0xFF),
+                    f"CompData {first.resp_state.name} {first.resp_err.name} poison {first.poison:#04x}, "
+                    f"data {'matches' if first.data == dirty_data else 'differs'}")
+        found.check("ReadNotSharedDirty, UC owner answers RespSC NDERR",
+                    (second.resp_state, second.resp_err, second.data, second.poison) == (SC, Err.NDERR, clean_data, 0),
+                    f"CompData {second.resp_state.name} {second.resp_err.name} poison {second.poison:#04x}, "
+                    f"data {'matches' if second.data == clean_data else 'differs'}")
+        found.check("ReadNotSharedDirty, UC owner answers RespSC NDERR", bench.rnf[2].state_of(clean) == SC,
+                    f"owner left in {bench.rnf[2].state_of(clean).name}")
+        self.memory_after = {dirty: (dirty_data, 0xFF), clean: (clean_data, 0)}
+
+
+# -----------------------------------------------------------------------------
+# MakeUnique and WriteUniqueFull
+# -----------------------------------------------------------------------------
+
+@pyuvm.test()
+class SnoopMakeInvalidError(SnoopErrorBase):
+    """SnpMakeInvalid of MakeUnique and WriteUniqueFull answered with NDERR or DERR."""
+
+    async def cases(self, bench, found):
+        def comp(case, txn, state, err):
+            seen = txn.resp_state.name if txn.resp_state is not None else "-"
+            found.check(case, (txn.resp_state, txn.resp_err) == (state, err),
+                        f"Comp {seen} {txn.resp_err.name}, expected {state.name if state else '-'} {err.name}")
+
+        # MakeUnique from I and from SC
+        line = LINE + 0x40
+        await bench.make_state(2, line, UC)
+        plan(bench, 2, line, RESP_I, Err.NDERR)
+        txn = await bench.op(3, Req.MAKE_UNIQUE, line, comp_err_ok=True)
+        comp("MakeUnique from I, UC holder answers RespI NDERR", txn, UC, Err.NDERR)
+
+        line = LINE + 0x41
+        await bench.make_state(5, line, UC)
+        await bench.make_state(4, line, SC)
+        plan(bench, 5, line, RESP_I, Err.DERR)
+        txn = await bench.op(4, Req.MAKE_UNIQUE, line, comp_err_ok=True)
+        comp("MakeUnique from SC, SC holder answers RespI DERR", txn, UC, Err.DERR)
+
+        # WriteUniqueFull from an RN-I over a dirty owner and from an RN-F over a clean one
+        self.written = {}
+        line = LINE + 0x42
+        await bench.make_state(6, line, UD)
+        plan(bench, 6, line, RESP_I, Err.DERR)
+        txn = await bench.op(10, Req.WRITE_UNIQUE_FULL, line, comp_err_ok=True)
+        comp("WriteUniqueFull, UD owner answers RespI DERR", txn, None, Err.DERR)
+        self.written[line] = txn.write_data
+
+        line = LINE + 0x43
+        await bench.make_state(0, line, UC)
+        plan(bench, 0, line, RESP_I, Err.NDERR)
+        txn = await bench.op(1, Req.WRITE_UNIQUE_FULL, line, comp_err_ok=True)
+        comp("WriteUniqueFull, UC holder answers RespI NDERR", txn, None, Err.NDERR)
+        self.written[line] = txn.write_data
+
+    async def after(self, bench, found):
+        # A dataless answer poisons nothing, so memory holds the requester's line as sent
+        for line, data in self.written.items():
+            seen = memory(bench, line)
+            found.check(f"WriteUniqueFull of line {line:#x} after a snoop error", seen == (data, 0),
+                        f"poison {seen[1]:#04x}, data {'matches' if seen[0] == data else 'differs'}")
+        await check_error_registers(bench)
+
+
+# -----------------------------------------------------------------------------
+# Atomics
+# -----------------------------------------------------------------------------
+
+def atomic(op, line, offset, size, data, amo_op=0):
+    fields = {"endian": 0}
+    if op in (Req.ATOMIC_STORE, Req.ATOMIC_LOAD):
+        fields["amo_op"] = amo_op
+    return Txn(op, (line << 6) | offset, size=size, fields=fields, data=data, comp_err_ok=True)
+
+
+@pyuvm.test()
+class SnoopUniqueErrorAtomics(SnoopErrorBase):
+    """SnpUnique of each atomic answered with an error, near and far."""
+
+    async def cases(self, bench, found):
+        bench.set_amo_regions([(FAR_BASE, FAR_MASK, True)])
+        rng = random.Random(29)
+        self.expected = []
+
+        async def run(case, requester, txn, initial, err):
+            await bench.run_txn(bench.rn[requester], txn, 3000)
+            found.check(case, txn.resp_err == err, f"completion carries {txn.resp_err.name}, expected {err.name}")
+            if txn.op != Req.ATOMIC_STORE:
+                found.check(case, (txn.data, txn.poison) == initial,
+                            f"InitialData poison {txn.poison:#04x}, expected {initial[1]:#04x}, "
+                            f"data {'matches' if txn.data == initial[0] else 'differs'}")
+            want = new_line(txn.op, txn.amo_op, txn.addr, txn.size, txn.endian, initial[0], initial[1],
+                            txn.write_data, txn.write_poison)
+            self.expected.append((case, txn.line, want))
+
+        # Near AtomicLoad: dirty InitialData from the owner with DERR
+        line = LINE + 0x50
+        await bench.make_state(0, line, UD)
+        initial = (bench.rnf[0].cache[line].data, 0xFF)
+        plan(bench, 0, line, DATA_I_PD, Err.DERR)
+        await run("near AtomicLoad, UD owner answers DataI PD DERR", 1,
+                  atomic(Req.ATOMIC_LOAD, line, 8, 3, rng.getrandbits(512)), initial, Err.DERR)
+
+        # Near AtomicSwap: a UC holder answers RespI NDERR, InitialData from memory
+        line = LINE + 0x51
+        await bench.make_state(2, line, UC)
+        initial = memory(bench, line)
+        plan(bench, 2, line, RESP_I, Err.NDERR)
+        await run("near AtomicSwap, UC holder answers RespI NDERR", 9,
+                  atomic(Req.ATOMIC_SWAP, line, 16, 4, rng.getrandbits(512)), initial, Err.NDERR)
+
+        # Near AtomicCompare: dirty InitialData with NDERR, which poisons nothing
+        line = LINE + 0x52
+        await bench.make_state(3, line, UD)
+        initial = (bench.rnf[3].cache[line].data, 0)
+        plan(bench, 3, line, DATA_I_PD, Err.NDERR)
+        await run("near AtomicCompare, UD owner answers DataI PD NDERR", 4,
+                  atomic(Req.ATOMIC_COMPARE, line, 0, 4, rng.getrandbits(512)), initial, Err.NDERR)
+
+        # Near AtomicStore: one of two SC holders answers RespI DERR. Comp follows the responses.
+        line = LINE + 0x53
+        await bench.make_state(5, line, UC)
+        await bench.make_state(6, line, SC)
+        initial = memory(bench, line)
+        plan(bench, 6, line, RESP_I, Err.DERR)
+        await run("near AtomicStore, SC holder answers RespI DERR", 10,
+                  atomic(Req.ATOMIC_STORE, line, 4, 2, rng.getrandbits(512)), initial, Err.DERR)
+
+        # Far AtomicStore: its Comp waits for the snoop responses and carries their error
+        line = FAR_LINE + 0x60
+        await bench.make_state(7, line, UC)
+        initial = memory(bench, line)
+        plan(bench, 7, line, RESP_I, Err.NDERR)
+        await run("far AtomicStore, UC holder answers RespI NDERR", 11,
+                  atomic(Req.ATOMIC_STORE, line, 0, 3, rng.getrandbits(512)), initial, Err.NDERR)
+
+    async def after(self, bench, found):
+        for case, line, want in self.expected:
+            seen = memory(bench, line)
+            found.check(f"{case}: NewData in memory", seen == want,
+                        f"poison {seen[1]:#04x}, expected {want[1]:#04x}, "
+                        f"data {'matches' if seen[0] == want[0] else 'differs'}")
+        await check_error_registers(bench)
+
+
+async def check_error_registers(bench):
+    """The errors above reach the requesters only, so the error log must stay empty."""
+    regs, apb = attach_registers(bench)
+    await bench.errlog.compare_registers(apb, regs, "after the snoop errors")
+    total = bench.errlog.count()
+    if total:
+        bench.errors.error(f"{total} error event(s) raised by snoop errors that reached their requesters")
