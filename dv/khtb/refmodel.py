@@ -310,11 +310,10 @@ def expected_resp_err(op, snoops, read_err, write_err, bad=False, far=False):
     if op in ATOMICS:
         # Near or far, the InitialData read and the memory write may or may not
         # have answered before the completion was sent
-        allowed = {worst(snoop_err, read, write) for read in (Err.OK, read_err) for write in (Err.OK, write_err)}
         if far and op != Req.ATOMIC_STORE:
             # The SN-F's CompData carries its own RespErr, and snoop errors are logged instead
-            allowed |= {worst(read_err, write) for write in (Err.OK, write_err)}
-        return allowed
+            snoop_err = Err.OK
+        return {worst(snoop_err, read, write) for read in (Err.OK, read_err) for write in (Err.OK, write_err)}
     raise ValueError(f"no RespErr rule for {op}")
 
 

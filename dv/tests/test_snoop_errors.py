@@ -9,7 +9,7 @@ import pyuvm
 from khtb.amo import new_line
 from khtb.directed import PreparedTest
 from khtb.env import KhTest
-from khtb.flits import CState, Err, Req, Snp
+from khtb.flits import NODE_HN, NODE_SN_BASE, CState, Err, ErrKind, Req, Snp
 from khtb.nodes import Txn
 from khtb.regtest import attach_registers
 
@@ -410,6 +410,8 @@ def atomic(op, line, offset, size, data, amo_op=0):
 class SnoopUniqueErrorAtomics(SnoopErrorBase):
     """SnpUnique of each atomic answered with an error, near and far."""
 
+    logged = 0
+
     async def cases(self, bench, found):
         bench.set_amo_regions([(FAR_BASE, FAR_MASK, True)])
         rng = random.Random(29)
@@ -467,19 +469,31 @@ class SnoopUniqueErrorAtomics(SnoopErrorBase):
         await run("far AtomicStore, UC holder answers RespI NDERR", 11,
                   atomic(Req.ATOMIC_STORE, line, 0, 3, rng.getrandbits(512)), initial, Err.NDERR)
 
+        # Far AtomicLoad: its CompData carries the SN-F's RespErr alone, and the snoop error is logged
+        line = FAR_LINE + 0x61
+        await bench.make_state(5, line, UC)
+        initial = memory(bench, line)
+        plan(bench, 5, line, RESP_I, Err.NDERR)
+        # The port of a far atomic's snoop error is not fixed by section 11.1
+        for node in (NODE_HN, NODE_SN_BASE, NODE_SN_BASE + 1):
+            bench.errlog.expect(ErrKind.SN_RESP, node, line << 6, count=(0, 1), what="far AtomicLoad snoop NDERR")
+        self.logged = 1
+        await run("far AtomicLoad, UC holder answers RespI NDERR", 2,
+                  atomic(Req.ATOMIC_LOAD, line, 32, 2, rng.getrandbits(512), amo_op=3), initial, Err.OK)
+
     async def after(self, bench, found):
         for case, line, want in self.expected:
             seen = memory(bench, line)
             found.check(f"{case}: NewData in memory", seen == want,
                         f"poison {seen[1]:#04x}, expected {want[1]:#04x}, "
                         f"data {'matches' if seen[0] == want[0] else 'differs'}")
-        await check_error_registers(bench)
+        await check_error_registers(bench, self.logged)
 
 
-async def check_error_registers(bench):
-    """The errors above reach the requesters only, so the error log must stay empty."""
+async def check_error_registers(bench, logged=0):
+    """Snoop errors that reach a requester are not logged, so only the expected events may stand."""
     regs, apb = attach_registers(bench)
     await bench.errlog.compare_registers(apb, regs, "after the snoop errors")
     total = bench.errlog.count()
-    if total:
-        bench.errors.error(f"{total} error event(s) raised by snoop errors that reached their requesters")
+    if total != logged:
+        bench.errors.error(f"{total} error event(s) raised by the snoop errors, expected {logged}")
