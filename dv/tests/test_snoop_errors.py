@@ -444,13 +444,18 @@ class SnoopUniqueErrorAtomics(SnoopErrorBase):
         await run("near AtomicSwap, UC holder answers RespI NDERR", 9,
                   atomic(Req.ATOMIC_SWAP, line, 16, 4, rng.getrandbits(512)), initial, Err.NDERR)
 
-        # Near AtomicCompare: dirty InitialData with NDERR, which poisons nothing
+        # Near AtomicCompare: dirty InitialData with NDERR, which poisons nothing. The compare
+        # half of the window at offset 0 holds the owner's bytes, so the swap is made.
         line = LINE + 0x52
         await bench.make_state(3, line, UD)
         initial = (bench.rnf[3].cache[line].data, 0)
         plan(bench, 3, line, DATA_I_PD, Err.NDERR)
+        low = (1 << 64) - 1
+        operand = (rng.getrandbits(512) & ~low) | (initial[0] & low)
         await run("near AtomicCompare, UD owner answers DataI PD NDERR", 4,
-                  atomic(Req.ATOMIC_COMPARE, line, 0, 4, rng.getrandbits(512)), initial, Err.NDERR)
+                  atomic(Req.ATOMIC_COMPARE, line, 0, 4, operand), initial, Err.NDERR)
+        found.check("near AtomicCompare, UD owner answers DataI PD NDERR", self.expected[-1][2][0] != initial[0],
+                    "stimulus: the compare value misses the owner's bytes, so no swap is tested")
 
         # Near AtomicStore: one of two SC holders answers RespI DERR. Comp follows the responses.
         line = LINE + 0x53
