@@ -967,7 +967,8 @@ line, or is discarded when a snoop supplies the line. The SN-F may therefore
 see a read whose data is discarded, and may see more than one read of a line
 for one request (section 8). DMT beats reach the requester in the order the
 SN-F returned them, as CompData from the home node with the SN-F's
-``resp_err`` and ``poison``.
+``resp_err`` and ``poison``, except that a beat with ``resp_err`` DERR is
+poisoned in every chunk (section 3.6).
 
 The home node accepts SN-F read data whatever the DAT credits of the RN
 ports. A requester that withholds its DAT credits delays no memory data sent
@@ -1742,8 +1743,11 @@ and answered from the node's current state, passing dirty data on if it
 still holds any. SYSCOACK falls once every snoop sent to the node has been
 answered. The node
 must answer them (with Resp I, since it holds no line) until SYSCOACK falls.
-A background sweep of the SF then clears the node's presence bits in every
-enabled way (section 9.5). SYSCOREQ may rise again only after SYSCOACK has
+A background sweep of the SF clears the node's presence bits in every
+enabled way (section 9.5). Because no lookup counts the node after the
+cycle in which SYSCOREQ is sampled low, the sweep may be accepted from the
+next cycle on, while snoops to the node are still unanswered, so it can
+start before SYSCOACK falls. SYSCOREQ may rise again only after SYSCOACK has
 fallen, and the reconnect is acknowledged only after the clean-up sweep has
 finished. Nodes that disconnect while a clean-up sweep runs are cleared by
 the next one.
