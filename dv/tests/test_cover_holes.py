@@ -169,9 +169,10 @@ class Leaver:
                              f"the clean-up sweep of RN-F {port}")
         sweep = log.node_sweep(port, fell)
         early = [s for s in log.sweeps if s["kind"] == SWEEP_NODES and (s["nodes"] >> port) & 1
-                 and self.start <= s["cycle"] < fell]
+                 and self.start <= s["cycle"] <= fell]
         if early:
-            bench.errors.error(f"clean-up sweep {early[0]} took RN-F {port} before SYSCOREQ fell in cycle {fell}")
+            bench.errors.error(f"clean-up sweep {early[0]} took RN-F {port} before the cycle after SYSCOREQ "
+                               f"fell in cycle {fell}")
         self.fell = fell
         self.left = left
         bench.reconnect_node(port)
@@ -339,7 +340,11 @@ class NodeSweepsAtFourWays(NodeSweepTest):
 
 @pyuvm.test()
 class CleanUpAfterSyscoack(RegisterTest):
-    """The clean-up sweep of a node follows the fall of its SYSCOACK, which waits for a late snoop answer."""
+    """The clean-up sweep of a node starts after its SYSCOREQ falls, while a late snoop answer holds SYSCOACK up.
+
+    Interface section 9.1 lets the sweep be accepted from the cycle after SYSCOREQ is sampled low, because
+    no lookup counts the node from then on. The reconnect must still wait for the sweep's end.
+    """
 
     async def body(self, bench):
         log = SweepLog(bench)
@@ -348,9 +353,9 @@ class CleanUpAfterSyscoack(RegisterTest):
         await leaver.prepare()
         await leaver.leave_now()
         sweep = await leaver.finish(log)
-        if sweep["cycle"] < leaver.left:
-            bench.errors.error(f"clean-up sweep of RN-F 3 accepted in cycle {sweep['cycle']}, before SYSCOACK "
-                               f"fell in cycle {leaver.left} (SYSCOREQ fell in cycle {leaver.fell})")
+        if sweep["cycle"] <= leaver.fell:
+            bench.errors.error(f"clean-up sweep of RN-F 3 accepted in cycle {sweep['cycle']}, not after "
+                               f"SYSCOREQ fell in cycle {leaver.fell}")
 
 
 # -----------------------------------------------------------------------------
