@@ -5,7 +5,8 @@
 """Read merged Verilator coverage data, apply the exclusions and print the
 line and branch figures of every RTL file, the total, and every cover point
 with its count. Fails on figures under the limit, on data that cannot be
-parsed, on an exclusion that matches nothing and on an unexplained hole."""
+parsed, on an exclusion that matches nothing, on an unexplained hole and on
+a hole reason that matches a hit point or none."""
 
 import argparse
 import re
@@ -243,19 +244,23 @@ def main():
     print(f"{'Cover point':60} {'Count':>10}")
     unexplained = 0
     explained = 0
+    stale = []
     for (kind, key, _, _), count in sorted(user_points.items()):
         label = key
         note = ""
-        if count == 0:
-            for number, pattern, reason, used in holes:
-                if pattern.fullmatch(label):
-                    used[0] += 1
-                    note = f"  hole: {reason}"
-                    explained += 1
-                    break
-            else:
-                note = "  hole without a listed reason"
-                unexplained += 1
+        listed = [(number, reason, used) for number, pattern, reason, used in holes
+                  if pattern.fullmatch(label)]
+        if count == 0 and listed:
+            number, reason, used = listed[0]
+            used[0] += 1
+            note = f"  hole: {reason}"
+            explained += 1
+        elif count == 0:
+            note = "  hole without a listed reason"
+            unexplained += 1
+        elif listed:
+            note = f"  hit, but listed as a hole on line {listed[0][0]}"
+            stale.append(listed[0][0])
         print(f"{label:60} {count:>10}{note}")
     hit = sum(1 for count in user_points.values() if count)
     print(f"cover_points={len(user_points)} hit={hit} holes_explained={explained} "
@@ -266,9 +271,14 @@ def main():
     if unexplained:
         print("coverage: cover-point holes without a listed reason")
         status = 1
+    # A listed reason that a hit point or no point at all matches is out of date
+    if stale:
+        print(f"coverage: hole reasons on lines {sorted(set(stale))} match cover points that are hit")
+        status = 1
     for number, pattern, _, used in holes:
-        if not used[0]:
-            print(f"note: hole reason on line {number} matches no hole")
+        if not used[0] and number not in stale:
+            print(f"coverage: hole reason on line {number} matches no cover point")
+            status = 1
     return status
 
 
