@@ -25,7 +25,8 @@ MACRO_TESTS       := test_macro_build
 TB_MACRO_F        := dv/tb/kh_tb_macros.f
 # Modules whose way count comes from SF_WAY_CTRL instead of the testbench
 REGISTER_TESTS    := test_regs test_regs_reduced test_errlog test_counters test_power_ways \
-                     test_power_disconnect test_power_qchannel test_reset test_all_flows test_dct
+                     test_power_disconnect test_power_qchannel test_reset test_all_flows test_dct \
+                     test_idle_power
 LINT_FLAGS := --lint-only -Wall --top-module $(TOP)
 
 .PHONY: all lint lint-quick test test-top test-units elab synth area mutants model tool-versions clean
