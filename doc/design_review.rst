@@ -947,3 +947,102 @@ and the tests named in E1 and E9. IDs begin with E.
        ``test_retry``, ``test_atomics``, ``test_exclusive``,
        ``test_power_disconnect`` and ``test_reduced`` (61 cases). Every
        case passed with no assertion, the idle check included.
+
+9 Findings on the idle-power plan
+=================================
+
+The plan to gate the last registers on the free-running clock was reviewed
+before its RTL, from the requirements and the microarchitecture, for faults
+in ordinary operation, at mode changes and against the timing budget. The
+plan placed each RAM macro on a gate of its own opened by its access, the
+register block's registers on a gate opened by the APB select or their
+events, and the memory requester's input registers on a gate opened by the
+arriving valid. Each finding below was taken into the plan. IDs begin with
+I. The top-level tests named were written before the change and pass on the
+RTL in which these registers are still on the free-running clock.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 30 7 28 28
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - I1
+     - The memory requester's input registers are gated by the arriving
+       valid alone. A single read loads the read register and is taken in
+       the next cycle. Nothing new arrives, the gate stays shut, and the
+       same ReadNoSnp is sent in every cycle. A decision that overtakes its
+       read is lost and the flow hangs.
+     - high
+     - A gate's enable covers every cycle in which a register behind it can
+       change: the arriving valid, the register's own valid and the
+       overtaking decision. Otherwise the valid bits, the write ready and
+       the drain room stay on the free-running clock and only the payloads
+       are gated.
+     - ``test_idle_power.SingleReadThenIdle`` (an RN-I ReadNoSnp and an
+       RN-F ReadShared miss, each followed by 1,500 idle cycles, with one
+       ReadNoSnp at the SN-F and one completion each), ``test_latency``,
+       the memory requester unit testbench's decision-before-read case and
+       the hold assertion of its input gate.
+   * - I2
+     - The register block's event samples and error inputs are gated by
+       their own event. A sampled 1 never clears, so ``CNT_REQ`` counts in
+       every cycle, the register enable stays high and misses the
+       idle-gating target, and a corrected-error interrupt sets again
+       after every clear.
+     - high
+     - As for I1, the enable is the event or a sample that is not zero.
+       Otherwise the one-bit valids stay on the free-running clock with
+       their reason and only the wide payloads are gated. The enable meets
+       the setup margin of the clock gate.
+     - ``test_idle_power.CounterAfterOneRequest`` (every count exact after
+       one ReadNoSnp and after one snooped ReadShared, and unchanged after
+       1,500 idle cycles) and ``CorrectedErrorThenIdle`` (log, count and
+       ``IRQ_STATUS`` after one corrected SF error and an idle, and
+       ``SF_CORR`` and ``o_irq`` still clear 1,500 cycles after the clear),
+       both with the idle check after each step, and the register unit
+       testbench's cases.
+   * - I3
+     - ``o_irq`` is registered behind a gate opened by the APB select or
+       the event. It changes one cycle after them, when the gate has
+       closed, so an interrupt is not raised or not cleared until an
+       unrelated access.
+     - high
+     - ``o_irq`` is registered from the next-state status and enable, or
+       stays on the free-running clock.
+     - ``test_idle_power.InterruptWithApbIdle``: ``PROTOCOL`` raised twice,
+       masked, unmasked and cleared, and ``SN_RESP_ERR`` raised by an SN-F
+       read DERR and cleared, each step followed by 400 cycles without an
+       APB access. ``o_irq`` must follow within 4 cycles of the event and
+       2 cycles of the write's access phase (interface section 10.5) and
+       then hold. ``CorrectedErrorThenIdle`` does the same for
+       ``SF_CORR``. The register unit testbench's cases.
+   * - I4
+     - ``CNT_CYCLES`` and ``CNT_CG_PIPE`` are clocked only while counting
+       is enabled. A clear written while counting is stopped is lost, and
+       the event sums of the last three cycles before a stop are dropped.
+     - medium
+     - Their enable includes the counting enable, an event sum not yet
+       added and the clearing write.
+     - ``test_idle_power.StoppedCountersClear`` (stop, read, clear while
+       stopped and read, each after a long idle, then counting again from
+       zero) and ``StopWhileEventsArrive`` (three stops under traffic, with
+       every counter but ``CNT_REQ`` equal to the testbench's count up to
+       the stop's access phase), and the register unit testbench's cases.
+   * - I5
+     - The flop-array model of the RAM wrapper sits behind a gate that is
+       shut in the off state, so it never fills the array with X, and a
+       grow that wrongly skips the clear sweep passes every test.
+     - medium
+     - The simulation-only power-state model stays on the free-running
+       clock. Only the array's write and read registers are gated.
+     - ``test_idle_power.GrowAfterMacrosOff``: four full sets, a shrink to
+       4 ways with the macros off, an idle, a grow to 16 ways, then lines
+       allocated and looked up in ways 4 to 15 and fresh sets read. A grow
+       without the clear sweep leaves the regrown ways unknown, and the
+       test then fails on X, on an SF error event, on a snoop that the
+       reference model does not expect or on ``SF_STATUS.OCCUPANCY``. No
+       run with the sweep skipped has been made.
