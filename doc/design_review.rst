@@ -1016,10 +1016,11 @@ RTL in which these registers are still on the free-running clock.
      - ``test_idle_power.InterruptWithApbIdle``: ``PROTOCOL`` raised twice,
        masked, unmasked and cleared, and ``SN_RESP_ERR`` raised by an SN-F
        read DERR and cleared, each step followed by 400 cycles without an
-       APB access. ``o_irq`` must follow within 4 cycles of the event and
-       2 cycles of the write's access phase (interface section 10.5) and
-       then hold. ``CorrectedErrorThenIdle`` does the same for
-       ``SF_CORR``. The register unit testbench's cases.
+       APB access. ``o_irq`` must follow within 4 cycles of a logged event
+       and 2 cycles of the write's access phase (interface section 10.5),
+       within 32 cycles of the SN-F response, for which no delay is
+       specified, and then hold. ``CorrectedErrorThenIdle`` does the same
+       for ``SF_CORR``. The register unit testbench's cases.
    * - I4
      - ``CNT_CYCLES`` and ``CNT_CG_PIPE`` are clocked only while counting
        is enabled. A clear written while counting is stopped is lost, and

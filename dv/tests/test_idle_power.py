@@ -27,6 +27,8 @@ LONG_IDLE = 1500
 IRQ_EVENT_LIMIT = 4
 # A write takes effect in the cycle after its access phase, and o_irq follows one cycle later
 IRQ_WRITE_LIMIT = 2
+# No delay is specified for an SN-F error response that is not logged, so the idle window is allowed
+IRQ_SN_LIMIT = 32
 
 
 # -----------------------------------------------------------------------------
@@ -164,31 +166,36 @@ class SingleReadThenIdle(RegisterTest):
 
     An RN-I ReadNoSnp and an RN-F ReadShared that misses are each sent with
     nothing else in flight, and every port then stays quiet for 1,500 cycles.
-    A memory requester input register that held its valid with the gate shut
-    would send the same ReadNoSnp again in every cycle."""
+    A ReadShared of a line held UD elsewhere, whose data comes from the
+    owner, may send its speculative ReadNoSnp at most once. A memory
+    requester input register that held its valid with the gate shut would
+    send the same ReadNoSnp again in every cycle."""
 
     async def body(self, bench):
         log = ReadLog(bench)
-        cases = ((8, Req.READ_NO_SNP, NS_LINE), (2, Req.READ_SHARED, LINE + 0x40))
-        for port, opcode, line in cases:
+        owned = LINE + 0x41
+        await bench.make_state(0, owned, CState.UD)
+        cases = ((8, Req.READ_NO_SNP, NS_LINE, (1, 1)), (2, Req.READ_SHARED, LINE + 0x40, (1, 1)),
+                 (3, Req.READ_SHARED, owned, (0, 1)))
+        for port, opcode, line, (fewest, most) in cases:
             await bench.check_idle()
-            sn = bench.sn[bench.sn_of(line)]
-            reads_before = sn.reads_total
+            reads_before = len(log.reads.get(line, []))
+            total_before = sum(sn.reads_total for sn in bench.sn)
             beats_before = len(log.beats.get(port, []))
             txn = await bench.op(port, opcode, line)
             await bench.check_idle(quiet=LONG_IDLE)
-            reads = log.reads.get(line, [])
-            if len(reads) != 1 or sn.reads_total - reads_before != 1:
-                bench.errors.error(f"{opcode.name} of line {line:#x} reached SN-F {bench.sn_of(line)} as "
-                                   f"{len(reads)} ReadNoSnp flit(s) {reads}, expected one")
-            if sum(other.reads_total for other in bench.sn) != len([r for rs in log.reads.values() for r in rs]):
-                bench.errors.error("SN-F read count and the ReadNoSnp flits seen disagree")
+            reads = log.reads.get(line, [])[reads_before:]
+            what = f"{opcode.name} of line {line:#x}"
+            if not fewest <= len(reads) <= most:
+                bench.errors.error(f"{what} reached SN-F {bench.sn_of(line)} as {len(reads)} ReadNoSnp "
+                                   f"flit(s) {reads}, expected {fewest} to {most}")
+            if sum(sn.reads_total for sn in bench.sn) - total_before != len(reads):
+                bench.errors.error(f"{what}: the SN-F models took ReadNoSnp flits of other lines")
             beats = log.beats.get(port, [])[beats_before:]
             if len(beats) != 2 or any(txn_id != txn.txn_id for _, txn_id in beats):
-                bench.errors.error(f"{opcode.name} of line {line:#x} got CompData beats {beats}, "
-                                   f"expected two for txn_id {txn.txn_id}")
+                bench.errors.error(f"{what} got CompData beats {beats}, expected two for txn_id {txn.txn_id}")
             if not txn.done or txn.retries:
-                bench.errors.error(f"{opcode.name} of line {line:#x} done {txn.done} after {txn.retries} retries")
+                bench.errors.error(f"{what} done {txn.done} after {txn.retries} retries")
         bench.errors.check()
 
 
@@ -355,7 +362,9 @@ class InterruptWithApbIdle(RegisterTest):
         if not seen:
             bench.errors.error("no SN-F response with DERR was seen")
         else:
-            irq.check_from(1, seen[0], IRQ_EVENT_LIMIT, "SN_RESP_ERR raised by an SN-F read DERR")
+            raised = irq.check_from(1, seen[0], IRQ_SN_LIMIT, "SN_RESP_ERR raised by an SN-F read DERR")
+            bench.log.info(f"o_irq rose {None if raised is None else raised - seen[0]} cycles after the "
+                           f"SN-F response")
         access = await write_sampled(bench, "IRQ_STATUS", IRQ_SN_RESP_ERR)
         log.irq_cleared(IRQ_SN_RESP_ERR, access)
         await bench.check_idle(quiet=IDLE_CYCLES)
