@@ -470,8 +470,10 @@ class StopWhileEventsArrive(RegisterTest):
             if not 0 < values["CNT_REQ"] <= requests_sent:
                 bench.errors.error(f"CNT_REQ reads {values['CNT_REQ']} with {requests_sent} requests sent "
                                    f"before the stop ({what})")
-            if not expected["CNT_CG_PIPE"]:
-                bench.errors.error(f"no pipeline enable was high before the stop ({what})")
+            # The sums of the last three cycles must hold something, or a dropped tail goes unseen
+            tail = edges.between(stop - 3, stop)
+            if not tail["CNT_CG_PIPE"] or not tail["CNT_CG_TRK"]:
+                bench.errors.error(f"enables in the last three cycles before the stop {tail} ({what})")
             bench.log.info(f"{what}: {values}")
 
             await bench.drain(40000)
