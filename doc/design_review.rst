@@ -1045,5 +1045,8 @@ RTL in which these registers are still on the free-running clock.
        allocated and looked up in ways 4 to 15 and fresh sets read. A grow
        without the clear sweep leaves the regrown ways unknown, and the
        test then fails on X, on an SF error event, on a snoop that the
-       reference model does not expect or on ``SF_STATUS.OCCUPANCY``. No
-       run with the sweep skipped has been made.
+       reference model does not expect or on ``SF_STATUS.OCCUPANCY``. In
+       a run not kept, the testbench forced macro 3 out of the clear
+       sweep's macro list, and the test failed on X at the ports and on
+       the design's arbiter and clock-gate assertions once lookups read
+       that macro.

@@ -493,11 +493,12 @@ class GrowAfterMacrosOff(RegisterTest):
 
     The simulation model of the SF RAM makes an array read as unknown once
     it has been off. A grow that skipped the clear sweep would leave ways 4
-    to 15 unknown: the first lookup of any set would then put X on the SF's
-    error event valid and on the occupancy (or, under Verilator, random
-    entries with ECC errors and stray presence bits), and this test would
-    fail on the X checks, on an unexpected SF error event, on a snoop the
-    reference model does not expect or on OCCUPANCY. With the sweep, every
+    to 15 unknown: the first lookup of any set would then spread X into the
+    SF's results, its error events and the occupancy (or, under Verilator,
+    random entries with ECC errors and stray presence bits), and this test
+    would fail on the X checks and the design's assertions, on an
+    unexpected SF error event, on a snoop the reference model does not
+    expect or on OCCUPANCY. With the sweep, every
     lookup finds the regrown ways empty, new lines allocate in them without
     a victim, and every read returns the right data."""
 
