@@ -552,8 +552,10 @@ class GrowAfterMacrosOff(RegisterTest):
                 await bench.op((k + 3) % 8, Req.WRITE_BACK_FULL, line)
 
         # Fresh sets see nothing in the regrown ways
-        for n in range(16):
-            line = LINE + 0x400 + 37 * n
+        used = {bench.model.set_of(first) for first in firsts}
+        fresh = [line for line in range(LINE + 0x400, LINE + 0x400 + 37 * 64, 37)
+                 if bench.model.set_of(line) not in used]
+        for n, line in enumerate(fresh[:16]):
             mark = bench.cycle
             await bench.op(n % 8, Req.READ_SHARED, line)
             snooped = [rnf.port for rnf in bench.rnf if bench.snoops_to(rnf.port, line, mark)]
