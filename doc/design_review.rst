@@ -998,9 +998,11 @@ RTL in which these registers are still on the free-running clock.
        Otherwise the one-bit valids stay on the free-running clock with
        their reason and only the wide payloads are gated. The enable meets
        the setup margin of the clock gate.
-     - ``test_idle_power.CounterAfterOneRequest`` (every count exact after
-       one ReadNoSnp and after one snooped ReadShared, and unchanged after
-       1,500 idle cycles) and ``CorrectedErrorThenIdle`` (log, count and
+     - ``test_idle_power.CounterAfterOneRequest`` (``CNT_REQ``,
+       ``CNT_SNP`` and ``CNT_RETRY`` exact and the other event counts equal
+       to the testbench's after one ReadNoSnp and after one snooped
+       ReadShared, and unchanged after 1,500 idle cycles) and
+       ``CorrectedErrorThenIdle`` (log, count and
        ``IRQ_STATUS`` after one corrected SF error and an idle, and
        ``SF_CORR`` and ``o_irq`` still clear 1,500 cycles after the clear),
        both with the idle check after each step, and the register unit
@@ -1031,8 +1033,10 @@ RTL in which these registers are still on the free-running clock.
      - ``test_idle_power.StoppedCountersClear`` (stop, read, clear while
        stopped and read, each after a long idle, then counting again from
        zero) and ``StopWhileEventsArrive`` (three stops under traffic, with
-       every counter but ``CNT_REQ`` equal to the testbench's count up to
-       the stop's access phase), and the register unit testbench's cases.
+       ``CNT_CYCLES``, ``CNT_SF_CE``, ``CNT_SNP``, ``CNT_RETRY`` and the
+       three enable counters equal to the testbench's counts up to the
+       stop's access phase, and ``CNT_REQ`` no more than the requests sent
+       by then), and the register unit testbench's cases.
    * - I5
      - The flop-array model of the RAM wrapper sits behind a gate that is
        shut in the off state, so it never fills the array with X, and a
