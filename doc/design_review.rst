@@ -984,7 +984,8 @@ RTL in which these registers are still on the free-running clock.
        are gated.
      - ``test_idle_power.SingleReadThenIdle`` (an RN-I ReadNoSnp and an
        RN-F ReadShared miss, each followed by 1,500 idle cycles, with one
-       ReadNoSnp at the SN-F and one completion each), ``test_latency``,
+       ReadNoSnp at the SN-F and one completion each, and a ReadShared
+       served by a dirty owner with at most one ReadNoSnp), ``test_latency``,
        the memory requester unit testbench's decision-before-read case and
        the hold assertion of its input gate.
    * - I2
@@ -1002,11 +1003,10 @@ RTL in which these registers are still on the free-running clock.
        ``CNT_SNP`` and ``CNT_RETRY`` exact and the other event counts equal
        to the testbench's after one ReadNoSnp and after one snooped
        ReadShared, and unchanged after 1,500 idle cycles) and
-       ``CorrectedErrorThenIdle`` (log, count and
-       ``IRQ_STATUS`` after one corrected SF error and an idle, and
-       ``SF_CORR`` and ``o_irq`` still clear 1,500 cycles after the clear),
-       both with the idle check after each step, and the register unit
-       testbench's cases.
+       ``CorrectedErrorThenIdle`` (log, count and ``IRQ_STATUS`` after one
+       corrected SF error and an idle, and ``SF_CORR`` and ``o_irq`` still
+       clear 1,500 cycles after the clear), both with the idle check after
+       each step, and the register unit testbench's cases.
    * - I3
      - ``o_irq`` is registered behind a gate opened by the APB select or
        the event. It changes one cycle after them, when the gate has
