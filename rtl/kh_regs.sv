@@ -124,6 +124,15 @@ module kh_regs
 
   word_t                                             qos_ctrl_nxt;
   word_t                                             way_ctrl_nxt;
+  logic         [          IRQ_W-1:0]                irq_status_nxt;
+  logic         [          IRQ_W-1:0]                irq_enable_nxt;
+  logic         [          IRQ_W-1:0]                irq_set;
+
+  logic                                              psel_r;
+  logic                                              apb_en;
+  logic                                              apb_gclk;
+  logic                                              status_en;
+  logic                                              status_gclk;
 
   logic                                              first_valid;
   kh_err_kind_e                                      first_kind;
@@ -245,13 +254,15 @@ module kh_regs
   assign wr_fire   = access && i_pwrite && mapped;
   assign strb_mask = {{8{i_pstrb[3]}}, {8{i_pstrb[2]}}, {8{i_pstrb[1]}}, {8{i_pstrb[0]}}};
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge apb_gclk) begin
     if (!i_rst_n) begin
       ready_r   <= 1'b0;
+      psel_r    <= 1'b0;
       prdata_r  <= '0;
       pslverr_r <= 1'b0;
     end else begin
       ready_r <= 1'b1;
+      psel_r  <= i_psel;
       if (!i_psel) begin
         prdata_r  <= '0;
         pslverr_r <= 1'b0;
@@ -299,7 +310,12 @@ module kh_regs
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_comb begin
+    irq_enable_nxt = irq_enable_r;
+    if (wr_fire && (addr == OFS_IRQ_ENABLE) && i_pstrb[0]) irq_enable_nxt = i_pwdata[IRQ_W-1:0];
+  end
+
+  always_ff @(posedge apb_gclk) begin
     if (!i_rst_n) begin
       qos_ctrl_r   <= RESET_QOS_CTRL;
       way_ctrl_r   <= '0;
@@ -330,9 +346,7 @@ module kh_regs
         endcase
       end
       if (wr_fire && (addr == OFS_CNT_CTRL) && i_pstrb[0]) cnt_enable_r <= i_pwdata[0];
-      if (wr_fire && (addr == OFS_IRQ_ENABLE) && i_pstrb[0]) begin
-        irq_enable_r <= i_pwdata[IRQ_W-1:0];
-      end
+      irq_enable_r <= irq_enable_nxt;
     end
   end
 
@@ -350,7 +364,7 @@ module kh_regs
     return (reserve > 7'(NUM_TRK - 1)) ? (TRK_W + 1)'(NUM_TRK - 1) : (TRK_W + 1)'(reserve);
   endfunction
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge apb_gclk) begin
     if (!i_rst_n) begin
       high_reserve_r <= clamp_reserve(RESET_QOS_CTRL[14:8]);
       low_period_r   <= RESET_QOS_CTRL[19:16];
@@ -386,38 +400,78 @@ module kh_regs
   // Status
   // ---------------------------------------------------------------------------
 
-  always_ff @(posedge i_clk) begin
+  // A read returns the status of the cycle before its setup phase, which no
+  // APB signal announces, so the status gate opens on any change of a field
+  assign status_en = (i_status != status_r);
+
+  kh_clkgate u_status_cg (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_en     (status_en),
+      .i_test_en(1'b0),
+      .o_gclk   (status_gclk)
+  );
+
+  always_ff @(posedge status_gclk) begin
+    if (!i_rst_n) status_r <= '0;
+    else status_r <= i_status;
+  end
+
+  always_ff @(posedge apb_gclk) begin
     if (!i_rst_n) begin
-      status_r     <= '0;
       way_change_r <= 1'b0;
       sn_err_r     <= 1'b0;
     end else begin
-      status_r     <= i_status;
       way_change_r <= i_evt_way_change;
       sn_err_r     <= i_evt_sn_err;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Clock gate
+  // APB gate
+  // ---------------------------------------------------------------------------
+
+  // Opens for the select and the cycle after it, in which the read data
+  // returns to zero, for the first cycle out of reset, which raises PREADY,
+  // and for the interrupt causes and their event samples
+  assign apb_en = i_psel || psel_r || !ready_r || i_evt_way_change || i_evt_sn_err ||
+                  (irq_set != '0);
+
+  kh_clkgate u_apb_cg (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_en     (apb_en),
+      .i_test_en(1'b0),
+      .o_gclk   (apb_gclk)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Register gate
   // ---------------------------------------------------------------------------
 
   // The error log and the event counters behind the sampling flops are gated.
   // The gate opens while sampled events are on their way to the counts, and
   // in the access phase of a write that may clear them, decoded from the
-  // address in the setup phase. Reads and other writes leave it closed, so
-  // CNT_CG_PIPE, which counts this enable, stays still while it is read.
+  // address in the setup phase or in an access phase that waits. Reads and
+  // other writes leave it closed, so CNT_CG_PIPE, which counts this enable,
+  // stays still while it is read.
   logic gclk;
   logic errlog_active;
   logic cnt_active;
   logic clear_wr_r;
   logic clear_addr;
+  logic ctrl_wr_r;
 
   assign clear_addr = (addr == OFS_ERR_FIRST) || (addr == OFS_CNT_CTRL) || is_err_count;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) clear_wr_r <= 1'b0;
-    else clear_wr_r <= i_psel && !i_penable && i_pwrite && clear_addr;
+  always_ff @(posedge apb_gclk) begin
+    if (!i_rst_n) begin
+      clear_wr_r <= 1'b0;
+      ctrl_wr_r  <= 1'b0;
+    end else begin
+      clear_wr_r <= i_psel && !access && i_pwrite && clear_addr;
+      ctrl_wr_r  <= i_psel && !access && i_pwrite && (addr == OFS_CNT_CTRL);
+    end
   end
 
   assign o_cg_en = clear_wr_r || errlog_active || cnt_active;
@@ -464,6 +518,7 @@ module kh_regs
       .o_active        (cnt_active),
       .i_enable        (cnt_enable_r),
       .i_clear         (wr_cnt_clear),
+      .i_ctrl_write    (ctrl_wr_r),
       .i_evt_req       (i_evt_req),
       .i_evt_retry     (i_evt_retry),
       .i_evt_snp       (i_evt_snp),
@@ -479,9 +534,9 @@ module kh_regs
   // Interrupt
   // ---------------------------------------------------------------------------
 
-  // A cause raised in the cycle of its clearing write stays set
-  logic [IRQ_W-1:0] irq_set;
-
+  // A cause raised in the cycle of its clearing write stays set. The output
+  // is registered from the next status and enable, so it changes with them
+  // while the APB gate is open.
   always_comb begin
     irq_set                  = '0;
     irq_set[IRQ_SF_CORR]     = err_seen[EVT_ERR_SF_CORRECTED];
@@ -489,15 +544,16 @@ module kh_regs
     irq_set[IRQ_PROTOCOL]    = (err_seen[EVT_ERR_STRAY_DAT:EVT_ERR_NO_CREDIT] != '0);
     irq_set[IRQ_SN_RESP_ERR] = err_seen[EVT_ERR_SN_RESP] || sn_err_r;
     irq_set[IRQ_WAY_DONE]    = way_change_r;
+    irq_status_nxt           = (irq_status_r & ~wr_irq_clear) | irq_set;
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge apb_gclk) begin
     if (!i_rst_n) begin
       irq_status_r <= '0;
       o_irq        <= 1'b0;
     end else begin
-      irq_status_r <= (irq_status_r & ~wr_irq_clear) | irq_set;
-      o_irq        <= ((irq_status_r & irq_enable_r) != '0);
+      irq_status_r <= irq_status_nxt;
+      o_irq        <= ((irq_status_nxt & irq_enable_nxt) != '0);
     end
   end
 
@@ -524,6 +580,27 @@ module kh_regs
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (wr_cnt_clear || wr_first_clear || (wr_count_clear != '0)) |-> o_cg_en)
   else $error("Register block clears gated state with its clock enable low");
+  a_cg_hold_apb_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (wr_fire || (i_psel != psel_r) || !ready_r || (prdata_r != '0) || pslverr_r ||
+     clear_wr_r || ctrl_wr_r) |-> apb_en)
+  else $error("APB state or configuration changes with the APB gate closed");
+  a_cg_hold_irq :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((irq_status_nxt != irq_status_r) || (irq_enable_nxt != irq_enable_r) ||
+     (((irq_status_nxt & irq_enable_nxt) != '0) != o_irq) ||
+     (i_evt_way_change != way_change_r) || (i_evt_sn_err != sn_err_r)) |-> apb_en)
+  else $error("Interrupt state changes with the APB gate closed");
+  a_irq_follows_status :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_irq == ((irq_status_r & irq_enable_r) != '0));
+  a_cg_hold_status :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) |-> (status_r == $past(
+      i_status
+  )))
+  else $error("Status sample misses a change with the status gate closed");
   a_error_read_zero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (access && o_pslverr) |-> (o_prdata == '0));

@@ -14,6 +14,7 @@ module kh_regs_cnt
     input  logic i_rst_n,
     input  logic i_enable,
     input  logic i_clear,
+    input  logic i_ctrl_write,
     output logic o_active,
 
     input logic [                   1:0] i_evt_req,
@@ -42,18 +43,44 @@ module kh_regs_cnt
   localparam int SUM_MAX = (NUM_CTX > NUM_DBUF) ? NUM_CTX : NUM_DBUF;
   localparam int SUM_W = $clog2(SUM_MAX + 1);
 
+  // CNT_CYCLES and CNT_CG_PIPE sit behind a gate of their own, the count
+  // gate. The first changes in every counting cycle, and the second counts the
+  // register enable, which would hold that gate open if it counted itself.
+  localparam logic [NUM_CNT-1:0] COUNT_GATE = NUM_CNT'((1 << CNT_CYCLES) | (1 << CNT_CG_PIPE));
+
   logic [NUM_CNT-1:0][SUM_W-1:0] sum;
   logic [NUM_CNT-1:0]            any;
+  logic [NUM_CNT-1:0]            busy;
+
+  // ---------------------------------------------------------------------------
+  // Count gate
+  // ---------------------------------------------------------------------------
+
+  // Open while counting is enabled, for one cycle after it stops, while the
+  // CNT_CG_PIPE sum stages still hold events, and for the access phase of a
+  // write to CNT_CTRL, so that a clear written while counting is stopped
+  // reaches both counters.
+  logic                          enable_r;
+  logic                          clear_r;
+  logic                          take;
+  logic                          count_en;
+  logic                          count_gclk;
+
+  assign count_en = i_enable || enable_r || clear_r || i_ctrl_write || busy[CNT_CG_PIPE];
+
+  kh_clkgate u_count_cg (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_en     (count_en),
+      .i_test_en(1'b0),
+      .o_gclk   (count_gclk)
+  );
 
   // ---------------------------------------------------------------------------
   // Enable and clear, registered beside the sampled events
   // ---------------------------------------------------------------------------
 
-  logic                          enable_r;
-  logic                          clear_r;
-  logic                          take;
-
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge count_gclk) begin
     if (!i_rst_n) begin
       enable_r <= 1'b0;
       clear_r  <= 1'b0;
@@ -72,6 +99,7 @@ module kh_regs_cnt
   // The cycle count needs no sum, so it is added directly. It counts the
   // same cycles as the others and is read with less delay.
   assign sum[CNT_CYCLES] = SUM_W'(i_enable);
+  assign busy[CNT_CYCLES] = 1'b0;
 
   kh_regs_evt_sum #(
       .N    (2),
@@ -85,6 +113,7 @@ module kh_regs_cnt
       .i_flush(i_clear),
       .i_evt  (i_evt_req),
       .o_any  (any[CNT_REQ]),
+      .o_busy (busy[CNT_REQ]),
       .o_sum  (sum[CNT_REQ])
   );
 
@@ -100,6 +129,7 @@ module kh_regs_cnt
       .i_flush(i_clear),
       .i_evt  (i_evt_retry),
       .o_any  (any[CNT_RETRY]),
+      .o_busy (busy[CNT_RETRY]),
       .o_sum  (sum[CNT_RETRY])
   );
 
@@ -115,6 +145,7 @@ module kh_regs_cnt
       .i_flush(i_clear),
       .i_evt  (i_evt_snp),
       .o_any  (any[CNT_SNP]),
+      .o_busy (busy[CNT_SNP]),
       .o_sum  (sum[CNT_SNP])
   );
 
@@ -130,6 +161,7 @@ module kh_regs_cnt
       .i_flush(i_clear),
       .i_evt  (i_evt_sf_ce),
       .o_any  (any[CNT_SF_CE]),
+      .o_busy (busy[CNT_SF_CE]),
       .o_sum  (sum[CNT_SF_CE])
   );
 
@@ -145,6 +177,7 @@ module kh_regs_cnt
       .i_flush(i_clear),
       .i_evt  (i_evt_way_change),
       .o_any  (any[CNT_WAY_CHANGE]),
+      .o_busy (busy[CNT_WAY_CHANGE]),
       .o_sum  (sum[CNT_WAY_CHANGE])
   );
 
@@ -160,6 +193,7 @@ module kh_regs_cnt
       .i_flush(i_clear),
       .i_evt  (i_evt_cg_trk),
       .o_any  (any[CNT_CG_TRK]),
+      .o_busy (busy[CNT_CG_TRK]),
       .o_sum  (sum[CNT_CG_TRK])
   );
 
@@ -175,6 +209,7 @@ module kh_regs_cnt
       .i_flush(i_clear),
       .i_evt  (i_evt_cg_buf),
       .o_any  (any[CNT_CG_BUF]),
+      .o_busy (busy[CNT_CG_BUF]),
       .o_sum  (sum[CNT_CG_BUF])
   );
 
@@ -183,13 +218,14 @@ module kh_regs_cnt
       .OUT_W(SUM_W)
   ) u_sum_cg_pipe (
       .i_clk  (i_clk),
-      .i_gclk (i_clk),
-      .i_cg_en(1'b1),
+      .i_gclk (count_gclk),
+      .i_cg_en(count_en),
       .i_rst_n(i_rst_n),
       .i_take (take),
       .i_flush(i_clear),
       .i_evt  (i_evt_cg_pipe),
       .o_any  (any[CNT_CG_PIPE]),
+      .o_busy (busy[CNT_CG_PIPE]),
       .o_sum  (sum[CNT_CG_PIPE])
   );
 
@@ -198,12 +234,7 @@ module kh_regs_cnt
   // ---------------------------------------------------------------------------
 
   // Counters wrap. A clear also flushes the sums, so only events from the
-  // cycle after the clearing write are counted. CNT_CYCLES and CNT_CG_PIPE
-  // stay on the free clock: the first changes in every counting cycle, and
-  // the second counts this block's own clock enable, which would otherwise
-  // hold its gate open.
-  localparam logic [NUM_CNT-1:0] FREE_CNT = NUM_CNT'((1 << CNT_CYCLES) | (1 << CNT_CG_PIPE));
-
+  // cycle after the clearing write are counted.
   logic [NUM_CNT-1:0][COUNT_W-1:0] count_nxt;
 
   always_comb begin
@@ -215,8 +246,8 @@ module kh_regs_cnt
   for (genvar c = 0; c < NUM_CNT; c++) begin : g_count
     logic [COUNT_W-1:0] count_r;
 
-    if (FREE_CNT[c]) begin : g_free
-      always_ff @(posedge i_clk) begin
+    if (COUNT_GATE[c]) begin : g_count_gate
+      always_ff @(posedge count_gclk) begin
         if (!i_rst_n) count_r <= '0;
         else count_r <= count_nxt[c];
       end
@@ -240,9 +271,9 @@ module kh_regs_cnt
   logic       sampled;
 
   assign any[CNT_CYCLES] = 1'b0;
-  assign sampled         = ((any & ~FREE_CNT) != '0);
+  assign sampled         = ((any & ~COUNT_GATE) != '0);
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge i_gclk) begin
     if (!i_rst_n) active_r <= '0;
     else active_r <= {active_r[0], sampled};
   end
@@ -261,8 +292,17 @@ module kh_regs_cnt
   end
 
   a_cg_hold_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (count_change & ~FREE_CNT) != '0 |-> i_cg_en)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (count_change & ~COUNT_GATE) != '0 |-> i_cg_en)
   else $error("Event counters change with their clock enable low");
+  a_cg_hold_active :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ({active_r[0], sampled} != active_r) |-> i_cg_en)
+  else $error("Counter activity changes with its clock enable low");
+  a_cg_hold_cycles :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (((count_change & COUNT_GATE) != '0) || (i_enable != enable_r) || (i_clear != clear_r)) |->
+    count_en)
+  else $error("Cycle and pipeline counters change with their count gate closed");
 `endif
 
 endmodule

@@ -37,7 +37,22 @@ module kh_regs_errlog
   logic        [NUM_ERR_SRC-1:0] in_valid_r;
   kh_err_evt_t [NUM_ERR_SRC-1:0] in_r;
 
-  always_ff @(posedge i_clk) begin
+  // The valid gate opens for an arriving event and for a valid still set, so
+  // that a sampled valid clears in the next cycle
+  logic                          valid_en;
+  logic                          valid_gclk;
+
+  assign valid_en = (i_err_valid != '0) || (in_valid_r != '0);
+
+  kh_clkgate u_valid_cg (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_en     (valid_en),
+      .i_test_en(1'b0),
+      .o_gclk   (valid_gclk)
+  );
+
+  always_ff @(posedge valid_gclk) begin
     if (!i_rst_n) begin
       in_valid_r <= '0;
     end else begin
@@ -45,16 +60,35 @@ module kh_regs_errlog
     end
   end
 
-  // The payloads are sampled in every cycle, with no load condition in front
-  // of the flops, and read only where their valid bit is set
-  always_ff @(posedge i_clk) begin
-    in_r <= i_err;
+  // Each payload is loaded by its own valid and read only where its sampled
+  // valid is set, so it needs no reset
+  logic [NUM_ERR_SRC-1:0] payload_en;
+  logic [NUM_ERR_SRC-1:0] payload_gclk;
+
+  assign payload_en = i_err_valid;
+
+  for (genvar s = 0; s < NUM_ERR_SRC; s++) begin : g_payload
+    kh_err_evt_t payload_r;
+
+    kh_clkgate u_payload_cg (
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
+        .i_en     (payload_en[s]),
+        .i_test_en(1'b0),
+        .o_gclk   (payload_gclk[s])
+    );
+
+    always_ff @(posedge payload_gclk[s]) begin
+      payload_r <= i_err[s];
+    end
+
+    assign in_r[s] = payload_r;
   end
 
   // Sampled events, and the cycle in which their sum reaches the counts
   logic active_r;
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge i_gclk) begin
     if (!i_rst_n) active_r <= 1'b0;
     else active_r <= (in_valid_r != '0);
   end
@@ -181,8 +215,20 @@ module kh_regs_errlog
   a_cg_hold_clear :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_count_clear != '0) |-> i_cg_en)
   else $error("Error counts cleared with their clock enable low");
+  a_cg_hold_active :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (active_r != (in_valid_r != '0)) |-> i_cg_en)
+  else $error("Error log activity changes with its clock enable low");
+  a_cg_hold_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_err_valid != in_valid_r) |-> valid_en)
+  else $error("Error valids change with their clock enable low");
 
   for (genvar s = 0; s < NUM_ERR_SRC; s++) begin : g_check
+    a_cg_hold_payload :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_err_valid[s] |=> (in_valid_r[s] && (in_r[s] === $past(
+        i_err[s]
+    ))))
+    else $error("Error payload not loaded with its valid");
     a_event_counts :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_err_valid[s] |-> (i_err[s].count != '0));

@@ -14,6 +14,7 @@ module kh_regs_evt_sum #(
     input  logic             i_flush,
     input  logic [    N-1:0] i_evt,
     output logic             o_any,
+    output logic             o_busy,
     output logic [OUT_W-1:0] o_sum
 );
 
@@ -43,10 +44,24 @@ module kh_regs_evt_sum #(
   // Sample
   // ---------------------------------------------------------------------------
 
-  // The events are sampled as they arrive, on the free clock, with nothing in
-  // front of the flops. The counting enable and the flush are applied at the
-  // next stage, by i_take, which the caller registers alongside.
-  always_ff @(posedge i_clk) begin
+  // The sample gate opens for an arriving event and for a sample still set,
+  // so that a sampled event clears in the next cycle. The counting enable and
+  // the flush are applied at the next stage, by i_take, which the caller
+  // registers alongside.
+  logic sample_en;
+  logic sample_gclk;
+
+  assign sample_en = (i_evt != '0) || o_any;
+
+  kh_clkgate u_sample_cg (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_en     (sample_en),
+      .i_test_en(1'b0),
+      .o_gclk   (sample_gclk)
+  );
+
+  always_ff @(posedge sample_gclk) begin
     if (!i_rst_n) evt_r <= '0;
     else evt_r <= PAD_W'(i_evt);
   end
@@ -69,6 +84,7 @@ module kh_regs_evt_sum #(
     end
 
     assign stage_change = (sum_nxt != o_sum);
+    assign o_busy       = (o_sum != '0);
   end else begin : g_groups
     logic [GROUPS-1:0][GROUP_W-1:0] group_r;
     logic [GROUPS-1:0][GROUP_W-1:0] group_nxt;
@@ -90,6 +106,7 @@ module kh_regs_evt_sum #(
     end
 
     assign stage_change = (group_nxt != group_r) || (sum_nxt != o_sum);
+    assign o_busy       = (group_r != '0) || (o_sum != '0);
   end
 
   always_ff @(posedge i_gclk) begin
@@ -108,6 +125,9 @@ module kh_regs_evt_sum #(
   a_cg_hold_sum :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) stage_change |-> i_cg_en)
   else $error("Event sum stages change with their clock enable low");
+  a_cg_hold_sample :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (PAD_W'(i_evt) != evt_r) |-> sample_en)
+  else $error("Event samples change with their clock enable low");
 `endif
 
 endmodule
