@@ -749,6 +749,239 @@ module tb_regs;
     expect_rd('h240 + 4 * int'(EVT_ERR_NO_CREDIT), 32'd1, "ERR_COUNT counted behind the gate");
   endtask
 
+
+  // ---------------------------------------------------------------------------
+  // Gates closed while idle
+  // ---------------------------------------------------------------------------
+
+  // The enables of the APB, status, event-sample and error-input gates are
+  // not outputs of the block, so they are read through the hierarchy. The
+  // count gate stays open while counting is enabled.
+  function automatic bit gates_closed();
+    return !u_dut.apb_en && !u_dut.status_en && !u_dut.u_errlog.valid_en &&
+        (u_dut.u_errlog.payload_en == '0) && !u_dut.u_cnt.u_sum_req.sample_en &&
+        !u_dut.u_cnt.u_sum_retry.sample_en && !u_dut.u_cnt.u_sum_snp.sample_en &&
+        !u_dut.u_cnt.u_sum_sf_ce.sample_en && !u_dut.u_cnt.u_sum_way_change.sample_en &&
+        !u_dut.u_cnt.u_sum_cg_trk.sample_en && !u_dut.u_cnt.u_sum_cg_buf.sample_en &&
+        !u_dut.u_cnt.u_sum_cg_pipe.sample_en;
+  endfunction
+
+  // Idle for the given cycles, with the register enable and every gate above
+  // closed from the fourth cycle on
+  task automatic idle_closed(input int cycles, input string what);
+    int open_enable;
+    int open_gates;
+    open_enable = 0;
+    open_gates  = 0;
+    for (int c = 1; c <= cycles; c++) begin
+      @(negedge i_clk);
+      if (c >= 4 && cg_en) open_enable++;
+      if (c >= 4 && !gates_closed()) open_gates++;
+    end
+    check(open_enable == 0, $sformatf("%s: register enable high in %0d idle cycles", what,
+                                      open_enable));
+    check(open_gates == 0, $sformatf("%s: a gate open in %0d idle cycles", what, open_gates));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Single events followed by idle cycles
+  // ---------------------------------------------------------------------------
+
+  // Each event input is raised for one cycle and the block then left idle. A
+  // sample that did not clear would count again in every idle cycle, hold the
+  // register enable high and set its interrupt cause again after a clear.
+  task automatic test_single_events();
+    logic [31:0] count_want[9];
+    begin_test("single events then idle cycles");
+    wr('h300, 32'h0000_0003);
+    idle_closed(6, "after the clear");
+    for (int c = 1; c < 9; c++) count_want[c] = 32'd1;
+    for (int input_index = 0; input_index < 8; input_index++) begin
+      @(negedge i_clk);
+      unique case (input_index)
+        0: evt_req = 2'b01;
+        1: evt_retry[NUM_RN-1] = 1'b1;
+        2: evt_snp[3] = 1'b1;
+        3: evt_sf_ce[SF_BANKS*SF_MACROS-1] = 1'b1;
+        4: evt_way_change = 1'b1;
+        5: evt_cg_trk[NUM_CTX-1] = 1'b1;
+        6: evt_cg_buf[5] = 1'b1;
+        default: evt_cg_pipe[NUM_PIPE_CG-1] = 1'b1;
+      endcase
+      @(negedge i_clk);
+      idle_inputs();
+      idle_closed(24, $sformatf("one event on input %0d", input_index));
+    end
+    for (int c = 1; c < 9; c++) begin
+      expect_rd('h304 + 4 * c, count_want[c], $sformatf("counter %0d after one event", c));
+    end
+    idle_closed(24, "after the reads");
+    for (int c = 1; c < 9; c++) begin
+      expect_rd('h304 + 4 * c, count_want[c], $sformatf("counter %0d after more idle cycles", c));
+    end
+    expect_rd('h400, 32'h10, "WAY_DONE set by the single way change");
+
+    // One error of each interrupt cause, cleared with the APB idle after it
+    wr('h400, 32'h1F);
+    for (int cause = 0; cause < 4; cause++) begin
+      @(negedge i_clk);
+      unique case (cause)
+        0: error_event(3, EVT_ERR_SF_CORRECTED, 12, 44'h000_0000_1000, 2);
+        1: error_event(3, EVT_ERR_SF_UNCORRECTED, 12, 44'h000_0000_2000, 1);
+        2: error_event(0, EVT_ERR_STRAY_DAT, 4, 0, 3);
+        default: evt_sn_err = 1'b1;
+      endcase
+      @(negedge i_clk);
+      idle_inputs();
+      idle_closed(24, $sformatf("one event of cause %0d", cause));
+      expect_rd('h400, 32'(1 << cause), $sformatf("cause %0d set once", cause));
+      wr('h400, 32'h1F);
+      idle_closed(24, $sformatf("after clearing cause %0d", cause));
+      expect_rd('h400, 32'h0, $sformatf("cause %0d stays clear with no new event", cause));
+    end
+    expect_rd('h240, 32'd2, "ERR_COUNT0 counts one event");
+    expect_rd('h244, 32'd1, "ERR_COUNT1 counts one event");
+    expect_rd('h260, 32'd3, "ERR_COUNT8 counts one event");
+    expect_rd('h264, 32'd0, "ERR_COUNT9 is not moved by an SN-F response error");
+    expect_rd('h200, 32'h8000_00C0, "ERR_FIRST holds the first error");
+    expect_rd('h204, 32'h0000_1000, "ERR_ADDR_LO of the first error");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Interrupt with the APB idle
+  // ---------------------------------------------------------------------------
+
+  // o_irq is high exactly while IRQ_STATUS and IRQ_ENABLE share a bit. Each
+  // step is followed by idle cycles, in which the output must already have
+  // its new value and keep it.
+  task automatic irq_holds(input bit want, input int cycles, input string what);
+    int wrong;
+    wrong = 0;
+    for (int c = 0; c < cycles; c++) begin
+      if (irq !== want) wrong++;
+      @(negedge i_clk);
+    end
+    check(wrong == 0, $sformatf("%s: o_irq not %0b in %0d of %0d idle cycles", what, want,
+                                wrong, cycles));
+  endtask
+
+  // Raise a cause from one event and check that o_irq is high within the
+  // three cycles in which the event sets IRQ_STATUS
+  task automatic irq_raise(input int cause, input string what);
+    @(negedge i_clk);
+    if (cause == 4) evt_way_change = 1'b1;
+    else if (cause == 3) evt_sn_err = 1'b1;
+    else error_event(3, EVT_ERR_SF_UNCORRECTED, 12, 0, 1);
+    @(negedge i_clk);
+    idle_inputs();
+    @(negedge i_clk);
+    @(negedge i_clk);
+    irq_holds(1'b1, 20, what);
+  endtask
+
+  task automatic test_irq_idle();
+    begin_test("interrupt raised, cleared and masked with the APB idle");
+    irq_holds(1'b0, 10, "after reset");
+    irq_raise(1, "SF_UNCORR raised");
+    wr('h400, 32'h02);
+    irq_holds(1'b0, 20, "SF_UNCORR cleared");
+    irq_raise(1, "SF_UNCORR raised again");
+    wr('h404, 32'h00);
+    irq_holds(1'b0, 20, "SF_UNCORR masked");
+    wr('h404, 32'h02);
+    irq_holds(1'b1, 20, "SF_UNCORR unmasked");
+    wr('h400, 32'h1F);
+    irq_holds(1'b0, 20, "every cause cleared");
+    wr('h404, 32'h18);
+    irq_holds(1'b0, 20, "WAY_DONE enabled with no cause");
+    irq_raise(4, "WAY_DONE raised");
+    wr('h400, 32'h10);
+    irq_holds(1'b0, 20, "WAY_DONE cleared");
+    irq_raise(3, "SN_RESP_ERR raised");
+    wr('h404, 32'h10);
+    irq_holds(1'b0, 20, "SN_RESP_ERR masked");
+    wr('h404, 32'h08);
+    irq_holds(1'b1, 20, "SN_RESP_ERR unmasked");
+    wr('h400, 32'h08);
+    irq_holds(1'b0, 20, "SN_RESP_ERR cleared");
+    expect_rd('h400, 32'h0, "IRQ_STATUS clear at the end");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Counter stop, read and clear
+  // ---------------------------------------------------------------------------
+
+  task automatic all_events(input bit on);
+    evt_req        = on ? 2'b11 : '0;
+    evt_snp        = on ? 8'hFF : '0;
+    evt_cg_trk     = on ? '1 : '0;
+    evt_cg_pipe    = on ? '1 : '0;
+    evt_way_change = on;
+  endtask
+
+  task automatic expect_counts(input int cycles, input int events, input string what);
+    expect_rd('h304, 32'(cycles), {what, ": CNT_CYCLES"});
+    expect_rd('h308, 32'(2 * events), {what, ": CNT_REQ"});
+    expect_rd('h310, 32'(8 * events), {what, ": CNT_SNP"});
+    expect_rd('h318, 32'(events), {what, ": CNT_WAY_CHANGE"});
+    expect_rd('h31C, 32'(NUM_CTX * events), {what, ": CNT_CG_TRK"});
+    expect_rd('h324, 32'(NUM_PIPE_CG * events), {what, ": CNT_CG_PIPE"});
+  endtask
+
+  // Counters count the events of the cycles from the one after the enabling
+  // write to the one of the stopping write, and a clear zeroes them whether
+  // counting runs or not
+  task automatic test_counter_stop();
+    int on_cycle;
+    int off_cycle;
+    int closed;
+    begin_test("counter stop, read, clear, and stop during events");
+
+    // Stop after the events, read twice, clear while stopped
+    wr('h300, 32'h0000_0003);
+    on_cycle = done_cycle;
+    all_events(1'b1);
+    repeat (17) @(negedge i_clk);
+    all_events(1'b0);
+    settle();
+    wr('h300, 32'h0000_0000);
+    off_cycle = done_cycle;
+    settle();
+    expect_counts(off_cycle - on_cycle, 17, "stopped");
+    closed = 0;
+    repeat (20) begin
+      @(negedge i_clk);
+      if (!u_dut.u_cnt.count_en) closed++;
+    end
+    check(closed == 20, $sformatf("count gate closed in %0d of 20 cycles after a stop", closed));
+    expect_counts(off_cycle - on_cycle, 17, "read again while stopped");
+    wr('h300, 32'h0000_0002);
+    settle();
+    expect_counts(0, 0, "cleared while stopped");
+    settle(20);
+    expect_counts(0, 0, "still zero while stopped");
+
+    // Clear under events, then stop while the events go on. The events of
+    // the stopping write's cycle and of the three before it are still in the
+    // sum stages when counting stops.
+    all_events(1'b1);
+    wr('h300, 32'h0000_0001);
+    repeat (5) @(negedge i_clk);
+    wr('h300, 32'h0000_0003);
+    on_cycle = done_cycle;
+    repeat (23) @(negedge i_clk);
+    wr('h300, 32'h0000_0000);
+    off_cycle = done_cycle;
+    repeat (11) @(negedge i_clk);
+    expect_counts(off_cycle - on_cycle, off_cycle - on_cycle, "stopped during events");
+    all_events(1'b0);
+    settle();
+    expect_counts(off_cycle - on_cycle, off_cycle - on_cycle, "after the events end");
+    wr('h300, 32'h0000_0002);
+    settle();
+    expect_counts(0, 0, "cleared after a stop during events");
+  endtask
+
   // ---------------------------------------------------------------------------
   // Two error events at every offset
   // ---------------------------------------------------------------------------
@@ -922,6 +1155,9 @@ module tb_regs;
     test_counter_wrap();
     test_reset_midway();
     test_clock_gate();
+    test_single_events();
+    test_irq_idle();
+    test_counter_stop();
     test_error_offsets();
     close_test();
   endtask
