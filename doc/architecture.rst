@@ -1414,14 +1414,27 @@ SF shared logic        SF shared enable    Victim buffer, sweep start and finish
                                            victim and error arbiters, victim, error
                                            and occupancy outputs
 Register block         register enable     Error log sums, first error and counts,
-                                           event sum stages, event counters but
-                                           ``CNT_CYCLES`` and ``CNT_CG_PIPE``
+                                           activity flags, event sum stages, event
+                                           counters but ``CNT_CYCLES`` and
+                                           ``CNT_CG_PIPE``
+Register APB           APB enable          APB state, configuration and its clamped
+                                           copies, ``CNT_CTRL``, interrupt status,
+                                           enable and output, way-change and SN-F
+                                           error samples, registered write decodes
+Register status        status change       Status sample
+Event sample (8)       event or sample     The sample of one counter event input
+Register count         count enable        ``CNT_CYCLES``, ``CNT_CG_PIPE`` and its
+                                           sum stages, registered counting enable
+                                           and clear
+Error valid            error or valid      Sampled error valids
+Error payload (7)      error valid         One error source's sampled event
 =====================  ==================  ===========================================
 
 Some registers stay on the free-running clock because no single enable
-covers them, or because they decide when a gate opens. No register of the
-tracker, the line buffers, the SF victim buffer, kh_link, kh_admit or
-kh_excl stays on the free-running clock. The SF macros and the line-buffer RAM keep the free clock and their
+covers them, or because they decide when a gate opens. kh_pwr's state
+machines and the Q-Channel synchronizer are of the second kind. No register
+of the tracker, the line buffers, the SF victim buffer, kh_link, kh_admit,
+kh_excl or kh_regs stays on the free-running clock. The SF macros and the line-buffer RAM keep the free clock and their
 own chip enables. kh_mem's parking RAM is on its port's gated clock, and its
 write is covered by the port's hold assertion. The exclusive monitor's
 enable is bit 11 of ``cg_en_pipe``, the tracker's shared enable bit 12, the
@@ -1431,10 +1444,8 @@ enable bit 15 and the memory error report enable bit 16.
 The clock gates and the registers that have the clock port itself on
 their clock pin are counted per unit by ``make area`` from the clock
 connections of the netlist, as listed below for both builds of this
-release. The register block's are its APB state, configuration, status and
-event samples, ``CNT_CYCLES`` and ``CNT_CG_PIPE``. The memory requester's
-are its input registers, write ready and drain room, the line buffers'
-their send register and send room.
+release. The memory requester's are its input registers, write ready and
+drain room, the line buffers' their send register and send room.
 
 =========  ============  ================  ===============  ==================
 Unit       Gates, full   Free bits, full   Gates, reduced   Free bits, reduced
@@ -1645,9 +1656,43 @@ in the cycle before. Held victims keep it low, since they do not change.
 The register enable is the OR of the sampled error and counter events of
 the cycle, the registered activity of the two cycles after them, which
 covers the sum stages, and the access phase of a write to ``ERR_FIRST``,
-``CNT_CTRL`` or ``ERR_COUNT``, decoded from the address in the setup phase
-into a flop. Reads and other writes leave the gate closed, so
+``CNT_CTRL`` or ``ERR_COUNT``. The write is decoded into a flop from the
+address in the setup phase, or in an access phase that waits for
+``o_pready``. Reads and other writes leave the gate closed, so
 ``CNT_CG_PIPE``, which counts the enable, does not move while it is read.
+The other gates of the register block are not reported in ``cg_en_pipe``.
+
+The APB enable is high while ``i_psel`` is high and in the cycle after it,
+in which the read data returns to zero. It is also high in the first cycle
+after reset, which raises ``o_pready``, while a way change or an SN-F
+response error arrives, and while an interrupt cause is set. ``o_irq`` is
+registered from the next values of ``IRQ_STATUS`` and ``IRQ_ENABLE``, so it
+changes in the same cycle as they do and never waits for a later access to
+open the gate. The status gate opens whenever the status inputs differ from
+their sample, because a read returns the status of the cycle before its
+setup phase, which no APB signal announces.
+
+Each counter event input is sampled behind a gate of its own, opened by an
+arriving event or by a sample that is still set, so that the sample clears
+in the cycle after its event. The error valids are sampled in the same way
+behind one gate. Each error source's payload is loaded through a gate opened
+by its own valid and is read only where its sampled valid is set, so it
+needs no reset.
+
+``CNT_CYCLES`` and ``CNT_CG_PIPE`` are behind the count gate, because
+``CNT_CYCLES`` changes in every counting cycle and ``CNT_CG_PIPE`` counts the
+register enable, which it would hold high if that enable clocked it. The
+count enable is high while counting is enabled and in the cycle after it
+stops, while the ``CNT_CG_PIPE`` sum stages hold events, in the access phase
+of a write to ``CNT_CTRL`` and in the cycle after a clear. A clear written
+while counting is stopped therefore reaches both counters, and the events of
+the last cycles before a stop are still added. The count gate is open in
+every cycle in which counting is enabled, as it is after reset.
+
+The APB, status, sample and error gates close once the APB and every event
+input are idle, and the count gate once counting has stopped and its sum
+stages have drained. The register unit testbench checks both after single
+events (``make test-regs``).
 
 Each gated module ends with assertions labelled ``a_cg_hold_*`` that check,
 on the free-running clock, that no gated register would change while its

@@ -558,8 +558,8 @@ RTL was being written, not before it. IDs begin with T.
      - check
      - Not a fault. The clear acts on the counters in its access cycle,
        which the registered write decode holds the gate open for. The
-       registered copy that stops counting for one cycle is on the free
-       clock.
+       registered copy that stops counting for one cycle is behind the count
+       gate, whose enable takes that copy as a term.
      - ``test_counters``, ``make test-regs``
    * - T7
      - The branches gave ``cg_en_pipe`` bits 12 and 13 three meanings, and

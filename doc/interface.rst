@@ -2281,8 +2281,11 @@ Counter             Adds in each cycle
 
 An ``IRQ_STATUS`` bit is set by its cause whatever its enable, and a cause
 in the cycle of a clearing write leaves the bit set. ``o_irq`` is registered
-and is high from the cycle after a bit is set in both ``IRQ_STATUS`` and
-``IRQ_ENABLE``.
+and is high in exactly the cycles in which a bit is set in both
+``IRQ_STATUS`` and ``IRQ_ENABLE``. It therefore rises in the cycle in which
+an enabled cause first reads as set, and falls in the cycle after the access
+phase of the write that clears the last such cause or its enable, with no
+further access needed.
 
 11 Errors
 =========
