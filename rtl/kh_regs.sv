@@ -290,14 +290,15 @@ module kh_regs
   logic                 wr_cnt_clear;
   logic [    IRQ_W-1:0] wr_irq_clear;
 
+  // Read-only bits are held at zero
   always_comb begin
-    qos_ctrl_nxt = qos_ctrl_r;
-    way_ctrl_nxt = way_ctrl_r;
+    qos_ctrl_nxt = qos_ctrl_r & MASK_QOS_CTRL;
+    way_ctrl_nxt = way_ctrl_r & MASK_SF_WAY_CTRL;
     if (wr_fire && (addr == OFS_QOS_CTRL)) begin
-      qos_ctrl_nxt = merge(qos_ctrl_r, i_pwdata, strb_mask & MASK_QOS_CTRL);
+      qos_ctrl_nxt = merge(qos_ctrl_nxt, i_pwdata, strb_mask & MASK_QOS_CTRL);
     end
     if (wr_fire && (addr == OFS_SF_WAY_CTRL)) begin
-      way_ctrl_nxt = merge(way_ctrl_r, i_pwdata, strb_mask & MASK_SF_WAY_CTRL);
+      way_ctrl_nxt = merge(way_ctrl_nxt, i_pwdata, strb_mask & MASK_SF_WAY_CTRL);
     end
   end
 

@@ -50,7 +50,6 @@ module kh_regs_cnt
 
   logic [NUM_CNT-1:0][SUM_W-1:0] sum;
   logic [NUM_CNT-1:0]            any;
-  logic [NUM_CNT-1:0]            busy;
 
   // ---------------------------------------------------------------------------
   // Count gate
@@ -59,14 +58,17 @@ module kh_regs_cnt
   // Open while counting is enabled, for one cycle after it stops, while the
   // CNT_CG_PIPE sum stages still hold events, and for the access phase of a
   // write to CNT_CTRL, so that a clear written while counting is stopped
-  // reaches both counters.
+  // reaches both counters. The stages are tracked by flags rather than by
+  // their contents, because synthesis keeps constant stage bits that feed
+  // their own gate.
   logic                          enable_r;
   logic                          clear_r;
   logic                          take;
+  logic [        1:0]            pipe_held_r;
   logic                          count_en;
   logic                          count_gclk;
 
-  assign count_en = i_enable || enable_r || clear_r || i_ctrl_write || busy[CNT_CG_PIPE];
+  assign count_en = i_enable || enable_r || clear_r || i_ctrl_write || (pipe_held_r != '0);
 
   kh_clkgate u_count_cg (
       .i_clk    (i_clk),
@@ -90,6 +92,11 @@ module kh_regs_cnt
     end
   end
 
+  always_ff @(posedge count_gclk) begin
+    if (!i_rst_n) pipe_held_r <= '0;
+    else pipe_held_r <= {pipe_held_r[0], take && any[CNT_CG_PIPE]};
+  end
+
   assign take = enable_r && !clear_r;
 
   // ---------------------------------------------------------------------------
@@ -99,7 +106,6 @@ module kh_regs_cnt
   // The cycle count needs no sum, so it is added directly. It counts the
   // same cycles as the others and is read with less delay.
   assign sum[CNT_CYCLES] = SUM_W'(i_enable);
-  assign busy[CNT_CYCLES] = 1'b0;
 
   kh_regs_evt_sum #(
       .N    (2),
@@ -113,7 +119,6 @@ module kh_regs_cnt
       .i_flush(i_clear),
       .i_evt  (i_evt_req),
       .o_any  (any[CNT_REQ]),
-      .o_busy (busy[CNT_REQ]),
       .o_sum  (sum[CNT_REQ])
   );
 
@@ -129,7 +134,6 @@ module kh_regs_cnt
       .i_flush(i_clear),
       .i_evt  (i_evt_retry),
       .o_any  (any[CNT_RETRY]),
-      .o_busy (busy[CNT_RETRY]),
       .o_sum  (sum[CNT_RETRY])
   );
 
@@ -145,7 +149,6 @@ module kh_regs_cnt
       .i_flush(i_clear),
       .i_evt  (i_evt_snp),
       .o_any  (any[CNT_SNP]),
-      .o_busy (busy[CNT_SNP]),
       .o_sum  (sum[CNT_SNP])
   );
 
@@ -161,7 +164,6 @@ module kh_regs_cnt
       .i_flush(i_clear),
       .i_evt  (i_evt_sf_ce),
       .o_any  (any[CNT_SF_CE]),
-      .o_busy (busy[CNT_SF_CE]),
       .o_sum  (sum[CNT_SF_CE])
   );
 
@@ -177,7 +179,6 @@ module kh_regs_cnt
       .i_flush(i_clear),
       .i_evt  (i_evt_way_change),
       .o_any  (any[CNT_WAY_CHANGE]),
-      .o_busy (busy[CNT_WAY_CHANGE]),
       .o_sum  (sum[CNT_WAY_CHANGE])
   );
 
@@ -193,7 +194,6 @@ module kh_regs_cnt
       .i_flush(i_clear),
       .i_evt  (i_evt_cg_trk),
       .o_any  (any[CNT_CG_TRK]),
-      .o_busy (busy[CNT_CG_TRK]),
       .o_sum  (sum[CNT_CG_TRK])
   );
 
@@ -209,7 +209,6 @@ module kh_regs_cnt
       .i_flush(i_clear),
       .i_evt  (i_evt_cg_buf),
       .o_any  (any[CNT_CG_BUF]),
-      .o_busy (busy[CNT_CG_BUF]),
       .o_sum  (sum[CNT_CG_BUF])
   );
 
@@ -225,7 +224,6 @@ module kh_regs_cnt
       .i_flush(i_clear),
       .i_evt  (i_evt_cg_pipe),
       .o_any  (any[CNT_CG_PIPE]),
-      .o_busy (busy[CNT_CG_PIPE]),
       .o_sum  (sum[CNT_CG_PIPE])
   );
 
@@ -300,8 +298,8 @@ module kh_regs_cnt
   else $error("Counter activity changes with its clock enable low");
   a_cg_hold_cycles :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (((count_change & COUNT_GATE) != '0) || (i_enable != enable_r) || (i_clear != clear_r)) |->
-    count_en)
+    (((count_change & COUNT_GATE) != '0) || (i_enable != enable_r) || (i_clear != clear_r) ||
+     ({pipe_held_r[0], take && any[CNT_CG_PIPE]} != pipe_held_r)) |-> count_en)
   else $error("Cycle and pipeline counters change with their count gate closed");
 `endif
 

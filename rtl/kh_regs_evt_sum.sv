@@ -14,7 +14,6 @@ module kh_regs_evt_sum #(
     input  logic             i_flush,
     input  logic [    N-1:0] i_evt,
     output logic             o_any,
-    output logic             o_busy,
     output logic [OUT_W-1:0] o_sum
 );
 
@@ -24,6 +23,7 @@ module kh_regs_evt_sum #(
   localparam int GROUP_W = $clog2(GROUP + 1);
   localparam int PAD_W = GROUPS * GROUP;
 
+  logic [    N-1:0] sample_r;
   logic [PAD_W-1:0] evt_r;
 
   function automatic logic [GROUP_W-1:0] ones(input logic [GROUP-1:0] bits);
@@ -62,11 +62,12 @@ module kh_regs_evt_sum #(
   );
 
   always_ff @(posedge sample_gclk) begin
-    if (!i_rst_n) evt_r <= '0;
-    else evt_r <= PAD_W'(i_evt);
+    if (!i_rst_n) sample_r <= '0;
+    else sample_r <= i_evt;
   end
 
-  assign o_any = (evt_r != '0);
+  assign evt_r = PAD_W'(sample_r);
+  assign o_any = (sample_r != '0);
 
   // ---------------------------------------------------------------------------
   // Count each group of eight, then add the groups
@@ -84,7 +85,6 @@ module kh_regs_evt_sum #(
     end
 
     assign stage_change = (sum_nxt != o_sum);
-    assign o_busy       = (o_sum != '0);
   end else begin : g_groups
     logic [GROUPS-1:0][GROUP_W-1:0] group_r;
     logic [GROUPS-1:0][GROUP_W-1:0] group_nxt;
@@ -106,7 +106,6 @@ module kh_regs_evt_sum #(
     end
 
     assign stage_change = (group_nxt != group_r) || (sum_nxt != o_sum);
-    assign o_busy       = (group_r != '0) || (o_sum != '0);
   end
 
   always_ff @(posedge i_gclk) begin
@@ -126,7 +125,7 @@ module kh_regs_evt_sum #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) stage_change |-> i_cg_en)
   else $error("Event sum stages change with their clock enable low");
   a_cg_hold_sample :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (PAD_W'(i_evt) != evt_r) |-> sample_en)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_evt != sample_r) |-> sample_en)
   else $error("Event samples change with their clock enable low");
 `endif
 
