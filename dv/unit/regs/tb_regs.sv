@@ -670,9 +670,8 @@ module tb_regs;
 
   task automatic test_counter_wrap();
     begin_test("counter wraps");
-    // 2^32 cycles are out of reach, so the wrap is shown on the adder only:
-    // the counter is preloaded through the hierarchy, which is the one use of
-    // the design's internals in this testbench.
+    // 2^32 cycles are out of reach, so the wrap is shown on the adder only,
+    // with the counter preloaded through the hierarchy
     wr('h300, 32'h0000_0000);
     @(negedge i_clk);
     u_dut.u_cnt.g_count[6].count_r = 32'hFFFF_FFF0;
