@@ -1460,12 +1460,12 @@ kh_dbuf    33            44                33               42
 kh_amo     3             0                 3                0
 kh_excl    2             0                 2                0
 kh_pwr     0             69                0                69
-kh_regs    1             1,307             1                1,255
-Total      285           1,618             237              1,542
+kh_regs    20            0                 20               0
+Total      304           311               256              287
 =========  ============  ================  ===============  ==================
 
 The full build has 118,179 registers and the reduced build 100,316, so
-1.4% and 1.5% of them run on the free clock.
+0.3% of them run on the free clock in either build.
 
 The link ingress enable, bit 9 of ``cg_en_pipe``, is the OR of the enables
 of every receive channel and the error collector's busy flag. A channel's
