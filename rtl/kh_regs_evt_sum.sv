@@ -23,6 +23,7 @@ module kh_regs_evt_sum #(
   localparam int GROUP_W = $clog2(GROUP + 1);
   localparam int PAD_W = GROUPS * GROUP;
 
+  logic [    N-1:0] sample_r;
   logic [PAD_W-1:0] evt_r;
 
   function automatic logic [GROUP_W-1:0] ones(input logic [GROUP-1:0] bits);
@@ -43,15 +44,30 @@ module kh_regs_evt_sum #(
   // Sample
   // ---------------------------------------------------------------------------
 
-  // The events are sampled as they arrive, on the free clock, with nothing in
-  // front of the flops. The counting enable and the flush are applied at the
-  // next stage, by i_take, which the caller registers alongside.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) evt_r <= '0;
-    else evt_r <= PAD_W'(i_evt);
+  // The sample gate opens for an arriving event and for a sample still set,
+  // so that a sampled event clears in the next cycle. The counting enable and
+  // the flush are applied at the next stage, by i_take, which the caller
+  // registers alongside.
+  logic sample_en;
+  logic sample_gclk;
+
+  assign sample_en = (i_evt != '0) || o_any;
+
+  kh_clkgate u_sample_cg (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_en     (sample_en),
+      .i_test_en(1'b0),
+      .o_gclk   (sample_gclk)
+  );
+
+  always_ff @(posedge sample_gclk) begin
+    if (!i_rst_n) sample_r <= '0;
+    else sample_r <= i_evt;
   end
 
-  assign o_any = (evt_r != '0);
+  assign evt_r = PAD_W'(sample_r);
+  assign o_any = (sample_r != '0);
 
   // ---------------------------------------------------------------------------
   // Count each group of eight, then add the groups
@@ -108,6 +124,9 @@ module kh_regs_evt_sum #(
   a_cg_hold_sum :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) stage_change |-> i_cg_en)
   else $error("Event sum stages change with their clock enable low");
+  a_cg_hold_sample :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_evt != sample_r) |-> sample_en)
+  else $error("Event samples change with their clock enable low");
 `endif
 
 endmodule
