@@ -2246,7 +2246,9 @@ The log and counter fields are given below.
 Each error event carries the number of errors it stands for (section 11.1),
 and ``ERR_COUNT`` k adds the counts of every event of kind k. An event is
 counted, and sets its ``IRQ_STATUS`` bit, within three cycles of the cycle
-in which it is valid at its unit's port. The first event to arrive while
+in which it is valid at its unit's port. An SN-F response or data beat with
+``resp_err`` not OK sets ``SN_RESP_ERR`` within three cycles of the cycle in
+which it is valid at the SN-F port, whether it is logged or not. The first event to arrive while
 ``ERR_FIRST.VALID`` is clear is captured. Of events that arrive in the same
 cycle, the one of the lowest-numbered source (section 13.1) is captured.
 Clearing ``VALID`` also zeroes ``KIND``, ``PORT`` and the address. An event
