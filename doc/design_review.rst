@@ -1006,7 +1006,7 @@ RTL in which these registers are still on the free-running clock.
        ``CorrectedErrorThenIdle`` (log, count and ``IRQ_STATUS`` after one
        corrected SF error and an idle, and ``SF_CORR`` and ``o_irq`` still
        clear 1,500 cycles after the clear), both with the idle check after
-       each step, and the register unit testbench's cases.
+       each step, and ``test_single_events`` of ``make test-regs``.
    * - I3
      - ``o_irq`` is registered behind a gate opened by the APB select or
        the event. It changes one cycle after them, when the gate has
@@ -1019,10 +1019,9 @@ RTL in which these registers are still on the free-running clock.
        masked, unmasked and cleared, and ``SN_RESP_ERR`` raised by an SN-F
        read DERR and cleared, each step followed by 400 cycles without an
        APB access. ``o_irq`` must follow within 4 cycles of a logged event
-       and 2 cycles of the write's access phase (interface section 10.5),
-       within 32 cycles of the SN-F response, for which no delay is
-       specified, and then hold. ``CorrectedErrorThenIdle`` does the same
-       for ``SF_CORR``. The register unit testbench's cases.
+       or of the SN-F response, and 2 cycles of the write's access phase
+       (interface section 10.5), and then hold. ``CorrectedErrorThenIdle`` does the same
+       for ``SF_CORR``. ``test_irq_idle`` of ``make test-regs``.
    * - I4
      - ``CNT_CYCLES`` and ``CNT_CG_PIPE`` are clocked only while counting
        is enabled. A clear written while counting is stopped is lost, and
@@ -1036,7 +1035,7 @@ RTL in which these registers are still on the free-running clock.
        ``CNT_CYCLES``, ``CNT_SF_CE``, ``CNT_SNP``, ``CNT_RETRY`` and the
        three enable counters equal to the testbench's counts up to the
        stop's access phase, and ``CNT_REQ`` no more than the requests sent
-       by then), and the register unit testbench's cases.
+       by then), and ``test_counter_stop`` of ``make test-regs``.
    * - I5
      - The flop-array model of the RAM wrapper sits behind a gate that is
        shut in the off state, so it never fills the array with X, and a

@@ -27,8 +27,6 @@ LONG_IDLE = 1500
 IRQ_EVENT_LIMIT = 4
 # A write takes effect in the cycle after its access phase, and o_irq follows one cycle later
 IRQ_WRITE_LIMIT = 2
-# No delay is specified for an SN-F error response that is not logged, so the idle window is allowed
-IRQ_SN_LIMIT = 32
 
 
 # -----------------------------------------------------------------------------
@@ -362,7 +360,7 @@ class InterruptWithApbIdle(RegisterTest):
         if not seen:
             bench.errors.error("no SN-F response with DERR was seen")
         else:
-            raised = irq.check_from(1, seen[0], IRQ_SN_LIMIT, "SN_RESP_ERR raised by an SN-F read DERR")
+            raised = irq.check_from(1, seen[0], IRQ_EVENT_LIMIT, "SN_RESP_ERR raised by an SN-F read DERR")
             bench.log.info(f"o_irq rose {None if raised is None else raised - seen[0]} cycles after the "
                            f"SN-F response")
         access = await write_sampled(bench, "IRQ_STATUS", IRQ_SN_RESP_ERR)
