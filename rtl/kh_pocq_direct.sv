@@ -73,7 +73,7 @@ module kh_pocq_direct
   logic                          direct_fwd;
   logic                          decide_buf;
   logic                          decide_snp;
-  logic           [  NUM_RN-1:0] fwd_room;
+  logic           [ 2**RN_W-1:0] fwd_room;
 
   always_comb begin
     for (int b = 0; b < SF_BANKS; b++) begin
@@ -200,7 +200,9 @@ module kh_pocq_direct
     end
   end
 
+  // Port numbers past the last RN have no room
   always_comb begin
+    fwd_room = '0;
     for (int p = 0; p < NUM_RN; p++) begin
       fwd_room[p]        = int'(fwd_used_r[p]) <= FWD_DEPTH - BEATS;
       fwd_take_port[p]   = fwd_take_any && (direct_port == RN_W'(p));

@@ -256,7 +256,7 @@ module kh_pocq_issue
   logic [NUM_TRK-1:0] send_arb_gnt;
   logic [  TRK_W-1:0] send_idx;
   logic [NUM_TRK-1:0] send_ok;
-  logic [ NUM_RN-1:0] send_room;
+  logic [2**RN_W-1:0] send_room;
   logic               send_load;
   logic               send_any;
   logic               send_take;
@@ -266,7 +266,12 @@ module kh_pocq_issue
   logic [ NUM_RN-1:0] send_port_r;
 
   assign send_load = !send_valid_r || i_buf_send_ready;
-  assign send_room = i_buf_send_room & ~send_port_r;
+
+  // Port numbers past the last RN have no room
+  always_comb begin
+    send_room             = '0;
+    send_room[NUM_RN-1:0] = i_buf_send_room & ~send_port_r;
+  end
 
   always_comb begin
     for (int i = 0; i < NUM_TRK; i++) begin
