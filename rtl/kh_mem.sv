@@ -66,6 +66,8 @@ module kh_mem
   // Tracker requests are registered before they are steered to a port. A
   // decision can overtake its read here, so it is applied to a waiting read as
   // well as to the slots.
+  logic        req_gclk;
+  logic        req_cg_en;
   logic        rd_valid_r;
   kh_mem_rd_t  rd_r;
   logic        wr_valid_r;
@@ -90,7 +92,23 @@ module kh_mem
   assign o_wr_ready = wr_ready_r;
   assign wr_load    = !wr_valid_r || wr_leave;
 
-  always_ff @(posedge i_clk) begin
+  // The gate stays open while a register holds a request, so that a taken
+  // request clears its valid and a decision reaches the read it overtook.
+  // The decision and write valids leave tracker registers, and the read
+  // valid is the OR of the entries' read requests.
+  assign req_cg_en = i_rd_valid || rd_valid_r ||
+                     i_wr_valid || wr_valid_r ||
+                     i_dec_valid || dec_valid_r;
+
+  kh_clkgate u_req_cg (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_en     (req_cg_en),
+      .i_test_en(1'b0),
+      .o_gclk   (req_gclk)
+  );
+
+  always_ff @(posedge req_gclk) begin
     if (!i_rst_n) begin
       rd_valid_r  <= 1'b0;
       wr_valid_r  <= 1'b0;
@@ -106,7 +124,7 @@ module kh_mem
 
   // The read payload loads on the ready alone, which comes from flops. A
   // payload taken without its valid is never read.
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge req_gclk) begin
     if (o_rd_ready) begin
       rd_r <= i_rd;
     end else if (rd_dec_hit) begin
@@ -312,6 +330,18 @@ module kh_mem
   a_cg_hold_err_arb :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (err_valid != '0) |-> o_cg_en_shared)
   else $error("memory error arbiter moves with its clock enable low");
+  // Request registers: valids and write ready, then the payloads by their
+  // load condition
+  a_cg_hold_request :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_rd_ready && (i_rd_valid != rd_valid_r)) || (wr_load && (i_wr_valid != wr_valid_r))
+    || (wr_load_nxt != wr_ready_r) || (i_dec_valid != dec_valid_r) |-> req_cg_en)
+  else $error("memory request valid bits change with their clock enable low");
+  a_cg_hold_request_payload :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_rd_ready && i_rd_valid) || rd_dec_hit || (wr_load && i_wr_valid) || i_dec_valid
+    |-> req_cg_en)
+  else $error("memory request payload loaded with its clock enable low");
   a_take_one_port :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(rd_take) && $onehot0(wr_take));
 `endif

@@ -80,26 +80,42 @@ module kh_mem_drain
   logic                        drain_to_buf_r;
   logic         [    RN_W-1:0] drain_rn_r;
   logic         [  NUM_RN-1:0] rn_room_r;
+  logic         [  NUM_RN-1:0] rn_room_nxt;
   logic         [ 2**RN_W-1:0] rn_room;
   logic         [  NUM_RN-1:0] rn_new;
+  logic                        room_cg_en;
+  logic                        room_gclk;
 
   // The room of an RN port is registered, from its FIFO count and the beats
   // picked for it up to the last cycle. A beat the FIFO sent in that cycle is
   // counted a cycle late, which only delays the next beat, so a beat sent to
-  // the egress is still always accepted. It runs on the free clock because
-  // the FIFOs drain while the port's clock is stopped. Port numbers past the
-  // last RN have no room.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rn_room_r <= '1;
-    end else begin
-      for (int n = 0; n < NUM_RN; n++) begin
-        rn_room_r[n] <= (32'(i_rn_dat_count[n])
-                       + 32'(out_valid_r && !out_to_buf_r && (out_rn_r == RN_W'(n)))
-                       + 32'(drain_valid_r && !drain_to_buf_r && (drain_rn_r == RN_W'(n)))
-                       + 32'(rn_new[n])) < DMT_DEPTH;
-      end
+  // the egress is still always accepted. Port numbers past the last RN have
+  // no room.
+  always_comb begin
+    for (int n = 0; n < NUM_RN; n++) begin
+      rn_room_nxt[n] = (32'(i_rn_dat_count[n])
+                      + 32'(out_valid_r && !out_to_buf_r && (out_rn_r == RN_W'(n)))
+                      + 32'(drain_valid_r && !drain_to_buf_r && (drain_rn_r == RN_W'(n)))
+                      + 32'(rn_new[n])) < DMT_DEPTH;
     end
+  end
+
+  // The FIFOs drain while the port's gate is shut, so the room has a gate of
+  // its own that also opens while any room is low. With the port idle no beat
+  // is pushed, the counts only fall, and a room that is high stays high.
+  assign room_cg_en = i_cg_en || (rn_room_r != '1);
+
+  kh_clkgate u_room_cg (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_en     (room_cg_en),
+      .i_test_en(1'b0),
+      .o_gclk   (room_gclk)
+  );
+
+  always_ff @(posedge room_gclk) begin
+    if (!i_rst_n) rn_room_r <= '1;
+    else rn_room_r <= rn_room_nxt;
   end
 
   assign rn_room = (2 ** RN_W)'(rn_room_r);
@@ -410,6 +426,9 @@ module kh_mem_drain
   a_cg_hold_out :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) out_load || out_taken |-> i_cg_en)
   else $error("memory port outgoing beat changes with its clock enable low");
+  a_cg_hold_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (rn_room_nxt != rn_room_r) |-> room_cg_en)
+  else $error("memory port requester room changes with its clock enable low");
 `endif
 
 endmodule

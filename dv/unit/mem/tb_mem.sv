@@ -1245,6 +1245,145 @@ module tb_mem;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Request register cases
+  // ---------------------------------------------------------------------------
+
+  task automatic issue_spec(input int ctx, input kh_line_t line, input int rn, input int txn);
+    @(negedge i_clk);
+    rd_valid  = 1'b1;
+    rd        = '0;
+    rd.ctx    = kh_ctx_t'(ctx);
+    rd.line   = line;
+    rd.mode   = RD_SPEC;
+    rd.port   = RN_W'(rn);
+    rd.txn_id = kh_txn_id_t'(txn);
+    forever begin
+      @(posedge i_clk);
+      if (rd_ready) break;
+    end
+    @(negedge i_clk);
+    rd_valid = 1'b0;
+  endtask
+
+  task automatic issue_dec(input int ctx, input kh_rd_dec_e action, input kh_cstate_e state);
+    @(negedge i_clk);
+    dec_valid  = 1'b1;
+    dec        = '0;
+    dec.ctx    = kh_ctx_t'(ctx);
+    dec.action = action;
+    dec.resp   = '{pass_dirty: 1'b0, state: state};
+    @(negedge i_clk);
+    dec_valid = 1'b0;
+  endtask
+
+  function automatic int requests_for(input int p, input kh_line_t line);
+    int count;
+    count = 0;
+    foreach (req_log[p][i]) begin
+      if (req_log[p][i].flit.opcode == REQ_READ_NO_SNP
+          && req_log[p][i].flit.addr[PA_W-1:LINE_OFS_W] == line) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  function automatic int events_for(input int ctx);
+    int count;
+    count = 0;
+    foreach (rd_evt_log[i]) if (int'(rd_evt_log[i].evt.ctx) == ctx) count++;
+    return count;
+  endfunction
+
+  // A decision that reaches the request register while its read waits there
+  // for a slot is applied to that read. A cancelled read leaves without being
+  // sent, and a confirmed one is sent once, when a slot frees, and delivered.
+  task automatic case_decision_overtakes();
+    localparam int FILL = SN_SLOTS - SN_WR_RESERVE;
+    kh_line_t line_cancel;
+    kh_line_t line_confirm;
+
+    begin_test("decision_overtakes");
+    line_cancel  = line_on_port0(100);
+    line_confirm = line_on_port0(101);
+
+    // Undecided reads take every read slot of port 0
+    for (int k = 0; k < FILL; k++) issue_spec(k, line_on_port0(60 + k), 1, k);
+    repeat (SN_LAT + 4) @(negedge i_clk);
+
+    // Cancelled while waiting
+    issue_spec(30, line_cancel, 2, 30);
+    check(!rd_ready, "read with no slot left the request register");
+    issue_dec(30, DEC_CANCEL, CS_I);
+    issue_spec(31, line_confirm, 2, 31);
+
+    // Confirmed while waiting, then idle cycles before a slot frees
+    issue_dec(31, DEC_CONFIRM, CS_SC);
+    repeat (10) @(negedge i_clk);
+    check(requests_for(0, line_confirm) == 0, "read sent with no slot free");
+    check(!rd_ready, "waiting read left the request register");
+
+    for (int k = 0; k < FILL; k++) issue_dec(k, DEC_CANCEL, CS_I);
+    wait_idle(300);
+    repeat (20) @(negedge i_clk);
+
+    check(requests_for(0, line_cancel) == 0, "read cancelled in the request register was sent");
+    check(requests_for(0, line_confirm) == 1,
+          $sformatf("confirmed read sent %0d times", requests_for(0, line_confirm)));
+    check(rn_log[2].size() == BEATS, $sformatf("%0d beats of the confirmed read", rn_log[2].size()));
+    foreach (rn_log[2][i]) begin
+      kh_dat_flit_t f;
+      f = rn_log[2][i].flit;
+      check(f.opcode == DAT_COMP_DATA && f.txn_id == 8'd31 && f.dbid == 8'd31
+            && f.resp.state == CS_SC && f.data == pattern(int'(line_confirm), int'(f.data_id)),
+            $sformatf("beat %0d of the confirmed read", i));
+    end
+    check(events_for(31) == 1 && find_evt(rd_evt_log, 31, MEM_EVT_RD_DONE) >= 0,
+          "confirmed read not completed exactly once");
+    check(events_for(30) == 0, "event for the cancelled read");
+    check(rn_log[1].size() == 0, "beats of cancelled reads delivered");
+  endtask
+
+  // One read and nothing after it: the read is sent exactly once. The
+  // requester takes its beats only after the port has gone idle, and its room
+  // must come back for the next read.
+  task automatic case_single_read_idle();
+    kh_line_t line;
+
+    begin_test("single_read_idle");
+    line = line_on_port0(110);
+    drain_on[3] = 1'b0;
+    issue_rd(5, line, 3, 9);
+    repeat (SN_LAT + 40) @(negedge i_clk);
+
+    check(req_log[0].size() == 1 && requests_for(0, line) == 1,
+          $sformatf("%0d requests for one read", req_log[0].size()));
+    check(req_log[1].size() == 0, "request on the other port");
+    check(egress_q[0][3].size() == BEATS, "beats of the read not in the requester's FIFO");
+    check(events_for(5) == 1 && find_evt(rd_evt_log, 5, MEM_EVT_RD_DONE) >= 0,
+          "read not completed exactly once");
+    check(!mem_busy, "memory requester busy after a single read");
+
+    drain_on[3] = 1'b1;
+    repeat (8) @(negedge i_clk);
+    check(rn_log[3].size() == BEATS, "beats not taken by the requester");
+    issue_rd(6, line_on_port0(111), 3, 10);
+    repeat (SN_LAT + 12) @(negedge i_clk);
+    check(req_log[0].size() == 2, $sformatf("%0d requests for two reads", req_log[0].size()));
+    check(rn_log[3].size() == 2 * BEATS, "second read not delivered after the requester drained");
+    foreach (rn_log[3][i]) begin
+      kh_dat_flit_t f;
+      int           k;
+      f = rn_log[3][i].flit;
+      k = i / BEATS;
+      check(f.txn_id == kh_txn_id_t'(9 + k)
+            && f.data == pattern(int'(line_on_port0(110 + k)), int'(f.data_id)),
+            $sformatf("beat %0d to the requester", i));
+    end
+    check(!mem_busy, "memory requester busy after two reads");
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Run
   // ---------------------------------------------------------------------------
 
@@ -1261,6 +1400,8 @@ module tb_mem;
         case_atomic_buffers();
         case_stale_match();
         case_held_requester();
+        case_decision_overtakes();
+        case_single_read_idle();
         case_random(150);
         begin_test("");
       end
@@ -1270,6 +1411,12 @@ module tb_mem;
         $display("FAIL: time-out");
       end
     join_any
+
+    // A case cut off by the time-out counts as failed
+    if (test_name != "") begin
+      tests_run++;
+      tests_failed++;
+    end
     $display("memory unit testbench: %0d checks, %0d failed", checks, fails);
     if (fails == 0) $display("%0d passed, 0 failed", tests_run);
     else $display("%0d passed, %0d failed", tests_run - tests_failed, tests_failed);
