@@ -52,7 +52,7 @@ module kh_sf
   // running sweep, a lookup or sweep step in any bank's L2 (the only source
   // of victims and take-backs), a victim-buffer release, a pending
   // victim-buffer update, a bank error report, an output to drop and a bank
-  // occupancy change. Every term comes from a flop.
+  // occupancy change in this cycle or the last. Every term comes from a flop.
   logic                gclk;
   logic [SF_BANKS-1:0] bank_l2_valid;
   logic [SF_BANKS-1:0] bank_occ_change;
@@ -64,7 +64,8 @@ module kh_sf
 
   assign o_cg_en_shared = i_sweep_valid || sweep_busy_r || sweep_start_r || o_sweep_done ||
                           (bank_l2_valid != '0) || i_vb_free_valid || vb_pending ||
-                          (err_valid != '0) || o_victim_valid || o_err_valid || occ_change_r;
+                          (err_valid != '0) || o_victim_valid || o_err_valid ||
+                          (bank_occ_change != '0) || occ_change_r;
 
   kh_clkgate u_cg (
       .i_clk    (i_clk),
@@ -296,7 +297,7 @@ module kh_sf
   end
 
   // A bank count that changes in this cycle reaches the sum in the next
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge gclk) begin
     if (!i_rst_n) occ_change_r <= 1'b0;
     else occ_change_r <= (bank_occ_change != '0);
   end
@@ -348,6 +349,10 @@ module kh_sf
     ((victim_gnt != '0) || o_victim_valid || o_err_valid || (occ_sum != o_occupancy))
     |-> o_cg_en_shared)
   else $error("SF outputs change with their clock enable low");
+  a_cg_hold_occ_change :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((bank_occ_change != '0) != occ_change_r) |-> o_cg_en_shared)
+  else $error("SF occupancy change flag moves with its clock enable low");
   a_lookup_after_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_ready |-> o_lkup_ready == '0);
 `endif
