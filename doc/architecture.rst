@@ -1380,8 +1380,12 @@ SF bank (4)            bank enable         Initialization and sweep sequencers,
                                            error report, occupancy
 kh_snp                 snoop enable        Target queues, arbiters, group state,
                                            outcomes, completions, stray responses
+kh_mem requests        request enable      Read, decision and write registers, their
+                                           valid bits and the write ready
 kh_mem port (2)        port enable         Request queue, slots and payloads, drain
                                            and parking RAM, output, events, errors
+kh_mem room (2)        room enable         Registered room of each RN port in the
+                                           port's drain
 kh_mem error report    report enable       Error arbiter of the two ports
 kh_amo, ALU            atomic enable       Request registers and queues, issue and
                                            credits, the ALU decode and stages (one
@@ -1412,7 +1416,8 @@ kh_excl                monitor enable      Request and result stages, connected
 kh_excl request        request valid       The request
 SF shared logic        SF shared enable    Victim buffer, sweep start and finish,
                                            victim and error arbiters, victim, error
-                                           and occupancy outputs
+                                           and occupancy outputs, occupancy change
+                                           flag
 Register block         register enable     Error log sums, first error and counts,
                                            event sum stages, event counters but
                                            ``CNT_CYCLES`` and ``CNT_CG_PIPE``
@@ -1420,21 +1425,27 @@ Register block         register enable     Error log sums, first error and count
 
 Some registers stay on the free-running clock because no single enable
 covers them, or because they decide when a gate opens. No register of the
-tracker, the line buffers, the SF victim buffer, kh_link, kh_admit or
+tracker, the line buffers, the SF victim buffer, kh_mem, kh_link, kh_admit or
 kh_excl stays on the free-running clock. The SF macros and the line-buffer RAM keep the free clock and their
 own chip enables. kh_mem's parking RAM is on its port's gated clock, and its
 write is covered by the port's hold assertion. The exclusive monitor's
 enable is bit 11 of ``cg_en_pipe``, the tracker's shared enable bit 12, the
 line-buffer shared enable bit 13, the SF shared enable bit 14, the register
-enable bit 15 and the memory error report enable bit 16.
+enable bit 15 and the memory error report enable bit 16. The memory request
+and room enables have no bit of their own. The request enable is low once
+the request registers are empty and nothing arrives, and a room enable once
+its port enable is low and every requester FIFO of the port has room.
 
 The clock gates and the registers that have the clock port itself on
 their clock pin are counted per unit by ``make area`` from the clock
 connections of the netlist, as listed below for both builds of this
 release. The register block's are its APB state, configuration, status and
-event samples, ``CNT_CYCLES`` and ``CNT_CG_PIPE``. The memory requester's
-are its input registers, write ready and drain room, the line buffers'
-their send register and send room.
+event samples, ``CNT_CYCLES`` and ``CNT_CG_PIPE``, and the line buffers'
+their send register and send room. The snoop filter's are the read slice
+registers of the RAM wrappers of its 16 macros in the full build, where
+each macro is split in depth over two ``fakeram7_256x256``. A slice
+register loads on its macro's read access and stays on the free clock with
+the macros, like their own read data.
 
 =========  ============  ================  ===============  ==================
 Unit       Gates, full   Free bits, full   Gates, reduced   Free bits, reduced
@@ -1442,19 +1453,19 @@ Unit       Gates, full   Free bits, full   Gates, reduced   Free bits, reduced
 kh_link    147           0                 147              0
 kh_admit   3             0                 3                0
 kh_pocq    87            0                 39               0
-kh_sf      5             17                5                1
+kh_sf      5             16                5                0
 kh_snp     1             0                 1                0
-kh_mem     3             181               3                175
+kh_mem     6             0                 6                0
 kh_dbuf    33            44                33               42
 kh_amo     3             0                 3                0
 kh_excl    2             0                 2                0
 kh_pwr     0             69                0                69
 kh_regs    1             1,307             1                1,255
-Total      285           1,618             237              1,542
+Total      288           1,436             240              1,366
 =========  ============  ================  ===============  ==================
 
 The full build has 118,179 registers and the reduced build 100,316, so
-1.4% and 1.5% of them run on the free clock.
+1.2% and 1.4% of them run on the free clock.
 
 The link ingress enable, bit 9 of ``cg_en_pipe``, is the OR of the enables
 of every receive channel and the error collector's busy flag. A channel's
@@ -1626,21 +1637,35 @@ its snoop, buffer, write, free and error requests, and its snoop outcome,
 sent and write events.
 
 A gate enable is formed from flops or from the valids of a neighbour's
-queue or register, so the request registers in front of a gate stay on the
-free clock: kh_mem's read, decision and write registers and write ready,
-kh_dbuf's send register and send room, and the registered room of each RN
-port in kh_mem's drain, which follows egress FIFOs that drain while the
-port's gate is closed. The
+queue or register, so kh_dbuf's send register and send room, which are
+request registers in front of its gates, stay on the free clock. The
 line-buffer shared enable also takes ``i_alloc_valid`` and ``i_free_valid``
 directly, because the grant and the free act in the cycle of the request. The memory error report enable is
 the OR of the four held reports, a subset of the port enables.
+
+The memory request enable is the OR of the three arriving valids
+(``i_rd_valid``, ``i_dec_valid``, ``i_wr_valid``) and the three held valids
+of the request registers. The held valids keep the gate open in the cycle in
+which a request leaves, so its valid bit is cleared, and while a read waits
+for a slot, so a decision that overtakes it is applied to the waiting read.
+The write ready falls only for a write that is held or arriving, and is low
+only while the write register is full, so the write valids cover it. The decision and write valids leave tracker
+registers, and the read valid is the OR of the entries' read requests.
+
+The room enable of a port is the port enable ORed with any room bit being
+low. While the port enable is low, no beat is in the drain or output stage
+and none is pushed, so the FIFO counts can only fall, and a room bit that is
+high stays high. A room bit that is low is updated as its FIFO drains, with
+the port gate shut.
 
 The SF shared enable is the OR of flops and a few gates: a sweep request,
 a running or finishing sweep, a lookup or sweep step in the L2 stage of any
 bank (the only source of victims and take-backs), a victim-buffer release
 from the tracker, a victim-buffer update still to be folded in, a bank
 error report, a victim or error output to drop, and a bank occupancy change
-in the cycle before. Held victims keep it low, since they do not change.
+in this cycle or the one before. The change of this cycle loads the
+occupancy change flag, and the flag loads the occupancy output. Held
+victims keep the enable low, since they do not change.
 
 The register enable is the OR of the sampled error and counter events of
 the cycle, the registered activity of the two cycles after them, which

@@ -427,7 +427,8 @@ module kh_mem_drain
   assert property (@(posedge i_clk) disable iff (!i_rst_n) out_load || out_taken |-> i_cg_en)
   else $error("memory port outgoing beat changes with its clock enable low");
   a_cg_hold_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (rn_room_nxt != rn_room_r) |-> room_cg_en)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (rn_room_nxt != rn_room_r) |-> room_cg_en)
   else $error("memory port requester room changes with its clock enable low");
 `endif
 

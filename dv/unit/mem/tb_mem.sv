@@ -1330,7 +1330,8 @@ module tb_mem;
     check(requests_for(0, line_cancel) == 0, "read cancelled in the request register was sent");
     check(requests_for(0, line_confirm) == 1,
           $sformatf("confirmed read sent %0d times", requests_for(0, line_confirm)));
-    check(rn_log[2].size() == BEATS, $sformatf("%0d beats of the confirmed read", rn_log[2].size()));
+    check(rn_log[2].size() == BEATS,
+          $sformatf("%0d beats of the confirmed read", rn_log[2].size()));
     foreach (rn_log[2][i]) begin
       kh_dat_flit_t f;
       f = rn_log[2][i].flit;
