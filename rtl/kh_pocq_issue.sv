@@ -256,7 +256,7 @@ module kh_pocq_issue
   logic [NUM_TRK-1:0] send_arb_gnt;
   logic [  TRK_W-1:0] send_idx;
   logic [NUM_TRK-1:0] send_ok;
-  logic [2**RN_W-1:0] send_room;
+  logic [ NUM_RN-1:0] send_room;
   logic               send_load;
   logic               send_any;
   logic               send_take;
@@ -267,15 +267,17 @@ module kh_pocq_issue
 
   assign send_load = !send_valid_r || i_buf_send_ready;
 
-  // Port numbers past the last RN have no room
-  always_comb begin
-    send_room             = '0;
-    send_room[NUM_RN-1:0] = i_buf_send_room & ~send_port_r;
-  end
+  assign send_room = i_buf_send_room & ~send_port_r;
 
+  // The room is picked by comparing the port with each RN number, so a port
+  // number past the last RN finds none and no read passes the vector's end
   always_comb begin
     for (int i = 0; i < NUM_TRK; i++) begin
-      send_ok[i] = i_send_req[i] && send_room[i_send_pay[i].port];
+      send_ok[i] = 1'b0;
+      for (int p = 0; p < NUM_RN; p++) begin
+        send_ok[i] = send_ok[i] || (send_room[p] && (i_send_pay[i].port == RN_W'(p)));
+      end
+      send_ok[i] = send_ok[i] && i_send_req[i];
     end
   end
 
