@@ -256,7 +256,8 @@ module kh_pocq_issue
   logic [NUM_TRK-1:0] send_arb_gnt;
   logic [  TRK_W-1:0] send_idx;
   logic [NUM_TRK-1:0] send_ok;
-  logic [ NUM_RN-1:0] send_room;
+  logic [ NUM_RN-1:0] room;
+  logic [2**RN_W-1:0] send_room;
   logic               send_load;
   logic               send_any;
   logic               send_take;
@@ -267,17 +268,14 @@ module kh_pocq_issue
 
   assign send_load = !send_valid_r || i_buf_send_ready;
 
-  assign send_room = i_buf_send_room & ~send_port_r;
+  assign room = i_buf_send_room & ~send_port_r;
 
-  // The room is picked by comparing the port with each RN number, so a port
-  // number past the last RN finds none and no read passes the vector's end
+  // Port numbers past the last RN never occur. Their entries repeat ports 8
+  // to 11, which keeps the select as short as that of twelve entries.
   always_comb begin
+    send_room = {room[NUM_RN-1-:(2**RN_W-NUM_RN)], room};
     for (int i = 0; i < NUM_TRK; i++) begin
-      send_ok[i] = 1'b0;
-      for (int p = 0; p < NUM_RN; p++) begin
-        send_ok[i] = send_ok[i] || (send_room[p] && (i_send_pay[i].port == RN_W'(p)));
-      end
-      send_ok[i] = send_ok[i] && i_send_req[i];
+      send_ok[i] = i_send_req[i] && send_room[i_send_pay[i].port];
     end
   end
 
