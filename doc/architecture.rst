@@ -2150,6 +2150,15 @@ The direct snoop's take and free event registers have +508.6 ps and
 +383.8 ps, and no path into the buffer count is among the 20,000 worst
 endpoints of either build.
 
+The figures above were taken before the tracker's send room was read
+through a 16-entry select, whose entries past the last RN port repeat ports
+8 to 11. The former 12-entry read through a 4-bit port index left synthesis
+free to choose any value past the end. With the select, ``make synth`` (full
+build) misses the clock by 79.4 ps at 9 endpoints, all in the send
+arbiter's mask. The same RTL with the former read gives -4.0 ps at one link
+endpoint, so the select costs about 80 ps on that path. The reduced build
+has not been synthesized whole with it.
+
 ``make area`` divides the last run's netlist among the top-level units. A
 numbered combinational cell is counted in the unit of the nearest register,
 macro or clock gate that it feeds. The full build divides as shown in the
