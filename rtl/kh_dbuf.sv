@@ -537,17 +537,28 @@ module kh_dbuf
   // RAM
   // ---------------------------------------------------------------------------
 
+  // The read port's users decide late in the cycle, so its gate opens for
+  // any of them that could read: a beat in the merge stage, an atomic read
+  // and a queued send or memory write. The write is known from flops.
+  logic ram_rclk_en;
+  logic rd_pending;
+
+  assign ram_rclk_en = in_valid_r || i_amo_rd_valid || rd_pending;
+
   kh_ram_1r1w #(
       .WIDTH(DATA_W),
       .DEPTH(ROWS)
   ) u_ram (
-      .i_clk  (i_clk),
-      .i_re   (ram_re),
-      .i_raddr(ram_raddr),
-      .o_rdata(ram_rdata),
-      .i_we   (ram_we),
-      .i_waddr(wr_row_r),
-      .i_wdata(merged)
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_rclk_en(ram_rclk_en),
+      .i_re     (ram_re),
+      .i_raddr  (ram_raddr),
+      .o_rdata  (ram_rdata),
+      .i_wclk_en(ram_we),
+      .i_we     (ram_we),
+      .i_waddr  (wr_row_r),
+      .i_wdata  (merged)
   );
 
   // ---------------------------------------------------------------------------
@@ -626,6 +637,7 @@ module kh_dbuf
       .i_merge_read    (in_valid_r && in_read),
       .i_amo_read      (amo_rd_go),
       .o_rd_go         (rd_go),
+      .o_rd_pending    (rd_pending),
       .o_rd_row        (rd_sel_row),
       .i_ram_we        (ram_we),
       .i_ram_waddr     (wr_row_r),

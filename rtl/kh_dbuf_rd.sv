@@ -37,6 +37,7 @@ module kh_dbuf_rd
     input  logic                 i_merge_read,
     input  logic                 i_amo_read,
     output logic                 o_rd_go,
+    output logic                 o_rd_pending,
     output logic    [ ROW_W-1:0] o_rd_row,
     input  logic                 i_ram_we,
     input  logic    [ ROW_W-1:0] i_ram_waddr,
@@ -110,22 +111,41 @@ module kh_dbuf_rd
   logic         [    NUM_RN-1:0] send_room_keep;
   logic         [    NUM_RN-1:0] send_room_pop;
 
+  logic                          send_valid_nxt;
+  logic         [    NUM_RN-1:0] send_room_nxt;
+  logic                          send_cg_en;
+  logic                          send_gclk;
+
+  // The send register and the room change only while a send arrives or is
+  // registered, or while a queued send can leave
+  assign send_cg_en = i_send_valid || send_valid_r || !(&send_empty);
+
+  kh_clkgate u_send_cg (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_en     (send_cg_en),
+      .i_test_en(1'b0),
+      .o_gclk   (send_gclk)
+  );
+
   // The port is decoded as the send is loaded, which keeps the compare off the
   // room and ready path into the tracker's send arbiter
-  assign send_port_nxt = (i_send_valid && o_send_ready) ? (NUM_RN'(1) << i_send.port) : '0;
+  assign send_valid_nxt = i_send_valid && o_send_ready;
+  assign send_port_nxt  = send_valid_nxt ? (NUM_RN'(1) << i_send.port) : '0;
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge send_gclk) begin
     if (!i_rst_n) begin
       send_valid_r <= 1'b0;
       send_port_r  <= '0;
     end else begin
-      send_valid_r <= i_send_valid && o_send_ready;
+      send_valid_r <= send_valid_nxt;
       send_port_r  <= send_port_nxt;
     end
   end
 
-  // The payload is taken in every cycle and read only behind send_valid_r
-  always_ff @(posedge i_clk) begin
+  // The payload is taken whenever the gate is open and read only behind
+  // send_valid_r
+  always_ff @(posedge send_gclk) begin
     send_r <= i_send;
   end
 
@@ -164,11 +184,13 @@ module kh_dbuf_rd
   end
 
   // The room is registered, so the tracker's send arbiter starts at a flop
-  always_ff @(posedge i_clk) begin
+  assign send_room_nxt = (send_pop & send_room_pop) | (~send_pop & send_room_keep);
+
+  always_ff @(posedge send_gclk) begin
     if (!i_rst_n) begin
       send_room_r <= '1;
     end else begin
-      send_room_r <= (send_pop & send_room_pop) | (~send_pop & send_room_keep);
+      send_room_r <= send_room_nxt;
     end
   end
 
@@ -337,6 +359,7 @@ module kh_dbuf_rd
   assign send_pop     = cmd_pop[NUM_RN-1:0];
   assign sn_pop       = cmd_pop[NUM_RD-1:NUM_RN];
   assign o_rd_go      = rd_go;
+  assign o_rd_pending = !(&cmd_empty);
   assign o_rd_row     = rd_sel_row;
 
   // Beat header
@@ -561,6 +584,11 @@ module kh_dbuf_rd
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (sent_set != '0) || (sent_pend_r != '0) |-> i_cg_en)
   else $error("line buffer sent events change with the shared clock enable low");
+  a_cg_hold_send :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    send_valid_nxt || (send_valid_nxt != send_valid_r) || (send_port_nxt != send_port_r)
+    || (send_room_nxt != send_room_r) |-> send_cg_en)
+  else $error("line buffer send register or room changes with its clock enable low");
 
   for (genvar p = 0; p < NUM_SNF; p++) begin : g_sn_check
     a_sn_rd_owned :

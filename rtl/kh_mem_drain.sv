@@ -214,17 +214,25 @@ module kh_mem_drain
   end
   assign park = i_dat_deliver && !cut;
 
+  // Parking RAM gates: a read needs a parked beat and a write a delivered one
+  logic park_rclk_en;
+
+  assign park_rclk_en = (slot_parked != '0);
+
   kh_ram_1r1w #(
       .WIDTH(DATA_W),
       .DEPTH(SN_SLOTS * BEATS)
   ) u_park (
-      .i_clk  (i_gclk),
-      .i_re   (drain_pick),
-      .i_raddr(ROW_W'({drain_slot, drain_beat})),
-      .o_rdata(park_rdata),
-      .i_we   (park),
-      .i_waddr(ROW_W'({dat_slot, dat.data_id})),
-      .i_wdata(dat.data)
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_rclk_en(park_rclk_en),
+      .i_re     (drain_pick),
+      .i_raddr  (ROW_W'({drain_slot, drain_beat})),
+      .o_rdata  (park_rdata),
+      .i_wclk_en(i_dat_deliver),
+      .i_we     (park),
+      .i_waddr  (ROW_W'({dat_slot, dat.data_id})),
+      .i_wdata  (dat.data)
   );
 
   always_ff @(posedge i_gclk) begin

@@ -3,11 +3,15 @@
 // =============================================================================
 
 module kh_ram_sp #(
-    parameter  int WIDTH  = 32,
-    parameter  int DEPTH  = 64,
-    localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter  int WIDTH       = 32,
+    parameter  int DEPTH       = 64,
+    localparam int ADDR_W      = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+    localparam int BLOCK_DEPTH = (DEPTH <= 64) ? 64 : 256,
+    localparam int BLOCKS      = (DEPTH + BLOCK_DEPTH - 1) / BLOCK_DEPTH
 ) (
     input  logic              i_clk,
+    input  logic              i_rst_n,
+    input  logic [BLOCKS-1:0] i_clk_en,
     input  logic              i_ce,
     input  logic              i_we,
     input  logic [ADDR_W-1:0] i_addr,
@@ -26,9 +30,9 @@ module kh_ram_sp #(
   // Smaller arrays and the default build keep the flop array below.
   localparam int MACRO_MIN_BITS = 4096;
   localparam int MACRO_WIDTH    = 256;
-  localparam int MACRO_DEPTH    = (DEPTH <= 64) ? 64 : 256;
+  localparam int MACRO_DEPTH    = BLOCK_DEPTH;
   localparam int MACRO_ADDR_W   = $clog2(MACRO_DEPTH);
-  localparam int MACRO_ROWS     = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
+  localparam int MACRO_ROWS     = BLOCKS;
   localparam int MACRO_COLS     = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
   localparam int SLICE_W        = (MACRO_ROWS > 1) ? $clog2(MACRO_ROWS) : 1;
 `ifdef KH_RAM_MACROS
@@ -39,65 +43,84 @@ module kh_ram_sp #(
   localparam bit USE_MACRO = MACRO_BUILD && (WIDTH * DEPTH > MACRO_MIN_BITS);
 
   // ---------------------------------------------------------------------------
-  // Storage
+  // Block clock gates
   // ---------------------------------------------------------------------------
 
-  logic [WIDTH-1:0] mem_r[DEPTH];
-  logic [WIDTH-1:0] read_word;
-  logic [WIDTH-1:0] rdata_r;
-  logic [WIDTH-1:0] array_rdata;
+  // One gate per macro row in both builds, so the flop array is clocked as
+  // the macros are. A block in retention or off gets no clock.
+  logic [     SLICE_W-1:0] slice;
+  logic [      BLOCKS-1:0] block_en;
+  logic [      BLOCKS-1:0] block_gclk;
+  logic [      BLOCKS-1:0] block_ce;
+  // The row address drives the macros only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [MACRO_ADDR_W-1:0] row_addr;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   wire access = i_ce && !i_retain && !i_off;
 
-  // A plain always block, because the injection tasks also write the array
-  always @(posedge i_clk) begin
-    if (!USE_MACRO && access && i_we) mem_r[i_addr] <= i_wdata;
-`ifndef SYNTHESIS
-    if (i_off) begin
-      for (int row = 0; row < DEPTH; row++) mem_r[row] <= 'x;
+  always_comb begin
+    slice    = '0;
+    row_addr = '0;
+    for (int b = 0; b < ADDR_W; b++) begin
+      if (b < MACRO_ADDR_W) row_addr[b] = i_addr[b];
+      else if (b - MACRO_ADDR_W < SLICE_W) slice[b-MACRO_ADDR_W] = i_addr[b];
     end
-`endif
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!USE_MACRO && access && !i_we) rdata_r <= read_word;
+  for (genvar r = 0; r < BLOCKS; r++) begin : g_block
+    assign block_en[r] = i_clk_en[r] && !i_retain && !i_off;
+    assign block_ce[r] = access && (BLOCKS == 1 || slice == SLICE_W'(r));
+
+    kh_clkgate u_cg (
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
+        .i_en     (block_en[r]),
+        .i_test_en(1'b0),
+        .o_gclk   (block_gclk[r])
+    );
   end
+
+  // The read block is held with the outputs, which keep the last read. It
+  // stays on the free clock, because a read of any block loads it.
+  logic [SLICE_W-1:0] slice_r;
+
+  if (BLOCKS > 1) begin : g_slice
+    always_ff @(posedge i_clk) begin
+      if (access && !i_we) slice_r <= slice;
+    end
+  end else begin : g_no_slice
+    assign slice_r = '0;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Storage
+  // ---------------------------------------------------------------------------
+
+  // The blocks' writes, the injection tasks and the off model all write the
+  // array, from plain always blocks
+  /* verilator lint_off MULTIDRIVEN */
+  logic [WIDTH-1:0] mem_r[DEPTH];
+  /* verilator lint_on MULTIDRIVEN */
+  logic [WIDTH-1:0] read_word;
+  logic [WIDTH-1:0] array_rdata;
 
   // ---------------------------------------------------------------------------
   // Macro array
   // ---------------------------------------------------------------------------
 
   if (USE_MACRO) begin : g_macro
-    logic [            SLICE_W-1:0] slice;
-    logic [            SLICE_W-1:0] slice_r;
-    logic [       MACRO_ADDR_W-1:0] row_addr;
     logic [MACRO_COLS*MACRO_WIDTH-1:0] wdata_wide;
     logic [MACRO_COLS*MACRO_WIDTH-1:0] rdata_wide[MACRO_ROWS];
 
-    always_comb begin
-      slice    = '0;
-      row_addr = '0;
-      for (int b = 0; b < ADDR_W; b++) begin
-        if (b < MACRO_ADDR_W) row_addr[b] = i_addr[b];
-        else if (b - MACRO_ADDR_W < SLICE_W) slice[b-MACRO_ADDR_W] = i_addr[b];
-      end
-    end
-
     assign wdata_wide = (MACRO_COLS * MACRO_WIDTH)'(i_wdata);
 
-    // The read slice is held with the macro outputs, which keep the last read
-    always_ff @(posedge i_clk) begin
-      if (access && !i_we) slice_r <= slice;
-    end
-
     for (genvar r = 0; r < MACRO_ROWS; r++) begin : g_row
-      wire row_ce = access && (MACRO_ROWS == 1 || slice == SLICE_W'(r));
-
       for (genvar c = 0; c < MACRO_COLS; c++) begin : g_col
         if (MACRO_DEPTH == 64) begin : g_64
           fakeram7_64x256 u_macro (
-              .clk    (i_clk),
-              .ce_in  (row_ce),
+              .clk    (block_gclk[r]),
+              .ce_in  (block_ce[r]),
               .we_in  (i_we),
               .addr_in(row_addr),
               .wd_in  (wdata_wide[c*MACRO_WIDTH+:MACRO_WIDTH]),
@@ -105,8 +128,8 @@ module kh_ram_sp #(
           );
         end else begin : g_256
           fakeram7_256x256 u_macro (
-              .clk    (i_clk),
-              .ce_in  (row_ce),
+              .clk    (block_gclk[r]),
+              .ce_in  (block_ce[r]),
               .we_in  (i_we),
               .addr_in(row_addr),
               .wd_in  (wdata_wide[c*MACRO_WIDTH+:MACRO_WIDTH]),
@@ -118,12 +141,33 @@ module kh_ram_sp #(
 
     assign array_rdata = WIDTH'(rdata_wide[(MACRO_ROWS == 1) ? 0 : slice_r]);
   end else begin : g_flops
-    assign array_rdata = rdata_r;
+    logic [WIDTH-1:0] block_rdata[BLOCKS];
+
+    for (genvar r = 0; r < BLOCKS; r++) begin : g_block
+      logic [WIDTH-1:0] rdata_r;
+
+      always @(posedge block_gclk[r]) begin
+        if (block_ce[r] && i_we) mem_r[i_addr] <= i_wdata;
+      end
+
+      always_ff @(posedge block_gclk[r]) begin
+        if (block_ce[r] && !i_we) rdata_r <= read_word;
+      end
+
+      assign block_rdata[r] = rdata_r;
+    end
+
+    assign array_rdata = block_rdata[(BLOCKS == 1) ? 0 : slice_r];
   end
 
 `ifdef SYNTHESIS
-  assign read_word = mem_r[i_addr];
-  assign o_rdata   = array_rdata;
+  if (USE_MACRO) begin : g_no_array
+    assign read_word = '0;
+  end else begin : g_array
+    assign read_word = mem_r[i_addr];
+  end
+
+  assign o_rdata = array_rdata;
 `else
 
   // ---------------------------------------------------------------------------
@@ -145,8 +189,17 @@ module kh_ram_sp #(
   assign read_word = (mem_r[i_addr] & ~stuck_mask[i_addr])
                    | (stuck_value[i_addr] & stuck_mask[i_addr]);
 
+  // An off array loses its contents on the free clock, whatever its gates
+  // do, so that a block that was off reads as unknown until it is written
+  always @(posedge i_clk) begin
+    if (i_off) begin
+      for (int row = 0; row < DEPTH; row++) mem_r[row] <= 'x;
+    end
+  end
+
+  // A read in retention or off, or with its block's gate closed, returns X
   always_ff @(posedge i_clk) begin
-    if (i_ce && !i_we) read_lost <= i_retain || i_off;
+    if (i_ce && !i_we) read_lost <= i_retain || i_off || !block_en[slice];
   end
 
   assign o_rdata = read_lost ? 'x : array_rdata;
@@ -163,6 +216,21 @@ module kh_ram_sp #(
     stuck_value[row][bit_idx] = value;
   endtask
   /* verilator lint_on UNUSEDSIGNAL */
+`endif
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  for (genvar r = 0; r < BLOCKS; r++) begin : g_check
+    a_cg_hold_write :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) block_ce[r] && i_we |-> block_en[r])
+    else $error("RAM block written with its clock gate closed");
+    a_cg_hold_read :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) block_ce[r] && !i_we |-> block_en[r])
+    else $error("RAM block read with its clock gate closed");
+  end
 `endif
 
 endmodule

@@ -229,12 +229,47 @@ module kh_sf_bank
 
   assign o_macro_ce = ram_ce;
 
+  // Macro clock enables, one per block of rows in each macro. The chip enable
+  // waits for the L2 error check, which is too late for the gate, so each
+  // enable is the OR of the accesses that the bank's registers allow this
+  // cycle: the initialization write, the L3 write, a sweep read and a lookup
+  // waiting in the queue. The wrapper adds the macro's power state.
+  localparam int RAM_BLOCK_ROWS = (SF_ROWS <= 64) ? 64 : 256;
+  localparam int RAM_BLOCKS = (SF_ROWS + RAM_BLOCK_ROWS - 1) / RAM_BLOCK_ROWS;
+
+  function automatic logic [RAM_BLOCKS-1:0] ram_block(input row_t row);
+    return (RAM_BLOCKS > 1) ? RAM_BLOCKS'(1) << (32'(row) / RAM_BLOCK_ROWS) : RAM_BLOCKS'(1);
+  endfunction
+
+  logic [RAM_BLOCKS-1:0] init_block;
+  logic [RAM_BLOCKS-1:0] s3_block;
+  logic [RAM_BLOCKS-1:0] sw_block;
+  logic [RAM_BLOCKS-1:0] q_block;
+  logic                  sw_reads;
+  logic [RAM_BLOCKS-1:0] ram_clk_en[SF_MACROS];
+
+  assign init_block = ready_r ? '0 : ram_block(sweep_row_r);
+  assign s3_block   = s3_valid_r ? ram_block(s3_row_r) : '0;
+  assign sw_block   = ram_block(sw_row_r);
+  assign q_block    = q_empty ? '0 : ram_block(kh_sf_row(q_head.line));
+  assign sw_reads   = sw_active_r && (sw_kind_r != SWEEP_CLEAR);
+
+  always_comb begin
+    for (int m = 0; m < SF_MACROS; m++) begin
+      ram_clk_en[m] = init_block | (s3_we_r[m] ? s3_block : '0)
+                    | ((sw_reads && (sw_macro_r == SF_MACRO_W'(m))) ? sw_block : '0)
+                    | (i_macro_read[m] ? q_block : '0);
+    end
+  end
+
   for (genvar m = 0; m < SF_MACROS; m++) begin : g_macro
     kh_ram_sp #(
         .WIDTH(SF_ROW_BITS),
         .DEPTH(SF_ROWS)
     ) u_ram (
         .i_clk   (i_clk),
+        .i_rst_n (i_rst_n),
+        .i_clk_en(ram_clk_en[m]),
         .i_ce    (ram_ce[m]),
         .i_we    (ram_we[m]),
         .i_addr  (ram_addr),
