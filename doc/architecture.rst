@@ -1147,13 +1147,21 @@ models for error injection.
 9.9 Wrappers
 ------------
 
-* ``kh_ram_sp #(WIDTH, DEPTH)``: ``i_ce``, ``i_we``, ``i_addr``, ``i_wdata``,
-  ``o_rdata`` (one cycle), ``i_retain``, ``i_off``. Flops up to 4,096 bits,
-  a macro above. The simulation model corrupts its contents while off and
-  provides ``inject_flip(row, bit)`` and ``inject_stuck(row, bit, value,
-  enable)`` tasks for error injection.
-* ``kh_ram_1r1w #(WIDTH, DEPTH)``: ``i_re``, ``i_raddr``, ``o_rdata``
-  (one cycle), ``i_we``, ``i_waddr``, ``i_wdata``.
+* ``kh_ram_sp #(WIDTH, DEPTH)``: ``i_rst_n``, ``i_clk_en[BLOCKS]``,
+  ``i_ce``, ``i_we``, ``i_addr``, ``i_wdata``, ``o_rdata`` (one cycle),
+  ``i_retain``, ``i_off``. Flops up to 4,096 bits, a macro above. A block
+  is 64 rows for an array of up to 64 rows and 256 rows otherwise, and has
+  a clock gate of its own, opened by its bit of ``i_clk_en`` while the
+  array is neither retained nor off. The simulation model corrupts its
+  contents while off and provides ``inject_flip(row, bit)`` and
+  ``inject_stuck(row, bit, value, enable)`` tasks for error injection.
+* ``kh_ram_1r1w #(WIDTH, DEPTH)``: ``i_rst_n``, ``i_rclk_en[BLOCKS]``,
+  ``i_re``, ``i_raddr``, ``o_rdata`` (one cycle), ``i_wclk_en[BLOCKS]``,
+  ``i_we``, ``i_waddr``, ``i_wdata``. A block is 64 rows, with a read gate
+  and a write gate.
+* The clock enables of both wrappers must be high in every cycle in which
+  the block is accessed, which the wrappers assert, and may be high in
+  others. A read whose gate was closed returns X in simulation.
 * ``kh_clkgate``: ``i_clk``, ``i_rst_n``, ``i_en``, ``i_test_en``, ``o_gclk``.
   The gate is open while ``i_rst_n`` is low, whatever ``i_en`` holds.
 * ``kh_sync #(STAGES)``: ``i_clk``, ``i_rst_n``, ``i_d``, ``o_q``.
@@ -1416,14 +1424,49 @@ SF shared logic        SF shared enable    Victim buffer, sweep start and finish
 Register block         register enable     Error log sums, first error and counts,
                                            event sum stages, event counters but
                                            ``CNT_CYCLES`` and ``CNT_CG_PIPE``
+SF macro block (32)    block enable        One block of 256 rows of an SF macro, its
+                                           array and read outputs. The reduced
+                                           build has 16 gates, one per macro.
+Line-buffer RAM read   read enable         Read port of the line-buffer data RAM
+Line-buffer RAM write  RAM write           Write port of the line-buffer data RAM
+Parking RAM read (2)   beat parked         Read port of a memory port's parking RAM
+Parking RAM write (2)  beat delivered      Write port of a memory port's parking RAM
+Line-buffer send       send enable         Send register and send room
 =====================  ==================  ===========================================
+
+The enables of the RAM gates are listed below. The chip enable of an SF
+macro waits for the L2 error check and the read of the line-buffer RAM for
+the merge decision and the read grant, both too late for the gate's lead of
+section 13. Each of these enables is therefore the OR of every access that
+registers or a neighbour's valid allow in the cycle, so the gate also opens
+in some cycles without an access. The wrappers AND the SF enables with the
+macro's power state, so a macro in retention or off gets no clock.
+
+=====================  ======================================================
+Gate                   Enable
+=====================  ======================================================
+SF macro block         Initialization of the bank, the L3 write of the macro,
+                       a sweep read of the macro (any sweep but
+                       ``SWEEP_CLEAR``), or a lookup in the bank queue while
+                       the macro is open to reads, each for the block that
+                       its row falls in
+Line-buffer RAM read   A beat in the merge stage, an atomic read request, or
+                       a send or memory write command queued for a read
+Line-buffer RAM write  The write of the write stage (exact)
+Parking RAM read       A beat parked in any slot
+Parking RAM write      A beat delivered from the SN-F, parked or cut through
+Line-buffer send       A send from the tracker, the registered send, or a
+                       send queued in any port's send queue
+=====================  ======================================================
 
 Some registers stay on the free-running clock because no single enable
 covers them, or because they decide when a gate opens. No register of the
 tracker, the line buffers, the SF victim buffer, kh_link, kh_admit or
-kh_excl stays on the free-running clock. The SF macros and the line-buffer RAM keep the free clock and their
-own chip enables. kh_mem's parking RAM is on its port's gated clock, and its
-write is covered by the port's hold assertion. The exclusive monitor's
+kh_excl stays on the free-running clock. Every RAM macro takes its clock
+from the gates above, and the flop arrays of the default simulation build
+have the same gates. The SF macros of the full build are split in depth
+into two blocks, and the register that selects the read block stays on the
+free clock, because a read of either block loads it. The exclusive monitor's
 enable is bit 11 of ``cg_en_pipe``, the tracker's shared enable bit 12, the
 line-buffer shared enable bit 13, the SF shared enable bit 14, the register
 enable bit 15 and the memory error report enable bit 16.
@@ -1433,8 +1476,8 @@ their clock pin are counted per unit by ``make area`` from the clock
 connections of the netlist, as listed below for both builds of this
 release. The register block's are its APB state, configuration, status and
 event samples, ``CNT_CYCLES`` and ``CNT_CG_PIPE``. The memory requester's
-are its input registers, write ready and drain room, the line buffers'
-their send register and send room.
+are its input registers, write ready and drain room, the snoop filter's the
+read-block registers of its macros (16 in the full build) and one more.
 
 =========  ============  ================  ===============  ==================
 Unit       Gates, full   Free bits, full   Gates, reduced   Free bits, reduced
@@ -1628,9 +1671,12 @@ sent and write events.
 A gate enable is formed from flops or from the valids of a neighbour's
 queue or register, so the request registers in front of a gate stay on the
 free clock: kh_mem's read, decision and write registers and write ready,
-kh_dbuf's send register and send room, and the registered room of each RN
-port in kh_mem's drain, which follows egress FIFOs that drain while the
-port's gate is closed. The
+and the registered room of each RN port in kh_mem's drain, which follows
+egress FIFOs that drain while the port's gate is closed. The line buffers'
+send register and send room have a gate of their own, because the
+tracker's send valid is a register. Its enable covers the arriving send,
+the registered send, which must clear, and any queued send, whose pop
+changes the room. The
 line-buffer shared enable also takes ``i_alloc_valid`` and ``i_free_valid``
 directly, because the grant and the free act in the cycle of the request. The memory error report enable is
 the OR of the four held reports, a subset of the port enables.
@@ -2083,6 +2129,15 @@ SF macro (16 per build)     reduced    64 x 188    1 x ``fakeram7_64x256`` each,
 Line-buffer data            both       64 x 256    4 x ``fakeregfile_64x64``
 SN-F park buffer (2)        both       64 x 256    4 x ``fakeregfile_64x64`` each, 8 in all
 ==========================  =========  ==========  =======================================
+
+Each macro row has its own clock gate, and a 1R1W macro one for its read
+clock and one for its write clock, so a read clocks only the row it reads
+(section 10). The flop arrays take the same gates, so simulation sees the
+clocking of the macros. The power-state model of ``kh_ram_sp`` stays on
+the free clock, so an array that was off reads as X until it is written,
+whatever its gates did meanwhile. Each wrapper asserts that no block is
+read or written with its gate closed (``a_cg_hold_read``,
+``a_cg_hold_write``).
 
 Simulation keeps the flop arrays by default, with the error-injection tasks
 and the power-state model of ``kh_ram_sp``. The simulation models in
