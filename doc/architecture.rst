@@ -1473,8 +1473,8 @@ enable bit 15 and the memory error report enable bit 16.
 
 The clock gates and the registers that have the clock port itself on
 their clock pin are counted per unit by ``make area`` from the clock
-connections of the netlist, as listed below for both builds of this
-release. The register block's are its APB state, configuration, status and
+connections of the netlist, as listed below for both builds of the RTL
+with the RAM gates. The register block's are its APB state, configuration, status and
 event samples, ``CNT_CYCLES`` and ``CNT_CG_PIPE``. The memory requester's
 are its input registers, write ready and drain room, the snoop filter's the
 read-block registers of its macros (16 in the full build) and one more.
@@ -1485,19 +1485,19 @@ Unit       Gates, full   Free bits, full   Gates, reduced   Free bits, reduced
 kh_link    147           0                 147              0
 kh_admit   3             0                 3                0
 kh_pocq    87            0                 39               0
-kh_sf      5             17                5                1
+kh_sf      37            17                21               1
 kh_snp     1             0                 1                0
-kh_mem     3             181               3                175
-kh_dbuf    33            44                33               42
+kh_mem     7             181               7                175
+kh_dbuf    36            0                 36               0
 kh_amo     3             0                 3                0
 kh_excl    2             0                 2                0
-kh_pwr     0             69                0                69
-kh_regs    1             1,307             1                1,255
-Total      285           1,618             237              1,542
+kh_pwr     0             72                0                72
+kh_regs    1             1,309             1                1,257
+Total      324           1,579             260              1,505
 =========  ============  ================  ===============  ==================
 
-The full build has 118,179 registers and the reduced build 100,316, so
-1.4% and 1.5% of them run on the free clock.
+The full build has 118,184 registers and the reduced build 100,321, so
+1.3% and 1.5% of them run on the free clock.
 
 The link ingress enable, bit 9 of ``cg_en_pipe``, is the OR of the enables
 of every receive channel and the error collector's busy flag. A channel's
@@ -2180,6 +2180,13 @@ The direct snoop's take and free event registers have +508.6 ps and
 +383.8 ps, and no path into the buffer count is among the 20,000 worst
 endpoints of either build.
 
+The RAM clock gates and the line buffers' send gate of section 10 were
+timed after the table, with one run of each build. ``make synth`` gives a
+worst slack of +30.1 ps with 9 endpoints within 50 ps, and ``make synth
+CFG=reduced`` +38.6 ps with 1. None of the new gate enables is among the
+20,000 worst endpoints, which end at +710.9 ps in the full build and
++849.2 ps in the reduced build.
+
 ``make area`` divides the last run's netlist among the top-level units. A
 numbered combinational cell is counted in the unit of the nearest register,
 macro or clock gate that it feeds. The full build divides as shown in the
@@ -2616,26 +2623,26 @@ so the dumps are kept short. An estimate of ``load_short`` equal to that of
 fails then. It also fails on a missing report, a line that it cannot read,
 a figure of zero, or a loaded half that draws no more than the idle one.
 
-The figures below were measured by ``make power`` on three RTL versions:
+The figures below were measured by ``make power`` on four RTL versions:
 the previous release, the RTL with the link gates and write-once data
 buffers of section 10 but before the tracker enable and data-path changes
-of section 13.3, and this release. Power is that of cycles 320
-to 640, and the idle power barely moves because it is mostly that of the
-macros.
+of section 13.3, release 1.1, and the RTL with the RAM clock gates and the
+line buffers' send gate of section 10 (RAM gates). Power is that of cycles
+320 to 640.
 
-=====================================  ========  ========  ========
-Figure                                 1.0       Links     1.1
-=====================================  ========  ========  ========
-Idle power (mW)                        30.14     30.20     30.23
-Loaded power (mW)                      57.13     44.05     44.06
-Added by the load, registers (mW)      14.72     5.23      5.21
-Added by the load, other cells (mW)    12.28     8.62      8.62
-Leakage, over the whole dump (mW)      4.62      4.62      4.63
-Requests completed                     75        75        75
-Energy per request, registers (pJ)     174.6     62.1      61.8
-Energy per request, other cells (pJ)   145.6     102.3     102.2
-Energy per request (pJ)                320.2     164.3     164.1
-=====================================  ========  ========  ========
+=====================================  ========  ========  ========  =========
+Figure                                 1.0       Links     1.1       RAM gates
+=====================================  ========  ========  ========  =========
+Idle power (mW)                        30.14     30.20     30.23     6.92
+Loaded power (mW)                      57.13     44.05     44.06     15.60
+Added by the load, registers (mW)      14.72     5.23      5.21      5.21
+Added by the load, other cells (mW)    12.28     8.62      8.62      3.46
+Leakage, over the whole dump (mW)      4.62      4.62      4.63      4.63
+Requests completed                     75        75        75        75
+Energy per request, registers (pJ)     174.6     62.1      61.8      61.8
+Energy per request, other cells (pJ)   145.6     102.3     102.2     41.0
+Energy per request (pJ)                320.2     164.3     164.1     102.9
+=====================================  ========  ========  ========  =========
 
 Nearly all of the saving is in the link registers. Under load the shared
 egress gate had been open in almost every cycle and clocked some 37,000
@@ -2646,8 +2653,12 @@ request on the mixed trace (``CNT_CG_TRK`` per ``CNT_REQ`` from 7.39 to
 7.63, ``test_sf_activity``) and 25% under the read bandwidth load (5.34 to
 6.65, ``test_bandwidth``), and did not move the estimate.
 
-Most of the idle power is the internal power that the macro models charge
-at every edge of their clock pins, which stay on the free clock. The energy
+Up to release 1.1 most of the idle power was the internal power that the
+macro models charge at every edge of their clock pins, which were on the
+free clock. Behind their own gates the macros are clocked only in cycles
+that may access them, which takes 23.3 mW off the idle power and 61 pJ off
+the energy per request, and leaves leakage as two thirds of the idle
+power. The energy
 per request carries the limits of a short run. About 75 requests complete
 in the measured half, and the snoop filter and the caches start empty, so
 nearly every coherent read misses.
