@@ -1389,7 +1389,8 @@ SF bank (4)            bank enable         Initialization and sweep sequencers,
 kh_snp                 snoop enable        Target queues, arbiters, group state,
                                            outcomes, completions, stray responses
 kh_mem port (2)        port enable         Request queue, slots and payloads, drain
-                                           and parking RAM, output, events, errors
+                                           and parked-beat state, output, events,
+                                           errors
 kh_mem error report    report enable       Error arbiter of the two ports
 kh_amo, ALU            atomic enable       Request registers and queues, issue and
                                            credits, the ALU decode and stages (one
