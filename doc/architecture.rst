@@ -1147,13 +1147,21 @@ models for error injection.
 9.9 Wrappers
 ------------
 
-* ``kh_ram_sp #(WIDTH, DEPTH)``: ``i_ce``, ``i_we``, ``i_addr``, ``i_wdata``,
-  ``o_rdata`` (one cycle), ``i_retain``, ``i_off``. Flops up to 4,096 bits,
-  a macro above. The simulation model corrupts its contents while off and
-  provides ``inject_flip(row, bit)`` and ``inject_stuck(row, bit, value,
-  enable)`` tasks for error injection.
-* ``kh_ram_1r1w #(WIDTH, DEPTH)``: ``i_re``, ``i_raddr``, ``o_rdata``
-  (one cycle), ``i_we``, ``i_waddr``, ``i_wdata``.
+* ``kh_ram_sp #(WIDTH, DEPTH)``: ``i_rst_n``, ``i_clk_en[BLOCKS]``,
+  ``i_ce``, ``i_we``, ``i_addr``, ``i_wdata``, ``o_rdata`` (one cycle),
+  ``i_retain``, ``i_off``. Flops up to 4,096 bits, a macro above. A block
+  is 64 rows for an array of up to 64 rows and 256 rows otherwise, and has
+  a clock gate of its own, opened by its bit of ``i_clk_en`` while the
+  array is neither retained nor off. The simulation model corrupts its
+  contents while off and provides ``inject_flip(row, bit)`` and
+  ``inject_stuck(row, bit, value, enable)`` tasks for error injection.
+* ``kh_ram_1r1w #(WIDTH, DEPTH)``: ``i_rst_n``, ``i_rclk_en[BLOCKS]``,
+  ``i_re``, ``i_raddr``, ``o_rdata`` (one cycle), ``i_wclk_en[BLOCKS]``,
+  ``i_we``, ``i_waddr``, ``i_wdata``. A block is 64 rows, with a read gate
+  and a write gate.
+* The clock enables of both wrappers must be high in every cycle in which
+  the block is accessed, which the wrappers assert, and may be high in
+  others. A read whose gate was closed returns X in simulation.
 * ``kh_clkgate``: ``i_clk``, ``i_rst_n``, ``i_en``, ``i_test_en``, ``o_gclk``.
   The gate is open while ``i_rst_n`` is low, whatever ``i_en`` holds.
 * ``kh_sync #(STAGES)``: ``i_clk``, ``i_rst_n``, ``i_d``, ``o_q``.
@@ -1383,7 +1391,8 @@ kh_snp                 snoop enable        Target queues, arbiters, group state,
 kh_mem requests        request enable      Read, decision and write registers, their
                                            valid bits and the write ready
 kh_mem port (2)        port enable         Request queue, slots and payloads, drain
-                                           and parking RAM, output, events, errors
+                                           and parked-beat state, output, events,
+                                           errors
 kh_mem room (2)        room enable         Registered room of each RN port in the
                                            port's drain
 kh_mem error report    report enable       Error arbiter of the two ports
@@ -1433,15 +1442,51 @@ Register count         count enable        ``CNT_CYCLES``, ``CNT_CG_PIPE`` and i
                                            and clear
 Error valid            error or valid      Sampled error valids
 Error payload (7)      error valid         One error source's sampled event
+SF macro block (32)    block enable        One block of 256 rows of an SF macro, its
+                                           array and read outputs. The reduced
+                                           build has 16 gates, one per macro.
+Line-buffer RAM read   read enable         Read port of the line-buffer data RAM
+Line-buffer RAM write  RAM write           Write port of the line-buffer data RAM
+Parking RAM read (2)   beat parked         Read port of a memory port's parking RAM
+Parking RAM write (2)  beat delivered      Write port of a memory port's parking RAM
+Line-buffer send       send enable         Send register and send room
 =====================  ==================  ===========================================
+
+The enables of the RAM gates are listed below. The chip enable of an SF
+macro waits for the L2 error check and the read of the line-buffer RAM for
+the merge decision and the read grant, both too late for the gate's lead of
+section 13. Each of these enables is therefore the OR of every access that
+registers or a neighbour's valid allow in the cycle, so the gate also opens
+in some cycles without an access. The wrappers AND the SF enables with the
+macro's power state, so a macro in retention or off gets no clock.
+
+=====================  ======================================================
+Gate                   Enable
+=====================  ======================================================
+SF macro block         Initialization of the bank, the L3 write of the macro,
+                       a sweep read of the macro (any sweep but
+                       ``SWEEP_CLEAR``), or a lookup in the bank queue while
+                       the macro is open to reads, each for the block that
+                       its row falls in
+Line-buffer RAM read   A beat in the merge stage, an atomic read request, or
+                       a send or memory write command queued for a read
+Line-buffer RAM write  The write of the write stage (exact)
+Parking RAM read       A beat parked in any slot
+Parking RAM write      A beat delivered from the SN-F, parked or cut through
+Line-buffer send       A send from the tracker, the registered send, or a
+                       send queued in any port's send queue
+=====================  ======================================================
 
 Some registers stay on the free-running clock because no single enable
 covers them, or because they decide when a gate opens. kh_pwr's state
 machines and the Q-Channel synchronizer are of the second kind. No register
 of the tracker, the line buffers, the SF victim buffer, kh_mem, kh_link,
-kh_admit, kh_excl or kh_regs stays on the free-running clock. The SF macros and the line-buffer RAM keep the free clock and their
-own chip enables. kh_mem's parking RAM is on its port's gated clock, and its
-write is covered by the port's hold assertion. The exclusive monitor's
+kh_admit, kh_excl or kh_regs stays on the free-running clock. Every RAM
+macro takes its clock from the gates above, and the flop arrays of the
+default simulation build have the same gates. The SF macros of the full
+build are split in depth into two blocks, and the register that selects
+the read block stays on the free clock, because a read of either block
+loads it. The exclusive monitor's
 enable is bit 11 of ``cg_en_pipe``, the tracker's shared enable bit 12, the
 line-buffer shared enable bit 13, the SF shared enable bit 14, the register
 enable bit 15 and the memory error report enable bit 16. The memory request
@@ -1452,11 +1497,9 @@ its port enable is low and every requester FIFO of the port has room.
 The clock gates and the registers that have the clock port itself on
 their clock pin are counted per unit by ``make area`` from the clock
 connections of the netlist, as listed below for both builds of this
-release. The snoop filter's are the read slice registers of the RAM
-wrappers of its 16 macros in the full build, where each macro is split in
-depth over two ``fakeram7_256x256``. A slice register loads on its macro's
-read access and stays on the free clock with the macros, like their own
-read data. The line buffers' are their send register and send room.
+release. The snoop filter's are the read-block registers of its 16 macros
+in the full build. The power manager's are its state machines and the
+Q-Channel synchronizer.
 
 =========  ============  ================  ===============  ==================
 Unit       Gates, full   Free bits, full   Gates, reduced   Free bits, reduced
@@ -1464,19 +1507,23 @@ Unit       Gates, full   Free bits, full   Gates, reduced   Free bits, reduced
 kh_link    147           0                 147              0
 kh_admit   3             0                 3                0
 kh_pocq    87            0                 39               0
-kh_sf      5             16                5                0
-kh_snp     1             0                 1                0
-kh_mem     6             0                 6                0
-kh_dbuf    33            44                33               42
-kh_amo     3             0                 3                0
-kh_excl    2             0                 2                0
-kh_pwr     0             69                0                69
-kh_regs    20            0                 20               0
-Total      309           154               261              111
-=========  ============  ================  ===============  ==================
 
 The full build has 118,179 registers and the reduced build 100,316, so
 0.1% of them run on the free clock in either build.
+=======
+kh_sf      37            17                21               1
+kh_snp     1             0                 1                0
+kh_mem     7             181               7                175
+kh_dbuf    36            0                 36               0
+kh_amo     3             0                 3                0
+kh_excl    2             0                 2                0
+kh_pwr     0             72                0                72
+kh_regs    1             1,309             1                1,257
+Total      324           1,579             260              1,505
+=========  ============  ================  ===============  ==================
+
+The full build has 118,184 registers and the reduced build 100,321, so
+1.3% and 1.5% of them run on the free clock.
 
 The link ingress enable, bit 9 of ``cg_en_pipe``, is the OR of the enables
 of every receive channel and the error collector's busy flag. A channel's
@@ -1648,8 +1695,10 @@ its snoop, buffer, write, free and error requests, and its snoop outcome,
 sent and write events.
 
 A gate enable is formed from flops or from the valids of a neighbour's
-queue or register, so kh_dbuf's send register and send room, which are
-request registers in front of its gates, stay on the free clock. The
+queue or register. The line buffers' send register and send room have a
+gate of their own, because the tracker's send valid is a register. Its
+enable covers the arriving send, the registered send, which must clear,
+and any queued send, whose pop changes the room. The
 line-buffer shared enable also takes ``i_alloc_valid`` and ``i_free_valid``
 directly, because the grant and the free act in the cycle of the request. The memory error report enable is
 the OR of the four held reports, a subset of the port enables.
@@ -2154,6 +2203,15 @@ Line-buffer data            both       64 x 256    4 x ``fakeregfile_64x64``
 SN-F park buffer (2)        both       64 x 256    4 x ``fakeregfile_64x64`` each, 8 in all
 ==========================  =========  ==========  =======================================
 
+Each macro row has its own clock gate, and a 1R1W macro one for its read
+clock and one for its write clock, so a read clocks only the row it reads
+(section 10). The flop arrays take the same gates, so simulation sees the
+clocking of the macros. The power-state model of ``kh_ram_sp`` stays on
+the free clock, so an array that was off reads as X until it is written,
+whatever its gates did meanwhile. Each wrapper asserts that no block is
+read or written with its gate closed (``a_cg_hold_read``,
+``a_cg_hold_write``).
+
 Simulation keeps the flop arrays by default, with the error-injection tasks
 and the power-state model of ``kh_ram_sp``. The simulation models in
 ``syn/models`` let the macro build run too (``-DKH_RAM_MACROS`` with the
@@ -2195,14 +2253,6 @@ The direct snoop's take and free event registers have +508.6 ps and
 +383.8 ps, and no path into the buffer count is among the 20,000 worst
 endpoints of either build.
 
-The figures above were taken before the tracker's send room was read
-through a 16-entry select, whose entries past the last RN port repeat ports
-8 to 11. The former 12-entry read through a 4-bit port index left synthesis
-free to choose any value past the end. With the select, ``make synth`` (full
-build) misses the clock by 79.4 ps at 9 endpoints, all in the send
-arbiter's mask. The same RTL with the former read gives -4.0 ps at one link
-endpoint, so the select costs about 80 ps on that path. The reduced build
-has not been synthesized whole with it.
 
 ``make area`` divides the last run's netlist among the top-level units. A
 numbered combinational cell is counted in the unit of the nearest register,
@@ -2641,26 +2691,26 @@ fails then. It also fails on a missing report, a line that it cannot read,
 a figure of zero, or a loaded half that draws no more than the idle one.
 The checks of the split are given in section 13.6.1.
 
-The figures below were measured by ``make power`` on three RTL versions:
+The figures below were measured by ``make power`` on four RTL versions:
 the previous release, the RTL with the link gates and write-once data
 buffers of section 10 but before the tracker enable and data-path changes
-of section 13.3, and this release. Power is that of cycles 320
-to 640, and the idle power barely moves because it is mostly that of the
-macros.
+of section 13.3, release 1.1, and the RTL with the RAM clock gates and the
+line buffers' send gate of section 10 (RAM gates). Power is that of cycles
+320 to 640.
 
-=====================================  ========  ========  ========
-Figure                                 1.0       Links     1.1
-=====================================  ========  ========  ========
-Idle power (mW)                        30.14     30.20     30.23
-Loaded power (mW)                      57.13     44.05     44.06
-Added by the load, registers (mW)      14.72     5.23      5.21
-Added by the load, other cells (mW)    12.28     8.62      8.62
-Leakage, over the whole dump (mW)      4.62      4.62      4.63
-Requests completed                     75        75        75
-Energy per request, registers (pJ)     174.6     62.1      61.8
-Energy per request, other cells (pJ)   145.6     102.3     102.2
-Energy per request (pJ)                320.2     164.3     164.1
-=====================================  ========  ========  ========
+=====================================  ========  ========  ========  =========
+Figure                                 1.0       Links     1.1       RAM gates
+=====================================  ========  ========  ========  =========
+Idle power (mW)                        30.14     30.20     30.23     6.92
+Loaded power (mW)                      57.13     44.05     44.06     15.60
+Added by the load, registers (mW)      14.72     5.23      5.21      5.21
+Added by the load, other cells (mW)    12.28     8.62      8.62      3.46
+Leakage, over the whole dump (mW)      4.62      4.62      4.63      4.63
+Requests completed                     75        75        75        75
+Energy per request, registers (pJ)     174.6     62.1      61.8      61.8
+Energy per request, other cells (pJ)   145.6     102.3     102.2     41.0
+Energy per request (pJ)                320.2     164.3     164.1     102.9
+=====================================  ========  ========  ========  =========
 
 These figures were taken before the split of section 13.6.1. Their rows of
 registers and other cells are the two rows of the synthesis report, each
@@ -2675,9 +2725,11 @@ request on the mixed trace (``CNT_CG_TRK`` per ``CNT_REQ`` from 7.39 to
 7.63, ``test_sf_activity``) and 25% under the read bandwidth load (5.34 to
 6.65, ``test_bandwidth``), and did not move the estimate.
 
-Most of the idle power (23.22 of 30.23 mW, section 13.6.1) is the internal
-power that the macro models charge at every edge of their clock pins, which
-stay on the free clock. The energy
+Up to release 1.1 most of the idle power (23.22 of 30.23 mW, section
+13.6.1) was the internal power that the macro models charge at every edge
+of their clock pins, which were on the free clock. Behind their own gates
+the macros are clocked only in cycles that may access them, which takes
+23.3 mW off the idle power and 61 pJ off the energy per request. The energy
 per request carries the limits of a short run. About 75 requests complete
 in the measured half, and the snoop filter and the caches start empty, so
 nearly every coherent read misses.
@@ -2740,31 +2792,34 @@ or below                                    is missing
 ==========================================  ==================================
 
 The split below was measured by ``make power`` on the reduced netlist of
-release 1.1 (section 13.2, with 28 macros and 237 clock gates), over cycles
-320 to 640 with 75 requests completed. The totals are those of the table in
-section 13.6. The macros draw most of the idle power and, with the
-registers, most of the energy per request, and the clock gates draw almost
-nothing. Of the idle leakage, 3.61 mW is that of the macros.
+release 1.1 (section 13.2, with 28 macros and 237 clock gates) and on that
+of the RAM gates (260 clock gates), over cycles 320 to 640 with 75 requests
+completed. The totals are those of the table in section 13.6. In release
+1.1 the macros drew most of the idle power and, with the registers, most
+of the energy per request. Behind the RAM gates they draw no idle power
+beyond their leakage, and leakage is two thirds of what is left. The clock
+gates draw almost nothing in either. Of the idle leakage, 3.61 mW is that
+of the macros in both.
 
-========================================  ========
-Figure                                    1.1
-========================================  ========
-Idle power, macros (mW)                   23.22
-Idle power, registers (mW)                0.54
-Idle power, clock gates (mW)              0.03
-Idle power, other cells (mW)              1.82
-Idle power, leakage (mW)                  4.63
-Idle power (mW)                           30.23
-Added by the load, macros (mW)            6.34
-Added by the load, registers (mW)         5.21
-Added by the load, clock gates (mW)       0.00
-Added by the load, other cells (mW)       2.27
-Added by the load, leakage (mW)           -0.01
-Added by the load (mW)                    13.83
-Energy per request, macros (pJ)           75.2
-Energy per request, registers (pJ)        61.9
-Energy per request, clock gates (pJ)      0.1
-Energy per request, other cells (pJ)      27.0
-Energy per request, leakage (pJ)          -0.1
-Energy per request (pJ)                   164.1
-========================================  ========
+========================================  ========  =========
+Figure                                    1.1       RAM gates
+========================================  ========  =========
+Idle power, macros (mW)                   23.22     0.00
+Idle power, registers (mW)                0.54      0.52
+Idle power, clock gates (mW)              0.03      0.03
+Idle power, other cells (mW)              1.82      1.74
+Idle power, leakage (mW)                  4.63      4.63
+Idle power (mW)                           30.23     6.92
+Added by the load, macros (mW)            6.34      1.16
+Added by the load, registers (mW)         5.21      5.22
+Added by the load, clock gates (mW)       0.00      0.01
+Added by the load, other cells (mW)       2.27      2.30
+Added by the load, leakage (mW)           -0.01     -0.01
+Added by the load (mW)                    13.83     8.67
+Energy per request, macros (pJ)           75.2      13.7
+Energy per request, registers (pJ)        61.9      61.9
+Energy per request, clock gates (pJ)      0.1       0.1
+Energy per request, other cells (pJ)      27.0      27.3
+Energy per request, leakage (pJ)          -0.1      -0.1
+Energy per request (pJ)                   164.1     102.9
+========================================  ========  =========
