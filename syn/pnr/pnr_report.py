@@ -9,6 +9,10 @@ routed, the router reports no DRC violation, setup and hold slack are not
 negative at every corner, and the routed netlist was proved equal to its RTL.
 A missing report, a missing section, a line that is not understood or a slack
 of a corner with no timed path fails the block.
+
+A second table gives the clock arrival at the registers, at the macro clock
+pins and at the gates that drive them, and the slack at those gates' enables,
+from the clock report of each block. It is read as strictly as the first.
 """
 
 import argparse
@@ -29,6 +33,25 @@ LINE_FORMS = {
     "routing": [re.compile(rf"^(unrouted) {NUMBER}$")],
     "area": [re.compile(rf"^Design area {NUMBER} um\^2 {NUMBER}% utilization\.$")],
     "slack": [re.compile(rf"^(setup|hold) {NUMBER}$")],
+    "end": [],
+}
+
+
+CLOCK_SECTIONS = ["arrival", "enable slack", "macro pins", "end"]
+CLOCK_GROUPS = ("registers", "macro_pins", "macro_gates", "other_gates")
+VALUE = r"(-|-?\d+(?:\.\d+)?)"
+CLOCK_LINE_FORMS = {
+    "arrival": [
+        re.compile(r"^pins\s+count\s+WC min\s+WC max\s+BC min\s+BC max$"),
+        re.compile(rf"^(\w+)\s+(\d+)\s+{VALUE}\s+{VALUE}\s+{VALUE}\s+{VALUE}$"),
+    ],
+    "enable slack": [
+        re.compile(r"^gates\s+setup\s+hold$"),
+        re.compile(rf"^(\w+)\s+{VALUE}\s+{VALUE}$"),
+    ],
+    "macro pins": [
+        re.compile(rf"^(\S+) gate (\S+) late {NUMBER} early {NUMBER} cells (\d+)(?: (\S+))?$"),
+    ],
     "end": [],
 }
 
@@ -91,6 +114,67 @@ def read_signoff(path):
     if absent:
         raise ReportError(f"{path}: missing figure(s): {', '.join(absent)}")
     return figures
+
+
+def read_clock(path):
+    """Arrival ranges per pin group, enable slacks and the macro pin lines."""
+    if not path.is_file():
+        raise ReportError(f"{path} is missing")
+    arrival = {}
+    enable = {}
+    macro_pins = 0
+    section = None
+    seen = []
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        line = line.strip()
+        if not line:
+            continue
+        if line.startswith("== "):
+            section = line[3:]
+            if section not in CLOCK_SECTIONS or section in seen:
+                raise ReportError(f"{path}:{number}: unexpected section {section}")
+            seen.append(section)
+            continue
+        if section is None:
+            raise ReportError(f"{path}:{number}: line before any section: {line}")
+        forms = CLOCK_LINE_FORMS[section]
+        match = next((m for m in (form.match(line) for form in forms) if m), None)
+        if not match:
+            raise ReportError(f"{path}:{number}: not understood: {line}")
+        if not match.groups():
+            continue
+        if section == "arrival":
+            arrival[match.group(1)] = (int(match.group(2)),) + tuple(match.group(i) for i in range(3, 7))
+        elif section == "enable slack":
+            enable[match.group(1)] = (match.group(2), match.group(3))
+        else:
+            macro_pins += 1
+    missing = [s for s in CLOCK_SECTIONS if s not in seen]
+    if missing:
+        raise ReportError(f"{path}: missing section(s): {', '.join(missing)}")
+    absent = [g for g in CLOCK_GROUPS if g not in arrival]
+    absent += [f"enable {g}" for g in ("macro_gates", "other_gates") if g not in enable]
+    if absent:
+        raise ReportError(f"{path}: missing line(s): {', '.join(absent)}")
+    if macro_pins != arrival["macro_pins"][0]:
+        raise ReportError(f"{path}: {macro_pins} macro pin lines for a count of {arrival['macro_pins'][0]}")
+    return arrival, enable
+
+
+def clock_line(directory, block):
+    reports = directory / block / "flow" / "reports" / "asap7" / block / "base"
+    arrival, enable = read_clock(reports / "6_clock.rpt")
+
+    def spread(group, first):
+        low, high = arrival[group][first], arrival[group][first + 1]
+        return "-" if low == "-" else f"{low}-{high}"
+
+    return (
+        f"{block:16s} {arrival['macro_pins'][0]:6d}"
+        + "".join(f" {spread(g, 1):>13s}" for g in ("registers", "macro_pins", "macro_gates"))
+        + "".join(f" {spread(g, 3):>13s}" for g in ("registers", "macro_pins", "macro_gates"))
+        + f" {enable['macro_gates'][0]:>8s} {enable['macro_gates'][1]:>7s}"
+    )
 
 
 def count_drc(path):
@@ -183,6 +267,22 @@ def main():
         print(text)
         if problems:
             failed.append((block, problems))
+
+    print()
+    print("Clock arrival in ps, late at WC and early at BC, and slack at the enables of the macro gates")
+    print(f"{'block':16s} {'pins':>6s}" + "".join(f" {g + ' ' + c:>13s}" for c in CORNERS
+                                                  for g in ("regs", "macro pins", "gates")
+                                                  ) + f" {'setup':>8s} {'hold':>7s}")
+    for block in args.blocks:
+        try:
+            print(clock_line(args.dir, block))
+        except ReportError as exc:
+            print(f"{block:16s} no result")
+            entry = next((e for e in failed if e[0] == block), None)
+            if entry is None:
+                failed.append((block, [str(exc)]))
+            else:
+                entry[1].append(str(exc))
 
     for block, problems in failed:
         print(f"FAIL {block}: {'; '.join(problems)}")

@@ -69,3 +69,9 @@ foreach corner [sta::corners] {
 set out [open $rpt a]
 puts $out "== end"
 close $out
+
+# -----------------------------------------------------------------------------
+# Clock arrival at registers, gates and macro pins
+# -----------------------------------------------------------------------------
+
+source [file join [file dirname [info script]] clock_report.tcl]
