@@ -87,9 +87,11 @@ foreach pin [all_registers -clock_pins] {
   }
 }
 
+set macros {}
 set macro_pins {}
 foreach cell [get_cells -hierarchical *] {
   if {[is_macro_cell $cell]} {
+    lappend macros $cell
     lappend macro_pins {*}[get_pins -of_objects $cell -filter "direction == input && is_clock == 1"]
   }
 }
@@ -144,6 +146,26 @@ foreach {name pins} [list macro_gates $macro_enables other_gates $other_enables]
   set setup [lindex [lsort -real [lmap pin $pins {get_property $pin slack_max}]] 0]
   set hold  [lindex [lsort -real [lmap pin $pins {get_property $pin slack_min}]] 0]
   puts $out [format "%-14s %8.1f %8.1f" $name $setup $hold]
+}
+
+# Worst slack of the two corners on paths into and out of the macros
+proc worst_path_slack {direction delay macros} {
+  set paths [find_timing_paths -$direction $macros -path_delay $delay -group_path_count 1]
+  if {[llength $paths] == 0} {
+    return -
+  }
+  return [format %.1f [get_property [lindex $paths 0] slack]]
+}
+
+puts $out "== macro paths"
+puts $out [format "%-14s %8s %8s" paths setup hold]
+foreach {name direction} {into to out_of from} {
+  if {[llength $macros] == 0} {
+    puts $out [format "%-14s %8s %8s" $name - -]
+    continue
+  }
+  puts $out [format "%-14s %8s %8s" $name [worst_path_slack $direction max $macros] \
+    [worst_path_slack $direction min $macros]]
 }
 
 puts $out "== macro pins"

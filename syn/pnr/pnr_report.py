@@ -37,7 +37,7 @@ LINE_FORMS = {
 }
 
 
-CLOCK_SECTIONS = ["arrival", "enable slack", "macro pins", "end"]
+CLOCK_SECTIONS = ["arrival", "enable slack", "macro paths", "macro pins", "end"]
 CLOCK_GROUPS = ("registers", "macro_pins", "macro_gates", "other_gates")
 VALUE = r"(-|-?\d+(?:\.\d+)?)"
 CLOCK_LINE_FORMS = {
@@ -48,6 +48,10 @@ CLOCK_LINE_FORMS = {
     "enable slack": [
         re.compile(r"^gates\s+setup\s+hold$"),
         re.compile(rf"^(\w+)\s+{VALUE}\s+{VALUE}$"),
+    ],
+    "macro paths": [
+        re.compile(r"^paths\s+setup\s+hold$"),
+        re.compile(rf"^(into|out_of)\s+{VALUE}\s+{VALUE}$"),
     ],
     "macro pins": [
         re.compile(rf"^(\S+) gate (\S+) late {NUMBER} early {NUMBER} cells (\d+)(?: (\S+))?$"),
@@ -122,6 +126,7 @@ def read_clock(path):
         raise ReportError(f"{path} is missing")
     arrival = {}
     enable = {}
+    paths = {}
     macro_pins = 0
     section = None
     seen = []
@@ -147,6 +152,8 @@ def read_clock(path):
             arrival[match.group(1)] = (int(match.group(2)),) + tuple(match.group(i) for i in range(3, 7))
         elif section == "enable slack":
             enable[match.group(1)] = (match.group(2), match.group(3))
+        elif section == "macro paths":
+            paths[match.group(1)] = (match.group(2), match.group(3))
         else:
             macro_pins += 1
     missing = [s for s in CLOCK_SECTIONS if s not in seen]
@@ -154,27 +161,32 @@ def read_clock(path):
         raise ReportError(f"{path}: missing section(s): {', '.join(missing)}")
     absent = [g for g in CLOCK_GROUPS if g not in arrival]
     absent += [f"enable {g}" for g in ("macro_gates", "other_gates") if g not in enable]
+    absent += [f"paths {d}" for d in ("into", "out_of") if d not in paths]
     if absent:
         raise ReportError(f"{path}: missing line(s): {', '.join(absent)}")
     if macro_pins != arrival["macro_pins"][0]:
         raise ReportError(f"{path}: {macro_pins} macro pin lines for a count of {arrival['macro_pins'][0]}")
-    return arrival, enable
+    return arrival, enable, paths
 
 
-def clock_line(directory, block):
+def clock_lines(directory, block):
     reports = directory / block / "flow" / "reports" / "asap7" / block / "base"
-    arrival, enable = read_clock(reports / "6_clock.rpt")
+    arrival, enable, paths = read_clock(reports / "6_clock.rpt")
 
     def spread(group, first):
         low, high = arrival[group][first], arrival[group][first + 1]
         return "-" if low == "-" else f"{low}-{high}"
 
-    return (
+    groups = ("registers", "macro_pins", "macro_gates")
+    arrivals = (
         f"{block:16s} {arrival['macro_pins'][0]:6d}"
-        + "".join(f" {spread(g, 1):>13s}" for g in ("registers", "macro_pins", "macro_gates"))
-        + "".join(f" {spread(g, 3):>13s}" for g in ("registers", "macro_pins", "macro_gates"))
-        + f" {enable['macro_gates'][0]:>8s} {enable['macro_gates'][1]:>7s}"
+        + "".join(f" {spread(g, 1):>13s}" for g in groups)
+        + "".join(f" {spread(g, 3):>13s}" for g in groups)
     )
+    slacks = f"{block:16s}" + "".join(
+        f" {pair[0]:>10s} {pair[1]:>10s}" for pair in (enable["macro_gates"], paths["into"], paths["out_of"])
+    )
+    return arrivals, slacks
 
 
 def count_drc(path):
@@ -268,21 +280,30 @@ def main():
         if problems:
             failed.append((block, problems))
 
-    print()
-    print("Clock arrival in ps, late at WC and early at BC, and slack at the enables of the macro gates")
-    print(f"{'block':16s} {'pins':>6s}" + "".join(f" {g + ' ' + c:>13s}" for c in CORNERS
-                                                  for g in ("regs", "macro pins", "gates")
-                                                  ) + f" {'setup':>8s} {'hold':>7s}")
+    arrival_lines = []
+    slack_lines = []
     for block in args.blocks:
         try:
-            print(clock_line(args.dir, block))
+            arrivals, slacks = clock_lines(args.dir, block)
         except ReportError as exc:
-            print(f"{block:16s} no result")
+            arrivals = slacks = f"{block:16s} no result"
             entry = next((e for e in failed if e[0] == block), None)
             if entry is None:
                 failed.append((block, [str(exc)]))
             else:
                 entry[1].append(str(exc))
+        arrival_lines.append(arrivals)
+        slack_lines.append(slacks)
+
+    print()
+    print("Clock arrival in ps at the registers, the macro clock pins and their gates, late at WC and early at BC")
+    print(f"{'block':16s} {'pins':>6s}" + "".join(f" {g + ' ' + c:>13s}" for c in CORNERS
+                                                for g in ("regs", "macro pins", "gates")))
+    print("\n".join(arrival_lines))
+    print()
+    print("Worst slack in ps of the two corners at the macro gates' enables and on paths into and out of the macros")
+    print(f"{'block':16s}" + "".join(f" {k + ' ' + c:>10s}" for k in ("gate", "in", "out") for c in ("setup", "hold")))
+    print("\n".join(slack_lines))
 
     for block, problems in failed:
         print(f"FAIL {block}: {'; '.join(problems)}")
