@@ -2458,6 +2458,29 @@ synthesis, because its net is unbuffered before placement, and it is timed
 from then on. A block whose ports need more die edge than its utilization
 gives gets a square die sized by its pin count (``syn/pnr/die_area.py``).
 
+Clock tree synthesis builds one tree from ``i_clk`` through the clock
+gates. Its sinks are the register clock pins and the macro clock pins, and
+each gate is a node of the tree whose branch is built with the rest. The
+RAM macros take their clocks from gates of their own (section 13.1). These
+gates are placed two or three cells from the clock port, and a short branch
+of buffers leads from each gate to its macro clock pins: one buffer where a
+gate drives one macro (``sf_bank``), two to four where it drives a row of
+four (``dbuf``). The tree balances the registers among themselves but not
+the macro clock pins, which it leaves 130 to 290 ps ahead of the registers
+at WC. It did the same with the macros on the free clock before the gates
+were added. The early macro clock takes time from the paths into the macros
+and adds it to the paths out of them. Because the macros have one timing
+view at both corners, the hold checks from the macro outputs into registers
+are closest at WC, where the registers' clock is latest. Every path into or
+out of a macro keeps its margin (section 13.4.1), so no setting was changed
+for the macro pins.
+
+The gates of the macros are reached 220 to 410 ps ahead of the registers,
+which is more than the 180 ps lead of section 13. That lead only stands in
+for the tree before it is built. Once the tree is in, the propagated clocks
+time every enable against the arrival at its own gate, with the 180 ps still
+taken off, so a longer lead is timed as it is.
+
 The hold uncertainty of 30 ps and the hold margin below count against
 every hold check, so many register to register paths still get hold
 buffers. Input paths need the most, because the minimum input delay is counted from the ideal clock
@@ -2500,6 +2523,14 @@ flow's reports and prints one line per block. ``make pnr`` fails if any
 block fails, if a status file, report, section or line is missing or not
 understood, or if a corner has no timed path. ``make pnr-equiv`` runs the
 equivalence checks alone.
+
+The sign-off report also writes a clock report of each block
+(``syn/pnr/clock_report.tcl``), which ``make pnr`` prints as two further
+tables. The first gives the clock arrival at the registers, at the macro
+clock pins and at the gates that drive them, late at WC and early at BC.
+The second gives the worst slack of the two corners at the enables of
+those gates and on the paths into and out of the macros. A clock report
+that is missing or not understood fails the block as well.
 
 Each block keeps the status of its synthesis, layout and equivalence check
 in ``build/pnr/<block>``, so a failure in one block does not stop the
@@ -2553,6 +2584,34 @@ their cells, fell by 38% and 35% with synthesized sizes nearly unchanged.
 The data merge takes its clock at each bit of its per-port gated clock
 port. Two units, ``pocq`` and ``mem``, are laid out whole although their
 synthesized size is above 40,000 cells.
+
+The clock figures below were measured by ``make pnr`` on ``sf_bank`` and
+``dbuf`` with the RAM clock gates of section 13.1, in runs made after the
+table above. In ``sf_bank`` each of the four macros has a gate of its own,
+and in ``dbuf`` a read gate and a write gate each clock the four macros of
+the row. The tree's sinks are 2,067 registers and 4 macro clock pins in
+``sf_bank``, and 7,800 registers and 8 macro clock pins in ``dbuf``. The
+clock arrival in ps is given in the table below, late at WC and early at BC.
+
+=======  ==========  =============  =============  =============  =============  =============  =============
+Block    Macro       Registers,     Macro pins,    Macro gates,   Registers,     Macro pins,    Macro gates,
+         clock pins  WC             WC             WC             BC             BC             BC
+=======  ==========  =============  =============  =============  =============  =============  =============
+sf_bank  4           275.1 - 287.3  130.8 - 146.2  45.5 - 55.8    139.3 - 148.4  68.1 - 75.5    28.4 - 33.0
+dbuf     8           442.0 - 514.4  225.9 - 307.2  107.4 - 107.5  240.8 - 275.9  126.0 - 163.0  69.1 - 69.2
+=======  ==========  =============  =============  =============  =============  =============  =============
+
+The worst slack of the two corners at the enables of the macro gates and on
+the paths into and out of the macros is given in the table below, in ps.
+In both blocks the worst hold path at WC runs from a macro output into a
+register, where the early macro clock meets the late register clock.
+
+=======  ============  ===========  ============  ===========  ============  ===========
+Block    Enable setup  Enable hold  Into, setup   Into, hold   Out, setup    Out, hold
+=======  ============  ===========  ============  ===========  ============  ===========
+sf_bank  782.0         152.4        938.3         51.0         314.9         58.9
+dbuf     826.8         187.0        477.2         71.7         706.5         50.9
+=======  ============  ===========  ============  ===========  ============  ===========
 
 13.5 Netlist checks
 -------------------
