@@ -2481,7 +2481,7 @@ for the tree before it is built. Once the tree is in, the propagated clocks
 time every enable against the arrival at its own gate, with the 180 ps still
 taken off, so a longer lead is timed as it is. An enable that synthesis
 meets with less than its gate's lead to spare, 220 to 410 ps for the macro
-gates here, therefore fails after clock tree synthesis. The enables of the
+gates here, can therefore fail after clock tree synthesis. The enables of the
 macro gates keep more than 780 ps after it (section 13.4.1).
 
 The hold uncertainty of 30 ps and the hold margin below count against

@@ -32,6 +32,10 @@ seed sweep were traced to the testbench and fixed there.
 - The three error-report unit testbenches (tracker, SF bank, link) share
   one sweep of two events at every offset from -3 to +3 cycles, whose table
   marks an offset where no case ran.
+- `make pnr` prints from a clock report of each block the clock arrival at
+  the registers, at the macro clock pins and at their gates, and the worst
+  slack at those gates' enables and on paths into and out of the macros
+  (microarchitecture section 13.4).
 
 ### Changed
 
