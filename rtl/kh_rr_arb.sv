@@ -47,12 +47,14 @@ module kh_rr_arb #(
     end
   end
 
-  // Next pointer is one above the winner
+  // Next pointer is one above the winner. The bits above the lowest request
+  // of a vector are those above its lowest bit alone, so the pointer is taken
+  // from the requests and skips the pick.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       mask_r <= '1;
     end else if (i_advance && (i_req != '0)) begin
-      mask_r <= below_any(o_gnt);
+      mask_r <= (masked_req != '0) ? below_any(masked_req) : below_any(i_req);
     end
   end
 
@@ -61,6 +63,8 @@ module kh_rr_arb #(
     $onehot0(o_gnt));
   a_grant_requested : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_gnt & ~i_req) == '0);
+  a_pointer_above_grant : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_advance && (i_req != '0) |=> mask_r == below_any($past(o_gnt)));
 `endif
 
 endmodule
