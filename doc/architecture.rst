@@ -1507,23 +1507,20 @@ Unit       Gates, full   Free bits, full   Gates, reduced   Free bits, reduced
 kh_link    147           0                 147              0
 kh_admit   3             0                 3                0
 kh_pocq    87            0                 39               0
-
-The full build has 118,179 registers and the reduced build 100,316, so
-0.1% of them run on the free clock in either build.
-=======
-kh_sf      37            17                21               1
+kh_sf      37            16                21               0
 kh_snp     1             0                 1                0
-kh_mem     7             181               7                175
+kh_mem     10            0                 10               0
 kh_dbuf    36            0                 36               0
 kh_amo     3             0                 3                0
 kh_excl    2             0                 2                0
-kh_pwr     0             72                0                72
-kh_regs    1             1,309             1                1,257
-Total      324           1,579             260              1,505
+kh_pwr     0             74                0                74
+kh_regs    20            0                 20               0
+Total      346           90                282              74
 =========  ============  ================  ===============  ==================
 
-The full build has 118,184 registers and the reduced build 100,321, so
-1.3% and 1.5% of them run on the free clock.
+The full build has 118,197 registers and the reduced build 100,330, so
+fewer than 0.1% of them run on the free clock. Release 1.1 had 1,618 and
+1,542 free bits.
 
 The link ingress enable, bit 9 of ``cg_en_pipe``, is the OR of the enables
 of every receive channel and the error collector's busy flag. A channel's

@@ -958,8 +958,8 @@ plan placed each RAM macro on a gate of its own opened by its access, the
 register block's registers on a gate opened by the APB select or their
 events, and the memory requester's input registers on a gate opened by the
 arriving valid. Each finding below was taken into the plan. IDs begin with
-I. The top-level tests named were written before the change and pass on the
-RTL in which these registers are still on the free-running clock.
+I. The top-level tests named were written from the specification before
+the change, and pass on the RTL before it and on the RTL of this release.
 
 .. list-table::
    :header-rows: 1
@@ -1048,8 +1048,7 @@ RTL in which these registers are still on the free-running clock.
        allocated and looked up in ways 4 to 15 and fresh sets read. A grow
        without the clear sweep leaves the regrown ways unknown, and the
        test then fails on X, on an SF error event, on a snoop that the
-       reference model does not expect or on ``SF_STATUS.OCCUPANCY``. In
-       a run not kept, the testbench forced macro 3 out of the clear
-       sweep's macro list, and the test failed on X at the ports and on
-       the design's arbiter and clock-gate assertions once lookups read
-       that macro.
+       reference model does not expect or on ``SF_STATUS.OCCUPANCY``.
+       With the clear sweep skipped in a copy of the RTL, this test and
+       ``test_power_ways.RetentionVersusOff`` both failed on X. That
+       copy is not kept as a mutant row.

@@ -1,14 +1,55 @@
 # Changelog
 
-## Unreleased
+## 1.2
 
-The synthesized logic is unchanged since release 1.1, and the only RTL
-edit is in a simulation-only check. Every deliberate test bug of the
-mutant table is now killed by a test or proved equivalent, none is waived,
-and rows that had left the table are back. Two failures of the random
-seed sweep were traced to the testbench and fixed there.
+Release 1.2 takes the idle node's clock power down to what decides when a
+gate opens. Every RAM macro now takes its clock through gates of its own,
+one per macro row and, for the register files, one per port, and the
+register block, the memory requester's request and room registers, the
+line buffers' send registers and the SF occupancy flag moved behind gates.
+Of the register bits that stayed on the free-running clock (1,618 in the
+full build of release 1.1), 90 are left: the power manager's, which decide
+when gates open, and the SF read-block registers. The idle power of the
+reduced netlist fell from 30.23 mW to the figure of the README
+(`make power`). The cover holes that no test reached are closed by new
+tests, the random modules ran on seeds 25 to 100 under the simulator and
+41 to 60 under Verilator, and the mutant table is killed or proved in full.
+The full build misses the clock after synthesis, which the known issues
+list with its figure.
 
 ### Added
+
+- Clock gates on every RAM macro: one per 256-row block of an SF macro,
+  opened by a registered superset of the block's access and closed in
+  retention and off, and a read and a write gate on the line-buffer RAM and
+  on each memory port's parking RAM. The flop arrays of the default
+  simulation build take the same gates, and their off model stays on the
+  free clock, so an array that was off still reads as unknown. Hold
+  assertions check that no chip enable or write meets a closed gate and
+  that no read data is used from a cycle in which the block was not
+  clocked (gating rows G36 to G42).
+- Gates of the register block: APB state and configuration, status, one
+  per counter event sample, the count of `CNT_CYCLES` and `CNT_CG_PIPE`,
+  the error valids and one per error payload (gating rows G53 to G60).
+- A gate on the memory requester's read, decision and write registers,
+  opened by the arriving and the held valids, one on each port's
+  requester room, and the SF occupancy change flag on the SF shared gate
+  (gating rows G45 to G49). The line buffers' send register and send room
+  have a gate of their own.
+- `test_idle_power`: one read then a long idle, one counted event and one
+  corrected error then idle, the interrupt with the APB idle, counters
+  stopped and cleared, counters stopped under traffic, and a grow after the
+  macros were off, for the review findings I1 to I5
+  (`doc/design_review.rst`, section 9).
+- `test_cover_holes`: node sweeps at 8 and 4 ways beside way-change sweeps,
+  exclusive reads that fail on DERR or NDERR data, and damaged-set read
+  misses that snoop several holders. `test_snoop_errors` answers a snoop
+  with an error in ReadOnce, ReadClean, ReadNotSharedDirty, MakeUnique,
+  WriteUniqueFull and every atomic.
+- Unit testbench cases: a decision that overtakes its read and a single
+  read followed by idle cycles in the memory requester's, and single events
+  then idle, the interrupt with the APB idle, and counter stop and clear in
+  the register block's.
 
 - Mutant rows M102 to M114 put back the faults of rows that left the table
   while the job of their lines is still done, on the lines that now do it
@@ -38,6 +79,22 @@ seed sweep were traced to the testbench and fixed there.
   (microarchitecture section 13.4).
 
 ### Changed
+
+- `o_irq` is registered from the next interrupt status and enable, so it
+  changes in the cycle in which they do (interface section 10.5).
+- The interface specification states that a node's clean-up sweep may
+  start in the cycle after its SYSCOREQ is sampled low, before SYSCOACK
+  falls (section 9.1), that direct memory data with DERR is poisoned in
+  every chunk (section 6.1), and that an SN-F response error sets
+  `SN_RESP_ERR` within three cycles whether it is logged or not (section
+  10.5).
+- The tracker's send and forward room vectors cover every value of the
+  4-bit port index, so no read passes their end.
+- The round-robin arbiter takes its next pointer from the requests instead
+  of from the grant, which is the same value with one prefix chain less on
+  the path.
+- `make coverage` fails on a line of `holes.txt` that matches a cover point
+  that is hit, or no cover point at all.
 
 - `make mutants` runs the gating rows first and then the whole mutant
   table. The runner starts the proofs first, prints the seconds of each row,
@@ -78,6 +135,13 @@ seed sweep were traced to the testbench and fixed there.
   netlist holds comes out zero (microarchitecture section 13.6.1).
 
 ### Fixed
+
+- The reference model accepted a snoop error on the CompData of a far
+  AtomicLoad, AtomicSwap or AtomicCompare, which carries only the SN-F's
+  error. The RN-F model kept a clean copy of read data that arrived with
+  DERR, and now drops it.
+- The memory requester testbench counted a run cut off by its time-out
+  before the first case ended as a pass.
 
 - The reference model did not accept a ReadOnce without CompAck whose last
   beat, held by the requester's DAT credits, reached its port after the
