@@ -103,15 +103,23 @@ The features below are built and tested at the top level.
 - Clock gates per tracker entry, victim context, line buffer, receive
   channel, data receive buffer entry, transmit link, data merge FIFO and
   pipeline, and for the shared logic of the tracker, the line buffers, the
-  snoop filter, the register block and the memory requester's error
-  report, each driven by its clock enable from flops or a few gates, with
-  assertions that no gated register changes while its enable is low. A
-  tracker entry's enable comes from its own registers, requests and
-  registered events alone, and the data receive buffers write each flit
-  once.
-  The gate wrapper holds every gate open during reset. What stays on the free-running clock, and why, is listed in
-  microarchitecture section 10. `make mutants` shows that dropping a term of
-  each gate's enable is caught by those assertions (`dv/mutants/gating.tsv`).
+  snoop filter, the register block and the memory requester, each driven
+  by its clock enable from flops or a few gates, with assertions that no
+  gated register changes while its enable is low. A tracker entry's enable
+  comes from its own registers, requests and registered events alone, and
+  the data receive buffers write each flit once.
+- Every RAM macro takes its clock through gates of its own: one per
+  256-row block of an SF macro, opened by a registered superset of the
+  block's access and closed while the macro is in retention or off, and a
+  read and a write gate on each register-file RAM. The flop arrays of the
+  simulation build are clocked the same way. The register block's APB,
+  status, event-sample, count and error registers, the memory requester's
+  request and room registers and the line buffers' send registers are
+  gated too, so only the power manager, which decides when the gates open,
+  and the SF read-block registers stay on the free-running clock
+  (microarchitecture section 10). The gate wrapper holds every gate open
+  during reset. `make mutants` shows that dropping a term of each kind of
+  gate's enable is caught by those assertions (`dv/mutants/gating.tsv`).
 
 ## Measured results
 
@@ -145,23 +153,31 @@ power manager has shrunk the snoop filter during the test.
 
 The requirements set no figure for the power per request. The figures
 below were measured by `make power` on the reduced netlist and by the
-named tests on the full build, for the previous release and this one
+named tests on the full build, for the two previous releases and this one
 (microarchitecture section 13.6).
 
-| Figure | Release 1.0 | Release 1.1 | Test or target |
-|---|---|---|---|
-| Idle power, links up, no traffic | 30.14 mW | 30.23 mW | `make power` |
-| Energy per request, mixed trace at quarter load | 320.2 pJ | 164.1 pJ | `make power` |
-| The same, registers only | 174.6 pJ | 61.8 pJ | `make power` |
-| Tracker entry clock-enable cycles per allocated request (`CNT_CG_TRK` per `CNT_REQ`), mixed trace at quarter load | 7.39 | 7.63 | `test_sf_activity.SfActivity16Ways` |
-| The same, read bandwidth run | 5.34 | 6.65 | `test_bandwidth.ReadBandwidth` |
-| Clock gates, full and reduced build | 176, 128 | 285, 237 | `make area` |
-| Register bits on the free-running clock, full and reduced build | 1,688 and 1,609 | 1,618 and 1,542 | `make area` |
+| Figure | Release 1.0 | Release 1.1 | Release 1.2 | Test or target |
+|---|---|---|---|---|
+| Idle power, links up, no traffic | 30.14 mW | 30.23 mW | 6.48 mW | `make power` |
+| The same, macros | | 23.22 mW | 0.00 mW | `make power` |
+| The same, registers | | 0.54 mW | 0.06 mW | `make power` |
+| The same, clock gates | | 0.03 mW | 0.03 mW | `make power` |
+| The same, other cells | | 1.82 mW | 1.77 mW | `make power` |
+| The same, leakage | | 4.63 mW | 4.62 mW | `make power` |
+| Energy per request, mixed trace at quarter load | 320.2 pJ | 164.1 pJ | 105.9 pJ | `make power` |
+| The same, macros | | 75.2 pJ | 13.7 pJ | `make power` |
+| The same, registers | 174.6 pJ | 61.9 pJ | 63.4 pJ | `make power` |
+| Tracker entry clock-enable cycles per allocated request (`CNT_CG_TRK` per `CNT_REQ`), mixed trace at quarter load | 7.39 | 7.63 | 7.63 | `test_sf_activity.SfActivity16Ways` |
+| The same, read bandwidth run | 5.34 | 6.65 | 6.65 | `test_bandwidth.ReadBandwidth` |
+| Clock gates, full and reduced build | 176, 128 | 285, 237 | 346, 282 | `make area` |
+| Register bits on the free-running clock, full and reduced build | 1,688 and 1,609 | 1,618 and 1,542 | 90 and 74 | `make area` |
 
-An entry's clock now also runs while the entry asks and is not granted,
-which costs the higher enable counts above. The saving is almost all in the
-link registers, which are now clocked per port, per FIFO and per buffer
-entry, and written once per flit.
+The split of release 1.0 was not measured, and its register figure
+includes the registers' leakage. In this release the macros draw no idle
+power beyond their leakage, because their clocks stop, and the register
+bits left on the free-running clock are the power manager's 74, which
+decide when the gates open, and in the full build the 16 read-block
+registers of the SF macros.
 
 The layout figures below were measured by `make pnr` on the RTL of this
 release, with the laid-out cells of release 1.0 beside them. Cells are those
@@ -317,9 +333,9 @@ without failing, and none is listed.
   requirements allow smaller units.
 - The power figures of `make power` come from 320 cycles of the reduced
   netlist with 75 requests, from port activity alone and without a clock
-  tree, so they are rough. Of the idle figure, 23.22 mW is the clock-pin
-  power of the RAM macro models, which stay on the free-running clock
-  (`make power`, microarchitecture section 13.6.1).
+  tree, so they are rough. Of the idle figure of 6.48 mW, 4.62 mW is
+  leakage, 3.61 mW of it the macros' (`make power`, microarchitecture
+  section 13.6.1).
   Synthesis reads fewer clocks of a dump than the full build needs to start,
   so the full build is not measured, and its estimate has no split by unit.
 - Synthesis clock-gate insertion on enable registers was tried on the
@@ -346,20 +362,19 @@ without failing, and none is listed.
   reset edge may or may not be evaluated there, because the testbench turns
   the assertions on at that edge. Cover points never hit are listed with
   their reasons in `dv/coverage/holes.txt`.
-- The random modules ran on seeds 1 to 40 under Verilator and 1 to 24
-  under the simulator on the RTL of this release, not the 50 and 200 seeds
-  each that were planned, for machine time: a run of `test_random` or
-  `test_random_seeds` takes 2 to 10 minutes under the simulator, so 200
-  seeds of the three modules take about 13 hours on one core.
+- The random modules ran on seeds 1 to 100 under the simulator and 1 to
+  60 under Verilator on the RTL of release 1.1, and on 10 seeds each on the
+  RTL of this release (section Measured results), not the 200 seeds that
+  were planned, for machine time.
 - An AtomicStore's speculative read is dropped and read again when the
   flow's decision to keep its data reaches the SN-F port in the cycle of
   the first data beat, because a beat is decided from the registered
   decision only (microarchitecture section 8). The data is right, and the
   flow takes about 14 cycles and one SN-F read more. It was seen in
   `test_random.SameLineCollisions` on sweep seed 17.
-- `.ci/run` takes about half an hour on eight idle cores (27 minutes) and
-  far longer on fewer or busy cores, against the aim of about half an hour.
-  `make coverage` takes most of it, mainly the Verilator build of the top.
+- `.ci/run` takes about half an hour on eight idle cores and far longer on
+  fewer or busy cores, against the aim of about half an hour. `make
+  coverage` takes most of it, mainly the Verilator build of the top.
 - A victim context reports a back-invalidation's snoop and write errors as
   two events of count one rather than one merged event. The counts are
   right.
@@ -396,3 +411,34 @@ without failing, and none is listed.
 - Tests of the full build assume 64 tracker entries, and the bandwidth target
   cannot be met by the reduced build's 16 entries. Only `test_reduced` and
   `test_regs_reduced` run on the reduced build in CI.
+- The gate of an SF macro block opens for any lookup waiting in its bank's
+  queue, also one stalled behind the L3 write or the L2 hold, and the
+  line-buffer RAM's read gate for any queued send or memory write, also one
+  that waits for egress room, because the exact accesses are decided too
+  late for the gate's lead. These gates therefore open in some cycles with
+  no access.
+- The clock tree leaves the macro clock pins 130 to 290 ps ahead of the
+  registers at the WC corner (`make pnr`, microarchitecture section 13.4).
+  Every block meets its margins, but a block with less slack into or out of
+  its macros would lose that much.
+- The gates of the memory requester's request and room registers and the
+  register block's gates other than the register enable have no bit of
+  `cg_en_pipe`, so the idle check at the end of every test does not see
+  them. Their hold assertions run in every test, and the register unit
+  testbench checks that its gates close when idle.
+- The register block's error payload registers are neither reset nor
+  loaded while their valid is low, so they stay unknown until their source's
+  first error. They are read only with their valid set, and the reduced
+  netlist leaves reset with every control output known
+  (`make netlist-xcheck`).
+- Synthesis warns that reads of `i_snp_pay` and `i_buf_pay` in
+  kh_pocq_direct.sv and of `i_err_pay` in kh_pocq_err.sv can pass the end
+  of their 80-bit vectors, where simulation and the netlist could differ.
+  These reads are not bounded yet.
+- The specification does not say which port a far atomic's snoop-error
+  event carries, so the tests accept ports 12 to 14 for it, nor whether an
+  exclusive read that fails on DERR or NDERR data still sets the monitor,
+  which no test follows with an exclusive store. The RN-F model puts a
+  snoop data error on both beats, so an error on one beat only is not
+  tested, and the bench does not flag a back-invalidation snoop sent to a
+  node that is draining.
