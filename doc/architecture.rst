@@ -2859,9 +2859,9 @@ of the energy per request. Behind the RAM gates they draw no idle power
 beyond their leakage, and leakage is two thirds of what is left. The clock
 gates draw almost nothing in any. Of the idle leakage, 3.61 mW is that
 of the macros in each. The register block's gates of release 1.2 take the
-registers' idle power from 0.52 to 0.06 mW, and add 3.0 pJ to the energy
-per request, because its sample and count gates are open in every cycle
-in which the counters count and events arrive.
+registers' idle power from 0.52 to 0.06 mW. The energy per request rose
+by 3.0 pJ from the RAM gates alone, in the registers and other cells, and
+this was not traced further.
 
 ========================================  ========  =========  ========
 Figure                                    1.1       RAM gates  1.2
