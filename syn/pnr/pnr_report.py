@@ -76,10 +76,10 @@ def read_status(path, keys):
         raise ReportError(f"{path}: not understood: {' '.join(words)}") from exc
 
 
-def read_signoff(path):
+def report_lines(path, allowed):
+    """Each line of a report of ruled sections, with its number and section."""
     if not path.is_file():
         raise ReportError(f"{path} is missing")
-    figures = {}
     section = None
     seen = []
     for number, line in enumerate(path.read_text().splitlines(), 1):
@@ -88,12 +88,21 @@ def read_signoff(path):
             continue
         if line.startswith("== "):
             section = line[3:]
-            if section not in SECTIONS or section in seen:
+            if section not in allowed or section in seen:
                 raise ReportError(f"{path}:{number}: unexpected section {section}")
             seen.append(section)
             continue
         if section is None:
             raise ReportError(f"{path}:{number}: line before any section: {line}")
+        yield number, section, line
+    missing = [s for s in allowed if s not in seen]
+    if missing:
+        raise ReportError(f"{path}: missing section(s): {', '.join(missing)}")
+
+
+def read_signoff(path):
+    figures = {}
+    for number, section, line in report_lines(path, SECTIONS):
         kind = section.split()[0]
         match = None
         for form in LINE_FORMS[kind]:
@@ -109,9 +118,6 @@ def read_signoff(path):
             figures[f"{match.group(1)} {section.split()[1]}"] = float(match.group(2))
         else:
             figures[match.group(1)] = float(match.group(2))
-    missing = [s for s in SECTIONS if s not in seen]
-    if missing:
-        raise ReportError(f"{path}: missing section(s): {', '.join(missing)}")
     needed = ["cells", "macros", "unrouted", "area", "util"]
     needed += [f"{kind} {c}" for c in CORNERS for kind in ("setup", "hold")]
     absent = [n for n in needed if n not in figures]
@@ -122,26 +128,11 @@ def read_signoff(path):
 
 def read_clock(path):
     """Arrival ranges per pin group, enable slacks and the macro pin lines."""
-    if not path.is_file():
-        raise ReportError(f"{path} is missing")
     arrival = {}
     enable = {}
     paths = {}
     macro_pins = 0
-    section = None
-    seen = []
-    for number, line in enumerate(path.read_text().splitlines(), 1):
-        line = line.strip()
-        if not line:
-            continue
-        if line.startswith("== "):
-            section = line[3:]
-            if section not in CLOCK_SECTIONS or section in seen:
-                raise ReportError(f"{path}:{number}: unexpected section {section}")
-            seen.append(section)
-            continue
-        if section is None:
-            raise ReportError(f"{path}:{number}: line before any section: {line}")
+    for number, section, line in report_lines(path, CLOCK_SECTIONS):
         forms = CLOCK_LINE_FORMS[section]
         match = next((m for m in (form.match(line) for form in forms) if m), None)
         if not match:
@@ -156,9 +147,6 @@ def read_clock(path):
             paths[match.group(1)] = (match.group(2), match.group(3))
         else:
             macro_pins += 1
-    missing = [s for s in CLOCK_SECTIONS if s not in seen]
-    if missing:
-        raise ReportError(f"{path}: missing section(s): {', '.join(missing)}")
     absent = [g for g in CLOCK_GROUPS if g not in arrival]
     absent += [f"enable {g}" for g in ("macro_gates", "other_gates") if g not in enable]
     absent += [f"paths {d}" for d in ("into", "out_of") if d not in paths]
