@@ -2227,29 +2227,49 @@ and is not quoted. The figures below were measured by ``make synth`` and
 beside those of the previous release. Areas include the macros.
 
 ==============================  ==========  ==========  ==========  ==========
-Figure                          Full        Reduced     Full, 1.0   Red., 1.0
+Figure                          Full        Reduced     Full, 1.1   Red., 1.1
 ==============================  ==========  ==========  ==========  ==========
-Cells                           698,552     518,169     692,119     519,207
-Registers                       118,179     100,316     118,301     100,339
-Clock gates                     285         237         176         128
-Area (um2)                      184,451     98,799      184,051     98,891
-Worst setup slack (ps)          +5.7        +5.3        -169.1      -83.9
-Total negative slack (ps)       0           0           -3,030      -247
-Failing endpoints               0           0           62          5
-Endpoints within 50 ps of fail  10          27
+Cells                           697,389     520,202     698,552     518,169
+Registers                       118,197     100,330     118,179     100,316
+Clock gates                     346         282         285         237
+Area (um2)                      184,455     98,819      184,451     98,799
+Worst setup slack (ps)          -99.3       +4.3        +5.7        +5.3
+Total negative slack (ps)       -826        0           0           0
+Failing endpoints               78          0           0           0
+Endpoints within 50 ps of fail  466         8           10          27
 ==============================  ==========  ==========  ==========  ==========
 
-Both builds meet the clock. The paths closest to failing are the line
-buffers' registered send room into the tracker's send arbiter and an SF
-bank's result into the tracker's CAM (full build), and a DAT receive
-buffer's read pointer into kh_mem's write room (reduced build). The entry
-clock-gate enables, held to the period less the 180 ps lead of the gate's
-clock (section 13), have a worst slack of +543.9 ps in the full build and
-+767.2 ps in the reduced build, where they missed by up to 89.4 ps before.
-The direct snoop's take and free event registers have +508.6 ps and
-+383.8 ps, and no path into the buffer count is among the 20,000 worst
-endpoints of either build.
+The reduced build meets the clock. The full build misses it by 99.3 ps at
+78 endpoints, none of them in logic that this release changed: a tracker
+entry's state into the exclusive monitor's request register (18 endpoints,
+-99.3 ps), the tracker into itself (6, -66.2 ps), the tracker into the line
+buffers' map (10, -31.5 ps) and link registers within 1 ps. Every new clock
+gate enable meets its lead, the worst by more than +200 ps. The builds made
+on the way to this RTL show how far synthesis moves paths that a change did
+not touch, as listed below.
 
+======================================================  ==========  ==========
+RTL and setting                                         Full (ps)   Red. (ps)
+======================================================  ==========  ==========
+RAM gates alone                                         +30.1       +38.6
+Register gates alone                                    -180.7      +56.7
+Memory request gates and tracker room alone             -79.4
+Unit changes merged before their last edits             -211.0
+Every gate, arbiter pointer taken from the grant        -74.9       -66.4
+This release                                            -99.3       +4.3
+This release, higher synthesis effort                   -193.0
+This release, line-buffer map picked per request size   -151.8      -6.9
+======================================================  ==========  ==========
+
+The reduced build's miss at -66.4 ps was in the link error collector's
+arbiter, whose next pointer is now taken from the requests, a logically
+equal form with one prefix chain less. The full build's failing paths
+moved with every build, from the link's SN-F receive buffer into kh_mem's
+write ready, to the tracker's direct buffer request into the line buffers'
+map, to the tracker into the exclusive monitor. Two
+attempts were made at the full build, the higher synthesis effort and the
+line buffers' map picked per request size, and both missed by more. The
+miss is listed in the README's known issues with its figure.
 
 ``make area`` divides the last run's netlist among the top-level units. A
 numbered combinational cell is counted in the unit of the nearest register,

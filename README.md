@@ -136,8 +136,8 @@ those of the requirements and apply to the full build.
 | SF macro enables per request, mixed trace at quarter load, 4 ways held from reset | at most 1.3 | 1.13 | `test_sf_activity.SfActivity4Ways` |
 | SF macro enables per request, mixed trace at quarter load, after a forced shrink from 16 to 4 ways through `SF_WAY_CTRL` | at most 1.3 | 1.13 | `test_power_ways.ActivityAfterShrink` |
 | Tracker, buffer and pipeline clock enables low after the last completion | within 32 cycles | met in every test | checked at the end of every test |
-| Worst setup slack at 360 MHz (2.78 ns), ASAP7 slow corner, after synthesis, full build | no negative slack | +5.7 ps, no failing endpoint, 10 within 50 ps (see known issues) | `make synth` |
-| The same, reduced build | no negative slack | +5.3 ps, no failing endpoint, 27 within 50 ps | `make synth CFG=reduced` |
+| Worst setup slack at 360 MHz (2.78 ns), ASAP7 slow corner, after synthesis, full build | no negative slack | missed: -99.3 ps, 78 failing endpoints, 466 within 50 ps (see known issues) | `make synth` |
+| The same, reduced build | no negative slack | +4.3 ps, no failing endpoint, 8 within 50 ps | `make synth CFG=reduced` |
 | Layout of the reduced build, block by block, at 360 MHz, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | 13 of 13 blocks pass (table below) | `make pnr` |
 | Routed netlists equal to their RTL | proved | 13 of 13 proved | `make pnr-equiv` (run by `make pnr`) |
 | Synthesized reduced netlist runs a top-level test | passes | `test_smoke` passes | `make netlist-sim` |
@@ -317,13 +317,16 @@ Each line gives the issue and its reason or the figure measured. Failing
 tests would be listed in `dv/known_failures.txt`, so that CI reports them
 without failing, and none is listed.
 
-- The clock is met after synthesis with little margin: +5.7 ps in the full
-  build, with 10 endpoints within 50 ps of failing, and +5.3 ps in the
-  reduced build, with 27 (`make synth`, `make synth CFG=reduced`).
-  Synthesis moves paths that a change did not touch by up to about 300 ps
-  from one build to the next, and builds of the tracker and line-buffer
-  changes made on the way missed by up to 192.9 ps, so a later build of
-  the same RTL may miss (microarchitecture section 13.2).
+- The full build misses the clock after synthesis by 99.3 ps at 78
+  endpoints (`make synth`), a tracker entry's state into the exclusive
+  monitor's request register being the worst, none of them in logic that
+  this release changed. The best figure of the builds on the way was
+  -74.9 ps, and the two attempts at it, a higher synthesis effort and the
+  line buffers' map picked per request size, missed by 193.0 and 151.8 ps.
+  The reduced build meets the clock with +4.3 ps and 8 endpoints within
+  50 ps (`make synth CFG=reduced`). Synthesis moves paths that a change did
+  not touch by up to about 300 ps from one build to the next
+  (microarchitecture section 13.2).
 - The clock-gate enable margin of 180 ps was measured on one block (the
   atomic unit). It stays in force after clock tree synthesis, where the
   real lead is also timed, so the layout's enables are pessimistic by about
