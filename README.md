@@ -124,12 +124,13 @@ The features below are built and tested at the top level.
 ## Measured results
 
 Each figure below was measured by the named test, which `make test` runs,
-or by the named make target, on the RTL of release 1.1. The targets are
-those of the requirements and apply to the full build.
+or by the named make target, on the RTL of release 1.2, where no other
+RTL is named. The targets are those of the requirements and apply to the
+full build.
 
 | Target | Requirement | Measured | Test or target |
 |---|---|---|---|
-| Read bandwidth, all RN-F random ReadShared to uncached lines, SN-F latency 40, seeds 1 to 10 | at least 85% of the two ports | lowest 86.8% (87.2, 87.0, 87.3, 87.0, 87.1, 87.1, 87.3, 86.8, 86.9 and 87.3% on seeds 1 to 10) | `make bandwidth-seeds` |
+| Read bandwidth, all RN-F random ReadShared to uncached lines, SN-F latency 40 | at least 85% of the two ports | 87.2% on seed 1; on the RTL of release 1.1, lowest 86.8% on seeds 1 to 10 (87.2, 87.0, 87.3, 87.0, 87.1, 87.1, 87.3, 86.8, 86.9 and 87.3%) | `test_bandwidth.ReadBandwidth`, `make bandwidth-seeds` |
 | SF miss to ReadNoSnp at the SN-F port, unloaded | within 6 cycles | 4 cycles | `test_latency.LatencySfMiss` |
 | Single-owner hit to its forwarding snoop at the RN-F port, unloaded | within 8 cycles | 8 cycles | `test_latency.LatencySingleOwnerHit` |
 | SF macro enables per request, mixed trace at quarter load, 16 ways | at most 4.5 | 3.08 | `test_sf_activity.SfActivity16Ways` |
@@ -138,7 +139,7 @@ those of the requirements and apply to the full build.
 | Tracker, buffer and pipeline clock enables low after the last completion | within 32 cycles | met in every test | checked at the end of every test |
 | Worst setup slack at 360 MHz (2.78 ns), ASAP7 slow corner, after synthesis, full build | no negative slack | missed: -99.3 ps, 78 failing endpoints, 466 within 50 ps (see known issues) | `make synth` |
 | The same, reduced build | no negative slack | +4.3 ps, no failing endpoint, 8 within 50 ps | `make synth CFG=reduced` |
-| Layout of the reduced build, block by block, at 360 MHz, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | 13 of 13 blocks pass (table below) | `make pnr` |
+| Layout of the reduced build, block by block, at 360 MHz, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | 13 of 13 blocks pass, the 8 changed blocks laid out on the RTL of this release (table below) | `make pnr` |
 | Routed netlists equal to their RTL | proved | 13 of 13 proved | `make pnr-equiv` (run by `make pnr`) |
 | Synthesized reduced netlist runs a top-level test | passes | `test_smoke` passes | `make netlist-sim` |
 | Synthesized reduced netlist out of reset from an unknown start | every control output known | passes | `make netlist-xcheck` |
@@ -179,29 +180,35 @@ bits left on the free-running clock are the power manager's 74, which
 decide when the gates open, and in the full build the 16 read-block
 registers of the SF macros.
 
-The layout figures below were measured by `make pnr` on the RTL of this
-release, with the laid-out cells of release 1.0 beside them. Cells are those
-of the laid-out block with its clock tree and buffers, without fill and tap
-cells, slacks are in ps, and the time is that of the layout of one block on
-two threads, with other work on the machine. The blocks are listed in
-microarchitecture section 13.4. The hold uncertainty is now 30 ps, apart
-from the 100 ps of setup, which accounts for most of the fall in cells.
+The layout figures below were measured by `make pnr`. The eight blocks
+whose RTL changed in this release were laid out again on its RTL, beside
+their cells of release 1.1. The other five, whose RTL is that of release
+1.1, keep the figures of that release. Cells are those of the laid-out
+block with its clock tree and buffers, without fill and tap cells, slacks
+are in ps, and the time is that of the layout of one block on two threads,
+with other work on the machine. The blocks are listed in microarchitecture
+section 13.4.
 
-| Block | Cells, 1.0 | Cells | Area (um2) | Utilization | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Time (s) | Equivalence |
-|---|---|---|---|---|---|---|---|---|---|---|---|
-| admit | 18,332 | 14,568 | 1,692 | 38% | 82.2 | 37.6 | 564.5 | 18.8 | 0 | 191 | proved |
-| pocq | 81,920 | 59,268 | 7,052 | 40% | 64.2 | 35.9 | 544.5 | 18.5 | 0 | 1,716 | proved |
-| excl | 26,951 | 14,445 | 1,853 | 42% | 759.6 | 75.0 | 894.0 | 25.4 | 0 | 1,192 | proved |
-| snp | 33,005 | 19,279 | 2,387 | 41% | 684.0 | 38.6 | 859.3 | 19.2 | 0 | 186 | proved |
-| mem | 108,512 | 67,294 | 9,877 | 45% | 139.0 | 40.4 | 592.0 | 18.4 | 0 | 392 | proved |
-| dbuf | 98,590 | 63,910 | 8,650 | 9% | 129.1 | 71.1 | 644.8 | 15.7 | 0 | 425 | proved |
-| amo | 26,975 | 15,098 | 2,073 | 43% | 832.7 | 36.3 | 923.6 | 18.7 | 0 | 1,398 | proved |
-| pwr | 1,078 | 763 | 82 | 50% | 951.6 | 74.5 | 1,419.7 | 19.6 | 0 | 184 | proved |
-| regs | 23,218 | 14,500 | 1,793 | 46% | 1,033.0 | 35.7 | 1,472.5 | 16.8 | 0 | 241 | proved |
-| sf_bank | 34,111 | 25,613 | 9,327 | 38% | 140.8 | 43.2 | 595.9 | 19.4 | 0 | 370 | proved |
-| sf_vb | 11,657 | 7,707 | 975 | 39% | 224.7 | 52.8 | 633.4 | 20.2 | 0 | 237 | proved |
-| link_dat_merge | 86,848 | 54,220 | 6,264 | 31% | 195.8 | 45.5 | 602.2 | 19.6 | 0 | 489 | proved |
-| link_rx_dat | 12,146 | 7,557 | 943 | 48% | 850.4 | 48.8 | 933.8 | 21.3 | 0 | 213 | proved |
+| Block | RTL | Cells, 1.1 | Cells | Area (um2) | Utilization | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Time (s) | Equivalence |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| admit | 1.2 | 14,568 | 14,644 | 1,702 | 38% | 41.1 | 33.5 | 539.7 | 19.0 | 0 | 581 | proved |
+| pocq | 1.2 | 59,268 | 59,674 | 7,069 | 40% | 106.5 | 40.8 | 563.6 | 19.3 | 0 | 685 | proved |
+| excl | 1.1 | | 14,445 | 1,853 | 42% | 759.6 | 75.0 | 894.0 | 25.4 | 0 | 1,192 | proved |
+| snp | 1.2 | 19,279 | 19,310 | 2,405 | 41% | 644.7 | 39.9 | 842.9 | 19.0 | 0 | 545 | proved |
+| mem | 1.2 | 67,294 | 67,189 | 9,838 | 45% | 155.0 | 46.2 | 589.1 | 19.5 | 0 | 832 | proved |
+| dbuf | 1.2 | 63,910 | 61,538 | 8,512 | 9% | 140.4 | 66.7 | 590.0 | 14.2 | 0 | 706 | proved |
+| amo | 1.1 | | 15,098 | 2,073 | 43% | 832.7 | 36.3 | 923.6 | 18.7 | 0 | 1,398 | proved |
+| pwr | 1.1 | | 763 | 82 | 50% | 951.6 | 74.5 | 1,419.7 | 19.6 | 0 | 184 | proved |
+| regs | 1.2 | 14,500 | 14,656 | 1,868 | 46% | 1,089.9 | 32.8 | 1,452.2 | 19.0 | 0 | 136 | proved |
+| sf_bank | 1.2 | 25,613 | 23,944 | 9,218 | 37% | 215.8 | 58.9 | 633.8 | 18.1 | 0 | 248 | proved |
+| sf_vb | 1.1 | | 7,707 | 975 | 39% | 224.7 | 52.8 | 633.4 | 20.2 | 0 | 237 | proved |
+| link_dat_merge | 1.2 | 54,220 | 55,021 | 6,213 | 31% | 268.4 | 44.8 | 636.8 | 19.6 | 0 | 497 | proved |
+| link_rx_dat | 1.1 | | 7,557 | 943 | 48% | 850.4 | 48.8 | 933.8 | 21.3 | 0 | 213 | proved |
+
+The clock tree builds one tree from the clock port through every gate, and
+the macro clock pins are sinks of it behind their gates. It places them 130
+to 290 ps ahead of the registers at the WC corner, and every path into and
+out of a macro still meets setup and hold (microarchitecture section 13.4).
 
 Every net of every block is routed. The netlist checks ran on the reduced
 netlist of `make synth CFG=reduced` above, with the cell and macro models
