@@ -2629,74 +2629,74 @@ settings change, and its folder must be deleted to run it again otherwise.
 13.4.1 Results
 ~~~~~~~~~~~~~~
 
-The figures below were measured by ``make pnr`` on the RTL of this release,
-with the settings above. Synthesized cells are those of the block's own
-synthesis, and laid-out cells add the clock tree, buffers and hold buffers,
-without fill and tap cells. The laid-out cells of the previous release,
-whose hold uncertainty was 100 ps as for setup, are given beside them.
-Slacks are in ps, and the run time is that of the layout alone on two
-threads of a machine that ran other work beside it.
+The figures below were measured by ``make pnr`` with the settings above.
+The eight blocks whose RTL changed in release 1.2 (``admit``, ``pocq``,
+``snp``, ``mem``, ``dbuf``, ``regs``, ``sf_bank`` and ``link_dat_merge``)
+were laid out on its RTL, beside their laid-out cells of release 1.1. The
+other five keep their figures of release 1.1, on the same RTL, beside
+their laid-out cells of release 1.0, whose hold uncertainty was 100 ps as
+for setup. Synthesized cells are those of the block's own synthesis, and
+laid-out cells add the clock tree, buffers and hold buffers, without fill
+and tap cells. Slacks are in ps, and the run time is that of the layout
+alone on two threads of a machine that ran other work beside it.
 
 ================  ==========  ==========  ==========  =======  =====  ========  =======  ========  =======  ===  ========  =========
 Block             Synth       Laid out,   Laid out    Area     Util   Setup WC  Hold WC  Setup BC  Hold BC  DRC  Time (s)  Equal
-                  cells       1.0         cells       (um2)
+                  cells       before      cells       (um2)
 ================  ==========  ==========  ==========  =======  =====  ========  =======  ========  =======  ===  ========  =========
-admit             11,423      18,332      14,568      1,692    38%    82.2      37.6     564.5     18.8     0    191       proved
-pocq              50,187      81,920      59,268      7,052    40%    64.2      35.9     544.5     18.5     0    1,716     proved
+admit             11,572      14,568      14,644      1,702    38%    41.1      33.5     539.7     19.0     0    581       proved
+pocq              50,473      59,268      59,674      7,069    40%    106.5     40.8     563.6     19.3     0    685       proved
 excl              11,043      26,951      14,445      1,853    42%    759.6     75.0     894.0     25.4     0    1,192     proved
-snp               15,300      33,005      19,279      2,387    41%    684.0     38.6     859.3     19.2     0    186       proved
-mem               42,164      108,512     67,294      9,877    45%    139.0     40.4     592.0     18.4     0    392       proved
-dbuf              39,819      98,590      63,910      8,650    9%     129.1     71.1     644.8     15.7     0    425       proved
+snp               15,324      19,279      19,310      2,405    41%    644.7     39.9     842.9     19.0     0    545       proved
+mem               41,856      67,294      67,189      9,838    45%    155.0     46.2     589.1     19.5     0    832       proved
+dbuf              40,027      63,910      61,538      8,512    9%     140.4     66.7     590.0     14.2     0    706       proved
 amo               11,160      26,975      15,098      2,073    43%    832.7     36.3     923.6     18.7     0    1,398     proved
 pwr               493         1,078       763         82       50%    951.6     74.5     1,419.7   19.6     0    184       proved
-regs              9,458       23,218      14,500      1,793    46%    1,033.0   35.7     1,472.5   16.8     0    241       proved
-sf_bank           19,060      34,111      25,613      9,327    38%    140.8     43.2     595.9     19.4     0    370       proved
+regs              9,870       14,500      14,656      1,868    46%    1,089.9   32.8     1,452.2   19.0     0    136       proved
+sf_bank           19,113      25,613      23,944      9,218    37%    215.8     58.9     633.8     18.1     0    248       proved
 sf_vb             6,892       11,657      7,707       975      39%    224.7     52.8     633.4     20.2     0    237       proved
-link_dat_merge    27,407      86,848      54,220      6,264    31%    195.8     45.5     602.2     19.6     0    489       proved
+link_dat_merge    28,067      54,220      55,021      6,213    31%    268.4     44.8     636.8     19.6     0    497       proved
 link_rx_dat       4,709       12,146      7,557       943      48%    850.4     48.8     933.8     21.3     0    213       proved
 ================  ==========  ==========  ==========  =======  =====  ========  =======  ========  =======  ===  ========  =========
 
 Every net is routed in every block, and the repair after routing was not
-needed in any of them. The blocks were laid out in three groups as the
-RTL of their units became final: the snoop filter, snoop, register, power
-and link blocks first, then ``dbuf``, ``mem`` and ``admit``, then ``pocq``,
-``amo`` and ``excl``. No file that a block reads changed between its run
-and this release. The blocks with macros (``dbuf``, ``sf_bank``) and the
-data merge, which has many ports, have dies sized by their ports, hence
-their lower utilization. The laid-out cells fell by 21% to 46% from the
-previous release, most of it from the hold uncertainty of 30 ps instead of
-100 ps: ``mem`` and ``dbuf``, whose hold buffers had been about half of
-their cells, fell by 38% and 35% with synthesized sizes nearly unchanged.
-The data merge takes its clock at each bit of its per-port gated clock
-port. Two units, ``pocq`` and ``mem``, are laid out whole although their
-synthesized size is above 40,000 cells.
+needed in any of them. The blocks with macros (``dbuf``, ``sf_bank``) and
+the data merge, which has many ports, have dies sized by their ports,
+hence their lower utilization, and ``mem``, which also has macros, is
+sized by utilization. The data merge takes its clock at each bit of its
+per-port gated clock port. Two units, ``pocq`` and ``mem``, are laid out
+whole although their synthesized size is above 40,000 cells. The worst
+setup slack at WC of ``admit`` fell from 82.2 to 41.1 ps, where only the
+round-robin arbiters' pointer changed. That path was not traced.
 
-The clock figures below were measured by ``make pnr`` on ``sf_bank`` and
-``dbuf`` with the RAM clock gates of section 13.1, in runs made after the
-table above. In ``sf_bank`` each of the four macros has a gate of its own,
-and in ``dbuf`` a read gate and a write gate each clock the four macros of
-the row. The tree's sinks are 2,067 registers and 4 macro clock pins in
-``sf_bank``, and 7,800 registers and 8 macro clock pins in ``dbuf``. The
-clock arrival in ps is given in the table below, late at WC and early at BC.
+The clock figures below were measured by ``make pnr`` on the three blocks
+with macros, in the runs of the table above. In ``sf_bank`` each of the
+four macros has a gate of its own, in ``dbuf`` a read gate and a write gate
+each clock the four macros of the row, and in ``mem`` each port's parking
+RAM has a read and a write gate. The clock arrival in ps is given in the
+table below, late at WC and early at BC.
 
 =======  ==========  =============  =============  =============  =============  =============  =============
 Block    Macro       Registers,     Macro pins,    Macro gates,   Registers,     Macro pins,    Macro gates,
          clock pins  WC             WC             WC             BC             BC             BC
 =======  ==========  =============  =============  =============  =============  =============  =============
 sf_bank  4           275.1 - 287.3  130.8 - 146.2  45.5 - 55.8    139.3 - 148.4  68.1 - 75.5    28.4 - 33.0
-dbuf     8           442.0 - 514.4  225.9 - 307.2  107.4 - 107.5  240.8 - 275.9  126.0 - 163.0  69.1 - 69.2
+dbuf     8           390.9 - 444.6  244.9 - 287.5  134.2 - 134.2  211.9 - 244.7  134.5 - 155.9  81.2 - 81.2
+mem      16          353.9 - 375.2  184.6 - 204.2  51.3 - 63.9    177.6 - 200.8  92.6 - 111.8   31.4 - 42.7
 =======  ==========  =============  =============  =============  =============  =============  =============
 
 The worst slack of the two corners at the enables of the macro gates and on
 the paths into and out of the macros is given in the table below, in ps.
-In both blocks the worst hold path at WC runs from a macro output into a
-register, where the early macro clock meets the late register clock.
+In ``sf_bank`` and ``dbuf`` the worst hold path at WC runs from a macro
+output into a register, where the early macro clock meets the late
+register clock.
 
 =======  ============  ===========  ============  ===========  ============  ===========
 Block    Enable setup  Enable hold  Into, setup   Into, hold   Out, setup    Out, hold
 =======  ============  ===========  ============  ===========  ============  ===========
 sf_bank  782.0         152.4        938.3         51.0         314.9         58.9
-dbuf     826.8         187.0        477.2         71.7         706.5         50.9
+dbuf     596.6         198.7        394.1         51.3         713.3         132.5
+mem      587.4         149.1        483.9         41.0         2,004.7       61.7
 =======  ============  ===========  ============  ===========  ============  ===========
 
 13.5 Netlist checks
