@@ -143,9 +143,9 @@ full build.
 | Routed netlists equal to their RTL | proved | 13 of 13 proved | `make pnr-equiv` (run by `make pnr`) |
 | Synthesized reduced netlist runs a top-level test | passes | `test_smoke` passes | `make netlist-sim` |
 | Synthesized reduced netlist out of reset from an unknown start | every control output known | passes | `make netlist-xcheck` |
-| Line and branch coverage of the RTL (Verilator's line and branch points) | at least 90% each | 99.8% of lines (1,925 of 1,929 points), 98.4% of branches (1,204 of 1,224), under Verilator with every test and unit testbench passing; 324 of 383 cover points hit, every hole with its reason | `make coverage` |
+| Line and branch coverage of the RTL (Verilator's line and branch points) | at least 90% each | 99.8% of lines (1,958 of 1,962 points), 98.2% of branches (1,221 of 1,244), under Verilator with every test and unit testbench passing; 338 of 383 cover points hit, every hole with its reason | `make coverage` |
 | Formal properties | proved at small sizes | 54 of 54, of which 6 bounded (depth 7 to 8) in the CAM, snoop-unit and line-buffer proofs | `make formal` |
-| Mutants (deliberate test bugs) | none surviving, at most two waived | 87 rows: 79 killed, 8 proved equivalent (two of them under a stated assumption), none waived, none surviving; 35 of 35 clock-enable faults caught by their hold assertions | `make mutants` |
+| Mutants (deliberate test bugs) | none surviving, at most two waived | 87 rows: 79 killed, 8 proved equivalent (two of them under a stated assumption), none waived, none surviving; 55 of 55 clock-enable faults caught by their hold assertions | `make mutants` |
 
 The single-owner hit is measured on the forwarding snoop and meets its
 limit with no margin. The first 4-way figure is taken with the way count
@@ -290,13 +290,14 @@ data merge at two of its twelve ports), `make pnr-equiv` proves each routed
 block equal to its RTL, and `make netlist-sim` and `make netlist-xcheck`
 run a top-level test and the reset check on the synthesized netlist.
 
-On a shallow clone of the present tree (one commit, no origin to fetch
-from) with eight cores and an empty HOME, `.ci/run` (the packages, then
-the six targets above) took 27 minutes on an otherwise idle machine, and
-every target passed: 202 top-level tests, every unit testbench, 54 of 54
-proofs, the coverage figures above, 87 of 87 mutant rows (79 killed,
-8 proved) and 35 of 35 gating rows. The same run on the code of this tree
-took 53 minutes while a second CI run and seed sweeps loaded the machine.
+On a shallow clone of the RTL and tests of this release (one commit, no
+origin to fetch from) with eight cores and an empty HOME, `.ci/run` (the
+packages, then the six targets above) took 46 minutes while layouts,
+syntheses and seed sweeps loaded the machine, and every target passed: 218
+top-level tests, every unit testbench, 54 of 54 proofs, the coverage
+figures above, 87 of 87 mutant rows (79 killed, 8 proved) and 55 of 55
+gating rows. Release 1.1's tree took 27 minutes on an otherwise idle
+machine. The time on an idle machine was not measured for this release.
 
 The tools needed are Verilator, slang, Yosys with eqy and SymbiYosys, the
 team's simulator and synthesis tools (see `tools/README.rst`), and the
