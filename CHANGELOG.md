@@ -10,12 +10,14 @@ line buffers' send registers and the SF occupancy flag moved behind gates.
 Of the register bits that stayed on the free-running clock (1,618 in the
 full build of release 1.1), 90 are left: the power manager's, which decide
 when gates open, and the SF read-block registers. The idle power of the
-reduced netlist fell from 30.23 mW to the figure of the README
-(`make power`). The cover holes that no test reached are closed by new
+reduced netlist fell from 30.23 to 6.48 mW and the energy per request
+from 164.1 to 105.9 pJ (`make power`). The cover holes that no test reached are closed by new
 tests, the random modules ran on seeds 25 to 100 under the simulator and
 41 to 60 under Verilator, and the mutant table is killed or proved in full.
-The full build misses the clock after synthesis, which the known issues
-list with its figure.
+The full build misses the clock after synthesis by 99.3 ps, in paths
+that this release did not change, which the known issues list with the
+attempts made at it. The reduced build meets it, and the eight changed
+blocks lay out at both corners with their equivalence proved.
 
 ### Added
 
