@@ -225,8 +225,8 @@ not passed, and named below the table with the result of its run alone.
 |---|---|---|---|---|
 | Release 1.1 | the simulator | 1 to 100 | 300 | 299 |
 | Release 1.1 | Verilator | 1 to 60 | 180 | 178 |
-| Release 1.2 | the simulator | 1 to 10 | SIMRUNS | SIMPASS |
-| Release 1.2 | Verilator | 1 to 10 | VERRUNS | VERPASS |
+| Release 1.2 | the simulator | 1 to 10 | 30 | 30 |
+| Release 1.2 | Verilator | 1 to 10 | 30 | 30 |
 
 On release 1.1, `test_random` on seed 1 under the simulator and
 `test_random` and `test_random_seeds` on seed 35 under Verilator reached
