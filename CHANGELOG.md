@@ -13,7 +13,9 @@ when gates open, and the SF read-block registers. The idle power of the
 reduced netlist fell from 30.23 to 6.48 mW and the energy per request
 from 164.1 to 105.9 pJ (`make power`). The cover holes that no test reached are closed by new
 tests, the random modules ran on seeds 25 to 100 under the simulator and
-41 to 60 under Verilator, and the mutant table is killed or proved in full.
+41 to 60 under Verilator, and on seeds 1 to 10 under both on the RTL of
+this release, with every run passing, and the mutant table is killed or
+proved in full.
 The full build misses the clock after synthesis by 99.3 ps, in paths
 that this release did not change, which the known issues list with the
 attempts made at it. The reduced build meets it, and the eight changed
