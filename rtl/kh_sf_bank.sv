@@ -238,7 +238,7 @@ module kh_sf_bank
   localparam int RAM_BLOCKS = (SF_ROWS + RAM_BLOCK_ROWS - 1) / RAM_BLOCK_ROWS;
 
   function automatic logic [RAM_BLOCKS-1:0] ram_block(input row_t row);
-    return (RAM_BLOCKS > 1) ? RAM_BLOCKS'(1) << (32'(row) / RAM_BLOCK_ROWS) : RAM_BLOCKS'(1);
+    return (RAM_BLOCKS > 1) ? RAM_BLOCKS'(1) << (32'(row) >> $clog2(RAM_BLOCK_ROWS)) : RAM_BLOCKS'(1);
   endfunction
 
   logic [RAM_BLOCKS-1:0] init_block;
