@@ -14,7 +14,8 @@ module kh_dbuf
     output logic          o_alloc_gnt,
     input  logic          i_free_valid,
     input  kh_ctx_t       i_free_ctx,
-    output kh_buf_room_t  [NUM_RN-1:0] o_rn_room,
+    output logic          [NUM_RN-1:0] o_crd_take,
+    output kh_crd_back_t               o_crd_back,
 
     // Data in
     input  logic         [ NUM_RN-1:0] i_dat_valid,
@@ -72,7 +73,8 @@ module kh_dbuf
   localparam int SRC_AMO = NUM_SRC - 1;
   localparam int SRC_W = $clog2(NUM_SRC);
   localparam int CHUNK_BYTES = BE_W / POISON_W;
-  localparam int SHARE_W = $clog2(DBUF_RN_MAX + 1);
+  localparam int SHARE_MAX = 8;
+  localparam int SHARE_W = $clog2(SHARE_MAX + 1);
 
   // Byte source levels, higher wins. Memory data and clean snoop data share
   // the clean level, and only the two levels above it are written to memory.
@@ -279,14 +281,8 @@ module kh_dbuf
     end
   end
 
-  // Room flags per request size
-  always_comb begin
-    for (int p = 0; p < NUM_RN; p++) begin
-      for (int k = 0; k < BUF_ROOM_W; k++) begin
-        o_rn_room[p][k] = int'(share_nxt[p]) + k + 1 <= DBUF_RN_MAX;
-      end
-    end
-  end
+  assign o_crd_take = '0;
+  assign o_crd_back = '0;
 
   // ---------------------------------------------------------------------------
   // Write ingress
@@ -912,7 +908,7 @@ module kh_dbuf
     request_fits = 1'b0;
     for (int p = 0; p < NUM_RN; p++) begin
       if (i_alloc.port == RN_W'(p)) begin
-        request_fits = int'(share_held[p]) + int'(i_alloc.count) <= DBUF_RN_MAX;
+        request_fits = int'(share_held[p]) + int'(i_alloc.count) <= SHARE_MAX;
       end
     end
   end
@@ -924,7 +920,7 @@ module kh_dbuf
 
   for (genvar p = 0; p < NUM_RN; p++) begin : g_share_check
     a_share_bound :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(share_held[p]) <= DBUF_RN_MAX);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(share_held[p]) <= SHARE_MAX);
     a_share_matches_map :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(share_nxt[p]) == map_share[p]);
   end

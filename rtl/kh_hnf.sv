@@ -200,7 +200,9 @@ module kh_hnf
   logic          buf_alloc_valid;
   kh_buf_alloc_t buf_alloc;
   logic          buf_alloc_gnt;
-  kh_buf_room_t  [NUM_RN-1:0] buf_rn_room;
+  logic          [NUM_RN-1:0] buf_crd_room;
+  logic          [NUM_RN-1:0] buf_crd_take;
+  kh_crd_back_t               buf_crd_back;
   logic          buf_free_valid;
   kh_ctx_t       buf_free_ctx;
   logic          buf_send_valid;
@@ -380,6 +382,9 @@ module kh_hnf
     .i_buf_dat_valid      (buf_dat_valid),
     .i_buf_dat_flit       (buf_dat_flit),
     .o_buf_dat_count      (buf_dat_count),
+    .i_buf_crd_take       (buf_crd_take),
+    .i_buf_crd_back       (buf_crd_back),
+    .o_buf_crd_room       (buf_crd_room),
     .i_snp_valid          (snp_valid),
     .i_snp_flit           (snp_flit),
     .o_snp_ready          (snp_ready),
@@ -478,7 +483,7 @@ module kh_hnf
     .o_buf_alloc_valid  (buf_alloc_valid),
     .o_buf_alloc        (buf_alloc),
     .i_buf_alloc_gnt    (buf_alloc_gnt),
-    .i_buf_rn_room      (buf_rn_room),
+    .i_buf_crd_room     (buf_crd_room),
     .o_buf_free_valid   (buf_free_valid),
     .o_buf_free_ctx     (buf_free_ctx),
     .o_buf_send_valid   (buf_send_valid),
@@ -652,7 +657,8 @@ module kh_hnf
     .o_alloc_gnt      (buf_alloc_gnt),
     .i_free_valid     (buf_free_valid),
     .i_free_ctx       (buf_free_ctx),
-    .o_rn_room        (buf_rn_room),
+    .o_crd_take       (buf_crd_take),
+    .o_crd_back       (buf_crd_back),
     .i_dat_valid      (dat_valid),
     .i_dat_flit       (dat_flit),
     .o_dat_ready      (dat_ready),

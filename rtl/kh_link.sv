@@ -96,6 +96,9 @@ module kh_link
     input  logic          [NUM_RN-1:0] i_buf_dat_valid,
     input  kh_dat_flit_t  [NUM_RN-1:0] i_buf_dat_flit,
     output kh_dmt_count_t              o_buf_dat_count,
+    input  logic          [NUM_RN-1:0] i_buf_crd_take,
+    input  kh_crd_back_t               i_buf_crd_back,
+    output logic          [NUM_RN-1:0] o_buf_crd_room,
     input  logic         [NUM_RNF-1:0] i_snp_valid,
     input  kh_snp_flit_t [NUM_RNF-1:0] i_snp_flit,
     output logic         [NUM_RNF-1:0] o_snp_ready,
@@ -912,5 +915,7 @@ module kh_link
                  (o_rn_rxdat_lcrdv == '0) && (o_sn_rxrsp_lcrdv == '0) &&
                  (o_sn_rxdat_lcrdv == '0));
 `endif
+
+  assign o_buf_crd_room = '1;
 
 endmodule

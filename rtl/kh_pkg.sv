@@ -35,7 +35,6 @@ package kh_pkg;
 
   localparam int NUM_DBUF      = 32;
   localparam int DBUF_RESERVE  = 4;
-  localparam int DBUF_RN_MAX   = 8;
   localparam int SN_SLOTS      = 32;
   localparam int SN_WR_RESERVE = 4;
 
@@ -581,19 +580,21 @@ package kh_pkg;
   // Line buffers
   // ---------------------------------------------------------------------------
 
-  // A request without the reserve counts against the share of its
-  // requester port. CopyBacks and back-invalidations take the reserve.
+  // CopyBacks and back-invalidations may take the reserve. A flow that can
+  // send line-buffer data to its requester sets send, and its grant sets
+  // aside BEATS of that requester's DAT credits for the data.
   typedef struct packed {
     kh_ctx_t         ctx;
     logic [1:0]      count;
     logic            use_reserve;
+    logic            send;
     logic [RN_W-1:0] port;
   } kh_buf_alloc_t;
 
-  // Room left in one requester's share, bit k for a request of k + 1 buffers
-  localparam int BUF_ROOM_W = 4;
+  // Reserved DAT credits handed back unused at a free, per RN port
+  localparam int CRD_BACK_W = $clog2(BEATS + 1);
 
-  typedef logic [BUF_ROOM_W-1:0] kh_buf_room_t;
+  typedef logic [NUM_RN-1:0][CRD_BACK_W-1:0] kh_crd_back_t;
 
   typedef struct packed {
     kh_ctx_t         ctx;

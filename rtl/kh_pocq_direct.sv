@@ -34,7 +34,7 @@ module kh_pocq_direct
     output logic                        o_buf_alloc_valid,
     output kh_buf_alloc_t               o_buf_alloc,
     input  logic                        i_buf_alloc_gnt,
-    input  kh_buf_room_t  [ NUM_RN-1:0] i_buf_rn_room,
+    input  logic          [ NUM_RN-1:0] i_buf_crd_room,
 
     input  logic    [NUM_CTX-1:0] i_free_req,
     output logic    [NUM_CTX-1:0] o_free_gnt,
@@ -68,7 +68,7 @@ module kh_pocq_direct
   // flags for four buffers, so the arbiter reads one register per request.
   // The port that asks without the reserve in this cycle has no room in the
   // next, because its grant reaches the flags one cycle later.
-  logic [2**RN_W-1:0][BUF_ROOM_W:0] share_fit;
+  logic [2**RN_W-1:0][3:0] share_fit;
   logic [NUM_CTX-1:0][ 2**RN_W-1:0] ctx_port;
   logic [2**RN_W-1:0]               port_asked;
   logic [NUM_CTX-1:0]               buf_arb_gnt;
@@ -84,7 +84,7 @@ module kh_pocq_direct
     share_fit   = '0;
     direct_room = '0;
     for (int p = 0; p < NUM_RN; p++) begin
-      share_fit[p]   = {i_buf_rn_room[p], 1'b1};
+      share_fit[p]   = {{3{i_buf_crd_room[p]}}, 1'b1};
       direct_room[p] = direct_room_r[p];
     end
   end
@@ -116,11 +116,11 @@ module kh_pocq_direct
     end
     for (int c = 0; c < NUM_TRK; c++) begin
       if (i_alloc_entry[c]) begin
-        ctx_room_nxt[c] = !port_asked[i_alloc_port[c]] && share_fit[i_alloc_port[c]][BUF_ROOM_W-1];
+        ctx_room_nxt[c] = !port_asked[i_alloc_port[c]] && share_fit[i_alloc_port[c]][3];
       end
     end
     for (int p = 0; p < NUM_RN; p++) begin
-      direct_room_nxt[p] = i_buf_rn_room[p][BUF_ROOM_W-1] && !port_asked[p];
+      direct_room_nxt[p] = i_buf_crd_room[p] && !port_asked[p];
     end
   end
 
