@@ -57,7 +57,6 @@ RN-F / RN-I / SN-F ports                         8 / 4 / 2
 SF ways, banks, macros per bank                  16, 4, 4
 Victim buffer entries (``NUM_VB``)               16
 Line buffers (``NUM_DBUF``)                      32
-Line buffers per requester (``DBUF_RN_MAX``)     8
 Outstanding reads and writes per SN-F port       32
 Physical address (``PA_W``)                      44 bits
 Line size                                        64 bytes, two beats
@@ -605,11 +604,11 @@ if it came from that port. ``tgt_id`` is ignored on inbound flits, except on
 a ``DAT_COMP_DATA`` from an RN-F, which is forwarded or dropped by it
 (section 6.8).
 
-RN ports must accept read data and return DAT credits without depending on
-any other channel. Each RN DAT port has a two-beat egress FIFO for the data
-of each SN-F port and one for data from line buffers. A slow RN never delays
-memory data for other requesters, nor line-buffer data for them while at
-most three RNs withhold their credits (section 6.1), and never deadlocks.
+RN ports must grant at least two DAT credits, and accept read data and return
+DAT credits without depending on any other channel. Each RN DAT port has a two-beat egress FIFO for the data
+of each SN-F port and one for data from line buffers. A slow RN delays no
+memory data or line-buffer data sent to other requesters whose requests find
+room in their class (section 6.1), and never deadlocks.
 
 4.2 Link state machine
 ----------------------
@@ -998,28 +997,33 @@ with ``resp_err`` DERR is poisoned in every chunk (section 3.6). A
 Each flow allocates its line buffers at once, when it is active on its line:
 three for an atomic and one for every other flow that needs a buffer. Four
 of the 32 buffers are kept for CopyBacks and back-invalidation writes, which
-may also take any other free buffer. The buffers of every other flow count
-against the share of its requester port, and the flows of one port hold at
-most ``DBUF_RN_MAX`` (8) buffers at once. A flow whose buffers would exceed
-its requester's share waits, never retried, until that requester's flows
-have released buffers, and the flows of other requesters are allocated
-meanwhile. A CopyBack is not counted against any share.
+may also take any other free buffer. A flow that can send line-buffer data to
+its requester (a read whose line passes through a buffer, and AtomicLoad,
+AtomicSwap and AtomicCompare) takes its buffers only together with two of
+that requester's DAT credits, which are then held for that data alone.
+Memory data and forwarded data use only the credits that are not held. A
+flow hands back its unused held credits when it frees its buffers.
+
+A flow that finds too few buffers free waits, never retried. The first flow
+to wait keeps every buffer freed from then on until it fits, and no other
+flow takes them, except a CopyBack or back-invalidation write from the
+reserve. It loses that place only while its requester has no two DAT
+credits free. A flow therefore waits only for flows that held buffers or
+waited before it.
 
 The home node accepts SN-F read data whatever the DAT credits of the RN
-ports. A requester that withholds its DAT credits delays no memory data sent
-to other requesters. While at most three requesters withhold their DAT
-credits, they delay no line-buffer data (snooped dirty data, atomic return
-data, merged data) sent to other requesters, and no flow of another
-requester waits for line buffers that they hold. Their shares hold at most
-24 buffers, so at least four of the 28 buffers outside the reserve are left
-to the other requesters, which is enough for an atomic. With four or more
-withholding requesters, the other requesters' flows may wait for line
-buffers until credits are returned. While a requester withholds, an RN-F
-read that is the only request in flight apart from that requester's, to a
-line on the same SN-F port, completes within twice its unloaded latency
-(from the REQ flit to the second CompData beat, under the conditions of
-section 12.3). Reads served from a line buffer are excluded from this bound,
-because they share the line-buffer read port with every other sender.
+ports. A requester that withholds its DAT credits delays no memory data and
+no line-buffer data (snooped dirty data, atomic return data, merged data)
+sent to other requesters, however many requesters withhold. Its own
+line-buffer flows wait for its credits before they take buffers, so no line
+buffer waits for it. A withholding requester's flows keep their tracker
+entries, so its requests can fill the low class (section 5.3). While a
+requester withholds, an RN-F read that is the only request in flight apart
+from that requester's, to a line on the same SN-F port, completes within
+twice its unloaded latency when its class has a free entry (from the REQ
+flit to the second CompData beat, under the conditions of section 12.3).
+Reads served from a line buffer are excluded from this bound, because they
+share the line-buffer read port with every other sender.
 
 A flow needs at most one data-carrying snoop response, because at most one
 RN-F can hold a line in UC or UD. When a snoop response carries data, the
@@ -1374,9 +1378,9 @@ the cycle of the lookup result. The home node sends the non-forwarding snoop
 of section 6.2 instead when, in that cycle, the requester's forward FIFO has
 no room for another line, another lookup result is given the choice, waiting
 snoops or line-buffer allocations are given their turn, or no line buffer is
-certain to be free within the general buffers and the requester's share
-(section 6.1). A forwarding snoop once chosen is always sent, later if
-another snoop holds the snoop path. The egress of each RN port serves its
+certain to be free within the general buffers, or the requester has no two
+DAT credits free (section 6.1). A forwarding snoop once chosen is always
+sent, later if another snoop holds the snoop path. The egress of each RN port serves its
 forward FIFO, its two DMT FIFOs and the line-buffer data in round-robin
 order.
 
@@ -1772,10 +1776,10 @@ the testbench must accept both.
    * - Line buffers or SN-F slots exhausted
      - Requests are delayed, never retried. Four buffers and four slots per
        SN-F port are kept for CopyBack and back-invalidation writes.
-   * - Requester share of line buffers full
-     - The requester's flows that need buffers are delayed, never retried.
-       Other requesters' flows and CopyBacks are allocated meanwhile
-       (section 6.1).
+   * - Requester's DAT credits all held or withheld
+     - The requester's flows that send line-buffer data wait before they
+       take buffers, never retried. Other requesters' flows are allocated
+       meanwhile (section 6.1).
    * - Ingress FIFO full
      - The requester holds no credit and waits.
    * - Atomic from an RN-F holding the line
