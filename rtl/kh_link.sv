@@ -171,6 +171,9 @@ module kh_link
   logic         [     NUM_RN-1:0]         merge_out_valid;
   kh_dat_flit_t [     NUM_RN-1:0]         merge_out_flit;
   logic         [     NUM_RN-1:0]         merge_out_pop;
+  logic         [     NUM_RN-1:0]         merge_out_reserved;
+  logic         [     NUM_RN-1:0]         merge_unreserved_wait;
+  logic         [     NUM_RN-1:0]         merge_unreserved_ok;
   logic                                   merge_busy;
   logic                                   merge_cg_en;
   logic         [    NUM_RNF-1:0]         fwd_valid;
@@ -388,7 +391,8 @@ module kh_link
     logic                 dat_flitv;
 
     // The port's transmit gate also clocks its output arbiter in the data
-    // merge, which moves only when a beat leaves
+    // merge, which moves only when a beat leaves. The reserved credits of the
+    // DAT channel are on it too, covered by the channel's busy output.
     assign rn_tx_en[n] = rn_tx_active[n] || merge_out_valid[n];
 
     kh_clkgate u_cg_tx (
@@ -430,18 +434,26 @@ module kh_link
     );
 
     kh_link_tx_chan u_tx_rsp (
-        .i_clk      (i_clk),
-        .i_gclk     (rn_tx_gclk[n]),
-        .i_cg_en    (rn_tx_en[n]),
-        .i_rst_n    (i_rst_n),
-        .i_state    (tx_state),
-        .i_lcrdv    (i_rn_txrsp_lcrdv[n]),
-        .i_valid    (rsp_req != '0),
-        .o_ready    (rsp_ready),
-        .o_flitv    (rsp_flitv),
-        .o_return   (tx_return[0]),
-        .o_crd_clear(tx_crd_clear[0]),
-        .o_busy     (tx_busy[0])
+        .i_clk            (i_clk),
+        .i_gclk           (rn_tx_gclk[n]),
+        .i_cg_en          (rn_tx_en[n]),
+        .i_rst_n          (i_rst_n),
+        .i_state          (tx_state),
+        .i_lcrdv          (i_rn_txrsp_lcrdv[n]),
+        .i_valid          (rsp_req != '0),
+        .o_ready          (rsp_ready),
+        .o_flitv          (rsp_flitv),
+        .o_return         (tx_return[0]),
+        .o_crd_clear      (tx_crd_clear[0]),
+        .o_busy           (tx_busy[0]),
+        .i_take           (1'b0),
+        .i_back           ('0),
+        .i_reserved       (1'b0),
+        .i_unreserved_wait(1'b0),
+        /* verilator lint_off PINCONNECTEMPTY */
+        .o_unreserved_ok  (),
+        .o_room           ()
+        /* verilator lint_on PINCONNECTEMPTY */
     );
 
     assign o_admit_rsp_ready[n] = rsp_gnt[0] && rsp_ready;
@@ -459,20 +471,29 @@ module kh_link
       end
     end
 
-    // DAT egress from the merge FIFO
-    kh_link_tx_chan u_tx_dat (
-        .i_clk      (i_clk),
-        .i_gclk     (rn_tx_gclk[n]),
-        .i_cg_en    (rn_tx_en[n]),
-        .i_rst_n    (i_rst_n),
-        .i_state    (tx_state),
-        .i_lcrdv    (i_rn_txdat_lcrdv[n]),
-        .i_valid    (merge_out_valid[n]),
-        .o_ready    (dat_ready),
-        .o_flitv    (dat_flitv),
-        .o_return   (tx_return[1]),
-        .o_crd_clear(tx_crd_clear[1]),
-        .o_busy     (tx_busy[1])
+    // DAT egress from the merge FIFO, with the credits reserved for
+    // line-buffer data. The room flag is the channel's register.
+    kh_link_tx_chan #(
+        .RESERVE(1'b1)
+    ) u_tx_dat (
+        .i_clk            (i_clk),
+        .i_gclk           (rn_tx_gclk[n]),
+        .i_cg_en          (rn_tx_en[n]),
+        .i_rst_n          (i_rst_n),
+        .i_state          (tx_state),
+        .i_lcrdv          (i_rn_txdat_lcrdv[n]),
+        .i_valid          (merge_out_valid[n]),
+        .o_ready          (dat_ready),
+        .o_flitv          (dat_flitv),
+        .o_return         (tx_return[1]),
+        .o_crd_clear      (tx_crd_clear[1]),
+        .o_busy           (tx_busy[1]),
+        .i_take           (i_buf_crd_take[n]),
+        .i_back           (i_buf_crd_back[n]),
+        .i_reserved       (merge_out_reserved[n]),
+        .i_unreserved_wait(merge_unreserved_wait[n]),
+        .o_unreserved_ok  (merge_unreserved_ok[n]),
+        .o_room           (o_buf_crd_room[n])
     );
 
     assign merge_out_pop[n]    = merge_out_valid[n] && dat_ready;
@@ -494,18 +515,26 @@ module kh_link
       logic snp_ready;
 
       kh_link_tx_chan u_tx_snp (
-          .i_clk      (i_clk),
-          .i_gclk     (rn_tx_gclk[n]),
-          .i_cg_en    (rn_tx_en[n]),
-          .i_rst_n    (i_rst_n),
-          .i_state    (tx_state),
-          .i_lcrdv    (i_rnf_txsnp_lcrdv[n]),
-          .i_valid    (i_snp_valid[n]),
-          .o_ready    (snp_ready),
-          .o_flitv    (o_rnf_txsnp_flitv[n]),
-          .o_return   (tx_return[2]),
-          .o_crd_clear(tx_crd_clear[2]),
-          .o_busy     (tx_busy[2])
+          .i_clk            (i_clk),
+          .i_gclk           (rn_tx_gclk[n]),
+          .i_cg_en          (rn_tx_en[n]),
+          .i_rst_n          (i_rst_n),
+          .i_state          (tx_state),
+          .i_lcrdv          (i_rnf_txsnp_lcrdv[n]),
+          .i_valid          (i_snp_valid[n]),
+          .o_ready          (snp_ready),
+          .o_flitv          (o_rnf_txsnp_flitv[n]),
+          .o_return         (tx_return[2]),
+          .o_crd_clear      (tx_crd_clear[2]),
+          .o_busy           (tx_busy[2]),
+          .i_take           (1'b0),
+          .i_back           ('0),
+          .i_reserved       (1'b0),
+          .i_unreserved_wait(1'b0),
+          /* verilator lint_off PINCONNECTEMPTY */
+          .o_unreserved_ok  (),
+          .o_room           ()
+          /* verilator lint_on PINCONNECTEMPTY */
       );
 
       assign o_snp_ready[n] = snp_ready;
@@ -576,25 +605,28 @@ module kh_link
       .PORTS  (NUM_RN),
       .DEPTH  (DMT_DEPTH)
   ) u_dat_merge (
-      .i_clk      (i_clk),
-      .i_gclk     (rn_tx_gclk),
-      .i_cg_en    (rn_tx_en),
-      .i_rst_n    (i_rst_n),
-      .i_buf_valid(i_buf_dat_valid),
-      .i_buf_flit (i_buf_dat_flit),
-      .o_buf_count(o_buf_dat_count),
-      .i_dir_valid(i_mem_dat_valid),
-      .i_dir_flit (i_mem_dat_flit),
-      .o_dir_count(o_mem_dat_count),
-      .i_fwd_valid(fwd_valid),
-      .i_fwd_flit (fwd_flit),
-      .o_fwd_ready(fwd_ready),
-      .o_fwd_pop  (o_fwd_pop),
-      .o_valid    (merge_out_valid),
-      .o_flit     (merge_out_flit),
-      .i_pop      (merge_out_pop),
-      .o_busy     (merge_busy),
-      .o_cg_en    (merge_cg_en)
+      .i_clk            (i_clk),
+      .i_gclk           (rn_tx_gclk),
+      .i_cg_en          (rn_tx_en),
+      .i_rst_n          (i_rst_n),
+      .i_buf_valid      (i_buf_dat_valid),
+      .i_buf_flit       (i_buf_dat_flit),
+      .o_buf_count      (o_buf_dat_count),
+      .i_dir_valid      (i_mem_dat_valid),
+      .i_dir_flit       (i_mem_dat_flit),
+      .o_dir_count      (o_mem_dat_count),
+      .i_fwd_valid      (fwd_valid),
+      .i_fwd_flit       (fwd_flit),
+      .o_fwd_ready      (fwd_ready),
+      .o_fwd_pop        (o_fwd_pop),
+      .o_valid          (merge_out_valid),
+      .o_flit           (merge_out_flit),
+      .o_reserved       (merge_out_reserved),
+      .o_unreserved_wait(merge_unreserved_wait),
+      .i_unreserved_ok  (merge_unreserved_ok),
+      .i_pop            (merge_out_pop),
+      .o_busy           (merge_busy),
+      .o_cg_en          (merge_cg_en)
   );
 
   // ---------------------------------------------------------------------------
@@ -739,18 +771,26 @@ module kh_link
     // The memory request leaves in the cycle it is accepted, with no register
     // on the way, to hold the read latency budget.
     kh_link_tx_chan u_tx_req (
-        .i_clk      (i_clk),
-        .i_gclk     (sn_tx_gclk[k]),
-        .i_cg_en    (sn_tx_active[k]),
-        .i_rst_n    (i_rst_n),
-        .i_state    (tx_state),
-        .i_lcrdv    (i_sn_txreq_lcrdv[k]),
-        .i_valid    (i_sn_req_valid[k]),
-        .o_ready    (req_ready),
-        .o_flitv    (o_sn_txreq_flitv[k]),
-        .o_return   (tx_return[0]),
-        .o_crd_clear(tx_crd_clear[0]),
-        .o_busy     (tx_busy[0])
+        .i_clk            (i_clk),
+        .i_gclk           (sn_tx_gclk[k]),
+        .i_cg_en          (sn_tx_active[k]),
+        .i_rst_n          (i_rst_n),
+        .i_state          (tx_state),
+        .i_lcrdv          (i_sn_txreq_lcrdv[k]),
+        .i_valid          (i_sn_req_valid[k]),
+        .o_ready          (req_ready),
+        .o_flitv          (o_sn_txreq_flitv[k]),
+        .o_return         (tx_return[0]),
+        .o_crd_clear      (tx_crd_clear[0]),
+        .o_busy           (tx_busy[0]),
+        .i_take           (1'b0),
+        .i_back           ('0),
+        .i_reserved       (1'b0),
+        .i_unreserved_wait(1'b0),
+        /* verilator lint_off PINCONNECTEMPTY */
+        .o_unreserved_ok  (),
+        .o_room           ()
+        /* verilator lint_on PINCONNECTEMPTY */
     );
 
     assign o_sn_req_ready[k] = req_ready;
@@ -766,18 +806,26 @@ module kh_link
     end
 
     kh_link_tx_chan u_tx_dat (
-        .i_clk      (i_clk),
-        .i_gclk     (sn_tx_gclk[k]),
-        .i_cg_en    (sn_tx_active[k]),
-        .i_rst_n    (i_rst_n),
-        .i_state    (tx_state),
-        .i_lcrdv    (i_sn_txdat_lcrdv[k]),
-        .i_valid    (i_sn_dat_valid[k]),
-        .o_ready    (dat_ready),
-        .o_flitv    (o_sn_txdat_flitv[k]),
-        .o_return   (tx_return[1]),
-        .o_crd_clear(tx_crd_clear[1]),
-        .o_busy     (tx_busy[1])
+        .i_clk            (i_clk),
+        .i_gclk           (sn_tx_gclk[k]),
+        .i_cg_en          (sn_tx_active[k]),
+        .i_rst_n          (i_rst_n),
+        .i_state          (tx_state),
+        .i_lcrdv          (i_sn_txdat_lcrdv[k]),
+        .i_valid          (i_sn_dat_valid[k]),
+        .o_ready          (dat_ready),
+        .o_flitv          (o_sn_txdat_flitv[k]),
+        .o_return         (tx_return[1]),
+        .o_crd_clear      (tx_crd_clear[1]),
+        .o_busy           (tx_busy[1]),
+        .i_take           (1'b0),
+        .i_back           ('0),
+        .i_reserved       (1'b0),
+        .i_unreserved_wait(1'b0),
+        /* verilator lint_off PINCONNECTEMPTY */
+        .o_unreserved_ok  (),
+        .o_room           ()
+        /* verilator lint_on PINCONNECTEMPTY */
     );
 
     assign o_sn_dat_ready[k] = dat_ready;
@@ -915,7 +963,5 @@ module kh_link
                  (o_rn_rxdat_lcrdv == '0) && (o_sn_rxrsp_lcrdv == '0) &&
                  (o_sn_rxdat_lcrdv == '0));
 `endif
-
-  assign o_buf_crd_room = '1;
 
 endmodule

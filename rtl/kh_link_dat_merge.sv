@@ -26,6 +26,9 @@ module kh_link_dat_merge #(
     output logic                 [  PORTS-1:0]                       o_fwd_pop,
     output logic                 [  PORTS-1:0]                       o_valid,
     output kh_pkg::kh_dat_flit_t [  PORTS-1:0]                       o_flit,
+    output logic                 [  PORTS-1:0]                       o_reserved,
+    output logic                 [  PORTS-1:0]                       o_unreserved_wait,
+    input  logic                 [  PORTS-1:0]                       i_unreserved_ok,
     input  logic                 [  PORTS-1:0]                       i_pop,
     output logic                                                     o_busy,
     output logic                                                     o_cg_en
@@ -42,7 +45,10 @@ module kh_link_dat_merge #(
 
   // Every source pushes only into a FIFO of its own that it has counted room
   // in, so it is never stalled by another source or by a slow port. The line
-  // buffers have one input per port for the same reason.
+  // buffers have one input per port for the same reason. Line-buffer data
+  // leaves on the port's reserved DAT credits, and memory and forwarded data
+  // only while the transmit channel's registered flag says that unreserved
+  // credits are spare.
 
   // ---------------------------------------------------------------------------
   // Routing by target
@@ -220,16 +226,18 @@ module kh_link_dat_merge #(
     assign o_fwd_pop[p] = queue_pop[QUEUE_FWD];
 
     // Output
-    assign queue_valid[p] = ~queue_empty;
-
+    logic [ QUEUES-1:0] queue_req;
     logic [QUEUE_W-1:0] queue_pick;
+
+    assign queue_valid[p] = ~queue_empty;
+    assign queue_req      = queue_valid[p] & {{(QUEUES - 1){i_unreserved_ok[p]}}, 1'b1};
 
     kh_rr_arb #(
         .N(QUEUES)
     ) u_out_arb (
         .i_clk    (i_gclk[p]),
         .i_rst_n  (i_rst_n),
-        .i_req    (queue_valid[p]),
+        .i_req    (queue_req),
         .i_advance(i_pop[p]),
         .o_gnt    (queue_gnt),
         .o_gnt_idx(queue_pick)
@@ -245,8 +253,10 @@ module kh_link_dat_merge #(
       end
     end
 
-    assign queue_pop  = i_pop[p] ? queue_gnt : '0;
-    assign o_valid[p] = (queue_valid[p] != '0);
+    assign queue_pop            = i_pop[p] ? queue_gnt : '0;
+    assign o_valid[p]           = (queue_req != '0);
+    assign o_reserved[p]        = queue_gnt[0];
+    assign o_unreserved_wait[p] = (queue_valid[p][QUEUES-1:1] != '0);
   end
 
   always_comb begin
@@ -283,6 +293,13 @@ module kh_link_dat_merge #(
   for (genvar p = 0; p < PORTS; p++) begin : g_port_check
     a_pop_valid :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop[p] |-> o_valid[p]);
+    a_pop_unreserved :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_pop[p] && !o_reserved[p]) |-> i_unreserved_ok[p])
+    else $error("memory or forwarded data leaves without spare unreserved credits");
+    c_reserved_passes :
+    cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_pop[p] && o_reserved[p] && o_unreserved_wait[p] && !i_unreserved_ok[p]);
 
     // Each FIFO moves only on its own push or pop, the forward arbiter on a
     // forward push and the output arbiter on a pop
