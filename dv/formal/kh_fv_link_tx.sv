@@ -3,13 +3,19 @@
 // =============================================================================
 
 module kh_fv_link_tx #(
-    parameter string PROPERTY = "all"
+    parameter string PROPERTY = "all",
+    parameter bit    RESERVE  = 1'b0
 ) (
-    input logic i_clk,
-    input logic i_stop,
-    input logic i_ack_change,
-    input logic i_grant,
-    input logic i_valid
+    input logic                          i_clk,
+    input logic                          i_stop,
+    input logic                          i_ack_change,
+    input logic                          i_grant,
+    input logic                          i_valid,
+    input logic                          i_take,
+    input logic                          i_push,
+    input logic [kh_pkg::CRD_BACK_W-1:0] i_back,
+    input logic                          i_other,
+    input logic                          i_pick
 );
 
   import kh_pkg::*;
@@ -40,6 +46,7 @@ module kh_fv_link_tx #(
   logic [CRD_W-1:0] granted_r;
   logic             lcrdv;
   logic             flitv;
+  logic             crd_return;
 
   assign lcrdv = i_grant && req && ack_r && (granted_r != CRD_W'(LINK_CREDITS_MAX));
 
@@ -59,12 +66,69 @@ module kh_fv_link_tx #(
   logic valid_q;
   logic ready;
   logic ready_q;
+  logic plain_valid;
 
   always_ff @(posedge i_clk) begin
     valid_q <= valid;
     ready_q <= ready;
   end
-  assign valid = i_valid || (rst_n && !init_q && valid_q && !ready_q);
+  assign plain_valid = i_valid || (rst_n && !init_q && valid_q && !ready_q);
+
+  // ---------------------------------------------------------------------------
+  // Line buffers, tracker and merge of a reserved channel
+  // ---------------------------------------------------------------------------
+
+  // The tracker takes only on the room flag of one or two cycles before,
+  // and at most once in three cycles. The line buffers owe BEATS beats per take,
+  // move owed beats into the merge FIFO and hand back beats still owed. The
+  // merge offers line-buffer data whenever it holds some, and other data
+  // only on the channel's flag, picking either when both wait.
+  localparam int OWED_W = CRD_W + 1;
+
+  logic                  room;
+  logic                  unreserved_ok;
+  logic                  room_d1;
+  logic                  room_d2;
+  logic                  take;
+  logic                  take_d1;
+  logic                  take_d2;
+  logic [    OWED_W-1:0] owed_r;
+  logic [           1:0] fifo_r;
+  logic                  push;
+  logic [CRD_BACK_W-1:0] back;
+  logic                  reserved_wait;
+  logic                  other_ready;
+  logic                  reserved;
+  logic                  popped;
+
+  assign take = RESERVE && rst_n && i_take && (room_d1 || room_d2) && !take_d1 && !take_d2;
+  assign push = i_push && (owed_r != '0) && (fifo_r != 2'(BEATS));
+  assign back = ((OWED_W'(i_back) + OWED_W'(push) <= owed_r) && (int'(i_back) <= BEATS)) ?
+                i_back : '0;
+
+  assign reserved_wait = (fifo_r != '0);
+  assign other_ready   = i_other && unreserved_ok;
+  assign reserved      = reserved_wait && (!other_ready || i_pick);
+  assign valid         = RESERVE ? (reserved_wait || other_ready) : plain_valid;
+  assign popped        = flitv && !crd_return && reserved;
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      room_d1 <= 1'b0;
+      room_d2 <= 1'b0;
+      take_d1 <= 1'b0;
+      take_d2 <= 1'b0;
+      owed_r  <= '0;
+      fifo_r  <= '0;
+    end else begin
+      room_d1 <= room;
+      room_d2 <= room_d1;
+      take_d1 <= take;
+      take_d2 <= take_d1;
+      owed_r  <= owed_r + (take ? OWED_W'(BEATS) : '0) - OWED_W'(push) - OWED_W'(back);
+      fifo_r  <= fifo_r + 2'(push) - 2'(popped);
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Design
@@ -73,7 +137,6 @@ module kh_fv_link_tx #(
   kh_link_state_e state;
   logic           ctl_busy;
   logic           chan_busy;
-  logic           crd_return;
   logic           crd_clear;
   logic           cg_en;
 
@@ -92,19 +155,27 @@ module kh_fv_link_tx #(
       .o_busy (ctl_busy)
   );
 
-  kh_link_tx_chan u_chan (
-      .i_clk      (i_clk),
-      .i_gclk     (i_clk),
-      .i_cg_en    (cg_en),
-      .i_rst_n    (rst_n),
-      .i_state    (state),
-      .i_lcrdv    (lcrdv),
-      .i_valid    (valid),
-      .o_ready    (ready),
-      .o_flitv    (flitv),
-      .o_return   (crd_return),
-      .o_crd_clear(crd_clear),
-      .o_busy     (chan_busy)
+  kh_link_tx_chan #(
+      .RESERVE(RESERVE)
+  ) u_chan (
+      .i_clk            (i_clk),
+      .i_gclk           (i_clk),
+      .i_cg_en          (cg_en),
+      .i_rst_n          (rst_n),
+      .i_state          (state),
+      .i_lcrdv          (lcrdv),
+      .i_valid          (valid),
+      .o_ready          (ready),
+      .o_flitv          (flitv),
+      .o_return         (crd_return),
+      .o_crd_clear      (crd_clear),
+      .o_busy           (chan_busy),
+      .i_take           (take),
+      .i_back           (back),
+      .i_reserved       (reserved),
+      .i_unreserved_wait(i_other),
+      .o_unreserved_ok  (unreserved_ok),
+      .o_room           (room)
   );
 
   // ---------------------------------------------------------------------------
@@ -178,6 +249,72 @@ module kh_fv_link_tx #(
         assert (u_ctl.req_nxt == u_ctl.req_r);
         assert (u_chan.crd_nxt == u_chan.crd_r);
         assert (state == u_chan.state_r);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reserved channel properties
+  // ---------------------------------------------------------------------------
+
+  // Reserved plus promised credits exceed the held credits only after a
+  // credit return, until enough credits have come back
+  logic lost_r;
+  logic over;
+
+  if (RESERVE) begin : g_over
+    assign over = !u_chan.g_reserve.spare_min[0];
+  end else begin : g_no_over
+    assign over = 1'b0;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) lost_r <= 1'b0;
+    else lost_r <= (lost_r && over) || crd_return;
+  end
+
+  // The reserved count is exactly the beats the line buffers owe and the
+  // beats waiting in the merge, never wraps, and stays within the held
+  // credits while no credit has been returned. Line-buffer data leaves on a
+  // reservation, and other data only on spare credits.
+  if (RESERVE && (PROPERTY == "all" || PROPERTY == "reserve_count")) begin : g_reserve_count
+    always_ff @(posedge i_clk) begin
+      if (rst_n) begin
+        assert (OWED_W'(u_chan.g_reserve.res_r) == owed_r + OWED_W'(fifo_r));
+        assert (int'(u_chan.g_reserve.res_r) <= LINK_CREDITS_MAX);
+        if (!lost_r) assert (!over);
+        if (flitv && !crd_return && reserved) assert (u_chan.g_reserve.res_r != '0);
+        if (flitv && !crd_return && !reserved) assert (u_chan.g_reserve.spare_min[1]);
+      end
+    end
+  end
+
+  // The credit count itself is kept as on a plain channel
+  if (RESERVE && (PROPERTY == "all" || PROPERTY == "reserve_credit")) begin : g_reserve_credit
+    always_ff @(posedge i_clk) begin
+      if (rst_n) begin
+        assert (u_chan.crd_r == granted_r);
+        if (flitv) assert (!crd_clear);
+        if (flitv && !crd_return) assert (state == LINK_RUN);
+        if ((state == LINK_DEACTIVATE) && (u_chan.state_r == LINK_DEACTIVATE) && !crd_clear)
+          assert (crd_return && flitv);
+      end
+    end
+  end
+
+  // Every reservation register holds while the clock enable is low
+  if (RESERVE && (PROPERTY == "all" || PROPERTY == "reserve_cg_hold")) begin : g_reserve_cg_hold
+    always_ff @(posedge i_clk) begin
+      if (rst_n && !cg_en) begin
+        assert (u_chan.g_reserve.res_nxt == u_chan.g_reserve.res_r);
+        assert (u_chan.g_reserve.room_nxt == u_chan.g_reserve.room_r);
+        assert (u_chan.g_reserve.room_q == u_chan.g_reserve.room_r);
+        assert (u_chan.g_reserve.take_q == take);
+        assert (u_chan.g_reserve.open_nxt == u_chan.g_reserve.open_r);
+        assert (u_chan.g_reserve.turn_nxt == u_chan.g_reserve.turn_r);
+        assert (u_chan.g_reserve.given_nxt == u_chan.g_reserve.given_r);
+        assert (u_chan.g_reserve.span_nxt == u_chan.g_reserve.span_r);
+        assert (u_chan.crd_nxt == u_chan.crd_r);
       end
     end
   end
