@@ -1,5 +1,5 @@
 # =============================================================================
-# link.mk  Forward slot and data buffer testbenches of the link
+# link.mk  Forward slot, data buffer and reserved credit testbenches
 # =============================================================================
 
 ifndef SIM_SV
@@ -10,9 +10,11 @@ LINK_TB_F    := dv/unit/link/link.f
 LINK_TB_TOP  := tb_link_fwd
 LINK_DAT_F   := dv/unit/link/link_rx_dat.f
 LINK_DAT_TOP := tb_link_rx_dat
+LINK_RES_F   := dv/unit/link/link_reserve.f
+LINK_RES_TOP := tb_link_reserve
 LINK_SEEDS   ?= 1 2
 LINK_OUT     := $(or $(BUILD),build)/unit/link
-LINK_RUNS    := $(foreach s,$(LINK_SEEDS),fwd_$(s) rx_dat_$(s))
+LINK_RUNS    := $(foreach s,$(LINK_SEEDS),fwd_$(s) rx_dat_$(s) reserve_$(s))
 
 .PHONY: test-link
 
@@ -37,4 +39,12 @@ $(LINK_OUT)/rx_dat_%.ok: FORCE
 	$(call SIM_SV,$(LINK_DAT_F),$(LINK_DAT_TOP),$*) +seed=$* > $(LINK_OUT)/rx_dat_$*.log 2>&1 \
 	  || { tail -20 $(LINK_OUT)/rx_dat_$*.log; exit 1; }
 	@grep -Eq "^[0-9]+ passed, 0 failed" $(LINK_OUT)/rx_dat_$*.log || { tail -20 $(LINK_OUT)/rx_dat_$*.log; exit 1; }
+	@touch $@
+
+$(LINK_OUT)/reserve_%.ok: FORCE
+	@mkdir -p $(LINK_OUT)
+	@rm -f $@
+	$(call SIM_SV,$(LINK_RES_F),$(LINK_RES_TOP),$*) +seed=$* > $(LINK_OUT)/reserve_$*.log 2>&1 \
+	  || { tail -20 $(LINK_OUT)/reserve_$*.log; exit 1; }
+	@grep -Eq "^[0-9]+ passed, 0 failed" $(LINK_OUT)/reserve_$*.log || { tail -20 $(LINK_OUT)/reserve_$*.log; exit 1; }
 	@touch $@
