@@ -182,7 +182,6 @@ module tb_link_reserve;
   int    buf_seen_seq [NUM_RN];
   int    mem_beats    [NUM_RN];
   int    buf_beats    [NUM_RN];
-  int    last_mem_at  [NUM_RN];
   int    first_buf_at [NUM_RN];
   int    first_mem_at [NUM_RN];
   int    mem_rr;
@@ -365,7 +364,6 @@ module tb_link_reserve;
             mem_seen_seq[p]++;
             mem_beats[p]++;
             if (first_mem_at[p] < 0) first_mem_at[p] = cycle;
-            last_mem_at[p] = cycle;
           end
           granted[p]--;
         end
@@ -576,6 +574,7 @@ module tb_link_reserve;
     i_quiesce = 1'b1;
     wait_cycles(40);
     check(o_rn_tx_link[p] == LINK_STOP, "port 4: transmit link not stopped");
+    check(returned[p] >= 2, $sformatf("port 4: %0d credits returned by flits", returned[p]));
     check(granted[p] == 0, $sformatf("port 4: %0d credits kept in STOP", granted[p]));
     check(int'(res_seen[p]) == BEATS, "port 4: reservation lost over the stop");
     check(!o_buf_crd_room[p], "port 4: room offered in STOP");
