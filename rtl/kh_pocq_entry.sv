@@ -165,6 +165,16 @@ module kh_pocq_entry
   assign pred_wr_wait   = st_r.ord_pred_valid && !i_pred_wr_done;
   assign pred_comp_wait = st_r.ord_pred_valid && !i_pred_comp_done;
 
+  // Line-buffer data to the requester. A read whose snoop brought no data
+  // frees its buffer before it confirms the read, so its DMT beats never
+  // wait for the DAT credits that the buffer holds.
+  logic send_flow;
+  logic dmt_wait;
+
+  assign send_flow = (st_r.flow inside {FLOW_READ_ONCE, FLOW_READ_SHARED, FLOW_READ_UNIQUE}) ||
+                     (atomic && !amo_store && !st_r.far_exec);
+  assign dmt_wait  = st_r.buf_held && (st_r.dec_action == DEC_CONFIRM);
+
   // ---------------------------------------------------------------------------
   // Requests
   // ---------------------------------------------------------------------------
@@ -197,7 +207,7 @@ module kh_pocq_entry
   assign o_lkup_req = st_r.valid && i_active && st_r.lkup_todo && !store_wait;
   assign o_rd_req = st_r.valid && i_active && st_r.rd_todo && !(atomic && !st_r.buf_held) &&
                     !st_r.rcpt_todo;
-  assign o_dec_req = st_r.valid && st_r.dec_todo && st_r.rd_spec_out;
+  assign o_dec_req = st_r.valid && st_r.dec_todo && st_r.rd_spec_out && !dmt_wait;
   assign o_snp_req = st_r.valid && i_active && st_r.snp_todo && !st_r.buf_todo;
   assign o_buf_req = st_r.valid && i_active && st_r.buf_todo;
   assign o_free_req = st_r.valid && st_r.buf_held && buffer_idle;
@@ -323,6 +333,7 @@ module kh_pocq_entry
     o_buf.ctx         = CTX;
     o_buf.count       = atomic ? 2'd3 : 2'd1;
     o_buf.use_reserve = st_r.buf_reserve;
+    o_buf.send        = send_flow;
     o_buf.port        = st_r.port;
 
     o_send            = '0;
@@ -825,6 +836,17 @@ module kh_pocq_entry
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_snp_gnt |-> o_snp_pend);
   a_buffer_granted_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_buf_gnt |-> o_buf_req);
+
+  // Data sent by DMT needs credits that no buffer holds
+  a_dmt_without_buffer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((o_dec_req && (st_r.dec_action == DEC_CONFIRM)) || (o_rd_req && (st_r.rd_mode == RD_DMT))) |->
+      !st_r.buf_held);
+  a_send_flow_sends :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_send_req |-> send_flow);
+  a_send_flow_fixed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    st_r.valid && $past(st_r.valid) && !$past(i_alloc) |-> $stable(send_flow));
 
   // Grants and awaited answers find the gate open
   a_cg_gnt_open :

@@ -90,6 +90,7 @@ module kh_pocq_victim
     o_buf.ctx         = CTX;
     o_buf.count       = 2'd1;
     o_buf.use_reserve = 1'b1;
+    o_buf.send        = 1'b0;
 
     o_wr              = '0;
     o_wr.ctx          = CTX;
