@@ -666,6 +666,7 @@ module kh_pocq
       .i_ctx_valid      (ctx_valid),
       .i_alloc_entry    (entry_alloc),
       .i_alloc_port     (entry_alloc_port),
+      .i_release        (entry_release),
       .i_snp_req        (snp_req),
       .i_snp_pay        (snp_pay),
       .o_snp_gnt        (snp_gnt),

@@ -16,6 +16,7 @@ module kh_pocq_direct
     input logic       [ NUM_CTX-1:0]           i_ctx_valid,
     input logic       [ NUM_TRK-1:0]           i_alloc_entry,
     input logic       [ NUM_TRK-1:0][RN_W-1:0] i_alloc_port,
+    input logic       [ NUM_TRK-1:0]           i_release,
 
     input  logic        [NUM_CTX-1:0] i_snp_req,
     input  kh_snp_req_t [NUM_CTX-1:0] i_snp_pay,
@@ -59,33 +60,38 @@ module kh_pocq_direct
   );
 
   // ---------------------------------------------------------------------------
-  // Requester shares
+  // Credit room
   // ---------------------------------------------------------------------------
 
-  // The line buffers give the room of each share at the start of the next
-  // cycle, leaving out the grant of this cycle. Each context registers the
-  // flag of its own requester and request size, and the direct path the
-  // flags for four buffers, so the arbiter reads one register per request.
-  // The port that asks without the reserve in this cycle has no room in the
-  // next, because its grant reaches the flags one cycle later.
-  logic [2**RN_W-1:0][3:0] share_fit;
-  logic [NUM_CTX-1:0][ 2**RN_W-1:0] ctx_port;
-  logic [2**RN_W-1:0]               port_asked;
+  // A send allocation takes BEATS of its requester's DAT credits with its
+  // buffers. The link's room flag counts every take granted up to the cycle
+  // before, so a port offered a send allocation in this cycle has no room in
+  // the next. Each context registers the room of its own requester, and the
+  // arbiter reads that one register per request. Allocations without send
+  // need no room.
+  logic [ 2**RN_W-1:0]              crd_room;
+  logic [NUM_CTX-1:0][2**RN_W-1:0] ctx_port;
+  logic [NUM_CTX-1:0]               ctx_send;
+  logic [NUM_CTX-1:0]               ctx_reserve;
+  logic [ 2**RN_W-1:0]              port_asked;
   logic [NUM_CTX-1:0]               buf_arb_gnt;
   logic [NUM_CTX-1:0]               ctx_room_nxt;
   logic [NUM_CTX-1:0]               ctx_room_r;
-  logic [ NUM_RN-1:0]               direct_room_nxt;
-  logic [ NUM_RN-1:0]               direct_room_r;
-  logic [2**RN_W-1:0]               direct_room;
   logic [NUM_CTX-1:0]               buf_req_ok;
 
-  // Size 0 always fits. Port numbers past the last RN have no room.
+  // Port numbers past the last RN have no room
   always_comb begin
-    share_fit   = '0;
-    direct_room = '0;
-    for (int p = 0; p < NUM_RN; p++) begin
-      share_fit[p]   = {{3{i_buf_crd_room[p]}}, 1'b1};
-      direct_room[p] = direct_room_r[p];
+    crd_room = '0;
+    for (int p = 0; p < NUM_RN; p++) crd_room[p] = i_buf_crd_room[p];
+  end
+
+  // Send port decode per context
+  always_comb begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      ctx_send[c]    = i_buf_pay[c].send;
+      ctx_reserve[c] = i_buf_pay[c].use_reserve;
+      ctx_port[c]    = '0;
+      if (ctx_send[c]) ctx_port[c][i_buf_pay[c].port] = 1'b1;
     end
   end
 
@@ -94,51 +100,103 @@ module kh_pocq_direct
   // allocation is granted as its context's request.
   always_comb begin
     port_asked = '0;
-    for (int c = 0; c < NUM_CTX; c++) begin
-      ctx_port[c] = '0;
-      if (!i_buf_pay[c].use_reserve) ctx_port[c][i_buf_pay[c].port] = 1'b1;
-      port_asked = port_asked | (buf_arb_gnt[c] ? ctx_port[c] : '0);
-    end
+    for (int c = 0; c < NUM_CTX; c++) port_asked = port_asked | (buf_arb_gnt[c] ? ctx_port[c] : '0);
   end
 
-  // A context's requester and size are fixed for its life, so a flag formed
+  // A context's requester and flow are fixed for its life, so a flag formed
   // while the context was valid still holds for it. An entry being allocated
-  // takes the flag of its new port for three buffers, the most it asks for.
-  // A released context keeps its flag, which no request reads, so the flags
-  // change only while some context is valid.
+  // takes the flag of its new port. A released context keeps its flag, which
+  // no request reads, so the flags change only while some context is valid.
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
       ctx_room_nxt[c] = ctx_room_r[c];
       if (i_ctx_valid[c]) begin
-        ctx_room_nxt[c] = !port_asked[i_buf_pay[c].port] &&
-                          share_fit[i_buf_pay[c].port][{1'b0, i_buf_pay[c].count}];
+        ctx_room_nxt[c] = crd_room[i_buf_pay[c].port] && !port_asked[i_buf_pay[c].port];
       end
     end
     for (int c = 0; c < NUM_TRK; c++) begin
       if (i_alloc_entry[c]) begin
-        ctx_room_nxt[c] = !port_asked[i_alloc_port[c]] && share_fit[i_alloc_port[c]][3];
+        ctx_room_nxt[c] = crd_room[i_alloc_port[c]] && !port_asked[i_alloc_port[c]];
       end
-    end
-    for (int p = 0; p < NUM_RN; p++) begin
-      direct_room_nxt[p] = i_buf_crd_room[p] && !port_asked[p];
     end
   end
 
-  // The shares are empty after reset
   always_ff @(posedge gclk) begin
     if (!i_rst_n) begin
-      ctx_room_r    <= '0;
-      direct_room_r <= '1;
+      ctx_room_r <= '0;
     end else begin
-      ctx_room_r    <= ctx_room_nxt;
-      direct_room_r <= direct_room_nxt;
+      ctx_room_r <= ctx_room_nxt;
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // First waiter
+  // ---------------------------------------------------------------------------
+
+  // The first allocation without the reserve that the line buffers refuse
+  // becomes the waiter. While it waits, only it and the reserve users are
+  // offered, so the buffers freed meanwhile stay for it. Only entries
+  // allocate without the reserve. A send waiter that loses its credit room
+  // gives up its place, because it could not be offered.
+  logic               wait_any_r;
+  logic [NUM_TRK-1:0] wait_ctx_r;
+  logic [   RN_W-1:0] wait_port_r;
+  logic               wait_send_r;
+  logic [NUM_CTX-1:0] wait_mask;
+  logic               wait_refused;
+  logic               wait_set;
+  logic               wait_gnt;
+  logic               wait_room_lost;
+  logic               wait_release;
+  logic               wait_clear;
+
+  assign wait_refused   = o_buf_alloc_valid && !i_buf_alloc_gnt &&
+                          ((buf_arb_gnt[NUM_TRK-1:0] & ~ctx_reserve[NUM_TRK-1:0]) != '0);
+  assign wait_set       = !wait_any_r && wait_refused;
+  assign wait_gnt       = (o_buf_gnt[NUM_TRK-1:0] & wait_ctx_r) != '0;
+  assign wait_room_lost = wait_send_r && !crd_room[wait_port_r];
+  assign wait_release   = (i_release & wait_ctx_r) != '0;
+  assign wait_clear     = wait_any_r && (wait_gnt || wait_room_lost || wait_release);
+
+  always_ff @(posedge gclk) begin
+    if (!i_rst_n) begin
+      wait_any_r <= 1'b0;
+    end else if (wait_set || wait_clear) begin
+      wait_any_r <= wait_set;
+    end
+  end
+
+  always_ff @(posedge gclk) begin
+    if (wait_set) begin
+      wait_ctx_r  <= buf_arb_gnt[NUM_TRK-1:0];
+      wait_port_r <= o_buf_alloc.port;
+      wait_send_r <= o_buf_alloc.send;
+    end
+  end
+
+  assign wait_mask = {{(NUM_CTX - NUM_TRK) {1'b0}}, wait_ctx_r};
 
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
-      buf_req_ok[c] = i_buf_req[c] && (i_buf_pay[c].use_reserve || ctx_room_r[c]);
+      buf_req_ok[c] = i_buf_req[c] &&
+                      (ctx_reserve[c] || ((!ctx_send[c] || ctx_room_r[c]) &&
+                                          (!wait_any_r || wait_mask[c])));
     end
+  end
+
+  // Send requests that may be offered in this cycle, per port. The direct
+  // allocation of this cycle is one of them.
+  logic [2**RN_W-1:0] port_offer;
+  logic               dbuf_valid_r;
+  logic               dbuf_send_r;
+  logic [   RN_W-1:0] dbuf_port;
+
+  always_comb begin
+    port_offer = '0;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      port_offer = port_offer | (buf_req_ok[c] ? ctx_port[c] : '0);
+    end
+    if (dbuf_valid_r && dbuf_send_r) port_offer[dbuf_port] = 1'b1;
   end
 
   // ---------------------------------------------------------------------------
@@ -192,17 +250,23 @@ module kh_pocq_direct
 
   // The allocation is granted without waiting for the line buffers. The
   // tracker is the only allocator, so it counts the buffers in use itself and
-  // decides only when the grant one cycle later is certain. The requester's
-  // share must have room for an engine grant of this cycle as well. After a
-  // decision that passed over waiting engine requests the path stands aside
-  // for one cycle, so a stream of results cannot starve a back-invalidation.
+  // decides only when the grant one cycle later is certain. A send
+  // allocation also needs the requester's credit room in this cycle and no
+  // send request of that port that may be offered in it, to keep one take
+  // per port every other cycle. Nothing is bound while a waiter is set.
+  // After a decision that passed over waiting engine requests the path
+  // stands aside for one cycle, so a stream of results cannot starve a
+  // back-invalidation.
   logic snp_yield_r;
   logic buf_yield_r;
   logic buf_room;
-  logic share_room;
+  logic direct_send;
+  logic direct_crd;
 
-  assign share_room = direct_room[direct_port];
-  assign decide_buf = direct_any && direct_snp.buffer && buf_room && share_room && !buf_yield_r;
+  assign direct_send = (direct_onehot[NUM_TRK-1:0] & ctx_send[NUM_TRK-1:0]) != '0;
+  assign direct_crd  = !direct_send || (crd_room[direct_port] && !port_offer[direct_port]);
+  assign decide_buf  = direct_any && direct_snp.buffer && buf_room && direct_crd && !wait_any_r &&
+                       !buf_yield_r;
   assign decide_snp = direct_any && !snp_yield_r && (!direct_snp.buffer || decide_buf);
 
   // ---------------------------------------------------------------------------
@@ -211,7 +275,6 @@ module kh_pocq_direct
 
   logic                snp_hold_r;
   logic                dsnp_valid_r;
-  logic                dbuf_valid_r;
   logic [ NUM_CTX-1:0] direct_onehot_r;
   kh_snp_req_t         dsnp_pay_r;
   logic [ NUM_TRK-1:0] fwd_take_r;
@@ -240,6 +303,7 @@ module kh_pocq_direct
       dsnp_pay_r.targets    <= direct_snp.targets;
       dsnp_pay_r.fwd_port   <= direct_port;
       dsnp_pay_r.fwd_txn_id <= direct_res.carry.fwd_txn_id;
+      dbuf_send_r           <= direct_send;
     end
   end
 
@@ -249,6 +313,7 @@ module kh_pocq_direct
   assign snp_first  = snp_direct ? direct_onehot_r : '0;
   assign buf_first  = dbuf_valid_r ? direct_onehot_r : '0;
   assign o_fwd_take = fwd_take_r;
+  assign dbuf_port  = dsnp_pay_r.fwd_port;
 
   always_ff @(posedge gclk) begin
     if (!i_rst_n) begin
@@ -343,8 +408,9 @@ module kh_pocq_direct
   // ---------------------------------------------------------------------------
 
   // A refused allocation still moves the pointer, so a request that may use
-  // the reserve is never stuck behind one that may not. A request whose
-  // requester has no room in its share is passed over.
+  // the reserve is never stuck behind one that may not. A send request whose
+  // requester has no credit room is passed over, and while a waiter is set,
+  // so is every other request without the reserve.
   logic [  CTX_W-1:0] buf_idx;
   logic [NUM_CTX-1:0] free_arb_gnt;
   logic [  CTX_W-1:0] free_idx;
@@ -369,6 +435,7 @@ module kh_pocq_direct
       o_buf_alloc       = '0;
       o_buf_alloc.ctx   = dsnp_pay_r.ctx;
       o_buf_alloc.count = 2'd1;
+      o_buf_alloc.send  = dbuf_send_r;
       o_buf_alloc.port  = dsnp_pay_r.fwd_port;
     end
   end
@@ -469,7 +536,12 @@ module kh_pocq_direct
     a_room_same_request :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ctx_room_r[c] && i_ctx_valid[c] && $past(i_ctx_valid[c]) |->
-        $stable(i_buf_pay[c].port) && $stable(i_buf_pay[c].count));
+        $stable(i_buf_pay[c].port) && $stable(i_buf_pay[c].count) && $stable(i_buf_pay[c].send));
+  end
+  for (genvar c = NUM_TRK; c < NUM_CTX; c++) begin : g_victim_reserve_assert
+    a_victim_reserve :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_buf_req[c] |-> i_buf_pay[c].use_reserve && !i_buf_pay[c].send);
   end
   for (genvar c = 0; c < NUM_TRK; c++) begin : g_room_alloc_assert
     a_room_alloc_port :
@@ -479,11 +551,62 @@ module kh_pocq_direct
   a_direct_asks_port :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     dbuf_valid_r |-> !i_buf_pay[buf_idx].use_reserve &&
-      (i_buf_pay[buf_idx].port == dsnp_pay_r.fwd_port));
+      (i_buf_pay[buf_idx].port == dsnp_pay_r.fwd_port) &&
+      (i_buf_pay[buf_idx].send == dbuf_send_r));
   a_asked_port :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    port_asked == ((o_buf_alloc_valid && !o_buf_alloc.use_reserve) ?
+    port_asked == ((o_buf_alloc_valid && o_buf_alloc.send) ?
                    (2 ** RN_W)'(1) << o_buf_alloc.port : '0));
+
+  // Credit room: a send allocation follows a cycle with room and no send
+  // allocation of its port
+  logic [2**RN_W-1:0] crd_room_q;
+
+  always_ff @(posedge i_clk) crd_room_q <= crd_room;
+
+  a_send_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_buf_alloc_valid && o_buf_alloc.send |-> crd_room_q[o_buf_alloc.port]);
+  a_send_spaced :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_buf_alloc_valid && o_buf_alloc.send |=>
+      !(o_buf_alloc_valid && o_buf_alloc.send && (o_buf_alloc.port == $past(o_buf_alloc.port))));
+  a_send_not_reserve :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_buf_alloc_valid |-> !(o_buf_alloc.send && o_buf_alloc.use_reserve));
+
+  // First waiter
+  function automatic int wait_index(input logic [NUM_TRK-1:0] onehot);
+    for (int c = 0; c < NUM_TRK; c++) if (onehot[c]) return c;
+    return 0;
+  endfunction
+
+  a_waiter_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    wait_any_r && o_buf_alloc_valid && !o_buf_alloc.use_reserve |->
+      (buf_arb_gnt[NUM_TRK-1:0] & wait_ctx_r) != '0)
+  else $error("an allocation without the reserve was offered past the waiter");
+  a_waiter_alone_granted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    wait_any_r && o_buf_alloc_valid && i_buf_alloc_gnt && !o_buf_alloc.use_reserve |-> wait_gnt);
+  a_waiter_requesting :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    wait_any_r |-> $onehot(wait_ctx_r) &&
+      ((wait_ctx_r & i_ctx_valid[NUM_TRK-1:0] & i_buf_req[NUM_TRK-1:0]) != '0));
+  a_waiter_request_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    wait_any_r |-> !i_buf_pay[wait_index(wait_ctx_r)].use_reserve &&
+      (i_buf_pay[wait_index(wait_ctx_r)].port == wait_port_r) &&
+      (i_buf_pay[wait_index(wait_ctx_r)].send == wait_send_r));
+  a_waiter_no_decision :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(wait_set && decide_buf));
+
+  // The line buffers refuse only what the tracker's own count cannot fit
+  a_refusal_counted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_buf_alloc_valid && !o_buf_alloc.use_reserve |->
+      (i_buf_alloc_gnt == (int'(buf_used_nxt) + int'(o_buf_alloc.count) <=
+                           NUM_DBUF - DBUF_RESERVE)));
   a_direct_buffer_granted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) dbuf_valid_r |-> i_buf_alloc_gnt);
   a_direct_ctx_entry :
@@ -523,9 +646,11 @@ module kh_pocq_direct
     ((i_snp_req | i_buf_req | i_free_req) != '0) |-> i_cg_en)
   else $error("snoop and buffer arbiters move with their clock enable low");
   a_cg_hold_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ((ctx_room_nxt != ctx_room_r) || (direct_room_nxt != direct_room_r)) |-> i_cg_en)
-  else $error("share room flags change with their clock enable low");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (ctx_room_nxt != ctx_room_r) |-> i_cg_en)
+  else $error("credit room flags change with their clock enable low");
+  a_cg_hold_waiter :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (wait_set || wait_clear) |-> i_cg_en)
+  else $error("first waiter changes with its clock enable low");
   a_cg_hold_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ((i_fwd_pop != '0) || (i_fwd_cancel != '0) || (buf_used_nxt != buf_used_r) ||
