@@ -12,6 +12,7 @@ module tb_pocq;
   localparam int WR_LAT  = 5;
   localparam int AMO_LAT = 4;
   localparam int TIMEOUT = 3000;
+  localparam int CRD_DEFAULT = 16;
 
   logic i_clk = 1'b0;
   logic i_rst_n;
@@ -63,7 +64,7 @@ module tb_pocq;
   logic                        buf_alloc_valid;
   kh_buf_alloc_t               buf_alloc;
   logic                        buf_alloc_gnt;
-  kh_buf_room_t   [NUM_RN-1:0] buf_rn_room;
+  logic [NUM_RN-1:0]           buf_crd_room;
   logic                        buf_free_valid;
   kh_ctx_t                     buf_free_ctx;
   logic                        buf_send_valid;
@@ -139,7 +140,7 @@ module tb_pocq;
     .o_buf_alloc_valid  (buf_alloc_valid),
     .o_buf_alloc        (buf_alloc),
     .i_buf_alloc_gnt    (buf_alloc_gnt),
-    .i_buf_rn_room      (buf_rn_room),
+    .i_buf_crd_room     (buf_crd_room),
     .o_buf_free_valid   (buf_free_valid),
     .o_buf_free_ctx     (buf_free_ctx),
     .o_buf_send_valid   (buf_send_valid),
@@ -218,6 +219,7 @@ module tb_pocq;
     int         alloc_cycle;
     kh_cstate_e state;
     bit         pass_dirty;
+    bit         far;
   } txn_t;
 
   txn_t txns [int];
@@ -244,7 +246,7 @@ module tb_pocq;
   typedef struct {int cyc; int ctx; kh_rd_dec_e action; kh_cstate_e state;} dec_log_t;
   typedef struct {int cyc; int ctx; kh_line_t line; bit full;} wr_log_t;
   typedef struct {int cyc; int ctx; kh_line_t line; kh_snp_op_e op; kh_rnf_vec_t targets;} snp_log_t;
-  typedef struct {int cyc; int ctx; bit reserve; int count;} buf_log_t;
+  typedef struct {int cyc; int ctx; bit reserve; int count; bit send; int port;} buf_log_t;
   typedef struct {int cyc; int ctx; kh_resp_t resp;} send_log_t;
   typedef struct {int cyc; int port; kh_rsp_flit_t flit;} rsp_log_t;
   typedef struct {int cyc; kh_err_evt_t evt;} err_log_t;
@@ -262,6 +264,8 @@ module tb_pocq;
   snp_log_t  snp_log [$];
   buf_log_t  buf_log [$];
   int        free_log [$];
+  int        free_cyc [$];
+  int        free_at [int];
   send_log_t send_log [$];
   rsp_log_t  rsp_log [$];
   err_log_t  err_log [$];
@@ -322,10 +326,11 @@ module tb_pocq;
   int       held_seen;
   bit       buf_held [int];
   int       buf_count [int];
-  int       buf_share [int];
-  int       share_held [NUM_RN];
-  int       share_seen [NUM_RN];
-  int       share_presented;
+  int       buf_send_port [int];
+  int       crd_total [NUM_RN];
+  int       crd_held [NUM_RN];
+  int       send_last [NUM_RN];
+  int       refused [$];
   bit       spec_open [int];
 
   // ---------------------------------------------------------------------------
@@ -469,7 +474,8 @@ module tb_pocq;
                 mem_rd_evt[s].ctx      <= kh_ctx_t'(ev.ctx);
                 mem_rd_evt[s].kind     <= ev.mem_kind;
                 done = 1'b1;
-                if (ev.mem_kind == MEM_EVT_RD_DONE && !ev.flag && ctx_txn.exists(ev.ctx))
+                if (ev.mem_kind inside {MEM_EVT_RD_DONE, MEM_EVT_AMO_DATA} && !ev.flag &&
+                    ctx_txn.exists(ev.ctx))
                   txns[ctx_txn[ev.ctx]].completions++;
               end
             end
@@ -554,17 +560,19 @@ module tb_pocq;
   // it. The grant reads the count as registered at the last edge, because
   // the monitor updates held_bufs at the edge itself and a gated register in
   // the tracker samples a delta later.
-  // A request without the reserve also stays within its requester's share.
   assign buf_alloc_gnt = buf_alloc_valid && (NUM_DBUF - held_seen >= int'(buf_alloc.count) +
-                                             (buf_alloc.use_reserve ? 0 : DBUF_RESERVE)) &&
-                         (buf_alloc.use_reserve ||
-                          share_seen[buf_alloc.port] + int'(buf_alloc.count) <= DBUF_RN_MAX);
+                                             (buf_alloc.use_reserve ? 0 : DBUF_RESERVE));
 
-  always_comb begin
-    for (int p = 0; p < NUM_RN; p++) begin
-      for (int k = 0; k < BUF_ROOM_W; k++) buf_rn_room[p][k] = share_seen[p] + k + 1 <= DBUF_RN_MAX;
-    end
-  end
+  // Send flag of each flow: reads through a buffer and near atomics that
+  // return data. Victims never send.
+  function automatic bit send_expected(input int c);
+    kh_req_op_e op;
+    if (c >= NUM_TRK || !ctx_txn.exists(c)) return 1'b0;
+    op = txns[ctx_txn[c]].op;
+    if (op inside {REQ_READ_ONCE, REQ_READ_CLEAN, REQ_READ_SHARED, REQ_READ_NOT_SHARED_DIRTY,
+                   REQ_READ_UNIQUE}) return 1'b1;
+    return op inside {REQ_ATOMIC_LOAD, REQ_ATOMIC_SWAP, REQ_ATOMIC_COMPARE} && !txns[ctx_txn[c]].far;
+  endfunction
 
   function automatic bit wants_ack(input int t);
     return !hold_ack.exists(t) && txns[t].ack && (kh_needs_comp_ack(txns[t].op) ||
@@ -607,6 +615,8 @@ module tb_pocq;
         ctx_txn[int'(mem_rd.ctx)]  = int'(mem_rd.txn_id);
         check(txns.exists(int'(mem_rd.txn_id)) &&
               txns[int'(mem_rd.txn_id)].port == int'(mem_rd.port), "read for the wrong requester");
+        check(!(mem_rd.mode == RD_DMT && buf_held.exists(int'(mem_rd.ctx)) &&
+                buf_held[int'(mem_rd.ctx)]), "DMT read while the buffer is held");
         if (mem_rd.mode == RD_SPEC) begin
           spec_open[int'(mem_rd.ctx)] = 1'b1;
         end else begin
@@ -636,6 +646,12 @@ module tb_pocq;
         dec_log.push_back('{cycle, c, mem_dec.action, mem_dec.resp.state});
         check(spec_open.exists(c) && spec_open[c], "decision without an open speculative read");
         spec_open[c] = 1'b0;
+        // DMT beats use only credits that no buffer holds. The decision
+        // leaves its output register a cycle after its grant, which must
+        // follow the free.
+        check(!(mem_dec.action == DEC_CONFIRM && ((buf_held.exists(c) && buf_held[c]) ||
+                                                  (free_at.exists(c) && free_at[c] >= cycle - 1))),
+              "read confirmed while its buffer is held");
         if (mem_dec.action == DEC_TO_BUF) begin
           ev = '{default: 0};
           ev.kind = EV_RD_EVT;
@@ -687,23 +703,44 @@ module tb_pocq;
         ev.kind = EV_WR_EVT;
         ev.due  = cycle + wr_comp_lat;
         ev.err  = mem_wr_err.exists(mem_wr.line) ? mem_wr_err[mem_wr.line] : ERR_OK;
+        // A far atomic that returns data is answered with the SN-F's CompData
+        // to the requester alone
+        if (mem_wr.atomic && mem_wr.opcode != REQ_ATOMIC_STORE) begin
+          ev.kind     = EV_RD_EVT;
+          ev.mem_kind = MEM_EVT_AMO_DATA;
+          ev.flag     = 1'b0;
+        end
         schedule(ev);
       end
-      if (buf_alloc_valid && !buf_alloc.use_reserve &&
-          share_seen[buf_alloc.port] + int'(buf_alloc.count) > DBUF_RN_MAX) begin
-        share_presented++;
+      if (buf_alloc_valid) begin
+        check(buf_alloc.send == send_expected(int'(buf_alloc.ctx)),
+              $sformatf("allocation of context %0d with send %0d", int'(buf_alloc.ctx),
+                        buf_alloc.send));
+        if (!buf_alloc_gnt) refused.push_back(int'(buf_alloc.ctx));
       end
       // A buffer bound with a direct snoop is seen before the snoop
       if (buf_alloc_valid && buf_alloc_gnt) begin
         int c;
         c = int'(buf_alloc.ctx);
-        buf_log.push_back('{cycle, c, buf_alloc.use_reserve, int'(buf_alloc.count)});
+        buf_log.push_back('{cycle, c, buf_alloc.use_reserve, int'(buf_alloc.count), buf_alloc.send,
+                            int'(buf_alloc.port)});
         check(!(buf_held.exists(c) && buf_held[c]), "second buffer for one context");
         buf_held[c]  = 1'b1;
         buf_count[c] = int'(buf_alloc.count);
         held_bufs += buf_count[c];
-        buf_share[c] = buf_alloc.use_reserve ? -1 : int'(buf_alloc.port);
-        if (!buf_alloc.use_reserve) share_held[buf_alloc.port] += buf_count[c];
+        buf_send_port[c] = buf_alloc.send ? int'(buf_alloc.port) : -1;
+        // A send allocation holds BEATS credits of its port until its free
+        if (buf_alloc.send) begin
+          int p;
+          p = int'(buf_alloc.port);
+          check(crd_total[p] - crd_held[p] >= BEATS,
+                $sformatf("send allocation of port %0d with %0d of %0d credits held", p,
+                          crd_held[p], crd_total[p]));
+          check(send_last[p] != cycle - 1,
+                $sformatf("send allocations of port %0d in two cycles running", p));
+          send_last[p] = cycle;
+          crd_held[p] += BEATS;
+        end
       end
       if (snp_req_valid && snp_req_ready) begin
         snp_log.push_back('{cycle, int'(snp_req.ctx), snp_req.line, snp_req.opcode,
@@ -726,10 +763,12 @@ module tb_pocq;
         int c;
         c = int'(buf_free_ctx);
         free_log.push_back(c);
+        free_cyc.push_back(cycle);
+        free_at[c] = cycle;
         check(buf_held.exists(c) && buf_held[c], "free of a buffer not held");
         if (buf_held.exists(c) && buf_held[c]) begin
           held_bufs -= buf_count[c];
-          if (buf_share[c] >= 0) share_held[buf_share[c]] -= buf_count[c];
+          if (buf_send_port[c] >= 0) crd_held[buf_send_port[c]] -= BEATS;
         end
         buf_held[c] = 1'b0;
       end
@@ -808,7 +847,9 @@ module tb_pocq;
       if (sf_victim_valid) victim_cycles.push_back(cycle);
     end
     held_seen <= held_bufs;
-    for (int p = 0; p < NUM_RN; p++) share_seen[p] <= share_held[p];
+    // The link's room flag: BEATS credits not held, counting every take up
+    // to this cycle
+    for (int p = 0; p < NUM_RN; p++) buf_crd_room[p] <= crd_total[p] - crd_held[p] >= BEATS;
   end
 
   // ---------------------------------------------------------------------------
@@ -873,6 +914,8 @@ module tb_pocq;
     snp_log.delete();
     buf_log.delete();
     free_log.delete();
+    free_cyc.delete();
+    free_at.delete();
     send_log.delete();
     rsp_log.delete();
     err_log.delete();
@@ -885,11 +928,15 @@ module tb_pocq;
     ctx_line.delete();
     buf_held.delete();
     buf_count.delete();
-    buf_share.delete();
+    buf_send_port.delete();
+    refused.delete();
     spec_open.delete();
     held_bufs = 0;
-    for (int p = 0; p < NUM_RN; p++) share_held[p] = 0;
-    share_presented = 0;
+    for (int p = 0; p < NUM_RN; p++) begin
+      crd_total[p] = CRD_DEFAULT;
+      crd_held[p]  = 0;
+      send_last[p] = -2;
+    end
     repeat (4) @(posedge i_clk);
     #0.1 i_rst_n = 1'b1;
     repeat (2) @(posedge i_clk);
@@ -915,7 +962,7 @@ module tb_pocq;
                           input bit ack);
     txn_t t;
     t = '{op: op, port: port, line: line, ack: ack, ctx: -1, completions: 0, alloc_cycle: 0,
-          state: CS_I, pass_dirty: 0};
+          state: CS_I, pass_dirty: 0, far: 0};
     txns[txn] = t;
   endtask
 

@@ -159,6 +159,13 @@ task automatic t_read_shared_u_other(input bit got, input bit dirty);
   check(txns[4].state == CS_SC, {name, ": state given"});
   check(wr_log.size() == ((got && dirty) ? 1 : 0), {name, ": memory write"});
   check(free_log.size() == 1, {name, ": buffer freed"});
+  check(buf_log.size() == 1 && buf_log[0].send, {name, ": buffer allocated without send"});
+  // Without data the read frees its buffer and its credits before it
+  // confirms the read for DMT, one cycle ahead of the registered decision
+  if (!got) begin
+    check(free_cyc.size() == 1 && dec_log.size() == 1 && free_cyc[0] + 1 < dec_log[0].cyc,
+          {name, ": read confirmed before its buffer was freed"});
+  end
 endtask
 
 task automatic t_read_unique_s();
@@ -325,8 +332,7 @@ task automatic t_direct_fallback(input bit no_buffer);
   snp_dirty[l]   = 1'b0;
   if (no_buffer) begin
     // Victims waiting on their snoops and writes waiting for data hold every
-    // buffer but the reserve. The writes come from every RN-I, so that each
-    // stays within its share.
+    // buffer but the reserve
     dat_stall  = 1'b1;
     done_stall = 1'b1;
     held       = 0;
@@ -432,7 +438,7 @@ endtask
 
 // Victims waiting on their snoops and writes waiting for their data hold the
 // given number of line buffers. Each holder is released by its own line. The
-// writes come from every RN-I in turn, so that each stays within its share.
+// writes need no credits and come from every RN-I in turn.
 task automatic hold_buffers(input string name, input int count);
   int held;
   held = 0;
@@ -646,87 +652,16 @@ task automatic t_direct_buffer_limit_refused();
   end_test(name);
 endtask
 
-// Writes of RN-I 1 whose data is held back fill its share of line buffers.
-// Its next write is passed over without being presented, and a write of
-// RN-I 2 behind it takes a buffer at once. RN-F 1, holding five buffers, has
-// no room for a direct buffer beside an engine grant, so its read's snoop
-// and buffer go through the engine. A free lets the waiting write go.
-task automatic t_requester_share();
-  localparam int RNF_HELD = DBUF_RN_MAX - 3;
-  string    name;
-  kh_line_t l;
-  int       cw;
-  int       cr;
-  int       r;
-  int       b;
-  int       s;
-  int       n;
-  name = "requester_share";
-  begin_test(name);
-  l = line_of(19);
-  sf_presence[l] = bit_of(3);
-  sf_uniq[l]     = 1'b1;
-  snp_got[l]     = 1'b1;
-  for (int w = 0; w < DBUF_RN_MAX; w++) begin
-    dat_hold[line_of(300 + w)] = 1'b1;
-    issue(60 + w, REQ_WRITE_NO_SNP_FULL, NUM_RNF + 1, line_of(300 + w), 1'b0);
-  end
-  for (int w = 0; w < RNF_HELD; w++) begin
-    dat_hold[line_of(330 + w)] = 1'b1;
-    issue(80 + w, REQ_WRITE_NO_SNP_FULL, 1, line_of(330 + w), 1'b0);
-  end
-  repeat (8) @(posedge i_clk);
-  check(held_bufs == DBUF_RN_MAX + RNF_HELD,
-        $sformatf("%s: %0d buffers held, not %0d", name, held_bufs, DBUF_RN_MAX + RNF_HELD));
-
-  issue(70, REQ_WRITE_NO_SNP_FULL, NUM_RNF + 1, line_of(320), 1'b0);
-  issue(71, REQ_WRITE_NO_SNP_FULL, NUM_RNF + 2, line_of(321), 1'b0);
-  issue(40, REQ_READ_SHARED, 1, l);
-  repeat (16) @(posedge i_clk);
-  #0.1;
-  cw = ctx_of(70);
-  cr = ctx_of(40);
-  check(buf_alloc_at(ctx_of(71)) >= 0 && find_rsp(71, RSP_DBID_RESP) >= 0,
-        {name, ": write of another requester not given a buffer"});
-  check(buf_alloc_at(cw) < 0 && find_rsp(70, RSP_DBID_RESP) < 0,
-        {name, ": write granted past its requester's share"});
-  check(share_presented == 0,
-        $sformatf("%s: %0d requests presented past their share", name, share_presented));
-  r = result_of(cr);
-  b = buf_alloc_at(cr);
-  s = snoop_at(l);
-  check(r >= 0, {name, ": no lookup result for the read"});
-  check(s >= 0 && r >= 0 && snp_log[s].cyc > res_log[r].cyc + 1,
-        {name, ": direct snoop sent without room in the share"});
-  check(b >= 0 && s >= 0 && buf_log[b].cyc < snp_log[s].cyc && !buf_log[b].reserve,
-        {name, ": read's buffer not taken through the engine"});
-
-  // One held write gets its data and frees its buffer
-  dat_hold.delete(line_of(300));
-  n = 0;
-  while (buf_alloc_at(cw) < 0 && n < 200) begin
-    @(posedge i_clk);
-    n++;
-  end
-  #0.1;
-  check(find_free(ctx_of(60)) >= 0 && buf_alloc_at(cw) >= 0,
-        {name, ": waiting write not given the freed room"});
-  check(share_presented == 0, {name, ": a request presented past its share"});
-
-  dat_hold.delete();
-  end_test(name);
-endtask
-
 // An RN-I's atomic waits behind a read of its line, and six writes of the
 // same RN-I to the line wait behind the atomic. Only the request active on a
-// line asks for buffers, so the waiting writes hold none and the atomic's
-// three fit the RN-I's share once the read releases. Every request completes.
-task automatic t_share_same_line();
+// line asks for buffers, so the waiting writes hold none, and the atomic
+// takes its three once the read releases. Every request completes.
+task automatic t_same_line_waiters();
   string     name;
   kh_line_t  l;
   kh_alloc_t a;
   int        b;
-  name = "share_same_line";
+  name = "same_line_waiters";
   begin_test(name);
   l = line_of(23);
   hold_ack[19] = 1'b1;
@@ -747,11 +682,283 @@ task automatic t_share_same_line();
   send_ack(19);
   end_test(name);
   b = -1;
-  check(share_presented == 0, {name, ": a request presented past its share"});
   foreach (buf_log[i]) begin
     if (buf_log[i].ctx == ctx_of(41) && buf_log[i].count == 3) b = i;
   end
   check(b >= 0, {name, ": atomic not granted three buffers"});
+endtask
+
+// -----------------------------------------------------------------------------
+// Credit room and first waiter
+// -----------------------------------------------------------------------------
+
+// Presents one atomic on lane 0 for one cycle
+task automatic issue_atomic(input int txn, input kh_req_op_e op, input int port,
+                            input kh_line_t line, input bit far = 1'b0);
+  kh_alloc_t a;
+  note_txn(txn, op, port, line, 1'b0);
+  txns[txn].far = far;
+  a              = make_req(txn, op, port, line, 1'b0);
+  a.req.size     = 3'd3;
+  a.far_exec     = far;
+  alloc_staged[0]       = a;
+  alloc_staged_valid[0] = 1'b1;
+  @(posedge i_clk);
+  txns[txn].alloc_cycle = cycle;
+endtask
+
+function automatic int count_refused(input int ctx);
+  int n;
+  n = 0;
+  foreach (refused[i]) if (refused[i] == ctx) n++;
+  return n;
+endfunction
+
+// Waits until the context's allocation is refused or granted
+task automatic wait_offer(input int ctx, input int limit = 40);
+  int n;
+  n = 0;
+  while (count_refused(ctx) == 0 && buf_alloc_at(ctx) < 0 && n < limit) begin
+    @(posedge i_clk);
+    n++;
+  end
+  #0.1;
+endtask
+
+task automatic wait_granted(input int ctx, input int limit = 200);
+  int n;
+  n = 0;
+  while (buf_alloc_at(ctx) < 0 && n < limit) begin
+    @(posedge i_clk);
+    n++;
+  end
+  #0.1;
+endtask
+
+function automatic bit waiter_is(input int ctx);
+  return u_dut.u_direct.wait_any_r && (ctx >= 0) && (ctx < NUM_TRK) &&
+         (u_dut.u_direct.wait_ctx_r == (NUM_TRK)'(1) << ctx);
+endfunction
+
+// Writes and victims hold 26 buffers, which leaves two outside the reserve.
+// An atomic of RN-F 1 is refused and becomes the first waiter. Two writes
+// and a read that follow are never offered, although a buffer is free, and a
+// CopyBack still takes one from the reserve. Two frees let the atomic in
+// ahead of the others, and every request completes.
+task automatic t_waiter_order();
+  localparam int HELD = NUM_DBUF - DBUF_RESERVE - 2;
+  string    name;
+  kh_line_t lr;
+  int       ca;
+  int       late [3];
+  int       b;
+  name = "first_waiter_order";
+  begin_test(name);
+  lr = line_of(93);
+  sf_presence[lr] = bit_of(3);
+  sf_uniq[lr]     = 1'b1;
+  snp_got[lr]     = 1'b1;
+  hold_buffers(name, HELD);
+
+  issue_atomic(41, REQ_ATOMIC_LOAD, 1, line_of(90));
+  #0.1;
+  ca = ctx_of(41);
+  wait_offer(ca);
+  check(count_refused(ca) > 0 && buf_alloc_at(ca) < 0, {name, ": atomic not refused"});
+  @(posedge i_clk);
+  #0.1;
+  check(waiter_is(ca), {name, ": refused atomic is not the waiter"});
+
+  issue(42, REQ_WRITE_NO_SNP_FULL, NUM_RNF + 1, line_of(91), 1'b0);
+  issue(43, REQ_WRITE_UNIQUE_PTL, NUM_RNF + 2, line_of(92), 1'b0);
+  issue(45, REQ_READ_SHARED, 2, lr);
+  issue(46, REQ_WRITE_BACK_FULL, 5, line_of(94));
+  repeat (24) @(posedge i_clk);
+  #0.1;
+  late = '{ctx_of(42), ctx_of(43), ctx_of(45)};
+  foreach (late[i]) begin
+    check(buf_alloc_at(late[i]) < 0 && count_refused(late[i]) == 0,
+          $sformatf("%s: context %0d offered while the atomic waits", name, late[i]));
+  end
+  check(snoop_at(lr) < 0, {name, ": read snooped while the atomic waits"});
+  b = buf_alloc_at(ctx_of(46));
+  check(b >= 0 && buf_log[b].reserve, {name, ": CopyBack not given the reserve"});
+  check(buf_alloc_at(ca) < 0 && waiter_is(ca), {name, ": atomic lost its place"});
+
+  // Two writes free their buffers
+  dat_hold.delete(line_of(300));
+  dat_hold.delete(line_of(301));
+  wait_granted(ca);
+  b = buf_alloc_at(ca);
+  check(b >= 0 && buf_log[b].count == 3 && buf_log[b].send,
+        {name, ": atomic not granted three send buffers"});
+  foreach (late[i]) begin
+    int k;
+    k = buf_alloc_at(late[i]);
+    check(k < 0 || (b >= 0 && buf_log[k].cyc > buf_log[b].cyc),
+          $sformatf("%s: context %0d granted before the waiter", name, late[i]));
+  end
+
+  dat_hold.delete();
+  done_hold.delete();
+  end_test(name);
+  check(find_send(ca) >= 0, {name, ": atomic returned no data"});
+endtask
+
+// An atomic of RN-F 1 waits for buffers as the first waiter. When RN-F 1's
+// credit room falls, the atomic gives up its place and an RN-I's write takes
+// the free buffer. With the room back the atomic is refused again, waits
+// again, and is granted once enough buffers are freed.
+task automatic t_waiter_credit_loss();
+  localparam int HELD = NUM_DBUF - DBUF_RESERVE - 2;
+  string name;
+  int    ca;
+  int    cw;
+  int    refusals;
+  name = "first_waiter_credit_loss";
+  begin_test(name);
+  hold_buffers(name, HELD);
+  issue_atomic(41, REQ_ATOMIC_LOAD, 1, line_of(90));
+  #0.1;
+  ca = ctx_of(41);
+  wait_offer(ca);
+  @(posedge i_clk);
+  #0.1;
+  check(waiter_is(ca), {name, ": refused atomic is not the waiter"});
+
+  issue(42, REQ_WRITE_NO_SNP_FULL, NUM_RNF, line_of(91), 1'b0);
+  #0.1;
+  cw = ctx_of(42);
+  repeat (12) @(posedge i_clk);
+  #0.1;
+  check(buf_alloc_at(cw) < 0, {name, ": write granted past the waiter"});
+
+  // RN-F 1 withholds its credits
+  crd_total[1] = 0;
+  wait_granted(cw, 20);
+  check(buf_alloc_at(cw) >= 0, {name, ": write not granted after the waiter left"});
+  check(!u_dut.u_direct.wait_any_r, {name, ": waiter kept without credit room"});
+  check(buf_alloc_at(ca) < 0, {name, ": atomic granted without credit room"});
+  refusals = count_refused(ca);
+
+  // Credits return while the write still holds its buffer
+  crd_total[1] = CRD_DEFAULT;
+  repeat (16) @(posedge i_clk);
+  #0.1;
+  check(count_refused(ca) > refusals && waiter_is(ca), {name, ": atomic not waiting again"});
+  dat_hold.delete(line_of(300));
+  wait_granted(ca);
+  check(buf_alloc_at(ca) >= 0, {name, ": atomic not granted after the free"});
+
+  dat_hold.delete();
+  done_hold.delete();
+  end_test(name);
+endtask
+
+// RN-F 1 has no DAT credits free. Its read that needs a buffer takes none
+// and sends no snoop, while its write and a read of RN-F 2 take buffers at
+// once, the read on the direct path with a forwarding snoop. When credits
+// return, the first read takes its buffer through the engine and sends the
+// non-forwarding snoop.
+task automatic t_credit_room_gating();
+  string    name;
+  kh_line_t la;
+  kh_line_t lb;
+  int       c0;
+  int       c2;
+  int       r;
+  int       b;
+  int       s;
+  name = "credit_room_gating";
+  begin_test(name);
+  la = line_of(19);
+  lb = line_of(20);
+  sf_presence[la] = bit_of(3);
+  sf_uniq[la]     = 1'b1;
+  snp_got[la]     = 1'b1;
+  sf_presence[lb] = bit_of(4);
+  sf_uniq[lb]     = 1'b1;
+  snp_got[lb]     = 1'b1;
+  crd_total[1]    = 0;
+  repeat (2) @(posedge i_clk);
+
+  issue(40, REQ_READ_SHARED, 1, la);
+  issue(41, REQ_WRITE_UNIQUE_PTL, 1, line_of(21), 1'b0);
+  issue(42, REQ_READ_SHARED, 2, lb);
+  repeat (20) @(posedge i_clk);
+  #0.1;
+  c0 = ctx_of(40);
+  c2 = ctx_of(42);
+  check(result_of(c0) >= 0, {name, ": no lookup result for RN-F 1's read"});
+  check(buf_alloc_at(c0) < 0 && snoop_at(la) < 0,
+        {name, ": read took a buffer or snooped without credit room"});
+  b = buf_alloc_at(ctx_of(41));
+  check(b >= 0 && !buf_log[b].send, {name, ": write held back by credit room"});
+  r = result_of(c2);
+  b = buf_alloc_at(c2);
+  s = snoop_at(lb);
+  check(r >= 0 && b >= 0 && s >= 0 && buf_log[b].cyc == res_log[r].cyc + 1 &&
+        snp_log[s].cyc == buf_log[b].cyc && snp_log[s].op == SNP_NOT_SHARED_DIRTY_FWD,
+        {name, ": RN-F 2's read not on the direct path"});
+
+  crd_total[1] = CRD_DEFAULT;
+  end_test(name);
+  r = result_of(c0);
+  b = buf_alloc_at(c0);
+  s = snoop_at(la);
+  check(b >= 0 && r >= 0 && buf_log[b].cyc > res_log[r].cyc + 1 && buf_log[b].send,
+        {name, ": buffer not taken through the engine"});
+  check(s >= 0 && b >= 0 && snp_log[s].cyc > buf_log[b].cyc && snp_log[s].op == SNP_NOT_SHARED_DIRTY,
+        {name, ": forwarding snoop chosen without credit room"});
+  check(find_send(c0) >= 0 && send_log[find_send(c0)].resp.state == CS_SC,
+        {name, ": read not given CompData SC"});
+endtask
+
+// RN-F 1 has credits for one line from the line buffers at a time. Four of
+// its reads of lines held dirty by other RN-Fs take their buffers one after
+// another, each after the one before freed its buffer and credits, and every
+// read is served from its buffer.
+task automatic t_credit_room_spacing();
+  localparam int READS = 4;
+  string name;
+  name = "credit_room_one_line";
+  begin_test(name);
+  crd_total[1] = BEATS;
+  for (int i = 0; i < READS; i++) begin
+    sf_presence[line_of(120 + i)] = bit_of(3 + i);
+    sf_uniq[line_of(120 + i)]     = 1'b1;
+    snp_got[line_of(120 + i)]     = 1'b1;
+  end
+  for (int i = 0; i < READS; i++) issue(50 + i, REQ_READ_SHARED, 1, line_of(120 + i));
+  end_test(name);
+  check(send_log.size() == READS, {name, ": reads not all served from buffers"});
+  // Each grant follows every earlier free of the port
+  for (int i = 1; i < buf_log.size(); i++) begin
+    check(free_cyc.size() >= i && free_cyc[i - 1] < buf_log[i].cyc,
+          $sformatf("%s: grant %0d before the free of the one before", name, i));
+  end
+  check(buf_log.size() == READS, {name, ": buffers"});
+endtask
+
+// An atomic takes its three buffers with send set only when they return its
+// data: a near AtomicLoad, AtomicSwap or AtomicCompare. A far atomic's data
+// comes from the SN-F.
+task automatic t_atomic_send(input kh_req_op_e op, input bit far);
+  string name;
+  int    ca;
+  int    b;
+  bit    want;
+  name = $sformatf("atomic_send_%s_far%0d", op.name(), far);
+  begin_test(name);
+  want = (op != REQ_ATOMIC_STORE) && !far;
+  issue_atomic(30, op, NUM_RNF + 1, line_of(95), far);
+  #0.1;
+  ca = ctx_of(30);
+  end_test(name);
+  b = buf_alloc_at(ca);
+  check(b >= 0 && buf_log[b].count == 3 && buf_log[b].send == want, {name, ": send flag"});
+  check(send_log.size() == (want ? 1 : 0), {name, ": data from the buffers"});
+  check(free_log.size() == 1, {name, ": buffers freed"});
 endtask
 
 // -----------------------------------------------------------------------------
@@ -1515,10 +1722,14 @@ task automatic t_random(input int count, input int pct);
   kh_req_op_e rnf_ops [$] = '{REQ_READ_ONCE, REQ_READ_CLEAN, REQ_READ_SHARED,
                               REQ_READ_NOT_SHARED_DIRTY, REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE,
                               REQ_MAKE_UNIQUE, REQ_EVICT, REQ_WRITE_BACK_FULL,
-                              REQ_WRITE_CLEAN_FULL, REQ_WRITE_UNIQUE_PTL, REQ_CLEAN_SHARED};
+                              REQ_WRITE_CLEAN_FULL, REQ_WRITE_UNIQUE_PTL, REQ_CLEAN_SHARED,
+                              REQ_ATOMIC_LOAD};
   kh_req_op_e rni_ops [$] = '{REQ_READ_NO_SNP, REQ_READ_ONCE, REQ_WRITE_NO_SNP_FULL,
                               REQ_WRITE_NO_SNP_PTL, REQ_WRITE_UNIQUE_FULL,
-                              REQ_WRITE_UNIQUE_PTL, REQ_CLEAN_INVALID, REQ_MAKE_INVALID};
+                              REQ_WRITE_UNIQUE_PTL, REQ_CLEAN_INVALID, REQ_MAKE_INVALID,
+                              REQ_ATOMIC_SWAP, REQ_ATOMIC_STORE};
+  // Some ports have credits for one or two lines from the line buffers
+  int         crd_pick [3] = '{BEATS, 2 * BEATS, CRD_DEFAULT};
   string name;
   int    issued;
   int    victims;
@@ -1527,6 +1738,7 @@ task automatic t_random(input int count, input int pct);
   ready_pct = pct;
   issued    = 0;
   victims   = 0;
+  for (int p = 0; p < NUM_RN; p++) crd_total[p] = crd_pick[$urandom % 3];
   while (issued < count) begin
     kh_alloc_t a [2];
     bit        v [2];
@@ -1546,6 +1758,13 @@ task automatic t_random(input int count, input int pct);
           note_txn(issued + 1, op, port, l, port < NUM_RNF);
           a[k] = make_req(issued + 1, op, port, l, port < NUM_RNF);
           v[k] = 1'b1;
+          if (kh_pocq_pkg::kh_pocq_flow(op) == kh_pocq_pkg::FLOW_ATOMIC) begin
+            a[k].req.size     = 3'd3;
+            a[k].req.exp_comp_ack = 1'b0;
+            a[k].far_exec     = $urandom % 2;
+            txns[issued + 1].far = a[k].far_exec;
+            txns[issued + 1].ack = 1'b0;
+          end
           if (($urandom % 4) == 0) begin
             snp_got[l]   = 1'b1;
             snp_dirty[l] = $urandom % 2;
@@ -1605,8 +1824,15 @@ task automatic run_all();
   t_direct_behind_held();
   t_direct_buffer_limit_atomic();
   t_direct_buffer_limit_refused();
-  t_requester_share();
-  t_share_same_line();
+  t_same_line_waiters();
+  t_waiter_order();
+  t_waiter_credit_loss();
+  t_credit_room_gating();
+  t_credit_room_spacing();
+  t_atomic_send(REQ_ATOMIC_LOAD, 1'b0);
+  t_atomic_send(REQ_ATOMIC_STORE, 1'b0);
+  t_atomic_send(REQ_ATOMIC_SWAP, 1'b1);
+  t_atomic_send(REQ_ATOMIC_STORE, 1'b1);
   t_comp_before_data();
   t_write_comp_first(1'b0);
   t_write_comp_first(1'b1);
