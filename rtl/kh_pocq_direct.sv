@@ -143,17 +143,21 @@ module kh_pocq_direct
   logic [   RN_W-1:0] wait_port_r;
   logic               wait_send_r;
   logic [NUM_CTX-1:0] wait_mask;
-  logic               wait_refused;
+  logic               wait_offer;
+  logic               wait_load;
   logic               wait_set;
   logic               wait_gnt;
   logic               wait_room_lost;
   logic               wait_release;
   logic               wait_clear;
 
-  assign wait_refused   = o_buf_alloc_valid && !i_buf_alloc_gnt &&
-                          ((buf_arb_gnt[NUM_TRK-1:0] & ~ctx_reserve[NUM_TRK-1:0]) != '0);
-  assign wait_set       = !wait_any_r && wait_refused;
-  assign wait_gnt       = (o_buf_gnt[NUM_TRK-1:0] & wait_ctx_r) != '0;
+  // While no waiter is set, the context, port and send flag of each offer
+  // are loaded, so only the valid flag waits for the line buffers' grant.
+  // While one is set, the only offer without the reserve is the waiter's.
+  assign wait_offer     = (buf_arb_gnt[NUM_TRK-1:0] & ~ctx_reserve[NUM_TRK-1:0]) != '0;
+  assign wait_load      = !wait_any_r && o_buf_alloc_valid;
+  assign wait_set       = !wait_any_r && wait_offer && !i_buf_alloc_gnt;
+  assign wait_gnt       = wait_offer && i_buf_alloc_gnt;
   assign wait_room_lost = wait_send_r && !crd_room[wait_port_r];
   assign wait_release   = (i_release & wait_ctx_r) != '0;
   assign wait_clear     = wait_any_r && (wait_gnt || wait_room_lost || wait_release);
@@ -167,7 +171,7 @@ module kh_pocq_direct
   end
 
   always_ff @(posedge gclk) begin
-    if (wait_set) begin
+    if (wait_load) begin
       wait_ctx_r  <= buf_arb_gnt[NUM_TRK-1:0];
       wait_port_r <= o_buf_alloc.port;
       wait_send_r <= o_buf_alloc.send;
@@ -588,7 +592,11 @@ module kh_pocq_direct
   else $error("an allocation without the reserve was offered past the waiter");
   a_waiter_alone_granted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    wait_any_r && o_buf_alloc_valid && i_buf_alloc_gnt && !o_buf_alloc.use_reserve |-> wait_gnt);
+    wait_any_r && o_buf_alloc_valid && i_buf_alloc_gnt && !o_buf_alloc.use_reserve |->
+      (o_buf_gnt[NUM_TRK-1:0] == wait_ctx_r));
+  a_waiter_loaded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    wait_set |=> $onehot(wait_ctx_r) && (wait_ctx_r == $past(buf_arb_gnt[NUM_TRK-1:0])));
   a_waiter_requesting :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     wait_any_r |-> $onehot(wait_ctx_r) &&
@@ -649,7 +657,8 @@ module kh_pocq_direct
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (ctx_room_nxt != ctx_room_r) |-> i_cg_en)
   else $error("credit room flags change with their clock enable low");
   a_cg_hold_waiter :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (wait_set || wait_clear) |-> i_cg_en)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (wait_set || wait_clear || wait_load) |-> i_cg_en)
   else $error("first waiter changes with its clock enable low");
   a_cg_hold_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -165,15 +165,12 @@ module kh_pocq_entry
   assign pred_wr_wait   = st_r.ord_pred_valid && !i_pred_wr_done;
   assign pred_comp_wait = st_r.ord_pred_valid && !i_pred_comp_done;
 
-  // Line-buffer data to the requester. A read whose snoop brought no data
-  // frees its buffer before it confirms the read, so its DMT beats never
-  // wait for the DAT credits that the buffer holds.
-  logic send_flow;
+  // A read whose snoop brought no data frees its buffer before it confirms
+  // the read, so its DMT beats never wait for the DAT credits that the
+  // buffer holds
   logic dmt_wait;
 
-  assign send_flow = (st_r.flow inside {FLOW_READ_ONCE, FLOW_READ_SHARED, FLOW_READ_UNIQUE}) ||
-                     (atomic && !amo_store && !st_r.far_exec);
-  assign dmt_wait  = st_r.buf_held && (st_r.dec_action == DEC_CONFIRM);
+  assign dmt_wait = st_r.buf_held && (st_r.dec_action == DEC_CONFIRM);
 
   // ---------------------------------------------------------------------------
   // Requests
@@ -333,7 +330,7 @@ module kh_pocq_entry
     o_buf.ctx         = CTX;
     o_buf.count       = atomic ? 2'd3 : 2'd1;
     o_buf.use_reserve = st_r.buf_reserve;
-    o_buf.send        = send_flow;
+    o_buf.send        = st_r.buf_send;
     o_buf.port        = st_r.port;
 
     o_send            = '0;
@@ -691,6 +688,12 @@ module kh_pocq_entry
       st_nxt.buf_todo    = st_nxt.flow inside {FLOW_COPY_BACK, FLOW_WRITE_NO_SNP, FLOW_WRITE_UNIQUE,
                                                FLOW_ATOMIC};
       st_nxt.buf_reserve = st_nxt.flow == FLOW_COPY_BACK;
+      // Reads through a buffer and near atomics that return data send from
+      // their buffers, and take DAT credits with them
+      st_nxt.buf_send    = (st_nxt.flow inside {FLOW_READ_ONCE, FLOW_READ_SHARED,
+                                                FLOW_READ_UNIQUE}) ||
+                           ((st_nxt.flow == FLOW_ATOMIC) && !i_alloc_data.far_exec &&
+                            (i_alloc_data.req.opcode != REQ_ATOMIC_STORE));
       st_nxt.dbid_todo = st_nxt.buf_todo;
       st_nxt.beats_left = st_nxt.buf_todo ? '1 : '0;
       st_nxt.wr_todo = st_nxt.flow inside {FLOW_WRITE_NO_SNP, FLOW_WRITE_UNIQUE};
@@ -843,10 +846,7 @@ module kh_pocq_entry
     ((o_dec_req && (st_r.dec_action == DEC_CONFIRM)) || (o_rd_req && (st_r.rd_mode == RD_DMT))) |->
       !st_r.buf_held);
   a_send_flow_sends :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_send_req |-> send_flow);
-  a_send_flow_fixed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    st_r.valid && $past(st_r.valid) && !$past(i_alloc) |-> $stable(send_flow));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_send_req |-> st_r.buf_send);
 
   // Grants and awaited answers find the gate open
   a_cg_gnt_open :

@@ -207,6 +207,7 @@ package kh_pocq_pkg;
     // line buffer
     logic                  buf_todo;
     logic                  buf_reserve;
+    logic                  buf_send;
     logic                  buf_held;
     logic                  send_todo;
     logic                  send_wait;
