@@ -571,7 +571,8 @@ module tb_pocq;
     op = txns[ctx_txn[c]].op;
     if (op inside {REQ_READ_ONCE, REQ_READ_CLEAN, REQ_READ_SHARED, REQ_READ_NOT_SHARED_DIRTY,
                    REQ_READ_UNIQUE}) return 1'b1;
-    return op inside {REQ_ATOMIC_LOAD, REQ_ATOMIC_SWAP, REQ_ATOMIC_COMPARE} && !txns[ctx_txn[c]].far;
+    return (op inside {REQ_ATOMIC_LOAD, REQ_ATOMIC_SWAP, REQ_ATOMIC_COMPARE}) &&
+           !txns[ctx_txn[c]].far;
   endfunction
 
   function automatic bit wants_ack(input int t);

@@ -908,7 +908,8 @@ task automatic t_credit_room_gating();
   s = snoop_at(la);
   check(b >= 0 && r >= 0 && buf_log[b].cyc > res_log[r].cyc + 1 && buf_log[b].send,
         {name, ": buffer not taken through the engine"});
-  check(s >= 0 && b >= 0 && snp_log[s].cyc > buf_log[b].cyc && snp_log[s].op == SNP_NOT_SHARED_DIRTY,
+  check(s >= 0 && b >= 0 && snp_log[s].cyc > buf_log[b].cyc &&
+        snp_log[s].op == SNP_NOT_SHARED_DIRTY,
         {name, ": forwarding snoop chosen without credit room"});
   check(find_send(c0) >= 0 && send_log[find_send(c0)].resp.state == CS_SC,
         {name, ": read not given CompData SC"});
