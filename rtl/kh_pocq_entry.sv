@@ -165,6 +165,13 @@ module kh_pocq_entry
   assign pred_wr_wait   = st_r.ord_pred_valid && !i_pred_wr_done;
   assign pred_comp_wait = st_r.ord_pred_valid && !i_pred_comp_done;
 
+  // A read whose snoop brought no data frees its buffer before it confirms
+  // the read, so its DMT beats never wait for the DAT credits that the
+  // buffer holds
+  logic dmt_wait;
+
+  assign dmt_wait = st_r.buf_held && (st_r.dec_action == DEC_CONFIRM);
+
   // ---------------------------------------------------------------------------
   // Requests
   // ---------------------------------------------------------------------------
@@ -197,7 +204,7 @@ module kh_pocq_entry
   assign o_lkup_req = st_r.valid && i_active && st_r.lkup_todo && !store_wait;
   assign o_rd_req = st_r.valid && i_active && st_r.rd_todo && !(atomic && !st_r.buf_held) &&
                     !st_r.rcpt_todo;
-  assign o_dec_req = st_r.valid && st_r.dec_todo && st_r.rd_spec_out;
+  assign o_dec_req = st_r.valid && st_r.dec_todo && st_r.rd_spec_out && !dmt_wait;
   assign o_snp_req = st_r.valid && i_active && st_r.snp_todo && !st_r.buf_todo;
   assign o_buf_req = st_r.valid && i_active && st_r.buf_todo;
   assign o_free_req = st_r.valid && st_r.buf_held && buffer_idle;
@@ -323,6 +330,7 @@ module kh_pocq_entry
     o_buf.ctx         = CTX;
     o_buf.count       = atomic ? 2'd3 : 2'd1;
     o_buf.use_reserve = st_r.buf_reserve;
+    o_buf.send        = st_r.buf_send;
     o_buf.port        = st_r.port;
 
     o_send            = '0;
@@ -680,6 +688,12 @@ module kh_pocq_entry
       st_nxt.buf_todo    = st_nxt.flow inside {FLOW_COPY_BACK, FLOW_WRITE_NO_SNP, FLOW_WRITE_UNIQUE,
                                                FLOW_ATOMIC};
       st_nxt.buf_reserve = st_nxt.flow == FLOW_COPY_BACK;
+      // Reads through a buffer and near atomics that return data send from
+      // their buffers, and take DAT credits with them
+      st_nxt.buf_send    = (st_nxt.flow inside {FLOW_READ_ONCE, FLOW_READ_SHARED,
+                                                FLOW_READ_UNIQUE}) ||
+                           ((st_nxt.flow == FLOW_ATOMIC) && !i_alloc_data.far_exec &&
+                            (i_alloc_data.req.opcode != REQ_ATOMIC_STORE));
       st_nxt.dbid_todo = st_nxt.buf_todo;
       st_nxt.beats_left = st_nxt.buf_todo ? '1 : '0;
       st_nxt.wr_todo = st_nxt.flow inside {FLOW_WRITE_NO_SNP, FLOW_WRITE_UNIQUE};
@@ -825,6 +839,14 @@ module kh_pocq_entry
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_snp_gnt |-> o_snp_pend);
   a_buffer_granted_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_buf_gnt |-> o_buf_req);
+
+  // Data sent by DMT needs credits that no buffer holds
+  a_dmt_without_buffer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((o_dec_req && (st_r.dec_action == DEC_CONFIRM)) || (o_rd_req && (st_r.rd_mode == RD_DMT))) |->
+      !st_r.buf_held);
+  a_send_flow_sends :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_send_req |-> st_r.buf_send);
 
   // Grants and awaited answers find the gate open
   a_cg_gnt_open :
