@@ -64,16 +64,18 @@ module kh_pocq_direct
   // ---------------------------------------------------------------------------
 
   // A send allocation takes BEATS of its requester's DAT credits with its
-  // buffers. The link's room flag counts every take granted up to the cycle
-  // before, so a port offered a send allocation in this cycle has no room in
-  // the next. Each context registers the room of its own requester, and the
-  // arbiter reads that one register per request. Allocations without send
-  // need no room.
+  // buffers. The link counts a take only from the cycle after it and needs
+  // the takes of one port three cycles apart, so a port offered a send
+  // allocation has no room in the next two cycles. Each context registers
+  // the room of its own requester, and the arbiter reads that one register
+  // per request. Allocations without send need no room.
   logic [ 2**RN_W-1:0]              crd_room;
   logic [NUM_CTX-1:0][2**RN_W-1:0] ctx_port;
   logic [NUM_CTX-1:0]               ctx_send;
   logic [NUM_CTX-1:0]               ctx_reserve;
   logic [ 2**RN_W-1:0]              port_asked;
+  logic [ 2**RN_W-1:0]              port_asked_r;
+  logic [ 2**RN_W-1:0]              port_spaced;
   logic [NUM_CTX-1:0]               buf_arb_gnt;
   logic [NUM_CTX-1:0]               ctx_room_nxt;
   logic [NUM_CTX-1:0]               ctx_room_r;
@@ -103,6 +105,8 @@ module kh_pocq_direct
     for (int c = 0; c < NUM_CTX; c++) port_asked = port_asked | (buf_arb_gnt[c] ? ctx_port[c] : '0);
   end
 
+  assign port_spaced = ~(port_asked | port_asked_r);
+
   // A context's requester and flow are fixed for its life, so a flag formed
   // while the context was valid still holds for it. An entry being allocated
   // takes the flag of its new port. A released context keeps its flag, which
@@ -111,21 +115,23 @@ module kh_pocq_direct
     for (int c = 0; c < NUM_CTX; c++) begin
       ctx_room_nxt[c] = ctx_room_r[c];
       if (i_ctx_valid[c]) begin
-        ctx_room_nxt[c] = crd_room[i_buf_pay[c].port] && !port_asked[i_buf_pay[c].port];
+        ctx_room_nxt[c] = crd_room[i_buf_pay[c].port] && port_spaced[i_buf_pay[c].port];
       end
     end
     for (int c = 0; c < NUM_TRK; c++) begin
       if (i_alloc_entry[c]) begin
-        ctx_room_nxt[c] = crd_room[i_alloc_port[c]] && !port_asked[i_alloc_port[c]];
+        ctx_room_nxt[c] = crd_room[i_alloc_port[c]] && port_spaced[i_alloc_port[c]];
       end
     end
   end
 
   always_ff @(posedge gclk) begin
     if (!i_rst_n) begin
-      ctx_room_r <= '0;
+      ctx_room_r   <= '0;
+      port_asked_r <= '0;
     end else begin
-      ctx_room_r <= ctx_room_nxt;
+      ctx_room_r   <= ctx_room_nxt;
+      port_asked_r <= port_asked;
     end
   end
 
@@ -268,7 +274,8 @@ module kh_pocq_direct
   logic direct_crd;
 
   assign direct_send = (direct_onehot[NUM_TRK-1:0] & ctx_send[NUM_TRK-1:0]) != '0;
-  assign direct_crd  = !direct_send || (crd_room[direct_port] && !port_offer[direct_port]);
+  assign direct_crd  = !direct_send || (crd_room[direct_port] && !port_offer[direct_port] &&
+                                        !port_asked_r[direct_port]);
   assign decide_buf  = direct_any && direct_snp.buffer && buf_room && direct_crd && !wait_any_r &&
                        !buf_yield_r;
   assign decide_snp = direct_any && !snp_yield_r && (!direct_snp.buffer || decide_buf);
@@ -523,7 +530,7 @@ module kh_pocq_direct
   // ---------------------------------------------------------------------------
 
   assign o_busy = dsnp_valid_r || dbuf_valid_r || (fwd_take_r != '0) || (take_r != '0) ||
-                  (free_r != '0);
+                  (free_r != '0) || (port_asked_r != '0);
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -574,7 +581,8 @@ module kh_pocq_direct
   a_send_spaced :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_buf_alloc_valid && o_buf_alloc.send |=>
-      !(o_buf_alloc_valid && o_buf_alloc.send && (o_buf_alloc.port == $past(o_buf_alloc.port))));
+      !(o_buf_alloc_valid && o_buf_alloc.send && (o_buf_alloc.port == $past(o_buf_alloc.port))) ##1
+      !(o_buf_alloc_valid && o_buf_alloc.send && (o_buf_alloc.port == $past(o_buf_alloc.port, 2))));
   a_send_not_reserve :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_buf_alloc_valid |-> !(o_buf_alloc.send && o_buf_alloc.use_reserve));
@@ -654,7 +662,8 @@ module kh_pocq_direct
     ((i_snp_req | i_buf_req | i_free_req) != '0) |-> i_cg_en)
   else $error("snoop and buffer arbiters move with their clock enable low");
   a_cg_hold_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (ctx_room_nxt != ctx_room_r) |-> i_cg_en)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (ctx_room_nxt != ctx_room_r) || (port_asked != port_asked_r) |-> i_cg_en)
   else $error("credit room flags change with their clock enable low");
   a_cg_hold_waiter :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
