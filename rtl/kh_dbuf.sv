@@ -73,8 +73,6 @@ module kh_dbuf
   localparam int SRC_AMO = NUM_SRC - 1;
   localparam int SRC_W = $clog2(NUM_SRC);
   localparam int CHUNK_BYTES = BE_W / POISON_W;
-  localparam int SHARE_MAX = 8;
-  localparam int SHARE_W = $clog2(SHARE_MAX + 1);
 
   // Byte source levels, higher wins. Memory data and clean snoop data share
   // the clean level, and only the two levels above it are written to memory.
@@ -133,7 +131,6 @@ module kh_dbuf
   kh_ctx_t                    buf_ctx_r    [  NUM_DBUF];
   kh_buf_sel_e                buf_sel_r    [  NUM_DBUF];
   logic        [    RN_W-1:0] buf_port_r   [  NUM_DBUF];
-  logic        [NUM_DBUF-1:0] buf_charged_r;
   logic        [NUM_DBUF-1:0] alloc_mask_r;
 
   logic        [NUM_DBUF-1:0] pick         [  MAX_BUFS];
@@ -153,9 +150,8 @@ module kh_dbuf
 
   // All or nothing, granted in the cycle of the request. The free count of
   // the map is compared with every request size, and the request only
-  // selects a flag. The tracker keeps every request within its requester's
-  // share, so the grant does not look at the shares. The grant and the
-  // freed context reach only the map and event registers.
+  // selects a flag. The grant and the freed context reach only the map,
+  // credit and event registers.
   always_comb begin
     for (int c = 0; c <= MAX_BUFS; c++) begin
       enough[c][1] = int'(free_count) >= c;
@@ -196,93 +192,107 @@ module kh_dbuf
     for (int b = 0; b < NUM_DBUF; b++) begin
       for (int k = 0; k < MAX_BUFS; k++) begin
         if (o_alloc_gnt && pick[k][b]) begin
-          buf_ctx_r[b]     <= i_alloc.ctx;
-          buf_sel_r[b]     <= kh_buf_sel_e'(k);
-          buf_port_r[b]    <= i_alloc.port;
-          buf_charged_r[b] <= !i_alloc.use_reserve;
+          buf_ctx_r[b]  <= i_alloc.ctx;
+          buf_sel_r[b]  <= kh_buf_sel_e'(k);
+          buf_port_r[b] <= i_alloc.port;
         end
       end
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Requester shares
+  // Held DAT credits
   // ---------------------------------------------------------------------------
 
-  // Buffers taken without the reserve are counted against their requester
-  // port. The grant and the free only load event registers and the count
-  // follows a cycle later, so the room flags are formed from registers alone.
-  // The flags give the room at the start of the next cycle without the grant
-  // of this cycle, which the tracker accounts for itself. A free reaches them
-  // one cycle late, which only holds the room back.
-  logic                             take_valid_r;
-  logic [    RN_W-1:0]              take_port_r;
-  logic [         1:0]              take_count_r;
-  logic                             free_valid_r;
-  logic [NUM_DBUF-1:0]              free_mask_r;
-  logic [  NUM_RN-1:0][SHARE_W-1:0] share_r;
-  logic [  NUM_RN-1:0][SHARE_W-1:0] share_nxt;
-  logic [  NUM_RN-1:0][SHARE_W-1:0] share_held;
-  logic [MAX_BUFS-1:0]              freed_sel;
-  logic [    RN_W-1:0]              freed_port;
-  logic [         1:0]              freed_count;
+  // A granted send allocation takes BEATS of its requester's DAT credits.
+  // They are owed by the flow's InitialData buffer, the one every send reads,
+  // and each beat pushed from it to the requester's egress pays one. The free
+  // is registered first, so the leftover is read from flops in the next cycle
+  // and handed back one cycle after that, while the freed buffers still hold
+  // their port and count.
+  logic                                  free_valid_r;
+  logic                                  back_valid_r;
+  logic [  NUM_DBUF-1:0]                 free_mask_r;
+  logic [  NUM_DBUF-1:0][CRD_BACK_W-1:0] owed_r;
+  logic [  NUM_DBUF-1:0][CRD_BACK_W-1:0] owed_nxt;
+  logic [  NUM_DBUF-1:0]                 owed_load;
+  logic [  NUM_DBUF-1:0]                 owed_paid;
+  logic [  NUM_DBUF-1:0]                 owed_clear;
+  logic [    NUM_RN-1:0]                 take_nxt;
+  logic [    NUM_RN-1:0]                 take_r;
+  logic [  NUM_DBUF-1:0]                 back_hit;
+  logic [CRD_BACK_W-1:0]                 back_count;
+  logic [      RN_W-1:0]                 back_port;
+  kh_crd_back_t                          back_nxt;
+  kh_crd_back_t                          back_r;
+  logic                                  rn_push;
+  logic [    DBUF_W-1:0]                 rn_push_buf;
 
   always_ff @(posedge shared_gclk) begin
     if (!i_rst_n) begin
-      take_valid_r <= 1'b0;
       free_valid_r <= 1'b0;
+      back_valid_r <= 1'b0;
     end else begin
-      take_valid_r <= o_alloc_gnt && !i_alloc.use_reserve;
       free_valid_r <= i_free_valid;
+      back_valid_r <= free_valid_r;
     end
   end
 
   always_ff @(posedge shared_gclk) begin
-    if (i_alloc_valid) begin
-      take_port_r  <= i_alloc.port;
-      take_count_r <= i_alloc.count;
-    end
     if (i_free_valid) free_mask_r <= free_mask;
   end
 
-  // The freed buffers belong to one context, so they share a port and each
-  // holds its own place. Their registers are overwritten no earlier than the
-  // end of this cycle.
+  // Take pulse
   always_comb begin
-    freed_sel  = '0;
-    freed_port = '0;
-    for (int b = 0; b < NUM_DBUF; b++) begin
-      if (free_valid_r && free_mask_r[b] && buf_charged_r[b]) begin
-        freed_port = freed_port | buf_port_r[b];
-        for (int k = 0; k < MAX_BUFS; k++) begin
-          if (buf_sel_r[b] == kh_buf_sel_e'(k)) freed_sel[k] = 1'b1;
-        end
-      end
+    take_nxt = '0;
+    for (int p = 0; p < NUM_RN; p++) begin
+      take_nxt[p] = o_alloc_gnt && i_alloc.send && (i_alloc.port == RN_W'(p));
     end
-    freed_count = 2'(freed_sel[0]) + 2'(freed_sel[1]) + 2'(freed_sel[2]);
   end
 
+  // Owed beats per buffer. A buffer freed in the last cycle may be granted
+  // again in this one, and the grant's count wins.
   always_comb begin
+    for (int b = 0; b < NUM_DBUF; b++) begin
+      owed_load[b]  = o_alloc_gnt && i_alloc.send && pick[0][b];
+      owed_paid[b]  = rn_push && (rn_push_buf == DBUF_W'(b));
+      owed_clear[b] = free_valid_r && free_mask_r[b];
+      owed_nxt[b]   = owed_r[b];
+      if (owed_clear[b]) owed_nxt[b] = '0;
+      if (owed_paid[b]) owed_nxt[b] = owed_r[b] - CRD_BACK_W'(1);
+      if (owed_load[b]) owed_nxt[b] = CRD_BACK_W'(BEATS);
+    end
+  end
+
+  // Only the InitialData buffer owes, so at most one freed buffer is selected
+  always_comb begin
+    back_count = '0;
+    back_port  = '0;
+    for (int b = 0; b < NUM_DBUF; b++) begin
+      back_hit[b] = owed_clear[b] && (owed_r[b] != '0);
+      back_count  = back_count | (owed_r[b] & {CRD_BACK_W{back_hit[b]}});
+      back_port   = back_port | (buf_port_r[b] & {RN_W{back_hit[b]}});
+    end
+    back_nxt = '0;
     for (int p = 0; p < NUM_RN; p++) begin
-      share_held[p] = share_r[p];
-      if (take_valid_r && (take_port_r == RN_W'(p))) begin
-        share_held[p] = share_r[p] + SHARE_W'(take_count_r);
-      end
-      share_nxt[p] = share_held[p];
-      if (freed_port == RN_W'(p)) share_nxt[p] = share_held[p] - SHARE_W'(freed_count);
+      if (back_port == RN_W'(p)) back_nxt[p] = back_count;
     end
   end
 
   always_ff @(posedge shared_gclk) begin
     if (!i_rst_n) begin
-      share_r <= '0;
+      owed_r <= '0;
+      take_r <= '0;
+      back_r <= '0;
     end else begin
-      share_r <= share_nxt;
+      owed_r <= owed_nxt;
+      take_r <= take_nxt;
+      back_r <= back_nxt;
     end
   end
 
-  assign o_crd_take = '0;
-  assign o_crd_back = '0;
+  assign o_crd_take = take_r;
+  assign o_crd_back = back_r;
 
   // ---------------------------------------------------------------------------
   // Write ingress
@@ -763,6 +773,8 @@ module kh_dbuf
       .o_rn_dat_valid  (o_rn_dat_valid),
       .o_rn_dat_flit   (o_rn_dat_flit),
       .i_rn_dat_count  (i_rn_dat_count),
+      .o_rn_push       (rn_push),
+      .o_rn_push_buf   (rn_push_buf),
       .o_sn_dat_valid  (o_sn_dat_valid),
       .o_sn_dat_flit   (o_sn_dat_flit),
       .i_sn_dat_ready  (i_sn_dat_ready),
@@ -815,18 +827,20 @@ module kh_dbuf
     end
   end
 
-  // Shared logic: the map, write ingress, merge and write stages, atomic unit
-  // reads and the read side. The tracker's allocation and free act in their
-  // own cycle, so their valids enter directly. Every other term is a flop or
-  // the valid of a neighbour's queue or register.
+  // Shared logic: the map, held credits, write ingress, merge and write
+  // stages, atomic unit reads and the read side. The tracker's allocation and
+  // free act in their own cycle, so their valids enter directly. Every other
+  // term is a flop or the valid of a neighbour's queue or register. A take
+  // pulse ends while alloc_mask_r is set, and a beat pushed to a requester
+  // pays its owed count while the read side's enable is high.
   assign o_cg_en_shared = i_alloc_valid || i_free_valid || (alloc_mask_r != '0)
                        || (i_dat_valid != '0) || (i_mem_wr_valid != '0) || i_amo_wr_valid
                        || i_amo_rd_valid || in_valid_r || wr_valid_r || amo_rd_valid_r
-                       || free_valid_r || rd_cg_en;
+                       || free_valid_r || back_valid_r || rd_cg_en;
 
   assign o_used = (DBUF_W + 1)'(NUM_DBUF) - (DBUF_W + 1)'(free_count);
-  assign o_busy = (|used_r) || free_valid_r || in_valid_r || wr_valid_r || rd_busy ||
-                  amo_rd_valid_r;
+  assign o_busy = (|used_r) || free_valid_r || back_valid_r || in_valid_r || wr_valid_r ||
+                  rd_busy || amo_rd_valid_r;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -888,56 +902,44 @@ module kh_dbuf
       i_amo_wr_data
   ));
 
-  // Each share's next count equals its requester's counted buffers in the map
-  int map_share[NUM_RN];
-
-  always_comb begin
-    for (int p = 0; p < NUM_RN; p++) begin
-      map_share[p] = 0;
-      for (int b = 0; b < NUM_DBUF; b++) begin
-        if (used_r[b] && buf_charged_r[b] && (int'(buf_port_r[b]) == p)) map_share[p]++;
-      end
-    end
-  end
-
-  // The tracker never asks past a share, so every request without the
-  // reserve has room
-  logic request_fits;
-
-  always_comb begin
-    request_fits = 1'b0;
-    for (int p = 0; p < NUM_RN; p++) begin
-      if (i_alloc.port == RN_W'(p)) begin
-        request_fits = int'(share_held[p]) + int'(i_alloc.count) <= SHARE_MAX;
-      end
-    end
-  end
-
-  a_share_room :
+  // Held credits
+  a_send_port :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_alloc_valid && alloc_ok && !i_alloc.use_reserve |-> request_fits)
-  else $error("line buffer request past its requester's share");
+    i_alloc_valid && i_alloc.send |-> (32'(i_alloc.port) < NUM_RN))
+  else $error("line buffer send allocation names no RN port");
+  a_take_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_crd_take));
+  a_back_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(back_hit));
+  a_push_owed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rn_push |-> used_r[rn_push_buf] && (owed_r[rn_push_buf] != '0)
+    && (o_rn_dat_valid == (NUM_RN'(1) << buf_port_r[rn_push_buf])))
+  else $error("line-buffer beat pushed to a requester without a held credit");
 
-  for (genvar p = 0; p < NUM_RN; p++) begin : g_share_check
-    a_share_bound :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(share_held[p]) <= SHARE_MAX);
-    a_share_matches_map :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(share_nxt[p]) == map_share[p]);
-  end
-
-  // The buffers freed together belong to one port
-  for (genvar b = 0; b < NUM_DBUF; b++) begin : g_freed_check
-    a_freed_one_port :
+  for (genvar b = 0; b < NUM_DBUF; b++) begin : g_owed_check
+    a_owed_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(owed_r[b]) <= BEATS);
+    a_owed_initial :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      free_valid_r && free_mask_r[b] && buf_charged_r[b] |-> buf_port_r[b] == freed_port);
+      owed_r[b] != '0 |-> buf_sel_r[b] == BUF_SEL_INITIAL);
+    // A buffer owes nothing once its free has been reported
+    a_owed_freed :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !used_r[b] && !owed_clear[b] |-> owed_r[b] == '0)
+    else $error("line buffer free keeps its held credits");
+    a_owed_one_event :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $onehot0({owed_load[b], owed_paid[b], owed_clear[b] && used_r[b]}));
   end
 
   // Clock-gate hold
-  a_cg_hold_share :
+  a_cg_hold_credit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (share_nxt != share_r) || take_valid_r || free_valid_r || o_alloc_gnt || i_free_valid
+    (owed_nxt != owed_r) || (take_nxt != take_r) || (back_nxt != back_r)
+    || (i_free_valid != free_valid_r) || (free_valid_r != back_valid_r) || i_free_valid
     |-> o_cg_en_shared)
-  else $error("line buffer shares change with the shared clock enable low");
+  else $error("line buffer held credits change with the shared clock enable low");
   a_cg_hold_map :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (used_nxt != used_r) || o_alloc_gnt || (alloc_mask_r != '0) |-> o_cg_en_shared)

@@ -48,6 +48,8 @@ module kh_dbuf_rd
     output logic          [ NUM_RN-1:0] o_rn_dat_valid,
     output kh_dat_flit_t  [ NUM_RN-1:0] o_rn_dat_flit,
     input  kh_dmt_count_t               i_rn_dat_count,
+    output logic                        o_rn_push,
+    output logic          [ DBUF_W-1:0] o_rn_push_buf,
     output logic          [NUM_SNF-1:0] o_sn_dat_valid,
     output kh_dat_flit_t  [NUM_SNF-1:0] o_sn_dat_flit,
     input  logic          [NUM_SNF-1:0] i_sn_dat_ready,
@@ -268,6 +270,7 @@ module kh_dbuf_rd
   logic         [     RD_W-1:0] rd_dest_r;
   logic                         rd_last_r;
   logic                         rd_bypass_r;
+  logic         [   DBUF_W-1:0] rd_buf_r;
   kh_ctx_t                      rd_ctx_r;
   kh_dat_flit_t                 rd_hdr_r;
 
@@ -404,6 +407,7 @@ module kh_dbuf_rd
       rd_dest_r   <= rd_pick;
       rd_last_r   <= sel_beat;
       rd_bypass_r <= i_ram_we && (i_ram_waddr == rd_sel_row);
+      rd_buf_r    <= sel_buf;
       rd_ctx_r    <= rd_sel_ctx;
       rd_hdr_r    <= rd_sel_hdr;
     end
@@ -437,12 +441,16 @@ module kh_dbuf_rd
     end
   end
 
-  // Requester beats go straight into their port's egress FIFO
+  // Requester beats go straight into their port's egress FIFO, and each pays
+  // one of its buffer's held credits
   for (genvar n = 0; n < NUM_RN; n++) begin : g_rn_out
     assign rn_push[n]        = rd_valid_r && (rd_dest_r == RD_W'(n));
     assign o_rn_dat_valid[n] = rn_push[n];
     assign o_rn_dat_flit[n]  = rd_beat;
   end
+
+  assign o_rn_push     = rd_valid_r && (32'(rd_dest_r) < NUM_RN);
+  assign o_rn_push_buf = rd_buf_r;
 
   for (genvar p = 0; p < NUM_SNF; p++) begin : g_sn_out
     kh_fifo #(
