@@ -60,10 +60,11 @@ module tb_mem;
 
   logic                          alloc_valid;
   kh_buf_alloc_t                 alloc;
-  kh_buf_room_t     [NUM_RN-1:0] rn_room;
   logic                          alloc_gnt;
   logic                          free_valid;
   kh_ctx_t                       free_ctx;
+  logic          [ NUM_RN-1:0]   crd_take;
+  kh_crd_back_t                  crd_back;
   logic          [ NUM_RN-1:0]   dat_valid;
   kh_dat_flit_t  [ NUM_RN-1:0]   dat_flit;
   logic          [ NUM_RN-1:0]   dat_ready;
@@ -141,7 +142,8 @@ module tb_mem;
     .o_alloc_gnt        (alloc_gnt),
     .i_free_valid       (free_valid),
     .i_free_ctx         (free_ctx),
-    .o_rn_room          (rn_room),
+    .o_crd_take         (crd_take),
+    .o_crd_back         (crd_back),
     .i_dat_valid        (dat_valid),
     .i_dat_flit         (dat_flit),
     .o_dat_ready        (dat_ready),
@@ -486,6 +488,53 @@ module tb_mem;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Held credit logs
+  // ---------------------------------------------------------------------------
+
+  // Grants and frees are logged in the cycle they are made, takes and backs
+  // in the cycle they are seen
+  typedef struct {
+    int ctx;
+    int port;
+    int count;
+    int cycle;
+  } crd_log_t;
+
+  crd_log_t gnt_log  [$];
+  crd_log_t free_log [$];
+  crd_log_t take_log [$];
+  crd_log_t back_log [$];
+
+  always @(posedge i_clk) begin
+    if (i_rst_n) begin
+      if (alloc_valid && alloc_gnt && alloc.send) begin
+        gnt_log.push_back('{int'(alloc.ctx), int'(alloc.port), BEATS, cycle});
+      end
+      if (free_valid) free_log.push_back('{int'(free_ctx), -1, 0, cycle});
+      for (int n = 0; n < NUM_RN; n++) begin
+        if (crd_take[n]) take_log.push_back('{-1, n, BEATS, cycle});
+        if (crd_back[n] != '0) back_log.push_back('{-1, n, int'(crd_back[n]), cycle});
+      end
+    end
+  end
+
+  function automatic int free_cycle(input int ctx);
+    foreach (free_log[i]) if (free_log[i].ctx == ctx) return free_log[i].cycle;
+    return -1;
+  endfunction
+
+  // Owed count of a context's InitialData buffer, or -1 while it holds none
+  function automatic int owed_of(input int ctx);
+    for (int b = 0; b < NUM_DBUF; b++) begin
+      if (u_dbuf.used_r[b] && int'(u_dbuf.buf_ctx_r[b]) == ctx
+          && u_dbuf.buf_sel_r[b] == BUF_SEL_INITIAL) begin
+        return int'(u_dbuf.owed_r[b]);
+      end
+    end
+    return -1;
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Drivers
   // ---------------------------------------------------------------------------
 
@@ -534,6 +583,10 @@ module tb_mem;
     wr_evt_log.delete();
     amo_rd_accept.delete();
     amo_data_log.delete();
+    gnt_log.delete();
+    free_log.delete();
+    take_log.delete();
+    back_log.delete();
     egress_overflow = 0;
     repeat (3) @(negedge i_clk);
     i_rst_n = 1'b1;
@@ -593,6 +646,29 @@ module tb_mem;
     check(alloc_gnt === 1'b1, $sformatf("buffers for context %0d not granted", ctx));
     @(negedge i_clk);
     alloc_valid = 1'b0;
+  endtask
+
+  // A flow that sends line-buffer data to its requester, outside the reserve
+  task automatic alloc_send(input int ctx, input int count, input int port);
+    @(negedge i_clk);
+    alloc_valid       = 1'b1;
+    alloc             = '0;
+    alloc.ctx         = kh_ctx_t'(ctx);
+    alloc.count       = 2'(count);
+    alloc.send        = 1'b1;
+    alloc.port        = RN_W'(port);
+    #0.5;
+    check(alloc_gnt === 1'b1, $sformatf("send buffers for context %0d not granted", ctx));
+    @(negedge i_clk);
+    alloc_valid = 1'b0;
+  endtask
+
+  task automatic free_bufs(input int ctx);
+    @(negedge i_clk);
+    free_valid = 1'b1;
+    free_ctx   = kh_ctx_t'(ctx);
+    @(negedge i_clk);
+    free_valid = 1'b0;
   endtask
 
   task automatic rn_data(input int port, input int ctx, input kh_dat_op_e op, input int beat,
@@ -1091,7 +1167,7 @@ module tb_mem;
     int         accepted;
 
     begin_test("atomic_buffers");
-    alloc_bufs(13, 3);
+    alloc_send(13, 3, 4);
     for (int b = 0; b < BEATS; b++) rn_data(0, 13, DAT_SNP_RESP_DATA, b, pattern(1300, b), '1, '0);
     for (int b = 0; b < BEATS; b++) rn_data(3, 13, DAT_NCB_WR_DATA, b, pattern(1301, b), '1, b == 1 ? 4'b1000 : '0);
     repeat (4) @(negedge i_clk);
@@ -1123,30 +1199,17 @@ module tb_mem;
             "TxnData beat 1");
     end
 
-    // NewData, then sent to a requester and to memory
+    // InitialData to the requester, NewData to memory
     for (int b = 0; b < BEATS; b++) amo_write(13, BUF_SEL_NEW, b, pattern(1302, b), b == 0 ? 4'b0001 : '0);
     repeat (4) @(negedge i_clk);
-    @(negedge i_clk);
-    send_valid  = 1'b1;
-    send        = '0;
-    send.ctx    = 13;
-    send.sel    = BUF_SEL_NEW;
-    send.port   = 4;
-    send.txn_id = 8'h33;
-    forever begin
-      @(posedge i_clk);
-      if (send_ready) break;
-    end
-    @(negedge i_clk);
-    send_valid = 1'b0;
+    send_line(13, 4, 8'h33);
     repeat (10) @(negedge i_clk);
-    check(buf_log.size() == BEATS, $sformatf("%0d NewData beats sent", buf_log.size()));
+    check(buf_log.size() == BEATS, $sformatf("%0d InitialData beats sent", buf_log.size()));
     foreach (buf_log[k]) begin
       kh_dat_flit_t d;
       d = buf_log[k].flit;
-      check(d.data == pattern(1302, int'(d.data_id)) && d.tgt_id == 4'd4 && d.txn_id == 8'h33,
-            "NewData to the requester");
-      check(d.poison == (d.data_id == 0 ? 4'b0001 : 4'b0000), "NewData poison");
+      check(d.data == pattern(1300, int'(d.data_id)) && d.tgt_id == 4'd4 && d.txn_id == 8'h33
+            && d.poison == '0, "InitialData to the requester");
     end
 
     wreq      = '0;
@@ -1167,61 +1230,221 @@ module tb_mem;
     check(req_log[0].size() == 1 && req_log[0][0].flit.opcode == REQ_WRITE_NO_SNP_FULL, "write request");
   endtask
 
-  // Buffers taken without the reserve count against their requester's share
-  // of DBUF_RN_MAX, and the room flags show what still fits. The tracker asks
-  // only within the flags, so every request here fits. CopyBacks take the
-  // reserve and are not counted, and a free gives the room back.
-  task automatic share_alloc(input int ctx, input int count, input int port, input bit reserve);
+  // ---------------------------------------------------------------------------
+  // Held DAT credits
+  // ---------------------------------------------------------------------------
+
+  task automatic alloc_try(input int ctx, input int count, input int port, input bit reserve,
+                           input bit send_flag, output bit granted);
     @(negedge i_clk);
     alloc_valid       = 1'b1;
     alloc             = '0;
     alloc.ctx         = kh_ctx_t'(ctx);
     alloc.count       = 2'(count);
     alloc.use_reserve = reserve;
+    alloc.send        = send_flag;
     alloc.port        = RN_W'(port);
     #0.5;
-    check(alloc_gnt === 1'b1, $sformatf("%0d buffers for context %0d of port %0d refused", count,
-                                        ctx, port));
+    granted = alloc_gnt;
     @(negedge i_clk);
     alloc_valid = 1'b0;
   endtask
 
-  task automatic case_requester_share();
-    begin_test("requester_share");
-    share_alloc(30, 3, 8, 1'b0);
-    share_alloc(31, 3, 8, 1'b0);
-    check(rn_room[8] == 4'b0011, $sformatf("room of a port holding six buffers %b", rn_room[8]));
-    share_alloc(32, 1, 8, 1'b0);
-    share_alloc(33, 1, 8, 1'b0);
-    check(rn_room[8] == '0, $sformatf("room of a port holding its whole share %b", rn_room[8]));
+  function automatic int gnt_cycle(input int ctx);
+    foreach (gnt_log[i]) if (gnt_log[i].ctx == ctx) return gnt_log[i].cycle;
+    return -1;
+  endfunction
 
-    // Other requesters and the reserve are unaffected
-    share_alloc(40, 3, 0, 1'b0);
-    share_alloc(41, 1, 5, 1'b0);
-    share_alloc(42, 3, 11, 1'b0);
-    share_alloc(35, 1, 8, 1'b1);
-    check(rn_room[0] == 4'b1111 && rn_room[5] == 4'b1111, "room of ports within their share");
-    check(rn_room[8] == '0, "a CopyBack counted against the share");
+  // Line-buffer beats pushed for a context, named by their DBID
+  function automatic int pushed_for(input int ctx);
+    int count;
+    count = 0;
+    foreach (buf_log[k]) if (int'(buf_log[k].flit.dbid) == ctx) count++;
+    return count;
+  endfunction
 
-    // A freed context returns its three buffers to the share
-    @(negedge i_clk);
-    free_valid = 1'b1;
-    free_ctx   = kh_ctx_t'(30);
-    @(negedge i_clk);
-    free_valid = 1'b0;
-    repeat (2) @(negedge i_clk);
-    check(rn_room[8] == 4'b0111, $sformatf("room after a free %b", rn_room[8]));
-    share_alloc(36, 3, 8, 1'b0);
-    check(rn_room[8] == '0, $sformatf("room after the freed buffers are taken again %b", rn_room[8]));
+  // A send allocation takes its port's credits with a one-cycle pulse in the
+  // cycle after its grant. Allocations without send take none, whether from
+  // the reserve or not, and neither does a refused send allocation.
+  task automatic case_credit_take();
+    bit granted;
 
-    // Freeing the CopyBack leaves the share as it is
+    begin_test("credit_take");
+    alloc_send(1, 1, 3);
+    alloc_bufs(2, 1);
+    alloc_try(3, 1, 7, 1'b0, 1'b0, granted);
+    check(granted, "allocation without send refused");
+
+    // Grants of two ports in consecutive cycles
     @(negedge i_clk);
-    free_valid = 1'b1;
-    free_ctx   = kh_ctx_t'(35);
+    alloc_valid = 1'b1;
+    alloc       = '{ctx: kh_ctx_t'(4), count: 2'd1, use_reserve: 1'b0, send: 1'b1, port: RN_W'(0)};
     @(negedge i_clk);
-    free_valid = 1'b0;
-    repeat (2) @(negedge i_clk);
-    check(rn_room[8] == '0, "a CopyBack's free returned room to the share");
+    alloc       = '{ctx: kh_ctx_t'(5), count: 2'd1, use_reserve: 1'b0, send: 1'b1,
+                    port: RN_W'(NUM_RN - 1)};
+    @(negedge i_clk);
+    alloc_valid = 1'b0;
+    repeat (3) @(negedge i_clk);
+
+    check(take_log.size() == 3, $sformatf("%0d takes for three send allocations", take_log.size()));
+    if (take_log.size() == 3) begin
+      check(take_log[0].port == 3 && take_log[0].cycle == gnt_cycle(1) + 1,
+            "take of port 3 not in the cycle after its grant");
+      check(take_log[1].port == 0 && take_log[1].cycle == gnt_cycle(4) + 1,
+            "take of port 0 not in the cycle after its grant");
+      check(take_log[2].port == NUM_RN - 1 && take_log[2].cycle == gnt_cycle(5) + 1,
+            "take of the last port not in the cycle after its grant");
+      check(take_log[2].cycle == take_log[1].cycle + 1, "takes of consecutive grants not consecutive");
+    end
+    check(owed_of(1) == BEATS && owed_of(2) == 0 && owed_of(3) == 0,
+          $sformatf("owed counts %0d %0d %0d after the grants", owed_of(1), owed_of(2), owed_of(3)));
+
+    // 28 buffers in use leave only the reserve, which a send allocation
+    // outside it cannot take, while a CopyBack still can
+    for (int c = 10; c < 17; c++) alloc_bufs(c, 3);
+    alloc_bufs(17, 1);
+    alloc_bufs(18, 1);
+    take_log.delete();
+    for (int k = 0; k < 4; k++) begin
+      alloc_try(20, 1, 9, 1'b0, 1'b1, granted);
+      check(!granted, "send allocation granted from the reserve");
+    end
+    alloc_try(19, 1, 9, 1'b1, 1'b0, granted);
+    check(granted, "CopyBack refused the reserve");
+    repeat (3) @(negedge i_clk);
+    check(take_log.size() == 0, "take for a refused or reserve allocation");
+
+    // Three freed buffers let the send allocation in, with its take
+    free_bufs(10);
+    alloc_try(20, 1, 9, 1'b0, 1'b1, granted);
+    check(granted, "send allocation refused with room outside the reserve");
+    repeat (3) @(negedge i_clk);
+    check(take_log.size() == 1 && take_log[0].port == 9 && take_log[0].cycle == gnt_cycle(20) + 1,
+          "take of the allocation granted after a free");
+    check(back_log.size() == 0, "credits handed back by flows that held none");
+  endtask
+
+  // The owed count falls with each beat pushed to the requester, and a free
+  // hands back what is left two cycles later, once: two beats when nothing
+  // was sent, none after a whole line, and one after a line cut after its
+  // first beat, which no flow does but the count must follow
+  task automatic case_credit_back();
+    int start;
+    int bad;
+
+    begin_test("credit_back");
+
+    // Nothing sent
+    alloc_send(1, 1, 2);
+    repeat (3) @(negedge i_clk);
+    check(owed_of(1) == BEATS, $sformatf("owed %0d after the grant", owed_of(1)));
+    free_bufs(1);
+    repeat (6) @(negedge i_clk);
+    check(back_log.size() == 1, $sformatf("%0d hand-backs for one free", back_log.size()));
+    if (back_log.size() == 1) begin
+      check(back_log[0].port == 2 && back_log[0].count == BEATS
+            && back_log[0].cycle == free_cycle(1) + 2,
+            $sformatf("hand-back of port %0d count %0d at %0d, free at %0d", back_log[0].port,
+                      back_log[0].count, back_log[0].cycle, free_cycle(1)));
+    end
+
+    // Whole line sent, followed beat by beat
+    back_log.delete();
+    alloc_send(2, 1, 5);
+    for (int b = 0; b < BEATS; b++) rn_data(0, 2, DAT_SNP_RESP_DATA, b, pattern(2200, b), '1, '0);
+    repeat (4) @(negedge i_clk);
+    send_line(2, 5, 8'h52);
+    bad   = 0;
+    start = cycle;
+    while (cycle - start < 12) begin
+      if (owed_of(2) != BEATS - pushed_for(2)) bad++;
+      @(negedge i_clk);
+    end
+    check(pushed_for(2) == BEATS, $sformatf("%0d beats of the line sent", pushed_for(2)));
+    check(bad == 0, $sformatf("owed count off the beats sent in %0d cycles", bad));
+    check(owed_of(2) == 0, "credits still owed after the whole line");
+    free_bufs(2);
+    repeat (6) @(negedge i_clk);
+    check(back_log.size() == 0, "credits handed back after the whole line was sent");
+
+    // One beat sent: a line of another context fills the held port's egress,
+    // and one cycle of draining lets exactly one beat of this line in
+    alloc_send(3, 1, 8);
+    alloc_send(4, 1, 8);
+    for (int b = 0; b < BEATS; b++) begin
+      rn_data(0, 3, DAT_SNP_RESP_DATA, b, pattern(2300, b), '1, '0);
+      rn_data(1, 4, DAT_SNP_RESP_DATA, b, pattern(2400, b), '1, '0);
+    end
+    repeat (4) @(negedge i_clk);
+    buf_rn_hold[8] = 1'b1;
+    send_line(3, 8, 8'h53);
+    repeat (8) @(negedge i_clk);
+    send_line(4, 8, 8'h54);
+    repeat (8) @(negedge i_clk);
+    check(pushed_for(3) == BEATS && pushed_for(4) == 0, "held egress not filled by the first line");
+    buf_rn_hold[8] = 1'b0;
+    @(negedge i_clk);
+    buf_rn_hold[8] = 1'b1;
+    repeat (8) @(negedge i_clk);
+    check(pushed_for(4) == 1, $sformatf("%0d beats of the cut line sent", pushed_for(4)));
+    check(owed_of(4) == 1, $sformatf("owed %0d after one beat", owed_of(4)));
+    free_bufs(4);
+    repeat (6) @(negedge i_clk);
+    check(back_log.size() == 1, $sformatf("%0d hand-backs for the cut line", back_log.size()));
+    if (back_log.size() == 1) begin
+      check(back_log[0].port == 8 && back_log[0].count == 1 && back_log[0].cycle == free_cycle(4) + 2,
+            "hand-back of the cut line");
+    end
+    free_bufs(3);
+    repeat (10) @(negedge i_clk);
+    check(back_log.size() == 1, "second hand-back after the frees");
+  endtask
+
+  // An atomic takes credits once for its three buffers, and only its
+  // InitialData buffer owes them
+  task automatic case_atomic_credit();
+    int owing;
+    int owing_initial;
+
+    begin_test("atomic_credit");
+    alloc_send(6, 3, 10);
+    repeat (3) @(negedge i_clk);
+    check(take_log.size() == 1 && take_log[0].port == 10, $sformatf("%0d takes for one atomic",
+                                                                    take_log.size()));
+    owing = 0;
+    owing_initial = 0;
+    for (int b = 0; b < NUM_DBUF; b++) begin
+      if (u_dbuf.used_r[b] && u_dbuf.buf_ctx_r[b] == kh_ctx_t'(6) && u_dbuf.owed_r[b] != '0) begin
+        owing++;
+        if (u_dbuf.buf_sel_r[b] == BUF_SEL_INITIAL && u_dbuf.owed_r[b] == BEATS) owing_initial++;
+      end
+    end
+    check(owing == 1 && owing_initial == 1, "credits not owed by the InitialData buffer alone");
+
+    for (int b = 0; b < BEATS; b++) rn_data(0, 6, DAT_SNP_RESP_DATA, b, pattern(2600, b), '1, '0);
+    for (int b = 0; b < BEATS; b++) rn_data(10, 6, DAT_NCB_WR_DATA, b, pattern(2601, b), '1, '0);
+    for (int b = 0; b < BEATS; b++) amo_write(6, BUF_SEL_NEW, b, pattern(2602, b), '0);
+    repeat (4) @(negedge i_clk);
+    send_line(6, 10, 8'h66);
+    repeat (10) @(negedge i_clk);
+    check(pushed_for(6) == BEATS && owed_of(6) == 0, "InitialData not sent against its credits");
+    foreach (buf_log[k]) begin
+      check(buf_log[k].flit.data == pattern(2600, int'(buf_log[k].flit.data_id)),
+            "beat sent is not the InitialData");
+    end
+    free_bufs(6);
+
+    // A second atomic that sends nothing hands back both credits, once
+    alloc_send(7, 3, 10);
+    repeat (3) @(negedge i_clk);
+    free_bufs(7);
+    repeat (12) @(negedge i_clk);
+    check(take_log.size() == 2, $sformatf("%0d takes for two atomics", take_log.size()));
+    check(back_log.size() == 1, $sformatf("%0d hand-backs for two atomics", back_log.size()));
+    if (back_log.size() == 1) begin
+      check(back_log[0].port == 10 && back_log[0].count == BEATS
+            && back_log[0].cycle == free_cycle(7) + 2, "hand-back of the atomic that sent nothing");
+    end
   endtask
 
   // The merge registers keep a context's last beat after the context is freed.
@@ -1291,7 +1514,7 @@ module tb_mem;
 
     begin_test("held_requester");
     for (int c = 0; c < 4; c++) begin
-      alloc_bufs(20 + c, 1);
+      alloc_send(20 + c, 1, c < 3 ? 4 : 5);
       for (int b = 0; b < BEATS; b++) rn_data(0, 20 + c, DAT_SNP_RESP_DATA, b, pattern(1400 + c, b), '1, '0);
     end
     repeat (4) @(negedge i_clk);
@@ -1443,7 +1666,7 @@ module tb_mem;
   // atomic's InitialData, and there its DERR poisons every chunk
   task automatic case_clean_snoop_as_data();
     begin_test("clean_snoop_as_data");
-    alloc_bufs(29, 1);
+    alloc_send(29, 1, 6);
     for (int b = 0; b < BEATS; b++) snp_data(0, 29, DAT_SNP_RESP_DATA, b, pattern(3500, b), 1'b0, ERR_DERR, '0);
     repeat (4) @(negedge i_clk);
     send_line(29, 6, 8'h35);
@@ -1641,7 +1864,9 @@ module tb_mem;
         case_far_atomic_dbid_error();
         case_atomic_buffers();
         case_stale_match();
-        case_requester_share();
+        case_credit_take();
+        case_credit_back();
+        case_atomic_credit();
         case_held_requester();
         case_clean_snoop_ptl();
         case_dirty_snoop_merge();
