@@ -9,7 +9,9 @@ module kh_fv_dbuf #(
     input logic                  i_alloc_valid,
     input kh_pkg::kh_buf_alloc_t i_alloc,
     input logic                  i_free_valid,
-    input kh_pkg::kh_ctx_t       i_free_ctx
+    input kh_pkg::kh_ctx_t       i_free_ctx,
+    input logic                  i_send_valid,
+    input kh_pkg::kh_buf_send_t  i_send
 );
 
   import kh_pkg::*;
@@ -30,7 +32,16 @@ module kh_fv_dbuf #(
   // Design, with the data side idle
   // ---------------------------------------------------------------------------
 
-  // Allocation and release never look at the data side, so it is held idle
+  // Allocation and release never look at the data side, so it is held idle.
+  // The credit proof also sends lines to the requesters, which needs no
+  // write, because the levels and data are not looked at. The egress FIFOs
+  // always have room, which only shortens the traces.
+  localparam bit SENDS = (PROPERTY == "credits");
+
+  logic send_valid;
+
+  assign send_valid = SENDS && i_send_valid;
+
   logic                        dut_alloc_gnt;
   logic         [  NUM_RN-1:0] dut_dat_ready;
   logic         [ NUM_SNF-1:0] dut_mem_wr_ready;
@@ -38,7 +49,8 @@ module kh_fv_dbuf #(
   kh_dat_evt_t                 dut_dat_evt;
   logic                        dut_send_ready;
   logic         [  NUM_RN-1:0] dut_send_room;
-  kh_buf_room_t [  NUM_RN-1:0] dut_rn_room;
+  logic         [  NUM_RN-1:0] dut_crd_take;
+  kh_crd_back_t                dut_crd_back;
   logic         [  NUM_RN-1:0] dut_rn_dat_valid;
   kh_dat_flit_t [  NUM_RN-1:0] dut_rn_dat_flit;
   logic         [ NUM_SNF-1:0] dut_sn_rd_ready;
@@ -65,7 +77,8 @@ module kh_fv_dbuf #(
       .o_alloc_gnt        (dut_alloc_gnt),
       .i_free_valid       (i_free_valid),
       .i_free_ctx         (i_free_ctx),
-      .o_rn_room          (dut_rn_room),
+      .o_crd_take         (dut_crd_take),
+      .o_crd_back         (dut_crd_back),
       .i_dat_valid        ('0),
       .i_dat_flit         ('0),
       .o_dat_ready        (dut_dat_ready),
@@ -74,8 +87,8 @@ module kh_fv_dbuf #(
       .o_mem_wr_ready     (dut_mem_wr_ready),
       .o_dat_evt_valid    (dut_dat_evt_valid),
       .o_dat_evt          (dut_dat_evt),
-      .i_send_valid       ('0),
-      .i_send             ('0),
+      .i_send_valid       (send_valid),
+      .i_send             (i_send),
       .o_send_ready       (dut_send_ready),
       .o_send_room        (dut_send_room),
       .o_rn_dat_valid     (dut_rn_dat_valid),
@@ -151,6 +164,62 @@ module kh_fv_dbuf #(
   end
 
   // ---------------------------------------------------------------------------
+  // Sends, as the tracker makes them
+  // ---------------------------------------------------------------------------
+
+  // A context granted with send sends its InitialData buffer to its own port
+  // once, and frees its buffers only after that line's sent event. A refused
+  // send is held. Three contexts take part, which is enough for a line in
+  // flight beside the grant and free of another, and keeps the depth that
+  // reaches the hand-back after a whole line within the time-out.
+  logic [NUM_CTX-1:0]           may_send_r;
+  logic [NUM_CTX-1:0]           in_flight_r;
+  logic [NUM_CTX-1:0][RN_W-1:0] port_r;
+  logic                         send_wait_r;
+  kh_buf_send_t                 send_held_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      if (!rst_n) begin
+        may_send_r[c]  <= 1'b0;
+        in_flight_r[c] <= 1'b0;
+      end else begin
+        if (dut_alloc_gnt && (int'(i_alloc.ctx) == c)) begin
+          may_send_r[c] <= i_alloc.send;
+          port_r[c]     <= i_alloc.port;
+        end
+        if (send_valid && dut_send_ready && (int'(i_send.ctx) == c)) begin
+          may_send_r[c]  <= 1'b0;
+          in_flight_r[c] <= 1'b1;
+        end
+        if (i_free_valid && (int'(i_free_ctx) == c)) may_send_r[c] <= 1'b0;
+        if (dut_sent_evt_valid && (dut_sent_evt.dest == SENT_TO_RN) && (int'(dut_sent_evt.ctx) == c))
+          in_flight_r[c] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    send_wait_r <= rst_n && send_valid && !dut_send_ready;
+    send_held_r <= i_send;
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      if (i_alloc_valid && i_alloc.send) assume (int'(i_alloc.port) < NUM_RN);
+      if (SENDS && i_alloc_valid) assume (int'(i_alloc.ctx) < 3);
+      if (send_valid) begin
+        assume (int'(i_send.ctx) < NUM_CTX);
+        assume (may_send_r[i_send.ctx] && (i_send.sel == BUF_SEL_INITIAL));
+        assume (i_send.port == port_r[i_send.ctx]);
+      end
+      if (send_wait_r) assume (send_valid && (i_send == send_held_r));
+      if (i_free_valid) assume (!in_flight_r[i_free_ctx]);
+      if (i_free_valid && send_valid) assume (i_send.ctx != i_free_ctx);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Properties
   // ---------------------------------------------------------------------------
 
@@ -202,6 +271,64 @@ module kh_fv_dbuf #(
         assert (!shared);
         assert (!bad_map);
         if (i_free_valid) assert (u_dut.free_mask == held_r[i_free_ctx]);
+      end
+    end
+  end
+
+  // Each granted send allocation takes BEATS credits of its port in the next
+  // cycle, every beat sent to a requester pays one of its context's credits,
+  // and a free hands back what is left, on the context's port, two cycles
+  // later. The owed count of each context is kept here from the ports alone.
+  if (PROPERTY == "credits") begin : g_credits
+    logic [NUM_CTX-1:0][CRD_BACK_W-1:0] owed_r;
+    logic [NUM_CTX-1:0][CRD_BACK_W-1:0] owed;
+    logic [ NUM_RN-1:0]                 take_exp_r;
+    kh_crd_back_t                       back_exp;
+    kh_crd_back_t                       back_exp_r;
+    kh_crd_back_t                       back_exp_rr;
+    logic                               push_bad;
+
+    always_comb begin
+      owed     = owed_r;
+      push_bad = 1'b0;
+      for (int n = 0; n < NUM_RN; n++) begin
+        if (dut_rn_dat_valid[n]) begin
+          kh_txn_id_t c;
+          c = dut_rn_dat_flit[n].dbid;
+          if ((int'(c) >= NUM_CTX) || (owed[c] == '0) || (int'(port_r[c]) != n)) begin
+            push_bad = 1'b1;
+          end else begin
+            owed[c] = owed[c] - CRD_BACK_W'(1);
+          end
+        end
+      end
+      back_exp = '0;
+      if (i_free_valid) begin
+        back_exp[port_r[i_free_ctx]] = owed[i_free_ctx];
+        owed[i_free_ctx] = '0;
+      end
+      if (dut_alloc_gnt) owed[i_alloc.ctx] = i_alloc.send ? CRD_BACK_W'(BEATS) : '0;
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!rst_n) begin
+        owed_r      <= '0;
+        take_exp_r  <= '0;
+        back_exp_r  <= '0;
+        back_exp_rr <= '0;
+      end else begin
+        owed_r      <= owed;
+        take_exp_r  <= (dut_alloc_gnt && i_alloc.send) ? NUM_RN'(1) << i_alloc.port : '0;
+        back_exp_r  <= back_exp;
+        back_exp_rr <= back_exp_r;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (rst_n) begin
+        assert (!push_bad);
+        assert (dut_crd_take == take_exp_r);
+        assert (dut_crd_back == back_exp_rr);
       end
     end
   end
