@@ -13,8 +13,8 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
 from pyuvm import uvm_env, uvm_test
 
-from .flits import (NUM_RN, NUM_RNF, NUM_SNF, DatFlit, Dat, Err, ErrEvent, ReqFlit, Req, RspFlit,
-                    Rsp, Snp, SnpFlit, CState)
+from .flits import (NUM_RN, NUM_RNF, NUM_SNF, RN_DAT_CREDITS_MIN, DatFlit, Dat, Err, ErrEvent, ReqFlit, Req,
+                    RspFlit, Rsp, Snp, SnpFlit, CState)
 from .amo import new_line
 from .errlog import ErrorLog
 from .link import Backpressure, LinkPort
@@ -197,7 +197,7 @@ class KhBench:
         for n in range(NUM_RN):
             rx = ("rsp", "dat", "snp") if n < NUM_RNF else ("rsp", "dat")
             link = LinkPort(f"RN{n}", {"req": ReqFlit, "rsp": RspFlit, "dat": DatFlit}, rx,
-                            self.errors, self.bp[n])
+                            self.errors, self.bp[n], {"dat": RN_DAT_CREDITS_MIN})
             self.rn_links.append(link)
             cls = RnfModel if n < NUM_RNF else RniModel
             self.rn.append(cls(n, link, self, random.Random(seed * 1000 + n)))

@@ -90,13 +90,16 @@ class TxChannel:
 # -----------------------------------------------------------------------------
 
 class RxChannel:
-    def __init__(self, name, errors, bp):
+    def __init__(self, name, errors, bp, least=0):
         self.name = name
         self.errors = errors
         self.bp = bp
+        self.least = least
         self.granted = 0
         self.received = 0
         self.hold = False
+        self.extra = 0
+        self.short_reported = False
 
     def reset(self):
         self.granted = 0
@@ -112,12 +115,24 @@ class RxChannel:
             self.received += 1
 
     def grant(self, state):
-        if state != RUN or self.hold or self.granted >= self.bp.credit_limit:
+        if state == RUN and self.bp.credit_limit < self.least and not self.short_reported:
+            self.short_reported = True
+            self.errors.error(f"{self.name}: credit limit {self.bp.credit_limit}, below the {self.least} credits "
+                              f"an RN port must grant (interface specification section 4.1)")
+        if state != RUN or self.granted >= self.bp.credit_limit:
+            return 0
+        if self.hold and not self.extra:
             return 0
         if self.bp.stall_credit():
             return 0
+        if self.hold:
+            self.extra -= 1
         self.granted += 1
         return 1
+
+    def grant_while_held(self, count):
+        """Let count more credits through while the channel is held."""
+        self.extra += count
 
 
 # -----------------------------------------------------------------------------
@@ -127,12 +142,13 @@ class RxChannel:
 class LinkPort:
     """Partner side of one port. tx channels flow into the home node."""
 
-    def __init__(self, name, tx_channels, rx_channels, errors, bp):
+    def __init__(self, name, tx_channels, rx_channels, errors, bp, least=None):
         self.name = name
         self.errors = errors
         self.bp = bp
+        least = least or {}
         self.tx = {key: TxChannel(f"{name}.{key}", cls, errors, bp) for key, cls in tx_channels.items()}
-        self.rx = {key: RxChannel(f"{name}.{key}", errors, bp) for key in rx_channels}
+        self.rx = {key: RxChannel(f"{name}.{key}", errors, bp, least.get(key, 0)) for key in rx_channels}
         self.want_active = True
         self.tx_req = 0
         self.rx_ack = 0
