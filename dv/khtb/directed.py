@@ -1,8 +1,10 @@
 # =============================================================================
-# directed.py  Set placement, memory reads and early setup for directed tests
+# directed.py  Set placement, memory reads and setup for directed tests
 # =============================================================================
 
 from .env import KhTest
+from .flits import Req
+from .nodes import Txn
 
 
 class MemoryReads:
@@ -85,3 +87,42 @@ class SetPlru:
                 return way, False
         macro = self._choose(self.macro_bits)
         return 4 * macro + self._choose(self.row_bits[macro]), True
+
+
+# -----------------------------------------------------------------------------
+# DAT credits of a requester that withholds them
+# -----------------------------------------------------------------------------
+
+async def grant_dat_credits(bench, port, count, limit=200):
+    """Let the held DAT channel of RN port grant count more credits."""
+    dat = bench.rn_links[port].rx["dat"]
+    dat.grant_while_held(count)
+    await bench.wait_for(lambda: not dat.extra, limit, f"RN {port} to grant {count} DAT credits")
+
+
+async def spend_dat_credits(bench, port, lines, quiet=100):
+    """ReadNoSnp of lines from held RN port, one at a time, until one waits for a DAT credit.
+
+    Memory data takes only the credits not set aside for line-buffer data
+    (interface specification section 6.1), so once a read waits the home
+    node has no credit of the port left for memory or forwarded data.
+    Returns the reads."""
+    node = bench.rn[port]
+    dat = bench.rn_links[port].rx["dat"]
+    node.max_outstanding = max(node.max_outstanding, len(lines))
+    reads = []
+    for line in lines:
+        txn = node.submit(Txn(Req.READ_NO_SNP, line << 6))
+        reads.append(txn)
+        await bench.wait_for(lambda: txn.sent_cycle is not None, 500, f"RN {port} to send its ReadNoSnp")
+        seen = {"count": dat.received, "since": bench.cycle}
+
+        def settled():
+            if dat.received != seen["count"]:
+                seen.update(count=dat.received, since=bench.cycle)
+            return txn.done or bench.cycle - seen["since"] >= quiet
+
+        await bench.wait_for(settled, 2000, f"the ReadNoSnp of RN {port} to finish or stall")
+        if not txn.done:
+            return reads
+    raise AssertionError(f"RN {port} still had DAT credits for memory data after {len(lines)} reads")

@@ -4,7 +4,7 @@
 
 import pyuvm
 
-from khtb.directed import PreparedTest, same_set, snoop_entries
+from khtb.directed import PreparedTest, grant_dat_credits, same_set, snoop_entries, spend_dat_credits
 from khtb.env import KhTest
 from khtb.flits import NODE_HN, CState, Dat, DatFlit, Err, ErrKind, Req, Rsp, RspFlit, Snp, SnpFlit, beat_of
 from khtb.nodes import Txn
@@ -14,6 +14,7 @@ from khtb.ways import wait_ways, write_ways
 I, SC, UC, UD = CState.I, CState.SC, CState.UC, CState.UD
 RNI = 8
 LINE = 0x6000
+NS_LINE = 0x100_0C00
 
 FORWARD_OF = {Req.READ_ONCE: Snp.ONCE_FWD, Req.READ_CLEAN: Snp.NOT_SHARED_DIRTY_FWD,
               Req.READ_SHARED: Snp.NOT_SHARED_DIRTY_FWD,
@@ -166,14 +167,23 @@ class ForwardPoisonAndDerr(KhTest):
 # -----------------------------------------------------------------------------
 
 @pyuvm.test()
-class RequesterHoldsCredits(KhTest):
-    """Forwards to a requester that holds its DAT credits never stall the owner."""
+class RequesterHoldsCredits(PreparedTest):
+    """Forwards to a requester that holds its DAT credits never stall the owner.
+
+    RN-F 1 grants two DAT credits before each read, because a forward is
+    chosen only while the requester has two free (section 6.8). It spends
+    them on memory reads while the owner keeps the forwarded beats back, so
+    the beats reach a forward FIFO with no credit to leave it."""
+
+    def prepare(self, bench):
+        self.held = bench.rn_links[1].rx["dat"]
+        self.held.hold = True
 
     async def body(self, bench):
         owner = bench.rnf[0]
         owner.forward = 1.0
         base = LINE + 0x400
-        lines = [base + n for n in range(6)]
+        lines = [base, base + 1]
         for line in lines:
             await bench.make_state(0, line, UD if line % 2 else UC)
         own_line = base + 0x40
@@ -181,24 +191,24 @@ class RequesterHoldsCredits(KhTest):
         other_line = base + 0x41
         await bench.make_state(0, other_line, UD)
 
-        # The requester spends its DAT credits and then holds them
-        dat = bench.rn_links[1].rx["dat"]
-        dat.hold = True
-        bench.rnf[1].max_outstanding = 32
-        spend = [Txn(Req.READ_SHARED, (base + 0x80 + n) << 6) for n in range(10)]
-        for txn in spend:
-            bench.rnf[1].submit(txn)
-        await bench.wait_for(lambda: dat.granted == 0, 2000, "the requester to spend its DAT credits")
-
-        reads = [Txn(Req.READ_UNIQUE if n % 2 else Req.READ_SHARED, line << 6)
-                 for n, line in enumerate(lines)]
-        for txn in reads:
-            bench.rnf[1].submit(txn)
-        await bench.cycles(200)
+        # Two forwards fill the requester's forward FIFO, their beats kept at the owner
+        beats = {"go": False}
+        reads = []
+        for number, line in enumerate(lines):
+            owner.snoop_plan[line] = {"forward": True, "fwd_hold": lambda cycle: beats["go"]}
+            since = bench.cycle
+            await grant_dat_credits(bench, 1, 2)
+            op = Req.READ_UNIQUE if number % 2 else Req.READ_SHARED
+            reads.append(bench.rnf[1].submit(Txn(op, line << 6)))
+            await bench.wait_for(lambda: bench.snoops_to(0, line, since), 500, "the snoop of the read")
         forwarded = sum(1 for entry in owner.snoop_log if entry[2] in lines and entry[4].get("fwded"))
         seen = [(hex(entry[2]), entry[1].name) for entry in owner.snoop_log if entry[2] in lines]
-        assert forwarded > 0, f"no forward was made while the requester held its credits: {seen}, " \
-            f"{sum(1 for t in reads if t.sent_cycle)} reads sent"
+        assert forwarded == len(lines), f"reads not forwarded with two DAT credits free: {seen}"
+
+        # Memory data takes the free credits, then the beats reach the home node
+        spent = await spend_dat_credits(bench, 1, [NS_LINE + n for n in range(20)])
+        beats["go"] = True
+        await bench.wait_for(lambda: not owner.held_forwards, 100, "the owner to send the forwarded beats")
 
         # The owner's DAT channel still moves: its CopyBack and a forward to another reader.
         # Line-buffer data to the other reader could wait behind the held requester's
@@ -211,12 +221,14 @@ class RequesterHoldsCredits(KhTest):
         bench.rnf[2].submit(other)
         await bench.wait_for(lambda: other.done, 2000, "another reader while the requester holds credits")
         assert other.forwarded_by == 0, "the other reader was not served by a forward"
-        assert not all(t.done for t in reads), "every forwarded read finished with the credits held"
+        early = [t for t in reads if t.done]
+        assert not early, f"{early} finished with no DAT credit of the requester left"
 
-        dat.hold = False
-        await bench.wait_for(lambda: all(t.done for t in reads + spend), 5000, "every read after the release")
+        self.held.hold = False
+        await bench.wait_for(lambda: all(t.done for t in reads + spent), 5000, "every read after the release")
         for txn in reads:
             assert txn.resp_state in (SC, UC, UD)
+            assert txn.forwarded_by == 0, f"{txn} was not served by the owner's forward"
         bench.log.info(f"dct_forwards_during_hold={forwarded}/{len(reads)}")
         owner.forward = 0.75
 
@@ -226,7 +238,11 @@ class RequesterHoldsCredits(KhTest):
 # -----------------------------------------------------------------------------
 
 class HeldReadOnce(PreparedTest):
-    """RN-I 8 grants no DAT credit, so the owner's forward waits in its FIFO."""
+    """RN-I 8 spends its DAT credits before the owner's forward arrives, so the forward waits in its FIFO.
+
+    RN-I 8 grants the two credits that the choice of a forward needs
+    (section 6.8), and memory reads take them while the owner keeps the
+    forwarded beats back."""
 
     def prepare(self, bench):
         self.held = bench.rn_links[RNI].rx["dat"]
@@ -234,17 +250,23 @@ class HeldReadOnce(PreparedTest):
 
     async def forward_read_once(self, bench, line):
         owner = bench.rnf[0]
-        owner.snoop_plan[line] = {"forward": True}
+        beats = {"go": False}
+        owner.snoop_plan[line] = {"forward": True, "fwd_hold": lambda cycle: beats["go"]}
+        await grant_dat_credits(bench, RNI, 2)
         read = bench.rni[0].submit(Txn(Req.READ_ONCE, line << 6))
         await bench.wait_for(lambda: bench.snoops_to(0, line) == [Snp.ONCE_FWD], 500,
                              "the forwarding snoop")
+        self.spent = await spend_dat_credits(bench, RNI, [NS_LINE + 0x40 + n for n in range(20)])
+        beats["go"] = True
+        await bench.wait_for(lambda: not owner.held_forwards, 100, "the owner to send the forwarded beats")
         await bench.cycles(20)
         return read
 
     async def release(self, bench, read, data):
         assert not read.done, "RN-I 8 received its CompData without a DAT credit"
         self.held.hold = False
-        await bench.wait_for(lambda: read.done, 500, "the forwarded ReadOnce")
+        await bench.wait_for(lambda: read.done and all(t.done for t in self.spent), 500,
+                             "the forwarded ReadOnce and the memory reads")
         assert read.forwarded_by == 0, f"the ReadOnce was served by {read.forwarded_by}, not by the owner"
         assert read.data == data and read.resp_state == I
 

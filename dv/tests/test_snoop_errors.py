@@ -7,7 +7,7 @@ import random
 import pyuvm
 
 from khtb.amo import new_line
-from khtb.directed import PreparedTest
+from khtb.directed import PreparedTest, grant_dat_credits, spend_dat_credits
 from khtb.env import KhTest
 from khtb.flits import (NODE_SN_BASE, CState, Dat, DatFlit, Err, ErrKind, Req, ReqFlit, Snp, chunks_covered,
                         chunks_touched, merge, sn_port)
@@ -18,6 +18,7 @@ I, SC, UC, UD = CState.I, CState.SC, CState.UC, CState.UD
 LINE = 0xB000
 RNI = 8
 HELD_RNF = 7
+NS_LINE = 0x100_0E00
 FAR_BASE = 0x2000_0000
 FAR_MASK = ((1 << 44) - 1) & ~((1 << 29) - 1)
 FAR_LINE = FAR_BASE >> 6
@@ -214,10 +215,14 @@ class SnoopRespErrToCompletion(SnoopErrorBase):
 # -----------------------------------------------------------------------------
 
 class HeldRequesterBase(PreparedTest, SnoopErrorBase):
-    """The requester grants no DAT credit, so two forwards fill its forward FIFO.
+    """The requester withholds its DAT credits, and two forwards fill its forward FIFO.
 
     A read that looks up a single U owner while that FIFO has no room for a
-    line is sent the non-forwarding snoop (interface section 6.8)."""
+    line is sent the non-forwarding snoop (interface section 6.8). The
+    requester grants two DAT credits before each read, which a forward needs
+    free and a flow that sends line-buffer data sets aside (section 6.1). The
+    owner keeps the forwarded beats back until memory reads have taken every
+    credit left, so the forwards finish only after the release."""
 
     requester = None
     forward_op = None
@@ -226,14 +231,16 @@ class HeldRequesterBase(PreparedTest, SnoopErrorBase):
     def prepare(self, bench):
         self.held = bench.rn_links[self.requester].rx["dat"]
         self.held.hold = True
+        self.beats_go = False
 
     async def fill_forward_fifo(self, bench, found, lines, op):
         owner = bench.rnf[0]
         reads = []
         for line in lines:
             await bench.make_state(0, line, UC)
-            owner.snoop_plan[line] = dict(FORWARD)
+            owner.snoop_plan[line] = dict(FORWARD, fwd_hold=lambda cycle: self.beats_go)
             since = bench.cycle
+            await grant_dat_credits(bench, self.requester, 2)
             reads.append(bench.rn[self.requester].submit(Txn(op, line << 6)))
             await bench.wait_for(lambda: bench.snoops_to(0, line, since), 500, "the forwarding snoop")
             found.check(f"{op.name} of line {line:#x} with room for a forward",
@@ -244,6 +251,7 @@ class HeldRequesterBase(PreparedTest, SnoopErrorBase):
     async def direct(self, bench, found, owner, line, op, answer, err):
         plan(bench, owner, line, answer, err)
         since = bench.cycle
+        await grant_dat_credits(bench, self.requester, 2)
         txn = bench.rn[self.requester].submit(Txn(op, line << 6, comp_err_ok=True))
         await bench.wait_for(lambda: bench.snoops_to(owner, line, since), 500, f"the snoop of {op.name}")
         found.check(f"{op.name} of line {line:#x} with a full forward FIFO",
@@ -251,11 +259,18 @@ class HeldRequesterBase(PreparedTest, SnoopErrorBase):
                     f"snoops {[s.name for s in bench.snoops_to(owner, line, since)]}")
         return txn
 
-    async def release(self, bench, txns):
+    async def release(self, bench, forwarded, from_buffer, others):
+        """Spend the credits left, send the forwarded beats, and return the forwards that finished early."""
+        # Snoop data leaves its line buffer on the credits set aside with the buffer
+        await bench.wait_for(lambda: from_buffer.done, 500, "the read served from a line buffer")
+        spent = await spend_dat_credits(bench, self.requester, [NS_LINE + n for n in range(20)])
+        self.beats_go = True
+        await bench.wait_for(lambda: not bench.rnf[0].held_forwards, 100, "the owner to send the forwarded beats")
         await bench.cycles(20)
-        early = [t for t in txns if t.done]
+        early = [t for t in forwarded if t.done]
         self.held.hold = False
-        await bench.wait_for(lambda: all(t.done for t in txns), 3000, "the reads after the release")
+        await bench.wait_for(lambda: all(t.done for t in forwarded + others + spent), 3000,
+                             "the reads after the release")
         return early
 
     async def after(self, bench, found):
@@ -291,8 +306,8 @@ class SnoopOnceError(HeldRequesterBase):
         clean_data = memory(bench, clean)[0]
         second = await self.direct(bench, found, 2, clean, Req.READ_ONCE, RESP_UC, Err.NDERR)
 
-        early = await self.release(bench, forwarded + [first, second])
-        found.check("ReadOnce with held DAT credits", not early, f"{early} completed without a DAT credit")
+        early = await self.release(bench, forwarded, first, [second])
+        found.check("ReadOnce forwards with no DAT credit left", not early, f"{early} completed without a DAT credit")
         found.check("SnpOnce, UD owner answers DataI PD DERR",
                     (first.resp_state, first.resp_err, first.data, first.poison) == (I, Err.DERR, dirty_data, 0xFF),
                     f"CompData {first.resp_state.name} {first.resp_err.name} poison {first.poison:#04x}, "
@@ -328,8 +343,9 @@ class SnoopNotSharedDirtyError(HeldRequesterBase):
         clean_data = memory(bench, clean)[0]
         second = await self.direct(bench, found, 2, clean, Req.READ_NOT_SHARED_DIRTY, RESP_SC, Err.NDERR)
 
-        early = await self.release(bench, forwarded + [first, second])
-        found.check("shared reads with held DAT credits", not early, f"{early} completed without a DAT credit")
+        early = await self.release(bench, forwarded, first, [second])
+        found.check("shared read forwards with no DAT credit left", not early,
+                    f"{early} completed without a DAT credit")
         found.check("ReadClean, UD owner answers DataI PD DERR",
                     (first.resp_state, first.resp_err, first.data, first.poison) == (SC, Err.DERR, dirty_data, 0xFF),
                     f"CompData {first.resp_state.name} {first.resp_err.name} poison {first.poison:#04x}, "
