@@ -91,11 +91,12 @@ class SlowRniHoldsDatCredits(KhTest):
 
 @pyuvm.test()
 class SlowRniDatCredits(KhTest):
-    """One RN-I returns a credit about every 20 cycles while RN-F reads share its SN-F port."""
+    """One RN-I keeps two DAT credits at most, the least section 4.1 allows, and
+    returns a credit about every 20 cycles while RN-F reads share its SN-F port."""
 
     async def body(self, bench):
         rni = bench.rni[1]
-        bench.set_backpressure(credit=0.95, credit_limit=1, ports=[rni.port])
+        bench.set_backpressure(credit=0.95, credit_limit=2, ports=[rni.port])
 
         # Twice the reads of the held case, because the first 15 beats use credits granted earlier
         rni.max_outstanding = 2 * RNI_READS
@@ -654,8 +655,9 @@ class DeclinedForwardWithHeldCredits(HeldRnf):
     RN-F 0 holds UD may be forwarded, and RN-F 0 declines after 40 cycles with
     dirty data, while seven snooped reads of RN-F 1 queue. Exactly one of these
     reads gets its data, on the two credits. RN-F 1 then has no two credits
-    free, so its next read of a line RN-F 0 holds UD gets the non-forwarding
-    snoop (interface specification section 6.8). RN-F 0's own CopyBack and a
+    free, so its next read of a line RN-F 0 holds UD is looked up without a
+    forward and gets the non-forwarding snoop (interface specification section
+    6.8), sent once it has buffers and credits. RN-F 0's own CopyBack and a
     read of RN-F 2 that it may forward still finish, because a requester that
     withholds its credits never holds up the owner's DAT channel."""
 
@@ -684,16 +686,12 @@ class DeclinedForwardWithHeldCredits(HeldRnf):
         served = sum(1 for txn in held if txn.done)
         assert served == 1, f"RN-F 1 finished {served} reads on its two DAT credits"
 
-        # No two credits free, so no forward
+        # No two credits free at the lookup, so no forward. The snoop itself may
+        # wait until the flow has its buffer and credits.
         owner.snoop_plan[unforwarded] = {"choice": (1, CState.SC, 1)}
-        start = bench.cycle
+        second_start = bench.cycle
         held.append(reader.submit(Txn(Req.READ_SHARED, unforwarded << 6)))
-        await bench.wait_for(lambda: bench.snoops_to(0, unforwarded, since=start), 200,
-                             "the second snoop to RN-F 0")
-        second = bench.snoops_to(0, unforwarded, since=start)[0]
-        print(f"declined_first_snoop={first.name} declined_second_snoop={second.name}")
-        assert second == Snp.NOT_SHARED_DIRTY, \
-            f"RN-F 1 with no DAT credit free was sent {second.name} for its ReadShared"
+        await bench.cycles(40)
 
         # The owner's DAT channel still carries its CopyBack and data for another reader
         owner.snoop_plan[forwarded] = {"forward": True}
@@ -702,10 +700,16 @@ class DeclinedForwardWithHeldCredits(HeldRnf):
         await bench.wait_for(lambda: writeback.done and other.done, 400,
                              "RN-F 0's CopyBack and its forward to RN-F 2 while RN-F 1 withholds")
         assert sum(1 for txn in held if txn.done) == served, "RN-F 1 received data without DAT credits"
-        print(f"declined_other_forwarded_by={other.forwarded_by}")
+        during = bench.snoops_to(0, unforwarded, since=second_start)
 
         self.withholding.release()
         await bench.wait_for(lambda: all(txn.done for txn in held), 2000, "RN-F 1's reads after its credits")
+        second = bench.snoops_to(0, unforwarded, since=second_start)[0]
+        print(f"declined_first_snoop={first.name} declined_second_snoop={second.name} "
+              f"declined_second_snoop_while_withheld={bool(during)} "
+              f"declined_other_forwarded_by={other.forwarded_by}")
+        assert second == Snp.NOT_SHARED_DIRTY, \
+            f"RN-F 1, looked up with no two DAT credits free, was sent {second.name} for its ReadShared"
 
 
 # -----------------------------------------------------------------------------
