@@ -91,12 +91,21 @@ module kh_mem_drain
   // counted a cycle late, which only delays the next beat, so a beat sent to
   // the egress is still always accepted. Port numbers past the last RN have
   // no room.
+  // The held beats are summed from registers and the FIFO count, and both
+  // outcomes of the pick are compared ahead of it. A beat picked in this
+  // cycle comes last through the arbiter, so it only chooses between them.
+  logic [NUM_RN-1:0] rn_held_below;
+  logic [NUM_RN-1:0] rn_held_spare;
+
   always_comb begin
     for (int n = 0; n < NUM_RN; n++) begin
-      rn_room_nxt[n] = (32'(i_rn_dat_count[n])
-                      + 32'(out_valid_r && !out_to_buf_r && (out_rn_r == RN_W'(n)))
-                      + 32'(drain_valid_r && !drain_to_buf_r && (drain_rn_r == RN_W'(n)))
-                      + 32'(rn_new[n])) < DMT_DEPTH;
+      logic [31:0] held;
+      held = 32'(i_rn_dat_count[n])
+           + 32'(out_valid_r && !out_to_buf_r && (out_rn_r == RN_W'(n)))
+           + 32'(drain_valid_r && !drain_to_buf_r && (drain_rn_r == RN_W'(n)));
+      rn_held_below[n] = held < DMT_DEPTH;
+      rn_held_spare[n] = (held + 32'd1) < DMT_DEPTH;
+      rn_room_nxt[n]   = rn_new[n] ? rn_held_spare[n] : rn_held_below[n];
     end
   end
 
@@ -208,14 +217,21 @@ module kh_mem_drain
   end
 
 
-  assign out_taken = out_valid_r && (!out_to_buf_r || i_buf_wr_ready);
-  assign out_free = !out_valid_r || out_taken;
-  assign drain_load = drain_valid_r && out_free;
+  // The line buffers' write ready comes late through their source arbiter. A
+  // beat for a requester always leaves, so the ready decides only whether a
+  // beat for a buffer leaves, and it enters every load below at its last gate.
+  logic out_free_early;
+  logic cut_want;
+
+  assign out_free_early = !out_valid_r || !out_to_buf_r;
+  assign out_taken      = out_valid_r && (!out_to_buf_r || i_buf_wr_ready);
+  assign out_free       = out_free_early || i_buf_wr_ready;
+  assign drain_load     = drain_valid_r && out_free;
 
   // A beat passes straight through only behind every parked beat of its slot
-  assign cut = i_dat_deliver && !drain_want && out_free && !drain_valid_r
-            && !slot_parked[dat_slot]
-            && (dat_to_buf || rn_room_now[i_slot_rn[dat_slot]]);
+  assign cut_want = i_dat_deliver && !drain_want && !drain_valid_r && !slot_parked[dat_slot]
+                 && (dat_to_buf || rn_room_now[i_slot_rn[dat_slot]]);
+  assign cut      = cut_want && out_free;
 
   // Beats picked or passed through for each RN port in this cycle
   always_comb begin
@@ -315,10 +331,18 @@ module kh_mem_drain
   kh_resp_err_e                out_err_r;
   kh_dat_flit_t                out_flit_r;
 
-  assign out_load = drain_load || cut;
+  // The source of the outgoing beat is the drain stage whenever it holds one,
+  // because a beat passes straight through only with that stage empty. The
+  // fields are thus selected ahead of the buffers' ready.
+  logic out_want;
+  logic out_last_want;
+
+  assign out_want      = drain_valid_r || cut_want;
+  assign out_last_want = drain_valid_r ? drain_last_r : (cut_want && !i_dat_first);
+  assign out_load      = out_want && out_free;
 
   always_comb begin
-    if (drain_load) begin
+    if (drain_valid_r) begin
       out_slot     = drain_slot_r;
       out_last     = drain_last_r;
       out_beat     = drain_beat_r;
@@ -384,7 +408,7 @@ module kh_mem_drain
   end
 
   assign o_out_slot      = out_slot;
-  assign o_out_last_load = out_load && out_last;
+  assign o_out_last_load = out_last_want && out_free;
 
   assign o_rn_dat_valid  = out_valid_r && !out_to_buf_r;
   assign o_buf_wr_valid  = out_valid_r && out_to_buf_r;
@@ -417,6 +441,9 @@ module kh_mem_drain
     drain_pick && park |-> (drain_slot != dat_slot) || (drain_beat != dat.data_id));
   a_drain_one_stage :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(drain_load && cut));
+  a_out_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (out_load == (drain_load || cut)) && (o_out_last_load == (out_load && out_last)));
   a_buf_wr_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_buf_wr_valid && !i_buf_wr_ready |=> o_buf_wr_valid && $stable(

@@ -477,12 +477,20 @@ module kh_mem_port
     if (head_removed) busy_base[head] = 1'b0;
   end
 
-  assign read_done = out_last_load && !write_r[out_slot];
+  // The outgoing slot is known ahead of the line buffers' write ready, which
+  // reaches the last beat's load alone, so it is decoded first
+  logic [SN_SLOTS-1:0] out_read_last;
+  logic [SN_SLOTS-1:0] out_write_last;
 
   always_comb begin
-    busy_nxt = busy_base;
-    if (read_done) busy_nxt[out_slot] = 1'b0;
+    for (int s = 0; s < SN_SLOTS; s++) begin
+      out_read_last[s]  = (out_slot == slot_t'(s)) && !write_r[s];
+      out_write_last[s] = (out_slot == slot_t'(s)) && write_r[s];
+    end
   end
+
+  assign read_done = out_last_load && (out_read_last != '0);
+  assign busy_nxt  = busy_base & ~(out_read_last & {SN_SLOTS{out_last_load}});
 
   assign o_wr_room_nxt = !(&busy_base) || read_done;
 
@@ -526,7 +534,9 @@ module kh_mem_port
 
       // Read beats
       if (dat_drop_first) dropped_r[dat_slot] <= 1'b1;
-      if (out_last_load && write_r[out_slot]) have_comp_r[out_slot] <= 1'b1;
+      for (int s = 0; s < SN_SLOTS; s++) begin
+        if (out_last_load && out_write_last[s]) have_comp_r[s] <= 1'b1;
+      end
 
       // Write responses
       if (rsp_comp) have_comp_r[rsp_slot] <= 1'b1;
