@@ -105,11 +105,13 @@ module kh_admit
   logic  [ NUM_RN-1:0][CLASSES-1:0] credit_left;
 
   // Credits spent last cycle leave the counters one cycle late, so the
-  // credit check takes them off here from registers alone
+  // credit check takes them off here from registers alone. At most one was
+  // spent, so the check is a test for zero and one, which has no carry chain.
   always_comb begin
     for (int n = 0; n < NUM_RN; n++) begin
       for (int c = 0; c < CLASSES; c++) begin
-        credit_left[n][c] = granted_r[n][c] > OWED_W'(consume_r[n][c]);
+        credit_left[n][c] = (granted_r[n][c] != '0) &&
+                            !(consume_r[n][c] && (granted_r[n][c] == OWED_W'(1)));
       end
     end
   end
@@ -247,16 +249,26 @@ module kh_admit
   // Owed ports of both classes are granted before fresh requests take what is
   // left. The grants then depend on registers only, which keeps the request
   // flits off the credit counters.
+  //
+  // The fresh passes are formed for every set of wanting lanes and classes
+  // from the budgets left by the grants, and the wanting set, which comes
+  // from the request heads, picks one of them last.
+  localparam int WANT_WAYS = 1 << (LANES * CLASSES);
+
+  logic [WANT_WAYS-1:0][LANES-1:0][CLASSES-1:0] fresh_ok_way;
+
   always_comb begin
     logic [BUD_W-1:0] budget;
     logic [BUD_W-1:0] grant_budget;
     logic [BUD_W-1:0] cap;
+    logic [BUD_W-1:0] way_budget;
+    logic [BUD_W-1:0] way_cap;
+    logic [LANES-1:0][CLASSES-1:0] want;
     int               c;
 
     budget       = budget_init;
     grant_budget = grant_init;
     cap          = cap_init;
-    fresh_ok     = '0;
     grant_ok     = '0;
     for (int pass = 0; pass < CLASSES; pass++) begin
       c = token_r ? pass : (CLASSES - 1 - pass);
@@ -267,17 +279,25 @@ module kh_admit
         if (c == LOW) cap = cap - 1'b1;
       end
     end
-    for (int pass = 0; pass < CLASSES; pass++) begin
-      c = token_r ? pass : (CLASSES - 1 - pass);
-      for (int l = 0; l < LANES; l++) begin
-        if (fresh_want[l][c] && (budget != '0) && ((c == HIGH) || (cap != '0))) begin
-          fresh_ok[l][c] = 1'b1;
-          budget         = budget - 1'b1;
-          if (c == LOW) cap = cap - 1'b1;
+    for (int w = 0; w < WANT_WAYS; w++) begin
+      want            = (LANES * CLASSES)'(w);
+      way_budget      = budget;
+      way_cap         = cap;
+      fresh_ok_way[w] = '0;
+      for (int pass = 0; pass < CLASSES; pass++) begin
+        c = token_r ? pass : (CLASSES - 1 - pass);
+        for (int l = 0; l < LANES; l++) begin
+          if (want[l][c] && (way_budget != '0) && ((c == HIGH) || (way_cap != '0))) begin
+            fresh_ok_way[w][l][c] = 1'b1;
+            way_budget            = way_budget - 1'b1;
+            if (c == LOW) way_cap = way_cap - 1'b1;
+          end
         end
       end
     end
   end
+
+  assign fresh_ok = fresh_ok_way[fresh_want];
 
   // ---------------------------------------------------------------------------
   // Lane pick
@@ -825,6 +845,19 @@ module kh_admit
 
   a_spent_from_outputs :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) spent_from_outputs == consumed_prev);
+  logic [NUM_RN-1:0][CLASSES-1:0] credit_left_ref;
+
+  always_comb begin
+    for (int n = 0; n < NUM_RN; n++) begin
+      for (int c = 0; c < CLASSES; c++) begin
+        credit_left_ref[n][c] = granted_r[n][c] > OWED_W'(consume_r[n][c]);
+      end
+    end
+  end
+
+  a_credit_left :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) credit_left == credit_left_ref)
+  else $error("admission credit check differs from the count less the spent credit");
   a_reserved_sum :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     reserved_sum_r == (CNT_W + 1)'(reserved_r[LOW]) + (CNT_W + 1)'(reserved_r[HIGH]));
