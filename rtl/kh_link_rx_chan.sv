@@ -8,6 +8,7 @@ module kh_link_rx_chan #(
     parameter  bit EVENT = 1'b0,
     parameter  bit HEAD_PAIR = 1'b0,
     parameter  int TAG_W = 1,
+    parameter  logic [WIDTH-1:0] HEAD_MASK = '0,
     localparam int CNT_W = $clog2(DEPTH + 1)
 ) (
     input  logic             i_clk,
@@ -132,8 +133,9 @@ module kh_link_rx_chan #(
       logic [       1:0]            slot_valid_nxt;
       logic                         older_r;
       logic                         older_nxt;
-      logic                         older_tag_r;
-      logic                         older_tag_nxt;
+      logic [ TAG_W-1:0]            head_tag_r;
+      logic [ TAG_W-1:0]            head_tag_nxt;
+      logic [ TAG_W-1:0]            fill_tag;
       logic [ WIDTH-1:0]            ring_r         [RING];
       logic [ WIDTH-1:0]            ring_head;
       logic [ PTR_W-1:0]            wr_ptr;
@@ -155,7 +157,7 @@ module kh_link_rx_chan #(
 
       // Head and pop
       assign o_valid    = slot_valid_r != '0;
-      assign o_flit     = {slot_r[older_tag_r][WIDTH-1-:TAG_W], slot_r[older_r][FLIT_W-1:0]};
+      assign o_flit     = {head_tag_r, slot_r[older_r][FLIT_W-1:0]};
       assign pop        = i_ready && o_valid;
 
       // Fill and ring from registered state and the arriving flit only. The
@@ -176,7 +178,6 @@ module kh_link_rx_chan #(
       end
 
       assign older_nxt      = older_r ^ pop;
-      assign older_tag_nxt  = older_tag_r ^ pop;
       assign ring_count_nxt = ring_count_r + RING_W'(ring_push) - RING_W'(ring_pop);
       assign count_nxt      = count_r + CNT_W'(o_push) - CNT_W'(pop);
 
@@ -184,13 +185,11 @@ module kh_link_rx_chan #(
         if (!i_rst_n) begin
           slot_valid_r <= '0;
           older_r      <= 1'b0;
-          older_tag_r  <= 1'b0;
           ring_count_r <= '0;
           count_r      <= '0;
         end else begin
           slot_valid_r <= slot_valid_nxt;
           older_r      <= older_nxt;
-          older_tag_r  <= older_tag_nxt;
           ring_count_r <= ring_count_nxt;
           count_r      <= count_nxt;
         end
@@ -223,12 +222,26 @@ module kh_link_rx_chan #(
         assign wr_ptr    = '0;
       end
 
+      // The ingress bits of the older slot are held in a register of their
+      // own, so that the consumer's decision on them starts at a flop. After
+      // a pop the other slot, or the flit filling it, becomes the older one.
+      // Both outcomes are formed from registers and the arriving flit, and the
+      // consumer's ready picks between them at the last gate.
+      logic [TAG_W-1:0] tag_after_pop;
+      logic [TAG_W-1:0] tag_kept;
+
+      assign fill_tag      = fill_flit[WIDTH-1-:TAG_W];
+      assign tag_after_pop = slot_valid_r[!older_r] ? slot_r[!older_r][WIDTH-1-:TAG_W] : fill_tag;
+      assign tag_kept      = (fill && !slot_valid_r[older_r]) ? fill_tag : head_tag_r;
+      assign head_tag_nxt  = pop ? tag_after_pop : tag_kept;
+
       // Storage is not reset, and is read only behind a valid bit
       always_ff @(posedge i_gclk) begin
         for (int s = 0; s < 2; s++) begin
           if (fill && (fill_slot == 1'(s))) slot_r[s] <= fill_flit;
         end
         if (ring_push) ring_r[wr_ptr] <= i_flit;
+        head_tag_r <= head_tag_nxt;
       end
 
       // The pop enters the offer at its last gate
@@ -250,8 +263,11 @@ module kh_link_rx_chan #(
       else $error("the ring holds a flit while the older slot is empty");
       a_count :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        (older_tag_r == older_r) &&
-        (count_r == CNT_W'(slot_valid_r[0]) + CNT_W'(slot_valid_r[1]) + CNT_W'(ring_count_r)));
+        count_r == CNT_W'(slot_valid_r[0]) + CNT_W'(slot_valid_r[1]) + CNT_W'(ring_count_r));
+      a_head_tag :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_valid |-> (head_tag_r == slot_r[older_r][WIDTH-1-:TAG_W]))
+      else $error("held ingress bits differ from those of the older slot");
       a_valid_held :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
         (o_valid && !i_ready) |=> (o_valid && $stable(
@@ -260,8 +276,8 @@ module kh_link_rx_chan #(
       a_cg_hold_head :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
         ((slot_valid_nxt != slot_valid_r) || (older_nxt != older_r) ||
-         (older_tag_nxt != older_tag_r) || (ring_count_nxt != ring_count_r) ||
-         (count_nxt != count_r) || fill || ring_push) |-> i_cg_en)
+         (ring_count_nxt != ring_count_r) || (count_nxt != count_r) || fill || ring_push ||
+         (head_tag_nxt != head_tag_r)) |-> i_cg_en)
       else $error("receive buffer changes with the channel clock enable low");
 `endif
     end else begin : g_buffer
@@ -284,12 +300,31 @@ module kh_link_rx_chan #(
         $error("a data buffer needs at least two entries");
       end
 
-      // Head and pop
+      // Head and pop. The bits of HEAD_MASK come from a register that holds
+      // them for the head entry, so the consumer's decision on them starts at
+      // a flop and not behind the read select.
+      logic [WIDTH-1:0] head_r;
+      logic [WIDTH-1:0] head_nxt;
+      logic [WIDTH-1:0] next_flit;
+      logic             head_load;
+
       always_comb begin
-        o_flit = '0;
+        o_flit    = '0;
+        next_flit = '0;
         for (int e = 0; e < DEPTH; e++) begin
           if (rd_sel_r[e]) o_flit = o_flit | entry_flit[e];
+          if (rd_sel_r[e]) next_flit = next_flit | entry_flit[(e+1)%DEPTH];
         end
+        o_flit = (o_flit & ~HEAD_MASK) | (head_r & HEAD_MASK);
+      end
+
+      // After a pop the next entry is the head, or the arriving flit when the
+      // buffer held one alone. An empty buffer takes the arriving flit.
+      assign head_load = pop || ((count_r == '0) && o_push);
+      assign head_nxt  = (pop && (count_r > CNT_W'(1))) ? next_flit : i_flit;
+
+      always_ff @(posedge i_gclk) begin
+        if (head_load) head_r <= head_nxt & HEAD_MASK;
       end
 
       assign o_valid    = count_r != '0;
@@ -358,9 +393,14 @@ module kh_link_rx_chan #(
         (o_valid && !i_ready) |=> (o_valid && $stable(
           o_flit
       )));
+      a_head_bits :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_valid |-> ((head_r & HEAD_MASK) == (entry_flit[$clog2(rd_sel_r)] & HEAD_MASK)))
+      else $error("held head bits differ from those of the head entry");
       a_cg_hold_buffer :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        ((rd_sel_nxt != rd_sel_r) || (wr_sel_nxt != wr_sel_r) || (count_nxt != count_r)) |->
+        ((rd_sel_nxt != rd_sel_r) || (wr_sel_nxt != wr_sel_r) || (count_nxt != count_r) ||
+         head_load) |->
         i_cg_en)
       else $error("receive buffer changes with the channel clock enable low");
       for (genvar e = 0; e < DEPTH; e++) begin : g_entry_check

@@ -112,8 +112,8 @@ module kh_fv_link_rx #(
       .o_busy     (ctl_busy)
   );
 
-  // The upper flit bit stands for the ingress bits, read through the copy
-  // of the older-slot register
+  // The upper flit bit stands for the ingress bits, read from the register
+  // that holds those of the older slot
   kh_link_rx_chan #(
       .WIDTH    (WIDTH),
       .DEPTH    (DEPTH),
@@ -252,7 +252,7 @@ module kh_fv_link_rx #(
         assert (!push[0] && !(i_ready && valid[0]));
         assert (u_fifo_chan.g_pair.slot_valid_nxt == u_fifo_chan.g_pair.slot_valid_r);
         assert (u_fifo_chan.g_pair.older_nxt == u_fifo_chan.g_pair.older_r);
-        assert (u_fifo_chan.g_pair.older_tag_nxt == u_fifo_chan.g_pair.older_tag_r);
+        assert (u_fifo_chan.g_pair.head_tag_nxt == u_fifo_chan.g_pair.head_tag_r);
         assert (u_fifo_chan.g_pair.ring_count_nxt == u_fifo_chan.g_pair.ring_count_r);
         assert (!u_fifo_chan.g_pair.fill && !u_fifo_chan.g_pair.ring_push);
         assert (u_event_chan.crd_out_nxt == u_event_chan.crd_out_r);
@@ -303,8 +303,8 @@ module kh_fv_link_rx #(
   end
 
   // Any valid slot implies a valid older slot, and so does a flit in the
-  // ring. Both older-slot registers agree, and the count covers the slots
-  // and the ring.
+  // ring. The held ingress bits are those of the older slot, and the count
+  // covers the slots and the ring.
   if (PROPERTY == "all" || PROPERTY == "invariants") begin : g_invariants
     always_ff @(posedge i_clk) begin
       if (rst_n) begin
@@ -314,7 +314,10 @@ module kh_fv_link_rx #(
         if (u_fifo_chan.g_pair.ring_count_r != '0) begin
           assert (u_fifo_chan.g_pair.slot_valid_r[u_fifo_chan.g_pair.older_r]);
         end
-        assert (u_fifo_chan.g_pair.older_tag_r == u_fifo_chan.g_pair.older_r);
+        if (u_fifo_chan.g_pair.slot_valid_r != '0) begin
+          assert (u_fifo_chan.g_pair.head_tag_r ==
+                  u_fifo_chan.g_pair.slot_r[u_fifo_chan.g_pair.older_r][WIDTH-1]);
+        end
         assert (u_fifo_chan.g_pair.count_r ==
                 CNT_W'(u_fifo_chan.g_pair.slot_valid_r[0]) +
                 CNT_W'(u_fifo_chan.g_pair.slot_valid_r[1]) +

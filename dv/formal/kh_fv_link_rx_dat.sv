@@ -104,9 +104,12 @@ module kh_fv_link_rx_dat #(
       .o_busy     (ctl_busy)
   );
 
+  // The upper flit bit is held in the head register, the lower one is read
+  // through the read select
   kh_link_rx_chan #(
-      .WIDTH(WIDTH),
-      .DEPTH(DEPTH)
+      .WIDTH    (WIDTH),
+      .DEPTH    (DEPTH),
+      .HEAD_MASK(2'b10)
   ) u_chan (
       .i_clk        (i_clk),
       .i_gclk       (i_clk),
@@ -258,6 +261,7 @@ module kh_fv_link_rx_dat #(
         assert (u_chan.g_buffer.rd_sel_nxt == rd_sel);
         assert (u_chan.g_buffer.wr_sel_nxt == wr_sel);
         assert (u_chan.g_buffer.count_nxt == count);
+        assert (!u_chan.g_buffer.head_load);
         assert (!push && !(i_ready && valid));
       end
       if (rst_n) begin
@@ -315,7 +319,7 @@ module kh_fv_link_rx_dat #(
 
   // Both pointers are one-hot and sit at the reference indices, the count
   // matches the reference, and the pointers meet only when the buffer is
-  // empty or full
+  // empty or full. The held head bit is that of the head entry.
   if (PROPERTY == "all" || PROPERTY == "invariants") begin : g_invariants
     always_ff @(posedge i_clk) begin
       if (rst_n) begin
@@ -325,6 +329,7 @@ module kh_fv_link_rx_dat #(
         assert (wr_sel == (DEPTH'(1) << wr_idx_r));
         assert ((count == ref_count_r) && (count <= CNT_W'(DEPTH)));
         assert (valid == (count != '0));
+        if (valid) assert (u_chan.g_buffer.head_r[1] == entry_flit[rd_idx_r][1]);
         assert ((rd_sel == wr_sel) == ((count == '0) || (count == CNT_W'(DEPTH))));
       end
     end
