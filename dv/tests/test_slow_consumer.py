@@ -189,6 +189,8 @@ class SlowRniReadIsolation(KhTest):
 
 DIRTY_BASE = 0xC800
 LB_READS = 4
+# Credits a withholding requester grants, and those a line-buffer flow holds
+WITHHELD_CREDITS = 2
 
 
 async def dirty_line(bench, owner, line):
@@ -248,7 +250,8 @@ class SlowRniLineBufferIsolation(KhTest):
         rni.max_outstanding = RNI_READS
         for txn in held:
             rni.submit(txn)
-        await bench.wait_for(lambda: dat.granted == 0 and all(t.sent_cycle for t in held), 800,
+        # Line-buffer data takes two credits at a time (section 6.1), so an odd one can stay unspent
+        await bench.wait_for(lambda: dat.granted < WITHHELD_CREDITS and all(t.sent_cycle for t in held), 800,
                              "the RN-I to spend its DAT credits")
         await bench.cycles(60)
         blocked = sum(1 for t in held if not t.done)
@@ -293,7 +296,6 @@ class SlowRniLineBufferIsolation(KhTest):
 
 # Section 4.1 asks every RN port for at least two DAT credits, so a
 # withholding requester here grants its credits and then returns none.
-WITHHELD_CREDITS = 2
 
 
 class Withholding:
