@@ -187,6 +187,29 @@ module kh_link
   logic         [    NUM_RNF-1:0][RN_W:0] rnf_stray_port;
 
   // ---------------------------------------------------------------------------
+  // Data head fields
+  // ---------------------------------------------------------------------------
+
+  // Fields of a data receive buffer's head that its consumers decode in the
+  // cycle the head leaves, held in a register of the buffer
+  function automatic kh_dat_flit_t rn_dat_head_mask();
+    kh_dat_flit_t mask;
+    mask        = '0;
+    mask.opcode = kh_dat_op_e'('1);
+    mask.tgt_id = '1;
+    return mask;
+  endfunction
+
+  function automatic kh_dat_flit_t sn_dat_head_mask();
+    kh_dat_flit_t mask;
+    mask         = '0;
+    mask.opcode  = kh_dat_op_e'('1);
+    mask.txn_id  = '1;
+    mask.data_id = '1;
+    return mask;
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // RN ports
   // ---------------------------------------------------------------------------
 
@@ -307,8 +330,9 @@ module kh_link
     logic         rx_dat_stray;
 
     kh_link_rx_chan #(
-        .WIDTH($bits(kh_dat_flit_t)),
-        .DEPTH(RN_DAT_SLOTS)
+        .WIDTH    ($bits(kh_dat_flit_t)),
+        .DEPTH    (RN_DAT_SLOTS),
+        .HEAD_MASK(rn_dat_head_mask())
     ) u_rx_dat (
         .i_clk        (i_clk),
         .i_gclk       (rx_gclk[2]),
@@ -700,7 +724,8 @@ module kh_link
     );
 
     kh_link_rx_chan #(
-        .WIDTH($bits(kh_dat_flit_t))
+        .WIDTH    ($bits(kh_dat_flit_t)),
+        .HEAD_MASK(sn_dat_head_mask())
     ) u_rx_dat (
         .i_clk        (i_clk),
         .i_gclk       (rx_gclk[1]),
