@@ -188,16 +188,60 @@ module kh_mem_drain
   assign drain_free = !drain_valid_r || drain_load;
   assign drain_pick = drain_want && drain_free;
 
-  kh_rr_arb #(
-      .N(SN_SLOTS)
-  ) u_drain_arb (
-      .i_clk    (i_gclk),
-      .i_rst_n  (i_rst_n),
-      .i_req    (slot_ready),
-      .i_advance(drain_pick),
-      .o_gnt    (drain_gnt),
-      .o_gnt_idx(drain_slot)
-  );
+  // The drain arbiter is round-robin over the slots, with the pick formed
+  // in groups of eight: the lowest group with a request, then the lowest
+  // request in it. Its grant reaches the requester room in the same cycle,
+  // so the pick is kept to a few gates instead of a prefix across all slots.
+  localparam int GROUP = 8;
+  localparam int GROUPS = SN_SLOTS / GROUP;
+
+  function automatic logic [SN_SLOTS-1:0] lowest_grouped(input logic [SN_SLOTS-1:0] vec);
+    logic [GROUPS-1:0]   group_any;
+    logic [GROUPS-1:0]   group_first;
+    logic [SN_SLOTS-1:0] pick;
+    for (int g = 0; g < GROUPS; g++) group_any[g] = |vec[g*GROUP+:GROUP];
+    for (int g = 0; g < GROUPS; g++) begin
+      group_first[g] = group_any[g];
+      for (int h = 0; h < g; h++) group_first[g] = group_first[g] && !group_any[h];
+    end
+    for (int g = 0; g < GROUPS; g++) begin
+      for (int i = 0; i < GROUP; i++) begin
+        pick[g*GROUP+i] = vec[g*GROUP+i] && group_first[g];
+        for (int j = 0; j < i; j++) pick[g*GROUP+i] = pick[g*GROUP+i] && !vec[g*GROUP+j];
+      end
+    end
+    return pick;
+  endfunction
+
+  // Bit i is set when any bit below i is set
+  function automatic logic [SN_SLOTS-1:0] below_any(input logic [SN_SLOTS-1:0] vec);
+    logic [SN_SLOTS-1:0] acc;
+    acc = vec << 1;
+    for (int span = 1; span < SN_SLOTS; span = span * 2) acc = acc | (acc << span);
+    return acc;
+  endfunction
+
+  logic [SN_SLOTS-1:0] drain_mask_r;
+  logic [SN_SLOTS-1:0] drain_masked;
+
+  assign drain_masked = slot_ready & drain_mask_r;
+  assign drain_gnt    = (drain_masked != '0) ? lowest_grouped(drain_masked)
+                                             : lowest_grouped(slot_ready);
+
+  always_comb begin
+    drain_slot = '0;
+    for (int s = 0; s < SN_SLOTS; s++) drain_slot = drain_slot | (slot_t'(s) & {SLOT_W{drain_gnt[s]}});
+  end
+
+  // Requests above the winner win next time. The bits above the lowest
+  // request are taken from the requests, off the pick.
+  always_ff @(posedge i_gclk) begin
+    if (!i_rst_n) begin
+      drain_mask_r <= '1;
+    end else if (drain_pick) begin
+      drain_mask_r <= (drain_masked != '0) ? below_any(drain_masked) : below_any(slot_ready);
+    end
+  end
 
   // Fields of the granted slot, selected by the one-hot grant
   logic            drain_to_buf;
@@ -439,6 +483,13 @@ module kh_mem_drain
   a_park_no_collision :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     drain_pick && park |-> (drain_slot != dat_slot) || (drain_beat != dat.data_id));
+  a_drain_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $onehot0(drain_gnt) && ((drain_gnt & ~slot_ready) == '0) &&
+    ((drain_gnt != '0) == drain_want) &&
+    (((drain_masked != '0) ? (drain_masked & ~below_any(drain_masked))
+                           : (slot_ready & ~below_any(slot_ready))) == drain_gnt))
+  else $error("drain grant differs from the round-robin pick");
   a_drain_one_stage :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(drain_load && cut));
   a_out_source :
