@@ -81,12 +81,15 @@ The features below are built and tested at the top level.
   passed-dirty snoop data over memory and clean snoop data, of which only
   the first two are written back), poison per 64 bits, and three buffers
   per atomic so that InitialData, TxnData and NewData stay apart.
-- Requester isolation: a requester that withholds its DAT credits holds up
-  neither SN-F read data, whose beats are parked per slot, nor line-buffer
-  data, which leaves through a send queue per RN port that the tracker fills
-  only while it has room. The flows of one requester hold at most eight line
-  buffers, CopyBacks apart, so up to three withholding requesters leave the
-  others room (`test_slow_consumer`, `make test-mem`, `make test-pocq`).
+- Requester isolation: requesters that withhold their DAT credits, however
+  many, hold up neither SN-F read data, whose beats are parked per slot, nor
+  line-buffer data sent to other requesters whose requests find room in
+  their class. A flow that sends line-buffer data to its requester takes its
+  buffers only with two of that requester's DAT credits held for the data,
+  so no line buffer waits for a withholder, and the first flow that finds
+  too few buffers free keeps those freed after it until it fits
+  (`test_slow_consumer`, `make test-mem`, `make test-pocq`, `make
+  test-link`).
 - Near and far AtomicStore, AtomicLoad, AtomicSwap and AtomicCompare in
   both byte orders, executed by a three-stage atomic ALU or forwarded to the
   SN-F by region (`test_atomics`, `make test-amo`).
@@ -338,15 +341,18 @@ Every feature of the requirements is built. The changes by release are in
 ## Known issues
 
 Each line gives the issue and its reason or the figure measured. Failing
-tests are listed in `dv/known_failures.txt`, so that CI reports them
-without failing. One is listed, the first item below.
+tests would be listed in `dv/known_failures.txt`, so that CI reports them
+without failing. None is listed.
 
-- Requester isolation holds while at most three requesters withhold their
-  DAT credits (interface section 6.1). Four or more hold every general line
-  buffer between them, and the other requesters' line-buffer flows then
-  wait until credits return. `test_slow_consumer.WithheldLineBuffersFourRequesters`
-  holds the rule without that limit and fails. A share of eight buffers
-  per requester is what the 32 buffers allow while an atomic takes three.
+- A withholding requester's flows keep their tracker entries while they
+  wait for its DAT credits, so its requests can fill the low class, and
+  other low-class requests are then retried until it returns its credits
+  (interface section 6.1). The high class keeps its reserved entries.
+- An RN port must grant at least two DAT credits (interface section 4.1).
+  On a port that grants only two, line-buffer data and memory data take
+  turns at the credits, and the mix of snooped reads, atomics and memory
+  reads of `test_slow_consumer.TwoDatCreditsRni` takes 303 cycles, where
+  release 1.3 took 128.
 
 - Both builds miss the clock after synthesis, in paths that this release
   did not change: the full build by 120.5 ps at 38 endpoints (`make
@@ -472,17 +478,16 @@ without failing. One is listed, the first item below.
   input cannot break was found (the requesters' CompAck delay and the
   SN-F's latency are unbounded). Progress is checked by the testbench's
   cycle watchdog alone.
-- A port takes at most one counted line-buffer allocation every other
-  cycle, and a request in an entry's first cycle waits one cycle when its
-  port has no room for three buffers. Within one port, single-buffer flows
-  can keep the share too full for that port's own atomic until they finish.
+- A port takes at most one line-buffer allocation with held DAT credits
+  every third cycle, because the link counts a reservation only from the
+  cycle after it.
 - The snoop unit takes a flow's `pass_dirty` also from a dataless snoop
   response, which section 7 does not allow, and the line buffers take it
   from each data beat. Such a response with `pass_dirty` set would make a
   WriteUniquePtl send WriteNoSnpFull with a partial `be`, and passed-dirty
   snoop data that arrives with a partial `be` is written the same way.
-- No mutant or clock-enable fault row covers the forward slot's Fwded mark,
-  the requester share or the macro wake counter.
+- No mutant or clock-enable fault row covers the forward slot's Fwded mark
+  or the macro wake counter.
 - kh_hnf.sv, kh_sf_bank.sv, kh_link.sv, kh_pocq_entry.sv and kh_admit.sv
   are past the house limit of about 600 lines of logic per file, and
   kh_dbuf.sv, kh_mem_port.sv and kh_pocq.sv are at it.
