@@ -997,12 +997,14 @@ with ``resp_err`` DERR is poisoned in every chunk (section 3.6). A
 Each flow allocates its line buffers at once, when it is active on its line:
 three for an atomic and one for every other flow that needs a buffer. Four
 of the 32 buffers are kept for CopyBacks and back-invalidation writes, which
-may also take any other free buffer. A flow that can send line-buffer data to
-its requester (a read whose line passes through a buffer, and AtomicLoad,
-AtomicSwap and AtomicCompare) takes its buffers only together with two of
-that requester's DAT credits, which are then held for that data alone.
-Memory data and forwarded data use only the credits that are not held. A
-flow hands back its unused held credits when it frees its buffers.
+may also take any other free buffer. A flow that can send line-buffer data
+to its requester (a read whose line passes through a buffer, and a near
+AtomicLoad, AtomicSwap or AtomicCompare) takes its buffers only together
+with two of that requester's DAT credits, which are then held for that data
+alone. Memory data and forwarded data use only the credits that are not
+held. A flow hands back its unused held credits when it frees its buffers,
+and a read that takes its line from memory frees its buffer before the
+memory data is sent.
 
 A flow that finds too few buffers free waits, never retried. The first flow
 to wait keeps every buffer freed from then on until it fits, and no other
