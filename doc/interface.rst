@@ -1003,7 +1003,7 @@ AtomicLoad, AtomicSwap or AtomicCompare) takes its buffers only together
 with two of that requester's DAT credits, which are then held for that data
 alone. Memory data and forwarded data use only the credits that are not
 held. A flow hands back its unused held credits when it frees its buffers,
-and a read that takes its line from memory frees its buffer before the
+and a read whose line goes to it by DMT frees its buffer before the
 memory data is sent.
 
 A flow that finds too few buffers free waits, never retried. The first flow
