@@ -106,14 +106,15 @@ and RUN has ended.
 The request buffer of each port holds two head slots ahead of a ring of
 ``DEPTH - 2`` entries (one for an RN REQ channel). Each flit is checked and
 classified as it is written, and the ingress bits of section 6 are stored
-beside it, so kh_admit ranks every head from flops. kh_admit sees the older
-of the two slots, chosen by a register. Its ready clears that slot's valid
-bit and inverts the older-slot register, and neither the flit nor its bits
-move on a pop. A slot that is free at the start of a cycle is written in
-that cycle from the ring, or from the port when the ring is empty, so the
-write enables of the flit registers depend only on registered state and the
-arriving flit. The registers of one RN REQ buffer (``DEPTH`` 3) are listed
-below.
+beside it, so kh_admit ranks every head from flops. kh_admit sees the flit
+of the older of the two slots, chosen by a register, and the ingress bits of
+that slot from a register of their own (``head_tag_r``). Its ready clears
+the older slot's valid bit, inverts the older-slot register and loads the
+held ingress bits of the next slot. A slot that is free at the start of a
+cycle is written in that cycle from the ring, or from the port when the ring
+is empty, so the write enables of the flit registers depend only on
+registered state and the arriving flit. The registers of one RN REQ buffer
+(``DEPTH`` 3) are listed below.
 
 ==========================  ============  =====  ==============================================
 Register                    Bits          Reset  Content
@@ -121,7 +122,7 @@ Register                    Bits          Reset  Content
 ``slot_r[2]``               95 each       none   Flit (90 bits) and ingress bits of a head slot
 ``slot_valid_r[2]``         1 each        0      Slot holds a flit
 ``older_r``                 1             0      Older slot, selects the flit to kh_admit
-``older_tag_r``             1             0      Copy of ``older_r``, selects the ingress bits
+``head_tag_r``              5             none   Ingress bits of the older slot
 ``ring_r[DEPTH-2]``         95 each       none   Entries behind the head slots
 ``rd_ptr_r``, ``wr_ptr_r``  log2 of ring  0      Ring pointers, absent with one ring entry
 ``ring_count_r``            1             0      Flits held in the ring
@@ -130,19 +131,25 @@ Register                    Bits          Reset  Content
 ``offer_r``                 1             1      Credit offered in the next cycle
 ==========================  ============  =====  ==============================================
 
-The copy of the older-slot register keeps the wide flit select off the
-pick's first gate, because ``older_r`` drives 90 mux selects and
-``older_tag_r`` only five. The head pair is updated as given in the table
-below, and push, fill and pop may all happen in one cycle.
+The held ingress bits start the admission decision at a flop, where a select
+by the older-slot register would add a mux and its fan-out to the front of
+the longest path of the core. Their next value is formed twice, once for a
+pop (the other slot's bits, or those of the flit that fills it) and once
+without (the bits held, or those of a flit that fills an empty pair), and
+the ready picks one at the last gate. The head pair is updated as given in
+the table below, and push, fill and pop may all happen in one cycle.
 
 =========  ==================================  ===========================================
 Action     Condition                           Effect
 =========  ==================================  ===========================================
-Pop        ``i_ready`` and a slot valid        Valid bit of the older slot cleared, both
-                                               older-slot registers inverted
+Pop        ``i_ready`` and a slot valid        Valid bit of the older slot cleared,
+                                               older-slot register inverted, held
+                                               ingress bits taken from the other slot or
+                                               the flit that fills it
 Fill       A slot free at the start of the     The free slot is written from the ring's
            cycle, and the ring holds a flit    read entry, or else from the port. With
            or a flit is pushed                 both slots free, slot ``older_r`` is written
+                                               and its ingress bits are held
 Ring push  A flit pushed while both slots are  The flit is written at ``wr_ptr_r``
            valid or the ring holds a flit
 =========  ==================================  ===========================================
@@ -184,9 +191,22 @@ Register                    Bits          Reset  Content
 ``rd_sel_r``                ``DEPTH``     1      One-hot read pointer, selects the head
 ``wr_sel_r``                ``DEPTH``     1      One-hot write pointer, selects the entry written
 ``count_r``                 2             0      Flits held
+``head_r``                  7             none   Chosen fields of the head entry
 ``crd_out_r``               2             0      Credits granted and not yet used
 ``offer_r``                 1             1      Credit offered in the next cycle
 ==========================  ============  =====  ==============================================
+
+A data buffer can hold chosen fields of its head entry in ``head_r``
+(parameter ``HEAD_MASK``, one bit per flit bit). These fields reach the
+consumer from a flop, and the others through the one-hot read select. The
+register is loaded on a pop, from the entry after the head or from the
+arriving flit when the head was the only entry, and on a push into an empty
+buffer, so it changes only where the pointers or the count change. The RN
+buffers hold the opcode and ``tgt_id`` of their head (7 bits), which decide
+whether a beat is a forward or goes to the line buffers. The SN-F buffers
+hold the opcode, TxnID and DataID (12 bits), which kh_mem decodes into its
+ready. The mask moves no beat and changes no cycle at the port, and a buffer
+without a mask has no ``head_r`` after synthesis.
 
 The buffer presents the same flit in the same cycle, and offers the same
 credits, as the buffer it replaced, which moved every entry up a place a
@@ -232,6 +252,154 @@ slot. A beat that matches no slot is dropped before it enters the
 ingress FIFO, its credit is granted again, and it is logged as
 ``EVT_ERR_STRAY_DAT``. It therefore never takes forward FIFO room reserved
 for another forward.
+
+3.1 Reserved DAT credits
+------------------------
+
+The DAT transmit channel of each RN port (``kh_link_tx_chan`` with
+``RESERVE`` set) keeps the count of credits reserved for line-buffer data
+beside its count of held credits. A take from kh_dbuf adds ``BEATS`` to the
+reserved count, a back subtracts the beats it hands back, and each
+line-buffer beat that leaves subtracts one from both counts. Line-buffer
+beats may leave whenever a credit is held. Memory and forwarded beats may
+leave only on spare credits, which are the held credits less the reserved
+ones and less a take that may still come. The channel tells the data merge
+from a register (``o_unreserved_ok``) whether such a beat may leave in the
+next cycle, and the merge leaves the DMT and forward FIFOs out of its
+round-robin while the flag is low. The line-buffer FIFO always takes part,
+so the arbiter keeps its order among the FIFOs whose data may leave.
+
+The room flag (``o_buf_crd_room``) is a register of the same channel. Its
+contract with kh_pocq and kh_dbuf is given in the table below, where a take
+is ``i_buf_crd_take`` high in cycle ``t``.
+
+=================================  =====================================================
+Rule                               Requirement
+=================================  =====================================================
+Flag                               The take follows the flag high in cycle ``t - 1`` or
+                                   ``t - 2``
+Spacing                            No other take of the same port in cycles ``t - 2`` to
+                                   ``t + 2``, so takes of one port are at least three
+                                   cycles apart
+Back and line-buffer beats         Counted at the edge that ends their cycle, in any
+                                   number, and never more than the port's reservations
+=================================  =====================================================
+
+Because a take may follow the flag by two cycles, the channel counts a take
+as promised while the flag was high in either of the last two cycles, unless
+a take has arrived in the meantime. The spacing leaves at most one such take
+open. The committed credits are the reserved count, the take of the cycle
+and the promised take, ``BEATS`` each. The flag is raised for the next cycle
+only if ``BEATS`` credits are spare after an unreserved beat of this cycle,
+or if a promised take already covers it, and the unreserved flag only if one
+more credit is spare. The committed credits therefore never exceed the held
+credits while the link runs, and a take never reserves a credit that a
+memory beat has spent.
+
+The tracker's buffer arbiter reads the flag through a register per context
+and offers the allocation in the next cycle, and kh_dbuf registers the
+take, so a take follows its flag by two cycles. The direct lookup decision
+reads the flag in its decision cycle and allocates one cycle later, which
+gives the same distance. A port offered a send allocation is offered none
+in the next two cycles (section 5.2), which keeps the takes of one port at
+least three cycles apart. With few credits the flag is high only in its
+turns, so it may fall for some cycles while a flow waits for it.
+
+With many credits spare, the room flag and the unreserved flag are both high
+and stay high. With few credits, raising the room flag holds back memory
+data, and the link cannot see whether the tracker wants a take. The two
+then take turns. After ``BEATS`` unreserved beats have left while the room
+flag was low, the flag has its turn. Memory data waits until ``BEATS``
+credits are spare, the flag is held high for two cycles, and the turn ends
+then or at a take. A turn that brought no take doubles the number of
+unreserved beats before the next turn, up to ``8 * BEATS``, and a take
+resets it. On a port with two credits that streams memory data, 20 takes
+were made in about 260 cycles beside some 50 memory beats. With no take
+asked, the port sent 109 memory beats in 200 cycles, where 133 leave with no
+room flag at all. With two or more credits spare and no traffic, every flag
+settles and the port's transmit clock gate closes.
+
+A deactivation returns every held credit, reserved ones included, and keeps
+the reserved count. After reactivation the reserved count may exceed the
+held credits. Line-buffer beats then leave on the first credits that come
+back, memory data waits until the held credits exceed the committed ones,
+and the room flag stays low until ``BEATS`` more are spare. A port that
+grants fewer than two credits never raises the room flag.
+
+Every register of the reservation is on the port's transmit clock gate. Its
+enable takes the channel's busy output, which is high in a cycle with a take,
+a back or a take in the previous cycle, while the room flag differs from its
+copy, and while the flags would change without a beat. A beat opens the gate
+through the merge valid. The registers added to each RN DAT channel are
+listed below.
+
+==================  ====  =====  ===================================================
+Register            Bits  Reset  Content
+==================  ====  =====  ===================================================
+``res_r``           4     0      Credits reserved for line-buffer data
+``room_r``          1     0      Room flag, ``o_buf_crd_room``
+``room_q``          1     0      Room flag of the previous cycle
+``take_q``          1     0      Take of the previous cycle
+``open_r``          1     0      Unreserved beats may leave, ``o_unreserved_ok``
+``turn_r``          1     0      The room flag has its turn
+``given_r``         4     0      Unreserved beats sent with the room flag low
+``span_r``          2     0      Turns without a take, doubling ``given_r``'s limit
+==================  ====  =====  ===================================================
+
+The reserved count fits in four bits. Credits are committed only while
+``BEATS`` of them are spare, so the committed count never exceeds the 15
+credits that a channel can hold, and a deactivation only lowers the held
+count.
+
+The flag logic adds the take, which comes from a kh_dbuf register, to the
+registered counts and compares the sum with the held credits at five
+offsets. An unreserved beat of the cycle only selects between adjacent
+compares, so the merge's arbiter and the transmit channel's ready stay off
+the compares. The copy of the compares that feeds the clock gate leaves the
+take out, because a take opens the gate by itself. Both flags leave from
+registers, and the merge masks its requests with the unreserved flag at one
+gate. Synthesis of kh_link alone at the slow corner, with 30 percent of the
+period taken on each side of every port, leaves 794 ps of slack into the
+reservation registers and 681 ps into the transmit gate enables. The worst
+path of the block, with 98 ps of slack, is the memory data bypass from input
+to output, where the unreserved flag masks the DMT requests.
+
+The signals added between the transmit channel and the data merge are
+listed below.
+
+=========================  =================  =========  ===============================================
+Signal                     Module             Direction  Meaning
+=========================  =================  =========  ===============================================
+``i_take``                 kh_link_tx_chan    in         Take of ``BEATS`` reserved credits
+``i_back``                 kh_link_tx_chan    in         Reserved credits handed back, 0 to ``BEATS``
+``i_reserved``             kh_link_tx_chan    in         The offered beat is line-buffer data
+``i_unreserved_wait``      kh_link_tx_chan    in         A memory or forwarded beat waits
+``o_unreserved_ok``        kh_link_tx_chan    out        Memory and forwarded beats may leave
+``o_room``                 kh_link_tx_chan    out        Room flag
+``o_reserved``             kh_link_dat_merge  out        The granted beat comes from the line-buffer
+                                                         FIFO
+``o_unreserved_wait``      kh_link_dat_merge  out        A DMT or forward FIFO holds a beat
+``i_unreserved_ok``        kh_link_dat_merge  in         DMT and forward FIFOs may take part
+=========================  =================  =========  ===============================================
+
+The channel asserts that a take follows the flag and the spacing, that the
+reserved count never wraps, that the committed credits exceed the held ones
+only after a credit return, that a line-buffer beat leaves only with a
+reservation, that an unreserved beat leaves only on a spare credit, and that
+every reservation register holds while its gate is closed. Its formal
+proofs are given in section 12.1.
+
+``make test-link`` runs ``tb_link_reserve`` on the whole kh_link with a
+model of the tracker, the line buffers, the memory requester and the RN
+partners. Its directed cases send a reserved line while memory data of the
+same port waits, hold memory data at credits equal to reservations, free
+credits by a back and by a half-sent line, deactivate a port with a
+reservation outstanding and grant the credits back one at a time, and pass
+a memory beat in its arrival cycle with credits spare. The short-credit case
+and random traffic on every port, with ports that withhold their credits and
+a deactivation of all links every 3,000 cycles, follow. At the end each case
+checks that every beat arrived in order, no reservation is left, and the
+egress enable stays low while idle.
 
 4 Request pipeline and latency
 ==============================
@@ -286,10 +454,12 @@ registered, so kh_snp's queue write and kh_dbuf's allocation start from
 flops. The line buffer, when one is needed, is bound in the cycle the snoop
 is issued, and this path is taken only while a buffer is certain to be free
 one cycle later, after an engine allocation of up to three buffers in the
-decision cycle. The requester's share must have the same room, four
-buffers, in the room flags, which kh_pocq_direct registers per port and
-clears for the port whose request it presents. Later snoops go through the
-flow engine. A read's forwarding snoop is chosen only on this path, and
+decision cycle. A buffer that sends data to the requester also needs the
+requester's credit room (section 5.2) in the decision cycle. The port must
+have been offered no send allocation in the cycle before and have no send
+request that the buffer arbiter may offer in the decision cycle, so that the
+port's takes stay at least three cycles apart. Nothing is bound while a
+first waiter is set. Later snoops go through the flow engine. A read's forwarding snoop is chosen only on this path, and
 only while the requester's forward FIFO has room for a line. The room is reserved in the decision cycle, so
 one decision a cycle sees every earlier reservation. When a held engine
 grant blocks the registered snoop, the entry sends the same snoop, forward
@@ -422,13 +592,142 @@ kh_pocq_victim    Back-invalidation of one victim-buffer line
 kh_pocq_cam       Line hazard CAM and same-line wait lists
 kh_pocq_free      Free list, entry allocation, free, low-class and closing counts
 kh_pocq_order     RN-I ordered write stream tails and the status of each predecessor
-kh_pocq_direct    Direct snoop decision and register, forward FIFO room, requester
-                  share flags per context, snoop and buffer arbiters
+kh_pocq_direct    Direct snoop decision and register, forward FIFO room, credit
+                  room flags per context, first waiter, snoop and buffer arbiters
 kh_pocq_issue     Lookup, memory, buffer read, atomic, monitor and response arbiters,
                   output registers of decisions, writes and buffer reads
 kh_pocq_err       Error report arbiter and per-port stray CompAck counts
 kh_pocq_arb       Round-robin arbiter with a first request and an optional hold
 ================  ==================================================================
+
+5.2 Line-buffer allocation
+--------------------------
+
+Each flow allocates its line buffers at once through the buffer arbiter of
+kh_pocq_direct, or on the direct snoop path. A flow sets ``send`` in its
+allocation when its buffers can carry data to its requester. A send
+allocation takes two of the requester's DAT credits with its buffers, which
+kh_dbuf reports to kh_link as a take (sections 3.1 and 8). The send flag is
+a state bit of the entry, set at allocation from the flow, the opcode and
+the far-atomic flag, so the arbiter's requests read registers only. The
+flags per flow are given in the table below.
+
+=====================================  ====  ====================================
+Flow                                   Send  Buffer use
+=====================================  ====  ====================================
+ReadOnce, ReadClean, ReadShared,       1     Snoop data sent to the requester
+ReadNotSharedDirty, ReadUnique
+Near AtomicLoad, AtomicSwap,           1     InitialData sent to the requester
+AtomicCompare
+Near AtomicStore                       0     Operands and NewData
+Far atomic                             0     TxnData and snoop data to the SN-F,
+                                             the SN-F sends CompData by DMT
+WriteNoSnp, WriteUnique                0     Requester data to memory
+CleanUnique, CleanShared,              0     Passed-dirty data to memory
+CleanInvalid
+CopyBack                               0     Reserve, data to memory
+Back-invalidation                      0     Reserve, data to memory
+=====================================  ====  ====================================
+
+A flow that holds a send reservation never sends its requester data by
+DMT, because DMT beats use only credits that no buffer holds, and the held
+credits return only at the free. A read whose snoop brought no data
+therefore frees its buffer first and sends its confirm decision only once
+its buffer is no longer held, so the credits are handed back before any
+memory beat can need them. Every other read that takes a buffer sends its
+data from the buffer. A read forwarded by DCT keeps its buffer for data
+passed back or a declined forward. Its forwarded beats use unheld credits
+and, on a port with only two credits, leave once the read frees its buffer,
+which waits only for the owner's response and any write of passed-back data.
+
+kh_link reports per RN port whether a take can be made
+(``i_buf_crd_room``). The buffer arbiter offers a send allocation of port
+``p`` in cycle ``t`` only if the flag of ``p`` was high in cycle ``t - 1``
+and no send allocation of ``p`` was offered in cycles ``t - 1`` and
+``t - 2``. A refused offer counts as offered. Send allocations of one port,
+and so its takes, are therefore at least three cycles apart, which the
+link's room flag needs because it counts a take only from the cycle after
+it. Each context registers the flag of its own requester port, and the
+arbiter reads that one register per request. The register is loaded low
+in a cycle in which its port is offered a send allocation and in the cycle
+after, which ``port_asked_r`` marks, so it stays low for the two cycles
+after an offer. An entry takes its first flag in its allocation cycle, from its new
+port. Allocations without send and reserve users read no flag. The direct
+path decides in cycle ``t`` for an allocation in cycle ``t + 1``, from the
+flag of cycle ``t``, and passes over a port offered a send allocation in
+cycle ``t - 1`` or holding a send request that the arbiter may offer in
+cycle ``t``. Its allocation counts as an offer of its context, so the
+arbiter keeps the same spacing behind it.
+
+A flow that finds too few buffers free waits, never retried. The first
+allocation without the reserve that kh_dbuf refuses becomes the first
+waiter. While it is set, the arbiter offers only the waiter and the reserve
+users, and the direct path binds no buffer, so every buffer freed meanwhile
+stays for the waiter. The waiter is cleared on its grant, on its entry's
+release, and for a send waiter when its port's credit room falls. A waiter
+without credit room could not be offered, so it gives up its place and
+competes again later. Only entries allocate without the reserve, so the
+waiter is one of the 64 entries. A refusal and a direct decision never fall
+in one cycle, because a refusal needs at least 26 buffers in use and a
+decision at most 24. The registers of the credit room and the waiter are
+given in the table below.
+
+================  =====  ========================================================
+Register          Bits   Content
+================  =====  ========================================================
+``wait_any_r``    1      A waiter is set. The only bit loaded from kh_dbuf's grant
+``wait_ctx_r``    64     Entry of the waiter, one-hot
+``wait_port_r``   4      Requester port of the waiter
+``wait_send_r``   1      Send flag of the waiter
+``ctx_room_r``    80     Credit room of each context's requester port
+``port_asked_r``  16     Ports offered a send allocation in the last cycle
+================  =====  ========================================================
+
+While no waiter is set, ``wait_ctx_r``, ``wait_port_r`` and ``wait_send_r``
+load the context, port and send flag of every offer, so the grant of kh_dbuf
+reaches only ``wait_any_r``. These registers are behind the tracker's shared
+gate. They change only while an allocation is offered or a waiter is set,
+and an offer or a waiter always has a valid context, which keeps the shared
+enable high. ``port_asked_r`` is part of the busy output of kh_pocq_direct,
+which the shared enable takes. ``a_cg_hold_waiter`` and ``a_cg_hold_room``
+check them.
+
+The assertions below check the allocation rules in simulation.
+
+===========================  ===================================================
+Assertion                    Checks
+===========================  ===================================================
+``a_send_room``              A send allocation follows a cycle in which its port
+                             had credit room
+``a_send_spaced``            Send allocations of one port are at least three
+                             cycles apart
+``a_send_not_reserve``       No allocation both sends and uses the reserve
+``a_victim_reserve``         Back-invalidations use the reserve and do not send
+``a_waiter_alone``           While a waiter is set, every offer without the
+                             reserve is the waiter's
+``a_waiter_alone_granted``   While a waiter is set, every grant without the
+                             reserve is the waiter's
+``a_waiter_requesting``      The waiter is one entry, valid and requesting
+``a_waiter_request_kept``    The waiter's request keeps its port and send flag
+``a_waiter_no_decision``     No refusal in the cycle of a direct decision
+``a_refusal_counted``        kh_dbuf refuses an allocation without the reserve
+                             exactly when the tracker's count cannot fit it
+``a_dmt_without_buffer``     No confirm decision or DMT read while the entry
+                             holds a buffer (kh_pocq_entry)
+``a_send_flow_sends``        Only a send flow sends from its buffers
+                             (kh_pocq_entry)
+===========================  ===================================================
+
+The tracker unit testbench models the link's room flag from two credits
+held per send allocation until its free. It checks every allocation's send
+flag, the free credits of every send allocation, that no two send
+allocations of one port fall in consecutive cycles, and that no read is
+confirmed or read by DMT while its buffer is held. Its cases
+``first_waiter_order``, ``first_waiter_credit_loss``,
+``credit_room_gating``, ``credit_room_one_line`` and the four
+``atomic_send`` cases cover the first waiter, the loss of its place, the
+credit room on both paths and the send flags of atomics. The random cases
+add atomics and give some ports credits for one or two lines only.
 
 6 Admission, QoS and retry
 ==========================
@@ -532,22 +831,34 @@ allocation register and not the ready, so region changes keep their timing.
 The ingress bits are stored only for flits that take a slot. A link-credit
 return is never written, and a flit that uses a credit in DEACTIVATE is
 classified and admitted like any other. Reset clears the valid bits, the
-older-slot registers, the ring pointers and the counts, and never the flits
-or their bits, which are read only behind a valid bit.
+older-slot register, the ring pointers and the counts, and never the flits,
+their bits or the held ingress bits, which are read only behind a valid bit.
 
 6.2 Ready path
 --------------
 
-The ready path starts at flops only: the stored bits through
-``older_tag_r``, the slot valid bits, kh_admit's credit registers, the
-tracker's free, low-class and closing counts, and the response FIFO levels.
-It runs through the entry budget, the class order, the two lane arbiters and
-the retry and error pickers to ``o_req_ready``. In kh_link the ready reaches,
-per port, the two slot valid bits, the two older-slot registers,
-``count_r`` and, at the last gate, ``offer_r``. It loads no flit register
-and no ring pointer, and no flit field lies on it. The stored bits join the
-path at the per-lane request masks, in parallel with the entry budget, so
-the tracker's free and low-class counts become the longest starts.
+The ready path starts at flops only: the held ingress bits, the slot valid
+bits, kh_admit's credit registers, the tracker's free, low-class and closing
+counts, and the response FIFO levels. It runs through the entry budget, the
+class order, the two lane arbiters and the retry and error pickers to
+``o_req_ready``. In kh_link the ready reaches, per port, the two slot valid
+bits, the older-slot register, the held ingress bits, ``count_r`` and, at
+the last gate, ``offer_r``. It loads no flit register and no ring pointer,
+and no flit field lies on it.
+
+The credit check of a resend (``credit_left``) compares the port's granted
+credits with the one credit that may have been spent in the last cycle. It
+is formed as a test of the count for zero and for one, because a compare of
+the two counts is built as a carry chain of the count's width in front of
+every port's reject and usable bits.
+
+The fresh allowance of each lane and class depends on the budgets left by
+the credit grants, which come from registers and the tracker's counts, and
+on which lanes and classes hold a fresh request, which comes from the
+heads. The four passes in class order are formed for each of the 16 sets of
+wanting lanes and classes, and the set formed from the heads picks one of
+them last, so the heads pass one 16-way select on their way to the lane
+arbiters.
 
 7 Snoop filter
 ==============
@@ -722,6 +1033,34 @@ parked, and the SN-F port and the reads of every other requester go on at
 their unloaded pace. The cost is the parking RAM of each port and a second
 and third egress FIFO per RN port.
 
+The line buffers' write ready comes late, through the source arbiter of the
+line buffers and the heads of the link's data receive buffers. It decides
+only whether a beat for a buffer leaves the output stage, because a beat
+for a requester always leaves. The output stage is loaded from the drain
+stage whenever that stage holds a beat, and a beat passes straight through
+only with the drain stage empty, so the source of the next beat, its slot
+and every field read from the slot table are known before the ready. The
+ready then enters the output stage's load, the drain pick, the parking
+write, the last-beat flag and the slot table's busy and completion flags at
+their last gate. In kh_mem_port the outgoing slot is decoded against the
+write flags first, so the last-beat load clears a read slot's busy flag or
+sets a write slot's completion flag through one AND.
+
+The room of each RN port for direct data is registered from the FIFO count
+and the beats held in the output and drain stages, which are summed and
+compared for both outcomes of the cycle's pick. A beat picked or passed
+through for the port in that cycle, which comes last through the drain
+arbiter, selects between the two compares.
+
+The drain arbiter is round-robin over the 32 slots and is written in
+kh_mem_drain itself. Its pick is formed in groups of eight: the lowest group
+that holds a request, then the lowest request in that group, first among
+the requests above the last winner and else among all. The grant reaches
+the requester room of every RN port in the same cycle, through the room's
+select, so the pick is kept to a few gates instead of a prefix across all
+slots. The pointer is taken from the requests, off the pick, and an
+assertion compares the grant with the plain round-robin pick.
+
 Writes are WriteNoSnpFull or WriteNoSnpPtl of a whole line with byte
 enables. On the SN-F's DBIDResp or CompDBIDResp, kh_mem streams the line
 buffer with that DBID. A far atomic takes a write slot and is sent as the
@@ -763,36 +1102,85 @@ keep theirs when upper-level bytes arrive. A memory write clears the poison
 of every chunk in which it enables no byte. A flow allocates all its buffers
 at once, so no entry holds one buffer while waiting for another.
 
-An allocation without the reserve carries its requester port and counts
-against that port's share of ``DBUF_RN_MAX`` (8) buffers. CopyBacks and
-back-invalidations use the reserve and are not counted. Each buffer records
-its port and whether it is counted. The grant and the free only load event
-registers (the port and size granted, and the freed buffers), and the
-per-port counts are updated from them one cycle later. The room flags of
-each port, one per request size from one to four buffers
-(``o_rn_room``), give the room at the start of the next cycle. They are
-formed from the counts and the event registers alone and leave out the
-grant of the current cycle. A free reaches them one cycle later, which only
-delays the room. The grant does not look at the shares. The tracker keeps
-every request within its requester's share, and ``a_share_room`` checks
-that each request without the reserve fits.
+A flow that can send line-buffer data to its requester sets ``send`` in its
+allocation (section 5.2), and its grant holds ``BEATS`` (2) of that
+requester's DAT credits in kh_link. The grant loads a pulse for the flow's
+port on ``o_crd_take``, seen in the cycle after the grant, and sets the owed
+count of the flow's InitialData buffer to two. Every send reads the
+InitialData buffer, because an atomic returns the line before the operation
+and every other flow has only that buffer. The TxnData and NewData buffers
+of an atomic therefore owe nothing, and an atomic takes its credits once.
+Each beat that kh_dbuf_rd pushes into a requester's egress FIFO names its
+buffer, and the beat pays one owed credit in the same cycle. The free is
+registered. In the next cycle the owed count of the freed InitialData buffer
+is read from flops and cleared, and it is loaded into ``o_crd_back`` at the
+buffer's port, so the credits left unused reach kh_link two cycles after the
+free. Allocations without ``send`` (writes, AtomicStore, CopyBacks and
+back-invalidations) take no credits, whether or not they use the reserve.
+The grant does not look at the credits, because the tracker asks for a send
+allocation only while kh_link reports credit room for the port.
 
-The tracker registers the flags for each context from its own requester
-port and request size, which are fixed for the context's life, and the
-buffer arbiter reads that one register per request. It leaves out every
-request whose context has no room, so such a request takes no turn from the
-others and is never refused. The port that presents a request without the
-reserve has no room in the next cycle, because the flags count its grant
-one cycle later. A port therefore takes at most one counted allocation
-every other cycle. Each flow allocates its buffers once, so the bubble
-costs no measurable bandwidth. An entry takes its first flag in its
-allocation cycle, from the new requester port and the room for three
-buffers, so a request in the entry's first cycle waits one cycle only while
-its port has no room for three. A request is made only by the context
-active on its line, so requests of one port queued on one line hold no
-buffers and cannot fill the share ahead of the active one. The counts, the
-event registers and the per-buffer port are behind the shared gate, whose
-enable also takes the registered free.
+A buffer freed in one cycle can be granted again in the next, which is the
+cycle in which its leftover is read. The grant's count then replaces the
+cleared one, while the count and port handed back are still those of the
+old flow, whose registers are overwritten only at the end of that cycle.
+
+The held-credit registers of kh_dbuf are listed in the table below. All are
+behind the line-buffer shared gate, and all but ``free_mask_r``, which is
+read only behind ``free_valid_r``, are reset.
+
+================  ==============  =========================================
+Register          Bits            Contents
+================  ==============  =========================================
+``take_r``        ``NUM_RN``      Take pulse of the grant in the last cycle
+``owed_r``        2 per buffer    Beats the buffer's flow still owes its
+                                  requester (0 to ``BEATS``)
+``free_valid_r``  1               Free in the last cycle
+``free_mask_r``   ``NUM_DBUF``    Buffers of the last free
+``back_r``        2 per RN port   Credits handed back
+``back_valid_r``  1               Hand-back loaded in the last cycle
+================  ==============  =========================================
+
+The cycles at which kh_link sees each credit event are given in the table
+below, with the grant, push or free in cycle t.
+
+=====================================  ============================  ======
+Event                                  Seen by kh_link               Cycle
+=====================================  ============================  ======
+Grant with ``send``                    ``o_crd_take[port]``          t + 1
+Beat pushed to a requester             ``o_rn_dat_valid[port]``      t
+Free                                   ``o_crd_back[port]``          t + 2
+=====================================  ============================  ======
+
+At most one grant and one free are made a cycle, so ``o_crd_take`` and
+``o_crd_back`` are each nonzero for at most one port. A take and a
+hand-back of one port can fall in the same cycle. The assertions on the
+held credits are listed below.
+
+==============================  =====================================================
+Assertion                       Checks
+==============================  =====================================================
+``a_push_owed``                 Every beat pushed to a requester comes from a buffer
+                                in use that still owes a beat, on that buffer's port
+``a_owed_bound``                No owed count exceeds ``BEATS``
+``a_owed_initial``              Only an InitialData buffer owes beats
+``a_owed_freed``                A buffer not in use owes nothing, except in the cycle
+                                its leftover is read
+``a_owed_one_event``            A grant, a beat and the free of a buffer in use never
+                                fall on one buffer in one cycle
+``a_take_one``, ``a_back_one``  At most one port takes or receives credits a cycle
+``a_send_port``                 A send allocation names an RN port
+``a_cg_hold_credit``            The held credits change only with the shared enable
+                                high
+==============================  =====================================================
+
+The bound checker ``kh_sva_dbuf`` keeps each context's owed count and port
+from the ports of kh_dbuf alone (grants, CompData beats named by their DBID,
+frees). Its ``a_crd_take``, ``a_crd_back`` and ``a_crd_push`` check that
+every take and hand-back arrives in its cycle with its count, exactly once,
+and that no beat is sent for a context with no credit left. An owed count
+that never went below zero, and the leftover of each free reported once,
+follow from these.
 
 A line sent to a requester is registered, its buffer looked up, and queued
 in a send queue of two lines for its RN port. kh_dbuf reports the room of
@@ -1026,6 +1414,13 @@ Egress from the core, each a handshake:
   port given by ``tgt_id``, no ready), ``o_mem_dat_count[NUM_SNF]``
   (``kh_dmt_count_t``, beats in each RN port's FIFO of that SN-F port)
 * ``i_buf_dat_valid``, ``i_buf_dat_flit``, ``o_buf_dat_ready`` (routed by ``tgt_id``)
+* ``i_buf_crd_take[NUM_RN]`` (event, from a register of ``kh_dbuf``): a send
+  allocation of the port took ``BEATS`` reserved DAT credits
+* ``i_buf_crd_back`` (``kh_crd_back_t``, event, from a register of
+  ``kh_dbuf``): per RN port, the reserved credits handed back unused, 0 to
+  ``BEATS``
+* ``o_buf_crd_room[NUM_RN]`` (to ``kh_pocq``, from a register): a take can
+  be made for the port, under the contract of section 3.1
 * ``o_fwd_pop[NUM_RN]`` (event, to ``kh_pocq``): a forwarded beat left the
   port's forward FIFO
 * ``i_snp_valid[NUM_RNF]``, ``i_snp_flit[NUM_RNF]``, ``o_snp_ready[NUM_RNF]``
@@ -1101,19 +1496,18 @@ Snoops:
 Line buffers:
 
 * ``o_buf_alloc_valid``, ``o_buf_alloc`` (``kh_buf_alloc_t``),
-  ``i_buf_alloc_gnt``: granted in the same cycle or not at all
-* ``i_buf_rn_room[NUM_RN]`` (``kh_buf_room_t``): room in each requester's
-  share per request size at the start of the next cycle, leaving out the
-  grant of this cycle, from kh_dbuf. A request without the reserve is
-  presented only when its port has room for it.
+  ``i_buf_alloc_gnt``: granted in the same cycle or not at all. ``send`` is
+  set for a flow whose buffers carry data to its requester (section 5.2).
+* ``i_buf_crd_room[NUM_RN]``: a take of two DAT credits can be made for the
+  port, from kh_link, registered there. A send allocation of a port is
+  offered only in the cycle after the flag was high, and only if no send
+  allocation of that port was offered in the two cycles before.
 * ``o_buf_free_valid``, ``o_buf_free_ctx`` (event): frees every buffer of the context
 * ``o_buf_send_valid``, ``o_buf_send`` (``kh_buf_send_t``), ``i_buf_send_ready``
 * ``i_buf_send_room[NUM_RN]``: the port's send queue has room for a whole
   line, counting the sends already accepted. A send is granted only to a
   requester whose port has room, and never while the send in the output
-  register names that port. kh_dbuf does not report the room yet, so the top
-  level ties it high, and a requester that withholds its DAT credits still
-  holds up every other requester's line-buffer data.
+  register names that port. The room comes from kh_dbuf (``o_send_room``).
 * ``i_dat_evt_valid``, ``i_dat_evt`` (``kh_dat_evt_t``, event): a beat written
 * ``i_sent_evt_valid``, ``i_sent_evt`` (``kh_sent_evt_t``, event): last beat
   of a buffer read has left
@@ -1195,9 +1589,10 @@ models for error injection.
 
 * ``i_alloc_valid``, ``i_alloc``, ``o_alloc_gnt``
 * ``i_free_valid``, ``i_free_ctx``
-* ``o_rn_room[NUM_RN]`` (``kh_buf_room_t``): bit ``k`` set while the port's
-  share has room for ``k + 1`` more buffers at the start of the next cycle,
-  not counting the grant of this cycle, formed from registers
+* ``o_crd_take[NUM_RN]``: a one-cycle pulse for the port of each grant with
+  ``send``, in the cycle after the grant, from a register
+* ``o_crd_back`` (``kh_crd_back_t``): per RN port, the held credits handed
+  back unused, two cycles after the free, from a register
 * ``i_dat_valid[NUM_RN]``, ``i_dat_flit[NUM_RN]``, ``o_dat_ready[NUM_RN]``
   (TxnID is the context)
 * ``i_mem_wr_valid[NUM_SNF]``, ``i_mem_wr_flit[NUM_SNF]``, ``o_mem_wr_ready[NUM_SNF]``
@@ -1456,12 +1851,13 @@ Tracker shared logic   shared enable       CAM lines and wait lists, free list a
                                            counts, ordered streams, request
                                            arbiters and output registers, direct
                                            snoop register, forward room, buffer
-                                           count, error arbiter, replay tick and
+                                           count, credit room flags, first
+                                           waiter, error arbiter, replay tick and
                                            victim free (one gate in each module,
                                            all on the one enable)
 Victim context (16)    context enable      The context's whole state
 Line buffer (32)       buffer enable       Byte levels and poison of its two rows
-Line-buffer shared     shared enable       Buffer map, requester shares, write
+Line-buffer shared     shared enable       Buffer map, held credits, write
                                            arbiter, merge and write stages, atomic
                                            read stage, send and write queues, read
                                            arbiter and stage, sent events
@@ -1501,8 +1897,9 @@ Link ingress           ingress enable      Error collector, forward slots
 Transmit link (14)     transmit enable     The port's transmit link request,
                                            credits and channel state, its
                                            response arbiter and, for an RN
-                                           port, its output arbiter in the data
-                                           merge
+                                           port, its reserved credits and room
+                                           flags and its output arbiter in the
+                                           data merge
 Data merge FIFO (48)   push or pop         One egress FIFO of an RN port (line
                                            buffer, read data of either SN-F
                                            port, forwarded data), and the
@@ -1624,7 +2021,8 @@ itself. It is the OR of the enables of the fourteen transmit link gates and
 the 48 data merge FIFO gates, so it is high whenever any of them is open. A
 port's transmit enable is high while its link changes state, a credit
 arrives or is returned, a response or snoop waits, and, for an RN port,
-while the data merge offers the port a beat. A data merge FIFO's enable is
+while the data merge offers the port a beat or the reservation of its DAT
+channel is busy (section 3.1). A data merge FIFO's enable is
 its own push or pop. It is formed from the valid and target of the arriving
 beat and the port's output grant, which start at kh_mem's output register,
 kh_dbuf's send register and the DAT receive buffers, and pass through a few
@@ -1664,8 +2062,11 @@ which a leaving node's monitors are cleared.
 The tracker's shared enable is high while any context is valid, an
 allocation or a victim arrives, a CompAck or a forwarded beat is seen, or
 one of its own output, direct-snoop, error or release registers is set. A
-released context keeps its share flag, which no request reads, so the
-flags change only while the enable is high. Each of these is a register or
+released context keeps its credit room flag, which no request reads, so the
+flags change only while the enable is high. The first waiter changes only
+while an allocation is offered or a waiter is set, both of which name a
+valid context, and the ports offered in the last cycle (``port_asked_r``)
+keep the enable high through the busy output of kh_pocq_direct. Each of these is a register or
 an incoming valid, so the enable passes through a few gates only.
 
 **Tracker entry enables.** An entry's enable is formed from the entry's
@@ -1787,6 +2188,15 @@ and any queued send, whose pop changes the room. The
 line-buffer shared enable also takes ``i_alloc_valid`` and ``i_free_valid``
 directly, because the grant and the free act in the cycle of the request. The memory error report enable is
 the OR of the four held reports, a subset of the port enables.
+
+The line-buffer shared enable covers every cycle in which a held-credit
+register can change. The grant enters through ``i_alloc_valid``. The take
+pulse ends while ``alloc_mask_r`` is set, which every grant sets. A beat pays
+its credit while the read side's enable is high, because that enable holds
+the read stage's valid. The registered free and the end of the hand-back
+enter through ``free_valid_r`` and ``back_valid_r``, the only term added for
+the credits. ``o_busy`` also holds ``back_valid_r``, so the unit reports busy
+until the last hand-back has left.
 
 The memory request enable is the OR of the three arriving valids
 (``i_rd_valid``, ``i_dec_valid``, ``i_wr_valid``) and the three held valids
@@ -2060,9 +2470,10 @@ kh_link_rx_chan  order              3 and 4 credits  A flit taken on a credit is
                                                      the flits ahead of it have left, and is
                                                      then the head
 kh_link_rx_chan  invariants         3 and 4 credits  The older slot is valid while any slot
-                                                     or the ring holds a flit, both
-                                                     older-slot registers agree, and the
-                                                     count covers the slots and the ring
+                                                     or the ring holds a flit, the held
+                                                     ingress bits are those of the older
+                                                     slot, and the count covers the slots
+                                                     and the ring
 kh_link_rx_chan  dat_credit_bound   3 and 4 credits  As credit_bound, for the data channel
                                                      and the count of its buffer
 kh_link_rx_chan  dat_credit_return  3 and 4 credits  As credit_return, a dropped flit or
@@ -2074,12 +2485,15 @@ kh_link_rx_chan  dat_write_once     3 and 4 credits  A flit taken writes exactly
                                                      one, a live entry's gate stays closed
                                                      and the entry keeps its flit
 kh_link_rx_chan  dat_cg_hold        3 and 4 credits  Clock-gate hold of the state machine,
-                                                     the credits, pointers and count, and of
-                                                     each entry behind its own gate
+                                                     the credits, pointers, count and held
+                                                     head bits, and of each entry behind its
+                                                     own gate
 kh_link_rx_chan  dat_invariants     3 and 4 credits  Both pointers one-hot at the indices of
                                                      a reference ring, the count equal to
-                                                     its count, and the pointers equal only
-                                                     when the buffer is empty or full
+                                                     its count, the pointers equal only
+                                                     when the buffer is empty or full, and
+                                                     the held head bit that of the entry at
+                                                     the read index
 kh_link_tx_ctl   handshake          1 port           Request changes only once the
                                                      acknowledge has followed it
 kh_link_tx_chan  credit_count       15 credits       Count equals the partner's grants not
@@ -2088,18 +2502,48 @@ kh_link_tx_chan  credit_return      15 credits       One credit back a cycle in 
                                                      none held in STOP
 kh_link_tx_chan  cg_hold            1 port           Clock-gate hold of the state machine and
                                                      the channel
+kh_link_tx_chan  reserve_count      15 credits       The reserved count equals the beats the
+                                                     line buffers owe plus the line-buffer
+                                                     beats in the merge, never wraps, and
+                                                     with the promised take stays within the
+                                                     held credits until a credit return. A
+                                                     line-buffer beat leaves on a
+                                                     reservation and any other beat on a
+                                                     spare credit
+kh_link_tx_chan  reserve_credit     15 credits       The credit count of a channel with
+                                                     reservations is kept as on a plain
+                                                     channel
+kh_link_tx_chan  reserve_cg_hold    15 credits       Clock-gate hold of the reservation
+                                                     registers and the credit count
 kh_pocq_free     none_lost          formal, reduced  Free list is exactly the entries not in
                                                      use, counted, with both lane pointers on
                                                      free entries
 kh_pocq_free     alloc_unique       formal           Each lane takes its own free entry
 kh_pocq_free     counts             formal           Low-class and closing counts match their
                                                      entries
+kh_pocq_direct   waiter             formal           The first refusal sets the waiter, which
+                                                     stays one valid entry that still asks,
+                                                     every offer without the reserve is its
+                                                     own, and the direct path binds nothing
+                                                     while it is set
+kh_pocq_direct   credit             formal           A send allocation follows a cycle in
+                                                     which its port had room, and no two send
+                                                     allocations of one port fall in
+                                                     consecutive cycles
+kh_pocq_direct   cg_hold            formal           No register behind the shared gate
+                                                     changes while the enable is low
 kh_dbuf          alloc_unique       formal           A grant takes exactly the buffers asked
                                                      for, all of them free
 kh_dbuf          none_lost          formal           Every buffer in use names one owner
                                                      context and one place in it, and a
                                                      release frees exactly the owner's
                                                      buffers (bounded)
+kh_dbuf          credits            formal           Each send allocation takes its port's
+                                                     credits in the next cycle, every beat
+                                                     sent to a requester pays a credit its
+                                                     context still holds, and a free hands
+                                                     back what is left on its port two
+                                                     cycles later (bounded)
 kh_pocq_cam      one_active         formal           At most one active context per line
                                                      (bounded)
 kh_pocq_cam      arrival_order      formal           No request is active while an older
@@ -2140,7 +2584,8 @@ release property compares each buffer's owner with the released context.
 The receive link harness drives the drop input of one channel freely, and a
 dropped flit returns its credit without a push. Its request buffer carries
 a two-bit flit whose upper bit stands for the ingress bits, so the order
-property also covers the copy of the older-slot register. For the order
+property also covers the register that holds the ingress bits of the older
+slot. For the order
 property the solver picks one flit as it is taken, and the harness counts
 down the flits ahead of it as they leave. The order and invariant properties
 read registers of the head slots, so their concurrent forms sit in
@@ -2157,7 +2602,9 @@ compares each entry with its value one cycle earlier whenever its own
 enable was low. The bind module ``kh_sva_link_rx_dat`` reaches the pointers
 and entries by name in the generate block of the data buffer, which only the
 data channels have, and checks the head against a copy of the flits kept in
-its reference ring.
+its reference ring. The harness serves the upper of its two flit bits from
+the head register (``HEAD_MASK`` 2'b10) and the lower one through the read
+select, so the order property covers both.
 
 Every data channel property fails on at least one of the faults listed
 below, each planted in a copy of kh_link_rx_chan, at both depths unless
@@ -2192,6 +2639,29 @@ credit in that first DEACTIVATE cycle, so kh_link_rx_ctl keeps its
 acknowledge while RUN is still registered and decides the fall from the
 credit count that includes the grant. The stop_clear proof covers this
 sequence, which the testbench partners never drive.
+
+The transmit harness builds an RN DAT channel with its reservation for the
+three ``reserve`` properties. It drives takes as a tracker that keeps the
+contract of section 3.1, and backs and line-buffer beats as line buffers
+that hand back at most what they owe, and it keeps the beats owed and the
+line-buffer beats waiting in the merge. With takes of one port allowed two
+cycles apart, the proof fails.
+
+The harness of the line-buffer credit proof sends lines as the tracker
+does. A context granted with ``send`` sends its InitialData buffer to its
+own port once, a refused send is held, and a context frees its buffers only
+after the sent event of its line. The harness keeps each context's owed
+count from the ports. Three contexts take part and the egress FIFOs always
+have room, which keeps the depth of 12 within the time-out. That depth is
+the first to reach the hand-back that follows a whole line (grant, send,
+both beats, sent event, free and hand-back).
+
+``kh_fv_pocq_direct`` proves its properties against contexts that keep
+their requests until granted and a line-buffer model that grants on its
+free count. The ``credit`` property checks the spacing of send allocations
+over consecutive cycles only. The spacing of three cycles is checked in
+simulation by ``a_send_spaced`` in the tracker and ``a_take_on_room`` in
+the link.
 
 The proofs below were not made, for the reasons given.
 
@@ -2351,16 +2821,7 @@ receive buffer of RN 1 into kh_mem's completion flags of port 1 (-41.3 ps
 at worst), 4 the RN room register in the drain of that port (-40.2 ps)
 and 1 the link into the register block (-9.6 ps).
 
-The builds made on the way to this RTL are listed below. The requester
-share of the line buffers, in the form first added, failed in its own
-grant and room logic. Three more builds of each configuration were made
-while that logic was taken off the critical path (section 13.3). Each of
-them failed in paths outside the share logic, in kh_mem's drain room, the
-read side of the line buffers or the link into kh_mem, and these builds
-are not listed. The last row but one differs from this release only in
-the tracker's share flag of a released context, which is held instead of
-cleared (section 10). That one-line change moved untouched link and
-memory paths by more than 100 ps in both builds.
+The builds made on the way to this RTL are listed below.
 
 ======================================================  ==========  ==========
 RTL and setting                                         Full (ps)   Red. (ps)
@@ -2513,8 +2974,9 @@ snoop.
   and kh_admit picks from the stored bits (section 6.1). The request buffer
   keeps two head slots, and a pop clears a valid bit and inverts the
   older-slot register, so the ready no longer reaches the flit registers
-  (section 3). The head read is a two-way select on a flop, and its bits
-  have a select flop of their own. The threshold of the register block
+  (section 3). The head read is a two-way select on a flop, and the
+  ingress bits of the older slot are held in a register of their own. The
+  threshold of the register block
   reaches only the four-bit compare at each port. Neither latency of
   section 4 changes.
 * ``kh_snp`` takes its request ready from the target queues alone. A full
@@ -2546,6 +3008,16 @@ snoop.
 * kh_mem's drain reads each RN port's room from a register and takes the
   drained slot's beat, route and port by AND-OR on the one-hot grant. The
   room was a sum and compare in front of the slot arbiter.
+* The data receive buffers hold the head fields that their consumers decode
+  in a register (``HEAD_MASK``, section 3): the opcode and ``tgt_id`` of an
+  RN buffer, which form the forward decision and the valid into the line
+  buffers' source arbiter, and the opcode, TxnID and DataID of an SN-F
+  buffer, which kh_mem decodes into its ready.
+* kh_mem loads its output stage from the drain stage whenever that stage
+  holds a beat, so the line buffers' write ready enters the output load,
+  the drain pick and the slot flags at their last gate. The room of each RN
+  port is compared for both outcomes of the cycle's pick, and the drain
+  arbiter forms its pick in groups of eight slots (section 8).
 * kh_dbuf finds a context's buffers by comparing the owner held with each
   buffer, in place of arrays of 80 contexts indexed by context number. Its
   grant selects a free-count flag by the request size, and the byte levels
@@ -2588,17 +3060,24 @@ snoop.
   flag, and its grant and the freed context, which is compared with every
   owner, reach no further than the map. Either path had failed into the
   registered flags, by up to 74 ps in the full build (``make synth``).
-  The requester share flags are formed from the per-port counts and the
-  event registers, and the grant and the free load only event registers.
-* kh_dbuf's grant does not check the requester shares. The tracker
-  registers each context's share flag a cycle ahead and withholds the room
-  of a port for the cycle after its request, so the arbiter reads one flag
-  register per request. The one-hot grant picks the asked port from each
-  context's own decoded port, which keeps the payload select off the flags.
-  The share count, its compare, the per-entry port select and a second
-  select in the grant had been in series from the registered last grant
-  through the tracker's buffer arbiter into the buffer map, failing by
-  271 ps in the full build (``make synth``).
+* kh_dbuf's grant does not look at the held credits. The tracker registers
+  each context's credit room flag a cycle ahead and holds it low for the
+  two cycles after its port is offered a send allocation, so the arbiter
+  reads one flag register per request (section 5.2). The one-hot grant
+  picks the asked port from each context's own decoded port, which keeps
+  the payload select off the flags.
+* kh_dbuf loads the take pulse and the InitialData buffer's owed count from
+  the grant, beside the owner and place it already loads, and the freed
+  context, which is compared with every owner, still reaches only the free
+  mask register. The leftover is read from that register and the owed
+  counts in the next cycle, so ``o_crd_take`` and ``o_crd_back`` leave
+  kh_dbuf from flops.
+* The link's room flag and unreserved flag leave from registers. The take,
+  which comes from a register of kh_dbuf, is added to the registered counts
+  and compared with the held credits at five offsets, and an unreserved
+  beat of the cycle only selects between adjacent compares, so the data
+  merge's arbiter and the transmit channel's ready stay off the compares
+  (section 3.1).
 * kh_dbuf decodes whether a beat comes from the atomic unit or an SN-F port
   from the one-hot write grant as the beat enters the merge stage. The
   source number had been compared there first, in front of the place select
