@@ -1101,7 +1101,9 @@ design. IDs begin with P. The reviewer found the forward mark, the
        requests queued behind it hold none and the active one always fits
        once its requester's earlier lines finish.
      - ``tb_pocq`` case ``share_same_line`` and
-       ``test_slow_consumer.ShareWithSameLineWrites``.
+       ``test_slow_consumer.ShareWithSameLineWrites``. The point is covered
+       by ``tb_pocq`` case ``same_line_waiters`` and
+       ``test_slow_consumer.HeldLineAtomicAndWrites``.
    * - P3
      - A registered "at share" flag lags a grant, so a port at seven of
        eight is granted an atomic's three buffers and then one more before
@@ -1116,7 +1118,10 @@ design. IDs begin with P. The reviewer found the forward mark, the
        that no count passes ``DBUF_RN_MAX``.
      - ``a_share_room`` and ``a_share_bound`` in every test, ``tb_mem`` case
        ``requester_share``, ``test_slow_consumer`` with one and three
-       withholding requesters.
+       withholding requesters. The point is covered by ``a_send_room``,
+       ``a_send_spaced``, ``a_take_on_room`` and ``a_push_owed`` in every
+       test, ``tb_mem`` cases ``credit_take`` and ``credit_back``, and
+       ``test_slow_consumer.WithheldLineBuffersFourRequesters``.
    * - P4
      - A read chooses direct cache transfer while its requester's share
        has one buffer left, another flow of that requester takes it, and
@@ -1129,7 +1134,9 @@ design. IDs begin with P. The reviewer found the forward mark, the
      - ``tb_pocq`` case ``requester_share`` and
        ``test_slow_consumer.DeclinedForwardAtFullShare``. On the mended
        design the forward was not chosen at a full share, so the decline
-       itself was reached only on the RTL before the change.
+       itself was reached only on the RTL before the change. The point is
+       covered by ``tb_pocq`` case ``credit_room_gating`` and
+       ``test_slow_consumer.DeclinedForwardWithHeldCredits``.
    * - P5
      - A 4-byte WriteUniquePtl shares a 64-bit chunk with clean snoop data
        that carries poison or DERR, and the chunk's poison reaches memory
