@@ -191,7 +191,9 @@ module kh_link
   // ---------------------------------------------------------------------------
 
   // Fields of a data receive buffer's head that its consumers decode in the
-  // cycle the head leaves, held in a register of the buffer
+  // cycle the head leaves, held in a register of the buffer. The masks are
+  // constants of elaboration, so their lines are kept out of line coverage.
+  /* verilator coverage_off */
   function automatic kh_dat_flit_t rn_dat_head_mask();
     kh_dat_flit_t mask;
     mask        = '0;
@@ -208,6 +210,7 @@ module kh_link
     mask.data_id = '1;
     return mask;
   endfunction
+  /* verilator coverage_on */
 
   // ---------------------------------------------------------------------------
   // RN ports
