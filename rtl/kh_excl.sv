@@ -10,6 +10,7 @@ module kh_excl
 
     input  logic          i_req_valid,
     input  kh_excl_req_t  i_req,
+    input  logic          i_req_set,
     output logic          o_done_valid,
     output kh_excl_done_t o_done,
 
@@ -143,11 +144,12 @@ module kh_excl
   // Registered from the next monitor state and the incoming set, to keep
   // the request decode of this unit off the tracker's clear skip and monitor
   // arbiter. The flag still covers a set waiting in the request register,
-  // which a clear must not skip.
+  // which a clear must not skip. The incoming set is decoded by the tracker
+  // ahead of its payload select (i_req_set), because the select arrives late.
   logic any_nxt;
   logic any_r;
 
-  assign any_nxt = (mon_valid_nxt != '0) || (i_req_valid && (i_req.op == EXCL_SET));
+  assign any_nxt = (mon_valid_nxt != '0) || i_req_set;
 
   always_ff @(posedge gclk) begin
     if (!i_rst_n) begin
@@ -210,6 +212,10 @@ module kh_excl
   a_cg_hold_any :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (any_nxt != any_r) |-> o_cg_en)
   else $error("exclusive monitor any flag changes with its clock enable low");
+  a_req_set_decoded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_req_set == (i_req_valid && (i_req.op == EXCL_SET)))
+  else $error("exclusive monitor set flag differs from the request");
   a_any_registered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_any_valid == ((mon_valid_r != '0) || set));

@@ -58,6 +58,7 @@ module kh_pocq_issue
     output logic         [NUM_TRK-1:0] o_excl_skip,
     output logic                       o_excl_req_valid,
     output kh_excl_req_t               o_excl_req,
+    output logic                       o_excl_set,
     input  logic                       i_excl_any,
 
     input  logic         [NUM_TRK-1:0]           i_rsp_req,
@@ -84,6 +85,74 @@ module kh_pocq_issue
       .i_test_en(1'b0),
       .o_gclk   (gclk)
   );
+
+  // ---------------------------------------------------------------------------
+  // Two-level round robin
+  // ---------------------------------------------------------------------------
+
+  // The wide arbiters pick in groups of eight entries. Every group offers
+  // its own candidate while the groups are ranked, so a payload select per
+  // group runs beside the group pick and the wide select waits only for it.
+  // Where any request lies at or above the pointer, the winning group holds
+  // one, so a group with such a request offers the lowest of them and any
+  // other group its lowest request. The grant and the next pointer are those
+  // of one round-robin arbiter over all entries. The pointer is taken from
+  // the requests rather than from the grant.
+  localparam int PICK_GROUP  = 8;
+  localparam int PICK_GROUPS = (NUM_CTX + PICK_GROUP - 1) / PICK_GROUP;
+  localparam int PICK_SLOTS  = PICK_GROUPS * PICK_GROUP;
+
+  typedef struct packed {
+    logic [PICK_GROUPS-1:0]                 group;
+    logic [PICK_GROUPS-1:0][PICK_GROUP-1:0] member;
+    logic [PICK_SLOTS-1:0]                  above;
+  } pick_t;
+
+  function automatic logic [PICK_GROUP-1:0] below_in_group(input logic [PICK_GROUP-1:0] vec);
+    logic [PICK_GROUP-1:0] below;
+    below = vec << 1;
+    for (int s = 1; s < PICK_GROUP; s = s * 2) below = below | (below << s);
+    return below;
+  endfunction
+
+  function automatic logic [PICK_GROUPS-1:0] below_group(input logic [PICK_GROUPS-1:0] vec);
+    logic [PICK_GROUPS-1:0] below;
+    below = vec << 1;
+    for (int s = 1; s < PICK_GROUPS; s = s * 2) below = below | (below << s);
+    return below;
+  endfunction
+
+  function automatic pick_t rr_pick(input logic [PICK_SLOTS-1:0] req,
+                                    input logic [PICK_SLOTS-1:0] mask);
+    pick_t                                  pick;
+    logic  [PICK_SLOTS-1:0]                 high;
+    logic  [PICK_GROUPS-1:0]                any_req;
+    logic  [PICK_GROUPS-1:0]                any_high;
+    logic  [PICK_GROUPS-1:0]                source;
+    logic  [PICK_GROUPS-1:0]                source_below;
+    logic  [PICK_GROUPS-1:0][PICK_GROUP-1:0] member_below;
+
+    high = req & mask;
+    for (int g = 0; g < PICK_GROUPS; g++) begin
+      any_req[g]      = req[g*PICK_GROUP+:PICK_GROUP] != '0;
+      any_high[g]     = high[g*PICK_GROUP+:PICK_GROUP] != '0;
+      member_below[g] = any_high[g] ? below_in_group(high[g*PICK_GROUP+:PICK_GROUP]) :
+                                      below_in_group(req[g*PICK_GROUP+:PICK_GROUP]);
+      pick.member[g]  = (any_high[g] ? high[g*PICK_GROUP+:PICK_GROUP] :
+                                       req[g*PICK_GROUP+:PICK_GROUP]) & ~member_below[g];
+    end
+
+    source       = (any_high != '0) ? any_high : any_req;
+    source_below = below_group(source);
+    pick.group   = source & ~source_below;
+
+    for (int g = 0; g < PICK_GROUPS; g++) begin
+      for (int k = 0; k < PICK_GROUP; k++) begin
+        pick.above[g*PICK_GROUP+k] = source_below[g] || (pick.group[g] && member_below[g][k]);
+      end
+    end
+    return pick;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Snoop filter lookups
@@ -143,9 +212,7 @@ module kh_pocq_issue
   logic [NUM_TRK-1:0] rd_arb_gnt;
   logic [  TRK_W-1:0] rd_idx;
   logic [NUM_TRK-1:0] dec_arb_gnt;
-  logic [  TRK_W-1:0] dec_idx;
   logic [NUM_CTX-1:0] wr_arb_gnt;
-  logic [  CTX_W-1:0] wr_idx;
   logic               dec_any;
   logic               wr_load;
   logic               wr_any;
@@ -175,32 +242,46 @@ module kh_pocq_issue
 
   assign o_rd_gnt = i_mem_rd_ready ? rd_arb_gnt : '0;
 
-  kh_pocq_arb #(
-      .N   (NUM_TRK),
-      .HOLD(1'b0)
-  ) u_dec_arb (
-      .i_clk    (gclk),
-      .i_rst_n  (i_rst_n),
-      .i_req    (i_dec_req),
-      .i_first  ('0),
-      .i_ready  (1'b1),
-      .o_valid  (dec_any),
-      .o_gnt    (dec_arb_gnt),
-      .o_gnt_idx(dec_idx)
-  );
-
   // Decisions leave from a register. A decision is never needed before the
   // first SN-F beat, which is many cycles away.
-  logic        dec_valid_r;
-  kh_mem_dec_t dec_r;
+  logic        [    NUM_TRK-1:0] dec_mask_r;
+  pick_t                         dec_pick;
+  kh_mem_dec_t [PICK_GROUPS-1:0] dec_group_pay;
+  kh_mem_dec_t                   dec_sel;
+  logic                          dec_valid_r;
+  kh_mem_dec_t                   dec_r;
 
-  always_ff @(posedge gclk) begin
-    if (!i_rst_n) dec_valid_r <= 1'b0;
-    else dec_valid_r <= dec_any;
+  assign dec_any  = i_dec_req != '0;
+  assign dec_pick = rr_pick(PICK_SLOTS'(i_dec_req), PICK_SLOTS'(dec_mask_r));
+
+  always_comb begin
+    dec_sel = '0;
+    for (int g = 0; g < PICK_GROUPS; g++) begin
+      dec_group_pay[g] = '0;
+      for (int k = 0; k < PICK_GROUP; k++) begin
+        if (g * PICK_GROUP + k < NUM_TRK && dec_pick.member[g][k]) begin
+          dec_group_pay[g] = dec_group_pay[g] | i_dec_pay[g*PICK_GROUP+k];
+        end
+      end
+      if (dec_pick.group[g]) dec_sel = dec_sel | dec_group_pay[g];
+    end
+    for (int i = 0; i < NUM_TRK; i++) begin
+      dec_arb_gnt[i] = dec_pick.group[i/PICK_GROUP] && dec_pick.member[i/PICK_GROUP][i%PICK_GROUP];
+    end
   end
 
   always_ff @(posedge gclk) begin
-    if (dec_any) dec_r <= i_dec_pay[dec_idx];
+    if (!i_rst_n) begin
+      dec_valid_r <= 1'b0;
+      dec_mask_r  <= '1;
+    end else begin
+      dec_valid_r <= dec_any;
+      if (dec_any) dec_mask_r <= dec_pick.above[NUM_TRK-1:0];
+    end
+  end
+
+  always_ff @(posedge gclk) begin
+    if (dec_any) dec_r <= dec_sel;
   end
 
   assign o_mem_dec_valid = dec_valid_r;
@@ -208,33 +289,41 @@ module kh_pocq_issue
   assign o_dec_gnt       = dec_arb_gnt;
 
   // Writes leave from a register, which the arbiter refills in the cycle it
-  // empties
-  assign wr_load = !wr_valid_r || i_mem_wr_ready;
+  // empties. The ready comes late from the memory requester, so it only
+  // takes the grant and moves the pointer.
+  logic       [    NUM_CTX-1:0] wr_mask_r;
+  pick_t                        wr_arb_pick;
+  kh_mem_wr_t [PICK_GROUPS-1:0] wr_group_pay;
 
-  kh_pocq_arb #(
-      .N   (NUM_CTX),
-      .HOLD(1'b0)
-  ) u_wr_arb (
-      .i_clk    (gclk),
-      .i_rst_n  (i_rst_n),
-      .i_req    (wr_load ? i_wr_req : '0),
-      .i_first  ('0),
-      .i_ready  (1'b1),
-      .o_valid  (wr_any),
-      .o_gnt    (wr_arb_gnt),
-      .o_gnt_idx(wr_idx)
-  );
+  assign wr_load     = !wr_valid_r || i_mem_wr_ready;
+  assign wr_any      = wr_load && (i_wr_req != '0);
+  assign wr_arb_pick = rr_pick(PICK_SLOTS'(i_wr_req), PICK_SLOTS'(wr_mask_r));
 
   always_comb begin
     wr_pick = '0;
+    for (int g = 0; g < PICK_GROUPS; g++) begin
+      wr_group_pay[g] = '0;
+      for (int k = 0; k < PICK_GROUP; k++) begin
+        if (g * PICK_GROUP + k < NUM_CTX && wr_arb_pick.member[g][k]) begin
+          wr_group_pay[g] = wr_group_pay[g] | i_wr_pay[g*PICK_GROUP+k];
+        end
+      end
+      if (wr_arb_pick.group[g]) wr_pick = wr_pick | wr_group_pay[g];
+    end
     for (int c = 0; c < NUM_CTX; c++) begin
-      if (wr_arb_gnt[c]) wr_pick = wr_pick | i_wr_pay[c];
+      wr_arb_gnt[c] = wr_load && wr_arb_pick.group[c/PICK_GROUP] &&
+                      wr_arb_pick.member[c/PICK_GROUP][c%PICK_GROUP];
     end
   end
 
   always_ff @(posedge gclk) begin
-    if (!i_rst_n) wr_valid_r <= 1'b0;
-    else if (wr_load) wr_valid_r <= wr_any;
+    if (!i_rst_n) begin
+      wr_valid_r <= 1'b0;
+      wr_mask_r  <= '1;
+    end else if (wr_load) begin
+      wr_valid_r <= wr_any;
+      if (i_wr_req != '0) wr_mask_r <= wr_arb_pick.above[NUM_CTX-1:0];
+    end
   end
 
   always_ff @(posedge gclk) begin
@@ -254,7 +343,6 @@ module kh_pocq_issue
   // credits delays only its own sends. The send in the output register is
   // not yet counted in that room, so its port waits until it has left.
   logic [NUM_TRK-1:0] send_arb_gnt;
-  logic [  TRK_W-1:0] send_idx;
   logic [NUM_TRK-1:0] send_ok;
   logic [ NUM_RN-1:0] room;
   logic [2**RN_W-1:0] send_room;
@@ -281,25 +369,34 @@ module kh_pocq_issue
 
   // The ready comes late from the line buffers, so it is kept out of the
   // requests. It only advances the pointer and takes the grant.
-  kh_rr_arb #(
-      .N(NUM_TRK)
-  ) u_send_arb (
-      .i_clk    (gclk),
-      .i_rst_n  (i_rst_n),
-      .i_req    (send_ok),
-      .i_advance(send_load),
-      .o_gnt    (send_arb_gnt),
-      .o_gnt_idx(send_idx)
-  );
+  logic         [    NUM_TRK-1:0] send_mask_r;
+  pick_t                          send_arb_pick;
+  kh_buf_send_t [PICK_GROUPS-1:0] send_group_pay;
 
-  assign send_any  = send_ok != '0;
-  assign send_take = send_any && send_load;
+  assign send_arb_pick = rr_pick(PICK_SLOTS'(send_ok), PICK_SLOTS'(send_mask_r));
+  assign send_any      = send_ok != '0;
+  assign send_take     = send_any && send_load;
 
   always_comb begin
     send_pick = '0;
-    for (int i = 0; i < NUM_TRK; i++) begin
-      if (send_arb_gnt[i]) send_pick = send_pick | i_send_pay[i];
+    for (int g = 0; g < PICK_GROUPS; g++) begin
+      send_group_pay[g] = '0;
+      for (int k = 0; k < PICK_GROUP; k++) begin
+        if (g * PICK_GROUP + k < NUM_TRK && send_arb_pick.member[g][k]) begin
+          send_group_pay[g] = send_group_pay[g] | i_send_pay[g*PICK_GROUP+k];
+        end
+      end
+      if (send_arb_pick.group[g]) send_pick = send_pick | send_group_pay[g];
     end
+    for (int i = 0; i < NUM_TRK; i++) begin
+      send_arb_gnt[i] = send_arb_pick.group[i/PICK_GROUP] &&
+                        send_arb_pick.member[i/PICK_GROUP][i%PICK_GROUP];
+    end
+  end
+
+  always_ff @(posedge gclk) begin
+    if (!i_rst_n) send_mask_r <= '1;
+    else if (send_take) send_mask_r <= send_arb_pick.above[NUM_TRK-1:0];
   end
 
   // The port of the registered send, one-hot, for the room check
@@ -352,32 +449,52 @@ module kh_pocq_issue
 
   // With no monitor set a clear has nothing to do, so it finishes at once
   // and the monitor sees no traffic
-  logic [NUM_TRK-1:0] excl_arb_req;
-  logic [  TRK_W-1:0] excl_idx;
+  logic         [    NUM_TRK-1:0] excl_arb_req;
+  logic         [    NUM_TRK-1:0] excl_is_set;
+  logic         [    NUM_TRK-1:0] excl_mask_r;
+  pick_t                          excl_pick;
+  kh_excl_req_t [PICK_GROUPS-1:0] excl_group_pay;
+  logic         [PICK_GROUPS-1:0] excl_group_set;
 
   always_comb begin
     for (int i = 0; i < NUM_TRK; i++) begin
       o_excl_skip[i] = i_excl_req[i] && (i_excl_pay[i].op == EXCL_CLEAR) && !i_excl_any;
+      excl_is_set[i] = i_excl_pay[i].op == EXCL_SET;
     end
   end
 
-  assign excl_arb_req = i_excl_req & ~o_excl_skip;
+  assign excl_arb_req     = i_excl_req & ~o_excl_skip;
+  assign excl_pick        = rr_pick(PICK_SLOTS'(excl_arb_req), PICK_SLOTS'(excl_mask_r));
+  assign o_excl_req_valid = excl_arb_req != '0;
 
-  kh_pocq_arb #(
-      .N   (NUM_TRK),
-      .HOLD(1'b0)
-  ) u_excl_arb (
-      .i_clk    (gclk),
-      .i_rst_n  (i_rst_n),
-      .i_req    (excl_arb_req),
-      .i_first  ('0),
-      .i_ready  (1'b1),
-      .o_valid  (o_excl_req_valid),
-      .o_gnt    (o_excl_gnt),
-      .o_gnt_idx(excl_idx)
-  );
+  // The set flag is decoded per entry beside the arbiter, for the monitor's
+  // any flag, which cannot wait for the payload select
+  always_comb begin
+    o_excl_req = '0;
+    o_excl_set = 1'b0;
+    for (int g = 0; g < PICK_GROUPS; g++) begin
+      excl_group_pay[g] = '0;
+      excl_group_set[g] = 1'b0;
+      for (int k = 0; k < PICK_GROUP; k++) begin
+        if (g * PICK_GROUP + k < NUM_TRK && excl_pick.member[g][k]) begin
+          excl_group_pay[g] = excl_group_pay[g] | i_excl_pay[g*PICK_GROUP+k];
+          excl_group_set[g] = excl_group_set[g] | excl_is_set[g*PICK_GROUP+k];
+        end
+      end
+      if (excl_pick.group[g]) begin
+        o_excl_req = o_excl_req | excl_group_pay[g];
+        o_excl_set = o_excl_set | excl_group_set[g];
+      end
+    end
+    for (int i = 0; i < NUM_TRK; i++) begin
+      o_excl_gnt[i] = excl_pick.group[i/PICK_GROUP] && excl_pick.member[i/PICK_GROUP][i%PICK_GROUP];
+    end
+  end
 
-  assign o_excl_req = i_excl_pay[excl_idx];
+  always_ff @(posedge gclk) begin
+    if (!i_rst_n) excl_mask_r <= '1;
+    else if (excl_arb_req != '0) excl_mask_r <= excl_pick.above[NUM_TRK-1:0];
+  end
 
   // ---------------------------------------------------------------------------
   // Responses
@@ -434,6 +551,97 @@ module kh_pocq_issue
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
+  // The two-level picks grant as one round-robin arbiter over all entries
+  logic               excl_ref_valid;
+  logic [NUM_TRK-1:0] excl_ref_gnt;
+  logic [  TRK_W-1:0] excl_ref_idx;
+  logic               dec_ref_valid;
+  logic [NUM_TRK-1:0] dec_ref_gnt;
+  logic [  TRK_W-1:0] dec_ref_idx;
+  logic               wr_ref_valid;
+  logic [NUM_CTX-1:0] wr_ref_gnt;
+  logic [  CTX_W-1:0] wr_ref_idx;
+  logic [NUM_TRK-1:0] send_ref_gnt;
+  logic [  TRK_W-1:0] send_idx;
+
+  kh_pocq_arb #(
+      .N   (NUM_TRK),
+      .HOLD(1'b0)
+  ) u_dec_ref (
+      .i_clk    (gclk),
+      .i_rst_n  (i_rst_n),
+      .i_req    (i_dec_req),
+      .i_first  ('0),
+      .i_ready  (1'b1),
+      .o_valid  (dec_ref_valid),
+      .o_gnt    (dec_ref_gnt),
+      .o_gnt_idx(dec_ref_idx)
+  );
+
+  kh_pocq_arb #(
+      .N   (NUM_CTX),
+      .HOLD(1'b0)
+  ) u_wr_ref (
+      .i_clk    (gclk),
+      .i_rst_n  (i_rst_n),
+      .i_req    (wr_load ? i_wr_req : '0),
+      .i_first  ('0),
+      .i_ready  (1'b1),
+      .o_valid  (wr_ref_valid),
+      .o_gnt    (wr_ref_gnt),
+      .o_gnt_idx(wr_ref_idx)
+  );
+
+  kh_rr_arb #(
+      .N(NUM_TRK)
+  ) u_send_ref (
+      .i_clk    (gclk),
+      .i_rst_n  (i_rst_n),
+      .i_req    (send_ok),
+      .i_advance(send_load),
+      .o_gnt    (send_ref_gnt),
+      .o_gnt_idx(send_idx)
+  );
+
+  a_dec_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (dec_any == dec_ref_valid) && (dec_arb_gnt == dec_ref_gnt) &&
+    (!dec_any || (dec_sel == i_dec_pay[dec_ref_idx])))
+  else $error("memory decision grant differs from the round-robin order");
+  a_wr_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (wr_any == wr_ref_valid) && (wr_arb_gnt == wr_ref_gnt))
+  else $error("memory write grant differs from the round-robin order");
+  a_send_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (send_arb_gnt == send_ref_gnt) && (send_mask_r == u_send_ref.mask_r))
+  else $error("line buffer send grant differs from the round-robin order");
+
+  kh_pocq_arb #(
+      .N   (NUM_TRK),
+      .HOLD(1'b0)
+  ) u_excl_ref (
+      .i_clk    (gclk),
+      .i_rst_n  (i_rst_n),
+      .i_req    (excl_arb_req),
+      .i_first  ('0),
+      .i_ready  (1'b1),
+      .o_valid  (excl_ref_valid),
+      .o_gnt    (excl_ref_gnt),
+      .o_gnt_idx(excl_ref_idx)
+  );
+
+  a_excl_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_excl_req_valid == excl_ref_valid) && (o_excl_gnt == excl_ref_gnt))
+  else $error("monitor request grant differs from the round-robin order");
+  a_excl_select :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_excl_req_valid |-> (o_excl_req == i_excl_pay[excl_ref_idx]));
+  a_excl_set :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_excl_set == (o_excl_req_valid && (o_excl_req.op == EXCL_SET)));
+
   for (genvar b = 0; b < SF_BANKS; b++) begin : g_hold_assert
     a_lkup_held :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -445,7 +653,8 @@ module kh_pocq_issue
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_mem_rd_valid |-> (o_mem_rd == i_rd_pay[rd_idx]));
   a_wr_select :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_any |-> (wr_pick == i_wr_pay[wr_idx]));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    wr_any |-> (wr_pick == i_wr_pay[wr_ref_idx]));
   a_send_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     send_any |-> i_buf_send_room[i_send_pay[send_idx].port] &&

@@ -41,6 +41,7 @@ module kh_fv_excl #(
       .i_rst_n     (rst_n),
       .i_req_valid (i_req_valid),
       .i_req       (i_req),
+      .i_req_set   (i_req_valid && (i_req.op == EXCL_SET)),
       .o_done_valid(done_valid),
       .o_done      (done),
       .i_connected (i_connected),

@@ -38,6 +38,7 @@ module tb_excl
       .i_rst_n     (i_rst_n),
       .i_req_valid (i_req_valid),
       .i_req       (req),
+      .i_req_set   (i_req_valid && (req.op == EXCL_SET)),
       .o_done_valid(o_done_valid),
       .o_done      (done),
       .i_connected (i_connected),
