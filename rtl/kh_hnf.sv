@@ -281,6 +281,7 @@ module kh_hnf
   logic        [NUM_TRK-1:0]     amo_visible;
   logic                          excl_req_valid;
   kh_excl_req_t                  excl_req;
+  logic                          excl_set;
   logic                          excl_done_valid;
   kh_excl_done_t                 excl_done;
   logic                          excl_any;
@@ -507,6 +508,7 @@ module kh_hnf
     .o_amo_visible      (amo_visible),
     .o_excl_req_valid   (excl_req_valid),
     .o_excl_req         (excl_req),
+    .o_excl_set         (excl_set),
     .i_excl_done_valid  (excl_done_valid),
     .i_excl_done        (excl_done),
     .i_excl_any         (excl_any),
@@ -528,6 +530,7 @@ module kh_hnf
     .i_rst_n     (i_rst_n),
     .i_req_valid (excl_req_valid),
     .i_req       (excl_req),
+    .i_req_set   (excl_set),
     .o_done_valid(excl_done_valid),
     .o_done      (excl_done),
     .i_connected (connected),

@@ -78,6 +78,7 @@ module kh_pocq
 
     output logic          o_excl_req_valid,
     output kh_excl_req_t  o_excl_req,
+    output logic          o_excl_set,
     input  logic          i_excl_done_valid,
     input  kh_excl_done_t i_excl_done,
     input  logic          i_excl_any,
@@ -641,6 +642,7 @@ module kh_pocq
       .o_excl_skip     (excl_skip),
       .o_excl_req_valid(o_excl_req_valid),
       .o_excl_req      (o_excl_req),
+      .o_excl_set      (o_excl_set),
       .i_excl_any      (i_excl_any),
       .i_rsp_req       (rsp_req),
       .i_rsp_port      (rsp_port),
