@@ -4,7 +4,9 @@
 
 module kh_pocq_cam
   import kh_pkg::*;
-(
+#(
+    parameter int VICTIM_COPIES = 1
+) (
     input logic i_clk,
     input logic i_rst_n,
     input logic i_cg_en,
@@ -16,6 +18,7 @@ module kh_pocq_cam
     input logic     i_victim_valid,
     input kh_ctx_t  i_victim_ctx,
     input kh_line_t i_victim_line,
+    input kh_line_t [VICTIM_COPIES-1:0] i_victim_line_copy,
 
     input logic    [SF_BANKS-1:0] i_take_valid,
     input kh_ctx_t [SF_BANKS-1:0] i_take_owner,
@@ -106,10 +109,12 @@ module kh_pocq_cam
   kh_ctx_t               victim_owner_next;
   logic                  victim_at_tail;
 
+  // Each group of contexts compares against its own copy of the victim line
   always_comb begin
     victim_owner_next = '0;
     for (int c = 0; c < NUM_CTX; c++) begin
-      victim_owner[c] = i_victim_valid && live[c] && active_r[c] && line_r[c] == i_victim_line;
+      victim_owner[c] = i_victim_valid && live[c] && active_r[c] &&
+                        line_r[c] == i_victim_line_copy[c*VICTIM_COPIES/NUM_CTX];
       if (victim_owner[c]) victim_owner_next = link_next[c];
     end
     victim_has_owner     = |victim_owner;
@@ -306,6 +311,9 @@ module kh_pocq_cam
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !bad_link);
   a_lists_acyclic :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !unreachable);
+  a_victim_copies :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_victim_valid |-> (i_victim_line_copy == {VICTIM_COPIES{i_victim_line}}));
   a_alloc_into_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (!i_alloc_valid[0] || !valid_r[i_alloc_ctx[0]]) &&

@@ -5,7 +5,9 @@
 module kh_sf
   import kh_pkg::*;
   import kh_sf_pkg::*;
-(
+#(
+    parameter int VICTIM_COPIES = 1
+) (
     input logic                          i_clk,
     input logic                          i_rst_n,
     input kh_rnf_vec_t                   i_connected,
@@ -27,6 +29,7 @@ module kh_sf
 
     output logic                       o_victim_valid,
     output kh_sf_victim_t              o_victim,
+    output kh_line_t [VICTIM_COPIES-1:0] o_victim_line_copy,
     input  logic          [NUM_VB-1:0] i_vb_busy,
     input  logic                       i_vb_free_valid,
     input  logic          [  VB_W-1:0] i_vb_free,
@@ -250,9 +253,19 @@ module kh_sf
     else o_victim_valid <= (victim_gnt != '0);
   end
 
+  // Copies of the victim line for the tracker's line compares, one per group
+  // of contexts, so that no flop drives the compares of every context. They
+  // are kept apart from the line in o_victim, which synthesis would merge.
+  (* keep *) kh_line_t [VICTIM_COPIES-1:0] victim_copy_r;
+
   always_ff @(posedge gclk) begin
-    if (victim_gnt != '0) o_victim <= victim_wr;
+    if (victim_gnt != '0) begin
+      o_victim      <= victim_wr;
+      victim_copy_r <= {VICTIM_COPIES{victim_wr.line}};
+    end
   end
+
+  assign o_victim_line_copy = victim_copy_r;
 
   // ---------------------------------------------------------------------------
   // Error events
@@ -355,6 +368,10 @@ module kh_sf
   else $error("SF occupancy change flag moves with its clock enable low");
   a_lookup_after_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_ready |-> o_lkup_ready == '0);
+  // The copies load with the victim, under the same enable
+  a_victim_copies :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_victim_valid |-> (victim_copy_r == {VICTIM_COPIES{o_victim.line}}));
 `endif
 
 endmodule

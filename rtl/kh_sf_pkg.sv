@@ -15,6 +15,8 @@ package kh_sf_pkg;
   localparam int SF_SWEEP_SLOT = 4;
   localparam int SF_HAM_W = SF_ECC_W - 1;
   localparam int SF_INROW_W = $clog2(SF_WAYS_PER_MACRO);
+  // Victim line copies for the tracker CAM, one per 16 contexts
+  localparam int SF_VICTIM_COPIES = (NUM_CTX + 15) / 16;
 
   typedef logic [SF_DATA_W-1:0] kh_sf_data_t;
   typedef logic [SF_HAM_W-1:0] kh_sf_syn_t;

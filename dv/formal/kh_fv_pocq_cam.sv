@@ -56,6 +56,7 @@ module kh_fv_pocq_cam #(
       .i_victim_valid(i_victim_valid),
       .i_victim_ctx  (i_victim_ctx),
       .i_victim_line (victim_line),
+      .i_victim_line_copy(victim_line),
       .i_take_valid  (i_take_valid),
       .i_take_owner  (i_take_owner),
       .i_take_victim (i_take_victim),
