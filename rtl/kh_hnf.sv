@@ -156,6 +156,7 @@ module kh_hnf
   kh_sf_res_t    [SF_BANKS-1:0] sf_res;
   logic                         sf_victim_valid;
   kh_sf_victim_t                sf_victim;
+  kh_line_t [kh_sf_pkg::SF_VICTIM_COPIES-1:0] sf_victim_line_copy;
   logic          [NUM_VB-1:0]   vb_busy;
   logic          [NUM_VB-1:0]   vb_in_use;
   logic                         vb_free_valid;
@@ -443,7 +444,9 @@ module kh_hnf
   // Tracker
   // ---------------------------------------------------------------------------
 
-  kh_pocq u_pocq (
+  kh_pocq #(
+    .VICTIM_COPIES(kh_sf_pkg::SF_VICTIM_COPIES)
+  ) u_pocq (
     .i_clk              (i_clk),
     .i_rst_n            (i_rst_n),
     .i_alloc_valid      (alloc_valid),
@@ -458,6 +461,7 @@ module kh_hnf
     .i_sf_res           (sf_res),
     .i_sf_victim_valid  (sf_victim_valid),
     .i_sf_victim        (sf_victim),
+    .i_sf_victim_line_copy(sf_victim_line_copy),
     .o_vb_busy          (vb_busy),
     .o_vb_used          (vb_in_use),
     .o_vb_free_valid    (vb_free_valid),
@@ -542,7 +546,9 @@ module kh_hnf
   // Snoop filter
   // ---------------------------------------------------------------------------
 
-  kh_sf u_sf (
+  kh_sf #(
+    .VICTIM_COPIES(kh_sf_pkg::SF_VICTIM_COPIES)
+  ) u_sf (
     .i_clk           (i_clk),
     .i_rst_n         (i_rst_n),
     .i_connected     (connected),
@@ -561,6 +567,7 @@ module kh_hnf
     .o_res           (sf_res),
     .o_victim_valid  (sf_victim_valid),
     .o_victim        (sf_victim),
+    .o_victim_line_copy(sf_victim_line_copy),
     .i_vb_busy       (vb_busy),
     .i_vb_free_valid (vb_free_valid),
     .i_vb_free       (vb_free),

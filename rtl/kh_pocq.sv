@@ -5,7 +5,9 @@
 module kh_pocq
   import kh_pkg::*;
   import kh_pocq_pkg::*;
-(
+#(
+    parameter int VICTIM_COPIES = 1
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -22,6 +24,7 @@ module kh_pocq
     input  kh_sf_res_t    [SF_BANKS-1:0] i_sf_res,
     input  logic                         i_sf_victim_valid,
     input  kh_sf_victim_t                i_sf_victim,
+    input  kh_line_t [VICTIM_COPIES-1:0] i_sf_victim_line_copy,
     output logic          [  NUM_VB-1:0] o_vb_busy,
     output logic          [  NUM_VB-1:0] o_vb_used,
     output logic                         o_vb_free_valid,
@@ -194,7 +197,9 @@ module kh_pocq
     end
   end
 
-  kh_pocq_cam u_cam (
+  kh_pocq_cam #(
+      .VICTIM_COPIES(VICTIM_COPIES)
+  ) u_cam (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_cg_en       (o_cg_en),
@@ -204,6 +209,7 @@ module kh_pocq
       .i_victim_valid(i_sf_victim_valid),
       .i_victim_ctx  (victim_ctx),
       .i_victim_line (i_sf_victim.line),
+      .i_victim_line_copy(i_sf_victim_line_copy),
       .i_take_valid  (take_valid),
       .i_take_owner  (take_owner),
       .i_take_victim (take_victim),

@@ -115,6 +115,7 @@ module tb_pocq;
     .i_sf_res           (sf_res),
     .i_sf_victim_valid  (sf_victim_valid),
     .i_sf_victim        (sf_victim),
+    .i_sf_victim_line_copy(sf_victim.line),
     .o_vb_busy          (vb_busy),
     .o_vb_used          (vb_used),
     .o_vb_free_valid    (vb_free_valid),
