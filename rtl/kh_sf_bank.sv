@@ -184,6 +184,11 @@ module kh_sf_bank
   kh_sf_entry_t                 s3_chg_entry_r;
   logic                         s3_touch_r;
   logic                         s3_sw_r;
+  // Sweep row select of the merge, one copy per way and one for the in-row
+  // tree of each macro, which the victim pick reads through the bypass. A
+  // single flop would drive every bit of every row.
+  (* keep *) logic [SF_MACROS-1:0][WAYS_W-1:0] s3_sw_way_r;
+  (* keep *) logic [SF_MACROS-1:0]             s3_sw_plru_r;
   logic                         s3_sw_zero_r;
   kh_sf_row_t                   s3_sw_row_r;
   logic          [WAYS_W-1:0]   s3_sw_fix_r;
@@ -314,7 +319,13 @@ module kh_sf_bank
           write_row[m].plru_parity  = ^chg_plru[m];
         end
       end
-      if (s3_sw_r && s3_we_r[m]) write_row[m] = sw_wrow;
+      for (int w = 0; w < WAYS_W; w++) begin
+        if (s3_sw_way_r[m][w]) write_row[m].way[w] = sw_wrow.way[w];
+      end
+      if (s3_sw_plru_r[m]) begin
+        write_row[m].plru        = sw_wrow.plru;
+        write_row[m].plru_parity = sw_wrow.plru_parity;
+      end
     end
   end
 
@@ -601,6 +612,13 @@ module kh_sf_bank
   logic s2_sw_nxt;
   logic s3_valid_nxt;
 
+  // Macros that a sweep step writes
+  logic [SF_MACROS-1:0] sw_we;
+  logic [SF_MACROS-1:0] sw_sel_nxt;
+
+  assign sw_we      = (sw_kind_r == SWEEP_CLEAR) ? sw_macros_r : SF_MACROS'(1) << s2_sw_macro_r;
+  assign sw_sel_nxt = sw_write ? sw_we : '0;
+
   assign s2_valid_nxt = l1_go || sw_go || l2_hold;
   assign s2_sw_nxt    = (l1_go || sw_go) ? sw_go : s2_sw_r;
   assign s3_valid_nxt = err_any || (write_placed && placed);
@@ -613,11 +631,15 @@ module kh_sf_bank
       s2_sw_r    <= 1'b0;
       s3_valid_r <= 1'b0;
       s3_sw_r    <= 1'b0;
+      s3_sw_way_r  <= '0;
+      s3_sw_plru_r <= '0;
     end else begin
       s2_valid_r <= s2_valid_nxt;
       s2_sw_r    <= s2_sw_nxt;
       s3_valid_r <= s3_valid_nxt;
       s3_sw_r    <= sw_write;
+      for (int m = 0; m < SF_MACROS; m++) s3_sw_way_r[m] <= {WAYS_W{sw_sel_nxt[m]}};
+      s3_sw_plru_r <= sw_sel_nxt;
     end
   end
 
@@ -665,7 +687,7 @@ module kh_sf_bank
         s3_we_r  <= err_macro;
         s3_chg_r <= 1'b0;
       end else if (s2_sw_r) begin
-        s3_we_r      <= (sw_kind_r == SWEEP_CLEAR) ? sw_macros_r : SF_MACROS'(1) << s2_sw_macro_r;
+        s3_we_r      <= sw_we;
         s3_chg_r     <= 1'b0;
         s3_sw_row_r  <= sw_row_new;
         s3_sw_fix_r  <= sw_fix;
@@ -913,6 +935,11 @@ module kh_sf_bank
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
+  function automatic logic [SF_MACROS-1:0][WAYS_W-1:0] s3_sw_way_copy(
+      input logic [SF_MACROS-1:0] sel);
+    for (int m = 0; m < SF_MACROS; m++) s3_sw_way_copy[m] = {WAYS_W{sel[m]}};
+  endfunction
+
   a_lkup_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_lkup_valid && !o_lkup_ready |=> i_lkup_valid && $stable(
@@ -929,6 +956,9 @@ module kh_sf_bank
   )));
   a_result_has_lookup :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_res_valid |-> $past(l2_done));
+  a_sweep_select_copies :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (s3_sw_plru_r == (s3_sw_r ? s3_we_r : '0)) && (s3_sw_way_r == s3_sw_way_copy(s3_sw_plru_r)));
   a_one_repair :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) err_any |=> s2_valid_r && !err_any);
   a_unique_tag :
@@ -988,8 +1018,8 @@ module kh_sf_bank
   a_cg_hold_pipe :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ({s2_valid_nxt, s2_sw_nxt, s3_valid_nxt, sw_write, bypass_nxt, bypass_sw_nxt, bypass_chg_nxt}
-     != {s2_valid_r, s2_sw_r, s3_valid_r, s3_sw_r, bypass_r, bypass_sw_r, bypass_chg_r})
-    |-> o_cg_en)
+     != {s2_valid_r, s2_sw_r, s3_valid_r, s3_sw_r, bypass_r, bypass_sw_r, bypass_chg_r}) ||
+    (sw_sel_nxt != s3_sw_plru_r) || (s3_sw_way_r != s3_sw_way_copy(sw_sel_nxt)) |-> o_cg_en)
   else $error("SF bank pipeline control changes with its clock enable low");
   a_cg_hold_stage2 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (l1_go || sw_go) |-> o_cg_en)
