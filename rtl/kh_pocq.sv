@@ -5,7 +5,9 @@
 module kh_pocq
   import kh_pkg::*;
   import kh_pocq_pkg::*;
-(
+#(
+    parameter int VICTIM_COPIES = 1
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -22,6 +24,7 @@ module kh_pocq
     input  kh_sf_res_t    [SF_BANKS-1:0] i_sf_res,
     input  logic                         i_sf_victim_valid,
     input  kh_sf_victim_t                i_sf_victim,
+    input  kh_line_t [VICTIM_COPIES-1:0] i_sf_victim_line_copy,
     output logic          [  NUM_VB-1:0] o_vb_busy,
     output logic          [  NUM_VB-1:0] o_vb_used,
     output logic                         o_vb_free_valid,
@@ -78,6 +81,7 @@ module kh_pocq
 
     output logic          o_excl_req_valid,
     output kh_excl_req_t  o_excl_req,
+    output logic          o_excl_set,
     input  logic          i_excl_done_valid,
     input  kh_excl_done_t i_excl_done,
     input  logic          i_excl_any,
@@ -193,7 +197,9 @@ module kh_pocq
     end
   end
 
-  kh_pocq_cam u_cam (
+  kh_pocq_cam #(
+      .VICTIM_COPIES(VICTIM_COPIES)
+  ) u_cam (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_cg_en       (o_cg_en),
@@ -203,6 +209,7 @@ module kh_pocq
       .i_victim_valid(i_sf_victim_valid),
       .i_victim_ctx  (victim_ctx),
       .i_victim_line (i_sf_victim.line),
+      .i_victim_line_copy(i_sf_victim_line_copy),
       .i_take_valid  (take_valid),
       .i_take_owner  (take_owner),
       .i_take_victim (take_victim),
@@ -641,6 +648,7 @@ module kh_pocq
       .o_excl_skip     (excl_skip),
       .o_excl_req_valid(o_excl_req_valid),
       .o_excl_req      (o_excl_req),
+      .o_excl_set      (o_excl_set),
       .i_excl_any      (i_excl_any),
       .i_rsp_req       (rsp_req),
       .i_rsp_port      (rsp_port),
