@@ -80,6 +80,8 @@ module kh_pocq_direct
   logic [NUM_CTX-1:0]               ctx_room_nxt;
   logic [NUM_CTX-1:0]               ctx_room_r;
   logic [NUM_CTX-1:0]               buf_req_ok;
+  logic [NUM_CTX-1:0]               alloc_fits;
+  logic [NUM_CTX-1:0]               buf_gnt;
 
   // Port numbers past the last RN have no room
   always_comb begin
@@ -144,12 +146,15 @@ module kh_pocq_direct
   // offered, so the buffers freed meanwhile stay for it. Only entries
   // allocate without the reserve. A send waiter that loses its credit room
   // gives up its place, because it could not be offered.
+  localparam int WAIT_GROUP  = 16;
+  localparam int WAIT_COPIES = (NUM_CTX + WAIT_GROUP - 1) / WAIT_GROUP;
+
   logic               wait_any_r;
   logic [NUM_TRK-1:0] wait_ctx_r;
   logic [   RN_W-1:0] wait_port_r;
   logic               wait_send_r;
   logic [NUM_CTX-1:0] wait_mask;
-  logic               wait_offer;
+  logic               wait_refused;
   logic               wait_load;
   logic               wait_set;
   logic               wait_gnt;
@@ -158,12 +163,13 @@ module kh_pocq_direct
   logic               wait_clear;
 
   // While no waiter is set, the context, port and send flag of each offer
-  // are loaded, so only the valid flag waits for the line buffers' grant.
-  // While one is set, the only offer without the reserve is the waiter's.
-  assign wait_offer     = (buf_arb_gnt[NUM_TRK-1:0] & ~ctx_reserve[NUM_TRK-1:0]) != '0;
+  // are loaded, so only the valid flag waits for the refusal. While one is
+  // set, the only offer without the reserve is the waiter's.
+  assign wait_refused   = (buf_arb_gnt[NUM_TRK-1:0] & ~ctx_reserve[NUM_TRK-1:0] &
+                           ~alloc_fits[NUM_TRK-1:0]) != '0;
   assign wait_load      = !wait_any_r && o_buf_alloc_valid;
-  assign wait_set       = !wait_any_r && wait_offer && !i_buf_alloc_gnt;
-  assign wait_gnt       = wait_offer && i_buf_alloc_gnt;
+  assign wait_set       = !wait_any_r && wait_refused;
+  assign wait_gnt       = (buf_gnt[NUM_TRK-1:0] & ~ctx_reserve[NUM_TRK-1:0]) != '0;
   assign wait_room_lost = wait_send_r && !crd_room[wait_port_r];
   assign wait_release   = (i_release & wait_ctx_r) != '0;
   assign wait_clear     = wait_any_r && (wait_gnt || wait_room_lost || wait_release);
@@ -173,6 +179,20 @@ module kh_pocq_direct
       wait_any_r <= 1'b0;
     end else if (wait_set || wait_clear) begin
       wait_any_r <= wait_set;
+    end
+  end
+
+  // The request mask reads its own copies of the waiter flag, one for each
+  // group of contexts, so the flag's fan-out stays off the arbiter path. The
+  // copies load the flag's next value in every cycle, so they match it from
+  // the cycle after any state, and are kept apart in synthesis.
+  (* keep *) logic [WAIT_COPIES-1:0] wait_any_copy_r;
+
+  always_ff @(posedge gclk) begin
+    if (!i_rst_n) begin
+      wait_any_copy_r <= '0;
+    end else begin
+      wait_any_copy_r <= {WAIT_COPIES{wait_set || (wait_any_r && !wait_clear)}};
     end
   end
 
@@ -190,14 +210,20 @@ module kh_pocq_direct
     for (int c = 0; c < NUM_CTX; c++) begin
       buf_req_ok[c] = i_buf_req[c] &&
                       (ctx_reserve[c] || ((!ctx_send[c] || ctx_room_r[c]) &&
-                                          (!wait_any_r || wait_mask[c])));
+                                          (!wait_any_copy_r[c/WAIT_GROUP] || wait_mask[c])));
     end
   end
 
   // Send requests that may be offered in this cycle, per port. The direct
   // allocation of this cycle is one of them.
+  localparam int FIRST_GROUP  = 16;
+  localparam int FIRST_COPIES = (NUM_TRK + FIRST_GROUP - 1) / FIRST_GROUP;
+
   logic [2**RN_W-1:0] port_offer;
   logic               dbuf_valid_r;
+  (* keep *) logic [FIRST_COPIES-1:0] dbuf_first_r;
+  (* keep *) logic                    dbuf_pay_r;
+  (* keep *) logic                    dbuf_offer_r;
   logic               dbuf_send_r;
   logic [   RN_W-1:0] dbuf_port;
 
@@ -206,7 +232,7 @@ module kh_pocq_direct
     for (int c = 0; c < NUM_CTX; c++) begin
       port_offer = port_offer | (buf_req_ok[c] ? ctx_port[c] : '0);
     end
-    if (dbuf_valid_r && dbuf_send_r) port_offer[dbuf_port] = 1'b1;
+    if (dbuf_offer_r && dbuf_send_r) port_offer[dbuf_port] = 1'b1;
   end
 
   // ---------------------------------------------------------------------------
@@ -305,6 +331,22 @@ module kh_pocq_direct
     end
   end
 
+  // Copies of the direct allocation flag for the arbiter's first grant, one
+  // per group of entries, for the payload select and for the port offer.
+  // Each starts a path into the line buffers' grant, so none drives more
+  // than a group's loads. The copies are kept apart in synthesis.
+  always_ff @(posedge gclk) begin
+    if (!i_rst_n) begin
+      dbuf_first_r <= '0;
+      dbuf_pay_r   <= 1'b0;
+      dbuf_offer_r <= 1'b0;
+    end else begin
+      dbuf_first_r <= {FIRST_COPIES{decide_buf}};
+      dbuf_pay_r   <= decide_buf;
+      dbuf_offer_r <= decide_buf;
+    end
+  end
+
   always_ff @(posedge gclk) begin
     if (decide_snp || decide_buf) begin
       direct_onehot_r       <= direct_onehot;
@@ -322,7 +364,11 @@ module kh_pocq_direct
   // sends through the engine with the same payload
   assign snp_direct = dsnp_valid_r && !snp_hold_r;
   assign snp_first  = snp_direct ? direct_onehot_r : '0;
-  assign buf_first  = dbuf_valid_r ? direct_onehot_r : '0;
+  always_comb begin
+    buf_first = '0;
+    for (int c = 0; c < NUM_TRK; c++) buf_first[c] = dbuf_first_r[c/FIRST_GROUP] && direct_onehot_r[c];
+  end
+
   assign o_fwd_take = fwd_take_r;
   assign dbuf_port  = dsnp_pay_r.fwd_port;
 
@@ -442,7 +488,7 @@ module kh_pocq_direct
 
   always_comb begin
     o_buf_alloc = i_buf_pay[buf_idx];
-    if (dbuf_valid_r) begin
+    if (dbuf_pay_r) begin
       o_buf_alloc       = '0;
       o_buf_alloc.ctx   = dsnp_pay_r.ctx;
       o_buf_alloc.count = 2'd1;
@@ -451,7 +497,7 @@ module kh_pocq_direct
     end
   end
 
-  assign o_buf_gnt = i_buf_alloc_gnt ? buf_arb_gnt : '0;
+  assign o_buf_gnt = buf_gnt;
 
   // ---------------------------------------------------------------------------
   // Buffer count
@@ -477,14 +523,35 @@ module kh_pocq_direct
     take_nxt = '0;
     free_nxt = '0;
     for (int c = 0; c < NUM_CTX; c++) begin
-      take_nxt = take_nxt | (buf_arb_gnt[c] ? i_buf_pay[c].count : '0);
+      take_nxt = take_nxt | (buf_gnt[c] ? i_buf_pay[c].count : '0);
       free_nxt = free_nxt | (free_arb_gnt[c] ? i_buf_pay[c].count : '0);
     end
     if (dbuf_valid_r) take_nxt = 2'd1;
-    if (!i_buf_alloc_gnt) take_nxt = '0;
   end
 
   assign buf_used_nxt = buf_used_r + (DBUF_W + 1)'(take_r) - (DBUF_W + 1)'(free_r);
+
+  // Grant per context. The line buffers grant exactly the allocations that
+  // this count fits, so each context's fit is formed from the count and its
+  // own request ahead of the arbiter, and the grants to the contexts do not
+  // wait for the line buffers' answer. A direct allocation always fits.
+  logic [BUF_DELTA_MAX:0] fits_general;
+  logic [BUF_DELTA_MAX:0] fits_reserve;
+  logic [  NUM_CTX-1:0] ctx_fits;
+
+  always_comb begin
+    for (int k = 0; k <= BUF_DELTA_MAX; k++) begin
+      fits_general[k] = (k != 0) && (int'(buf_used_nxt) + k <= NUM_DBUF - DBUF_RESERVE);
+      fits_reserve[k] = (k != 0) && (int'(buf_used_nxt) + k <= NUM_DBUF);
+    end
+    for (int c = 0; c < NUM_CTX; c++) begin
+      ctx_fits[c] = ctx_reserve[c] ? fits_reserve[i_buf_pay[c].count] :
+                                     fits_general[i_buf_pay[c].count];
+    end
+  end
+
+  assign alloc_fits = ctx_fits | buf_first;
+  assign buf_gnt    = buf_arb_gnt & alloc_fits;
 
   // The sum is the count at the start of this cycle. A decision allocates
   // one cycle later, after an engine allocation of up to three buffers that
@@ -623,6 +690,16 @@ module kh_pocq_direct
     o_buf_alloc_valid && !o_buf_alloc.use_reserve |->
       (i_buf_alloc_gnt == (int'(buf_used_nxt) + int'(o_buf_alloc.count) <=
                            NUM_DBUF - DBUF_RESERVE)));
+  a_copies_equal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (wait_any_copy_r == {WAIT_COPIES{wait_any_r}}) &&
+    (dbuf_first_r == {FIRST_COPIES{dbuf_valid_r}}) && (dbuf_pay_r == dbuf_valid_r) &&
+    (dbuf_offer_r == dbuf_valid_r))
+  else $error("a copy of the waiter or direct allocation flag differs from its source");
+  a_grant_counted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_buf_alloc_valid |-> ((buf_gnt != '0) == i_buf_alloc_gnt))
+  else $error("the tracker's count and the line buffers disagree on a grant");
   a_direct_buffer_granted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) dbuf_valid_r |-> i_buf_alloc_gnt);
   a_direct_ctx_entry :
