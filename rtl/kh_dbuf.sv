@@ -161,14 +161,18 @@ module kh_dbuf
 
   assign o_alloc_gnt = i_alloc_valid && alloc_ok && enough[i_alloc.count][i_alloc.use_reserve];
 
+  // The buffers a grant takes are formed from the picks and the count ahead
+  // of the grant, which then only qualifies them
+  logic [NUM_DBUF-1:0] pick_take;
+
   always_comb begin
-    alloc_mask = '0;
-    if (o_alloc_gnt) begin
-      for (int k = 0; k < MAX_BUFS; k++) begin
-        if (k < int'(i_alloc.count)) alloc_mask |= pick[k];
-      end
+    pick_take = '0;
+    for (int k = 0; k < MAX_BUFS; k++) begin
+      if (k < int'(i_alloc.count)) pick_take |= pick[k];
     end
   end
+
+  assign alloc_mask = o_alloc_gnt ? pick_take : '0;
 
   always_comb begin
     for (int b = 0; b < NUM_DBUF; b++) begin
@@ -188,14 +192,21 @@ module kh_dbuf
     end
   end
 
+  // Owner, place and port load into the picked buffers on every request,
+  // granted or not, so their enables come from the picks alone and the
+  // request's fields are plain data. A buffer is read by owner only while it
+  // is in use, and its port only in the cycle after its free, ahead of any
+  // load, so a refused request leaves nothing that is read.
+  logic [NUM_DBUF-1:0] pick_any;
+
+  assign pick_any = pick[0] | pick[1] | pick[2];
+
   always_ff @(posedge shared_gclk) begin
     for (int b = 0; b < NUM_DBUF; b++) begin
-      for (int k = 0; k < MAX_BUFS; k++) begin
-        if (o_alloc_gnt && pick[k][b]) begin
-          buf_ctx_r[b]  <= i_alloc.ctx;
-          buf_sel_r[b]  <= kh_buf_sel_e'(k);
-          buf_port_r[b] <= i_alloc.port;
-        end
+      if (i_alloc_valid && pick_any[b]) begin
+        buf_ctx_r[b]  <= i_alloc.ctx;
+        buf_sel_r[b]  <= kh_buf_sel_e'({pick[2][b], pick[1][b]});
+        buf_port_r[b] <= i_alloc.port;
       end
     end
   end
@@ -365,6 +376,39 @@ module kh_dbuf
     end
   end
 
+  // The beat's level and place are decoded from the one-hot grant and the
+  // flit here, so the merge stage reads them from flops. Only requester write
+  // data of a context with three buffers waits for the match there.
+  logic               src_is_amo;
+  logic               src_is_mem;
+  logic [LEVEL_W-1:0] src_snoop_level;
+  logic [LEVEL_W-1:0] src_level;
+  kh_buf_sel_e        src_sel;
+  logic               src_txn;
+
+  assign src_is_amo = src_gnt[SRC_AMO];
+  assign src_is_mem = |src_gnt[SRC_AMO-1:NUM_RN];
+
+  // Snoop data counts as new data only when passed dirty
+  assign src_snoop_level = src_flit.resp.pass_dirty ? LEVEL_DIRTY : LEVEL_CLEAN;
+
+  always_comb begin
+    if (src_is_amo) begin
+      src_level = LEVEL_REQUESTER;
+    end else if (src_is_mem) begin
+      src_level = LEVEL_CLEAN;
+    end else begin
+      unique case (src_flit.opcode)
+        DAT_CB_WR_DATA, DAT_NCB_WR_DATA:            src_level = LEVEL_REQUESTER;
+        DAT_SNP_RESP_DATA, DAT_SNP_RESP_DATA_FWDED: src_level = src_snoop_level;
+        default:                                    src_level = LEVEL_EMPTY;
+      endcase
+    end
+  end
+
+  assign src_sel = src_is_amo ? i_amo_wr.sel : BUF_SEL_INITIAL;
+  assign src_txn = !src_is_amo && !src_is_mem && (src_flit.opcode == DAT_NCB_WR_DATA);
+
   // ---------------------------------------------------------------------------
   // Merge stage: byte priority and poison
   // ---------------------------------------------------------------------------
@@ -378,7 +422,9 @@ module kh_dbuf
   logic                            in_mem_r;
   logic         [    NUM_DBUF-1:0] in_ctx_match_r;
   logic                            in_three_r;
-  kh_buf_sel_e                     in_amo_sel_r;
+  logic                            in_txn_r;
+  kh_buf_sel_e                     in_sel_r;
+  logic         [     LEVEL_W-1:0] in_level_r;
   // Node IDs and DBID of an incoming beat are not used
   /* verilator lint_off UNUSEDSIGNAL */
   kh_dat_flit_t                    in_flit_r;
@@ -416,7 +462,9 @@ module kh_dbuf
       in_flit_r      <= src_flit;
       in_ctx_match_r <= src_ctx_match;
       in_three_r     <= src_three;
-      in_amo_sel_r   <= i_amo_wr.sel;
+      in_txn_r       <= src_txn;
+      in_sel_r       <= src_sel;
+      in_level_r     <= src_level;
     end
   end
 
@@ -435,38 +483,13 @@ module kh_dbuf
 
   assign in_ctx_match = in_ctx_match_r & used_r;
 
-  always_comb begin
-    if (in_is_amo) begin
-      in_sel = in_amo_sel_r;
-    end else if (!in_is_mem && (in_flit_r.opcode == DAT_NCB_WR_DATA) && in_three_r) begin
-      in_sel = BUF_SEL_TXN;
-    end else begin
-      in_sel = BUF_SEL_INITIAL;
-    end
-  end
+  assign in_sel = (in_txn_r && in_three_r) ? BUF_SEL_TXN : in_sel_r;
 
   always_comb begin
     for (int b = 0; b < NUM_DBUF; b++) in_hit[b] = in_ctx_match[b] && (buf_sel_r[b] == in_sel);
   end
 
-  // Snoop data counts as new data only when passed dirty
-  logic [LEVEL_W-1:0] in_snoop_level;
-
-  assign in_snoop_level = in_flit_r.resp.pass_dirty ? LEVEL_DIRTY : LEVEL_CLEAN;
-
-  always_comb begin
-    if (in_is_amo) begin
-      in_level = LEVEL_REQUESTER;
-    end else if (in_is_mem) begin
-      in_level = LEVEL_CLEAN;
-    end else begin
-      unique case (in_flit_r.opcode)
-        DAT_CB_WR_DATA, DAT_NCB_WR_DATA:            in_level = LEVEL_REQUESTER;
-        DAT_SNP_RESP_DATA, DAT_SNP_RESP_DATA_FWDED: in_level = in_snoop_level;
-        default:                                    in_level = LEVEL_EMPTY;
-      endcase
-    end
-  end
+  assign in_level = in_level_r;
 
 
   // A buffer allocated in the last cycle is cleared in this one, so a beat
