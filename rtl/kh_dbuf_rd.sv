@@ -366,21 +366,17 @@ module kh_dbuf_rd
   assign o_rd_pending = !(&cmd_empty);
   assign o_rd_row     = rd_sel_row;
 
-  // Beat header
+  // Beat header. Poison and byte enables are read from the line in the next
+  // cycle, where the row comes from flops.
   always_comb begin
     rd_sel_hdr          = '0;
     rd_sel_hdr.src_id   = NODE_HN;
     rd_sel_hdr.home_nid = NODE_HN;
     rd_sel_hdr.data_id  = sel_beat;
-    rd_sel_hdr.poison   = i_line_poison[rd_sel_row];
     if (sel_sn) begin
       rd_sel_hdr.opcode = DAT_NCB_WR_DATA;
       rd_sel_hdr.tgt_id = kh_sn_node(sel_sn_port);
       rd_sel_hdr.txn_id = sel_sn_cmd.dbid;
-      // Memory data and clean snoop data are never written to memory
-      for (int b = 0; b < BE_W; b++) begin
-        rd_sel_hdr.be[b] = (i_line_level[rd_sel_row][b*LEVEL_W+:LEVEL_W] >= LEVEL_DIRTY);
-      end
     end else begin
       rd_sel_hdr.opcode   = DAT_COMP_DATA;
       rd_sel_hdr.tgt_id   = kh_node_id_t'(rd_pick);
@@ -388,7 +384,6 @@ module kh_dbuf_rd
       rd_sel_hdr.dbid     = kh_txn_id_t'(sel_send.ctx);
       rd_sel_hdr.resp     = sel_send.resp;
       rd_sel_hdr.resp_err = sel_send.resp_err;
-      rd_sel_hdr.be       = '1;
     end
   end
 
@@ -428,16 +423,29 @@ module kh_dbuf_rd
   logic         [NUM_SNF-1:0] out_pop;
   kh_ctx_t                    sent_ctx_r[ NUM_RD];
 
+  // The line read has no merge of its context in the cycle of the grant, so
+  // its levels and poison still hold in the cycle after it. Memory data and
+  // clean snoop data are never written to memory.
+  logic [ROW_W-1:0] rd_row_r;
+  logic             rd_to_sn;
+
+  assign rd_row_r = {rd_buf_r, rd_last_r};
+  assign rd_to_sn = 32'(rd_dest_r) >= NUM_RN;
+
   always_comb begin
-    rd_beat      = rd_hdr_r;
-    rd_beat.data = rd_bypass_r ? i_last_data : i_ram_rdata;
+    rd_beat        = rd_hdr_r;
+    rd_beat.data   = rd_bypass_r ? i_last_data : i_ram_rdata;
+    rd_beat.poison = i_line_poison[rd_row_r];
+    for (int b = 0; b < BE_W; b++) begin
+      rd_beat.be[b] = !rd_to_sn || (i_line_level[rd_row_r][b*LEVEL_W+:LEVEL_W] >= LEVEL_DIRTY);
+    end
   end
 
   // A chunk with no byte written carries no poison to the SN-F
   always_comb begin
     sn_beat = rd_beat;
     for (int c = 0; c < POISON_W; c++) begin
-      sn_beat.poison[c] = rd_hdr_r.poison[c] && (|rd_hdr_r.be[c*CHUNK_BYTES+:CHUNK_BYTES]);
+      sn_beat.poison[c] = rd_beat.poison[c] && (|rd_beat.be[c*CHUNK_BYTES+:CHUNK_BYTES]);
     end
   end
 
@@ -587,6 +595,20 @@ module kh_dbuf_rd
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     rd_valid_r && (32'(rd_dest_r) < NUM_RN)
     |-> (32'(i_rn_dat_count[rd_dest_r]) < DMT_DEPTH));
+  // The line read late is the one seen at the grant
+  logic [BE_W*LEVEL_W-1:0] grant_level_q;
+  logic [    POISON_W-1:0] grant_poison_q;
+
+  always_ff @(posedge i_clk) begin
+    grant_level_q  <= i_line_level[rd_sel_row];
+    grant_poison_q <= i_line_poison[rd_sel_row];
+  end
+
+  a_read_line_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rd_valid_r |-> (i_line_poison[rd_row_r] == grant_poison_q) &&
+      (i_line_level[rd_row_r] == grant_level_q))
+  else $error("line buffer levels or poison of a read row changed after its grant");
   a_sent_not_lost :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (sent_set & sent_pend_r & ~sent_gnt) == '0);
 
