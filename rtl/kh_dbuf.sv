@@ -261,11 +261,18 @@ module kh_dbuf
     end
   end
 
-  // Owed beats per buffer. A buffer freed in the last cycle may be granted
-  // again in this one, and the grant's count wins.
+  // Owed beats per buffer. The count of a granted send is loaded in the
+  // cycle after the grant, from the take pulse and the lowest buffer of the
+  // registered set, which is the InitialData buffer, to keep the grant off
+  // the counts. No beat can leave the buffer by then, and a free of its
+  // context clears the count one cycle later still.
+  logic [NUM_DBUF-1:0] alloc_first;
+
+  assign alloc_first = lowest(alloc_mask_r);
+
   always_comb begin
     for (int b = 0; b < NUM_DBUF; b++) begin
-      owed_load[b]  = o_alloc_gnt && i_alloc.send && pick[0][b];
+      owed_load[b]  = (take_r != '0) && alloc_first[b];
       owed_paid[b]  = rn_push && (rn_push_buf == DBUF_W'(b));
       owed_clear[b] = free_valid_r && free_mask_r[b];
       owed_nxt[b]   = owed_r[b];
