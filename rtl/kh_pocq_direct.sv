@@ -287,9 +287,10 @@ module kh_pocq_direct
   // The allocation is granted without waiting for the line buffers. The
   // tracker is the only allocator, so it counts the buffers in use itself and
   // decides only when the grant one cycle later is certain. A send
-  // allocation also needs the requester's credit room in this cycle and no
-  // send request of that port that may be offered in it, to keep one take
-  // per port every other cycle. Nothing is bound while a waiter is set.
+  // allocation also needs the requester's credit room in this cycle, and no
+  // send allocation of that port offered in the cycle before or requesting
+  // in this one, to keep the takes of one port three cycles apart. Nothing
+  // is bound while a waiter is set.
   // After a decision that passed over waiting engine requests the path
   // stands aside for one cycle, so a stream of results cannot starve a
   // back-invalidation.
