@@ -29,11 +29,13 @@ PNR_TOP_regs           := kh_regs
 PNR_TOP_link_dat_merge := kh_link_dat_merge
 PNR_TOP_link_rx_dat    := kh_link_rx_chan
 
-# Parameters of the instance that the block stands for (a data flit is 329
-# bits), and the reduced port count of the data merge
+# Parameters of the instance that the block stands for, and the reduced port
+# count of the data merge. The data receiver is an SN-F port's, whose flit
+# is 329 bits and whose head register holds the opcode, TxnID and DataID.
 PNR_PARAMS_sf_bank        := BANK=0
 PNR_PARAMS_link_dat_merge := PORTS=2
-PNR_PARAMS_link_rx_dat    := WIDTH=329
+PNR_PARAMS_link_rx_dat    := WIDTH=329 \
+                             HEAD_MASK=329'h001ffc00010000000000000000000000000000000000000000000000000000000000000000000000000
 
 # Sub-blocks of the links and the SF victim buffer take the gated clock at a
 # port of their own. The data merge has one gated clock per port, and the
