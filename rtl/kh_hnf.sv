@@ -156,6 +156,7 @@ module kh_hnf
   kh_sf_res_t    [SF_BANKS-1:0] sf_res;
   logic                         sf_victim_valid;
   kh_sf_victim_t                sf_victim;
+  kh_line_t [kh_sf_pkg::SF_VICTIM_COPIES-1:0] sf_victim_line_copy;
   logic          [NUM_VB-1:0]   vb_busy;
   logic          [NUM_VB-1:0]   vb_in_use;
   logic                         vb_free_valid;
@@ -281,6 +282,7 @@ module kh_hnf
   logic        [NUM_TRK-1:0]     amo_visible;
   logic                          excl_req_valid;
   kh_excl_req_t                  excl_req;
+  logic                          excl_set;
   logic                          excl_done_valid;
   kh_excl_done_t                 excl_done;
   logic                          excl_any;
@@ -442,7 +444,9 @@ module kh_hnf
   // Tracker
   // ---------------------------------------------------------------------------
 
-  kh_pocq u_pocq (
+  kh_pocq #(
+    .VICTIM_COPIES(kh_sf_pkg::SF_VICTIM_COPIES)
+  ) u_pocq (
     .i_clk              (i_clk),
     .i_rst_n            (i_rst_n),
     .i_alloc_valid      (alloc_valid),
@@ -457,6 +461,7 @@ module kh_hnf
     .i_sf_res           (sf_res),
     .i_sf_victim_valid  (sf_victim_valid),
     .i_sf_victim        (sf_victim),
+    .i_sf_victim_line_copy(sf_victim_line_copy),
     .o_vb_busy          (vb_busy),
     .o_vb_used          (vb_in_use),
     .o_vb_free_valid    (vb_free_valid),
@@ -507,6 +512,7 @@ module kh_hnf
     .o_amo_visible      (amo_visible),
     .o_excl_req_valid   (excl_req_valid),
     .o_excl_req         (excl_req),
+    .o_excl_set         (excl_set),
     .i_excl_done_valid  (excl_done_valid),
     .i_excl_done        (excl_done),
     .i_excl_any         (excl_any),
@@ -528,6 +534,7 @@ module kh_hnf
     .i_rst_n     (i_rst_n),
     .i_req_valid (excl_req_valid),
     .i_req       (excl_req),
+    .i_req_set   (excl_set),
     .o_done_valid(excl_done_valid),
     .o_done      (excl_done),
     .i_connected (connected),
@@ -539,7 +546,9 @@ module kh_hnf
   // Snoop filter
   // ---------------------------------------------------------------------------
 
-  kh_sf u_sf (
+  kh_sf #(
+    .VICTIM_COPIES(kh_sf_pkg::SF_VICTIM_COPIES)
+  ) u_sf (
     .i_clk           (i_clk),
     .i_rst_n         (i_rst_n),
     .i_connected     (connected),
@@ -558,6 +567,7 @@ module kh_hnf
     .o_res           (sf_res),
     .o_victim_valid  (sf_victim_valid),
     .o_victim        (sf_victim),
+    .o_victim_line_copy(sf_victim_line_copy),
     .i_vb_busy       (vb_busy),
     .i_vb_free_valid (vb_free_valid),
     .i_vb_free       (vb_free),

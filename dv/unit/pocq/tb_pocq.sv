@@ -89,6 +89,7 @@ module tb_pocq;
   kh_ctx_t                     amo_done_ctx;
   logic                        excl_req_valid;
   kh_excl_req_t                excl_req;
+  logic                        excl_set;
   logic                        excl_done_valid;
   kh_excl_done_t               excl_done;
   logic                        excl_any;
@@ -114,6 +115,7 @@ module tb_pocq;
     .i_sf_res           (sf_res),
     .i_sf_victim_valid  (sf_victim_valid),
     .i_sf_victim        (sf_victim),
+    .i_sf_victim_line_copy(sf_victim.line),
     .o_vb_busy          (vb_busy),
     .o_vb_used          (vb_used),
     .o_vb_free_valid    (vb_free_valid),
@@ -164,6 +166,7 @@ module tb_pocq;
     .o_amo_visible      (amo_visible),
     .o_excl_req_valid   (excl_req_valid),
     .o_excl_req         (excl_req),
+    .o_excl_set         (excl_set),
     .i_excl_done_valid  (excl_done_valid),
     .i_excl_done        (excl_done),
     .i_excl_any         (excl_any),
@@ -183,6 +186,7 @@ module tb_pocq;
     .i_rst_n     (i_rst_n),
     .i_req_valid (excl_req_valid),
     .i_req       (excl_req),
+    .i_req_set   (excl_set),
     .o_done_valid(excl_done_valid),
     .o_done      (excl_done),
     .i_connected (connected),
