@@ -6,9 +6,10 @@ import cocotb
 import pyuvm
 from cocotb.triggers import FallingEdge, RisingEdge
 
+from khtb.directed import grant_dat_credits
 from khtb.env import read_int
 from khtb.flits import CState, Req
-from khtb.link import RUN, STOP
+from khtb.link import Backpressure, RUN, STOP
 from khtb.nodes import Txn
 from khtb.regtest import RegisterTest
 from khtb.ways import check_back_invalidated, fill_set, wait_ways, write_ways
@@ -515,3 +516,168 @@ class WakeBySyscoreqFallWithClockStopped(StoppedClockTest):
         self.raise_wake(bench, "syscoreq_fall")
         await self.wait_qactive(bench, "syscoreq_fall")
         await self.restart(bench, "syscoreq_fall")
+
+
+# -----------------------------------------------------------------------------
+# Quiesce while a requester withholds DAT credits
+# -----------------------------------------------------------------------------
+
+HELD_LINE = 0xF200
+HELD_READS = 4
+HELD_OWNERS = (3, 4, 5, 6)
+HELD_WAIT = 300
+# Section 4.1 asks every RN port for at least two DAT credits
+HELD_CREDITS = 2
+ONE_CREDIT_WAIT = 200
+LINK_RESTART_LIMIT = 50
+
+
+class QuiesceWithHeldCredits(QTest):
+    """The requester grants two DAT credits and returns none, with ReadOnces of
+    lines other RN-Fs hold UD outstanding. Their data must pass a line buffer,
+    which a flow takes only together with two held credits (section 6.1). With
+    every receive link stopped the controller asks to quiesce, and the node may
+    accept or deny. After the exit the requester grants one credit, on which no
+    line-buffer data may leave, then returns credits again. Every read ends
+    with one CompData of two beats holding the owner's line. Once idle with
+    both credits granted, a quiesce must be accepted and return them, and after
+    that exit a ReadOnce of a dirty line waits on one new credit until the
+    requester grants the second."""
+
+    port = None
+
+    def prepare(self, bench):
+        bench.rn_links[self.port].rx["dat"].bp = Backpressure(credit_limit=HELD_CREDITS)
+
+    async def body(self, bench):
+        monitor = self.monitor
+        h = bench.regs.h
+        bench.watchdog = 3000
+        node = bench.rn[self.port]
+        dat = bench.rn_links[self.port].rx["dat"]
+
+        # Dirty lines whose owners answer SnpOnce with data
+        owners = [owner for owner in HELD_OWNERS if owner != self.port]
+        expected = {}
+        for number in range(HELD_READS + 1):
+            line = HELD_LINE + number
+            owner = bench.rnf[owners[number % len(owners)]]
+            await bench.make_state(owner.port, line, CState.UD)
+            owner.snoop_plan[line] = {"forward": False}
+            expected[line] = owner.cache[line].data
+        self.late_line = line
+        await bench.drain()
+
+        # Credits granted, then withheld
+        await bench.wait_for(lambda: dat.granted == HELD_CREDITS, 200, f"{HELD_CREDITS} DAT credits of RN {self.port}")
+        dat.hold = True
+        beats_before = dat.received
+        reads = [Txn(Req.READ_ONCE, line << 6, exp_comp_ack=0) for line in expected if line != self.late_line]
+        node.max_outstanding = len(reads)
+        for txn in reads:
+            node.submit(txn)
+        await bench.wait_for(lambda: all(txn.sent_cycle is not None for txn in reads), 200, "the ReadOnces to be sent")
+        await bench.cycles(HELD_WAIT)
+        served = sum(1 for txn in reads if txn.done)
+        assert served <= HELD_CREDITS // 2, f"RN {self.port} finished {served} reads on {HELD_CREDITS} DAT credits"
+        assert served < len(reads), f"RN {self.port} finished every read with its DAT credits withheld"
+
+        # Quiesce with the reads waiting
+        await stop_receive_links(bench)
+        await bench.cycles(4)
+        held = dat.granted
+        monitor.request(0)
+        await bench.wait_for(lambda: not monitor.acceptn or monitor.deny, ACCEPT_LIMIT, "QACCEPTn or QDENY")
+        outcome = "deny" if monitor.deny else "accept"
+        if outcome == "accept":
+            for link in partner_links(bench):
+                assert link.rx_state == STOP, f"{link.name}: QACCEPTn fell before the transmit link reached STOP"
+            assert dat.granted == 0, f"RN {self.port}: {dat.granted} DAT credits not returned at the quiesce"
+            flits = bench._flit_count()
+            await bench.cycles(100)
+            assert not monitor.acceptn, "QACCEPTn rose while QREQn stayed low"
+            assert bench._flit_count() == flits, "a flit left the home node while quiesced"
+            await leave_quiesce(bench, monitor)
+        else:
+            state = await qstate(bench)
+            assert state == h["KH_QSTATE_DENIED"], f"PWR_STATUS.QSTATE {state} while denied"
+            assert monitor.acceptn, "QACCEPTn fell with QDENY high"
+            monitor.request(1)
+            await bench.wait_for(lambda: not monitor.deny, EXIT_LIMIT, "QDENY to fall after QREQn rose")
+        summary = (f"held_credits_port={self.port} held_credits_outcome={outcome} "
+                   f"held_credits_at_request={held} held_credits_served_before={served}/{len(reads)}")
+        print(summary)
+        bench.log.info(summary)
+
+        # Links back to RUN
+        start_receive_links(bench)
+        await bench.wait_for(lambda: all(link.rx_state == RUN and link.tx_state == RUN
+                                         for link in partner_links(bench)),
+                             LINK_RESTART_LIMIT, "every link to run after the exit")
+
+        # One credit is too few for any line-buffer data. A denial can leave the
+        # node holding credits from before, and then the check does not apply.
+        credits = dat.granted + 1
+        before = dat.received
+        await grant_dat_credits(bench, self.port, 1)
+        await bench.cycles(ONE_CREDIT_WAIT)
+        if credits < HELD_CREDITS:
+            assert dat.received == before, \
+                f"RN {self.port} received {dat.received - before} DAT beats while the home node held one credit"
+        print(f"held_credits_one_credit_checked={int(credits < HELD_CREDITS)}")
+
+        # Credits returned again
+        dat.hold = False
+        await bench.wait_for(lambda: all(txn.done for txn in reads), 3000, f"the reads of RN {self.port}")
+        for txn in reads:
+            assert sorted(txn.beats) == [0, 1], f"{txn}: CompData beats {sorted(txn.beats)}"
+            assert txn.resp_state == CState.I, f"{txn}: CompData {txn.resp_state.name}, expected I"
+            assert txn.resp_err == 0, f"{txn}: RespErr {txn.resp_err}"
+            assert txn.data == expected[txn.line], f"{txn}: data differs from the owner's line"
+        beats = dat.received - beats_before
+        assert beats == 2 * len(reads), f"RN {self.port} received {beats} DAT beats for {len(reads)} reads"
+        await bench.settle()
+
+        # Idle with both credits granted: accepted, and the credits come back
+        await bench.wait_for(lambda: dat.granted == HELD_CREDITS, 200, f"RN {self.port} to grant its credits again")
+        await stop_receive_links(bench)
+        await bench.cycles(4)
+        await quiesce(bench, monitor)
+        assert dat.granted == 0, f"RN {self.port}: {dat.granted} DAT credits not returned at the quiesce"
+        await leave_quiesce(bench, monitor)
+        dat.hold = True
+        start_receive_links(bench)
+        await bench.wait_for(lambda: all(link.rx_state == RUN and link.tx_state == RUN
+                                         for link in partner_links(bench)),
+                             LINK_RESTART_LIMIT, "every link to run after the second exit")
+
+        # One credit after the restart, then the second
+        await grant_dat_credits(bench, self.port, 1)
+        before = dat.received
+        late = node.submit(Txn(Req.READ_ONCE, self.late_line << 6, exp_comp_ack=0))
+        await bench.cycles(ONE_CREDIT_WAIT)
+        assert dat.received == before and not late.done, \
+            f"RN {self.port} received {dat.received - before} DAT beats on the one credit granted since the restart"
+        await grant_dat_credits(bench, self.port, 1)
+        await bench.wait_for(lambda: late.done, 1000, f"the ReadOnce of RN {self.port} on two credits")
+        assert sorted(late.beats) == [0, 1] and late.data == expected[self.late_line], \
+            f"{late}: beats {sorted(late.beats)}, data {'right' if late.data == expected[self.late_line] else 'wrong'}"
+        assert dat.received - before == 2, f"RN {self.port} received {dat.received - before} DAT beats for one read"
+        dat.hold = False
+        await bench.drain()
+        state = await qstate(bench)
+        assert state == h["KH_QSTATE_RUNNING"], f"PWR_STATUS.QSTATE {state} after the exit"
+
+
+@pyuvm.test()
+class QuiesceWithHeldCreditsRni(QuiesceWithHeldCredits):
+    """RN-I 8 withholds its DAT credits."""
+
+    port = 8
+
+
+@pyuvm.test()
+class QuiesceWithHeldCreditsRnf(QuiesceWithHeldCredits):
+    """RN-F 1 withholds its DAT credits."""
+
+    port = 1
