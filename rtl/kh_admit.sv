@@ -54,6 +54,8 @@ module kh_admit
   logic  [CLASSES-1:0][  CNT_W-1:0] reserved_r;
   logic  [    CNT_W:0]              reserved_sum_r;
   logic  [CLASSES-1:0]              reject_spent_r;
+  logic  [  SUM_W-1:0]              claimed_base_r;
+  logic  [  SUM_W-1:0]              low_spare_base_r;
   logic                             token_r;
   logic  [  SUM_W-1:0]              period_cnt_r;
   logic  [  CNT_W-1:0]              free_prev_r;
@@ -68,6 +70,8 @@ module kh_admit
   logic  [CLASSES-1:0][  CNT_W-1:0] reserved_nxt;
   logic  [    CNT_W:0]              reserved_sum_nxt;
   logic  [CLASSES-1:0]              reject_spent_nxt;
+  logic  [  SUM_W-1:0]              claimed_base_nxt;
+  logic  [  SUM_W-1:0]              low_spare_base_nxt;
   logic  [  SUM_W-1:0]              period_cnt_nxt;
   logic  [  SUM_W-1:0]              freed_nxt;
   logic  [ NUM_RN-1:0][CLASSES-1:0] consume_nxt;
@@ -177,13 +181,12 @@ module kh_admit
   // the reserved counts lag the credits spent last cycle by one. A credited
   // allocation on o_alloc is therefore counted in both, and is left out of
   // the allocations here instead of being taken off the reserved counts. A
-  // credit spent by an error completion is added back. Both terms come from
-  // the output registers, so no count of the spent credits is on this path.
-  assign claimed        = SUM_W'(reserved_sum_r) + SUM_W'(fresh_inflight) -
-                          SUM_W'(reject_spent_r != '0);
+  // credit spent by an error completion is added back. That credit and the
+  // reserved counts are folded into the claim bases a cycle ahead, so only
+  // the allocations on o_alloc are added here.
+  assign claimed        = claimed_base_r + SUM_W'(fresh_inflight);
   assign claimed_full   = claimed + SUM_W'((1 << BUD_W) - 1);
-  assign low_spare      = SUM_W'(NUM_TRK) - SUM_W'(reserved_r[LOW]) - SUM_W'(fresh_inflight_low) +
-                          SUM_W'(reject_spent_r[LOW]);
+  assign low_spare      = low_spare_base_r - SUM_W'(fresh_inflight_low);
   assign low_limit      = low_spare - SUM_W'(i_cfg.high_reserve);
   assign low_limit_full = low_limit - SUM_W'((1 << BUD_W) - 1);
   assign free_closing   = SUM_W'(i_free_cnt) + SUM_W'(i_closing_cnt);
@@ -625,23 +628,37 @@ module kh_admit
     reserved_sum_nxt = (CNT_W + 1)'(reserved_nxt[LOW]) + (CNT_W + 1)'(reserved_nxt[HIGH]);
   end
 
+  // Claim bases of the next cycle. The spent credit comes late through the
+  // error completion pick, so both outcomes are formed and it selects last.
+  logic [SUM_W-1:0] claimed_kept;
+  logic [SUM_W-1:0] low_spare_kept;
+
+  assign claimed_kept       = SUM_W'(reserved_sum_nxt);
+  assign low_spare_kept     = SUM_W'(NUM_TRK) - SUM_W'(reserved_nxt[LOW]);
+  assign claimed_base_nxt   = (reject_spent_nxt != '0) ? claimed_kept - 1'b1 : claimed_kept;
+  assign low_spare_base_nxt = reject_spent_nxt[LOW] ? low_spare_kept + 1'b1 : low_spare_kept;
+
   always_ff @(posedge gclk) begin
     if (!i_rst_n) begin
-      owed_r         <= '0;
-      granted_r      <= '0;
-      reserved_r     <= '0;
-      reserved_sum_r <= '0;
-      reject_spent_r <= '0;
-      consume_r      <= '0;
-      retry_r        <= '0;
+      owed_r           <= '0;
+      granted_r        <= '0;
+      reserved_r       <= '0;
+      reserved_sum_r   <= '0;
+      reject_spent_r   <= '0;
+      claimed_base_r   <= '0;
+      low_spare_base_r <= SUM_W'(NUM_TRK);
+      consume_r        <= '0;
+      retry_r          <= '0;
     end else begin
-      owed_r         <= owed_nxt;
-      granted_r      <= granted_nxt;
-      reserved_r     <= reserved_nxt;
-      reserved_sum_r <= reserved_sum_nxt;
-      reject_spent_r <= reject_spent_nxt;
-      consume_r      <= consume_nxt;
-      retry_r        <= retry_nxt;
+      owed_r           <= owed_nxt;
+      granted_r        <= granted_nxt;
+      reserved_r       <= reserved_nxt;
+      reserved_sum_r   <= reserved_sum_nxt;
+      reject_spent_r   <= reject_spent_nxt;
+      claimed_base_r   <= claimed_base_nxt;
+      low_spare_base_r <= low_spare_base_nxt;
+      consume_r        <= consume_nxt;
+      retry_r          <= retry_nxt;
     end
   end
 
@@ -861,6 +878,12 @@ module kh_admit
   a_reserved_sum :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     reserved_sum_r == (CNT_W + 1)'(reserved_r[LOW]) + (CNT_W + 1)'(reserved_r[HIGH]));
+  a_claim_bases :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (claimed == SUM_W'(reserved_sum_r) + SUM_W'(fresh_inflight) - SUM_W'(reject_spent_r != '0)) &&
+    (low_spare == SUM_W'(NUM_TRK) - SUM_W'(reserved_r[LOW]) - SUM_W'(fresh_inflight_low) +
+                  SUM_W'(reject_spent_r[LOW])))
+  else $error("admission claim bases differ from the reserved counts and the spent credit");
   // The budgets in full, as the plain sums of the counts and registers
   logic signed [SUM_W-1:0] unreserved;
   logic signed [SUM_W-1:0] claimable;
@@ -971,6 +994,7 @@ module kh_admit
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ((owed_nxt != owed_r) || (granted_nxt != granted_r) || (reserved_nxt != reserved_r) ||
      (reserved_sum_nxt != reserved_sum_r) || (reject_spent_nxt != reject_spent_r) ||
+     (claimed_base_nxt != claimed_base_r) || (low_spare_base_nxt != low_spare_base_r) ||
      (consume_nxt != consume_r) || (retry_nxt != retry_r)) |-> o_cg_en)
   else $error("admission credit counters change with the clock enable low");
   a_cg_hold_token :
