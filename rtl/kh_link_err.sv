@@ -6,7 +6,9 @@ module kh_link_err #(
     parameter int N = 2,
     parameter int S = 1,
     localparam int SLOTS = 2 * N + S,
-    localparam int IDX_W = $clog2(SLOTS)
+    localparam int IDX_W = $clog2(SLOTS),
+    localparam int GROUP = 16,
+    localparam int COPIES = (2 * N + GROUP - 1) / GROUP
 ) (
     input  logic                                        i_clk,
     input  logic                                        i_rst_n,
@@ -30,7 +32,7 @@ module kh_link_err #(
   logic     [    SLOTS-1:0] slot_evt;
   logic     [    SLOTS-1:0] pending_r;
   logic     [ERR_CNT_W-1:0] count_r   [SLOTS];
-  kh_addr_t [    SLOTS-1:0] addr_r;
+  kh_addr_t [    2*N-1:0]   addr_r;
   logic     [    SLOTS-1:0] gnt;
   /* verilator lint_off UNUSEDSIGNAL */  // the report is taken from the one-hot grant
   logic     [    IDX_W-1:0] gnt_idx;
@@ -52,6 +54,49 @@ module kh_link_err #(
   );
 
   // ---------------------------------------------------------------------------
+  // Address enables
+  // ---------------------------------------------------------------------------
+
+  // Each group of slots with an address takes its enables from a copy of the
+  // held flags and an arbiter of its own, so that no flag drives the enables
+  // of every address. The copies load the flags' next value in every cycle,
+  // so they match them from reset on, and are kept apart in synthesis.
+  (* keep *) logic [COPIES-1:0][SLOTS-1:0] pending_copy_r;
+  logic [COPIES-1:0][SLOTS-1:0] copy_gnt;
+  logic [    2*N-1:0]           addr_load;
+
+  for (genvar g = 0; g < COPIES; g++) begin : g_copy
+    /* verilator lint_off UNUSEDSIGNAL */  // each copy serves its own group
+    logic [IDX_W-1:0] copy_idx;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    kh_rr_arb #(
+        .N(SLOTS)
+    ) u_arb (
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
+        .i_req    (pending_copy_r[g]),
+        .i_advance(pending_copy_r[g] != '0),
+        .o_gnt    (copy_gnt[g]),
+        .o_gnt_idx(copy_idx)
+    );
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        pending_copy_r[g] <= '0;
+      end else begin
+        pending_copy_r[g] <= (pending_copy_r[g] & ~copy_gnt[g]) | slot_evt;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < 2 * N; s++) begin
+      addr_load[s] = slot_evt[s] && !(pending_copy_r[s/GROUP][s] && !copy_gnt[s/GROUP][s]);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Held errors
   // ---------------------------------------------------------------------------
 
@@ -68,11 +113,10 @@ module kh_link_err #(
     end
   end
 
+  // Stray data carries no address
   always_ff @(posedge i_clk) begin
-    for (int s = 0; s < SLOTS; s++) begin
-      if (slot_evt[s] && !(pending_r[s] && !gnt[s])) begin
-        addr_r[s] <= (s < 2 * N) ? i_addr[s%N] : '0;
-      end
+    for (int s = 0; s < 2 * N; s++) begin
+      if (addr_load[s]) addr_r[s] <= i_addr[s%N];
     end
   end
 
@@ -102,8 +146,8 @@ module kh_link_err #(
         end else begin
           report_evt.kind = (s >= N) ? EVT_ERR_SRC_ID : EVT_ERR_NO_CREDIT;
           report_evt.port = report_evt.port | i_port[s%N];
+          report_evt.addr = report_evt.addr | addr_r[s];
         end
-        report_evt.addr  = report_evt.addr | addr_r[s];
       end
     end
   end
@@ -125,6 +169,18 @@ module kh_link_err #(
     a_count_no_wrap :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       pending_r[s] |-> (count_r[s] <= ERR_CNT_W'(SLOTS)));
+  end
+
+  // The copies move only on a new error or a report, which the ingress
+  // clock enable covers
+  for (genvar g = 0; g < COPIES; g++) begin : g_copy_check
+    a_copy_agrees :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (pending_copy_r[g] == pending_r) && (copy_gnt[g] == gnt))
+    else $error("link error flag copy differs from the held flags");
+    a_copy_moves_on_error :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !$stable(pending_copy_r[g]) |-> $past((slot_evt != '0) || report));
   end
 `endif
 
