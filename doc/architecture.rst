@@ -582,7 +582,10 @@ the real banks.
 
 The tracker top, kh_pocq, decodes the completion events, instantiates the
 entries and victim contexts, and connects the modules listed below. Each
-resource that the entries share is granted by its own ``kh_pocq_arb``.
+resource that the entries share is granted round-robin by an arbiter of its
+own, most of them instances of ``kh_pocq_arb``. The write, decision, send
+and monitor arbiters of kh_pocq_issue pick in two levels, as described
+below the table.
 
 ================  ==================================================================
 Module            Holds
@@ -599,6 +602,25 @@ kh_pocq_issue     Lookup, memory, buffer read, atomic, monitor and response arbi
 kh_pocq_err       Error report arbiter and per-port stray CompAck counts
 kh_pocq_arb       Round-robin arbiter with a first request and an optional hold
 ================  ==================================================================
+
+The write, decision, send and monitor arbiters each span every entry (every
+context for writes), and their payload select is wide. Each group of eight
+entries offers one candidate, its lowest request at or above the pointer or
+else its lowest request, and selects that candidate's payload while the
+groups are ranked, so the wide select waits only for the group pick. The
+next pointer is taken from the requests rather than from an encoded grant
+index. The grant order is that of one round-robin arbiter over all entries,
+which ``a_dec_order``, ``a_wr_order``, ``a_send_order`` and
+``a_excl_order`` check against reference instances of ``kh_pocq_arb`` and
+``kh_rr_arb`` built in simulation only. The memory write ready and the
+line buffers' send ready are kept out of the requests. Each only takes the
+grant and moves the pointer.
+
+The monitor arbiter also decodes, for every entry, whether its request sets
+a monitor, and the group picks select that flag beside the payload. The
+result leaves as ``o_excl_set``, which kh_excl takes for its any flag
+(section 8) instead of decoding the selected payload. ``a_excl_set``
+checks it against the payload.
 
 5.2 Line-buffer allocation
 --------------------------
@@ -660,13 +682,13 @@ cycle ``t``. Its allocation counts as an offer of its context, so the
 arbiter keeps the same spacing behind it.
 
 A flow that finds too few buffers free waits, never retried. The first
-allocation without the reserve that kh_dbuf refuses becomes the first
-waiter. While it is set, the arbiter offers only the waiter and the reserve
-users, and the direct path binds no buffer, so every buffer freed meanwhile
-stays for the waiter. The waiter is cleared on its grant, on its entry's
-release, and for a send waiter when its port's credit room falls. A waiter
-without credit room could not be offered, so it gives up its place and
-competes again later. Only entries allocate without the reserve, so the
+allocation without the reserve that the buffers free cannot fit becomes the
+first waiter. While it is set, the arbiter offers only the waiter and the
+reserve users, and the direct path binds no buffer, so every buffer freed
+meanwhile stays for the waiter. The waiter is cleared on its grant, on its
+entry's release, and for a send waiter when its port's credit room falls. A
+waiter without credit room could not be offered, so it gives up its place
+and competes again later. Only entries allocate without the reserve, so the
 waiter is one of the 64 entries. A refusal and a direct decision never fall
 in one cycle, because a refusal needs at least 26 buffers in use and a
 decision at most 24. The registers of the credit room and the waiter are
@@ -675,7 +697,7 @@ given in the table below.
 ================  =====  ========================================================
 Register          Bits   Content
 ================  =====  ========================================================
-``wait_any_r``    1      A waiter is set. The only bit loaded from kh_dbuf's grant
+``wait_any_r``    1      A waiter is set. The only bit loaded from the refusal
 ``wait_ctx_r``    64     Entry of the waiter, one-hot
 ``wait_port_r``   4      Requester port of the waiter
 ``wait_send_r``   1      Send flag of the waiter
@@ -684,13 +706,35 @@ Register          Bits   Content
 ================  =====  ========================================================
 
 While no waiter is set, ``wait_ctx_r``, ``wait_port_r`` and ``wait_send_r``
-load the context, port and send flag of every offer, so the grant of kh_dbuf
-reaches only ``wait_any_r``. These registers are behind the tracker's shared
+load the context, port and send flag of every offer, so the refusal reaches
+only ``wait_any_r``. These registers are behind the tracker's shared
 gate. They change only while an allocation is offered or a waiter is set,
 and an offer or a waiter always has a valid context, which keeps the shared
 enable high. ``port_asked_r`` is part of the busy output of kh_pocq_direct,
 which the shared enable takes. ``a_cg_hold_waiter`` and ``a_cg_hold_room``
 check them.
+
+The tracker is the only allocator of line buffers, and it counts the buffers
+in use exactly as kh_dbuf does, so it forms the grant of every context
+itself. Each context's fit is taken from the count at the start of the
+cycle, its own request size and its reserve flag, ahead of the arbiter, and
+the grant to a context is its arbiter grant ANDed with its fit. A direct
+allocation always fits, because its decision keeps room for it. The grants
+to the entries, the first waiter and the count of buffers taken therefore
+never wait for the grant of kh_dbuf, which only assertions read (among them
+``a_grant_counted`` and ``a_refusal_counted``).
+
+The waiter flag and the direct allocation flag each have copies, which load
+the same value in the same cycle and carry the ``keep`` attribute, so
+synthesis does not merge them. The request mask of each group of 16
+contexts reads its own copy of the waiter flag (``wait_any_copy_r``). The
+direct allocation flag has one copy for the first grant of each group of 16
+entries (``dbuf_first_r``), one for the payload select (``dbuf_pay_r``) and
+one for the port offer (``dbuf_offer_r``), so the fan-out of each flag on
+the allocation path is split among its copies. The copies are behind the
+tracker's shared gate with their flags, and ``a_copies_equal`` checks every
+copy against its flag in every cycle, so the hold assertions of the flags
+cover the copies too.
 
 The assertions below check the allocation rules in simulation.
 
@@ -712,6 +756,10 @@ Assertion                    Checks
 ``a_waiter_no_decision``     No refusal in the cycle of a direct decision
 ``a_refusal_counted``        kh_dbuf refuses an allocation without the reserve
                              exactly when the tracker's count cannot fit it
+``a_grant_counted``          The tracker grants an offer exactly when kh_dbuf
+                             grants it
+``a_copies_equal``           Every copy of the waiter and direct allocation
+                             flags equals its flag
 ``a_dmt_without_buffer``     No confirm decision or DMT read while the entry
                              holds a buffer (kh_pocq_entry)
 ``a_send_flow_sends``        Only a send flow sends from its buffers
@@ -775,6 +823,17 @@ of allocations in flight, and adds back a credit spent by an error
 completion from a flag register, so no count of spent credits lies on the
 path to the request ready. No credit is spent twice and no entry is counted
 twice, which ``a_spent_from_outputs`` checks against the spent credits.
+The reserved counts and that flag reach the budgets through two claim
+bases, which are registered a cycle ahead. The claimed base is the sum of
+both reserved counts less a credit spent by an error completion, and the
+low-class spare base is the tracker size less the low reserved count plus a
+low-class credit so spent. Both are formed from the next values of the
+reserved counts, once for each outcome of the spent-credit flag, and the
+flag selects last, because it comes late through the error completion pick.
+In the cycle only the allocations on the output registers are added to the
+bases, ahead of the budget compares. ``a_claim_bases`` checks the bases
+against the plain sums in every cycle. They are behind the admission gate
+and in its hold assertion (``a_cg_hold_credit``).
 Each budget is saturated to 0 to 3. Its register terms and constants are
 summed apart from the tracker's counts, and the budget is formed from two
 compares of the count with that sum and from the low two bits of their
@@ -907,6 +966,16 @@ dirty data with WriteNoSnpFull, waits for the Comp and hands the line on.
 Four line buffers and four write slots per SN-F port are kept for these
 writes and for CopyBacks.
 
+kh_sf registers the victim it hands to the tracker together with copies of
+its line for the CAM's line compares, one per 16 contexts
+(``VICTIM_COPIES``, which kh_hnf sets to ``SF_VICTIM_COPIES`` of
+``kh_sf_pkg``, five in the full build and two in the reduced one). Each
+group of 16 CAM contexts, tracker entries and victim contexts alike,
+compares against its own copy. The copies carry the ``keep`` attribute, so
+synthesis does not merge them with the line of ``o_victim``. They load with
+the victim, behind the SF shared gate, and ``a_victim_copies`` in kh_sf and
+in kh_pocq_cam checks them against the victim's line.
+
 A lookup also searches the victim buffer. Only the owner that a victim sits
 directly behind may take it back, and only before its own lookup. The lookup
 then uses the victim's presence and state as its hit and the victim leaves
@@ -936,13 +1005,18 @@ queue is empty or when four lookups have gone ahead of it. Node and clear
 steps never revisit a position, so the sequencer moves on when a step is
 issued and the next step follows it through the pipeline, seeing its write
 through the bypass. An evict step may have to repeat its row, so the
-sequencer moves on only when the step is decided and the next step waits
-for that. L2 computes the swept row beside the lookup
-logic, L3 re-encodes the changed ways with four encoders and writes the
-macro, and a row with an error is repaired first as for a lookup. An evict
-step hands its entry to the victim-buffer arbiter like a lookup's victim and
-writes the row without it only when granted. The sweep's last row and last
-back-invalidation count as completions for idle gating.
+sequencer moves on only when the step is decided and the next step waits for
+that. L2 computes the swept row beside the lookup logic, L3 re-encodes the
+changed ways with four encoders and writes the macro, and a row with an
+error is repaired first as for a lookup. The L3 merge takes the swept row
+under a select held, for each macro, in one flop per way and one for the
+in-row pseudo-LRU bits, loaded from the sweep write and the macros it writes
+(20 flops per bank). The flops carry the ``keep`` attribute, and
+``a_sweep_select_copies`` checks them against the sweep flag and the macro
+write enables. An evict step hands its entry to the victim-buffer arbiter
+like a lookup's victim and writes the row without it only when granted. The
+sweep's last row and last back-invalidation count as completions for idle
+gating.
 
 Hits are searched in the macros read (``i_macro_read``), while free ways and
 pseudo-LRU victims are taken only from the macros open to allocation
@@ -1102,16 +1176,35 @@ keep theirs when upper-level bytes arrive. A memory write clears the poison
 of every chunk in which it enables no byte. A flow allocates all its buffers
 at once, so no entry holds one buffer while waiting for another.
 
+The three lowest free buffers are picked from the used flags. The owner
+context, place and port of a request load into the picked buffers on every
+request, granted or not, so their load enables come from the picks alone
+and the request's fields are plain data. A buffer's owner is read only
+while the buffer is in use, and its port only in the cycle after its free,
+ahead of any load, so a refused request leaves nothing that is read. The
+buffers that a grant would take are formed from the picks and the request
+size, and the grant only qualifies the used flags, the clear mask and the
+take pulse.
+
+The merge stage takes the beat's byte level and buffer place from registers
+loaded with the beat. They are decoded from the one-hot source grant and
+the flit at ingress, so the late path of the read arbiter from the merge
+stage starts at these flops. Only requester write data of a context with
+three buffers waits for the owner match to choose TxnData.
+
 A flow that can send line-buffer data to its requester sets ``send`` in its
 allocation (section 5.2), and its grant holds ``BEATS`` (2) of that
 requester's DAT credits in kh_link. The grant loads a pulse for the flow's
-port on ``o_crd_take``, seen in the cycle after the grant, and sets the owed
-count of the flow's InitialData buffer to two. Every send reads the
-InitialData buffer, because an atomic returns the line before the operation
-and every other flow has only that buffer. The TxnData and NewData buffers
-of an atomic therefore owe nothing, and an atomic takes its credits once.
-Each beat that kh_dbuf_rd pushes into a requester's egress FIFO names its
-buffer, and the beat pays one owed credit in the same cycle. The free is
+port on ``o_crd_take``, seen in the cycle after the grant. In that cycle the
+pulse and the lowest buffer of the registered grant mask, which is the
+flow's InitialData buffer, set that buffer's owed count to two, so the grant
+does not reach the owed counts. No beat can leave the buffer by then, and a
+free of the flow clears the count one cycle later still. Every send reads
+the InitialData buffer, because an atomic returns the line before the
+operation and every other flow has only that buffer. The TxnData and NewData
+buffers of an atomic therefore owe nothing, and an atomic takes its credits
+once. Each beat that kh_dbuf_rd pushes into a requester's egress FIFO names
+its buffer, and the beat pays one owed credit in the same cycle. The free is
 registered. In the next cycle the owed count of the freed InitialData buffer
 is read from flops and cleared, and it is loaded into ``o_crd_back`` at the
 buffer's port, so the credits left unused reach kh_link two cycles after the
@@ -1121,9 +1214,10 @@ The grant does not look at the credits, because the tracker asks for a send
 allocation only while kh_link reports credit room for the port.
 
 A buffer freed in one cycle can be granted again in the next, which is the
-cycle in which its leftover is read. The grant's count then replaces the
-cleared one, while the count and port handed back are still those of the
-old flow, whose registers are overwritten only at the end of that cycle.
+cycle in which its leftover is read and its count cleared. The new flow's
+count is loaded one cycle later, and the count and port handed back are
+those of the old flow, because the port register is overwritten only at the
+end of that cycle.
 
 The held-credit registers of kh_dbuf are listed in the table below. All are
 behind the line-buffer shared gate, and all but ``free_mask_r``, which is
@@ -1166,8 +1260,8 @@ Assertion                       Checks
 ``a_owed_initial``              Only an InitialData buffer owes beats
 ``a_owed_freed``                A buffer not in use owes nothing, except in the cycle
                                 its leftover is read
-``a_owed_one_event``            A grant, a beat and the free of a buffer in use never
-                                fall on one buffer in one cycle
+``a_owed_one_event``            The load of a grant's count, a beat and the free of a
+                                buffer in use never fall on one buffer in one cycle
 ``a_take_one``, ``a_back_one``  At most one port takes or receives credits a cycle
 ``a_send_port``                 A send allocation names an RN port
 ``a_cg_hold_credit``            The held credits change only with the shared enable
@@ -1194,6 +1288,16 @@ therefore fills only its own FIFO and queue, and line-buffer data for every
 other requester goes on. An
 atomic allocates before its speculative read and issues none when its
 buffers are not free.
+
+kh_dbuf_rd registers the granted read's buffer and beat with the header,
+and takes the line's poison and byte levels by that row in the data out
+cycle, not by the granted row in the grant cycle. A write to an SN-F
+enables the bytes of the two upper levels, and a beat to a requester every
+byte. The line still holds in the data out cycle, because a read is granted
+only while no beat of its context is in the merge stage, which
+``a_read_line_held`` checks. The row select of the level and poison arrays
+is therefore off the grant path, which starts at the send queue heads and
+passes the merge hazard compare and the read arbiter.
 
 **kh_amo.** The ALU takes InitialData and TxnData from two line buffers and
 writes NewData into a third, so InitialData is never overwritten before its
@@ -1282,9 +1386,14 @@ compares sit between two registers and the answer returns two cycles after
 the grant. The monitors of a node are cleared at the end of the first cycle
 in which its ``i_connected`` bit is low, ahead of the update decided in that
 cycle, so a set made then stands and a store made then fails. They are
-otherwise kept whether or not the node is connected. ``o_any_valid`` lets the tracker finish a clear at once, without an
-operation, while no monitor is set, so the unit sees no traffic from a
-workload without exclusives.
+otherwise kept whether or not the node is connected. ``o_any_valid`` lets
+the tracker finish a clear at once, without an operation, while no monitor
+is set, so the unit sees no traffic from a workload without exclusives. The
+flag is registered from the next monitor state and the set flag of the
+tracker (``i_req_set``), which the tracker decodes beside its monitor
+arbiter (section 5.1) because the request payload arrives late through the
+arbiter's select. ``a_req_set_decoded`` checks the set flag against the
+request.
 
 Synthesized alone at the slow corner, kh_excl meets the 2.78 ns clock with a
 worst slack of 1,102 ps in 10,986 cells, 2,567 of them flops (``make synth
@@ -1470,6 +1579,10 @@ Snoop filter:
   ``i_sf_lkup_ready[SF_BANKS]``
 * ``i_sf_res_valid[SF_BANKS]``, ``i_sf_res[SF_BANKS]`` (``kh_sf_res_t``, event)
 * ``i_sf_victim_valid``, ``i_sf_victim`` (``kh_sf_victim_t``, event)
+* ``i_sf_victim_line_copy[VICTIM_COPIES]`` (``kh_line_t``): copies of the
+  victim's line, one per 16 contexts, for the CAM's line compares
+  (section 7). ``VICTIM_COPIES`` is a parameter of kh_pocq and kh_sf, set to
+  ``SF_VICTIM_COPIES`` in kh_hnf
 * ``o_vb_busy[NUM_VB]``: back-invalidation of the victim has started, so
   the entry can no longer be taken back
 * ``o_vb_used[NUM_VB]``: the entry holds a victim, running or waiting for
@@ -1498,6 +1611,8 @@ Line buffers:
 * ``o_buf_alloc_valid``, ``o_buf_alloc`` (``kh_buf_alloc_t``),
   ``i_buf_alloc_gnt``: granted in the same cycle or not at all. ``send`` is
   set for a flow whose buffers carry data to its requester (section 5.2).
+  The tracker forms the grant from its own count of buffers in use and
+  reads ``i_buf_alloc_gnt`` only in assertions.
 * ``i_buf_crd_room[NUM_RN]``: a take of two DAT credits can be made for the
   port, from kh_link, registered there. A send allocation of a port is
   offered only in the cycle after the flag was high, and only if no send
@@ -1530,6 +1645,8 @@ Status: ``o_busy``, ``o_cg_en`` (shared logic), ``o_entry_cg_en[NUM_TRK]``, ``o_
 * ``i_lkup_valid[SF_BANKS]``, ``i_lkup[SF_BANKS]``, ``o_lkup_ready[SF_BANKS]``
 * ``o_res_valid[SF_BANKS]``, ``o_res[SF_BANKS]`` (event)
 * ``o_victim_valid``, ``o_victim`` (event, at most one a cycle)
+* ``o_victim_line_copy[VICTIM_COPIES]``: copies of the line of
+  ``o_victim``, loaded with it, one per 16 tracker contexts
 * ``i_vb_busy[NUM_VB]``, ``i_vb_free_valid``, ``i_vb_free``
 * ``o_ready``: initialization sweep finished
 * ``o_busy``, ``o_macro_ce[SF_BANKS*SF_MACROS]`` (macro enables this cycle),
@@ -1690,16 +1807,19 @@ on its write event bus.
 * ``i_req_valid``, ``i_req`` (``kh_excl_req_t``, event): one operation a
   cycle from kh_pocq, with the context, ``kh_excl_op_e``, the monitor index
   ``{port, lp_id}`` and the line
+* ``i_req_set``: the operation is ``EXCL_SET``, decoded by kh_pocq beside
+  its arbiter, for ``o_any_valid``
 * ``o_done_valid``, ``o_done`` (``kh_excl_done_t``, event): two cycles after
   the request, with the context and, for ``EXCL_STORE``, whether it passed
 * ``i_connected[NUM_RNF]``: from kh_pwr, the monitors of a node are
   cleared when its bit falls
 * ``o_any_valid``: some monitor is set or a set is in flight
 
-kh_pocq gains ``o_excl_req_valid``, ``o_excl_req``, ``i_excl_done_valid``,
-``i_excl_done`` and ``i_excl_any``. Its entries request operations through a
-round-robin arbiter of their own, and a clear while ``i_excl_any`` is low
-completes in the cycle it is asked for.
+kh_pocq gains ``o_excl_req_valid``, ``o_excl_req``, ``o_excl_set`` (from
+kh_pocq_issue), ``i_excl_done_valid``, ``i_excl_done`` and ``i_excl_any``.
+Its entries request operations through a round-robin arbiter of their own,
+and a clear while ``i_excl_any`` is low completes in the cycle it is asked
+for.
 
 **kh_pwr** (power manager):
 
@@ -1850,9 +1970,11 @@ Tracker entry (64)     entry enable        The entry's whole state
 Tracker shared logic   shared enable       CAM lines and wait lists, free list and
                                            counts, ordered streams, request
                                            arbiters and output registers, direct
-                                           snoop register, forward room, buffer
+                                           snoop register and the copies of its
+                                           buffer flag, forward room, buffer
                                            count, credit room flags, first
-                                           waiter, error arbiter, replay tick and
+                                           waiter and the copies of its flag,
+                                           error arbiter, replay tick and
                                            victim free (one gate in each module,
                                            all on the one enable)
 Victim context (16)    context enable      The context's whole state
@@ -1861,12 +1983,14 @@ Line-buffer shared     shared enable       Buffer map, held credits, write
                                            arbiter, merge and write stages, atomic
                                            read stage, send and write queues, read
                                            arbiter and stage, sent events
-Admission              admission enable    Credit counters, low-class token state,
-                                           arbiters, response FIFOs, valid and
-                                           error outputs to the tracker
+Admission              admission enable    Credit counters, claim bases,
+                                           low-class token state, arbiters,
+                                           response FIFOs, valid and error
+                                           outputs to the tracker
 Admission lane (2)     usable head         The lane's allocation output
 SF bank (4)            bank enable         Initialization and sweep sequencers,
-                                           lookup queue, L2 and L3 stages, bypass,
+                                           lookup queue, L2 and L3 stages with
+                                           the sweep row selects, bypass,
                                            pseudo-LRU writes, damaged sets, result,
                                            error report, occupancy
 kh_snp                 snoop enable        Target queues, arbiters, group state,
@@ -1893,7 +2017,8 @@ Receive channel (40)   channel enable      Credits of one receive channel, and
                                            state machine.
 DAT buffer entry (44)  entry write         One flit of an RN or SN-F DAT
                                            receive buffer
-Link ingress           ingress enable      Error collector, forward slots
+Link ingress           ingress enable      Error collector with the copies of its
+                                           held flags, forward slots
 Transmit link (14)     transmit enable     The port's transmit link request,
                                            credits and channel state, its
                                            response arbiter and, for an RN
@@ -1908,8 +2033,9 @@ kh_excl                monitor enable      Request and result stages, connected
                                            set, monitor valid bits and lines
 kh_excl request        request valid       The request
 SF shared logic        SF shared enable    Victim buffer, sweep start and finish,
-                                           victim and error arbiters, victim, error
-                                           and occupancy outputs, occupancy change
+                                           victim and error arbiters, victim with
+                                           the copies of its line, error and
+                                           occupancy outputs, occupancy change
                                            flag
 Register block         register enable     Error log sums, first error and counts,
                                            activity flags, event sum stages, event
@@ -2180,23 +2306,25 @@ the take-back of the SF results, ``o_release_req`` for the release grant,
 its snoop, buffer, write, free and error requests, and its snoop outcome,
 sent and write events.
 
-A gate enable is formed from flops or from the valids of a neighbour's
-queue or register. The line buffers' send register and send room have a
-gate of their own, because the tracker's send valid is a register. Its
-enable covers the arriving send, the registered send, which must clear,
-and any queued send, whose pop changes the room. The
-line-buffer shared enable also takes ``i_alloc_valid`` and ``i_free_valid``
-directly, because the grant and the free act in the cycle of the request. The memory error report enable is
-the OR of the four held reports, a subset of the port enables.
+A gate enable is formed from flops or from the valids of a neighbour's queue
+or register. The line buffers' send register and send room have a gate of
+their own, because the tracker's send valid is a register. Its enable covers
+the arriving send, the registered send, which must clear, and any queued
+send, whose pop changes the room. The line-buffer shared enable also takes
+``i_alloc_valid`` and ``i_free_valid`` directly, because the grant and the
+free act in the cycle of the request, and the buffer map loads the owner,
+place and port of every request, granted or not. The memory error report
+enable is the OR of the four held reports, a subset of the port enables.
 
 The line-buffer shared enable covers every cycle in which a held-credit
 register can change. The grant enters through ``i_alloc_valid``. The take
-pulse ends while ``alloc_mask_r`` is set, which every grant sets. A beat pays
-its credit while the read side's enable is high, because that enable holds
-the read stage's valid. The registered free and the end of the hand-back
-enter through ``free_valid_r`` and ``back_valid_r``, the only term added for
-the credits. ``o_busy`` also holds ``back_valid_r``, so the unit reports busy
-until the last hand-back has left.
+pulse ends, and the owed count of a send loads, while ``alloc_mask_r`` is
+set, which every grant sets. A beat pays its credit while the read side's
+enable is high, because that enable holds the read stage's valid. The
+registered free and the end of the hand-back enter through ``free_valid_r``
+and ``back_valid_r``, the only term added for the credits. ``o_busy`` also
+holds ``back_valid_r``, so the unit reports busy until the last hand-back
+has left.
 
 The memory request enable is the OR of the three arriving valids
 (``i_rd_valid``, ``i_dec_valid``, ``i_wr_valid``) and the three held valids
@@ -2328,6 +2456,18 @@ robin, which bounds the wait of a held slot by the number of slots and keeps
 ``count`` well below its limit of 255 (each unit asserts its own bound). The
 stray CompAcks detected by kh_pocq have one slot per port, and these take
 turns with the entries' flow errors.
+
+The link's error collector (``kh_link_err``) holds an address for each of
+its credit and source ID slots. The stray-data slots carry no address and
+hold no address register. A held address loads when its slot takes a new
+error and holds none still waiting for its report, and these load enables
+are taken from copies of the held flags, one per group of 16 slots with an
+address, each with a round-robin arbiter of its own. A copy loads the flags'
+next value in every cycle, so it equals them from reset on, and carries the
+``keep`` attribute, so synthesis does not merge it. ``a_copy_agrees`` checks
+that every copy and its grant equal the held flags and the main grant, and
+``a_copy_moves_on_error`` that a copy moves only on a new error or a report,
+which the link ingress enable covers.
 
 A tracker entry has two slots of its own: one for a missing CompAck, known
 at allocation, and one for SN-F errors with a two-bit count. A far atomic
@@ -2571,13 +2711,16 @@ kh_excl          cg_hold            full             Monitors, connected set and
 The CAM, snoop-unit and buffer-release checks are bounded, because property
 directed reachability ran for 10 to 25 minutes at the formal size without an
 answer and induction left them undecided. The line-buffer harness holds the
-data side idle, because allocation and release never look at it. The CAM harness gives a request the lowest
-or highest free context and a victim the lowest free victim context, as the
-free lists do, which keeps the solvers from trying every renaming of the
-contexts. The snoop unit's wait bound (``done_bound``) needs a deeper check
-than the time allows, so it is left out of ``make formal`` and runs only as
-an assertion in simulation. It allows one round of the completion arbiter
-and two cycles for the finished-group and report registers.
+data side idle, because allocation and release never look at it. The CAM
+harness gives a request the lowest or highest free context and a victim the
+lowest free victim context, as the free lists do, which keeps the solvers
+from trying every renaming of the contexts. It drives the CAM's one copy of
+the victim line with the line itself, and the monitor harness decodes the
+set flag from the request as the tracker does. The snoop unit's wait bound
+(``done_bound``) needs a deeper check than the time allows, so it is left
+out of ``make formal`` and runs only as an assertion in simulation. It
+allows one round of the completion arbiter and two cycles for the
+finished-group and report registers.
 
 The line buffers hold their owner context and place per buffer, so the
 release property compares each buffer's owner with the released context.
@@ -2656,12 +2799,13 @@ have room, which keeps the depth of 12 within the time-out. That depth is
 the first to reach the hand-back that follows a whole line (grant, send,
 both beats, sent event, free and hand-back).
 
-``kh_fv_pocq_direct`` proves its properties against contexts that keep
-their requests until granted and a line-buffer model that grants on its
-free count. The ``credit`` property checks the spacing of send allocations
-over consecutive cycles only. The spacing of three cycles is checked in
-simulation by ``a_send_spaced`` in the tracker and ``a_take_on_room`` in
-the link.
+``kh_fv_pocq_direct`` proves its properties against contexts that keep their
+requests until granted and a line-buffer model that grants on its free
+count. The tracker grants from its own count, so the model's grant reaches
+only the assertions that compare the two. The ``credit`` property checks the
+spacing of send allocations over consecutive cycles only. The spacing of
+three cycles is checked in simulation by ``a_send_spaced`` in the tracker
+and ``a_take_on_room`` in the link.
 
 The proofs below were not made, for the reasons given.
 
@@ -3066,9 +3210,10 @@ snoop.
   reads one flag register per request (section 5.2). The one-hot grant
   picks the asked port from each context's own decoded port, which keeps
   the payload select off the flags.
-* kh_dbuf loads the take pulse and the InitialData buffer's owed count from
-  the grant, beside the owner and place it already loads, and the freed
-  context, which is compared with every owner, still reaches only the free
+* kh_dbuf loads the take pulse from the grant, and the InitialData
+  buffer's owed count in the next cycle from the take pulse and the
+  registered grant mask, so the grant does not reach the owed counts. The
+  freed context, which is compared with every owner, reaches only the free
   mask register. The leftover is read from that register and the owed
   counts in the next cycle, so ``o_crd_take`` and ``o_crd_back`` leave
   kh_dbuf from flops.
@@ -3078,10 +3223,12 @@ snoop.
   beat of the cycle only selects between adjacent compares, so the data
   merge's arbiter and the transmit channel's ready stay off the compares
   (section 3.1).
-* kh_dbuf decodes whether a beat comes from the atomic unit or an SN-F port
-  from the one-hot write grant as the beat enters the merge stage. The
-  source number had been compared there first, in front of the place select
-  of every buffer's hit.
+* kh_dbuf decodes whether a beat comes from the atomic unit or an SN-F port,
+  and the beat's byte level and buffer place, from the one-hot write grant
+  and the flit as the beat enters the merge stage (section 8). The source
+  number had been compared there first, in front of the place select of
+  every buffer's hit, and the read arbiter's path from the merge stage had
+  started at the source-kind flags.
 * kh_dbuf decodes the port of its registered send as the send is loaded, and
   registers each port's send room from the queue count, the registered send
   and the send being taken, with the read grant's pop picking last.
@@ -3090,6 +3237,44 @@ snoop.
   arbiter ranks the entries whose port has room, and the ready of the line
   buffers only advances its pointer and takes the grant. The sends and their
   order are the same in every cycle.
+* The tracker grants line buffers from its own count of buffers in use.
+  Each context's fit is formed from the count and its own request ahead of
+  the buffer arbiter, so the grants to the entries, the first waiter and
+  the count of buffers taken do not wait for the grant of kh_dbuf, which
+  ``a_grant_counted`` checks equal. The waiter flag has a kept copy per
+  group of 16 contexts, and the direct allocation flag one per group of 16
+  entries and one each for the payload select and the port offer
+  (section 5.2).
+* kh_dbuf loads the owner, place and port of every request into the picked
+  buffers, granted or not, so their load enables come from the picks of
+  the used flags alone. The grant only qualifies the used flags, the clear
+  mask and the take pulse (section 8).
+* kh_dbuf_rd takes a read line's poison and byte levels in the data out
+  cycle by the registered row, so the row select of those arrays is off the
+  read grant path (section 8).
+* The write, decision, send and monitor arbiters of kh_pocq_issue pick in
+  groups of eight entries and select each group's payload while the groups
+  are ranked, and take the next pointer from the requests, so neither the
+  payload select nor the pointer waits for an encoded grant index. The
+  tracker decodes the monitor's set flag beside the arbiter
+  (``o_excl_set``), so kh_excl's any flag does not wait for the payload
+  select (section 5.1).
+* kh_sf registers copies of the victim line, one per 16 contexts
+  (``VICTIM_COPIES``), and each group of CAM contexts compares against its
+  own copy, so no flop drives the line compares of every context
+  (section 7).
+* Each SF bank holds its L3 sweep row select in one flop per way and one
+  for the in-row pseudo-LRU bits of each macro, where one flop ANDed with
+  the macro write enables had driven every bit of every row ahead of the
+  victim pick (section 7).
+* kh_admit registers its claim bases a cycle ahead, with the credit spent
+  by an error completion folded in and selecting last, so that credit
+  passes no adder on its way to the request ready and the receive buffers
+  of the request links (section 6).
+* The link error collector takes the load enables of its held addresses
+  from kept copies of the held flags, one per group of 16 slots with an
+  address, each with an arbiter of its own, so no flag drives the enables
+  of every address. The stray-data slots hold no address (section 11).
 
 13.4 Layout
 -----------
