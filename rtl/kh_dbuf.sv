@@ -972,7 +972,7 @@ module kh_dbuf
   else $error("line buffer held credits change with the shared clock enable low");
   a_cg_hold_map :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (used_nxt != used_r) || o_alloc_gnt || (alloc_mask_r != '0) |-> o_cg_en_shared)
+    (used_nxt != used_r) || i_alloc_valid || (alloc_mask_r != '0) |-> o_cg_en_shared)
   else $error("line buffer map changes with the shared clock enable low");
   a_cg_hold_merge :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
