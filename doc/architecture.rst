@@ -2939,42 +2939,43 @@ from the area and no buffering beyond that of synthesis. Synthesis also
 reports an estimate that adds the buffering of layout, which is less strict
 and is not quoted. The figures below were measured by ``make synth`` and
 ``make synth CFG=reduced`` on the RTL of this release, one run of each,
-beside those of release 1.2. The clock gates are counted by ``make area``.
+beside those of release 1.3. The clock gates are counted by ``make area``.
 Areas include the macros.
 
 ==============================  ==========  ==========  ==========  ==========
-Figure                          Full        Reduced     Full, 1.2   Red., 1.2
+Figure                          Full        Reduced     Full, 1.3   Red., 1.3
 ==============================  ==========  ==========  ==========  ==========
-Cells                           709,366     522,054     697,389     520,202
-Registers                       118,576     100,661     118,197     100,330
+Cells                           718,610     532,632     709,366     522,054
+Registers                       120,188     102,058     118,576     100,661
 Clock gates                     346         282         346         282
-Area (um2)                      185,721     99,110      184,455     98,819
-Worst setup slack (ps)          -120.5      -41.3       -99.3       +4.3
-Total negative slack (ps)       -1,397      -834        -826        0
-Failing endpoints               38          32          78          0
-Endpoints within 50 ps of fail  85          4           466         8
+Area (um2)                      186,674     100,389     185,721     99,110
+Worst setup slack (ps)          -13.7       +90.1       -120.5      -41.3
+Total negative slack (ps)       -22.1       0           -1,397      -834
+Failing endpoints               2           0           38          32
+Endpoints within 50 ps of fail  6           0           85          4
 ==============================  ==========  ==========  ==========  ==========
 
-Both builds miss the clock, in paths that this release did not change. In
-the full build 35 of the 38 failing endpoints are in the links and
-admission, fed from the ingress-bit select (``older_tag_r``) of RN 1's
-request buffer into the request buffers of other RN ports and into
-admission (-120.5 ps at worst), and 3 are a tracker entry's state into the
-exclusive monitor (-82.6 ps). In the reduced build 27 are the link's data
-receive buffer of RN 1 into kh_mem's completion flags of port 1 (-41.3 ps
-at worst), 4 the RN room register in the drain of that port (-40.2 ps)
-and 1 the link into the register block (-9.6 ps).
+The reduced build meets the clock. The full build misses it at two
+endpoints, both a tracker entry's state into the atomic unit's request
+register (``accept_req_r``, -13.7 ps at worst), and the six endpoints
+within 50 ps are that register, the SF bank result into the tracker CAM
+and the snoop unit's completion flags. The reduced build's worst path runs
+from the register block's ``HIGH_RESERVE`` field through admission into an
+RN request buffer.
 
-The builds made on the way to this RTL are listed below.
+The builds made on the way to this RTL are listed below. Each row is one
+build of each kind, with the changes of the rows above it.
 
-======================================================  ==========  ==========
-RTL and setting                                         Full (ps)   Red. (ps)
-======================================================  ==========  ==========
-Release 1.2                                             -99.3       +4.3
-Requester share first added                             -271.2      -68.7
-Share flags cleared at release                          +24.6       -13.5
-This release                                            -120.5      -41.3
-======================================================  ==========  ==========
+==================================================================  ==========  ==========
+RTL                                                                 Full (ps)   Red. (ps)
+==================================================================  ==========  ==========
+Release 1.3                                                         -120.5      -41.3
+Held DAT credits and first waiter, receive link, admission and      -258.9      +18.5
+memory requester changes
+Data head fields held, tracker issue arbiters, snoop-filter copies  -114.0      -74.3
+Line-buffer allocation restructured                                 -0.5        -71.5
+Admission claim bases and link error copies (this release)          -13.7       +90.1
+==================================================================  ==========  ==========
 
 ``make area`` divides the last run's netlist among the top-level units. A
 numbered combinational cell is counted in the unit of the nearest register,
@@ -2986,32 +2987,29 @@ of fourteen ports, each sized to its credit loop.
 =========  =========  =========  ======  ==========  ==========
 Unit       Cells      Registers  Macros  Area (um2)  Macro area
 =========  =========  =========  ======  ==========  ==========
-kh_link    234,613    57,894     0       33,972      0
-kh_admit   11,185     1,210      0       1,467       0
-kh_pocq    175,951    15,739     0       20,752      0
-kh_sf      119,661    14,514     32      103,775     88,060
-kh_snp     26,662     4,598      0       3,571       0
-kh_mem     58,819     9,205      8       9,709       1,835
-kh_dbuf    39,535     8,187      4       6,539       917
-kh_amo     11,460     2,457      0       1,717       0
-kh_excl    12,745     2,566      0       1,783       0
-kh_pwr     755        82         0       90          0
-kh_regs    17,980     2,124      0       2,346       0
-Total      709,366    118,576    44      185,721     90,812
+kh_link    245,575    59,094     0       35,227      0
+kh_admit   11,333     1,218      0       1,476       0
+kh_pocq    175,054    15,889     0       20,591      0
+kh_sf      119,168    14,780     32      103,846     88,060
+kh_snp     27,973     4,598      0       3,593       0
+kh_mem     56,703     9,205      8       9,502       1,835
+kh_dbuf    38,749     8,175      4       6,498       917
+kh_amo     12,257     2,457      0       1,722       0
+kh_excl    13,298     2,566      0       1,830       0
+kh_pwr     668        82         0       82          0
+kh_regs    17,832     2,124      0       2,306       0
+Total      718,610    120,188    44      186,674     90,812
 =========  =========  =========  ======  ==========  ==========
 
 Synthesis does not give a stable figure for a path that a change did not
-touch, and the margins above are small. In the builds made while the
-changes of section 13.3 were merged, the same endpoints moved by up to
-about 300 ps from one build to the next with no change to their logic
-(kh_mem's completion flags from +179.0 to -37.6 ps in two reduced builds),
-and a path that misses by far relaxes the rest of the clock. Two full
-builds of the tracker change alone gave -68.4 ps with 20 failing endpoints
-and, with the atomic and monitor payloads picked by a one-hot select on the
-grant, -192.9 ps with 218. The select was taken back. A build of one RTL
-is repeatable, however. The RTL of release 1.2, built again beside this
-release, gave the same cells, registers, area and slacks as in the first
-table.
+touch. Synthesis sizes its cells for the buffering that layout will add, while
+the static timing above has none, so a path through a small cell that drives
+30 to 80 loads can move by 100 to 300 ps from one build to the next with no
+change to its logic. The timing changes of section 13.3 therefore lower the
+fan-out of such registers with kept copies, or move the decision a cycle
+earlier, rather than shorten a path by a few gates. A build at high effort
+on the RTL of the third row gave -216.1 ps
+in the full build and is not used. A build of one RTL is repeatable.
 
 13.3 Timing changes
 -------------------

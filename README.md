@@ -137,7 +137,7 @@ The features below are built and tested at the top level.
 ## Measured results
 
 Each figure below was measured by the named test, which `make test` runs,
-or by the named make target, on the RTL of release 1.3, where no other
+or by the named make target, on the RTL of release 1.4, where no other
 RTL is named. The targets are those of the requirements and apply to the
 full build.
 
@@ -150,9 +150,9 @@ full build.
 | SF macro enables per request, mixed trace at quarter load, 4 ways held from reset | at most 1.3 | 1.14 | `test_sf_activity.SfActivity4Ways` |
 | SF macro enables per request, mixed trace at quarter load, after a forced shrink from 16 to 4 ways through `SF_WAY_CTRL` | at most 1.3 | 1.14 | `test_power_ways.ActivityAfterShrink` |
 | Tracker, buffer and pipeline clock enables low after the last completion | within 32 cycles | met in every test | checked at the end of every test |
-| Worst setup slack at 360 MHz (2.78 ns), ASAP7 slow corner, after synthesis, full build | no negative slack | missed: -120.5 ps, 38 failing endpoints, 85 more within 50 ps (see known issues) | `make synth` |
-| The same, reduced build | no negative slack | missed: -41.3 ps, 32 failing endpoints, 4 more within 50 ps (see known issues) | `make synth CFG=reduced` |
-| Layout of the reduced build, block by block, at 360 MHz, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | 13 of 13 blocks pass, the 5 blocks that this release touches laid out on its RTL (table below) | `make pnr` |
+| Worst setup slack at 360 MHz (2.78 ns), ASAP7 slow corner, after synthesis, full build | no negative slack | missed: -13.7 ps, 2 failing endpoints, 6 more within 50 ps (see known issues) | `make synth` |
+| The same, reduced build | no negative slack | met: +90.1 ps, no endpoint within 50 ps | `make synth CFG=reduced` |
+| Layout of the reduced build, block by block, at 360 MHz, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | 13 of 13 blocks pass, the 8 blocks that this release touches laid out on its RTL (table below) | `make pnr` |
 | Routed netlists equal to their RTL | proved | 13 of 13 proved | `make pnr-equiv` (run by `make pnr`) |
 | Synthesized reduced netlist runs a top-level test | passes | `test_smoke` passes | `make netlist-sim` |
 | Synthesized reduced netlist out of reset from an unknown start | every control output known | passes | `make netlist-xcheck` |
@@ -170,21 +170,21 @@ below were measured by `make power` on the reduced netlist and by the
 named tests on the full build, for the three previous releases and this one
 (microarchitecture section 13.6).
 
-| Figure | Release 1.0 | Release 1.1 | Release 1.2 | Release 1.3 | Test or target |
-|---|---|---|---|---|---|
-| Idle power, links up, no traffic | 30.14 mW | 30.23 mW | 6.48 mW | 6.46 mW | `make power` |
-| The same, macros | | 23.22 mW | 0.00 mW | 0.00 mW | `make power` |
-| The same, registers | | 0.54 mW | 0.06 mW | 0.06 mW | `make power` |
-| The same, clock gates | | 0.03 mW | 0.03 mW | 0.03 mW | `make power` |
-| The same, other cells | | 1.82 mW | 1.77 mW | 1.74 mW | `make power` |
-| The same, leakage | | 4.63 mW | 4.62 mW | 4.63 mW | `make power` |
-| Energy per request, mixed trace at quarter load | 320.2 pJ | 164.1 pJ | 105.9 pJ | 106.3 pJ | `make power` |
-| The same, macros | | 75.2 pJ | 13.7 pJ | 13.7 pJ | `make power` |
-| The same, registers | 174.6 pJ | 61.9 pJ | 63.4 pJ | 64.0 pJ | `make power` |
-| Tracker entry clock-enable cycles per allocated request (`CNT_CG_TRK` per `CNT_REQ`), mixed trace at quarter load | 7.39 | 7.63 | 7.63 | 7.65 | `test_sf_activity.SfActivity16Ways` |
-| The same, read bandwidth run | 5.34 | 6.65 | 6.65 | 6.65 | `test_bandwidth.ReadBandwidth` |
-| Clock gates, full and reduced build | 176, 128 | 285, 237 | 346, 282 | 346, 282 | `make area` |
-| Register bits on the free-running clock, full and reduced build | 1,688 and 1,609 | 1,618 and 1,542 | 90 and 74 | 98 and 82 | `make area` |
+| Figure | Release 1.0 | Release 1.1 | Release 1.2 | Release 1.3 | Release 1.4 | Test or target |
+|---|---|---|---|---|---|---|
+| Idle power, links up, no traffic | 30.14 mW | 30.23 mW | 6.48 mW | 6.46 mW | 6.54 mW | `make power` |
+| The same, macros | | 23.22 mW | 0.00 mW | 0.00 mW | 0.00 mW | `make power` |
+| The same, registers | | 0.54 mW | 0.06 mW | 0.06 mW | 0.06 mW | `make power` |
+| The same, clock gates | | 0.03 mW | 0.03 mW | 0.03 mW | 0.03 mW | `make power` |
+| The same, other cells | | 1.82 mW | 1.77 mW | 1.74 mW | 1.79 mW | `make power` |
+| The same, leakage | | 4.63 mW | 4.62 mW | 4.63 mW | 4.66 mW | `make power` |
+| Energy per request, mixed trace at quarter load | 320.2 pJ | 164.1 pJ | 105.9 pJ | 106.3 pJ | 115.2 pJ | `make power` |
+| The same, macros | | 75.2 pJ | 13.7 pJ | 13.7 pJ | 13.7 pJ | `make power` |
+| The same, registers | 174.6 pJ | 61.9 pJ | 63.4 pJ | 64.0 pJ | 70.9 pJ | `make power` |
+| Tracker entry clock-enable cycles per allocated request (`CNT_CG_TRK` per `CNT_REQ`), mixed trace at quarter load | 7.39 | 7.63 | 7.63 | 7.65 | TRK_MIX | `test_sf_activity.SfActivity16Ways` |
+| The same, read bandwidth run | 5.34 | 6.65 | 6.65 | 6.65 | TRK_BW | `test_bandwidth.ReadBandwidth` |
+| Clock gates, full and reduced build | 176, 128 | 285, 237 | 346, 282 | 346, 282 | 346, 282 | `make area` |
+| Register bits on the free-running clock, full and reduced build | 1,688 and 1,609 | 1,618 and 1,542 | 90 and 74 | 98 and 82 | 98 and 82 | `make area` |
 
 The split of release 1.0 was not measured, and its register figure
 includes the registers' leakage. In this release the macros draw no idle
@@ -192,13 +192,16 @@ power beyond their leakage, because their clocks stop, and the register
 bits left on the free-running clock are the power manager's 82 (74 in
 release 1.2, before its macro wake counter and the synchronizer's mask),
 which decide when the gates open, and in the full build the 16 read-block
-registers of the SF macros.
+registers of the SF macros. The energy per request of this release is 8.9 pJ
+above that of release 1.3, 6.9 pJ of it in registers: the held-credit
+counts and flags, and the register copies that keep the synthesis timing,
+switch with the traffic.
 
-The layout figures below were measured by `make pnr`. The four blocks
-whose RTL changed in this release (pocq, dbuf, excl and pwr) and the SF
-bank, whose RAM wrapper changed in its simulation model alone, were laid out
-again on the RTL of this release, beside their cells of the last layout.
-The other eight keep the figures of the release whose RTL they have. Cells
+The layout figures below were measured by `make pnr`. The eight blocks
+whose RTL changed in this release (admit, pocq, excl, mem, dbuf, sf_bank,
+link_dat_merge and link_rx_dat) were laid out again on the RTL of this
+release, beside their cells of the last layout. The other five keep the
+figures of the release whose RTL they have. Cells
 are those of the laid-out block with its clock tree and buffers, without
 fill and tap cells, slacks are in ps, and the time is that of the layout of
 one block on two threads, with other work on the machine. The blocks are
@@ -206,24 +209,26 @@ listed in microarchitecture section 13.4.
 
 | Block | RTL | Cells, last layout | Cells | Area (um2) | Utilization | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Time (s) | Equivalence |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
-| admit | 1.2 | | 14,644 | 1,702 | 38% | 41.1 | 33.5 | 539.7 | 19.0 | 0 | 581 | proved |
-| pocq | 1.3 | 59,674 | 61,313 | 7,259 | 40% | 85.8 | 37.6 | 553.4 | 18.8 | 0 | 244 | proved |
-| excl | 1.3 | 14,445 | 14,446 | 1,854 | 42% | 763.8 | 79.6 | 899.2 | 20.6 | 0 | 40 | proved |
+| admit | 1.4 | 14,644 | 14,591 | 1,695 | 38% | 69.5 | 36.5 | 554.6 | 20.1 | 0 | 71 | proved |
+| pocq | 1.4 | 61,313 | 60,432 | 7,212 | 39% | 242.6 | 38.4 | 620.8 | 19.4 | 0 | 208 | proved |
+| excl | 1.4 | 14,446 | 14,421 | 1,852 | 42% | 726.4 | 79.6 | 881.9 | 25.0 | 0 | 95 | proved |
 | snp | 1.2 | | 19,310 | 2,405 | 41% | 644.7 | 39.9 | 842.9 | 19.0 | 0 | 545 | proved |
-| mem | 1.2 | | 67,189 | 9,838 | 45% | 155.0 | 46.2 | 589.1 | 19.5 | 0 | 832 | proved |
-| dbuf | 1.3 | 61,538 | 63,606 | 8,628 | 9% | 163.9 | 48.8 | 625.6 | 15.6 | 0 | 188 | proved |
+| mem | 1.4 | 67,189 | 69,893 | 10,086 | 46% | 115.3 | 36.4 | 598.5 | 18.6 | 0 | 327 | proved |
+| dbuf | 1.4 | 63,606 | 64,093 | 8,752 | 9% | 142.5 | 61.7 | 583.5 | 15.3 | 0 | 311 | proved |
 | amo | 1.1 | | 15,098 | 2,073 | 43% | 832.7 | 36.3 | 923.6 | 18.7 | 0 | 1,398 | proved |
 | pwr | 1.3 | 763 | 827 | 90 | 48% | 734.6 | 53.1 | 888.1 | 19.6 | 0 | 32 | proved |
 | regs | 1.2 | | 14,656 | 1,868 | 46% | 1,089.9 | 32.8 | 1,452.2 | 19.0 | 0 | 136 | proved |
-| sf_bank | 1.3 | 23,944 | 23,944 | 9,218 | 37% | 215.8 | 58.9 | 633.8 | 18.1 | 0 | 66 | proved |
+| sf_bank | 1.4 | 23,944 | 23,384 | 9,165 | 37% | 126.8 | 42.3 | 662.3 | 19.6 | 0 | 154 | proved |
 | sf_vb | 1.1 | | 7,707 | 975 | 39% | 224.7 | 52.8 | 633.4 | 20.2 | 0 | 237 | proved |
-| link_dat_merge | 1.2 | | 55,021 | 6,213 | 31% | 268.4 | 44.8 | 636.8 | 19.6 | 0 | 497 | proved |
-| link_rx_dat | 1.1 | | 7,557 | 943 | 48% | 850.4 | 48.8 | 933.8 | 21.3 | 0 | 213 | proved |
+| link_dat_merge | 1.4 | 55,021 | 54,723 | 6,271 | 31% | 214.8 | 60.1 | 612.4 | 20.0 | 0 | 122 | proved |
+| link_rx_dat | 1.4 | 7,557 | 7,832 | 959 | 48% | 861.9 | 50.4 | 939.2 | 17.2 | 0 | 91 | proved |
 
 The clock tree builds one tree from the clock port through every gate, and
 the macro clock pins are sinks of it behind their gates. It places them 130
-to 290 ps ahead of the registers at the WC corner, and every path into and
-out of a macro still meets setup and hold (microarchitecture section 13.4).
+to 290 ps ahead of the registers at the WC corner in the blocks of earlier
+releases, and 150 to 232 ps in the mem, dbuf and sf_bank blocks of this
+release, and every path into and out of a macro still meets setup and hold
+(microarchitecture section 13.4).
 
 Every net of every block is routed. In the pwr block the Q-Channel
 synchronizer's two stages lie 1.46 um apart on one clock net with nothing
