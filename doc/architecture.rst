@@ -3422,18 +3422,14 @@ settings change, and its folder must be deleted to run it again otherwise.
 ~~~~~~~~~~~~~~
 
 The figures below were measured by ``make pnr`` with the settings above.
-The four blocks whose RTL changed in this release (``pocq``, ``dbuf``,
-``excl`` and ``pwr``) and ``sf_bank``, whose RAM wrapper changed in its
-simulation code alone, were laid out on its RTL, beside their laid-out
-cells of the last layout. The netlist of ``sf_bank`` did not change, and
-it laid out to the figures of release 1.2 in a shorter run. The
-synthesized cells of the four changed blocks were not counted, so that
-column is empty for them. The other eight blocks keep their figures and
-the RTL of release 1.2 or 1.1, as the RTL column gives (1.3 is this
-release), beside their laid-out cells of the release before. Release 1.0
-had a hold uncertainty of 100 ps, as for setup. Synthesized cells are
-those of the block's own synthesis, and laid-out cells add the clock tree,
-buffers and hold buffers, without fill and tap cells. Slacks are in ps,
+The eight blocks whose RTL changed in this release were laid out on its
+RTL, beside their laid-out cells of the last layout. The other five blocks
+keep their figures and the RTL of release 1.3, 1.2 or 1.1, as the RTL
+column gives (1.4 is this release), beside their laid-out cells of the
+release before. Release 1.0 had a hold uncertainty of 100 ps, as for setup.
+Synthesized cells are those of the block's own synthesis, and laid-out
+cells add the clock tree, buffers and hold buffers, without fill and tap
+cells. The synthesized cells of ``pwr`` were not counted. Slacks are in ps,
 and the run time is that of the layout alone on two threads of a machine
 that ran other work beside it.
 
@@ -3441,19 +3437,19 @@ that ran other work beside it.
 Block             RTL  Synth       Laid out,   Laid out    Area     Util   Setup WC  Hold WC  Setup BC  Hold BC  DRC  Time (s)  Equal
                        cells       before      cells       (um2)
 ================  ===  ==========  ==========  ==========  =======  =====  ========  =======  ========  =======  ===  ========  =========
-admit             1.2  11,572      14,568      14,644      1,702    38%    41.1      33.5     539.7     19.0     0    581       proved
-pocq              1.3              59,674      61,313      7,259    40%    85.8      37.6     553.4     18.8     0    244       proved
-excl              1.3              14,445      14,446      1,854    42%    763.8     79.6     899.2     20.6     0    40        proved
+admit             1.4  11,452      14,644      14,591      1,695    38%    69.5      36.5     554.6     20.1     0    71        proved
+pocq              1.4  51,819      61,313      60,432      7,212    39%    242.6     38.4     620.8     19.4     0    208       proved
+excl              1.4  11,066      14,446      14,421      1,852    42%    726.4     79.6     881.9     25.0     0    95        proved
 snp               1.2  15,324      19,279      19,310      2,405    41%    644.7     39.9     842.9     19.0     0    545       proved
-mem               1.2  41,856      67,294      67,189      9,838    45%    155.0     46.2     589.1     19.5     0    832       proved
-dbuf              1.3              61,538      63,606      8,628    9%     163.9     48.8     625.6     15.6     0    188       proved
+mem               1.4  41,822      67,189      69,893      10,086   46%    115.3     36.4     598.5     18.6     0    327       proved
+dbuf              1.4  39,463      63,606      64,093      8,752    9%     142.5     61.7     583.5     15.3     0    311       proved
 amo               1.1  11,160      26,975      15,098      2,073    43%    832.7     36.3     923.6     18.7     0    1,398     proved
 pwr               1.3              763         827         90       48%    734.6     53.1     888.1     19.6     0    32        proved
 regs              1.2  9,870       14,500      14,656      1,868    46%    1,089.9   32.8     1,452.2   19.0     0    136       proved
-sf_bank           1.3  19,113      23,944      23,944      9,218    37%    215.8     58.9     633.8     18.1     0    66        proved
+sf_bank           1.4  18,426      23,944      23,384      9,165    37%    126.8     42.3     662.3     19.6     0    154       proved
 sf_vb             1.1  6,892       11,657      7,707       975      39%    224.7     52.8     633.4     20.2     0    237       proved
-link_dat_merge    1.2  28,067      54,220      55,021      6,213    31%    268.4     44.8     636.8     19.6     0    497       proved
-link_rx_dat       1.1  4,709       12,146      7,557       943      48%    850.4     48.8     933.8     21.3     0    213       proved
+link_dat_merge    1.4  28,075      55,021      54,723      6,271    31%    214.8     60.1     612.4     20.0     0    122       proved
+link_rx_dat       1.4  4,776       7,557       7,832       959      48%    861.9     50.4     939.2     17.2     0    91        proved
 ================  ===  ==========  ==========  ==========  =======  =====  ========  =======  ========  =======  ===  ========  =========
 
 Every net is routed in every block, and the repair after routing was not
@@ -3462,9 +3458,9 @@ the data merge, which has many ports, have dies sized by their ports,
 hence their lower utilization, and ``mem``, which also has macros, is
 sized by utilization. The data merge takes its clock at each bit of its
 per-port gated clock port. Two units, ``pocq`` and ``mem``, are laid out
-whole although their synthesized size is above 40,000 cells. The worst
-setup slack at WC of ``admit`` fell from 82.2 to 41.1 ps, where only the
-round-robin arbiters' pointer changed. That path was not traced.
+whole although their synthesized size is above 40,000 cells. The data
+receiver ``link_rx_dat`` is an SN-F port's, with the head fields of
+section 3 held in its register.
 
 The clock figures below were measured by ``make pnr`` on the three blocks
 with macros, in the runs of the table above. In ``sf_bank`` each of the
@@ -3477,9 +3473,9 @@ table below, late at WC and early at BC.
 Block    Macro       Registers,     Macro pins,    Macro gates,   Registers,     Macro pins,    Macro gates,
          clock pins  WC             WC             WC             BC             BC             BC
 =======  ==========  =============  =============  =============  =============  =============  =============
-sf_bank  4           275.1 - 287.3  130.8 - 146.2  45.5 - 55.8    139.3 - 148.4  68.1 - 75.5    28.4 - 33.0
-dbuf     8           391.0 - 445.7  190.4 - 229.0  71.7 - 71.7    211.9 - 236.6  105.6 - 122.2  47.7 - 47.7
-mem      16          353.9 - 375.2  184.6 - 204.2  51.3 - 63.9    177.6 - 200.8  92.6 - 111.8   31.4 - 42.7
+sf_bank  4           291.5 - 300.6  127.2 - 141.5  43.7 - 55.9    144.8 - 150.6  65.6 - 71.9    26.8 - 33.3
+dbuf     8           373.5 - 443.7  211.7 - 216.6  90.1 - 90.1    197.1 - 244.0  113.9 - 117.5  57.1 - 57.1
+mem      16          358.9 - 395.0  185.5 - 201.9  45.2 - 57.6    191.7 - 218.8  91.8 - 112.7   24.9 - 39.2
 =======  ==========  =============  =============  =============  =============  =============  =============
 
 The worst slack of the two corners at the enables of the macro gates and on
@@ -3491,9 +3487,9 @@ register clock.
 =======  ============  ===========  ============  ===========  ============  ===========
 Block    Enable setup  Enable hold  Into, setup   Into, hold   Out, setup    Out, hold
 =======  ============  ===========  ============  ===========  ============  ===========
-sf_bank  782.0         152.4        938.3         51.0         314.9         58.9
-dbuf     1,151.0       205.0        475.4         77.8         805.5         48.8
-mem      587.4         149.1        483.9         41.0         2,004.7       61.7
+sf_bank  971.4         157.2        917.7         48.1         271.1         42.3
+dbuf     509.0         185.2        681.9         78.1         854.6         96.6
+mem      519.9         300.4        673.4         34.8         2,032.1       36.4
 =======  ============  ===========  ============  ===========  ============  ===========
 
 13.5 Netlist checks
@@ -3670,8 +3666,9 @@ or below                                    is missing
 The split below was measured by ``make power`` on the reduced netlist of
 release 1.1 (section 13.2, with 28 macros and 237 clock gates), on that
 of the RAM gates alone (260 clock gates), on that of release 1.2 (282
-clock gates) and on that of this release (282 clock gates), over cycles 320
-to 640 with 75 requests completed. The totals are those of the table in section 13.6. In release
+clock gates), on that of release 1.3 and on that of this release (282 clock
+gates each), over cycles 320 to 640 with 75 requests completed. The totals
+are those of the table in section 13.6. In release
 1.1 the macros drew most of the idle power and, with the registers, most
 of the energy per request. Behind the RAM gates they draw no idle power
 beyond their leakage, and leakage is two thirds of what is left. The clock
@@ -3679,28 +3676,30 @@ gates draw almost nothing in any. Of the idle leakage, 3.61 mW is that
 of the macros in each. The register block's gates of release 1.2 take the
 registers' idle power from 0.52 to 0.06 mW. The energy per request rose
 by 3.0 pJ from the RAM gates alone, in the registers and other cells, and
-this was not traced further. This release moves no figure by more than
-0.7 pJ or 0.03 mW.
+this was not traced further. Release 1.3 moved no figure by more than
+0.7 pJ or 0.03 mW. This release adds 6.9 pJ per request in the registers,
+those of the held DAT credits and the copies kept for timing (section
+13.3), and 1.4 pJ in other cells.
 
-========================================  ========  =========  ========  ========
-Figure                                    1.1       RAM gates  1.2       1.3
-========================================  ========  =========  ========  ========
-Idle power, macros (mW)                   23.22     0.00       0.00      0.00
-Idle power, registers (mW)                0.54      0.52       0.06      0.06
-Idle power, clock gates (mW)              0.03      0.03       0.03      0.03
-Idle power, other cells (mW)              1.82      1.74       1.77      1.74
-Idle power, leakage (mW)                  4.63      4.63       4.62      4.63
-Idle power (mW)                           30.23     6.92       6.48      6.46
-Added by the load, macros (mW)            6.34      1.16       1.16      1.16
-Added by the load, registers (mW)         5.21      5.22       5.35      5.39
-Added by the load, clock gates (mW)       0.00      0.01       0.01      0.01
-Added by the load, other cells (mW)       2.27      2.30       2.42      2.41
-Added by the load, leakage (mW)           -0.01     -0.01      -0.01     -0.01
-Added by the load (mW)                    13.83     8.67       8.93      8.96
-Energy per request, macros (pJ)           75.2      13.7       13.7      13.7
-Energy per request, registers (pJ)        61.9      61.9       63.4      64.0
-Energy per request, clock gates (pJ)      0.1       0.1        0.1       0.1
-Energy per request, other cells (pJ)      27.0      27.3       28.7      28.6
-Energy per request, leakage (pJ)          -0.1      -0.1       -0.1      -0.1
-Energy per request (pJ)                   164.1     102.9      105.9     106.3
-========================================  ========  =========  ========  ========
+========================================  ========  =========  ========  ========  ========
+Figure                                    1.1       RAM gates  1.2       1.3       1.4
+========================================  ========  =========  ========  ========  ========
+Idle power, macros (mW)                   23.22     0.00       0.00      0.00      0.00
+Idle power, registers (mW)                0.54      0.52       0.06      0.06      0.06
+Idle power, clock gates (mW)              0.03      0.03       0.03      0.03      0.03
+Idle power, other cells (mW)              1.82      1.74       1.77      1.74      1.79
+Idle power, leakage (mW)                  4.63      4.63       4.62      4.63      4.66
+Idle power (mW)                           30.23     6.92       6.48      6.46      6.54
+Added by the load, macros (mW)            6.34      1.16       1.16      1.16      1.15
+Added by the load, registers (mW)         5.21      5.22       5.35      5.39      5.98
+Added by the load, clock gates (mW)       0.00      0.01       0.01      0.01      0.01
+Added by the load, other cells (mW)       2.27      2.30       2.42      2.41      2.58
+Added by the load, leakage (mW)           -0.01     -0.01      -0.01     -0.01     -0.01
+Added by the load (mW)                    13.83     8.67       8.93      8.96      9.71
+Energy per request, macros (pJ)           75.2      13.7       13.7      13.7      13.7
+Energy per request, registers (pJ)        61.9      61.9       63.4      64.0      70.9
+Energy per request, clock gates (pJ)      0.1       0.1        0.1       0.1       0.1
+Energy per request, other cells (pJ)      27.0      27.3       28.7      28.6      30.6
+Energy per request, leakage (pJ)          -0.1      -0.1       -0.1      -0.1      -0.1
+Energy per request (pJ)                   164.1     102.9      105.9     106.3     115.2
+========================================  ========  =========  ========  ========  ========
