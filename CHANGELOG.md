@@ -1,5 +1,81 @@
 # Changelog
 
+## 1.4
+
+Release 1.4 makes requester isolation hold however many requesters withhold
+their DAT credits, ends the wait of an atomic behind a stream of
+single-buffer flows, and brings the reduced build back to the clock after
+synthesis. A flow that
+sends line-buffer data to its requester now takes its buffers only with two
+of that requester's DAT credits held for the data, in place of the share of
+eight buffers per requester, and the first flow that finds too few buffers
+free keeps the buffers freed after it. After synthesis the reduced build
+meets 360 MHz with 90.1 ps to spare and the full build misses it by 13.7 ps
+at two endpoints. The eight blocks that the release touches lay out at both
+corners with their equivalence proved.
+
+### Added
+
+- DAT credits held for line-buffer data: each RN port's transmit channel
+  counts the credits held for line-buffer beats, memory and forwarded beats
+  use only the others, and the link gives the tracker a registered room flag
+  per port (interface sections 4.1 and 6.1, microarchitecture section 3.1).
+  The line buffers report each reservation and hand back the unused credits
+  of a flow at its free.
+- The first waiter: the first allocation that the line buffers refuse for
+  too few free buffers is the only one offered, beside the reserve users,
+  until it fits (interface section 6.1, microarchitecture section 5.2).
+- Tests: `test_slow_consumer` cases with four and with eleven withholding
+  requesters, requesters that grant two DAT credits, and atomics among
+  streams of writes from one and from four ports. Unit testbench cases in
+  the link (`tb_link_reserve`), memory and tracker testbenches, and the
+  proofs `kh_fv_pocq_direct` and the reserved-credit and line-buffer credit
+  properties. `test_power_qchannel` cases of a quiesce asked while a
+  withholding requester's reads wait for its credits. The RN link model
+  fails a test that sets an RN port's DAT credit limit below two.
+- Mutant and clock-enable fault rows for the held credits, the first waiter
+  and the send flag (`dv/mutants`).
+
+### Changed
+
+- An RN port must grant at least two DAT credits (interface section 4.1).
+- A read whose line goes to it by DMT frees its line buffer before the
+  memory data is sent, so its held credits are back first.
+- The requester share `DBUF_RN_MAX` is removed, with its room flags.
+- The `test_slow_consumer` cases of withholding requesters now have them
+  grant two DAT credits, and check that no line buffer is held for them.
+  The `test_dct` and `test_snoop_errors` cases of a requester that holds
+  its credits grant it two before each read.
+- Interface sections 4.1 and 6.1 and the README state that a withholding
+  requester's flows keep their tracker entries, so its requests can fill
+  the low class, and bound an RN-F read beside a withholder only while its
+  class has a free entry.
+- Timing, each with its behaviour kept and an assertion against the
+  earlier form where the logic was rewritten: admission forms its claim
+  bases a cycle ahead and checks its credits without a carry chain; the
+  RN request buffers hold the older slot's ingress bits, and the data
+  receive buffers the head fields that the line buffers and the memory
+  requester decode, in registers; the memory requester picks its output
+  stage's source and slot ahead of the line buffers' write ready and its
+  drain slots in groups of eight; the tracker's issue arbiters pick in
+  groups of eight and the exclusive monitor takes a set flag decoded per
+  entry; the tracker grants line buffers from its own count, with kept
+  copies of its waiter and direct allocation flags; the line buffers load
+  their map from the free picks and decode a beat's merge level at
+  ingress; the snoop filter keeps copies of its victim line per 16
+  contexts and of a sweep's row select per macro; and the link's error
+  unit keeps copies of its held flags per group of slots.
+
+### Fixed
+
+- Four or more requesters that withheld their DAT credits held every
+  general line buffer, so the line-buffer flows of other requesters waited
+  for their credits. `test_slow_consumer.WithheldLineBuffersFourRequesters`
+  passes and leaves the known failures.
+- A requester's atomic could wait as long as its own single-buffer flows
+  kept its share busy, since each freed buffer went to the next of them.
+- Synthesis missed the clock in both builds.
+
 ## 1.3
 
 Release 1.3 mends port-level defects found on the laid-out design and
