@@ -359,19 +359,13 @@ without failing. None is listed.
   reads of `test_slow_consumer.TwoDatCreditsRni` takes 303 cycles, where
   release 1.3 took 128.
 
-- Both builds miss the clock after synthesis, in paths that this release
-  did not change: the full build by 120.5 ps at 38 endpoints (`make
-  synth`), mostly an RN request buffer's ingress-bit select into the other
-  request buffers and admission, and the reduced build by 41.3 ps at 32
-  endpoints (`make synth CFG=reduced`), mostly a link data receive buffer
-  into the memory requester's completion flags. The RTL one change
-  earlier, which differs only in whether the tracker holds or clears the
-  share flag of a released context, gave +24.6 ps (met) and -13.5 ps. The
-  line-buffer share added in this release first took the builds to
-  -271.2 and -68.7 ps, and was moved off the critical path in three builds
-  of each. Synthesis moves paths that a change did not touch by 100 to
-  300 ps from one build to the next (microarchitecture section 13.2), and
-  every laid-out block meets the clock at both corners.
+- The full build misses the clock after synthesis by 13.7 ps at two
+  endpoints (`make synth`), a tracker entry's state into the atomic unit's
+  request register, within the 99.3 ps of release 1.2 but not met. The
+  reduced build meets it with 90.1 ps to spare. Synthesis moves paths that a
+  change did not touch by 100 to 300 ps from one build to the next
+  (microarchitecture section 13.2), so a later change can move either
+  figure that far. Every laid-out block meets the clock at both corners.
 - The clock-gate enable margin of 180 ps was measured on one block (the
   atomic unit). It stays in force after clock tree synthesis, where the
   real lead is also timed, so the layout's enables are pessimistic by about
@@ -493,6 +487,18 @@ without failing. None is listed.
   snoop data that arrives with a partial `be` is written the same way.
 - No mutant or clock-enable fault row covers the forward slot's Fwded mark
   or the macro wake counter.
+- The three-cycle spacing of one port's line-buffer reservations is checked
+  in simulation alone (`a_send_spaced`, `a_take_on_room`). The tracker's
+  proof checks consecutive cycles, and the line buffers' credit proof is
+  bounded at depth 12 with three contexts allocating.
+- `test_slow_consumer.FirstWaiterOneStream` makes an atomic wait behind
+  about 17 held buffers only, so it shows the end of the share rather than
+  the first waiter's order, which `FirstWaiterFourStreams` shows. No
+  forward was made in the mix of `TwoDatCreditsRnf`, so a forward to a
+  requester with two credits is exercised but not asserted. The
+  testbench decides that a memory read waits for a DAT credit when its
+  requester has received no beat for 100 cycles
+  (`dv/khtb/directed.py`).
 - kh_hnf.sv, kh_sf_bank.sv, kh_link.sv, kh_pocq_entry.sv and kh_admit.sv
   are past the house limit of about 600 lines of logic per file, and
   kh_dbuf.sv, kh_mem_port.sv and kh_pocq.sv are at it.
