@@ -25,6 +25,7 @@ sys.path.insert(0, str(run.ROOT / "tools"))
 import sim_log  # noqa: E402
 
 TABLE = HERE / "gating.tsv"
+WAIVED = TABLE.parent / "gating_waived.txt"
 COLUMNS = ["id", "unit", "file", "old", "new", "target", "label"]
 
 # A broken enable can fail an assertion every cycle, so each run ends at this
@@ -139,12 +140,22 @@ def main():
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         results = list(pool.map(lambda row: run_one(row, args.time_limit), rows))
 
+    # A waived row is a dropped term that another term of the same enable
+    # always covers, with the argument in the waiver file
+    waived = run.listed(WAIVED)
     caught = 0
+    excused = 0
+    stale = []
     for row, verdict, note in sorted(results, key=lambda item: item[0]["id"]):
         name = f"{row['id']} {row['unit']} {row['file']} {row['label']}"
         if verdict == "caught":
             caught += 1
             print(f"CAUGHT    {name} by {row['target']}: {note}")
+            if row["id"] in waived:
+                stale.append(row["id"])
+        elif verdict == "not caught" and row["id"] in waived:
+            excused += 1
+            print(f"WAIVED    {name}: {waived[row['id']]}")
         elif verdict == "not caught":
             print(f"MISSED    {name}: {note}")
         elif verdict == "other":
@@ -152,8 +163,17 @@ def main():
         else:
             print(f"NOT RUN   {name}: {verdict} {note.strip()[:300]}")
 
-    print(f"gating: {caught} of {len(results)} caught by their hold assertion")
-    return 0 if caught == len(results) else 1
+    print(f"gating: {caught} of {len(results)} caught by their hold assertion, {excused} waived")
+    unknown = sorted(set(waived) - {row["id"] for row in read_rows()})
+    if unknown:
+        print(f"gating: waivers name rows that are not in the table: {' '.join(unknown)}")
+    if stale:
+        print(f"gating: waived rows that are caught: {' '.join(stale)}")
+    if len(waived) > run.MAX_WAIVED:
+        print(f"gating: {len(waived)} rows waived, at most {run.MAX_WAIVED} allowed")
+    if unknown or stale or len(waived) > run.MAX_WAIVED:
+        return 1
+    return 0 if caught + excused == len(results) else 1
 
 
 if __name__ == "__main__":
