@@ -156,9 +156,9 @@ full build.
 | Routed netlists equal to their RTL | proved | 13 of 13 proved | `make pnr-equiv` (run by `make pnr`) |
 | Synthesized reduced netlist runs a top-level test | passes | `test_smoke` passes | `make netlist-sim` |
 | Synthesized reduced netlist out of reset from an unknown start | every control output known | passes | `make netlist-xcheck` |
-| Line and branch coverage of the RTL (Verilator's line and branch points) | at least 90% each | 99.8% of lines (2,024 of 2,028 points), 98.2% of branches (1,255 of 1,278), under Verilator with every test and unit testbench passing but the known failure; 340 of 383 cover points hit, every hole ruled out by the specification with its reason | `make coverage` |
-| Formal properties | proved at small sizes | 54 of 54, of which 6 bounded (depth 7 to 8) in the CAM, snoop-unit and line-buffer proofs | `make formal` |
-| Mutants (deliberate test bugs) | none surviving, at most two waived | 87 rows: 79 killed, 8 proved equivalent (two of them under a stated assumption), none waived, none surviving; 55 of 55 clock-enable faults caught by their hold assertions | `make mutants` |
+| Line and branch coverage of the RTL (Verilator's line and branch points) | at least 90% each | 99.8% of lines (2,184 of 2,188 points), 98.1% of branches (1,325 of 1,350), under Verilator with every test and unit testbench passing; 344 of 388 cover points hit, every hole ruled out by the specification with its reason | `make coverage` |
+| Formal properties | proved at small sizes | 61 of 61, of which 7 bounded (depth 7 to 12) in the CAM, snoop-unit and line-buffer proofs | `make formal` |
+| Mutants (deliberate test bugs) | none surviving, at most two waived | 107 rows: 99 killed, 8 proved equivalent (two of them under a stated assumption), none waived, none surviving; 60 of 61 clock-enable faults caught by their hold assertions and one waived (G66, a term that another term of its enable always covers, `dv/mutants/gating_waived.txt`) | `make mutants` |
 
 The single-owner hit is measured on the forwarding snoop and meets its
 limit with no margin. The first 4-way figure is taken with the way count
@@ -181,8 +181,8 @@ named tests on the full build, for the three previous releases and this one
 | Energy per request, mixed trace at quarter load | 320.2 pJ | 164.1 pJ | 105.9 pJ | 106.3 pJ | 115.2 pJ | `make power` |
 | The same, macros | | 75.2 pJ | 13.7 pJ | 13.7 pJ | 13.7 pJ | `make power` |
 | The same, registers | 174.6 pJ | 61.9 pJ | 63.4 pJ | 64.0 pJ | 70.9 pJ | `make power` |
-| Tracker entry clock-enable cycles per allocated request (`CNT_CG_TRK` per `CNT_REQ`), mixed trace at quarter load | 7.39 | 7.63 | 7.63 | 7.65 | TRK_MIX | `test_sf_activity.SfActivity16Ways` |
-| The same, read bandwidth run | 5.34 | 6.65 | 6.65 | 6.65 | TRK_BW | `test_bandwidth.ReadBandwidth` |
+| Tracker entry clock-enable cycles per allocated request (`CNT_CG_TRK` per `CNT_REQ`), mixed trace at quarter load | 7.39 | 7.63 | 7.63 | 7.65 | 7.65 | `test_sf_activity.SfActivity16Ways` |
+| The same, read bandwidth run | 5.34 | 6.65 | 6.65 | 6.65 | 6.65 | `test_bandwidth.ReadBandwidth` |
 | Clock gates, full and reduced build | 176, 128 | 285, 237 | 346, 282 | 346, 282 | 346, 282 | `make area` |
 | Register bits on the free-running clock, full and reduced build | 1,688 and 1,609 | 1,618 and 1,542 | 90 and 74 | 98 and 82 | 98 and 82 | `make area` |
 
@@ -251,6 +251,7 @@ not passed, and named below the table with the result of its run alone.
 | Release 1.2 | the simulator | 1 to 10 | 30 | 30 |
 | Release 1.2 | Verilator | 1 to 10 | 30 | 30 |
 | Release 1.3 | the simulator | 2 to 5 | 12 | 12 |
+| Release 1.4 | the simulator | 2 to 6 | 15 | 15 |
 
 On release 1.1, `test_random` on seed 1 under the simulator and
 `test_random` and `test_random_seeds` on seed 35 under Verilator reached
@@ -389,7 +390,7 @@ without failing. None is listed.
 - The netlist run does not observe clock enables, SF macro enables or error
   events, because the netlist keeps no internal names.
 - The CAM, snoop-unit and line-buffer release proofs are bounded (depth 7,
-  8 and 7). The snoop unit's report bound, kh_mem's slots, admission's
+  8 and 7), and so is the line buffers' credit proof (depth 12). The snoop unit's report bound, kh_mem's slots, admission's
   credit counts, the SF lookup bound and the clock-gate hold of the
   data-path units are not proved (microarchitecture section 12.1). The
   tracker entry and victim clock-gate proofs assume that every grant comes
@@ -406,8 +407,9 @@ without failing. None is listed.
   their reasons in `dv/coverage/holes.txt`.
 - The random modules ran on seeds 1 to 100 under the simulator and 1 to
   60 under Verilator on the RTL of release 1.1, on 10 seeds each on the RTL
-  of release 1.2, and on seeds 2 to 5 under the simulator beside the fixed
-  seed of `make test` and `make coverage` on the RTL of this release
+  of release 1.2, on seeds 2 to 5 under the simulator on that of release
+  1.3, and on seeds 2 to 6 under the simulator beside the fixed seed of
+  `make test` and `make coverage` on the RTL of this release
   (section Measured results), not the 200 seeds that were planned, for
   machine time.
 - An AtomicStore's speculative read is dropped and read again when the
