@@ -494,8 +494,9 @@ without failing. None is listed.
   proof checks consecutive cycles, and the line buffers' credit proof is
   bounded at depth 12 with three contexts allocating.
 - `test_slow_consumer.FirstWaiterOneStream` makes an atomic wait behind
-  about 17 held buffers only, so it shows the end of the share rather than
-  the first waiter's order, which `FirstWaiterFourStreams` shows. No
+  about 17 held buffers only, so it shows that a requester's own writes no
+  longer hold its atomic back rather than the first waiter's order, which
+  `FirstWaiterFourStreams` shows. No
   forward was made in the mix of `TwoDatCreditsRnf`, so a forward to a
   requester with two credits is exercised but not asserted. The
   testbench decides that a memory read waits for a DAT credit when its
