@@ -318,11 +318,10 @@ run a top-level test and the reset check on the synthesized netlist.
 
 On a shallow clone of this release (one commit, no origin to fetch from)
 with eight cores and an empty HOME, `.ci/run` (the packages, then the six
-targets above) took 15.3 minutes while a seed sweep ran beside it,
-and every target passed: 247 top-level tests and the one listed known
-failure, every unit testbench, 54 of 54 proofs, the coverage figures
-above, 87 of 87 mutant rows (79 killed, 8 proved) and 55 of 55 gating
-rows.
+targets above) took 20.9 minutes on a machine that ran other simulations
+beside it, and every target passed: 256 top-level tests, every unit
+testbench, 61 of 61 proofs, the coverage figures above, 107 of 107 mutant
+rows (99 killed, 8 proved) and 61 gating rows (60 caught, 1 waived).
 
 The tools needed are Verilator, slang, Yosys with eqy and SymbiYosys, the
 team's simulator and synthesis tools (see `tools/README.rst`), and the
@@ -418,8 +417,8 @@ without failing. None is listed.
   decision only (microarchitecture section 8). The data is right, and the
   flow takes about 14 cycles and one SN-F read more. It was seen in
   `test_random.SameLineCollisions` on sweep seed 17.
-- `.ci/run` took 15.3 minutes on eight cores and takes far longer on fewer
-  cores, against the aim of about half an hour. `make coverage` takes most
+- `.ci/run` took 20.9 minutes on eight cores shared with other work, and
+  takes far longer on fewer cores, against the aim of about half an hour. `make coverage` takes most
   of it, mainly the Verilator build of the top.
 - A victim context reports a back-invalidation's snoop and write errors as
   two events of count one rather than one merged event. The counts are
