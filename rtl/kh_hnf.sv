@@ -271,6 +271,7 @@ module kh_hnf
   logic                            sf_busy;
   logic                            snp_busy;
   logic                            mem_busy;
+  logic [NUM_RN-1:0]               mem_amo_busy;
   logic                            dbuf_busy;
 
   logic        [NUM_ERR_SRC-1:0] err_valid;
@@ -495,6 +496,7 @@ module kh_hnf
     .o_buf_send         (buf_send),
     .i_buf_send_ready   (buf_send_ready),
     .i_buf_send_room    (buf_send_room),
+    .i_amo_busy         (mem_amo_busy),
     .i_dat_evt_valid    (dat_evt_valid),
     .i_dat_evt          (dat_evt),
     .i_sent_evt_valid   (sent_evt_valid),
@@ -648,6 +650,7 @@ module kh_hnf
     .i_buf_rd_ready  (mem_buf_rd_ready),
     .i_sent_evt_valid(sent_evt_valid),
     .i_sent_evt      (sent_evt),
+    .o_amo_busy      (mem_amo_busy),
     .o_busy          (mem_busy),
     .o_cg_en         (mem_cg_en),
     .o_cg_en_shared  (mem_cg_en_shared),

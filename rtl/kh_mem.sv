@@ -49,6 +49,9 @@ module kh_mem
     input  logic                        i_sent_evt_valid,
     input  kh_sent_evt_t                i_sent_evt,
 
+    // Requesters with a far atomic that returns data in a register or slot
+    output logic        [ NUM_RN-1:0] o_amo_busy,
+
     output logic                      o_busy,
     output logic        [NUM_SNF-1:0] o_cg_en,
     output logic                      o_cg_en_shared,
@@ -267,6 +270,8 @@ module kh_mem
   end
 
   assign o_busy = (|busy) || rd_valid_r || wr_valid_r || dec_valid_r;
+
+  assign o_amo_busy = '0;
 
   // ---------------------------------------------------------------------------
   // Error report

@@ -38,6 +38,10 @@ package kh_pkg;
   localparam int SN_SLOTS      = 32;
   localparam int SN_WR_RESERVE = 4;
 
+  // Cycles an RN port's memory egress stays without room for a line before
+  // its parked lines may be reclaimed for a request that waits for a slot
+  localparam int SN_STARVE_CYCLES = 16;
+
   localparam int SF_WAYS           = 16;
   localparam int SF_BANKS          = 4;
   localparam int SF_MACROS         = 4;

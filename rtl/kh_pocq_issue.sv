@@ -44,6 +44,8 @@ module kh_pocq_issue
     output kh_buf_send_t               o_buf_send,
     input  logic                       i_buf_send_ready,
     input  logic         [ NUM_RN-1:0] i_buf_send_room,
+    input  logic         [ NUM_RN-1:0] i_dat_room,
+    input  logic         [ NUM_RN-1:0] i_amo_busy,
 
     input  logic        [NUM_TRK-1:0] i_amo_req,
     input  kh_amo_req_t [NUM_TRK-1:0] i_amo_pay,

@@ -54,6 +54,7 @@ module tb_mem;
   logic                          sent_evt_valid;
   kh_sent_evt_t                  sent_evt;
   logic                          mem_busy;
+  logic [NUM_RN-1:0] amo_busy;
   logic          [NUM_SNF-1:0]   mem_cg_en;
   logic                          mem_err_valid;
   kh_err_evt_t                   mem_err;
@@ -128,6 +129,7 @@ module tb_mem;
     .i_buf_rd_ready  (buf_rd_ready),
     .i_sent_evt_valid(sent_evt_valid),
     .i_sent_evt      (sent_evt),
+    .o_amo_busy      (amo_busy),
     .o_busy          (mem_busy),
     .o_cg_en         (mem_cg_en),
     .o_err_valid     (mem_err_valid),

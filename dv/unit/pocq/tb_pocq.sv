@@ -71,6 +71,8 @@ module tb_pocq;
   kh_buf_send_t                buf_send;
   logic                        buf_send_ready;
   logic [NUM_RN-1:0]           buf_send_room;
+  logic [NUM_RN-1:0] amo_busy;
+  assign amo_busy = '0;
   kh_rnf_vec_t                 snp_pending;
   logic                        shared_cg_en;
   logic                        dat_evt_valid;
@@ -149,6 +151,7 @@ module tb_pocq;
     .o_buf_send         (buf_send),
     .i_buf_send_ready   (buf_send_ready),
     .i_buf_send_room    (buf_send_room),
+    .i_amo_busy         (amo_busy),
     .i_dat_evt_valid    (dat_evt_valid),
     .i_dat_evt          (dat_evt),
     .i_sent_evt_valid   (sent_evt_valid),
