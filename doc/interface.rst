@@ -1008,13 +1008,20 @@ memory data is sent.
 
 A flow that finds too few buffers free waits, never retried. The first flow
 to wait keeps every buffer freed from then on until it fits, and no other
-flow takes them, except a CopyBack or back-invalidation write from the
-reserve. It loses that place only while its requester has no two DAT
+flow takes them. While it waits, a CopyBack or back-invalidation write takes
+a buffer only while such writes hold fewer than four. A flow that sends
+line-buffer data loses that place while its requester has no two DAT
 credits free. A flow therefore waits only for flows that held buffers or
 waited before it.
 
 The home node accepts SN-F read data whatever the DAT credits of the RN
-ports. A requester that withholds its DAT credits delays no memory data and
+ports. A read's line that has waited 16 cycles or more in its slot for the
+requester's DAT credits is reclaimed when another request waits for a slot
+of the same SN-F port: the home node drops the line, frees the slot and
+reads the line again for the flow. A read decided for direct transfer is
+sent to the SN-F only while its requester has two DAT credits free, and a
+requester has at most one far atomic that returns data outstanding. A
+requester that withholds its DAT credits delays no memory data and
 no line-buffer data (snooped dirty data, atomic return data, merged data)
 sent to other requesters, however many requesters withhold. Its own
 line-buffer flows wait for its credits before they take buffers, so no line
