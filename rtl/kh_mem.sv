@@ -200,6 +200,16 @@ module kh_mem
   assign rd_leave = (rd_take != '0) || rd_cancelled;
   assign wr_leave = (wr_take != '0);
 
+  // A request that waits for room at its port lets the port reclaim a slot
+  logic [NUM_SNF-1:0] slot_wanted;
+
+  always_comb begin
+    for (int p = 0; p < NUM_SNF; p++) begin
+      slot_wanted[p] = (rd_valid_r && !rd_cancelled && !rd_room[p] && (rd_port == SNF_W'(p)))
+                    || (wr_valid_r && !wr_room[p] && (wr_port == SNF_W'(p)));
+    end
+  end
+
   // Load of the next cycle: the register will be empty, or its write will
   // find room at its port
   logic               wr_valid_nxt;
@@ -217,6 +227,7 @@ module kh_mem
   logic        [NUM_ERR-1:0] err_valid;
   kh_err_evt_t [NUM_ERR-1:0] err;
   logic        [NUM_ERR-1:0] err_taken;
+  logic        [ NUM_RN-1:0] amo_rn [NUM_SNF];
 
   for (genvar p = 0; p < NUM_SNF; p++) begin : g_port
     kh_mem_port #(
@@ -234,6 +245,8 @@ module kh_mem
         .i_dec_valid    (dec_to_port),
         .i_dec          (dec_r),
         .o_dec_hit      (dec_hit[p]),
+        .i_slot_wanted  (slot_wanted[p]),
+        .o_amo_rn       (amo_rn[p]),
         .o_rd_evt_valid (o_rd_evt_valid[p]),
         .o_rd_evt       (o_rd_evt[p]),
         .o_wr_evt_valid (o_wr_evt_valid[p]),
@@ -271,7 +284,53 @@ module kh_mem
 
   assign o_busy = (|busy) || rd_valid_r || wr_valid_r || dec_valid_r;
 
-  assign o_amo_busy = '0;
+  // ---------------------------------------------------------------------------
+  // Far data atomics
+  // ---------------------------------------------------------------------------
+
+  // A requester is flagged while a far atomic that returns data is on the
+  // tracker's write register, in the write register here or in a slot. The
+  // flag is a cycle late, which the tracker covers by holding the
+  // requester's next data atomic for a cycle after it picks one.
+  function automatic logic [NUM_RN-1:0] amo_data_of(input logic valid, input logic atomic,
+                                                    input kh_req_op_e opcode,
+                                                    input logic [RN_W-1:0] port);
+    logic [NUM_RN-1:0] flags;
+    for (int n = 0; n < NUM_RN; n++) begin
+      flags[n] = valid && atomic && (opcode != REQ_ATOMIC_STORE) && (port == RN_W'(n));
+    end
+    return flags;
+  endfunction
+
+  logic [NUM_RN-1:0] amo_now;
+  logic [NUM_RN-1:0] amo_busy_r;
+  logic              amo_cg_en;
+  logic              amo_gclk;
+
+  always_comb begin
+    amo_now = amo_data_of(i_wr_valid, i_wr.atomic, i_wr.opcode, i_wr.port)
+            | amo_data_of(wr_valid_r, wr_r.atomic, wr_r.opcode, wr_r.port);
+    for (int p = 0; p < NUM_SNF; p++) amo_now = amo_now | amo_rn[p];
+  end
+
+  // A slot takes its atomic from the write register, so a flag can only rise
+  // while the request gate is open, and it falls while a flag is up
+  assign amo_cg_en = req_cg_en || (amo_busy_r != '0);
+
+  kh_clkgate u_amo_cg (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_en     (amo_cg_en),
+      .i_test_en(1'b0),
+      .o_gclk   (amo_gclk)
+  );
+
+  always_ff @(posedge amo_gclk) begin
+    if (!i_rst_n) amo_busy_r <= '0;
+    else amo_busy_r <= amo_now;
+  end
+
+  assign o_amo_busy = amo_busy_r;
 
   // ---------------------------------------------------------------------------
   // Error report
@@ -347,6 +406,16 @@ module kh_mem
     (o_rd_ready && i_rd_valid) || rd_dec_hit || (wr_load && i_wr_valid) || i_dec_valid
     |-> req_cg_en)
   else $error("memory request payload loaded with its clock enable low");
+  a_amo_busy_late :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $past(i_rst_n) |-> o_amo_busy == $past(amo_now))
+  else $error("far data atomic flags differ from the registers and slots of the last cycle");
+  a_cg_hold_amo :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (amo_now != amo_busy_r) |-> amo_cg_en)
+  else $error("far data atomic flags change with their clock enable low");
+  a_slot_wanted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (slot_wanted & (rd_take | wr_take)) == '0);
   a_take_one_port :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(rd_take) && $onehot0(wr_take));
 `endif

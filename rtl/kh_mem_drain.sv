@@ -29,6 +29,10 @@ module kh_mem_drain
     output logic                                  o_out_last_load,
     output logic         [SN_SLOTS-1:0]           o_slot_parked,
 
+    // Lines of a starved requester, and their reclaim
+    output logic         [SN_SLOTS-1:0]           o_slot_stuck,
+    input  logic         [SN_SLOTS-1:0]           i_slot_flush,
+
     // Last beat of a read sent
     output logic         o_done,
     output kh_ctx_t      o_done_ctx,
@@ -82,6 +86,10 @@ module kh_mem_drain
   logic         [  NUM_RN-1:0] rn_room_r;
   logic         [  NUM_RN-1:0] rn_room_nxt;
   logic         [ 2**RN_W-1:0] rn_room;
+  logic         [  NUM_RN-1:0] rn_line_r;
+  logic         [  NUM_RN-1:0] rn_line_nxt;
+  logic         [ 2**RN_W-1:0] rn_line;
+  logic         [  NUM_RN-1:0] rn_half_r;
   logic         [  NUM_RN-1:0] rn_new;
   logic                        room_cg_en;
   logic                        room_gclk;
@@ -94,8 +102,11 @@ module kh_mem_drain
   // The held beats are summed from registers and the FIFO count, and both
   // outcomes of the pick are compared ahead of it. A beat picked in this
   // cycle comes last through the arbiter, so it only chooses between them.
+  // The first beat of a line needs room for the whole line, and the line
+  // room is low after any beat picked for the port, so a pick only masks it.
   logic [NUM_RN-1:0] rn_held_below;
   logic [NUM_RN-1:0] rn_held_spare;
+  logic [NUM_RN-1:0] rn_held_none;
 
   always_comb begin
     for (int n = 0; n < NUM_RN; n++) begin
@@ -105,14 +116,19 @@ module kh_mem_drain
            + 32'(drain_valid_r && !drain_to_buf_r && (drain_rn_r == RN_W'(n)));
       rn_held_below[n] = held < DMT_DEPTH;
       rn_held_spare[n] = (held + 32'd1) < DMT_DEPTH;
+      rn_held_none[n]  = (held == 32'd0) && !rn_half_r[n];
       rn_room_nxt[n]   = rn_new[n] ? rn_held_spare[n] : rn_held_below[n];
+      rn_line_nxt[n]   = !rn_new[n] && rn_held_none[n];
     end
   end
 
   // The FIFOs drain while the port's gate is shut, so the room has a gate of
-  // its own that also opens while any room is low. With the port idle no beat
-  // is pushed, the counts only fall, and a room that is high stays high.
-  assign room_cg_en = i_cg_en || (rn_room_r != '1);
+  // its own that also opens while any room is low or any starve count runs
+  // down. With the port idle no beat is pushed, the counts only fall, and a
+  // room that is high stays high.
+  logic starve_any;
+
+  assign room_cg_en = i_cg_en || (rn_room_r != '1) || (rn_line_r != '1) || starve_any;
 
   kh_clkgate u_room_cg (
       .i_clk    (i_clk),
@@ -123,21 +139,32 @@ module kh_mem_drain
   );
 
   always_ff @(posedge room_gclk) begin
-    if (!i_rst_n) rn_room_r <= '1;
-    else rn_room_r <= rn_room_nxt;
+    if (!i_rst_n) begin
+      rn_room_r <= '1;
+      rn_line_r <= '1;
+    end else begin
+      rn_room_r <= rn_room_nxt;
+      rn_line_r <= rn_line_nxt;
+    end
   end
 
   assign rn_room = (2 ** RN_W)'(rn_room_r);
+  assign rn_line = (2 ** RN_W)'(rn_line_r);
 
   // A beat passing straight through sees the exact room, which counts a beat
   // the FIFO sent in the last cycle. Nothing is in the drain stage then.
   logic [2**RN_W-1:0] rn_room_now;
+  logic [2**RN_W-1:0] rn_line_now;
 
   always_comb begin
     rn_room_now = '0;
+    rn_line_now = '0;
     for (int n = 0; n < NUM_RN; n++) begin
-      rn_room_now[n] = (32'(i_rn_dat_count[n])
-                      + 32'(out_valid_r && !out_to_buf_r && (out_rn_r == RN_W'(n)))) < DMT_DEPTH;
+      logic [31:0] held;
+      held = 32'(i_rn_dat_count[n])
+           + 32'(out_valid_r && !out_to_buf_r && (out_rn_r == RN_W'(n)));
+      rn_room_now[n] = held < DMT_DEPTH;
+      rn_line_now[n] = (held == 32'd0) && !rn_half_r[n];
     end
   end
 
@@ -170,11 +197,19 @@ module kh_mem_drain
 
   logic  [SN_SLOTS-1:0] slot_beat;
 
-  // Each slot's next beat is known before the pick, so the grant selects it
+  // A slot with one beat gone has its half_r flag set. Its second beat needs
+  // room for one beat and any other beat room for the line, so a requester
+  // has at most one line half sent on the port and that line always finishes.
+  logic  [SN_SLOTS-1:0] half_r;
+
+  // Each slot's next beat is known before the pick, so the grant selects it.
+  // The line room is looked up beside the beat room, and the slot's half_r
+  // chooses between them, one mux level ahead of the pick.
   always_comb begin
     for (int s = 0; s < SN_SLOTS; s++) begin
       slot_parked[s] = (parked_r[s] != '0);
-      slot_ready[s]  = slot_parked[s] && (i_slot_to_buf[s] || rn_room[i_slot_rn[s]]);
+      slot_ready[s]  = slot_parked[s]
+                    && (i_slot_to_buf[s] || (half_r[s] ? rn_room[i_slot_rn[s]] : rn_line[i_slot_rn[s]]));
       slot_beat[s]   = parked_r[s][first_id_r[s]] ? first_id_r[s] : ~first_id_r[s];
     end
   end
@@ -246,17 +281,20 @@ module kh_mem_drain
   // Fields of the granted slot, selected by the one-hot grant
   logic            drain_to_buf;
   logic [RN_W-1:0] drain_rn;
+  logic            drain_half;
 
   always_comb begin
     drain_beat   = '0;
     drain_last   = 1'b0;
     drain_to_buf = 1'b0;
     drain_rn     = '0;
+    drain_half   = 1'b0;
     for (int s = 0; s < SN_SLOTS; s++) begin
       drain_beat   = drain_beat | (drain_gnt[s] & slot_beat[s]);
       drain_last   = drain_last | (drain_gnt[s] & i_slot_complete[s] & !parked_r[s][~slot_beat[s]]);
       drain_to_buf = drain_to_buf | (drain_gnt[s] & i_slot_to_buf[s]);
       drain_rn     = drain_rn | ({RN_W{drain_gnt[s]}} & i_slot_rn[s]);
+      drain_half   = drain_half | (drain_gnt[s] & half_r[s]);
     end
   end
 
@@ -272,9 +310,11 @@ module kh_mem_drain
   assign out_free       = out_free_early || i_buf_wr_ready;
   assign drain_load     = drain_valid_r && out_free;
 
-  // A beat passes straight through only behind every parked beat of its slot
+  // A beat passes straight through only behind every parked beat of its
+  // slot, and with nothing parked a slot without a beat gone takes a first
   assign cut_want = i_dat_deliver && !drain_want && !drain_valid_r && !slot_parked[dat_slot]
-                 && (dat_to_buf || rn_room_now[i_slot_rn[dat_slot]]);
+                 && (dat_to_buf || (half_r[dat_slot] ? rn_room_now[i_slot_rn[dat_slot]]
+                                                     : rn_line_now[i_slot_rn[dat_slot]]));
   assign cut      = cut_want && out_free;
 
   // Beats picked or passed through for each RN port in this cycle
@@ -289,6 +329,89 @@ module kh_mem_drain
     end
   end
   assign park = i_dat_deliver && !cut;
+
+  // ---------------------------------------------------------------------------
+  // Half-sent lines
+  // ---------------------------------------------------------------------------
+
+  // A slot's beats leave one at a time, by the drain or straight through, so
+  // half_r toggles on each. Every slot ends with both beats gone or none.
+  logic [SN_SLOTS-1:0] slot_leave;
+  logic                leave;
+  logic                leave_half;
+  logic [    RN_W-1:0] leave_rn;
+
+  always_comb begin
+    for (int s = 0; s < SN_SLOTS; s++) begin
+      slot_leave[s] = (drain_pick && drain_gnt[s]) || (cut && (dat_slot == slot_t'(s)));
+    end
+  end
+
+  assign leave      = (drain_pick && !drain_to_buf) || (cut && !dat_to_buf);
+  assign leave_half = drain_pick ? drain_half : half_r[dat_slot];
+  assign leave_rn   = drain_pick ? drain_rn : i_slot_rn[dat_slot];
+
+  always_ff @(posedge i_gclk) begin
+    if (!i_rst_n) begin
+      half_r    <= '0;
+      rn_half_r <= '0;
+    end else begin
+      half_r <= half_r ^ slot_leave;
+      for (int n = 0; n < NUM_RN; n++) begin
+        if (leave && (leave_rn == RN_W'(n))) rn_half_r[n] <= !leave_half;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Starved requesters
+  // ---------------------------------------------------------------------------
+
+  // A requester starves while it has a first beat parked and no room for a
+  // line. Its count saturates, and a line of a saturated requester with both
+  // beats parked is stuck. A stuck slot is never ready, because both read the
+  // same registered line room.
+  localparam int STARVE_W = $clog2(SN_STARVE_CYCLES + 1);
+
+  logic [  NUM_RN-1:0]               rn_first_parked;
+  logic [  NUM_RN-1:0][STARVE_W-1:0] starve_r;
+  logic [  NUM_RN-1:0][STARVE_W-1:0] starve_nxt;
+  logic [ 2**RN_W-1:0]               rn_starved;
+
+  always_comb begin
+    rn_first_parked = '0;
+    for (int s = 0; s < SN_SLOTS; s++) begin
+      for (int n = 0; n < NUM_RN; n++) begin
+        if (slot_parked[s] && !half_r[s] && !i_slot_to_buf[s] && (i_slot_rn[s] == RN_W'(n))) begin
+          rn_first_parked[n] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    rn_starved = '0;
+    for (int n = 0; n < NUM_RN; n++) begin
+      if (!rn_first_parked[n] || rn_line_r[n]) starve_nxt[n] = '0;
+      else if (starve_r[n] == STARVE_W'(SN_STARVE_CYCLES)) starve_nxt[n] = starve_r[n];
+      else starve_nxt[n] = starve_r[n] + 1'b1;
+      rn_starved[n] = (starve_r[n] == STARVE_W'(SN_STARVE_CYCLES));
+    end
+  end
+
+  assign starve_any = (starve_r != '0);
+
+  always_ff @(posedge room_gclk) begin
+    if (!i_rst_n) starve_r <= '0;
+    else starve_r <= starve_nxt;
+  end
+
+  always_comb begin
+    for (int s = 0; s < SN_SLOTS; s++) begin
+      o_slot_stuck[s] = (parked_r[s] == '1) && !i_slot_to_buf[s]
+                     && rn_starved[i_slot_rn[s]] && !rn_line[i_slot_rn[s]];
+    end
+  end
 
   // Parking RAM gates: a read needs a parked beat and a write a delivered one
   logic park_rclk_en;
@@ -318,6 +441,7 @@ module kh_mem_drain
       if (park) parked_r[dat_slot][dat.data_id] <= 1'b1;
       for (int s = 0; s < SN_SLOTS; s++) begin
         if (drain_pick && drain_gnt[s]) parked_r[s][slot_beat[s]] <= 1'b0;
+        if (i_slot_flush[s]) parked_r[s] <= '0;
       end
     end
   end
@@ -490,6 +614,49 @@ module kh_mem_drain
     (((drain_masked != '0) ? (drain_masked & ~below_any(drain_masked))
                            : (slot_ready & ~below_any(slot_ready))) == drain_gnt))
   else $error("drain grant differs from the round-robin pick");
+  // Whole lines: one half-sent line per requester, whose other beat always
+  // has room, and a first beat only with room for the line
+  logic [NUM_RN-1:0] half_count_ok;
+
+  always_comb begin
+    for (int n = 0; n < NUM_RN; n++) begin
+      int count;
+      count = 0;
+      for (int s = 0; s < SN_SLOTS; s++) begin
+        if (half_r[s] && !i_slot_to_buf[s] && (i_slot_rn[s] == RN_W'(n))) count++;
+      end
+      half_count_ok[n] = (count <= 1) && ((count == 1) == rn_half_r[n]);
+    end
+  end
+
+  a_one_half_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) half_count_ok == '1)
+  else $error("a requester has more than one line half sent on this port");
+  a_half_line_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (rn_half_r & ~rn_room_r) == '0);
+  a_second_beat_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_dat_deliver && half_r[dat_slot] && !dat_to_buf |-> rn_room_now[i_slot_rn[dat_slot]])
+  else $error("second beat of a half-sent line found no room");
+  a_first_beat_line_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    leave && !leave_half |-> (drain_pick ? rn_line[leave_rn] : rn_line_now[leave_rn]));
+  a_slot_leave_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(slot_leave));
+
+  // Stuck slots and their flush
+  a_stuck_not_picked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (drain_gnt & o_slot_stuck) == '0)
+  else $error("drain picked a stuck slot");
+  a_flush_stuck :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $onehot0(i_slot_flush) && ((i_slot_flush & ~o_slot_stuck) == '0))
+  else $error("flush of a slot that is not stuck");
+  a_flush_no_park :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    park |-> !i_slot_flush[dat_slot]);
+
   a_drain_one_stage :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(drain_load && cut));
   a_out_source :
@@ -514,8 +681,13 @@ module kh_mem_drain
   else $error("memory port outgoing beat changes with its clock enable low");
   a_cg_hold_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (rn_room_nxt != rn_room_r) |-> room_cg_en)
+    (rn_room_nxt != rn_room_r) || (rn_line_nxt != rn_line_r) || (starve_nxt != starve_r)
+    |-> room_cg_en)
   else $error("memory port requester room changes with its clock enable low");
+  a_cg_hold_half :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (slot_leave != '0) || leave || (i_slot_flush != '0) |-> i_cg_en)
+  else $error("memory port half-sent lines or parked rows change with its clock enable low");
 `endif
 
 endmodule

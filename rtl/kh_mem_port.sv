@@ -22,6 +22,12 @@ module kh_mem_port
     input  kh_mem_dec_t i_dec,
     output logic        o_dec_hit,
 
+    // A request waits for a slot of this port
+    input  logic        i_slot_wanted,
+
+    // Requesters with a far atomic that returns data in a slot
+    output logic [NUM_RN-1:0] o_amo_rn,
+
     // Events to the tracker
     output logic        o_rd_evt_valid,
     output kh_mem_evt_t o_rd_evt,
@@ -311,6 +317,8 @@ module kh_mem_port
   kh_resp_t                              out_resp;
   kh_resp_err_e                          out_snp_err;
   logic                                  out_amo;
+  logic                 [SN_SLOTS-1:0]   slot_stuck;
+  logic                 [SN_SLOTS-1:0]   slot_flush;
   logic                                  drain_busy;
   logic                                  rd_done;
   kh_ctx_t                               rd_done_ctx;
@@ -345,6 +353,8 @@ module kh_mem_port
       .i_out_amo      (out_amo),
       .o_out_last_load(out_last_load),
       .o_slot_parked  (slot_parked),
+      .o_slot_stuck   (slot_stuck),
+      .i_slot_flush   (slot_flush),
       .o_done         (rd_done),
       .o_done_ctx     (rd_done_ctx),
       .o_done_amo     (rd_done_amo),
@@ -364,6 +374,37 @@ module kh_mem_port
   assign out_resp    = resp_r[out_slot];
   assign out_snp_err = snp_err_r[out_slot];
   assign out_amo     = amo_r[out_slot];
+
+  // ---------------------------------------------------------------------------
+  // Reclaim
+  // ---------------------------------------------------------------------------
+
+  // While a request waits for a slot here, the lowest stuck read of a
+  // confirmed flow gives its slot up. Its line is dropped and RD_DROPPED
+  // sends the flow to read it again. A write or far atomic is never taken,
+  // because the SN-F has already acted on it. The next reclaim waits until
+  // the slot has retired, so one waiting request frees one slot.
+  logic  [SN_SLOTS-1:0] reclaim_ok;
+  logic                 reclaim;
+  slot_t                reclaim_slot;
+  logic                 reclaim_valid_r;
+  slot_t                reclaim_slot_r;
+  logic                 reclaim_retired;
+
+  always_comb begin
+    for (int s = 0; s < SN_SLOTS; s++) begin
+      reclaim_ok[s] = slot_stuck[s] && busy_r[s] && !write_r[s] && decided_r[s]
+                   && (action_r[s] == DEC_CONFIRM) && !dropped_r[s];
+    end
+  end
+
+  assign reclaim      = i_slot_wanted && !reclaim_valid_r && (reclaim_ok != '0);
+  assign reclaim_slot = lowest_index(reclaim_ok);
+
+  always_comb begin
+    slot_flush = '0;
+    if (reclaim) slot_flush[reclaim_slot] = 1'b1;
+  end
 
   // ---------------------------------------------------------------------------
   // Write responses
@@ -471,6 +512,22 @@ module kh_mem_port
   logic [SN_SLOTS-1:0] busy_nxt;
   logic                read_done;
 
+  assign reclaim_retired = reclaim_valid_r && retire[reclaim_slot_r];
+
+  always_ff @(posedge gclk) begin
+    if (!i_rst_n) begin
+      reclaim_valid_r <= 1'b0;
+    end else if (reclaim) begin
+      reclaim_valid_r <= 1'b1;
+    end else if (reclaim_retired) begin
+      reclaim_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge gclk) begin
+    if (reclaim) reclaim_slot_r <= reclaim_slot;
+  end
+
   always_comb begin
     busy_base = busy_r & ~retire;
     if (alloc) busy_base[alloc_slot] = 1'b1;
@@ -534,6 +591,10 @@ module kh_mem_port
 
       // Read beats
       if (dat_drop_first) dropped_r[dat_slot] <= 1'b1;
+      if (reclaim) begin
+        dropped_r[reclaim_slot]  <= 1'b1;
+        drop_evt_r[reclaim_slot] <= 1'b1;
+      end
       for (int s = 0; s < SN_SLOTS; s++) begin
         if (out_last_load && out_write_last[s]) have_comp_r[s] <= 1'b1;
       end
@@ -606,6 +667,16 @@ module kh_mem_port
       dbid_r[rsp_slot] <= rsp.dbid;
       if (amo_data_r[rsp_slot]) begin
         snp_err_r[rsp_slot] <= kh_worst_err(snp_err_r[rsp_slot], rsp.resp_err);
+      end
+    end
+  end
+
+  // Far data atomics by requester
+  always_comb begin
+    o_amo_rn = '0;
+    for (int s = 0; s < SN_SLOTS; s++) begin
+      for (int n = 0; n < NUM_RN; n++) begin
+        if (busy_r[s] && amo_data_r[s] && (rn_port_r[s] == RN_W'(n))) o_amo_rn[n] = 1'b1;
       end
     end
   end
@@ -790,7 +861,25 @@ module kh_mem_port
   logic slot_write;
   assign slot_write = alloc || (retire != '0) || queue_pop || head_removed || (dec_hit != '0)
                    || drop_emit || dat_drop_first || out_last_load
-                   || rsp_comp || rsp_dbid || buf_rd_load || (sent_hit != '0);
+                   || rsp_comp || rsp_dbid || buf_rd_load || (sent_hit != '0) || reclaim;
+
+  // Reclaim: one in flight, of a dropped read that has not yet retired
+  a_reclaim_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) reclaim |-> !reclaim_valid_r)
+  else $error("second reclaim while one is in flight");
+  a_reclaim_in_flight :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    reclaim_valid_r |-> busy_r[reclaim_slot_r] && !write_r[reclaim_slot_r]
+                        && dropped_r[reclaim_slot_r] && !slot_parked[reclaim_slot_r]);
+  a_reclaim_flushes_stuck :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (slot_flush & ~slot_stuck) == '0 && $onehot0(slot_flush));
+  a_reclaim_one_dropped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    reclaim |=> drop_evt_r[$past(reclaim_slot)] && dropped_r[$past(reclaim_slot)]);
+  a_cg_hold_reclaim :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) reclaim || reclaim_retired |-> o_cg_en)
+  else $error("memory port reclaim state changes with its clock enable low");
 
   a_wr_room_nxt :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wr_room_nxt == !(&busy_nxt));
