@@ -484,6 +484,22 @@ module tb_mem;
     end
   end
 
+  // Far data atomic flags, sampled every cycle
+  typedef struct {
+    logic [NUM_RN-1:0] flags;
+    int                cycle;
+  } amo_flag_log_t;
+
+  amo_flag_log_t amo_flag_log [$];
+  int            amo_present [$];
+
+  always @(posedge i_clk) begin
+    if (i_rst_n) begin
+      amo_flag_log.push_back('{amo_busy, cycle});
+      if (wr_valid && wr.atomic) amo_present.push_back(cycle);
+    end
+  end
+
   function automatic int find_evt(input evt_log_t log [$], input int ctx, input kh_mem_evt_e kind);
     foreach (log[i]) if (int'(log[i].evt.ctx) == ctx && log[i].evt.kind == kind) return i;
     return -1;
@@ -585,6 +601,8 @@ module tb_mem;
     wr_evt_log.delete();
     amo_rd_accept.delete();
     amo_data_log.delete();
+    amo_flag_log.delete();
+    amo_present.delete();
     gnt_log.delete();
     free_log.delete();
     take_log.delete();
@@ -1851,6 +1869,252 @@ module tb_mem;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Whole lines and reclaim
+  // ---------------------------------------------------------------------------
+
+  // Lines in a requester's log leave whole: the two beats of each line are
+  // next to each other, each line arrives once, with its own data
+  task automatic check_whole_lines(input int rn, input int first_txn, input int count,
+                                   input int line_base);
+    int seen [int];
+    check(rn_log[rn].size() == BEATS * count,
+          $sformatf("%0d beats of %0d reached requester %0d", rn_log[rn].size(), BEATS * count, rn));
+    for (int i = 0; i + 1 < rn_log[rn].size(); i += 2) begin
+      kh_dat_flit_t a;
+      kh_dat_flit_t b;
+      int           k;
+      a = rn_log[rn][i].flit;
+      b = rn_log[rn][i+1].flit;
+      k = int'(a.txn_id) - first_txn;
+      check(a.txn_id == b.txn_id && a.data_id != b.data_id,
+            $sformatf("beats %0d and %0d of requester %0d are not one line", i, i + 1, rn));
+      check(k >= 0 && k < count && !seen.exists(k), $sformatf("line with TxnID %0d", a.txn_id));
+      seen[k] = 1;
+      check(a.data == pattern(int'(line_on_port0(line_base + k)), int'(a.data_id))
+            && b.data == pattern(int'(line_on_port0(line_base + k)), int'(b.data_id)),
+            $sformatf("data of line %0d", k));
+    end
+  endtask
+
+  // The first beat of a line waits for room for both beats, so with one beat
+  // in the FIFO a parked line stays whole in its rows
+  task automatic case_whole_lines();
+    begin_test("whole_lines");
+    drain_on[3] = 1'b0;
+    issue_rd(1, line_on_port0(60), 3, 0);
+    repeat (SN_LAT + 8) @(negedge i_clk);
+    check(egress_q[0][3].size() == BEATS, "first line not in the requester's FIFO");
+    issue_rd(2, line_on_port0(61), 3, 1);
+    issue_rd(3, line_on_port0(62), 3, 2);
+    repeat (SN_LAT + 8) @(negedge i_clk);
+    check(egress_q[0][3].size() == BEATS, "beat sent to a full FIFO");
+
+    // One beat taken: room for a beat, not for a line
+    drain_on[3] = 1'b1;
+    @(negedge i_clk);
+    drain_on[3] = 1'b0;
+    repeat (12) @(negedge i_clk);
+    check(rn_log[3].size() == 1, $sformatf("%0d beats taken in one cycle", rn_log[3].size()));
+    check(egress_q[0][3].size() == 1,
+          $sformatf("%0d beats in the FIFO, a first beat left with room for one", egress_q[0][3].size()));
+    check(u_mem.g_port[0].u_port.slot_parked != '0, "no line parked");
+
+    // The FIFO empties and the next line enters it whole
+    drain_on[3] = 1'b1;
+    @(negedge i_clk);
+    drain_on[3] = 1'b0;
+    repeat (12) @(negedge i_clk);
+    check(egress_q[0][3].size() == BEATS, $sformatf("%0d beats in an empty FIFO's next line",
+                                                   egress_q[0][3].size()));
+    if (egress_q[0][3].size() == BEATS) begin
+      check(egress_q[0][3][0].txn_id == egress_q[0][3][1].txn_id, "FIFO holds beats of two lines");
+    end
+
+    drain_on[3] = 1'b1;
+    wait_idle(300);
+    check_whole_lines(3, 0, 3, 60);
+    for (int c = 1; c <= 3; c++) begin
+      check(find_evt(rd_evt_log, c, MEM_EVT_RD_DONE) >= 0, $sformatf("no RD_DONE for read %0d", c));
+    end
+    check(egress_overflow == 0, "a beat was sent to a full egress FIFO");
+  endtask
+
+  // A requester that withholds its credits fills every read slot of the port
+  // with parked lines. A read of another requester then waits, the lowest
+  // stuck line is reclaimed, and the read takes its slot at once.
+  task automatic case_starved_reclaim();
+    localparam int PARKED = SN_SLOTS - SN_WR_RESERVE;
+    localparam int WAIT_CTX = PARKED + 1;
+    int       start;
+    int       sent;
+    int       drop;
+    int       drop_ctx;
+    int       drop_slot;
+    int       drops;
+    kh_line_t line;
+
+    begin_test("starved_reclaim");
+    drain_on[8] = 1'b0;
+
+    // The first line fills the FIFO, the next ones fill the read slots
+    for (int k = 0; k <= PARKED; k++) issue_rd(k, line_on_port0(40 + k), 8, 16 + k);
+    repeat (SN_LAT + 8) @(negedge i_clk);
+    check(!u_mem.g_port[0].u_port.o_rd_room, "read slots not full of parked lines");
+    check(rn_log[8].size() == 0 && egress_q[0][8].size() == BEATS, "withheld beats left the FIFO");
+    check(find_evt(rd_evt_log, 1, MEM_EVT_RD_DROPPED) < 0 && rd_evt_log.size() == 1,
+          "line dropped with no request waiting");
+
+    // A read of RN-F 0 waits for a slot
+    line  = line_on_port0(100);
+    start = cycle;
+    issue_rd(WAIT_CTX, line, 0, 3);
+    sent = -1;
+    while (sent < 0 && cycle - start < 200) begin
+      foreach (req_log[0][i]) begin
+        if (req_log[0][i].flit.addr[PA_W-1:LINE_OFS_W] == line) sent = i;
+      end
+      if (sent < 0) @(negedge i_clk);
+    end
+    check(sent >= 0, "waiting read never sent to the SN-F");
+    if (sent >= 0) begin
+      $display("    waiting read sent %0d cycles after it was issued", req_log[0][sent].cycle - start);
+      check(req_log[0][sent].cycle - start <= 8,
+            $sformatf("waiting read sent after %0d cycles", req_log[0][sent].cycle - start));
+    end
+
+    // One line reclaimed, of the withholding requester, in the slot reused
+    drops = 0;
+    drop = -1;
+    foreach (rd_evt_log[i]) begin
+      if (rd_evt_log[i].evt.kind == MEM_EVT_RD_DROPPED) begin
+        drops++;
+        drop = i;
+      end
+    end
+    check(drops == 1, $sformatf("%0d lines reclaimed for one waiting read", drops));
+    drop_ctx = (drop >= 0) ? int'(rd_evt_log[drop].evt.ctx) : -1;
+    check(drop_ctx >= 1 && drop_ctx <= PARKED, $sformatf("RD_DROPPED for context %0d", drop_ctx));
+    drop_slot = -1;
+    if (drop_ctx >= 1) begin
+      foreach (req_log[0][i]) begin
+        if (req_log[0][i].flit.addr[PA_W-1:LINE_OFS_W] == line_on_port0(40 + drop_ctx)) begin
+          drop_slot = int'(req_log[0][i].flit.txn_id);
+        end
+      end
+    end
+    if (sent >= 0) begin
+      check(drop_slot >= 0 && int'(req_log[0][sent].flit.txn_id) == drop_slot,
+            $sformatf("waiting read took slot %0d, reclaimed slot %0d",
+                      req_log[0][sent].flit.txn_id, drop_slot));
+    end
+    repeat (SN_LAT + 8) @(negedge i_clk);
+    check(rn_log[0].size() == BEATS && find_evt(rd_evt_log, WAIT_CTX, MEM_EVT_RD_DONE) >= 0,
+          "waiting read not delivered");
+    check(dat_stall[0] == 0, "SN-F data stalled");
+
+    // The flow reads the dropped line again, and the requester takes
+    // every line once
+    if (drop_ctx >= 1) issue_rd(drop_ctx, line_on_port0(40 + drop_ctx), 8, 16 + drop_ctx);
+    repeat (SN_LAT + 8) @(negedge i_clk);
+    drain_on[8] = 1'b1;
+    wait_idle(600);
+    check_whole_lines(8, 16, PARKED + 1, 40);
+    for (int k = 0; k <= PARKED; k++) begin
+      check(find_evt(rd_evt_log, k, MEM_EVT_RD_DONE) >= 0, $sformatf("no RD_DONE for read %0d", k));
+    end
+    check(egress_overflow == 0, "a beat was sent to a full egress FIFO");
+    check(!mem_busy, "memory requester still busy");
+  endtask
+
+  // Far data atomic flags: up from the cycle after the request is presented
+  // until its AMO_DATA event, its CompData leaving as a whole line behind a
+  // read beat in the FIFO. An AtomicStore raises no flag.
+  task automatic case_amo_busy();
+    kh_mem_wr_t req;
+    int         present;
+    int         evt;
+    int         first_high;
+    int         last_high;
+    bit         gap;
+    bit         other;
+
+    begin_test("amo_busy");
+    drain_on[1] = 1'b0;
+    issue_rd(3, line_on_port0(70), 1, 2);
+    repeat (SN_LAT + 8) @(negedge i_clk);
+    drain_on[1] = 1'b1;
+    @(negedge i_clk);
+    drain_on[1] = 1'b0;
+
+    alloc_bufs(9, 3);
+    for (int b = 0; b < BEATS; b++) rn_data(1, 9, DAT_NCB_WR_DATA, b, pattern(900, b), '1, '0);
+    req        = '0;
+    req.ctx    = 9;
+    req.line   = line_on_port0(71);
+    req.sel    = BUF_SEL_TXN;
+    req.atomic = 1'b1;
+    req.opcode = REQ_ATOMIC_LOAD;
+    req.amo_op = AMO_ADD;
+    req.size   = 3'd3;
+    req.port   = 1;
+    req.txn_id = 8'h31;
+    check(amo_busy == '0, "flag up before the atomic");
+    issue_wr(req);
+    repeat (SN_LAT + 20) @(negedge i_clk);
+    check(egress_q[0][1].size() == 1, "CompData left with room for one beat");
+    check(amo_busy == NUM_RN'(1) << 1, $sformatf("flags %h while the CompData is parked", amo_busy));
+    drain_on[1] = 1'b1;
+    wait_idle(300);
+    repeat (4) @(negedge i_clk);
+
+    check(rn_log[1].size() == 2 * BEATS, $sformatf("%0d beats to RN-F 1", rn_log[1].size()));
+    if (rn_log[1].size() == 2 * BEATS) begin
+      check(rn_log[1][0].flit.txn_id == 8'd2 && rn_log[1][1].flit.txn_id == 8'd2
+            && rn_log[1][2].flit.txn_id == 8'h31 && rn_log[1][3].flit.txn_id == 8'h31,
+            "read line and CompData not each whole, in FIFO order");
+    end
+    present = (amo_present.size() != 0) ? amo_present[0] : -1;
+    evt = find_evt(rd_evt_log, 9, MEM_EVT_AMO_DATA);
+    check(present >= 0 && evt >= 0, "atomic not presented or no AMO_DATA");
+    first_high = -1;
+    last_high = -1;
+    gap = 1'b0;
+    other = 1'b0;
+    foreach (amo_flag_log[i]) begin
+      if (amo_flag_log[i].flags[1]) begin
+        if (first_high < 0) first_high = amo_flag_log[i].cycle;
+        else if (amo_flag_log[i].cycle != last_high + 1) gap = 1'b1;
+        last_high = amo_flag_log[i].cycle;
+      end
+      if ((amo_flag_log[i].flags & ~(NUM_RN'(1) << 1)) != '0) other = 1'b1;
+    end
+    if (present >= 0 && evt >= 0) begin
+      $display("    presented %0d, flag %0d to %0d, AMO_DATA %0d", present, first_high, last_high,
+               rd_evt_log[evt].cycle);
+      check(first_high == present + 1, $sformatf("flag rose at %0d for an atomic presented at %0d",
+                                                 first_high, present));
+      check(!gap, "flag fell while the atomic was held");
+      check(last_high >= rd_evt_log[evt].cycle - 1 && last_high <= rd_evt_log[evt].cycle + 1,
+            $sformatf("flag fell after %0d for AMO_DATA at %0d", last_high, rd_evt_log[evt].cycle));
+    end
+    check(!other, "flag of another requester");
+
+    // AtomicStore: no data returns, no flag
+    alloc_bufs(11, 3);
+    for (int b = 0; b < BEATS; b++) rn_data(2, 11, DAT_NCB_WR_DATA, b, pattern(1100, b), '1, '0);
+    req.ctx    = 11;
+    req.line   = line_on_port0(72);
+    req.opcode = REQ_ATOMIC_STORE;
+    req.port   = 2;
+    amo_flag_log.delete();
+    issue_wr(req);
+    wait_idle(300);
+    check(find_evt(wr_evt_log, 11, MEM_EVT_WR_COMP) >= 0, "no WR_COMP for the AtomicStore");
+    foreach (amo_flag_log[i]) other = other || (amo_flag_log[i].flags != '0);
+    check(!other, "flag raised for an AtomicStore");
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Run
   // ---------------------------------------------------------------------------
 
@@ -1875,6 +2139,9 @@ module tb_mem;
         case_clean_snoop_as_data();
         case_decision_overtakes();
         case_single_read_idle();
+        case_whole_lines();
+        case_starved_reclaim();
+        case_amo_busy();
         case_random(150);
         begin_test("");
       end
