@@ -1103,9 +1103,29 @@ output is fed from the parking RAM alone, one beat a cycle with the slots
 taken round-robin, and new beats park behind it, so a backlog drains at the
 full rate of the port. A
 requester that withholds its DAT credits therefore keeps only its own beats
-parked, and the SN-F port and the reads of every other requester go on at
-their unloaded pace. The cost is the parking RAM of each port and a second
-and third egress FIFO per RN port.
+parked, and the SN-F port goes on at its unloaded pace. The cost is the
+parking RAM of each port and a second and third egress FIFO per RN port.
+
+Lines leave for a requester whole. The first beat of a slot to leave, from
+the drain or straight through, needs room for both beats in its FIFO (the
+count and the beats held in the output and drain stages are zero) and no
+other line of that requester half sent on the port. The second beat needs
+room for one beat only, and always finds it, so a requester has at most one
+half-sent line per port and that line never waits for credits. The rule
+covers a far atomic's CompData as well.
+
+Parked lines still hold their read slots. Each RN port of an SN-F port
+counts the cycles in which it has a first beat parked and no room for a
+line, up to ``SN_STARVE_CYCLES`` (16). When the count is full, a slot of
+that requester with both beats parked is stuck. While a request in kh_mem's
+read or write register waits for room at the port, the port reclaims its
+lowest stuck slot that holds a confirmed read: the parked beats are
+cleared, the slot is marked dropped and ``MEM_EVT_RD_DROPPED`` frees it, so
+the flow reads the line again (interface section 6.1). A write or far
+atomic is never reclaimed, because the SN-F has already acted on it. A port
+has one reclaim in flight at a time, from the flush until the slot retires.
+The slot is free three cycles after the flush, and a waiting read is
+presented to the SN-F in that cycle.
 
 The line buffers' write ready comes late, through the source arbiter of the
 line buffers and the heads of the link's data receive buffers. It decides
@@ -1124,7 +1144,11 @@ The room of each RN port for direct data is registered from the FIFO count
 and the beats held in the output and drain stages, which are summed and
 compared for both outcomes of the cycle's pick. A beat picked or passed
 through for the port in that cycle, which comes last through the drain
-arbiter, selects between the two compares.
+arbiter, selects between the two compares. The room for a line is a second
+register, cleared by any beat picked for the port. Both rooms are looked up
+by the slot's RN port side by side, and the slot's half-sent flag selects
+between them, one mux level ahead of the pick. A stuck slot reads the same
+registered line room, so it is never picked in the cycle it is flushed.
 
 The drain arbiter is round-robin over the 32 slots and is written in
 kh_mem_drain itself. Its pick is formed in groups of eight: the lowest group
@@ -1145,7 +1169,11 @@ path to the requester as CompData I, with the worse of its own RespErr and
 that of the DBIDResp, and raises ``MEM_EVT_AMO_DATA`` once its second beat
 has been sent. The Comp of an AtomicStore raises
 ``MEM_EVT_WR_COMP``. The slot is freed once the TxnData has left and the
-Comp or both CompData beats have arrived.
+Comp or both CompData beats have arrived. ``o_amo_busy`` flags each
+requester with an atomic that returns data on the tracker's write register,
+in kh_mem's write register or in a slot. The flag is registered, a cycle
+late, and the tracker holds a requester's next data atomic for a cycle
+after it picks one, so a requester has at most one outstanding.
 
 **kh_dbuf.** 32 lines of 64 bytes are held in a 1R1W RAM of 64 rows of 256
 bits, with byte masks and poison in flops. Each buffer records its owner
