@@ -213,6 +213,8 @@ module kh_pocq_issue
 
   logic [NUM_TRK-1:0] rd_arb_gnt;
   logic [  TRK_W-1:0] rd_idx;
+  logic [NUM_TRK-1:0] rd_ok;
+  logic [NUM_CTX-1:0] wr_ok;
   logic [NUM_TRK-1:0] dec_arb_gnt;
   logic [NUM_CTX-1:0] wr_arb_gnt;
   logic               dec_any;
@@ -222,12 +224,60 @@ module kh_pocq_issue
   kh_mem_wr_t         wr_r;
   kh_mem_wr_t         wr_pick;
 
+  // A decided read waits while its requester has no DAT room, and a far
+  // atomic that returns data waits while its requester already has one
+  // between this arbiter and the SN-F. Each mask selects a registered
+  // per-port flag by the entry's own port and mode, which are registers
+  // too, so it settles early and adds one AND gate ahead of the arbiter.
+  logic [ 2**RN_W-1:0] dat_room;
+  logic [ 2**RN_W-1:0] amo_free;
+  logic [  NUM_RN-1:0] amo_pick_r;
+  logic [  NUM_RN-1:0] amo_pick_nxt;
+  logic [ NUM_TRK-1:0] rd_held_r;
+  logic [ NUM_TRK-1:0] rd_held_nxt;
+  logic [ NUM_CTX-1:0] wr_amo_data;
+
+  // Port numbers past the last RN repeat ports 8 to 11, as for the sends
+  always_comb begin
+    dat_room = {i_dat_room[NUM_RN-1-:(2**RN_W-NUM_RN)], i_dat_room};
+    amo_free = {~(i_amo_busy[NUM_RN-1-:(2**RN_W-NUM_RN)] | amo_pick_r[NUM_RN-1-:(2**RN_W-NUM_RN)]),
+                ~(i_amo_busy | amo_pick_r)};
+  end
+
+  // A read held at the arbiter's output keeps its request
+  always_comb begin
+    for (int i = 0; i < NUM_TRK; i++) begin
+      rd_ok[i] = i_rd_req[i] &&
+                 ((i_rd_pay[i].mode != RD_DMT) || dat_room[i_rd_pay[i].port] || rd_held_r[i]);
+    end
+    for (int c = 0; c < NUM_CTX; c++) begin
+      wr_amo_data[c] = i_wr_pay[c].atomic && (i_wr_pay[c].opcode != REQ_ATOMIC_STORE);
+      wr_ok[c]       = i_wr_req[c] && (!wr_amo_data[c] || amo_free[i_wr_pay[c].port]);
+    end
+  end
+
+  // The memory requester's busy flag covers a pick from the second cycle
+  // after it, so the pick itself stands in for it in the first
+  assign rd_held_nxt  = (o_mem_rd_valid && !i_mem_rd_ready) ? rd_arb_gnt : '0;
+  assign amo_pick_nxt = (wr_any && wr_pick.atomic && (wr_pick.opcode != REQ_ATOMIC_STORE)) ?
+                        (NUM_RN'(1) << wr_pick.port) : '0;
+
+  always_ff @(posedge gclk) begin
+    if (!i_rst_n) begin
+      rd_held_r  <= '0;
+      amo_pick_r <= '0;
+    end else begin
+      rd_held_r  <= rd_held_nxt;
+      amo_pick_r <= amo_pick_nxt;
+    end
+  end
+
   kh_pocq_arb #(
       .N(NUM_TRK)
   ) u_rd_arb (
       .i_clk    (gclk),
       .i_rst_n  (i_rst_n),
-      .i_req    (i_rd_req),
+      .i_req    (rd_ok),
       .i_first  ('0),
       .i_ready  (i_mem_rd_ready),
       .o_valid  (o_mem_rd_valid),
@@ -298,8 +348,8 @@ module kh_pocq_issue
   kh_mem_wr_t [PICK_GROUPS-1:0] wr_group_pay;
 
   assign wr_load     = !wr_valid_r || i_mem_wr_ready;
-  assign wr_any      = wr_load && (i_wr_req != '0);
-  assign wr_arb_pick = rr_pick(PICK_SLOTS'(i_wr_req), PICK_SLOTS'(wr_mask_r));
+  assign wr_any      = wr_load && (wr_ok != '0);
+  assign wr_arb_pick = rr_pick(PICK_SLOTS'(wr_ok), PICK_SLOTS'(wr_mask_r));
 
   always_comb begin
     wr_pick = '0;
@@ -324,7 +374,7 @@ module kh_pocq_issue
       wr_mask_r  <= '1;
     end else if (wr_load) begin
       wr_valid_r <= wr_any;
-      if (i_wr_req != '0) wr_mask_r <= wr_arb_pick.above[NUM_CTX-1:0];
+      if (wr_ok != '0) wr_mask_r <= wr_arb_pick.above[NUM_CTX-1:0];
     end
   end
 
@@ -586,7 +636,7 @@ module kh_pocq_issue
   ) u_wr_ref (
       .i_clk    (gclk),
       .i_rst_n  (i_rst_n),
-      .i_req    (wr_load ? i_wr_req : '0),
+      .i_req    (wr_load ? wr_ok : '0),
       .i_first  ('0),
       .i_ready  (1'b1),
       .o_valid  (wr_ref_valid),
@@ -718,6 +768,50 @@ module kh_pocq_issue
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (dec_valid_r || wr_valid_r || send_valid_r) |-> i_cg_en)
   else $error("tracker output registers change with their clock enable low");
+  a_cg_hold_mask :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((rd_held_nxt != rd_held_r) || (amo_pick_nxt != amo_pick_r)) |-> i_cg_en)
+  else $error("issue mask registers change with their clock enable low");
+
+  // Issue masks
+  a_rd_dmt_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_mem_rd_valid && (o_mem_rd.mode == RD_DMT)) |->
+      (i_dat_room[o_mem_rd.port] || ((rd_held_r & rd_arb_gnt) != '0)))
+  else $error("decided read offered without its requester's DAT room");
+  a_rd_held_match :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rd_held_r == (u_rd_arb.hold_r ? u_rd_arb.hold_gnt_r : '0));
+
+  // Far atomics that return data, per requester, counted from the pick until
+  // the memory requester's busy flag falls
+  logic [NUM_RN-1:0][1:0] amo_count_r;
+  logic [NUM_RN-1:0]      amo_busy_q;
+  logic [NUM_RN-1:0]      amo_busy_fall;
+
+  assign amo_busy_fall = amo_busy_q & ~i_amo_busy;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      amo_count_r <= '0;
+      amo_busy_q  <= '0;
+    end else begin
+      amo_busy_q <= i_amo_busy;
+      for (int p = 0; p < NUM_RN; p++) begin
+        amo_count_r[p] <= amo_count_r[p] + 2'(amo_pick_nxt[p]) - 2'(amo_busy_fall[p]);
+      end
+    end
+  end
+
+  for (genvar p = 0; p < NUM_RN; p++) begin : g_amo_assert
+    a_amo_one_per_requester :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) amo_count_r[p] <= 2'd1)
+    else $error("two far atomics that return data of requester %0d are past the arbiter", p);
+    a_amo_busy_counted :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      amo_busy_fall[p] |-> (amo_count_r[p] != '0))
+    else $error("busy flag of requester %0d fell with no far atomic picked", p);
+  end
 `endif
 
 endmodule
