@@ -145,7 +145,9 @@ module kh_pocq_direct
   // becomes the waiter. While it waits, only it and the reserve users are
   // offered, so the buffers freed meanwhile stay for it. Only entries
   // allocate without the reserve. A send waiter that loses its credit room
-  // gives up its place, because it could not be offered.
+  // gives up its place, because it could not be offered. The reserve users
+  // are offered only while they hold fewer than DBUF_RESERVE buffers, so a
+  // stream of CopyBacks cannot take the buffers freed for the waiter.
   localparam int WAIT_GROUP  = 16;
   localparam int WAIT_COPIES = (NUM_CTX + WAIT_GROUP - 1) / WAIT_GROUP;
 
@@ -161,6 +163,13 @@ module kh_pocq_direct
   logic               wait_room_lost;
   logic               wait_release;
   logic               wait_clear;
+
+  logic [     DBUF_W:0] resv_used_r;
+  logic [     DBUF_W:0] resv_used_nxt;
+  logic                 resv_take;
+  logic                 resv_free;
+  logic                 resv_room_nxt;
+  (* keep *) logic [WAIT_COPIES-1:0] resv_room_copy_r;
 
   // While no waiter is set, the context, port and send flag of each offer
   // are loaded, so only the valid flag waits for the refusal. While one is
@@ -206,11 +215,14 @@ module kh_pocq_direct
 
   assign wait_mask = {{(NUM_CTX - NUM_TRK) {1'b0}}, wait_ctx_r};
 
+  // The waiter never uses the reserve, so a reserve user passes the waiter
+  // term only while no waiter is set
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
       buf_req_ok[c] = i_buf_req[c] &&
-                      (ctx_reserve[c] || ((!ctx_send[c] || ctx_room_r[c]) &&
-                                          (!wait_any_copy_r[c/WAIT_GROUP] || wait_mask[c])));
+                      ((ctx_reserve[c] && resv_room_copy_r[c/WAIT_GROUP]) ||
+                       ((!ctx_send[c] || ctx_room_r[c]) &&
+                        (!wait_any_copy_r[c/WAIT_GROUP] || wait_mask[c])));
     end
   end
 
@@ -573,6 +585,29 @@ module kh_pocq_direct
   end
 
   // ---------------------------------------------------------------------------
+  // Reserve users' buffers
+  // ---------------------------------------------------------------------------
+
+  // Buffers held by CopyBacks and back-invalidation writes, each a single
+  // buffer, counted in the cycle of their grant and of their free. The room
+  // flag is exact for the next cycle, so it counts a reserve grant of this
+  // one. It is kept in one copy per group of contexts, as the waiter flag.
+  assign resv_take     = (buf_gnt & ctx_reserve) != '0;
+  assign resv_free     = (free_arb_gnt & ctx_reserve) != '0;
+  assign resv_used_nxt = resv_used_r + (DBUF_W + 1)'(resv_take) - (DBUF_W + 1)'(resv_free);
+  assign resv_room_nxt = int'(resv_used_nxt) < DBUF_RESERVE;
+
+  always_ff @(posedge gclk) begin
+    if (!i_rst_n) begin
+      resv_used_r      <= '0;
+      resv_room_copy_r <= '1;
+    end else begin
+      resv_used_r      <= resv_used_nxt;
+      resv_room_copy_r <= {WAIT_COPIES{resv_room_nxt}};
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Buffer free
   // ---------------------------------------------------------------------------
 
@@ -694,6 +729,7 @@ module kh_pocq_direct
   a_copies_equal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (wait_any_copy_r == {WAIT_COPIES{wait_any_r}}) &&
+    (resv_room_copy_r == {WAIT_COPIES{int'(resv_used_r) < DBUF_RESERVE}}) &&
     (dbuf_first_r == {FIRST_COPIES{dbuf_valid_r}}) && (dbuf_pay_r == dbuf_valid_r) &&
     (dbuf_offer_r == dbuf_valid_r))
   else $error("a copy of the waiter or direct allocation flag differs from its source");
@@ -723,6 +759,37 @@ module kh_pocq_direct
   a_free_matches_pick :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     free_nxt == (o_buf_free_valid ? i_buf_pay[free_idx].count : '0));
+
+  // Reserve users' buffers: a context keeps its reserve flag and count from
+  // its grant to its free, and while a waiter is set the reserve users take
+  // a buffer only while they hold fewer than DBUF_RESERVE
+  logic [NUM_CTX-1:0] held_q;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) held_q <= '0;
+    else held_q <= (held_q | buf_gnt) & ~free_arb_gnt;
+  end
+
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_held_assert
+    a_held_request_kept :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      held_q[c] |-> $stable(i_buf_pay[c].use_reserve) && $stable(i_buf_pay[c].count))
+    else $error("context %0d changed its reserve flag or count while holding buffers", c);
+    a_free_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) free_arb_gnt[c] |-> held_q[c]);
+  end
+
+  a_reserve_single :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_buf_alloc_valid && o_buf_alloc.use_reserve |-> o_buf_alloc.count == 2'd1);
+  a_reserve_waiter :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    wait_any_r && resv_take |-> int'(resv_used_r) < DBUF_RESERVE)
+  else $error("a reserve user took a buffer past its share while a waiter waits");
+  a_reserve_in_use :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) resv_used_r <= buf_used_nxt)
+  else $error("reserve users counted with more buffers than are in use");
+
   a_snp_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_snp_req_valid && !i_snp_req_ready) |=> (o_snp_req_valid && $stable(
@@ -752,6 +819,11 @@ module kh_pocq_direct
     ((i_fwd_pop != '0) || (i_fwd_cancel != '0) || (buf_used_nxt != buf_used_r) ||
      (take_nxt != take_r) || (free_nxt != free_r)) |-> i_cg_en)
   else $error("forward room or buffer count changes with its clock enable low");
+  a_cg_hold_reserve :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((resv_used_nxt != resv_used_r) || (resv_room_copy_r != {WAIT_COPIES{resv_room_nxt}})) |->
+      i_cg_en)
+  else $error("reserve users' count changes with its clock enable low");
 `endif
 
 endmodule
