@@ -71,8 +71,7 @@ module tb_pocq;
   kh_buf_send_t                buf_send;
   logic                        buf_send_ready;
   logic [NUM_RN-1:0]           buf_send_room;
-  logic [NUM_RN-1:0] amo_busy;
-  assign amo_busy = '0;
+  logic [NUM_RN-1:0]           amo_busy;
   kh_rnf_vec_t                 snp_pending;
   logic                        shared_cg_en;
   logic                        dat_evt_valid;
@@ -339,6 +338,11 @@ module tb_pocq;
   int       send_last [NUM_RN];
   int       refused [$];
   bit       spec_open [int];
+  bit       buf_resv [int];
+  int       resv_held;
+  int       amo_mem [NUM_RN];
+  int       amo_port [int];
+  int       amo_data_cyc [int];
 
   // ---------------------------------------------------------------------------
   // Neighbour models
@@ -484,6 +488,12 @@ module tb_pocq;
                 if (ev.mem_kind inside {MEM_EVT_RD_DONE, MEM_EVT_AMO_DATA} && !ev.flag &&
                     ctx_txn.exists(ev.ctx))
                   txns[ctx_txn[ev.ctx]].completions++;
+                // The far atomic leaves the memory requester with its CompData
+                if (ev.mem_kind == MEM_EVT_AMO_DATA && amo_port.exists(ev.ctx)) begin
+                  amo_mem[amo_port[ev.ctx]]--;
+                  amo_port.delete(ev.ctx);
+                  amo_data_cyc[ev.ctx] = cycle + 1;
+                end
               end
             end
             EV_WR_EVT: begin
@@ -717,6 +727,11 @@ module tb_pocq;
           ev.kind     = EV_RD_EVT;
           ev.mem_kind = MEM_EVT_AMO_DATA;
           ev.flag     = 1'b0;
+          check(amo_mem[int'(mem_wr.port)] == 0,
+                $sformatf("second far atomic of port %0d taken by the memory requester",
+                          int'(mem_wr.port)));
+          amo_mem[int'(mem_wr.port)]++;
+          amo_port[c] = int'(mem_wr.port);
         end
         schedule(ev);
       end
@@ -733,6 +748,15 @@ module tb_pocq;
         buf_log.push_back('{cycle, c, buf_alloc.use_reserve, int'(buf_alloc.count), buf_alloc.send,
                             int'(buf_alloc.port)});
         check(!(buf_held.exists(c) && buf_held[c]), "second buffer for one context");
+        // While the first waiter waits, the reserve users hold at most
+        // DBUF_RESERVE buffers
+        if (buf_alloc.use_reserve) begin
+          check(!u_dut.u_direct.wait_any_r || resv_held < DBUF_RESERVE,
+                $sformatf("reserve allocation of context %0d with %0d reserve buffers held past a waiter",
+                          c, resv_held));
+          resv_held++;
+        end
+        buf_resv[c]  = buf_alloc.use_reserve;
         buf_held[c]  = 1'b1;
         buf_count[c] = int'(buf_alloc.count);
         held_bufs += buf_count[c];
@@ -777,6 +801,7 @@ module tb_pocq;
         if (buf_held.exists(c) && buf_held[c]) begin
           held_bufs -= buf_count[c];
           if (buf_send_port[c] >= 0) crd_held[buf_send_port[c]] -= BEATS;
+          if (buf_resv[c]) resv_held--;
         end
         buf_held[c] = 1'b0;
       end
@@ -858,6 +883,13 @@ module tb_pocq;
     // The link's room flag: BEATS credits not held, counting every take up
     // to this cycle
     for (int p = 0; p < NUM_RN; p++) buf_crd_room[p] <= crd_total[p] - crd_held[p] >= BEATS;
+    // The memory requester's busy flag of far atomics that return data,
+    // registered, so it covers the tracker's write register a cycle late
+    for (int p = 0; p < NUM_RN; p++) begin
+      amo_busy[p] <= i_rst_n && ((amo_mem[p] != 0) ||
+                                 (mem_wr_valid && mem_wr.atomic &&
+                                  (mem_wr.opcode != REQ_ATOMIC_STORE) && (int'(mem_wr.port) == p)));
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -939,11 +971,16 @@ module tb_pocq;
     buf_send_port.delete();
     refused.delete();
     spec_open.delete();
+    buf_resv.delete();
+    amo_port.delete();
+    amo_data_cyc.delete();
     held_bufs = 0;
+    resv_held = 0;
     for (int p = 0; p < NUM_RN; p++) begin
       crd_total[p] = CRD_DEFAULT;
       crd_held[p]  = 0;
       send_last[p] = -2;
+      amo_mem[p]   = 0;
     end
     repeat (4) @(posedge i_clk);
     #0.1 i_rst_n = 1'b1;

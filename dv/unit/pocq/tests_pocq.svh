@@ -439,10 +439,10 @@ endtask
 // Victims waiting on their snoops and writes waiting for their data hold the
 // given number of line buffers. Each holder is released by its own line. The
 // writes need no credits and come from every RN-I in turn.
-task automatic hold_buffers(input string name, input int count);
+task automatic hold_buffers(input string name, input int count, input int victims = NUM_VB);
   int held;
   held = 0;
-  for (int v = 0; v < NUM_VB && held < count; v++) begin
+  for (int v = 0; v < victims && held < count; v++) begin
     done_hold[line_of(200 + v)] = 1'b1;
     inject_victim(v, line_of(200 + v), bit_of(6), 1'b1);
     held++;
@@ -740,13 +740,16 @@ function automatic bit waiter_is(input int ctx);
          (u_dut.u_direct.wait_ctx_r == (NUM_TRK)'(1) << ctx);
 endfunction
 
-// Writes and victims hold 26 buffers, which leaves two outside the reserve.
-// An atomic of RN-F 1 is refused and becomes the first waiter. Two writes
-// and a read that follow are never offered, although a buffer is free, and a
-// CopyBack still takes one from the reserve. Two frees let the atomic in
-// ahead of the others, and every request completes.
+// Writes hold 26 buffers, which leaves two outside the reserve, with victims
+// in their place where the tracker has too few entries. An atomic of RN-F 1
+// is refused and becomes the first waiter. Two writes and a read that follow
+// are never offered, although a buffer is free. A CopyBack takes one from
+// the reserve while the victims hold fewer than DBUF_RESERVE, and waits
+// otherwise. Two frees let the atomic in ahead of the others, and every
+// request completes.
 task automatic t_waiter_order();
-  localparam int HELD = NUM_DBUF - DBUF_RESERVE - 2;
+  localparam int HELD    = NUM_DBUF - DBUF_RESERVE - 2;
+  localparam int VICTIMS = (HELD > NUM_TRK - 6) ? HELD - (NUM_TRK - 6) : 0;
   string    name;
   kh_line_t lr;
   int       ca;
@@ -758,7 +761,7 @@ task automatic t_waiter_order();
   sf_presence[lr] = bit_of(3);
   sf_uniq[lr]     = 1'b1;
   snp_got[lr]     = 1'b1;
-  hold_buffers(name, HELD);
+  hold_buffers(name, HELD, VICTIMS);
 
   issue_atomic(41, REQ_ATOMIC_LOAD, 1, line_of(90));
   #0.1;
@@ -782,7 +785,11 @@ task automatic t_waiter_order();
   end
   check(snoop_at(lr) < 0, {name, ": read snooped while the atomic waits"});
   b = buf_alloc_at(ctx_of(46));
-  check(b >= 0 && buf_log[b].reserve, {name, ": CopyBack not given the reserve"});
+  if (VICTIMS < DBUF_RESERVE) begin
+    check(b >= 0 && buf_log[b].reserve, {name, ": CopyBack not given the reserve"});
+  end else begin
+    check(b < 0, {name, ": CopyBack given a buffer past the victims' reserve share"});
+  end
   check(buf_alloc_at(ca) < 0 && waiter_is(ca), {name, ": atomic lost its place"});
 
   // Two writes free their buffers
@@ -853,6 +860,105 @@ task automatic t_waiter_credit_loss();
   dat_hold.delete();
   done_hold.delete();
   end_test(name);
+endtask
+
+// Writes, and victims where the tracker has too few entries, hold 26
+// buffers, and an atomic of RN-F 1 becomes the first waiter. CopyBacks of
+// RN-F 2 to 7 then stream in while the earlier holders free one at a time.
+// The reserve users never take a buffer with DBUF_RESERVE held while the
+// atomic waits, which the monitor checks at every grant. The atomic is
+// granted soon after the earlier holders leave room for it beside a full
+// reserve, and the CopyBacks go on meanwhile where the victims left them
+// room.
+task automatic t_waiter_copy_back_stream();
+  localparam int HELD       = NUM_DBUF - DBUF_RESERVE - 2;
+  localparam int VICTIMS    = (HELD > NUM_TRK - 6) ? HELD - (NUM_TRK - 6) : 0;
+  localparam int WRITES     = HELD - VICTIMS;
+  localparam int COPY_BACKS = 80;
+  localparam int GAP        = 12;
+  localparam int SETTLE     = 24;
+  localparam int LIMIT      = 2500;
+  string name;
+  int    ca;
+  int    holders [$];
+  int    released;
+  int    next_release;
+  int    issued;
+  int    fit_cyc;
+  int    gnt_cyc;
+  int    wait_grants;
+  int    earlier;
+  int    n;
+  name = "first_waiter_copy_back_stream";
+  begin_test(name);
+  hold_buffers(name, HELD, VICTIMS);
+  for (int w = 0; w < WRITES; w++) holders.push_back(ctx_of(60 + w));
+  for (int v = 0; v < VICTIMS; v++) holders.push_back(NUM_TRK + v);
+
+  issue_atomic(41, REQ_ATOMIC_LOAD, 1, line_of(90));
+  #0.1;
+  ca = ctx_of(41);
+  wait_offer(ca);
+  @(posedge i_clk);
+  #0.1;
+  check(waiter_is(ca), {name, ": refused atomic is not the waiter"});
+
+  for (int k = 0; k < COPY_BACKS; k++) begin
+    kh_line_t l;
+    l              = line_of(400 + k);
+    sf_presence[l] = bit_of(2 + k % 6);
+    sf_uniq[l]     = 1'b1;
+    cb_resp[l]     = '{pass_dirty: 1'b1, state: CS_UD};
+  end
+
+  released     = 0;
+  next_release = cycle + GAP;
+  issued       = 0;
+  fit_cyc      = -1;
+  gnt_cyc      = -1;
+  wait_grants  = 0;
+  n            = 0;
+  while ((issued < COPY_BACKS || released < holders.size()) && n < LIMIT) begin
+    if (issued < COPY_BACKS && int'(free_cnt) >= 2) begin
+      int port;
+      port = 2 + issued % 6;
+      note_txn(100 + issued, REQ_WRITE_BACK_FULL, port, line_of(400 + issued), 1'b0);
+      alloc_staged[1]       = make_req(100 + issued, REQ_WRITE_BACK_FULL, port,
+                                       line_of(400 + issued), 1'b0);
+      alloc_staged_valid[1] = 1'b1;
+      issued++;
+    end
+    if (cycle >= next_release && released < holders.size()) begin
+      if (holders[released] >= NUM_TRK) done_hold.delete(line_of(200 + holders[released] - NUM_TRK));
+      else dat_hold.delete(line_of(300 + released));
+      released++;
+      next_release = cycle + GAP;
+    end
+    @(posedge i_clk);
+    #0.1;
+    n++;
+    // Buffers the earlier holders still own
+    earlier = 0;
+    foreach (holders[i]) begin
+      if (buf_held.exists(holders[i]) && buf_held[holders[i]]) earlier += buf_count[holders[i]];
+    end
+    if (fit_cyc < 0 && earlier + DBUF_RESERVE + 3 <= NUM_DBUF - DBUF_RESERVE) fit_cyc = cycle;
+    if (gnt_cyc < 0 && buf_alloc_at(ca) >= 0) gnt_cyc = buf_log[buf_alloc_at(ca)].cyc;
+    if (gnt_cyc < 0 && buf_log.size() > 0 && buf_log[buf_log.size() - 1].cyc == cycle - 1 &&
+        buf_log[buf_log.size() - 1].reserve && buf_log[buf_log.size() - 1].ctx < NUM_TRK) begin
+      wait_grants++;
+    end
+  end
+  check(n < LIMIT, {name, ": stream did not finish"});
+  check(gnt_cyc >= 0, {name, ": atomic never granted"});
+  check(fit_cyc >= 0 && gnt_cyc >= 0 && gnt_cyc <= fit_cyc + SETTLE,
+        $sformatf("%s: atomic granted in cycle %0d, room beside a full reserve from cycle %0d",
+                  name, gnt_cyc, fit_cyc));
+  if (VICTIMS < DBUF_RESERVE) begin
+    check(wait_grants > 0, {name, ": no CopyBack granted while the atomic waited"});
+  end
+  end_test(name);
+  check(find_send(ca) >= 0, {name, ": atomic returned no data"});
 endtask
 
 // RN-F 1 has no DAT credits free. Its read that needs a buffer takes none
@@ -960,6 +1066,108 @@ task automatic t_atomic_send(input kh_req_op_e op, input bit far);
   check(b >= 0 && buf_log[b].count == 3 && buf_log[b].send == want, {name, ": send flag"});
   check(send_log.size() == (want ? 1 : 0), {name, ": data from the buffers"});
   check(free_log.size() == 1, {name, ": buffers freed"});
+endtask
+
+// -----------------------------------------------------------------------------
+// Memory issue masks
+// -----------------------------------------------------------------------------
+
+// RN-I 9 and RN-F 1 withhold their DAT credits. RN-I 9's ReadNoSnp, decided
+// from the start, is not sent to memory until its credits return. RN-F 1's
+// ReadShared sends its speculative read at once and is confirmed. The SN-F
+// drops that read, and the decided read that follows waits for RN-F 1's
+// credits too.
+task automatic t_dmt_room();
+  localparam int WAIT = 30;
+  string    name;
+  kh_line_t la;
+  kh_line_t lb;
+  int       c9;
+  int       c1;
+  int       at;
+  name = "dmt_read_waits_for_dat_room";
+  begin_test(name);
+  la = line_of(130);
+  lb = line_of(131);
+  mem_drop[lb] = 1;
+  crd_total[NUM_RNF + 1] = 0;
+  crd_total[1]           = 0;
+  repeat (2) @(posedge i_clk);
+
+  issue(70, REQ_READ_NO_SNP, NUM_RNF + 1, la, 1'b0);
+  issue(71, REQ_READ_SHARED, 1, lb);
+  #0.1;
+  c9 = ctx_of(70);
+  c1 = ctx_of(71);
+  repeat (WAIT) @(posedge i_clk);
+  #0.1;
+  check(rd_log.size() == 1 && rd_log[0].ctx == c1 && rd_log[0].mode == RD_SPEC,
+        {name, ": speculative read held back or decided read sent without room"});
+  check(dec_log.size() == 1 && dec_log[0].ctx == c1 && dec_log[0].action == DEC_CONFIRM,
+        {name, ": speculative read not confirmed"});
+
+  crd_total[NUM_RNF + 1] = CRD_DEFAULT;
+  at = cycle;
+  repeat (8) @(posedge i_clk);
+  #0.1;
+  check(rd_log.size() == 2 && rd_log[1].ctx == c9 && rd_log[1].mode == RD_DMT &&
+        rd_log[1].cyc <= at + 4, {name, ": ReadNoSnp not sent when its credits returned"});
+  repeat (WAIT) @(posedge i_clk);
+  #0.1;
+  check(rd_log.size() == 2, {name, ": RN-F 1's decided read sent without room"});
+
+  crd_total[1] = CRD_DEFAULT;
+  at = cycle;
+  end_test(name);
+  check(rd_log.size() == 3 && rd_log[2].ctx == c1 && rd_log[2].mode == RD_DMT &&
+        rd_log[2].cyc <= at + 4, {name, ": RN-F 1's decided read not sent when its credits returned"});
+endtask
+
+// RN-I 8 sends two far AtomicLoads of different lines and RN-I 9 one, with a
+// slow SN-F. RN-I 8's second atomic goes to memory only after the memory
+// requester has sent the first one's CompData and dropped its busy flag.
+// RN-I 9's atomic is not held back by them.
+task automatic t_amo_busy();
+  string name;
+  int    ca;
+  int    cb;
+  int    cc;
+  int    wa;
+  int    wb;
+  int    wc;
+  name = "far_atomic_waits_for_busy";
+  begin_test(name);
+  wr_comp_lat = 60;
+  issue_atomic(80, REQ_ATOMIC_LOAD, NUM_RNF, line_of(140), 1'b1);
+  issue_atomic(81, REQ_ATOMIC_LOAD, NUM_RNF, line_of(141), 1'b1);
+  issue_atomic(82, REQ_ATOMIC_SWAP, NUM_RNF + 1, line_of(142), 1'b1);
+  #0.1;
+  ca = ctx_of(80);
+  cb = ctx_of(81);
+  cc = ctx_of(82);
+  end_test(name);
+  wa = -1;
+  wb = -1;
+  wc = -1;
+  foreach (wr_log[i]) begin
+    if (wr_log[i].ctx == ca && wa < 0) wa = wr_log[i].cyc;
+    if (wr_log[i].ctx == cb && wb < 0) wb = wr_log[i].cyc;
+    if (wr_log[i].ctx == cc && wc < 0) wc = wr_log[i].cyc;
+  end
+  check(wa >= 0 && wb >= 0 && wc >= 0, {name, ": atomics not all sent to memory"});
+  check(amo_data_cyc.exists(ca) && amo_data_cyc.exists(cb) && amo_data_cyc.exists(cc),
+        {name, ": CompData of the atomics not all seen"});
+  if (wa >= 0 && wb >= 0) begin
+    int first;
+    int second;
+    first  = (wa < wb) ? ca : cb;
+    second = (wa < wb) ? wb : wa;
+    check(amo_data_cyc.exists(first) && second > amo_data_cyc[first],
+          $sformatf("%s: second atomic of RN-I 8 sent in cycle %0d before the first's CompData",
+                    name, second));
+  end
+  check(wa >= 0 && wb >= 0 && wc >= 0 && wc < ((wa > wb) ? wa : wb),
+        {name, ": RN-I 9's atomic held back by RN-I 8's"});
 endtask
 
 // -----------------------------------------------------------------------------
@@ -1828,12 +2036,15 @@ task automatic run_all();
   t_same_line_waiters();
   t_waiter_order();
   t_waiter_credit_loss();
+  t_waiter_copy_back_stream();
   t_credit_room_gating();
   t_credit_room_spacing();
   t_atomic_send(REQ_ATOMIC_LOAD, 1'b0);
   t_atomic_send(REQ_ATOMIC_STORE, 1'b0);
   t_atomic_send(REQ_ATOMIC_SWAP, 1'b1);
   t_atomic_send(REQ_ATOMIC_STORE, 1'b1);
+  t_dmt_room();
+  t_amo_busy();
   t_comp_before_data();
   t_write_comp_first(1'b0);
   t_write_comp_first(1'b1);
