@@ -234,6 +234,7 @@ module kh_fv_pocq_direct #(
   // that still asks. Each property below is proved together with these,
   // which make it inductive.
   logic [DBUF_W+1:0] held_count;
+  logic [DBUF_W+1:0] resv_count;
   logic [ TRK_W-1:0] wait_idx;
 
   always_comb begin
@@ -243,8 +244,10 @@ module kh_fv_pocq_direct #(
 
   always_comb begin
     held_count = '0;
+    resv_count = '0;
     for (int c = 0; c < NUM_CTX; c++) begin
       if (held_r[c]) held_count = held_count + (DBUF_W + 2)'(pay_r[c].count);
+      if (held_r[c] && pay_r[c].use_reserve) resv_count = resv_count + 1'b1;
     end
   end
 
@@ -252,6 +255,8 @@ module kh_fv_pocq_direct #(
     if (rst_n) begin
       assert (held_count == (DBUF_W + 2)'(used_r));
       assert (int'(used_r) <= NUM_DBUF);
+      assert (resv_count == (DBUF_W + 2)'(u_dut.resv_used_r));
+      assert (u_dut.resv_room_copy_r == ((int'(u_dut.resv_used_r) < DBUF_RESERVE) ? '1 : '0));
       for (int c = 0; c < NUM_CTX; c++) begin
         if (valid_r[c]) begin
           assert (pay_r[c].ctx == kh_ctx_t'(c));
@@ -317,6 +322,22 @@ module kh_fv_pocq_direct #(
     end
   end
 
+  // Reserve users: while a waiter is set, a CopyBack or back-invalidation
+  // write is granted a buffer only while such writes hold fewer than
+  // DBUF_RESERVE, and their count never exceeds the buffers in use
+  if (PROPERTY == "all" || PROPERTY == "reserve") begin : g_reserve
+    logic resv_gnt;
+
+    assign resv_gnt = alloc_valid && alloc_gnt && alloc.use_reserve;
+
+    always_ff @(posedge i_clk) begin
+      if (rst_n) begin
+        if (u_dut.wait_any_r && resv_gnt) assert (int'(resv_count) < DBUF_RESERVE);
+        assert (resv_count <= (DBUF_W + 2)'(used_r));
+      end
+    end
+  end
+
   // Credit room: a send allocation follows a cycle in which its port had room
   // and was offered no send allocation
   if (PROPERTY == "all" || PROPERTY == "credit") begin : g_credit
@@ -358,6 +379,7 @@ module kh_fv_pocq_direct #(
                     u_dut.direct_onehot_r, u_dut.dsnp_pay_r, u_dut.dbuf_send_r,
                     u_dut.fwd_take_r, u_dut.snp_hold_r, u_dut.snp_yield_r, u_dut.buf_yield_r,
                     u_dut.fwd_used_r, u_dut.buf_used_r, u_dut.take_r, u_dut.free_r,
+                    u_dut.resv_used_r, u_dut.resv_room_copy_r,
                     u_dut.u_snp_arb.mask_r, u_dut.u_snp_arb.hold_r, held_grant,
                     u_dut.u_buf_arb.mask_r, u_dut.u_free_arb.mask_r};
 
