@@ -166,6 +166,7 @@ module kh_pocq_direct
 
   logic [     DBUF_W:0] resv_used_r;
   logic [     DBUF_W:0] resv_used_nxt;
+  logic [     DBUF_W:0] resv_kept;
   logic                 resv_take;
   logic                 resv_free;
   logic                 resv_room_nxt;
@@ -592,10 +593,14 @@ module kh_pocq_direct
   // buffer, counted in the cycle of their grant and of their free. The room
   // flag is exact for the next cycle, so it counts a reserve grant of this
   // one. It is kept in one copy per group of contexts, as the waiter flag.
+  // The grant only selects between two compares made without it, because
+  // it arrives late from the arbiter.
   assign resv_take     = (buf_gnt & ctx_reserve) != '0;
   assign resv_free     = (free_arb_gnt & ctx_reserve) != '0;
-  assign resv_used_nxt = resv_used_r + (DBUF_W + 1)'(resv_take) - (DBUF_W + 1)'(resv_free);
-  assign resv_room_nxt = int'(resv_used_nxt) < DBUF_RESERVE;
+  assign resv_kept     = resv_used_r - (DBUF_W + 1)'(resv_free);
+  assign resv_used_nxt = resv_kept + (DBUF_W + 1)'(resv_take);
+  assign resv_room_nxt = resv_take ? (int'(resv_kept) < DBUF_RESERVE - 1) :
+                                     (int'(resv_kept) < DBUF_RESERVE);
 
   always_ff @(posedge gclk) begin
     if (!i_rst_n) begin
