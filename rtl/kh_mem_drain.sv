@@ -91,6 +91,7 @@ module kh_mem_drain
   logic         [ 2**RN_W-1:0] rn_line;
   logic         [  NUM_RN-1:0] rn_half_r;
   logic         [  NUM_RN-1:0] rn_new;
+  logic         [  NUM_RN-1:0] rn_new_second;
   logic                        room_cg_en;
   logic                        room_gclk;
 
@@ -102,11 +103,10 @@ module kh_mem_drain
   // The held beats are summed from registers and the FIFO count, and both
   // outcomes of the pick are compared ahead of it. A beat picked in this
   // cycle comes last through the arbiter, so it only chooses between them.
-  // The first beat of a line needs room for the whole line, and the line
-  // room is low after any beat picked for the port, so a pick only masks it.
+  // The first beat of a line also needs its requester to have no line half
+  // sent on the port, which a beat picked in this cycle sets or clears.
   logic [NUM_RN-1:0] rn_held_below;
   logic [NUM_RN-1:0] rn_held_spare;
-  logic [NUM_RN-1:0] rn_held_none;
 
   always_comb begin
     for (int n = 0; n < NUM_RN; n++) begin
@@ -116,9 +116,9 @@ module kh_mem_drain
            + 32'(drain_valid_r && !drain_to_buf_r && (drain_rn_r == RN_W'(n)));
       rn_held_below[n] = held < DMT_DEPTH;
       rn_held_spare[n] = (held + 32'd1) < DMT_DEPTH;
-      rn_held_none[n]  = (held == 32'd0) && !rn_half_r[n];
       rn_room_nxt[n]   = rn_new[n] ? rn_held_spare[n] : rn_held_below[n];
-      rn_line_nxt[n]   = !rn_new[n] && rn_held_none[n];
+      rn_line_nxt[n]   = rn_new[n] ? (rn_new_second[n] && rn_held_spare[n])
+                                   : (rn_held_below[n] && !rn_half_r[n]);
     end
   end
 
@@ -164,7 +164,7 @@ module kh_mem_drain
       held = 32'(i_rn_dat_count[n])
            + 32'(out_valid_r && !out_to_buf_r && (out_rn_r == RN_W'(n)));
       rn_room_now[n] = held < DMT_DEPTH;
-      rn_line_now[n] = (held == 32'd0) && !rn_half_r[n];
+      rn_line_now[n] = (held < DMT_DEPTH) && !rn_half_r[n];
     end
   end
 
@@ -197,9 +197,9 @@ module kh_mem_drain
 
   logic  [SN_SLOTS-1:0] slot_beat;
 
-  // A slot with one beat gone has its half_r flag set. Its second beat needs
-  // room for one beat and any other beat room for the line, so a requester
-  // has at most one line half sent on the port and that line always finishes.
+  // A slot with one beat gone has its half_r flag set. A first beat waits
+  // while its requester has a line half sent on the port, so each requester
+  // holds at most one such line, which a reclaim cannot drop.
   logic  [SN_SLOTS-1:0] half_r;
 
   // Each slot's next beat is known before the pick, so the grant selects it.
@@ -317,15 +317,21 @@ module kh_mem_drain
                                                      : rn_line_now[i_slot_rn[dat_slot]]));
   assign cut      = cut_want && out_free;
 
-  // Beats picked or passed through for each RN port in this cycle
+  // Beats picked or passed through for each RN port in this cycle, and
+  // those that end a half-sent line
   always_comb begin
     for (int n = 0; n < NUM_RN; n++) begin
-      rn_new[n] = 1'b0;
+      rn_new[n]        = 1'b0;
+      rn_new_second[n] = 1'b0;
       for (int s = 0; s < SN_SLOTS; s++) begin
         rn_new[n] = rn_new[n] || (drain_pick && drain_gnt[s] && !i_slot_to_buf[s]
                                   && (i_slot_rn[s] == RN_W'(n)));
+        rn_new_second[n] = rn_new_second[n] || (drain_pick && drain_gnt[s] && half_r[s]
+                                                && !i_slot_to_buf[s] && (i_slot_rn[s] == RN_W'(n)));
       end
       rn_new[n] = rn_new[n] || (cut && !dat_to_buf && (i_slot_rn[dat_slot] == RN_W'(n)));
+      rn_new_second[n] = rn_new_second[n] || (cut && !dat_to_buf && half_r[dat_slot]
+                                              && (i_slot_rn[dat_slot] == RN_W'(n)));
     end
   end
   assign park = i_dat_deliver && !cut;
@@ -367,10 +373,10 @@ module kh_mem_drain
   // Starved requesters
   // ---------------------------------------------------------------------------
 
-  // A requester starves while it has a first beat parked and no room for a
-  // line. Its count saturates, and a line of a saturated requester with both
-  // beats parked is stuck. A stuck slot is never ready, because both read the
-  // same registered line room.
+  // A requester starves while it has a first beat parked that may not leave.
+  // Its count saturates, and a line of a saturated requester with both beats
+  // parked is stuck. A stuck slot is never ready, because both read the same
+  // registered line room.
   localparam int STARVE_W = $clog2(SN_STARVE_CYCLES + 1);
 
   logic [  NUM_RN-1:0]               rn_first_parked;
@@ -614,8 +620,7 @@ module kh_mem_drain
     (((drain_masked != '0) ? (drain_masked & ~below_any(drain_masked))
                            : (slot_ready & ~below_any(slot_ready))) == drain_gnt))
   else $error("drain grant differs from the round-robin pick");
-  // Whole lines: one half-sent line per requester, whose other beat always
-  // has room, and a first beat only with room for the line
+  // One half-sent line per requester, and a first beat only without one
   logic [NUM_RN-1:0] half_count_ok;
 
   always_comb begin
@@ -632,13 +637,6 @@ module kh_mem_drain
   a_one_half_line :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) half_count_ok == '1)
   else $error("a requester has more than one line half sent on this port");
-  a_half_line_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (rn_half_r & ~rn_room_r) == '0);
-  a_second_beat_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_dat_deliver && half_r[dat_slot] && !dat_to_buf |-> rn_room_now[i_slot_rn[dat_slot]])
-  else $error("second beat of a half-sent line found no room");
   a_first_beat_line_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     leave && !leave_half |-> (drain_pick ? rn_line[leave_rn] : rn_line_now[leave_rn]));
