@@ -1106,17 +1106,19 @@ requester that withholds its DAT credits therefore keeps only its own beats
 parked, and the SN-F port goes on at its unloaded pace. The cost is the
 parking RAM of each port and a second and third egress FIFO per RN port.
 
-Lines leave for a requester whole. The first beat of a slot to leave, from
-the drain or straight through, needs room for both beats in its FIFO (the
-count and the beats held in the output and drain stages are zero) and no
-other line of that requester half sent on the port. The second beat needs
-room for one beat only, and always finds it, so a requester has at most one
-half-sent line per port and that line never waits for credits. The rule
-covers a far atomic's CompData as well.
+The lines of one requester leave one after another. The first beat of a
+slot to leave, from the drain or straight through, needs room for one beat
+and no other line of that requester half sent on the port, so a requester
+has at most one half-sent line per port. The rule covers a far atomic's
+CompData as well. A half-sent line is the one line of a withholding
+requester that cannot be reclaimed, because one of its beats has gone.
+Requiring room for both beats instead would keep even that line whole, but
+it cost the read bandwidth run 1.5 points, because a new line then waited
+for its requester's FIFO to empty.
 
 Parked lines still hold their read slots. Each RN port of an SN-F port
-counts the cycles in which it has a first beat parked and no room for a
-line, up to ``SN_STARVE_CYCLES`` (16). When the count is full, a slot of
+counts the cycles in which it has a first beat parked that may not leave,
+up to ``SN_STARVE_CYCLES`` (16). When the count is full, a slot of
 that requester with both beats parked is stuck. While a request in kh_mem's
 read or write register waits for room at the port, the port reclaims its
 lowest stuck slot that holds a confirmed read: the parked beats are
@@ -1144,8 +1146,9 @@ The room of each RN port for direct data is registered from the FIFO count
 and the beats held in the output and drain stages, which are summed and
 compared for both outcomes of the cycle's pick. A beat picked or passed
 through for the port in that cycle, which comes last through the drain
-arbiter, selects between the two compares. The room for a line is a second
-register, cleared by any beat picked for the port. Both rooms are looked up
+arbiter, selects between the two compares. The room for a first beat is a
+second register, which also needs the requester to have no half-sent line
+after the cycle's pick. Both rooms are looked up
 by the slot's RN port side by side, and the slot's half-sent flag selects
 between them, one mux level ahead of the pick. A stuck slot reads the same
 registered line room, so it is never picked in the cycle it is flushed.

@@ -1896,8 +1896,8 @@ module tb_mem;
     end
   endtask
 
-  // The first beat of a line waits for room for both beats, so with one beat
-  // in the FIFO a parked line stays whole in its rows
+  // A first beat waits while its requester has a line half sent on the
+  // port, so the lines of one requester enter its FIFO one after another
   task automatic case_whole_lines();
     begin_test("whole_lines");
     drain_on[3] = 1'b0;
@@ -1909,25 +1909,27 @@ module tb_mem;
     repeat (SN_LAT + 8) @(negedge i_clk);
     check(egress_q[0][3].size() == BEATS, "beat sent to a full FIFO");
 
-    // One beat taken: room for a beat, not for a line
+    // One beat taken: a first beat enters and its line is half sent
     drain_on[3] = 1'b1;
     @(negedge i_clk);
     drain_on[3] = 1'b0;
     repeat (12) @(negedge i_clk);
     check(rn_log[3].size() == 1, $sformatf("%0d beats taken in one cycle", rn_log[3].size()));
-    check(egress_q[0][3].size() == 1,
-          $sformatf("%0d beats in the FIFO, a first beat left with room for one", egress_q[0][3].size()));
+    check(egress_q[0][3].size() == BEATS,
+          $sformatf("%0d beats in the FIFO, no first beat took the free place", egress_q[0][3].size()));
     check(u_mem.g_port[0].u_port.slot_parked != '0, "no line parked");
 
-    // The FIFO empties and the next line enters it whole
+    // Another beat taken: the half-sent line's second beat takes the place,
+    // not the first beat of the third line
     drain_on[3] = 1'b1;
     @(negedge i_clk);
     drain_on[3] = 1'b0;
     repeat (12) @(negedge i_clk);
-    check(egress_q[0][3].size() == BEATS, $sformatf("%0d beats in an empty FIFO's next line",
+    check(egress_q[0][3].size() == BEATS, $sformatf("%0d beats in the FIFO after a second take",
                                                    egress_q[0][3].size()));
     if (egress_q[0][3].size() == BEATS) begin
-      check(egress_q[0][3][0].txn_id == egress_q[0][3][1].txn_id, "FIFO holds beats of two lines");
+      check(egress_q[0][3][0].txn_id == egress_q[0][3][1].txn_id,
+            "a first beat entered beside a half-sent line");
     end
 
     drain_on[3] = 1'b1;
@@ -2061,7 +2063,7 @@ module tb_mem;
     check(amo_busy == '0, "flag up before the atomic");
     issue_wr(req);
     repeat (SN_LAT + 20) @(negedge i_clk);
-    check(egress_q[0][1].size() == 1, "CompData left with room for one beat");
+    check(egress_q[0][1].size() == BEATS, "CompData's first beat did not take the free place");
     check(amo_busy == NUM_RN'(1) << 1, $sformatf("flags %h while the CompData is parked", amo_busy));
     drain_on[1] = 1'b1;
     wait_idle(300);
