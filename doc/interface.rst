@@ -1020,7 +1020,8 @@ requester's DAT credits is reclaimed when another request waits for a slot
 of the same SN-F port: the home node drops the line, frees the slot and
 reads the line again for the flow. A read decided for direct transfer is
 sent to the SN-F only while its requester has two DAT credits free, and a
-requester has at most one far atomic that returns data outstanding. A
+far atomic that returns data only while no other such atomic of its
+requester holds an SN-F slot. A
 requester that withholds its DAT credits delays no memory data and
 no line-buffer data (snooped dirty data, atomic return data, merged data)
 sent to other requesters, however many requesters withhold. Its own
