@@ -616,6 +616,20 @@ which ``a_dec_order``, ``a_wr_order``, ``a_send_order`` and
 line buffers' send ready are kept out of the requests. Each only takes the
 grant and moves the pointer.
 
+Two masks keep a requester that withholds its DAT credits from taking SN-F
+slots that it cannot empty (section 9.7). A read in ``RD_DMT`` mode is
+offered to the read arbiter only while its requester's DAT room
+(``i_dat_room``, the same flag as the buffer arbiter's credit room) is
+high, and a read held at the arbiter's output keeps its request
+(``rd_held_r``). A far atomic that returns data is offered to the write
+arbiter only while kh_mem's ``i_amo_busy`` of its requester is low and no
+such atomic of that requester was picked in the cycle before
+(``amo_pick_r``). ``i_amo_busy`` covers kh_mem's slots and registers and the
+tracker's write register one cycle late, and ``amo_pick_r`` covers the
+cycle that it misses. Each mask selects a registered flag by the entry's
+own port and mode, so it adds one AND gate ahead of the arbiter.
+Speculative and buffer reads are never masked.
+
 The monitor arbiter also decodes, for every entry, whether its request sets
 a monitor, and the group picks select that flag beside the payload. The
 result leaves as ``o_excl_set``, which kh_excl takes for its any flag
@@ -694,6 +708,17 @@ in one cycle, because a refusal needs at least 26 buffers in use and a
 decision at most 24. The registers of the credit room and the waiter are
 given in the table below.
 
+While a waiter is set, a reserve user is offered only while reserve users
+hold fewer than ``DBUF_RESERVE`` (4) buffers, so the buffers held by other
+flows only fall and the waiter fits once the flows ahead of it have freed
+theirs. Without a waiter a reserve user may take any free buffer. The
+buffers of reserve users are counted from their grants and frees
+(``resv_used_r``), and the room flag is registered for the next cycle, with
+the cycle's reserve grant selecting between two compares made without it.
+The flag has one copy per group of 16 contexts (``resv_room_copy_r``), as
+the waiter flag has, and the request mask lets a reserve user pass the
+waiter term only through it.
+
 ================  =====  ========================================================
 Register          Bits   Content
 ================  =====  ========================================================
@@ -703,6 +728,7 @@ Register          Bits   Content
 ``wait_send_r``   1      Send flag of the waiter
 ``ctx_room_r``    80     Credit room of each context's requester port
 ``port_asked_r``  16     Ports offered a send allocation in the last cycle
+``resv_used_r``   6      Buffers held by reserve users
 ================  =====  ========================================================
 
 While no waiter is set, ``wait_ctx_r``, ``wait_port_r`` and ``wait_send_r``
@@ -1113,8 +1139,8 @@ has at most one half-sent line per port. The rule covers a far atomic's
 CompData as well. A half-sent line is the one line of a withholding
 requester that cannot be reclaimed, because one of its beats has gone.
 Requiring room for both beats instead would keep even that line whole, but
-it cost the read bandwidth run 1.5 points, because a new line then waited
-for its requester's FIFO to empty.
+a new line would then wait for its requester's FIFO to empty, which costs
+read bandwidth.
 
 Parked lines still hold their read slots. Each RN port of an SN-F port
 counts the cycles in which it has a first beat parked that may not leave,
