@@ -1680,6 +1680,8 @@ Line buffers:
   line, counting the sends already accepted. A send is granted only to a
   requester whose port has room, and never while the send in the output
   register names that port. The room comes from kh_dbuf (``o_send_room``).
+* ``i_amo_busy[NUM_RN]``: kh_mem's ``o_amo_busy``, which the write arbiter
+  reads for far atomics that return data.
 * ``i_dat_evt_valid``, ``i_dat_evt`` (``kh_dat_evt_t``, event): a beat written
 * ``i_sent_evt_valid``, ``i_sent_evt`` (``kh_sent_evt_t``, event): last beat
   of a buffer read has left
@@ -1756,6 +1758,9 @@ models for error injection.
 * ``i_sent_evt_valid``, ``i_sent_evt`` (``kh_sent_evt_t``, event): the last
   write data beat has left for the SN-F. A write slot is freed only after
   this event and the SN-F's Comp.
+* ``o_amo_busy[NUM_RN]`` (from a register): the requester has a far atomic
+  that returns data in a slot, in kh_mem's write register or on ``i_wr``,
+  as of the cycle before.
 * ``o_busy``, ``o_cg_en[NUM_SNF]``, ``o_cg_en_shared`` (error report)
 
 9.8 kh_dbuf
