@@ -3,7 +3,8 @@
 # =============================================================================
 
 from .env import KhTest
-from .flits import Req
+from .flits import RN_DAT_CREDITS_MIN, ReqFlit, Req
+from .link import Backpressure
 from .nodes import Txn
 
 
@@ -22,6 +23,23 @@ class MemoryReads:
 
     def count(self, line, since=0):
         return sum(1 for cycle in self.seen.get(line, []) if cycle >= since)
+
+
+class MemoryRequests:
+    """(cycle, SN-F port, opcode, line) of every request sent to the SN-F ports."""
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.log = []
+        bench.watchers.append(self.seen)
+
+    def seen(self, cycle, where, flit):
+        if where.startswith("HN>SN") and isinstance(flit, ReqFlit) and flit.opcode:
+            self.log.append((cycle, int(where[5:]), Req(flit.opcode), flit.addr >> 6))
+
+    def count(self, opcodes, lines, since=0, until=None):
+        return sum(1 for cycle, _, opcode, line in self.log
+                   if opcode in opcodes and line in lines and cycle >= since and (until is None or cycle < until))
 
 
 class PreparedTest(KhTest):
@@ -126,3 +144,31 @@ async def spend_dat_credits(bench, port, lines, quiet=100):
         if not txn.done:
             return reads
     raise AssertionError(f"RN {port} still had DAT credits for memory data after {len(lines)} reads")
+
+
+class WithheldDatCredits:
+    """RN ports that keep at most credits DAT credits granted, and grant none while withholding.
+
+    The limit takes effect from reset, so the object is made before reset
+    (PreparedTest.prepare)."""
+
+    def __init__(self, bench, ports, credits=RN_DAT_CREDITS_MIN):
+        self.bench = bench
+        self.ports = tuple(ports)
+        self.credits = credits
+        self.channels = [bench.rn_links[port].rx["dat"] for port in self.ports]
+        for channel in self.channels:
+            channel.bp = Backpressure(credit_limit=credits)
+
+    async def stop(self, limit=200):
+        await self.bench.wait_for(lambda: all(channel.granted == self.credits for channel in self.channels),
+                                  limit, f"{self.credits} DAT credits granted by RN ports {self.ports}")
+        for channel in self.channels:
+            channel.hold = True
+
+    def release(self):
+        for channel in self.channels:
+            channel.hold = False
+
+    def received(self):
+        return sum(channel.received for channel in self.channels)

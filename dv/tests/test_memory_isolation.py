@@ -1,0 +1,271 @@
+# =============================================================================
+# test_memory_isolation.py  Memory slots beside withholding requesters
+# =============================================================================
+
+import pyuvm
+
+from khtb.directed import MemoryReads, MemoryRequests, PreparedTest, WithheldDatCredits
+from khtb.flits import ATOMICS, Req, sn_port
+from khtb.nodes import Txn
+from khtb.regtest import attach_registers
+
+SN_READ_LATENCY = 20
+WITHHOLD_WAIT = 1520
+# Section 6.1 bounds a read beside withholding requesters at twice its unloaded latency
+ISOLATION_FACTOR = 2
+PROBE_PORT = 1
+ATOMIC_PORT = 2
+RELEASE_LIMIT = 8000
+# No flit moves while every queued flow waits for withheld credits
+WITHHOLD_WATCHDOG = WITHHOLD_WAIT + 3000
+
+PROBE_LINE = 0x2_8000
+SNOOPABLE_LINE = 0x3_0000
+NS_LINE = 0x300_0000
+FAR_BASE = 0x2000_0000
+FAR_MASK = ((1 << 44) - 1) & ~((1 << 29) - 1)
+FAR_LINE = FAR_BASE >> 6
+MEMORY_PORT = 0
+
+
+def lines_on(port, base):
+    """Endless lines of one SN-F port from base upwards."""
+    line = base
+    while True:
+        if sn_port(line) == port:
+            yield line
+        line += 1
+
+
+def far_load(line):
+    return Txn(Req.ATOMIC_LOAD, line << 6, size=3, qos=0, fields={"amo_op": 0, "endian": 0})
+
+
+async def timed(bench, port, txn, limit):
+    """Cycles from the first REQ flit of txn at its port to its completion, or None past limit."""
+    bench.rn[port].submit(txn)
+    await bench.wait_for(lambda: txn.port_cycle is not None, 200, f"the REQ flit of {txn}")
+    start = txn.port_cycle
+    await bench.wait_for(lambda: txn.done or bench.cycle > start + limit, limit + 10, f"{txn}")
+    return txn.done_cycle - start if txn.done else None
+
+
+async def low_class_room(bench):
+    """Free low-class entries, entries in use and line buffers in use, from OCC_STATUS and QOS_CTRL.
+
+    Every request of these tests is in the low class."""
+    occupancy = await bench.apb.read_ok(bench.regs.offset("OCC_STATUS"))
+    qos = await bench.apb.read_ok(bench.regs.offset("QOS_CTRL"))
+    used = bench.regs.field(occupancy, "KH_OCC_TRK_USED")
+    reserve = min(bench.regs.field(qos, "KH_QOS_HIGH_RESERVE"), bench.num_trk - 1)
+    buffers = bench.regs.field(occupancy, "KH_OCC_DBUF_USED")
+    return bench.num_trk - reserve - used, used, buffers
+
+
+class WithheldSlots(PreparedTest):
+    """Both SN-F ports return read data 20 cycles after the request, and every
+    other partner is prompt. The withholding requesters grant two DAT credits,
+    return none, and queue their reads of SN-F 0 lines. 1,520 cycles later an
+    RN-F 1 ReadShared of an uncached SN-F 0 line is the only other request in
+    flight, and must finish within twice its unloaded latency (interface
+    specification section 6.1). Once the credits return, every queued flow
+    finishes exactly once with the right data."""
+
+    withholders = (8,)
+    reads = 56
+    read_op = Req.READ_NO_SNP
+    far_atomics = 0
+    spend_first = False
+
+    def prepare(self, bench):
+        self.withholding = WithheldDatCredits(bench, self.withholders)
+
+    async def body(self, bench):
+        attach_registers(bench)
+        for sn in bench.sn:
+            sn.latency = SN_READ_LATENCY
+            sn.latency_jitter = 0
+        if self.far_atomics:
+            bench.set_amo_regions([(FAR_BASE, FAR_MASK, True)])
+        self.memory_reads = MemoryReads(bench)
+        self.memory_requests = MemoryRequests(bench)
+        self.probe_lines = lines_on(MEMORY_PORT, PROBE_LINE)
+        self.far_lines = lines_on(MEMORY_PORT, FAR_LINE)
+        self.failures = []
+
+        # Unloaded latency, as section 12.3 measures it
+        unloaded = {"read": 0, "far_atomic": 0}
+        for _ in range(2):
+            await bench.settle(quiet=64)
+            seen = await timed(bench, PROBE_PORT, self.probe_read(), 2000)
+            assert seen is not None, "unloaded ReadShared of RN-F 1 did not finish"
+            unloaded["read"] = max(unloaded["read"], seen)
+            if self.far_atomics:
+                await bench.settle(quiet=64)
+                seen = await timed(bench, ATOMIC_PORT, far_load(next(self.far_lines)), 2000)
+                assert seen is not None, "unloaded far AtomicLoad of RN-F 2 did not finish"
+                unloaded["far_atomic"] = max(unloaded["far_atomic"], seen)
+
+        # The withholding requesters queue their flows
+        await bench.settle(quiet=64)
+        bench.watchdog = WITHHOLD_WATCHDOG
+        await self.withholding.stop()
+        if self.spend_first:
+            await self.spend_credits(bench)
+        withheld_from = bench.cycle
+        beats_before = self.withholding.received()
+        done_before = {port: bench.rn[port].completed for port in self.withholders}
+        flows = self.queue(bench)
+        everything = [txn for mine in flows.values() for txn in mine]
+        await bench.wait_for(lambda: bench.cycle - withheld_from >= WITHHOLD_WAIT, WITHHOLD_WAIT + 10,
+                             "the withholding window")
+        unsent = sum(1 for txn in everything if txn.sent_cycle is None)
+        assert unsent == 0, f"{unsent} withheld flows were never sent"
+        free, used, buffers = await low_class_room(bench)
+        served = sum(1 for txn in everything if txn.done)
+        assert free >= 1, \
+            f"OCC_STATUS shows {used} tracker entries in use and no free low-class entry before the probe"
+
+        # Probes, one at a time, while the credits are withheld
+        loaded = {}
+        limit = ISOLATION_FACTOR * unloaded["read"]
+        loaded["read"] = await timed(bench, PROBE_PORT, self.probe_read(), 4 * limit)
+        self.check_bound("RN-F 1 ReadShared", loaded["read"], unloaded["read"])
+        if self.far_atomics:
+            limit = ISOLATION_FACTOR * unloaded["far_atomic"]
+            loaded["far_atomic"] = await timed(bench, ATOMIC_PORT, far_load(next(self.far_lines)), 4 * limit)
+            self.check_bound("RN-F 2 far AtomicLoad", loaded["far_atomic"], unloaded["far_atomic"])
+        still = sum(1 for txn in everything if not txn.done)
+        withheld_atomics = self.memory_requests.count(ATOMICS, self.withheld_far_lines(flows),
+                                                      since=withheld_from)
+
+        # Credits back: every flow finishes once
+        self.withholding.release()
+        released = bench.cycle
+        await bench.wait_for(lambda: all(txn.done for txn in everything), RELEASE_LIMIT,
+                             "every withheld flow after the credits returned")
+        finished = bench.cycle - released
+        await bench.drain(RELEASE_LIMIT)
+        completions = sum(bench.rn[port].completed - done_before[port] for port in self.withholders)
+        beats = self.withholding.received() - beats_before
+
+        # Memory reads per withheld line, a reclaimed line being read again
+        read_lines = [txn.line for txn in everything if txn.op not in ATOMICS]
+        read_counts = [self.memory_reads.count(line) for line in read_lines]
+        extra_reads = sum(max(0, count - 1) for count in read_counts)
+        reread_lines = sum(1 for count in read_counts if count > 1)
+        unread = sum(1 for count in read_counts if count == 0)
+        far_lines = self.withheld_far_lines(flows)
+        far_counts = [self.memory_requests.count(ATOMICS, {line}) for line in far_lines]
+
+        summary = (f"withheld_ports={len(self.withholders)} withheld_flows={len(everything)} "
+                   f"withheld_entries_used={used} withheld_low_free={free} withheld_buffers_used={buffers} "
+                   f"withheld_served_while_held={served} withheld_waiting_at_release={still} "
+                   f"probe_read_unloaded={unloaded['read']} probe_read_loaded={loaded['read']} "
+                   f"extra_memory_reads={extra_reads} reread_lines={reread_lines} "
+                   f"withheld_completions={completions} withheld_beats={beats} "
+                   f"release_to_last={finished}")
+        if self.far_atomics:
+            summary += (f" far_atomic_unloaded={unloaded['far_atomic']} far_atomic_loaded={loaded['far_atomic']}"
+                        f" withheld_far_atomics_at_memory={withheld_atomics}")
+        print(summary)
+        bench.log.info(summary)
+
+        assert not self.failures, "; ".join(self.failures)
+        assert completions == len(everything), \
+            f"the withholding requesters saw {completions} completions for {len(everything)} flows"
+        assert beats == 2 * len(everything), \
+            f"the withholding requesters received {beats} data beats for {len(everything)} flows, " \
+            f"expected {2 * len(everything)}"
+        assert unread == 0, f"{unread} withheld reads finished without a memory read of their line"
+        if far_lines:
+            assert max(far_counts) == 1 and min(far_counts) == 1, \
+                f"far AtomicLoads of the withholding requester reached memory {far_counts} times, each once expected"
+            assert withheld_atomics <= 1, \
+                f"{withheld_atomics} far AtomicLoads of the withholding requester reached memory while it " \
+                "withheld its DAT credits, at most 1 allowed"
+
+    def probe_read(self):
+        return Txn(Req.READ_SHARED, next(self.probe_lines) << 6, qos=0)
+
+    def check_bound(self, name, seen, unloaded):
+        limit = ISOLATION_FACTOR * unloaded
+        if seen is None:
+            self.failures.append(f"{name} did not finish within {4 * limit} cycles beside the withholding "
+                                 f"requesters, bound {limit} (twice {unloaded} unloaded)")
+        elif seen > limit:
+            self.failures.append(f"{name} took {seen} cycles beside the withholding requesters, bound {limit} "
+                                 f"(twice {unloaded} unloaded)")
+
+    def queue(self, bench):
+        flows = {}
+        ns_lines = lines_on(MEMORY_PORT, NS_LINE)
+        snoopable_lines = lines_on(MEMORY_PORT, SNOOPABLE_LINE)
+        for port in self.withholders:
+            source = ns_lines if self.read_op == Req.READ_NO_SNP else snoopable_lines
+            reads = [Txn(self.read_op, next(source) << 6, qos=0, exp_comp_ack=self.read_op != Req.READ_NO_SNP)
+                     for _ in range(self.reads)]
+            atomics = [far_load(next(self.far_lines)) for _ in range(self.far_atomics)]
+            mine = []
+            for number in range(max(len(reads), len(atomics))):
+                if number < len(atomics):
+                    mine.append(atomics[number])
+                if number < len(reads):
+                    mine.append(reads[number])
+            node = bench.rn[port]
+            node.max_outstanding = max(node.max_outstanding, len(mine))
+            for txn in mine:
+                node.submit(txn)
+            flows[port] = mine
+        return flows
+
+    def withheld_far_lines(self, flows):
+        return {txn.line for mine in flows.values() for txn in mine if txn.op in ATOMICS}
+
+    async def spend_credits(self, bench):
+        """One ReadNoSnp per withholder takes its two granted credits, so none is free afterwards."""
+        lines = lines_on(MEMORY_PORT, NS_LINE + 0x10_0000)
+        for port in self.withholders:
+            txn = bench.rn[port].submit(Txn(Req.READ_NO_SNP, next(lines) << 6, qos=0, exp_comp_ack=0))
+            await bench.wait_for(lambda: txn.done, 500, f"RN {port} to spend its granted DAT credits")
+        left = [channel.granted for channel in self.withholding.channels]
+        assert not any(left), f"DAT credits {left} still granted after one read each"
+
+
+@pyuvm.test()
+class WithheldReadSlots(WithheldSlots):
+    """RN-I 8 queues 56 ReadNoSnps of distinct non-snoopable lines."""
+
+
+@pyuvm.test()
+class WithheldReadSlotsThreeRequesters(WithheldSlots):
+    """RN-I 8, 9 and 10 queue 19 ReadNoSnps each. 57 entries and the probe's
+    stay within the 60 of the low class, whether or not the home node serves
+    one read of each on its two granted credits."""
+
+    withholders = (8, 9, 10)
+    reads = 19
+
+
+@pyuvm.test()
+class WithheldSpeculativeReads(WithheldSlots):
+    """RN-F 5 queues 56 ReadShareds of uncached snoopable lines, each with a
+    speculative memory read."""
+
+    withholders = (5,)
+    read_op = Req.READ_SHARED
+
+
+@pyuvm.test()
+class WithheldFarAtomics(WithheldSlots):
+    """RN-I 8 spends its two DAT credits on one ReadNoSnp, then queues eight
+    far AtomicLoads and 40 ReadNoSnps of SN-F 0 lines, more than the SN-F
+    port has slots. At most one of the atomics reaches the SN-F while it
+    withholds its credits (interface specification section 6.1). A far
+    AtomicLoad of RN-F 2 follows the RN-F 1 probe. Its InitialData is memory data returned through the home node
+    (section 6.10), which section 6.1 lets no withholding requester delay, so
+    its bound is that of the read, twice its own unloaded latency."""
+
+    reads = 40
+    far_atomics = 8
+    spend_first = True
