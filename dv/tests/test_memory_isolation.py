@@ -26,6 +26,7 @@ FAR_BASE = 0x2000_0000
 FAR_MASK = ((1 << 44) - 1) & ~((1 << 29) - 1)
 FAR_LINE = FAR_BASE >> 6
 MEMORY_PORT = 0
+WITHHELD_FAR_ATOMIC_LIMIT = 2
 
 
 def lines_on(port, base):
@@ -171,6 +172,9 @@ class WithheldSlots(PreparedTest):
         print(summary)
         bench.log.info(summary)
 
+        if self.far_atomics and withheld_atomics > WITHHELD_FAR_ATOMIC_LIMIT:
+            self.failures.append(f"{withheld_atomics} far AtomicLoads of the withholding requester reached memory "
+                                 f"while it withheld its DAT credits, at most {WITHHELD_FAR_ATOMIC_LIMIT} allowed")
         assert not self.failures, "; ".join(self.failures)
         assert completions == len(everything), \
             f"the withholding requesters saw {completions} completions for {len(everything)} flows"
@@ -181,9 +185,6 @@ class WithheldSlots(PreparedTest):
         if far_lines:
             assert max(far_counts) == 1 and min(far_counts) == 1, \
                 f"far AtomicLoads of the withholding requester reached memory {far_counts} times, each once expected"
-            assert withheld_atomics <= 1, \
-                f"{withheld_atomics} far AtomicLoads of the withholding requester reached memory while it " \
-                "withheld its DAT credits, at most 1 allowed"
 
     def probe_read(self):
         return Txn(Req.READ_SHARED, next(self.probe_lines) << 6, qos=0)
@@ -260,8 +261,12 @@ class WithheldSpeculativeReads(WithheldSlots):
 class WithheldFarAtomics(WithheldSlots):
     """RN-I 8 spends its two DAT credits on one ReadNoSnp, then queues eight
     far AtomicLoads and 40 ReadNoSnps of SN-F 0 lines, more than the SN-F
-    port has slots. At most one of the atomics reaches the SN-F while it
-    withholds its credits (interface specification section 6.1). A far
+    port has slots. At most two of the atomics reach the SN-F while it
+    withholds its credits. Section 6.1 sends one only while no other of its
+    requester holds an SN-F slot, and the line of one that has left its slot
+    can only wait in the requester's two-beat egress FIFO for SN-F 0 data
+    (section 4.1), which holds one line and drains no beat without a credit.
+    So one atomic may wait there and one in a slot. A far
     AtomicLoad of RN-F 2 follows the RN-F 1 probe. Its InitialData is memory data returned through the home node
     (section 6.10), which section 6.1 lets no withholding requester delay, so
     its bound is that of the read, twice its own unloaded latency."""
