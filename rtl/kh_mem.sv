@@ -201,14 +201,18 @@ module kh_mem
   assign wr_leave = (wr_take != '0);
 
   // A request that waits for room at its port lets the port reclaim a slot
+  logic [NUM_SNF-1:0] rd_wanted;
+  logic [NUM_SNF-1:0] wr_wanted;
   logic [NUM_SNF-1:0] slot_wanted;
 
   always_comb begin
     for (int p = 0; p < NUM_SNF; p++) begin
-      slot_wanted[p] = (rd_valid_r && !rd_cancelled && !rd_room[p] && (rd_port == SNF_W'(p)))
-                    || (wr_valid_r && !wr_room[p] && (wr_port == SNF_W'(p)));
+      rd_wanted[p] = rd_valid_r && !rd_cancelled && !rd_room[p] && (rd_port == SNF_W'(p));
+      wr_wanted[p] = wr_valid_r && !wr_room[p] && (wr_port == SNF_W'(p));
     end
   end
+
+  assign slot_wanted = rd_wanted | wr_wanted;
 
   // Load of the next cycle: the register will be empty, or its write will
   // find room at its port
@@ -415,7 +419,7 @@ module kh_mem
   else $error("far data atomic flags change with their clock enable low");
   a_slot_wanted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (slot_wanted & (rd_take | wr_take)) == '0);
+    ((rd_wanted & rd_take) | (wr_wanted & wr_take)) == '0);
   a_take_one_port :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(rd_take) && $onehot0(wr_take));
 `endif
