@@ -123,12 +123,12 @@ module kh_mem_drain
   end
 
   // The FIFOs drain while the port's gate is shut, so the room has a gate of
-  // its own that also opens while any room is low or any starve count runs
-  // down. With the port idle no beat is pushed, the counts only fall, and a
-  // room that is high stays high.
-  logic starve_any;
-
-  assign room_cg_en = i_cg_en || (rn_room_r != '1) || (rn_line_r != '1) || starve_any;
+  // its own that also opens while any room is low. The room for a first beat
+  // is low whenever the room for a beat is, so its term covers both. With the
+  // port idle no beat is pushed, the counts only fall, and a room that is high
+  // stays high. A starve count is above zero only while a beat is parked, or
+  // in the drain stage in the cycle after, and the port's enable is high then.
+  assign room_cg_en = i_cg_en || (rn_line_r != '1);
 
   kh_clkgate u_room_cg (
       .i_clk    (i_clk),
@@ -404,8 +404,6 @@ module kh_mem_drain
       rn_starved[n] = (starve_r[n] == STARVE_W'(SN_STARVE_CYCLES));
     end
   end
-
-  assign starve_any = (starve_r != '0);
 
   always_ff @(posedge room_gclk) begin
     if (!i_rst_n) starve_r <= '0;

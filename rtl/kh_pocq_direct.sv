@@ -165,10 +165,11 @@ module kh_pocq_direct
   logic               wait_clear;
 
   logic [     DBUF_W:0] resv_used_r;
-  logic [     DBUF_W:0] resv_used_nxt;
-  logic [     DBUF_W:0] resv_kept;
+  logic [     DBUF_W:0] resv_now;
   logic                 resv_take;
   logic                 resv_free;
+  logic                 resv_take_r;
+  logic                 resv_free_r;
   logic                 resv_room_nxt;
   (* keep *) logic [WAIT_COPIES-1:0] resv_room_copy_r;
 
@@ -590,24 +591,27 @@ module kh_pocq_direct
   // ---------------------------------------------------------------------------
 
   // Buffers held by CopyBacks and back-invalidation writes, each a single
-  // buffer, counted in the cycle of their grant and of their free. The room
-  // flag is exact for the next cycle, so it counts a reserve grant of this
-  // one. It is kept in one copy per group of contexts, as the waiter flag.
-  // The grant only selects between two compares made without it, because
-  // it arrives late from the arbiter.
+  // buffer. As for the buffer count, the grant and free of a cycle are
+  // registered and added one cycle later, which keeps the arbiters off the
+  // count. The room flag of the next cycle leaves room for a reserve grant
+  // of this one, which it cannot see, so reserve users reach four buffers
+  // while a waiter waits only by grants in consecutive cycles. It is kept in
+  // one copy per group of contexts, as the waiter flag.
   assign resv_take     = (buf_gnt & ctx_reserve) != '0;
   assign resv_free     = (free_arb_gnt & ctx_reserve) != '0;
-  assign resv_kept     = resv_used_r - (DBUF_W + 1)'(resv_free);
-  assign resv_used_nxt = resv_kept + (DBUF_W + 1)'(resv_take);
-  assign resv_room_nxt = resv_take ? (int'(resv_kept) < DBUF_RESERVE - 1) :
-                                     (int'(resv_kept) < DBUF_RESERVE);
+  assign resv_now      = resv_used_r + (DBUF_W + 1)'(resv_take_r) - (DBUF_W + 1)'(resv_free_r);
+  assign resv_room_nxt = int'(resv_now) < DBUF_RESERVE - 1;
 
   always_ff @(posedge gclk) begin
     if (!i_rst_n) begin
       resv_used_r      <= '0;
+      resv_take_r      <= 1'b0;
+      resv_free_r      <= 1'b0;
       resv_room_copy_r <= '1;
     end else begin
-      resv_used_r      <= resv_used_nxt;
+      resv_used_r      <= resv_now;
+      resv_take_r      <= resv_take;
+      resv_free_r      <= resv_free;
       resv_room_copy_r <= {WAIT_COPIES{resv_room_nxt}};
     end
   end
@@ -734,7 +738,7 @@ module kh_pocq_direct
   a_copies_equal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (wait_any_copy_r == {WAIT_COPIES{wait_any_r}}) &&
-    (resv_room_copy_r == {WAIT_COPIES{int'(resv_used_r) < DBUF_RESERVE}}) &&
+    (resv_room_copy_r == {WAIT_COPIES{int'(resv_used_r) < DBUF_RESERVE - 1}}) &&
     (dbuf_first_r == {FIRST_COPIES{dbuf_valid_r}}) && (dbuf_pay_r == dbuf_valid_r) &&
     (dbuf_offer_r == dbuf_valid_r))
   else $error("a copy of the waiter or direct allocation flag differs from its source");
@@ -789,10 +793,10 @@ module kh_pocq_direct
     o_buf_alloc_valid && o_buf_alloc.use_reserve |-> o_buf_alloc.count == 2'd1);
   a_reserve_waiter :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    wait_any_r && resv_take |-> int'(resv_used_r) < DBUF_RESERVE)
+    wait_any_r && resv_take |-> int'(resv_now) < DBUF_RESERVE)
   else $error("a reserve user took a buffer past its share while a waiter waits");
   a_reserve_in_use :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) resv_used_r <= buf_used_nxt)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) resv_now <= buf_used_nxt)
   else $error("reserve users counted with more buffers than are in use");
 
   a_snp_held :
@@ -826,7 +830,8 @@ module kh_pocq_direct
   else $error("forward room or buffer count changes with its clock enable low");
   a_cg_hold_reserve :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ((resv_used_nxt != resv_used_r) || (resv_room_copy_r != {WAIT_COPIES{resv_room_nxt}})) |->
+    ((resv_now != resv_used_r) || (resv_take != resv_take_r) || (resv_free != resv_free_r) ||
+     (resv_room_copy_r != {WAIT_COPIES{resv_room_nxt}})) |->
       i_cg_en)
   else $error("reserve users' count changes with its clock enable low");
 `endif

@@ -255,8 +255,8 @@ module kh_fv_pocq_direct #(
     if (rst_n) begin
       assert (held_count == (DBUF_W + 2)'(used_r));
       assert (int'(used_r) <= NUM_DBUF);
-      assert (resv_count == (DBUF_W + 2)'(u_dut.resv_used_r));
-      assert (u_dut.resv_room_copy_r == ((int'(u_dut.resv_used_r) < DBUF_RESERVE) ? '1 : '0));
+      assert (resv_count == (DBUF_W + 2)'(u_dut.resv_now));
+      assert (u_dut.resv_room_copy_r == ((int'(u_dut.resv_used_r) < DBUF_RESERVE - 1) ? '1 : '0));
       for (int c = 0; c < NUM_CTX; c++) begin
         if (valid_r[c]) begin
           assert (pay_r[c].ctx == kh_ctx_t'(c));
@@ -379,7 +379,8 @@ module kh_fv_pocq_direct #(
                     u_dut.direct_onehot_r, u_dut.dsnp_pay_r, u_dut.dbuf_send_r,
                     u_dut.fwd_take_r, u_dut.snp_hold_r, u_dut.snp_yield_r, u_dut.buf_yield_r,
                     u_dut.fwd_used_r, u_dut.buf_used_r, u_dut.take_r, u_dut.free_r,
-                    u_dut.resv_used_r, u_dut.resv_room_copy_r,
+                    u_dut.resv_used_r, u_dut.resv_take_r, u_dut.resv_free_r,
+                    u_dut.resv_room_copy_r,
                     u_dut.u_snp_arb.mask_r, u_dut.u_snp_arb.hold_r, held_grant,
                     u_dut.u_buf_arb.mask_r, u_dut.u_free_arb.mask_r};
 
