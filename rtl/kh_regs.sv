@@ -245,13 +245,11 @@ module kh_regs
   // in the access phase, so no wait state is needed. PREADY is only looked at
   // in the access phase and is held high whenever the block is out of reset.
   logic  access;
-  logic  wr_fire;
   word_t strb_mask;
   word_t prdata_r;
   logic  pslverr_r;
 
   assign access    = i_psel && i_penable && ready_r;
-  assign wr_fire   = access && i_pwrite && mapped;
   assign strb_mask = {{8{i_pstrb[3]}}, {8{i_pstrb[2]}}, {8{i_pstrb[1]}}, {8{i_pstrb[0]}}};
 
   always_ff @(posedge apb_gclk) begin
@@ -285,35 +283,99 @@ module kh_regs
     return (old & ~mask) | (data & mask);
   endfunction
 
+  // Write selects
+  // The register of a write is decoded in the setup phase, or in an access
+  // phase that waits, and held in a flop for the access phase. APB holds the
+  // address and direction until the access ends, so the port address reaches
+  // no write clear or load.
+  logic                                              setup;
+  logic                                              sel_qos_ctrl_r;
+  logic                                              sel_way_ctrl_r;
+  logic                                              sel_thr8_r;
+  logic                                              sel_thr4_r;
+  logic                                              sel_err_first_r;
+  logic                                              sel_cnt_ctrl_r;
+  logic                                              sel_irq_status_r;
+  logic                                              sel_irq_enable_r;
+  logic         [      ERR_KINDS-1:0]                sel_err_count_r;
+  logic         [NUM_AMO_REGIONS-1:0][AMO_WORDS-1:0] sel_amo_r;
+
+  logic                                              wr_sel;
+  logic         [      ERR_KINDS-1:0]                err_count_sel;
+  logic         [NUM_AMO_REGIONS-1:0][AMO_WORDS-1:0] amo_sel;
+
+  assign setup  = i_psel && !access;
+  assign wr_sel = setup && i_pwrite && mapped;
+
+  always_comb begin
+    for (int k = 0; k < ERR_KINDS; k++) err_count_sel[k] = is_err_count && (err_kind == 4'(k));
+    for (int r = 0; r < NUM_AMO_REGIONS; r++) begin
+      for (int w = 0; w < AMO_WORDS; w++) begin
+        amo_sel[r][w] = is_amo && (amo_region == 2'(r)) && (amo_word == 2'(w));
+      end
+    end
+  end
+
+  always_ff @(posedge apb_gclk) begin
+    if (!i_rst_n) begin
+      sel_qos_ctrl_r   <= 1'b0;
+      sel_way_ctrl_r   <= 1'b0;
+      sel_thr8_r       <= 1'b0;
+      sel_thr4_r       <= 1'b0;
+      sel_err_first_r  <= 1'b0;
+      sel_cnt_ctrl_r   <= 1'b0;
+      sel_irq_status_r <= 1'b0;
+      sel_irq_enable_r <= 1'b0;
+      sel_err_count_r  <= '0;
+      sel_amo_r        <= '0;
+    end else begin
+      sel_qos_ctrl_r   <= wr_sel && (addr == OFS_QOS_CTRL);
+      sel_way_ctrl_r   <= wr_sel && (addr == OFS_SF_WAY_CTRL);
+      sel_thr8_r       <= wr_sel && (addr == OFS_SF_WAY_THR8);
+      sel_thr4_r       <= wr_sel && (addr == OFS_SF_WAY_THR4);
+      sel_err_first_r  <= wr_sel && (addr == OFS_ERR_FIRST);
+      sel_cnt_ctrl_r   <= wr_sel && (addr == OFS_CNT_CTRL);
+      sel_irq_status_r <= wr_sel && (addr == OFS_IRQ_STATUS);
+      sel_irq_enable_r <= wr_sel && (addr == OFS_IRQ_ENABLE);
+      sel_err_count_r  <= wr_sel ? err_count_sel : '0;
+      sel_amo_r        <= wr_sel ? amo_sel : '0;
+    end
+  end
+
+  // Access phase writes
+  logic                 wr_qos_ctrl;
+  logic                 wr_way_ctrl;
+  logic                 wr_thr8;
+  logic                 wr_thr4;
+  logic                 wr_cnt_ctrl;
+  logic                 wr_irq_enable;
   logic                 wr_first_clear;
   logic [ERR_KINDS-1:0] wr_count_clear;
   logic                 wr_cnt_clear;
   logic [    IRQ_W-1:0] wr_irq_clear;
 
+  assign wr_qos_ctrl    = access && sel_qos_ctrl_r;
+  assign wr_way_ctrl    = access && sel_way_ctrl_r;
+  assign wr_thr8        = access && sel_thr8_r;
+  assign wr_thr4        = access && sel_thr4_r;
+  assign wr_cnt_ctrl    = access && sel_cnt_ctrl_r && i_pstrb[0];
+  assign wr_irq_enable  = access && sel_irq_enable_r && i_pstrb[0];
+  assign wr_first_clear = access && sel_err_first_r && i_pstrb[3] && i_pwdata[31];
+  assign wr_cnt_clear   = wr_cnt_ctrl && i_pwdata[1];
+  assign wr_irq_clear   = (access && sel_irq_status_r && i_pstrb[0]) ? i_pwdata[IRQ_W-1:0] : '0;
+  assign wr_count_clear = (access && (i_pstrb != '0)) ? sel_err_count_r : '0;
+
   // Read-only bits are held at zero
   always_comb begin
     qos_ctrl_nxt = qos_ctrl_r & MASK_QOS_CTRL;
     way_ctrl_nxt = way_ctrl_r & MASK_SF_WAY_CTRL;
-    if (wr_fire && (addr == OFS_QOS_CTRL)) begin
-      qos_ctrl_nxt = merge(qos_ctrl_nxt, i_pwdata, strb_mask & MASK_QOS_CTRL);
-    end
-    if (wr_fire && (addr == OFS_SF_WAY_CTRL)) begin
-      way_ctrl_nxt = merge(way_ctrl_nxt, i_pwdata, strb_mask & MASK_SF_WAY_CTRL);
-    end
-  end
-
-  always_comb begin
-    wr_first_clear = wr_fire && (addr == OFS_ERR_FIRST) && i_pstrb[3] && i_pwdata[31];
-    wr_cnt_clear   = wr_fire && (addr == OFS_CNT_CTRL) && i_pstrb[0] && i_pwdata[1];
-    wr_irq_clear   = (wr_fire && (addr == OFS_IRQ_STATUS) && i_pstrb[0]) ? i_pwdata[IRQ_W-1:0] : '0;
-    for (int k = 0; k < ERR_KINDS; k++) begin
-      wr_count_clear[k] = wr_fire && is_err_count && (err_kind == 4'(k)) && (i_pstrb != '0);
-    end
+    if (wr_qos_ctrl) qos_ctrl_nxt = merge(qos_ctrl_nxt, i_pwdata, strb_mask & MASK_QOS_CTRL);
+    if (wr_way_ctrl) way_ctrl_nxt = merge(way_ctrl_nxt, i_pwdata, strb_mask & MASK_SF_WAY_CTRL);
   end
 
   always_comb begin
     irq_enable_nxt = irq_enable_r;
-    if (wr_fire && (addr == OFS_IRQ_ENABLE) && i_pstrb[0]) irq_enable_nxt = i_pwdata[IRQ_W-1:0];
+    if (wr_irq_enable) irq_enable_nxt = i_pwdata[IRQ_W-1:0];
   end
 
   always_ff @(posedge apb_gclk) begin
@@ -328,25 +390,27 @@ module kh_regs
     end else begin
       qos_ctrl_r <= qos_ctrl_nxt;
       way_ctrl_r <= way_ctrl_nxt;
-      if (wr_fire && (addr == OFS_SF_WAY_THR8)) thr8_r <= merge(thr8_r, i_pwdata, strb_mask);
-      if (wr_fire && (addr == OFS_SF_WAY_THR4)) thr4_r <= merge(thr4_r, i_pwdata, strb_mask);
-      if (wr_fire && is_amo) begin
-        unique case (int'(amo_word))
-          AMO_BASE_LO, AMO_MASK_LO:
-          amo_r[amo_region][amo_word] <= merge(
-              amo_r[amo_region][amo_word], i_pwdata, strb_mask & MASK_AMO_LO
+      if (wr_thr8) thr8_r <= merge(thr8_r, i_pwdata, strb_mask);
+      if (wr_thr4) thr4_r <= merge(thr4_r, i_pwdata, strb_mask);
+      for (int r = 0; r < NUM_AMO_REGIONS; r++) begin
+        if (access && sel_amo_r[r][AMO_BASE_LO]) begin
+          amo_r[r][AMO_BASE_LO] <= merge(amo_r[r][AMO_BASE_LO], i_pwdata, strb_mask & MASK_AMO_LO);
+        end
+        if (access && sel_amo_r[r][AMO_BASE_HI]) begin
+          amo_r[r][AMO_BASE_HI] <= merge(
+              amo_r[r][AMO_BASE_HI], i_pwdata, strb_mask & MASK_AMO_BASE_HI
           );
-          AMO_BASE_HI:
-          amo_r[amo_region][amo_word] <= merge(
-              amo_r[amo_region][amo_word], i_pwdata, strb_mask & MASK_AMO_BASE_HI
+        end
+        if (access && sel_amo_r[r][AMO_MASK_LO]) begin
+          amo_r[r][AMO_MASK_LO] <= merge(amo_r[r][AMO_MASK_LO], i_pwdata, strb_mask & MASK_AMO_LO);
+        end
+        if (access && sel_amo_r[r][AMO_MASK_HI]) begin
+          amo_r[r][AMO_MASK_HI] <= merge(
+              amo_r[r][AMO_MASK_HI], i_pwdata, strb_mask & MASK_AMO_MASK_HI
           );
-          default:
-          amo_r[amo_region][amo_word] <= merge(
-              amo_r[amo_region][amo_word], i_pwdata, strb_mask & MASK_AMO_MASK_HI
-          );
-        endcase
+        end
       end
-      if (wr_fire && (addr == OFS_CNT_CTRL) && i_pstrb[0]) cnt_enable_r <= i_pwdata[0];
+      if (wr_cnt_ctrl) cnt_enable_r <= i_pwdata[0];
       irq_enable_r <= irq_enable_nxt;
     end
   end
@@ -470,8 +534,8 @@ module kh_regs
       clear_wr_r <= 1'b0;
       ctrl_wr_r  <= 1'b0;
     end else begin
-      clear_wr_r <= i_psel && !access && i_pwrite && clear_addr;
-      ctrl_wr_r  <= i_psel && !access && i_pwrite && (addr == OFS_CNT_CTRL);
+      clear_wr_r <= setup && i_pwrite && clear_addr;
+      ctrl_wr_r  <= setup && i_pwrite && (addr == OFS_CNT_CTRL);
     end
   end
 
@@ -563,6 +627,34 @@ module kh_regs
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
+  // Write decodes of the access phase, formed from the port address
+  logic                 wr_fire;
+  logic [ERR_KINDS-1:0] port_count_clear;
+
+  assign wr_fire = access && i_pwrite && mapped;
+
+  always_comb begin
+    for (int k = 0; k < ERR_KINDS; k++) begin
+      port_count_clear[k] = wr_fire && is_err_count && (err_kind == 4'(k)) && (i_pstrb != '0);
+    end
+  end
+
+  a_wr_sel_port :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (wr_qos_ctrl == (wr_fire && (addr == OFS_QOS_CTRL))) &&
+    (wr_way_ctrl == (wr_fire && (addr == OFS_SF_WAY_CTRL))) &&
+    (wr_thr8 == (wr_fire && (addr == OFS_SF_WAY_THR8))) &&
+    (wr_thr4 == (wr_fire && (addr == OFS_SF_WAY_THR4))) &&
+    (wr_cnt_ctrl == (wr_fire && (addr == OFS_CNT_CTRL) && i_pstrb[0])) &&
+    (wr_irq_enable == (wr_fire && (addr == OFS_IRQ_ENABLE) && i_pstrb[0])) &&
+    (wr_first_clear == (wr_fire && (addr == OFS_ERR_FIRST) && i_pstrb[3] && i_pwdata[31])) &&
+    (wr_cnt_clear == (wr_fire && (addr == OFS_CNT_CTRL) && i_pstrb[0] && i_pwdata[1])) &&
+    (wr_irq_clear ==
+     ((wr_fire && (addr == OFS_IRQ_STATUS) && i_pstrb[0]) ? i_pwdata[IRQ_W-1:0] : '0)) &&
+    (wr_count_clear == port_count_clear) &&
+    ((access ? sel_amo_r : '0) == ((wr_fire && is_amo) ? amo_sel : '0)))
+  else $error("Registered write select differs from the port address decode");
+
   a_access_after_setup :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_psel && i_penable) |-> $past(i_psel));
   a_access_stable :
@@ -584,7 +676,9 @@ module kh_regs
   a_cg_hold_apb_state :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (wr_fire || (i_psel != psel_r) || !ready_r || (prdata_r != '0) || pslverr_r ||
-     clear_wr_r || ctrl_wr_r) |-> apb_en)
+     clear_wr_r || ctrl_wr_r || wr_sel || (sel_amo_r != '0) || (sel_err_count_r != '0) ||
+     sel_qos_ctrl_r || sel_way_ctrl_r || sel_thr8_r || sel_thr4_r || sel_err_first_r ||
+     sel_cnt_ctrl_r || sel_irq_status_r || sel_irq_enable_r) |-> apb_en)
   else $error("APB state or configuration changes with the APB gate closed");
   a_cg_hold_irq :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
