@@ -3335,6 +3335,13 @@ snoop.
   from kept copies of the held flags, one per group of 16 slots with an
   address, each with an arbiter of its own, so no flag drives the enables
   of every address. The stray-data slots hold no address (section 11).
+* The register block decodes the register of an APB write in the setup
+  phase, or in an access phase that waits, into one select flop per
+  register, and the access phase ANDs that flop with the strobes and data
+  (``a_wr_sel_port`` checks every write against the former decode of the
+  port address). The port address had passed the register decode on its
+  way into the counter clear, which flushes every event sum stage, and
+  failed by 71.6 ps in the full build. Accesses at the ports are unchanged.
 
 13.4 Layout
 -----------
