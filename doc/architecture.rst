@@ -2556,11 +2556,10 @@ or one adder, so the 64 tracker enables fit 2.78 ns. The APB decode and read
 multiplexer work in the setup phase and register the read data, so the
 access phase needs no wait state and ``o_prdata`` comes from a flop. Clamped
 configuration values are computed at the write and kept in their own flops,
-so every ``o_cfg`` field is driven from a flop. Synthesized alone at the slow
-corner with the block's constraints, kh_regs meets 2.78 ns with 265 ps of
-setup slack in the full build and 399 ps in the reduced build
-(``make synth CFG=full TOP=kh_regs``). Its worst path runs from the APB
-address through the counter clear to the event sum stages.
+so every ``o_cfg`` field is driven from a flop. The write decode of every
+register is registered in the setup phase, while the address is already
+stable, so a write in the access phase ANDs one flop with the strobes and
+data.
 
 The block has one reset domain. A home-node reset is a link abort. While
 ``i_rst_n`` is low every link request and acknowledge, credit, flit valid,
