@@ -121,6 +121,7 @@ module kh_sf_bank
   // ---------------------------------------------------------------------------
 
   logic                       sw_go;
+  logic                       sw_go_if_free;
   logic                       sw_active_r;
   logic                       sw_draining_r;
   kh_sweep_kind_e             sw_kind_r;
@@ -148,6 +149,7 @@ module kh_sf_bank
       .i_step_done  (sw_step),
       .i_step_repeat(sw_step && sw_evict && sw_any_live),
       .o_go         (sw_go),
+      .o_go_if_free (sw_go_if_free),
       .o_active     (sw_active_r),
       .o_kind       (sw_kind_r),
       .o_nodes      (sw_nodes_r),
@@ -404,20 +406,23 @@ module kh_sf_bank
   // is put in retention.
   assign sw_zero = (sw_kind_r == SWEEP_CLEAR) || (sw_evict && !sw_any_live);
 
-  // The write is decided first as if the step's victim were placed, and the
-  // late victim grant joins at the end (placed, below)
+  // The write is decided first as if the step's victim were placed and the
+  // row had no error. The error and the late victim grant join at the end.
+  logic sw_write_clean;
   logic sw_write_placed;
 
   always_comb begin
-    sw_write_placed = 1'b0;
-    if (sw_step) begin
+    sw_write_clean = 1'b0;
+    if (s2_valid_r && s2_sw_r) begin
       unique case (sw_kind_r)
-        SWEEP_NODES: sw_write_placed = sw_fix != '0;
-        SWEEP_EVICT: sw_write_placed = sw_any_live || (sw_view != '0);
-        default:     sw_write_placed = 1'b1;
+        SWEEP_NODES: sw_write_clean = sw_fix != '0;
+        SWEEP_EVICT: sw_write_clean = sw_any_live || (sw_view != '0);
+        default:     sw_write_clean = 1'b1;
       endcase
     end
   end
+
+  assign sw_write_placed = sw_write_clean && !err_any;
 
   // ---------------------------------------------------------------------------
   // L2: compare, free way and victim
@@ -574,8 +579,13 @@ module kh_sf_bank
   // ANDed in last
   logic write_placed;
   logic placed;
+  logic l2_lookup;
+  logic victim_req_clean;
+  logic write_clean;
+  logic placed_clean;
 
-  assign l2_done = s2_valid_r && !s2_sw_r && !err_any;
+  assign l2_lookup = s2_valid_r && !s2_sw_r;
+  assign l2_done = l2_lookup && !err_any;
   assign placed = !o_victim_req || i_victim_gnt;
   assign replay = need_victim && !i_victim_gnt;
   assign commit = l2_done && !replay;
@@ -594,7 +604,13 @@ module kh_sf_bank
 
   assign o_vb_lkup_valid = s2_valid_r && !s2_sw_r;
   assign o_vb_lkup_line = s2_lkup_r.line;
-  assign o_victim_req = (l2_done && need_victim) || (sw_step && sw_evict && sw_any_live);
+  assign o_victim_req = victim_req_clean && !err_any;
+
+  // The same decisions for a row without error, for the L2 bypass flags
+  assign victim_req_clean = (l2_lookup && need_victim) ||
+                            (s2_valid_r && s2_sw_r && sw_evict && sw_any_live);
+  assign placed_clean     = !victim_req_clean || i_victim_gnt;
+  assign write_clean      = (l2_lookup && (hit_change || alloc)) || sw_write_clean;
   assign o_take_done = commit && take;
 
   assign o_victim = '{
@@ -705,38 +721,34 @@ module kh_sf_bank
 
   // A repair is read back by the same operation. A new lookup or sweep step
   // reads the row written by the one ahead of it only if their rows match.
+  // Whether a read follows and its row are found from flops, as if the L2
+  // row had no error, and err_any joins the flags last. The error holds L2,
+  // so no read follows it. The read's go had run through the error summary
+  // and a net of some 115 loads into the way flags.
   logic [SF_MACROS-1:0] bypass_nxt;
   logic [SF_MACROS-1:0] bypass_sw_nxt;
   logic [  SF_WAYS-1:0] bypass_chg_nxt;
   logic [SF_MACROS-1:0] s3_mask_nxt;
-  logic [  SF_ROW_W-1:0] next_row;
+  logic                 read_ahead;
+  row_t                 read_row;
+  logic                 bypass_row;
+  logic                 bypass_keep;
 
   assign s3_mask_nxt = (s2_sw_r && (sw_kind_r == SWEEP_CLEAR)) ? sw_macros_r : s2_mask_r;
-  assign next_row    = sw_go ? sw_row_r : kh_sf_row(q_head.line);
-
-  logic                 bypass_write;
-  logic [SF_MACROS-1:0] bypass_sw_placed;
-  logic [  SF_WAYS-1:0] bypass_chg_placed;
-
-  assign bypass_write = (l1_go || sw_go) && write_placed && (next_row == s2_row);
+  assign read_ahead  = ready_r && !s3_valid_r && (!q_empty || sw_go_if_free);
+  assign read_row    = sw_go_if_free ? sw_row_r : kh_sf_row(q_head.line);
+  assign bypass_row  = read_ahead && (read_row == s2_row);
+  assign bypass_keep = bypass_row && write_clean && placed_clean;
 
   always_comb begin
-    if (err_any) bypass_nxt = s3_mask_nxt;
-    else if (bypass_write && placed) bypass_nxt = s3_mask_nxt;
-    else bypass_nxt = '0;
-  end
-
-  assign bypass_sw_placed = (bypass_write && s2_sw_r) ? s3_mask_nxt : '0;
-  assign bypass_sw_nxt    = (!err_any && placed) ? bypass_sw_placed : '0;
-
-  always_comb begin
+    bypass_nxt    = (err_any || bypass_keep) ? s3_mask_nxt : '0;
+    bypass_sw_nxt = (!err_any && bypass_keep && s2_sw_r) ? s3_mask_nxt : '0;
     for (int m = 0; m < SF_MACROS; m++) begin
       for (int w = 0; w < WAYS_W; w++) begin
-        bypass_chg_placed[m*WAYS_W+w] = !s2_sw_r && bypass_write && s3_mask_nxt[m]
-                                        && target_way[m*WAYS_W+w];
+        bypass_chg_nxt[m*WAYS_W+w] = !err_any && bypass_keep && !s2_sw_r && s3_mask_nxt[m]
+                                     && target_way[m*WAYS_W+w];
       end
     end
-    bypass_chg_nxt = (!err_any && placed) ? bypass_chg_placed : '0;
   end
 
   always_ff @(posedge gclk) begin
@@ -986,6 +998,33 @@ module kh_sf_bank
   a_bypass_way_ahead :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     s2_valid_r |-> bypass_chg_r == (s3_chg_way_r & {SF_WAYS{s3_chg_r}} & bypass_by_way));
+  // Bypass flags as formed from the read's go, the row taken and the final
+  // write decision
+  logic [  SF_ROW_W-1:0] next_row;
+  logic                  bypass_write;
+  logic [ SF_MACROS-1:0] bypass_ref;
+  logic [ SF_MACROS-1:0] bypass_sw_ref;
+  logic [   SF_WAYS-1:0] bypass_chg_ref;
+
+  always_comb begin
+    next_row     = sw_go ? sw_row_r : kh_sf_row(q_head.line);
+    bypass_write = (l1_go || sw_go) && write_placed && (next_row == s2_row);
+    if (err_any) bypass_ref = s3_mask_nxt;
+    else if (bypass_write && placed) bypass_ref = s3_mask_nxt;
+    else bypass_ref = '0;
+    bypass_sw_ref = (!err_any && placed && bypass_write && s2_sw_r) ? s3_mask_nxt : '0;
+    for (int m = 0; m < SF_MACROS; m++) begin
+      for (int w = 0; w < WAYS_W; w++) begin
+        bypass_chg_ref[m*WAYS_W+w] = !err_any && placed && !s2_sw_r && bypass_write
+                                     && s3_mask_nxt[m] && target_way[m*WAYS_W+w];
+      end
+    end
+  end
+
+  a_bypass_early_form :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (bypass_nxt == bypass_ref) && (bypass_sw_nxt == bypass_sw_ref) &&
+    (bypass_chg_nxt == bypass_chg_ref));
   a_no_write_disabled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ready_r && !(s3_valid_r && s3_sw_r) |-> (ram_we & ~(i_macro_read | s3_mask_r)) == '0);

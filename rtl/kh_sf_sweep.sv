@@ -19,6 +19,7 @@ module kh_sf_sweep
     input  logic          i_step_repeat,
 
     output logic                        o_go,
+    output logic                        o_go_if_free,
     output logic                        o_active,
     output kh_sweep_kind_e              o_kind,
     output kh_rnf_vec_t                 o_nodes,
@@ -138,8 +139,9 @@ module kh_sf_sweep
     else starve_r <= starve_nxt;
   end
 
-  assign o_go = i_slot_free && active_r && !(evict && i_step_in_l2) &&
-                (i_queue_empty || (starve_r == STARVE_W'(SF_SWEEP_SLOT)));
+  assign o_go_if_free = active_r && !(evict && i_step_in_l2) &&
+                        (i_queue_empty || (starve_r == STARVE_W'(SF_SWEEP_SLOT)));
+  assign o_go         = i_slot_free && o_go_if_free;
 
   // An evict sweep is done when its last step is decided. A node or clear
   // sweep is done once its last step, issued earlier, has left L2.
