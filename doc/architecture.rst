@@ -3335,6 +3335,12 @@ snoop.
   from kept copies of the held flags, one per group of 16 slots with an
   address, each with an arbiter of its own, so no flag drives the enables
   of every address. The stray-data slots hold no address (section 11).
+* Each SF bank finds whether a lookup or sweep step follows in the next
+  cycle, and its row, from flops as if the L2 row had no error, and the
+  error summary is ANDed into its bypass flags last. An error holds L2, so
+  no read follows it. The read's go had run from the macro read data through
+  the syndrome and a net of some 115 loads into the changed-way flags, which
+  failed by up to 32.0 ps in the reduced build.
 
 13.4 Layout
 -----------
