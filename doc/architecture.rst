@@ -3341,6 +3341,12 @@ snoop.
   port address). The port address had passed the register decode on its
   way into the counter clear, which flushes every event sum stage, and
   failed by 71.6 ps in the full build. Accesses at the ports are unchanged.
+* Each SF bank finds whether a lookup or sweep step follows in the next
+  cycle, and its row, from flops as if the L2 row had no error, and the
+  error summary is ANDed into its bypass flags last. An error holds L2, so
+  no read follows it. The read's go had run from the macro read data through
+  the syndrome and a net of some 115 loads into the changed-way flags, which
+  failed by up to 32.0 ps in the reduced build.
 
 13.4 Layout
 -----------
