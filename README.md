@@ -87,9 +87,14 @@ The features below are built and tested at the top level.
   their class. A flow that sends line-buffer data to its requester takes its
   buffers only with two of that requester's DAT credits held for the data,
   so no line buffer waits for a withholder, and the first flow that finds
-  too few buffers free keeps those freed after it until it fits
-  (`test_slow_consumer`, `make test-mem`, `make test-pocq`, `make
-  test-link`).
+  too few buffers free keeps those freed after it until it fits, while
+  CopyBacks and back-invalidation writes keep to the four reserve buffers.
+  A withholder's parked memory lines are dropped and read again when
+  another request waits for a slot of their SN-F port, its decided reads go
+  to the SN-F only with DAT credits free, and it has at most one far atomic
+  that returns data in an SN-F slot (`test_slow_consumer`,
+  `test_memory_isolation`, `test_buffer_waiter`, `make test-mem`, `make
+  test-pocq`, `make test-link`).
 - Near and far AtomicStore, AtomicLoad, AtomicSwap and AtomicCompare in
   both byte orders, executed by a three-stage atomic ALU or forwarded to the
   SN-F by region (`test_atomics`, `make test-amo`).
