@@ -622,7 +622,7 @@ class KhBench:
     # -------------------------------------------------------------------------
 
     def request_sent(self, node, txn):
-        self.model.request_sent((node.port, txn.uid), txn.op, txn.line, txn.sent_cycle)
+        self.model.request_sent((node.port, txn.uid), txn.op, txn.line, txn.sent_cycle, txn.txn_id)
         if txn.write_data is not None or txn.op in (Req.WRITE_NO_SNP_FULL, Req.WRITE_NO_SNP_PTL,
                                                     Req.WRITE_UNIQUE_FULL, Req.WRITE_UNIQUE_PTL):
             self.inflight_writes.add(txn.line)

@@ -517,6 +517,9 @@ class HomeModel:
         # SF entries a request may have looked up, for requests ordered before
         # a back-invalidation whose completion had not yet arrived
         self.before_bi = {}
+        # The same for ReadOnces without a forward that were outstanding when
+        # the victim started, which may be ordered before it or after it
+        self.maybe_before_bi = {}
         self.held = {}
         self.damaged = set()
         self.connected = (1 << NUM_RNF) - 1
@@ -541,6 +544,7 @@ class HomeModel:
         self.snoop_cycle.clear()
         self.bi.clear()
         self.before_bi.clear()
+        self.maybe_before_bi.clear()
         self.held.clear()
         self.damaged.clear()
         self.outstanding.clear()
@@ -574,8 +578,9 @@ class HomeModel:
         return self.sf.get(line, SfEntry())
 
     # Requests seen at the ports
-    def request_sent(self, key, op, line, cycle):
-        self.outstanding[key] = (op, line, cycle)
+    def request_sent(self, key, op, line, cycle, txn_id=None):
+        self.outstanding[key] = (op, line, cycle, txn_id)
+        self.maybe_before_bi.pop((line, key[0], txn_id), None)
 
     def request_done(self, key):
         self.outstanding.pop(key, None)
@@ -611,6 +616,12 @@ class HomeModel:
             for key in self.forwards:
                 if key[0] == line:
                     self.before_bi[key] = states
+            # A ReadOnce releases once its last CompData beat has entered the
+            # egress queue (interface section 8), so one whose completion is
+            # still to arrive may have looked up before the victim started
+            for (port, _), (op, req_line, _, txn_id) in self.outstanding.items():
+                if req_line == line and op == Req.READ_ONCE and txn_id is not None:
+                    self.maybe_before_bi[(line, port, txn_id)] = states
             entry = self.entry(line)
             expected = entry.presence & self.connected
             if self.set_of(line) in self.damaged and not expected:
@@ -641,7 +652,8 @@ class HomeModel:
         key = (comp.line, comp.ctx)
         forward_key = (comp.line, comp.port, comp.txn_id)
         states = self.before_bi.pop(forward_key, None)
-        if states is None:
+        maybe_states = self.maybe_before_bi.pop(forward_key, None)
+        if states is None and maybe_states is None:
             self._bi_close(comp.line)
         # Take the snoops now, because the context can be reused on this line.
         # A forwarded read sent its forwarding snoop alone, and a ReadOnce
@@ -671,6 +683,12 @@ class HomeModel:
         if states is not None:
             self._before_bi(comp, states)
             return
+        if maybe_states is not None:
+            if self._before_bi_errors(comp, maybe_states) is None:
+                self.applied += 1
+                return
+            # Ordered after the victim, which has therefore finished
+            self._bi_close(comp.line)
         self.held.setdefault(comp.line, []).append(comp)
         self._drain(comp.line)
 
@@ -680,17 +698,20 @@ class HomeModel:
         Its lookup found one of the entries that the completions ordered
         before the victim passed through. The victim has since replaced the
         entry, so nothing is committed."""
+        for message in self._before_bi_errors(comp, states) or []:
+            self.errors.error(message)
+        self.applied += 1
+
+    def _before_bi_errors(self, comp, states):
+        """None when comp fits one of states, else the errors against the latest."""
         first_errors = None
         for entry in reversed(states):
             errors, _, _, _ = self._run(comp.line, entry, [comp])
             if not errors:
-                self.applied += 1
-                return
+                return None
             if first_errors is None:
                 first_errors = errors
-        for message in first_errors:
-            self.errors.error(message)
-        self.applied += 1
+        return first_errors
 
     def _check_resp_err(self, comp, snoops):
         read_err, write_err = self.memory_errors(comp.line)
@@ -713,7 +734,7 @@ class HomeModel:
         CopyBack or Evict of the snooped node whose completion arrives first,
         so that completion waits for it."""
         last = comps[-1].cycle
-        for op, req_line, sent in self.outstanding.values():
+        for op, req_line, sent, _ in self.outstanding.values():
             if req_line == line and op not in COMP_ACK_REQUIRED and sent <= last:
                 return True
         copyback_ports = {comp.port for comp in comps if comp.op in COPYBACKS or comp.op == Req.EVICT}
