@@ -363,6 +363,23 @@ without failing. None is listed.
   turns at the credits, and the mix of snooped reads, atomics and memory
   reads of `test_slow_consumer.TwoDatCreditsRni` takes 303 cycles, where
   release 1.3 took 128.
+- A withholding requester's parked memory lines are dropped and read again
+  when another request waits for a slot, so the SN-F sees extra reads: 28
+  in `test_memory_isolation.WithheldSpeculativeReads`. A requester that is
+  slow rather than withholding, with no room for a line for 16 cycles while
+  a request waits, has its lines read again too.
+- A requester's line whose first beat has left cannot be reclaimed, so each
+  withholding requester can keep one read slot per SN-F port, besides the
+  slot of one far atomic that returns data. The far atomics of one requester
+  that return data therefore go to the SN-F one at a time.
+- While a flow waits for line buffers, CopyBacks and back-invalidation
+  writes reach four buffers only by grants in consecutive cycles, and
+  otherwise keep to three, because the room flag reads the grants of the
+  cycle before.
+- The reference model accepts either order of a back-invalidation and a
+  ReadOnce whose last CompData beat is still queued at its port (interface
+  sections 5.5 and 8), for ReadOnce only. Another request without CompAck
+  that releases with its completion queued would be checked in one order.
 
 - The full build misses the clock after synthesis by 13.7 ps at two
   endpoints (`make synth`), a tracker entry's state into the atomic unit's
