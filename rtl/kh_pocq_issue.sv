@@ -476,23 +476,57 @@ module kh_pocq_issue
   // Atomic unit requests
   // ---------------------------------------------------------------------------
 
-  logic [NUM_TRK-1:0] amo_arb_gnt;
-  logic [  TRK_W-1:0] amo_idx;
+  // A grant that the atomic unit does not take is held by keeping only its
+  // own request for the next pick, which a one-hot request wins whatever the
+  // pointer. The hold then costs one AND gate ahead of the arbiter instead of
+  // a select behind the grant.
+  logic        [    NUM_TRK-1:0] amo_arb_req;
+  logic        [    NUM_TRK-1:0] amo_arb_gnt;
+  logic        [    NUM_TRK-1:0] amo_mask_r;
+  logic        [    NUM_TRK-1:0] amo_keep_r;
+  logic        [    NUM_TRK-1:0] amo_keep_nxt;
+  logic                          amo_hold_r;
+  logic                          amo_hold_nxt;
+  pick_t                         amo_arb_pick;
+  kh_amo_req_t [PICK_GROUPS-1:0] amo_group_pay;
 
-  kh_pocq_arb #(
-      .N(NUM_TRK)
-  ) u_amo_arb (
-      .i_clk    (gclk),
-      .i_rst_n  (i_rst_n),
-      .i_req    (i_amo_req),
-      .i_first  ('0),
-      .i_ready  (i_amo_req_ready),
-      .o_valid  (o_amo_req_valid),
-      .o_gnt    (amo_arb_gnt),
-      .o_gnt_idx(amo_idx)
-  );
+  assign amo_arb_req     = i_amo_req & amo_keep_r;
+  assign amo_arb_pick    = rr_pick(PICK_SLOTS'(amo_arb_req), PICK_SLOTS'(amo_mask_r));
+  assign o_amo_req_valid = i_amo_req != '0;
 
-  assign o_amo_req = i_amo_pay[amo_idx];
+  always_comb begin
+    o_amo_req = '0;
+    for (int g = 0; g < PICK_GROUPS; g++) begin
+      amo_group_pay[g] = '0;
+      for (int k = 0; k < PICK_GROUP; k++) begin
+        if (g * PICK_GROUP + k < NUM_TRK && amo_arb_pick.member[g][k]) begin
+          amo_group_pay[g] = amo_group_pay[g] | i_amo_pay[g*PICK_GROUP+k];
+        end
+      end
+      if (amo_arb_pick.group[g]) o_amo_req = o_amo_req | amo_group_pay[g];
+    end
+    for (int i = 0; i < NUM_TRK; i++) begin
+      amo_arb_gnt[i] = amo_arb_pick.group[i/PICK_GROUP] &&
+                       amo_arb_pick.member[i/PICK_GROUP][i%PICK_GROUP];
+    end
+  end
+
+  // Pointer moves when a pick is first offered
+  assign amo_hold_nxt = o_amo_req_valid && !i_amo_req_ready;
+  assign amo_keep_nxt = amo_hold_nxt ? amo_arb_gnt : '1;
+
+  always_ff @(posedge gclk) begin
+    if (!i_rst_n) begin
+      amo_mask_r <= '1;
+      amo_keep_r <= '1;
+      amo_hold_r <= 1'b0;
+    end else begin
+      if (o_amo_req_valid && !amo_hold_r) amo_mask_r <= amo_arb_pick.above[NUM_TRK-1:0];
+      amo_keep_r <= amo_keep_nxt;
+      amo_hold_r <= amo_hold_nxt;
+    end
+  end
+
   assign o_amo_gnt = i_amo_req_ready ? amo_arb_gnt : '0;
 
   // ---------------------------------------------------------------------------
@@ -669,6 +703,40 @@ module kh_pocq_issue
     (send_arb_gnt == send_ref_gnt) && (send_mask_r == u_send_ref.mask_r))
   else $error("line buffer send grant differs from the round-robin order");
 
+  logic               amo_ref_valid;
+  logic [NUM_TRK-1:0] amo_ref_gnt;
+  logic [  TRK_W-1:0] amo_ref_idx;
+
+  kh_pocq_arb #(
+      .N(NUM_TRK)
+  ) u_amo_ref (
+      .i_clk    (gclk),
+      .i_rst_n  (i_rst_n),
+      .i_req    (i_amo_req),
+      .i_first  ('0),
+      .i_ready  (i_amo_req_ready),
+      .o_valid  (amo_ref_valid),
+      .o_gnt    (amo_ref_gnt),
+      .o_gnt_idx(amo_ref_idx)
+  );
+
+  a_amo_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_amo_req_valid == amo_ref_valid) && (amo_arb_gnt == (amo_ref_valid ? amo_ref_gnt : '0)) &&
+    (amo_mask_r == u_amo_ref.mask_r) && (amo_hold_r == u_amo_ref.hold_r))
+  else $error("atomic request grant differs from the held round-robin order");
+  a_amo_select :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_amo_req_valid |-> (o_amo_req == i_amo_pay[amo_ref_idx]));
+  a_amo_keep :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    amo_keep_r == (amo_hold_r ? amo_ref_gnt : '1));
+  a_amo_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_amo_req_valid && !i_amo_req_ready) |=> (o_amo_req_valid && $stable(
+      o_amo_req
+  )));
+
   kh_pocq_arb #(
       .N   (NUM_TRK),
       .HOLD(1'b0)
@@ -770,7 +838,8 @@ module kh_pocq_issue
   else $error("tracker output registers change with their clock enable low");
   a_cg_hold_mask :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ((rd_held_nxt != rd_held_r) || (amo_pick_nxt != amo_pick_r)) |-> i_cg_en)
+    ((rd_held_nxt != rd_held_r) || (amo_pick_nxt != amo_pick_r) ||
+     (amo_keep_nxt != amo_keep_r) || (amo_hold_nxt != amo_hold_r)) |-> i_cg_en)
   else $error("issue mask registers change with their clock enable low");
 
   // Issue masks
