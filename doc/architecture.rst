@@ -3335,6 +3335,16 @@ snoop.
   from kept copies of the held flags, one per group of 16 slots with an
   address, each with an arbiter of its own, so no flag drives the enables
   of every address. The stray-data slots hold no address (section 11).
+* The atomic arbiter of kh_pocq_issue picks in groups of eight entries and
+  selects each group's request while the groups are ranked, like the write,
+  decision, send and monitor arbiters. It had encoded its grant into an
+  index and read the request through a 64-way select by that index, which
+  left kh_amo's intake register 53.5 ps short in the full build. A grant
+  that kh_amo does not take is held by keeping only that entry's request
+  for the next pick, so the hold adds one AND gate ahead of the arbiter
+  instead of a select behind it. The grants, the pointer and the request
+  are those of ``kh_pocq_arb`` with its hold in every cycle
+  (``a_amo_order``, ``a_amo_select``), so no latency changes.
 
 13.4 Layout
 -----------
