@@ -583,9 +583,9 @@ the real banks.
 The tracker top, kh_pocq, decodes the completion events, instantiates the
 entries and victim contexts, and connects the modules listed below. Each
 resource that the entries share is granted round-robin by an arbiter of its
-own, most of them instances of ``kh_pocq_arb``. The write, decision, send
-and monitor arbiters of kh_pocq_issue pick in two levels, as described
-below the table.
+own, most of them instances of ``kh_pocq_arb``. The write, decision, send,
+monitor and atomic arbiters of kh_pocq_issue pick in two levels, as
+described below the table.
 
 ================  ==================================================================
 Module            Holds
@@ -603,15 +603,15 @@ kh_pocq_err       Error report arbiter and per-port stray CompAck counts
 kh_pocq_arb       Round-robin arbiter with a first request and an optional hold
 ================  ==================================================================
 
-The write, decision, send and monitor arbiters each span every entry (every
-context for writes), and their payload select is wide. Each group of eight
+The write, decision, send, monitor and atomic arbiters each span every
+entry (every context for writes), and their payload select is wide. Each group of eight
 entries offers one candidate, its lowest request at or above the pointer or
 else its lowest request, and selects that candidate's payload while the
 groups are ranked, so the wide select waits only for the group pick. The
 next pointer is taken from the requests rather than from an encoded grant
 index. The grant order is that of one round-robin arbiter over all entries,
-which ``a_dec_order``, ``a_wr_order``, ``a_send_order`` and
-``a_excl_order`` check against reference instances of ``kh_pocq_arb`` and
+which ``a_dec_order``, ``a_wr_order``, ``a_send_order``, ``a_excl_order``
+and ``a_amo_order`` check against reference instances of ``kh_pocq_arb`` and
 ``kh_rr_arb`` built in simulation only. The memory write ready and the
 line buffers' send ready are kept out of the requests. Each only takes the
 grant and moves the pointer.
@@ -3347,6 +3347,16 @@ snoop.
   no read follows it. The read's go had run from the macro read data through
   the syndrome and a net of some 115 loads into the changed-way flags, which
   failed by up to 32.0 ps in the reduced build.
+* The atomic arbiter of kh_pocq_issue picks in groups of eight entries and
+  selects each group's request while the groups are ranked, like the write,
+  decision, send and monitor arbiters. It had encoded its grant into an
+  index and read the request through a 64-way select by that index, which
+  left kh_amo's intake register 53.5 ps short in the full build. A grant
+  that kh_amo does not take is held by keeping only that entry's request
+  for the next pick, so the hold adds one AND gate ahead of the arbiter
+  instead of a select behind it. The grants, the pointer and the request
+  are those of ``kh_pocq_arb`` with its hold in every cycle
+  (``a_amo_order``, ``a_amo_select``), so no latency changes.
 
 13.4 Layout
 -----------
