@@ -142,27 +142,27 @@ The features below are built and tested at the top level.
 ## Measured results
 
 Each figure below was measured by the named test, which `make test` runs,
-or by the named make target, on the RTL of release 1.4, where no other
+or by the named make target, on the RTL of release 1.5, where no other
 RTL is named. The targets are those of the requirements and apply to the
 full build.
 
 | Target | Requirement | Measured | Test or target |
 |---|---|---|---|
-| Read bandwidth, all RN-F random ReadShared to uncached lines, SN-F latency 40 | at least 85% of the two ports | 87.2% on seed 1; on the RTL of release 1.1, lowest 86.8% on seeds 1 to 10 (87.2, 87.0, 87.3, 87.0, 87.1, 87.1, 87.3, 86.8, 86.9 and 87.3%) | `test_bandwidth.ReadBandwidth`, `make bandwidth-seeds` |
+| Read bandwidth, all RN-F random ReadShared to uncached lines, SN-F latency 40 | at least 85% of the two ports | 86.6% on seed 1 (87.2% on release 1.4); on the RTL of release 1.1, lowest 86.8% on seeds 1 to 10 (87.2, 87.0, 87.3, 87.0, 87.1, 87.1, 87.3, 86.8, 86.9 and 87.3%); `make bandwidth-seeds` was not run on this release | `test_bandwidth.ReadBandwidth`, `make bandwidth-seeds` |
 | SF miss to ReadNoSnp at the SN-F port, unloaded | within 6 cycles | 4 cycles | `test_latency.LatencySfMiss` |
 | Single-owner hit to its forwarding snoop at the RN-F port, unloaded | within 8 cycles | 8 cycles | `test_latency.LatencySingleOwnerHit` |
 | SF macro enables per request, mixed trace at quarter load, 16 ways | at most 4.5 | 3.08 | `test_sf_activity.SfActivity16Ways` |
 | SF macro enables per request, mixed trace at quarter load, 4 ways held from reset | at most 1.3 | 1.14 | `test_sf_activity.SfActivity4Ways` |
 | SF macro enables per request, mixed trace at quarter load, after a forced shrink from 16 to 4 ways through `SF_WAY_CTRL` | at most 1.3 | 1.14 | `test_power_ways.ActivityAfterShrink` |
 | Tracker, buffer and pipeline clock enables low after the last completion | within 32 cycles | met in every test | checked at the end of every test |
-| Worst setup slack at 360 MHz (2.78 ns), ASAP7 slow corner, after synthesis, full build | no negative slack | missed: -13.7 ps, 2 failing endpoints, 6 more within 50 ps (see known issues) | `make synth` |
-| The same, reduced build | no negative slack | met: +90.1 ps, no endpoint within 50 ps | `make synth CFG=reduced` |
-| Layout of the reduced build, block by block, at 360 MHz, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | 13 of 13 blocks pass, the 8 blocks that this release touches laid out on its RTL (table below) | `make pnr` |
+| Worst setup slack at 360 MHz (2.78 ns), ASAP7 slow corner, after synthesis, full build | no negative slack | missed: -138.5 ps, 62 failing endpoints, the tracker's line-buffer allocation into the line buffers' map (see known issues) | `make synth` |
+| The same, reduced build | no negative slack | missed: -34.3 ps, 4 failing endpoints inside one SF bank (see known issues) | `make synth CFG=reduced` |
+| Layout of the reduced build, block by block, at 360 MHz, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | 13 of 13 blocks pass, the 4 blocks that this release touches laid out on its RTL (table below) | `make pnr` |
 | Routed netlists equal to their RTL | proved | 13 of 13 proved | `make pnr-equiv` (run by `make pnr`) |
 | Synthesized reduced netlist runs a top-level test | passes | `test_smoke` passes | `make netlist-sim` |
 | Synthesized reduced netlist out of reset from an unknown start | every control output known | passes | `make netlist-xcheck` |
 | Line and branch coverage of the RTL (Verilator's line and branch points) | at least 90% each | 99.8% of lines (2,184 of 2,188 points), 98.1% of branches (1,325 of 1,350), under Verilator with every test and unit testbench passing; 344 of 388 cover points hit, every hole ruled out by the specification with its reason | `make coverage` |
-| Formal properties | proved at small sizes | 61 of 61, of which 7 bounded (depth 7 to 12) in the CAM, snoop-unit and line-buffer proofs | `make formal` |
+| Formal properties | proved at small sizes | 62 of 62, of which 7 bounded (depth 7 to 12) in the CAM, snoop-unit and line-buffer proofs | `make formal` |
 | Mutants (deliberate test bugs) | none surviving, at most two waived | 107 rows: 99 killed, 8 proved equivalent (two of them under a stated assumption), none waived, none surviving; 60 of 61 clock-enable faults caught by their hold assertions and one waived (G66, a term that another term of its enable always covers, `dv/mutants/gating_waived.txt`) | `make mutants` |
 
 The single-owner hit is measured on the forwarding snoop and meets its
@@ -202,11 +202,11 @@ above that of release 1.3, 6.9 pJ of it in registers: the held-credit
 counts and flags, and the register copies that keep the synthesis timing,
 switch with the traffic.
 
-The layout figures below were measured by `make pnr`. The eight blocks
-whose RTL changed in this release (admit, pocq, excl, mem, dbuf, sf_bank,
-link_dat_merge and link_rx_dat) were laid out again on the RTL of this
-release, beside their cells of the last layout. The other five keep the
-figures of the release whose RTL they have. Cells
+The layout figures below were measured by `make pnr`. The four blocks
+whose RTL changed in this release (pocq, mem, sf_bank and regs) were laid
+out again on the RTL of this release, beside their cells of the last
+layout. The other nine keep the figures of the release whose RTL they have.
+No ECO or metal change was made, so no such script is kept. Cells
 are those of the laid-out block with its clock tree and buffers, without
 fill and tap cells, slacks are in ps, and the time is that of the layout of
 one block on two threads, with other work on the machine. The blocks are
@@ -218,12 +218,12 @@ listed in microarchitecture section 13.4.
 | pocq | 1.4 | 61,313 | 60,432 | 7,212 | 39% | 242.6 | 38.4 | 620.8 | 19.4 | 0 | 208 | proved |
 | excl | 1.4 | 14,446 | 14,421 | 1,852 | 42% | 726.4 | 79.6 | 881.9 | 25.0 | 0 | 95 | proved |
 | snp | 1.2 | | 19,310 | 2,405 | 41% | 644.7 | 39.9 | 842.9 | 19.0 | 0 | 545 | proved |
-| mem | 1.4 | 67,189 | 69,893 | 10,086 | 46% | 115.3 | 36.4 | 598.5 | 18.6 | 0 | 327 | proved |
+| mem | 1.5 | 69,893 | 72,409 | 10,428 | 44% | 146.1 | 40.6 | 592.4 | 17.5 | 0 | 487 | proved |
 | dbuf | 1.4 | 63,606 | 64,093 | 8,752 | 9% | 142.5 | 61.7 | 583.5 | 15.3 | 0 | 311 | proved |
 | amo | 1.1 | | 15,098 | 2,073 | 43% | 832.7 | 36.3 | 923.6 | 18.7 | 0 | 1,398 | proved |
 | pwr | 1.3 | 763 | 827 | 90 | 48% | 734.6 | 53.1 | 888.1 | 19.6 | 0 | 32 | proved |
-| regs | 1.2 | | 14,656 | 1,868 | 46% | 1,089.9 | 32.8 | 1,452.2 | 19.0 | 0 | 136 | proved |
-| sf_bank | 1.4 | 23,944 | 23,384 | 9,165 | 37% | 126.8 | 42.3 | 662.3 | 19.6 | 0 | 154 | proved |
+| regs | 1.5 | 14,656 | 14,665 | 1,885 | 47% | 1,089.7 | 32.6 | 1,397.0 | 19.1 | 0 | 139 | proved |
+| sf_bank | 1.5 | 23,384 | 23,337 | 9,172 | 37% | 121.3 | 46.1 | 583.8 | 19.4 | 0 | 209 | proved |
 | sf_vb | 1.1 | | 7,707 | 975 | 39% | 224.7 | 52.8 | 633.4 | 20.2 | 0 | 237 | proved |
 | link_dat_merge | 1.4 | 55,021 | 54,723 | 6,271 | 31% | 214.8 | 60.1 | 612.4 | 20.0 | 0 | 122 | proved |
 | link_rx_dat | 1.4 | 7,557 | 7,832 | 959 | 48% | 861.9 | 50.4 | 939.2 | 17.2 | 0 | 91 | proved |
@@ -231,8 +231,8 @@ listed in microarchitecture section 13.4.
 The clock tree builds one tree from the clock port through every gate, and
 the macro clock pins are sinks of it behind their gates. It places them 130
 to 290 ps ahead of the registers at the WC corner in the blocks of earlier
-releases, and 150 to 232 ps in the mem, dbuf and sf_bank blocks of this
-release, and every path into and out of a macro still meets setup and hold
+releases, and 136 to 206 ps in the mem and sf_bank blocks of this release,
+and every path into and out of a macro still meets setup and hold
 (microarchitecture section 13.4).
 
 Every net of every block is routed. In the pwr block the Q-Channel
@@ -381,13 +381,19 @@ without failing. None is listed.
   sections 5.5 and 8), for ReadOnce only. Another request without CompAck
   that releases with its completion queued would be checked in one order.
 
-- The full build misses the clock after synthesis by 13.7 ps at two
-  endpoints (`make synth`), a tracker entry's state into the atomic unit's
-  request register, within the 99.3 ps of release 1.2 but not met. The
-  reduced build meets it with 90.1 ps to spare. Synthesis moves paths that a
-  change did not touch by 100 to 300 ps from one build to the next
-  (microarchitecture section 13.2), so a later change can move either
-  figure that far. Every laid-out block meets the clock at both corners.
+- Synthesis misses the clock in both builds (two attempts were made in
+  this release). The full build misses it by 138.5 ps at 62 endpoints
+  (`make synth`), mostly the tracker's line-buffer allocation into the line
+  buffers' map, and the reduced build by 34.3 ps at 4 endpoints inside one
+  SF bank (`make synth CFG=reduced`), against -13.7 ps and +90.1 ps on
+  release 1.4. The fixes of this release (the register block's write
+  selects, the SF bank's bypass flags and the tracker's atomic arbiter) each
+  met their own paths, and the best figures seen on intermediate RTL of this
+  release were -8.2 ps for the full build and +93.8 ps for the reduced one,
+  but synthesis moves paths that a change did not touch by 100 to 300 ps
+  from one build to the next (microarchitecture section 13.2), and the
+  failing paths of the final RTL are ones that passed before. Every
+  laid-out block meets the clock at both corners.
 - The clock-gate enable margin of 180 ps was measured on one block (the
   atomic unit). It stays in force after clock tree synthesis, where the
   real lead is also timed, so the layout's enables are pessimistic by about
