@@ -6,7 +6,11 @@ Release 1.5 ends two waits that release 1.4 still allowed. A requester
 that withholds its DAT credits no longer holds an SN-F port's read slots
 with its parked memory lines, and CopyBacks no longer take the line buffers
 kept for the first flow that waits for them. Both faults also failed on the
-RTL of release 1.3.
+RTL of release 1.3. After synthesis the full build misses 360 MHz by
+138.5 ps and the reduced build by 34.3 ps, on paths that this release did
+not change, after two attempts at them. The four blocks that the release
+touches (pocq, mem, sf_bank and regs) lay out at both corners with their
+equivalence proved.
 
 ### Added
 
