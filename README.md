@@ -172,24 +172,24 @@ power manager has shrunk the snoop filter during the test.
 
 The requirements set no figure for the power per request. The figures
 below were measured by `make power` on the reduced netlist and by the
-named tests on the full build, for the three previous releases and this one
+named tests on the full build, for the five previous releases and this one
 (microarchitecture section 13.6).
 
-| Figure | Release 1.0 | Release 1.1 | Release 1.2 | Release 1.3 | Release 1.4 | Test or target |
-|---|---|---|---|---|---|---|
-| Idle power, links up, no traffic | 30.14 mW | 30.23 mW | 6.48 mW | 6.46 mW | 6.54 mW | `make power` |
-| The same, macros | | 23.22 mW | 0.00 mW | 0.00 mW | 0.00 mW | `make power` |
-| The same, registers | | 0.54 mW | 0.06 mW | 0.06 mW | 0.06 mW | `make power` |
-| The same, clock gates | | 0.03 mW | 0.03 mW | 0.03 mW | 0.03 mW | `make power` |
-| The same, other cells | | 1.82 mW | 1.77 mW | 1.74 mW | 1.79 mW | `make power` |
-| The same, leakage | | 4.63 mW | 4.62 mW | 4.63 mW | 4.66 mW | `make power` |
-| Energy per request, mixed trace at quarter load | 320.2 pJ | 164.1 pJ | 105.9 pJ | 106.3 pJ | 115.2 pJ | `make power` |
-| The same, macros | | 75.2 pJ | 13.7 pJ | 13.7 pJ | 13.7 pJ | `make power` |
-| The same, registers | 174.6 pJ | 61.9 pJ | 63.4 pJ | 64.0 pJ | 70.9 pJ | `make power` |
-| Tracker entry clock-enable cycles per allocated request (`CNT_CG_TRK` per `CNT_REQ`), mixed trace at quarter load | 7.39 | 7.63 | 7.63 | 7.65 | 7.65 | `test_sf_activity.SfActivity16Ways` |
-| The same, read bandwidth run | 5.34 | 6.65 | 6.65 | 6.65 | 6.65 | `test_bandwidth.ReadBandwidth` |
-| Clock gates, full and reduced build | 176, 128 | 285, 237 | 346, 282 | 346, 282 | 346, 282 | `make area` |
-| Register bits on the free-running clock, full and reduced build | 1,688 and 1,609 | 1,618 and 1,542 | 90 and 74 | 98 and 82 | 98 and 82 | `make area` |
+| Figure | Release 1.0 | Release 1.1 | Release 1.2 | Release 1.3 | Release 1.4 | Release 1.5 | Test or target |
+|---|---|---|---|---|---|---|---|
+| Idle power, links up, no traffic | 30.14 mW | 30.23 mW | 6.48 mW | 6.46 mW | 6.54 mW | 6.47 mW | `make power` |
+| The same, macros | | 23.22 mW | 0.00 mW | 0.00 mW | 0.00 mW | 0.00 mW | `make power` |
+| The same, registers | | 0.54 mW | 0.06 mW | 0.06 mW | 0.06 mW | 0.06 mW | `make power` |
+| The same, clock gates | | 0.03 mW | 0.03 mW | 0.03 mW | 0.03 mW | 0.03 mW | `make power` |
+| The same, other cells | | 1.82 mW | 1.77 mW | 1.74 mW | 1.79 mW | 1.72 mW | `make power` |
+| The same, leakage | | 4.63 mW | 4.62 mW | 4.63 mW | 4.66 mW | 4.66 mW | `make power` |
+| Energy per request, mixed trace at quarter load | 320.2 pJ | 164.1 pJ | 105.9 pJ | 106.3 pJ | 115.2 pJ | 115.5 pJ | `make power` |
+| The same, macros | | 75.2 pJ | 13.7 pJ | 13.7 pJ | 13.7 pJ | 13.7 pJ | `make power` |
+| The same, registers | 174.6 pJ | 61.9 pJ | 63.4 pJ | 64.0 pJ | 70.9 pJ | 71.0 pJ | `make power` |
+| Tracker entry clock-enable cycles per allocated request (`CNT_CG_TRK` per `CNT_REQ`), mixed trace at quarter load | 7.39 | 7.63 | 7.63 | 7.65 | 7.65 | 7.65 | `test_sf_activity.SfActivity16Ways` |
+| The same, read bandwidth run | 5.34 | 6.65 | 6.65 | 6.65 | 6.65 | 6.76 | `test_bandwidth.ReadBandwidth` |
+| Clock gates, full and reduced build | 176, 128 | 285, 237 | 346, 282 | 346, 282 | 346, 282 | 347, 283 | `make area` |
+| Register bits on the free-running clock, full and reduced build | 1,688 and 1,609 | 1,618 and 1,542 | 90 and 74 | 98 and 82 | 98 and 82 | 98 and 82 | `make area` |
 
 The split of release 1.0 was not measured, and its register figure
 includes the registers' leakage. In this release the macros draw no idle
@@ -197,10 +197,11 @@ power beyond their leakage, because their clocks stop, and the register
 bits left on the free-running clock are the power manager's 82 (74 in
 release 1.2, before its macro wake counter and the synchronizer's mask),
 which decide when the gates open, and in the full build the 16 read-block
-registers of the SF macros. The energy per request of this release is 8.9 pJ
-above that of release 1.3, 6.9 pJ of it in registers: the held-credit
-counts and flags, and the register copies that keep the synthesis timing,
-switch with the traffic.
+registers of the SF macros. The energy per request of this release is
+0.3 pJ above that of release 1.4, and the one clock gate added in each
+build is that of the far-atomic flags. In the read bandwidth run the
+tracker entries' enables are high for 0.11 more cycles per request than on
+release 1.4.
 
 The layout figures below were measured by `make pnr`. The four blocks
 whose RTL changed in this release (pocq, mem, sf_bank and regs) were laid
@@ -213,7 +214,7 @@ one block on two threads, with other work on the machine. The blocks are
 listed in microarchitecture section 13.4.
 
 | Block | RTL | Cells, last layout | Cells | Area (um2) | Utilization | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Time (s) | Equivalence |
-|---|---|---|---|---|---|---|---|---|---|---|---|---|
+|---|---|---|---|---|---|---|---|
 | admit | 1.4 | 14,644 | 14,591 | 1,695 | 38% | 69.5 | 36.5 | 554.6 | 20.1 | 0 | 71 | proved |
 | pocq | 1.5 | 60,432 | 61,934 | 7,332 | 39% | 122.0 | 41.6 | 576.7 | 18.8 | 0 | 335 | proved |
 | excl | 1.4 | 14,446 | 14,421 | 1,852 | 42% | 726.4 | 79.6 | 881.9 | 25.0 | 0 | 95 | proved |
