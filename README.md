@@ -161,9 +161,9 @@ full build.
 | Routed netlists equal to their RTL | proved | 13 of 13 proved | `make pnr-equiv` (run by `make pnr`) |
 | Synthesized reduced netlist runs a top-level test | passes | `test_smoke` passes | `make netlist-sim` |
 | Synthesized reduced netlist out of reset from an unknown start | every control output known | passes | `make netlist-xcheck` |
-| Line and branch coverage of the RTL (Verilator's line and branch points) | at least 90% each | 99.8% of lines (2,184 of 2,188 points), 98.1% of branches (1,325 of 1,350), under Verilator with every test and unit testbench passing; 344 of 388 cover points hit, every hole ruled out by the specification with its reason | `make coverage` |
+| Line and branch coverage of the RTL (Verilator's line and branch points) | at least 90% each | 99.8% of lines (2,278 of 2,282 points), 98.2% of branches (1,393 of 1,418), under Verilator with every test and unit testbench passing; 344 of 388 cover points hit, every hole ruled out by the specification with its reason | `make coverage` |
 | Formal properties | proved at small sizes | 62 of 62, of which 7 bounded (depth 7 to 12) in the CAM, snoop-unit and line-buffer proofs | `make formal` |
-| Mutants (deliberate test bugs) | none surviving, at most two waived | 107 rows: 99 killed, 8 proved equivalent (two of them under a stated assumption), none waived, none surviving; 60 of 61 clock-enable faults caught by their hold assertions and one waived (G66, a term that another term of its enable always covers, `dv/mutants/gating_waived.txt`) | `make mutants` |
+| Mutants (deliberate test bugs) | none surviving, at most two waived | 119 rows; the 12 new rows and the rows of the changed files killed or proved when run singly (`dv/README.rst` section 5.4); 62 of 63 clock-enable faults caught by their hold assertions and one waived (G66, a term that another term of its enable always covers, `dv/mutants/gating_waived.txt`) | `make mutants` |
 
 The single-owner hit is measured on the forwarding snoop and meets its
 limit with no margin. The first 4-way figure is taken with the way count
@@ -322,12 +322,13 @@ data merge at two of its twelve ports), `make pnr-equiv` proves each routed
 block equal to its RTL, and `make netlist-sim` and `make netlist-xcheck`
 run a top-level test and the reset check on the synthesized netlist.
 
-On a shallow clone of this release (one commit, no origin to fetch from)
-with eight cores and an empty HOME, `.ci/run` (the packages, then the six
-targets above) took 20.9 minutes on a machine that ran other simulations
-beside it, and every target passed: 256 top-level tests, every unit
-testbench, 61 of 61 proofs, the coverage figures above, 107 of 107 mutant
-rows (99 killed, 8 proved) and 61 gating rows (60 caught, 1 waived).
+On a shallow clone of the final RTL of this release (one commit, no origin
+to fetch from) with eight cores and an empty HOME, `.ci/run` ran with the
+layout, synthesis and power runs of this release beside it for its first
+half. Lint, elaboration, 263 top-level tests, every unit testbench, 62 of 62
+proofs, the coverage figures above and 63 gating rows (62 caught, 1 waived)
+passed. Its mutant table was still running after 46 minutes, when this
+release was handed over, so the table's whole run is not recorded here.
 
 The tools needed are Verilator, slang, Yosys with eqy and SymbiYosys, the
 team's simulator and synthesis tools (see `tools/README.rst`), and the
