@@ -160,10 +160,13 @@ class WithheldDatCredits:
         for channel in self.channels:
             channel.bp = Backpressure(credit_limit=credits)
 
-    async def stop(self, limit=200):
-        await self.bench.wait_for(lambda: all(channel.granted == self.credits for channel in self.channels),
-                                  limit, f"{self.credits} DAT credits granted by RN ports {self.ports}")
-        for channel in self.channels:
+    async def stop(self, ports=None, limit=200):
+        """Wait until the ports (all by default) have granted their credits, then hold them."""
+        ports = tuple(ports or self.ports)
+        channels = [self.bench.rn_links[port].rx["dat"] for port in ports]
+        await self.bench.wait_for(lambda: all(channel.granted == self.credits for channel in channels),
+                                  limit, f"{self.credits} DAT credits granted by RN ports {ports}")
+        for channel in channels:
             channel.hold = True
 
     def release(self):

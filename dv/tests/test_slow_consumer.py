@@ -4,9 +4,8 @@
 
 import pyuvm
 
-from khtb.directed import PreparedTest
+from khtb.directed import PreparedTest, WithheldDatCredits
 from khtb.env import KhTest
-from khtb.link import Backpressure
 from khtb.flits import LINK_CREDITS_MAX, NUM_SNF, CState, Req, Snp, sn_port
 from khtb.nodes import Txn
 from khtb.regtest import attach_registers
@@ -295,32 +294,8 @@ class SlowRniLineBufferIsolation(KhTest):
 # -----------------------------------------------------------------------------
 
 # Section 4.1 asks every RN port for at least two DAT credits, so a
-# withholding requester here grants its credits and then returns none.
-
-
-class Withholding:
-    """DAT channels that keep at most credits granted, and return none while withholding.
-
-    The limit must be set before reset, so it is made in prepare()."""
-
-    def __init__(self, bench, ports, credits=WITHHELD_CREDITS):
-        self.bench = bench
-        self.ports = tuple(ports)
-        self.credits = credits
-        self.channels = [bench.rn_links[port].rx["dat"] for port in self.ports]
-        for channel in self.channels:
-            channel.bp = Backpressure(credit_limit=credits)
-
-    async def stop(self, ports=None):
-        channels = [self.bench.rn_links[port].rx["dat"] for port in (ports or self.ports)]
-        await self.bench.wait_for(lambda: all(channel.granted == self.credits for channel in channels), 200,
-                                  f"{self.credits} DAT credits granted by ports {ports or self.ports}")
-        for channel in channels:
-            channel.hold = True
-
-    def release(self):
-        for channel in self.channels:
-            channel.hold = False
+# withholding requester here grants its credits and then returns none
+# (WithheldDatCredits).
 
 
 async def occupancy(bench):
@@ -358,7 +333,7 @@ class WithheldLineBuffers(PreparedTest):
     reads_first = False
 
     def prepare(self, bench):
-        self.withholding = Withholding(bench, self.withholders)
+        self.withholding = WithheldDatCredits(bench, self.withholders)
 
     async def body(self, bench):
         attach_registers(bench)
@@ -515,7 +490,7 @@ class WithholderIsolation(PreparedTest):
     credits = LINK_CREDITS_MAX
 
     def prepare(self, bench):
-        self.withholding = Withholding(bench, sorted(set(self.withholders) | {8}), self.credits)
+        self.withholding = WithheldDatCredits(bench, sorted(set(self.withholders) | {8}), self.credits)
 
     def owner(self, port, number):
         candidates = [rnf for rnf in range(8) if rnf not in (port, self.probe_port)]
@@ -618,7 +593,7 @@ class HeldLineAtomicAndWrites(PreparedTest):
     the RN-I, finish after it."""
 
     def prepare(self, bench):
-        self.withholding = Withholding(bench, (8,))
+        self.withholding = WithheldDatCredits(bench, (8,))
 
     async def body(self, bench):
         attach_registers(bench)
@@ -648,7 +623,7 @@ class HeldLineAtomicAndWrites(PreparedTest):
 
 class HeldRnf(PreparedTest):
     def prepare(self, bench):
-        self.withholding = Withholding(bench, (1,))
+        self.withholding = WithheldDatCredits(bench, (1,))
 
 
 @pyuvm.test()
@@ -737,7 +712,7 @@ class TwoDatCredits(PreparedTest):
 
     def prepare(self, bench):
         bench.set_backpressure(credit_limit=2, ports=[self.port])
-        self.withholding = Withholding(bench, TWO_CREDIT_WITHHOLDERS, LINK_CREDITS_MAX)
+        self.withholding = WithheldDatCredits(bench, TWO_CREDIT_WITHHOLDERS, LINK_CREDITS_MAX)
 
     async def body(self, bench):
         bench.watchdog = 3000
