@@ -1942,13 +1942,21 @@ task automatic t_random(input int count, input int pct);
   string name;
   int    issued;
   int    victims;
+  int    stalled;
   name = $sformatf("random_%0d_ready%0d", count, pct);
   begin_test(name);
   ready_pct = pct;
   issued    = 0;
   victims   = 0;
+  stalled   = 0;
   for (int p = 0; p < NUM_RN; p++) crd_total[p] = crd_pick[$urandom % 3];
   while (issued < count) begin
+    // Cycle watchdog: a tracker that frees no entry stops the case
+    stalled = (int'(free_cnt) >= 4) ? 0 : stalled + 1;
+    if (stalled >= TIMEOUT) begin
+      check(1'b0, $sformatf("%s: no entry freed for %0d cycles", name, TIMEOUT));
+      break;
+    end
     kh_alloc_t a [2];
     bit        v [2];
     v[0] = 1'b0;
