@@ -1951,14 +1951,14 @@ task automatic t_random(input int count, input int pct);
   stalled   = 0;
   for (int p = 0; p < NUM_RN; p++) crd_total[p] = crd_pick[$urandom % 3];
   while (issued < count) begin
+    kh_alloc_t a [2];
+    bit        v [2];
     // Cycle watchdog: a tracker that frees no entry stops the case
     stalled = (int'(free_cnt) >= 4) ? 0 : stalled + 1;
     if (stalled >= TIMEOUT) begin
       check(1'b0, $sformatf("%s: no entry freed for %0d cycles", name, TIMEOUT));
       break;
     end
-    kh_alloc_t a [2];
-    bit        v [2];
     v[0] = 1'b0;
     v[1] = 1'b0;
     if (int'(free_cnt) >= 4) begin
