@@ -779,6 +779,18 @@ package kh_pkg;
                       REQ_ATOMIC_COMPARE};
   endfunction
 
+  // Every atomic but AtomicStore returns data to its requester
+  function automatic logic kh_amo_returns_data(input kh_req_op_e op);
+    return op inside {REQ_ATOMIC_LOAD, REQ_ATOMIC_SWAP, REQ_ATOMIC_COMPARE};
+  endfunction
+
+  // A far atomic whose CompData comes back through the SN-F's read data
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic kh_mem_wr_amo_data(input kh_mem_wr_t wr);
+    return wr.atomic && kh_amo_returns_data(wr.opcode);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   function automatic logic kh_is_write(input kh_req_op_e op);
     return op inside {REQ_WRITE_BACK_FULL, REQ_WRITE_CLEAN_FULL, REQ_WRITE_NO_SNP_FULL,
                       REQ_WRITE_NO_SNP_PTL, REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL};

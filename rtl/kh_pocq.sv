@@ -568,7 +568,10 @@ module kh_pocq
       .i_ready  (1'b1),
       .o_valid  (victim_release_any),
       .o_gnt    (victim_release),
-      .o_gnt_idx(victim_release_idx)
+      .o_gnt_idx(victim_release_idx),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .o_held   ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   always_ff @(posedge gclk) begin

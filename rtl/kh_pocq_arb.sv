@@ -17,7 +17,9 @@ module kh_pocq_arb #(
     /* verilator lint_on UNUSEDSIGNAL */
     output logic             o_valid,
     output logic [    N-1:0] o_gnt,
-    output logic [IDX_W-1:0] o_gnt_idx
+    output logic [IDX_W-1:0] o_gnt_idx,
+    // The grant held from the last cycle, whose request must stay up
+    output logic [    N-1:0] o_held
 );
 
   logic [    N-1:0] mask_r;
@@ -109,6 +111,8 @@ module kh_pocq_arb #(
     assign hold_gnt_r = '0;
     assign hold_idx_r = '0;
   end
+
+  assign o_held = hold_r ? hold_gnt_r : '0;
 
   // ---------------------------------------------------------------------------
   // Assertions

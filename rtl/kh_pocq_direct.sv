@@ -469,7 +469,10 @@ module kh_pocq_direct
       .i_ready  (i_snp_req_ready),
       .o_valid  (o_snp_req_valid),
       .o_gnt    (snp_arb_gnt),
-      .o_gnt_idx(snp_idx)
+      .o_gnt_idx(snp_idx),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .o_held   ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   assign o_snp_req = snp_direct ? dsnp_pay_r : i_snp_pay[snp_idx];
@@ -498,7 +501,10 @@ module kh_pocq_direct
       .i_ready  (1'b1),
       .o_valid  (o_buf_alloc_valid),
       .o_gnt    (buf_arb_gnt),
-      .o_gnt_idx(buf_idx)
+      .o_gnt_idx(buf_idx),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .o_held   ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   always_comb begin
@@ -631,7 +637,10 @@ module kh_pocq_direct
       .i_ready  (1'b1),
       .o_valid  (o_buf_free_valid),
       .o_gnt    (free_arb_gnt),
-      .o_gnt_idx(free_idx)
+      .o_gnt_idx(free_idx),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .o_held   ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   assign o_buf_free_ctx = kh_ctx_t'(free_idx);

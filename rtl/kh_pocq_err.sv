@@ -71,7 +71,10 @@ module kh_pocq_err
       .i_ready  (!stray_take),
       .o_valid  (err_any),
       .o_gnt    (err_arb_gnt),
-      .o_gnt_idx(err_idx)
+      .o_gnt_idx(err_idx),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .o_held   ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   assign o_err_gnt = stray_take ? '0 : err_arb_gnt;

@@ -182,7 +182,10 @@ module kh_pocq_issue
         .i_ready  (i_sf_lkup_ready[b]),
         .o_valid  (o_sf_lkup_valid[b]),
         .o_gnt    (lkup_bank_gnt[b]),
-        .o_gnt_idx(bank_idx)
+        .o_gnt_idx(bank_idx),
+        /* verilator lint_off PINCONNECTEMPTY */
+        .o_held   ()
+        /* verilator lint_on PINCONNECTEMPTY */
     );
 
     // One-hot select on the grant, which keeps the index encoder off the path
@@ -282,7 +285,10 @@ module kh_pocq_issue
       .i_ready  (i_mem_rd_ready),
       .o_valid  (o_mem_rd_valid),
       .o_gnt    (rd_arb_gnt),
-      .o_gnt_idx(rd_idx)
+      .o_gnt_idx(rd_idx),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .o_held   ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   always_comb begin
@@ -608,7 +614,10 @@ module kh_pocq_issue
         .i_ready  (i_rsp_ready[p]),
         .o_valid  (o_rsp_valid[p]),
         .o_gnt    (rsp_port_gnt[p]),
-        .o_gnt_idx(port_idx)
+        .o_gnt_idx(port_idx),
+        /* verilator lint_off PINCONNECTEMPTY */
+        .o_held   ()
+        /* verilator lint_on PINCONNECTEMPTY */
     );
 
     always_comb begin
@@ -661,7 +670,10 @@ module kh_pocq_issue
       .i_ready  (1'b1),
       .o_valid  (dec_ref_valid),
       .o_gnt    (dec_ref_gnt),
-      .o_gnt_idx(dec_ref_idx)
+      .o_gnt_idx(dec_ref_idx),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .o_held   ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   kh_pocq_arb #(
@@ -675,7 +687,10 @@ module kh_pocq_issue
       .i_ready  (1'b1),
       .o_valid  (wr_ref_valid),
       .o_gnt    (wr_ref_gnt),
-      .o_gnt_idx(wr_ref_idx)
+      .o_gnt_idx(wr_ref_idx),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .o_held   ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   kh_rr_arb #(
@@ -717,7 +732,10 @@ module kh_pocq_issue
       .i_ready  (i_amo_req_ready),
       .o_valid  (amo_ref_valid),
       .o_gnt    (amo_ref_gnt),
-      .o_gnt_idx(amo_ref_idx)
+      .o_gnt_idx(amo_ref_idx),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .o_held   ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   a_amo_order :
@@ -748,7 +766,10 @@ module kh_pocq_issue
       .i_ready  (1'b1),
       .o_valid  (excl_ref_valid),
       .o_gnt    (excl_ref_gnt),
-      .o_gnt_idx(excl_ref_idx)
+      .o_gnt_idx(excl_ref_idx),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .o_held   ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   a_excl_order :

@@ -37,6 +37,7 @@ module kh_fv_pocq_arb #(
   logic             valid;
   logic [    N-1:0] gnt;
   logic [IDX_W-1:0] gnt_idx;
+  logic [    N-1:0] held;
   logic             ready;
 
   // Arbiters without a hold are always taken
@@ -53,7 +54,8 @@ module kh_fv_pocq_arb #(
       .i_ready  (ready),
       .o_valid  (valid),
       .o_gnt    (gnt),
-      .o_gnt_idx(gnt_idx)
+      .o_gnt_idx(gnt_idx),
+      .o_held   (held)
   );
 
   always_comb begin
@@ -108,6 +110,13 @@ module kh_fv_pocq_arb #(
   if (PROPERTY == "all" || PROPERTY == "grant_held") begin : g_grant_held
     always_ff @(posedge i_clk) begin
       if (rst_n && !init_q && waiting_q) assert (gnt == gnt_q);
+    end
+  end
+
+  // The held-grant output names the grant offered again, and nothing else
+  if (PROPERTY == "all" || PROPERTY == "held_output") begin : g_held_output
+    always_ff @(posedge i_clk) begin
+      if (rst_n && !init_q) assert (held == (waiting_q ? gnt_q : '0));
     end
   end
 
