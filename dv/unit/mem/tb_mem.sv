@@ -754,6 +754,34 @@ module tb_mem;
     amo_wr_valid = 1'b0;
   endtask
 
+  // Three buffers for a far atomic, and its TxnData from RN port
+  task automatic atomic_txn_data(input int port, input int ctx, input int seed,
+                                 input logic [BE_W-1:0] first_be, input logic [BE_W-1:0] later_be);
+    alloc_bufs(ctx, 3);
+    for (int b = 0; b < BEATS; b++) begin
+      rn_data(port, ctx, DAT_NCB_WR_DATA, b, pattern(seed, b), b == 0 ? first_be : later_be, '0);
+    end
+  endtask
+
+  // Far atomic request, its TxnData in the context's TxnData buffer
+  function automatic kh_mem_wr_t far_atomic(input int ctx, input kh_line_t line, input kh_req_op_e opcode,
+                                            input kh_amo_op_e amo_op, input int size, input int offset,
+                                            input int port, input kh_txn_id_t txn_id);
+    kh_mem_wr_t req;
+    req        = '0;
+    req.ctx    = kh_ctx_t'(ctx);
+    req.line   = line;
+    req.sel    = BUF_SEL_TXN;
+    req.atomic = 1'b1;
+    req.opcode = opcode;
+    req.amo_op = amo_op;
+    req.size   = 3'(size);
+    req.offset = LINE_OFS_W'(offset);
+    req.port   = RN_W'(port);
+    req.txn_id = txn_id;
+    return req;
+  endfunction
+
   task automatic wait_idle(input int limit);
     int waited;
     waited = 0;
@@ -1071,23 +1099,11 @@ module tb_mem;
     begin_test("far_atomic_load");
     line = line_on_port0(5);
     be   = BE_W'(32'h0000_FF00);
-    alloc_bufs(9, 3);
-    for (int b = 0; b < BEATS; b++) rn_data(1, 9, DAT_NCB_WR_DATA, b, pattern(900, b), b == 0 ? be : '0, '0);
+    atomic_txn_data(1, 9, 900, be, '0);
     beat_err[line] = '{ERR_OK, ERR_DERR};
 
-    req        = '0;
-    req.ctx    = 9;
-    req.line   = line;
-    req.full   = 1'b0;
-    req.sel    = BUF_SEL_TXN;
-    req.atomic = 1'b1;
-    req.opcode = REQ_ATOMIC_LOAD;
-    req.amo_op = AMO_SMAX;
-    req.size   = 3'd3;
-    req.offset = 6'd8;
+    req        = far_atomic(9, line, REQ_ATOMIC_LOAD, AMO_SMAX, 3, 8, 1, 8'h55);
     req.endian = 1'b1;
-    req.port   = 1;
-    req.txn_id = 8'h55;
     issue_wr(req);
     wait_idle(400);
 
@@ -1128,18 +1144,8 @@ module tb_mem;
     kh_mem_wr_t req;
 
     begin_test("far_atomic_dbid_error");
-    alloc_bufs(12, 3);
-    for (int b = 0; b < BEATS; b++) rn_data(5, 12, DAT_NCB_WR_DATA, b, pattern(1200, b), b == 0 ? 32'hF0 : '0, '0);
-    req        = '0;
-    req.ctx    = 12;
-    req.line   = line_on_port0(8);
-    req.sel    = BUF_SEL_TXN;
-    req.atomic = 1'b1;
-    req.opcode = REQ_ATOMIC_SWAP;
-    req.size   = 3'd2;
-    req.offset = 6'd4;
-    req.port   = 5;
-    req.txn_id = 8'h66;
+    atomic_txn_data(5, 12, 1200, 32'hF0, '0);
+    req = far_atomic(12, line_on_port0(8), REQ_ATOMIC_SWAP, AMO_ADD, 2, 4, 5, 8'h66);
     dbid_err[req.line] = ERR_NDERR;
     issue_wr(req);
     wait_idle(400);
@@ -1157,19 +1163,8 @@ module tb_mem;
     kh_mem_wr_t req;
 
     begin_test("far_atomic_store");
-    alloc_bufs(11, 3);
-    for (int b = 0; b < BEATS; b++) rn_data(2, 11, DAT_NCB_WR_DATA, b, pattern(1100, b), b == 1 ? 32'hF : '0, '0);
-    req        = '0;
-    req.ctx    = 11;
-    req.line   = line_on_port0(6);
-    req.sel    = BUF_SEL_TXN;
-    req.atomic = 1'b1;
-    req.opcode = REQ_ATOMIC_STORE;
-    req.amo_op = AMO_ADD;
-    req.size   = 3'd2;
-    req.offset = 6'd32;
-    req.port   = 2;
-    req.txn_id = 8'h21;
+    atomic_txn_data(2, 11, 1100, '0, 32'hF);
+    req = far_atomic(11, line_on_port0(6), REQ_ATOMIC_STORE, AMO_ADD, 2, 32, 2, 8'h21);
     issue_wr(req);
     wait_idle(400);
     check(req_log[0].size() == 1 && req_log[0][0].flit.opcode == REQ_ATOMIC_STORE
@@ -2048,18 +2043,8 @@ module tb_mem;
     @(negedge i_clk);
     drain_on[1] = 1'b0;
 
-    alloc_bufs(9, 3);
-    for (int b = 0; b < BEATS; b++) rn_data(1, 9, DAT_NCB_WR_DATA, b, pattern(900, b), '1, '0);
-    req        = '0;
-    req.ctx    = 9;
-    req.line   = line_on_port0(71);
-    req.sel    = BUF_SEL_TXN;
-    req.atomic = 1'b1;
-    req.opcode = REQ_ATOMIC_LOAD;
-    req.amo_op = AMO_ADD;
-    req.size   = 3'd3;
-    req.port   = 1;
-    req.txn_id = 8'h31;
+    atomic_txn_data(1, 9, 900, '1, '1);
+    req = far_atomic(9, line_on_port0(71), REQ_ATOMIC_LOAD, AMO_ADD, 3, 0, 1, 8'h31);
     check(amo_busy == '0, "flag up before the atomic");
     issue_wr(req);
     repeat (SN_LAT + 20) @(negedge i_clk);
@@ -2102,12 +2087,8 @@ module tb_mem;
     check(!other, "flag of another requester");
 
     // AtomicStore: no data returns, no flag
-    alloc_bufs(11, 3);
-    for (int b = 0; b < BEATS; b++) rn_data(2, 11, DAT_NCB_WR_DATA, b, pattern(1100, b), '1, '0);
-    req.ctx    = 11;
-    req.line   = line_on_port0(72);
-    req.opcode = REQ_ATOMIC_STORE;
-    req.port   = 2;
+    atomic_txn_data(2, 11, 1100, '1, '1);
+    req = far_atomic(11, line_on_port0(72), REQ_ATOMIC_STORE, AMO_ADD, 3, 0, 2, 8'h31);
     amo_flag_log.delete();
     issue_wr(req);
     wait_idle(300);
