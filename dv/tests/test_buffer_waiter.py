@@ -204,6 +204,19 @@ async def unloaded_atomic(bench, responses):
     return dbid, data
 
 
+async def prepare_stream(bench, count, holds):
+    """Slow SN-F writes, count UD lines per RN-F, and the atomic's unloaded latencies and bounds.
+
+    Each bound is holds times COPYBACK_HOLD plus twice the unloaded latency."""
+    slow_memory_writes(bench)
+    responses = Responses(bench)
+    lines = stream_lines(count)
+    await make_dirty(bench, lines)
+    unloaded = await unloaded_atomic(bench, responses)
+    bounds = tuple(holds * COPYBACK_HOLD + 2 * latency for latency in unloaded)
+    return responses, lines, unloaded, bounds
+
+
 def send_atomic(bench, responses, line):
     txn = atomic_load(line)
     times = responses.watch(ATOMIC_PORT, txn)
@@ -249,13 +262,8 @@ class CopyBackStreamAtomic(KhTest):
     latency, from the send that was accepted."""
 
     async def body(self, bench):
-        slow_memory_writes(bench)
-        responses = Responses(bench)
-        lines = stream_lines(STREAM_LINES)
-        await make_dirty(bench, lines)
-        unloaded_dbid, unloaded_data = await unloaded_atomic(bench, responses)
-        bound_dbid = 2 * COPYBACK_HOLD + 2 * unloaded_dbid
-        bound_data = 2 * COPYBACK_HOLD + 2 * unloaded_data
+        responses, lines, (unloaded_dbid, unloaded_data), (bound_dbid, bound_data) = \
+            await prepare_stream(bench, STREAM_LINES, 2)
 
         await bench.settle(quiet=64)
         start = bench.cycle
@@ -291,13 +299,8 @@ class EndlessCopyBackStream(KhTest):
     atomic finishes, and the atomic fails once ENDLESS_LIMIT cycles pass."""
 
     async def body(self, bench):
-        slow_memory_writes(bench)
-        responses = Responses(bench)
-        lines = stream_lines(ENDLESS_LINES)
-        await make_dirty(bench, lines)
-        unloaded_dbid, unloaded_data = await unloaded_atomic(bench, responses)
-        bound_dbid = 2 * COPYBACK_HOLD + 2 * unloaded_dbid
-        bound_data = 2 * COPYBACK_HOLD + 2 * unloaded_data
+        responses, lines, (unloaded_dbid, unloaded_data), (bound_dbid, bound_data) = \
+            await prepare_stream(bench, ENDLESS_LINES, 2)
 
         await bench.settle(quiet=64)
         streams = start_streams(bench, lines)
@@ -368,13 +371,8 @@ class CopyBacksProgressBesideWaiter(KhTest):
 
     async def body(self, bench):
         attach_registers(bench)
-        slow_memory_writes(bench)
-        responses = Responses(bench)
-        lines = stream_lines(STREAM_LINES)
-        await make_dirty(bench, lines)
-        unloaded_dbid, unloaded_data = await unloaded_atomic(bench, responses)
-        bound_dbid = 3 * COPYBACK_HOLD + 2 * unloaded_dbid
-        bound_data = 3 * COPYBACK_HOLD + 2 * unloaded_data
+        responses, lines, (unloaded_dbid, unloaded_data), (bound_dbid, bound_data) = \
+            await prepare_stream(bench, STREAM_LINES, 3)
 
         # AtomicStores that keep their buffers
         await bench.settle(quiet=64)
