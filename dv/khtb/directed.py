@@ -8,6 +8,20 @@ from .link import Backpressure
 from .nodes import Txn
 
 
+# -----------------------------------------------------------------------------
+# Far atomic region
+# -----------------------------------------------------------------------------
+
+# Atomics to the 512 MiB at FAR_BASE are sent to the SN-F
+FAR_BASE = 0x2000_0000
+FAR_MASK = ((1 << 44) - 1) & ~((1 << 29) - 1)
+FAR_LINE = FAR_BASE >> 6
+
+
+def far_region(bench):
+    bench.set_amo_regions([(FAR_BASE, FAR_MASK, True)])
+
+
 class MemoryReads:
     """Cycle of every ReadNoSnp the SN-F models receive, per line."""
 
@@ -175,3 +189,10 @@ class WithheldDatCredits:
 
     def received(self):
         return sum(channel.received for channel in self.channels)
+
+
+class WithholdingTest(PreparedTest):
+    """The RN ports a subclass names in withholders hold their DAT credits from reset (self.withholding)."""
+
+    def prepare(self, bench):
+        self.withholding = WithheldDatCredits(bench, self.withholders)

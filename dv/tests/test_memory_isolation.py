@@ -4,7 +4,7 @@
 
 import pyuvm
 
-from khtb.directed import MemoryReads, MemoryRequests, PreparedTest, WithheldDatCredits
+from khtb.directed import FAR_LINE, MemoryReads, MemoryRequests, WithholdingTest, far_region
 from khtb.flits import ATOMICS, Req, sn_port
 from khtb.nodes import Txn
 from khtb.regtest import attach_registers
@@ -22,9 +22,6 @@ WITHHOLD_WATCHDOG = WITHHOLD_WAIT + 3000
 PROBE_LINE = 0x2_8000
 SNOOPABLE_LINE = 0x3_0000
 NS_LINE = 0x300_0000
-FAR_BASE = 0x2000_0000
-FAR_MASK = ((1 << 44) - 1) & ~((1 << 29) - 1)
-FAR_LINE = FAR_BASE >> 6
 MEMORY_PORT = 0
 WITHHELD_FAR_ATOMIC_LIMIT = 2
 
@@ -63,7 +60,7 @@ async def low_class_room(bench):
     return bench.num_trk - reserve - used, used, buffers
 
 
-class WithheldSlots(PreparedTest):
+class WithheldSlots(WithholdingTest):
     """Both SN-F ports return read data 20 cycles after the request, and every
     other partner is prompt. The withholding requesters grant two DAT credits,
     return none, and queue their reads of SN-F 0 lines. 1,520 cycles later an
@@ -78,16 +75,13 @@ class WithheldSlots(PreparedTest):
     far_atomics = 0
     spend_first = False
 
-    def prepare(self, bench):
-        self.withholding = WithheldDatCredits(bench, self.withholders)
-
     async def body(self, bench):
         attach_registers(bench)
         for sn in bench.sn:
             sn.latency = SN_READ_LATENCY
             sn.latency_jitter = 0
         if self.far_atomics:
-            bench.set_amo_regions([(FAR_BASE, FAR_MASK, True)])
+            far_region(bench)
         self.memory_reads = MemoryReads(bench)
         self.memory_requests = MemoryRequests(bench)
         self.probe_lines = lines_on(MEMORY_PORT, PROBE_LINE)
