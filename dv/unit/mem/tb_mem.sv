@@ -792,6 +792,12 @@ module tb_mem;
     check(waited < limit, "memory requester still busy");
   endtask
 
+  // End state of a long case
+  task automatic check_settled();
+    check(egress_overflow == 0, "a beat was sent to a full egress FIFO");
+    check(!mem_busy, "memory requester still busy");
+  endtask
+
   // ---------------------------------------------------------------------------
   // Cases
   // ---------------------------------------------------------------------------
@@ -1084,8 +1090,7 @@ module tb_mem;
              confirmed, cancelled, done, dropped, beats_seen);
     check(done == confirmed, $sformatf("%0d of %0d confirmed reads completed", done, confirmed));
     check(beats_seen == 2 * done, $sformatf("%0d beats for %0d completed reads", beats_seen, done));
-    check(egress_overflow == 0, "a beat was sent to a full egress FIFO");
-    check(!mem_busy, "memory requester still busy");
+    check_settled();
   endtask
 
   // Far AtomicLoad: request fields, TxnData from the TxnData buffer, CompData I
@@ -2019,8 +2024,7 @@ module tb_mem;
     for (int k = 0; k <= PARKED; k++) begin
       check(find_evt(rd_evt_log, k, MEM_EVT_RD_DONE) >= 0, $sformatf("no RD_DONE for read %0d", k));
     end
-    check(egress_overflow == 0, "a beat was sent to a full egress FIFO");
-    check(!mem_busy, "memory requester still busy");
+    check_settled();
   endtask
 
   // Far data atomic flags: up from the cycle after the request is presented
