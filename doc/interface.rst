@@ -605,10 +605,10 @@ a ``DAT_COMP_DATA`` from an RN-F, which is forwarded or dropped by it
 (section 6.8).
 
 RN ports must grant at least two DAT credits, and accept read data and return
-DAT credits without depending on any other channel. Each RN DAT port has a two-beat egress FIFO for the data
-of each SN-F port and one for data from line buffers. A slow RN delays no
-memory data or line-buffer data sent to other requesters whose requests find
-room in their class (section 6.1), and never deadlocks.
+DAT credits without depending on any other channel. Each RN DAT port has a
+two-beat egress FIFO for the data of each SN-F port and one for data from
+line buffers. A slow RN never deadlocks the home node, and section 6.1
+gives its effect on other requesters.
 
 4.2 Link state machine
 ----------------------
@@ -980,7 +980,8 @@ The messages of every flow use the fields below. Fields not listed are zero.
 
 An SN-F never answers with RetryAck and never sends ReadReceipt. A slot is
 reused only after its transaction has finished (both read beats received, or
-the write's Comp received and its data sent).
+the write's Comp, or a far atomic's two CompData beats, received and its data
+sent).
 
 Memory reads are always whole-line ReadNoSnp. A read that may be served from
 memory issues a speculative ReadNoSnp when it is allocated, before its
@@ -988,52 +989,59 @@ lookup. Its data goes straight to the requester (direct memory transfer,
 DMT) when the flow confirms it, into a line buffer when the flow needs the
 line, or is discarded when a snoop supplies the line. The SN-F may therefore
 see a read whose data is discarded, and may see more than one read of a line
-for one request (section 8). DMT beats reach the requester in the order the
-SN-F returned them, as CompData from the home node with the SN-F's
-``resp_err`` and ``poison``, except that a beat that arrived from the SN-F
-with ``resp_err`` DERR is poisoned in every chunk (section 3.6). A
-``resp_err`` taken from a snoop response poisons no beat.
+for one request (section 8). The two DMT beats of a line reach the
+requester in the order the SN-F returned them, as CompData from the home node
+with the SN-F's ``resp_err`` and ``poison``, except that a beat that arrived
+from the SN-F with ``resp_err`` DERR is poisoned in every chunk (section
+3.6). A ``resp_err`` taken from a snoop response poisons no beat. The lines
+that one SN-F port sends to one requester, by DMT or as a far atomic's
+CompData, are never interleaved, because the first beat of a line waits
+while that requester has another line half sent from that port.
 
 Each flow allocates its line buffers at once, when it is active on its line:
 three for an atomic and one for every other flow that needs a buffer. Four
-of the 32 buffers are kept for CopyBacks and back-invalidation writes, which
-may also take any other free buffer. A flow that can send line-buffer data
-to its requester (a read whose line passes through a buffer, and a near
-AtomicLoad, AtomicSwap or AtomicCompare) takes its buffers only together
-with two of that requester's DAT credits, which are then held for that data
-alone. Memory data and forwarded data use only the credits that are not
-held. A flow hands back its unused held credits when it frees its buffers,
-and a read whose line goes to it by DMT frees its buffer before the
-memory data is sent.
+buffers (the reserve, ``DBUF_RESERVE``) are kept for CopyBacks and
+back-invalidation writes, which may also take any other free buffer. A flow
+that can send line-buffer data to its requester (a read whose line passes
+through a buffer, and a near AtomicLoad, AtomicSwap or AtomicCompare) takes
+its buffers only together with two of that requester's DAT credits, which
+are then held for that data alone. Memory data and forwarded data use only
+the credits that are not held. A flow hands back its unused held credits
+when it frees its buffers, and a read whose line goes to it by DMT frees its
+buffer before the memory data is sent.
 
 A flow that finds too few buffers free waits, never retried. The first flow
-to wait keeps every buffer freed from then on until it fits, and no other
-flow takes them. While it waits, a CopyBack or back-invalidation write takes
-a buffer only while such writes hold fewer than four. A flow that sends
-line-buffer data loses that place while its requester has no two DAT
-credits free. A flow therefore waits only for flows that held buffers or
-waited before it.
+to wait keeps every buffer freed from then on until it fits. While it waits,
+no other flow takes a buffer, except a CopyBack or back-invalidation write
+while such writes hold fewer buffers than the reserve. A waiting flow that
+sends line-buffer data loses its place when its requester has no two DAT
+credits free, and competes again later. A flow therefore waits only for
+flows that held buffers or waited before it, unless it lost its place.
 
 The home node accepts SN-F read data whatever the DAT credits of the RN
-ports. A read's line that has waited 16 cycles or more in its slot for the
-requester's DAT credits is reclaimed when another request waits for a slot
-of the same SN-F port: the home node drops the line, frees the slot and
-reads the line again for the flow. A read decided for direct transfer is
-sent to the SN-F only while its requester has two DAT credits free, and a
-far atomic that returns data only while no other such atomic of its
-requester holds an SN-F slot. A
-requester that withholds its DAT credits delays no memory data and
-no line-buffer data (snooped dirty data, atomic return data, merged data)
-sent to other requesters, however many requesters withhold. Its own
-line-buffer flows wait for its credits before they take buffers, so no line
-buffer waits for it. A withholding requester's flows keep their tracker
-entries, so its requests can fill the low class (section 5.3). While a
-requester withholds, an RN-F read that is the only request in flight apart
-from that requester's, to a line on the same SN-F port, completes within
-twice its unloaded latency when its class has a free entry (from the REQ
-flit to the second CompData beat, under the conditions of section 12.3).
-Reads served from a line buffer are excluded from this bound, because they
-share the line-buffer read port with every other sender.
+ports, and holds in its read slot a line that the requester cannot yet take.
+Once a requester has had data of one SN-F port waiting for its DAT credits
+for ``SN_STARVE_CYCLES`` (16) cycles in a row, each of its DMT lines held
+whole in a slot of that port can be reclaimed when another request waits for
+a slot of the port. The home node then drops the line, frees the slot and
+reads the line again for the flow. A read that is decided for DMT when it is
+issued (a ReadNoSnp, or a read issued again after its line was dropped)
+waits for its requester to have two DAT credits free before it is sent to
+the SN-F. A far atomic that returns data is sent only while no other such
+atomic of its requester holds an SN-F slot.
+
+A requester that withholds its DAT credits delays no memory data and no
+line-buffer data (snooped dirty data, atomic return data, merged data) sent
+to other requesters, however many requesters withhold. Its own line-buffer
+flows wait for its credits before they take buffers, so no line buffer waits
+for it. A withholding requester's flows keep their tracker entries, so its
+requests can fill the low class (section 5.3). While a requester withholds,
+an RN-F read that is the only request in flight apart from that requester's,
+to a line on the same SN-F port, completes within twice its unloaded latency
+when its class has a free entry (from the REQ flit to the second CompData
+beat, under the conditions of section 12.3). Reads served from a line buffer
+are excluded from this bound, because they share the line-buffer read port
+with every other sender.
 
 A flow needs at most one data-carrying snoop response, because at most one
 RN-F can hold a line in UC or UD. When a snoop response carries data, the
@@ -1784,12 +1792,14 @@ the testbench must accept both.
      - Requests with ``allow_retry`` set are retried (section 5.4).
        Credited resends always find their reserved entry.
    * - Line buffers or SN-F slots exhausted
-     - Requests are delayed, never retried. Four buffers and four slots per
-       SN-F port are kept for CopyBack and back-invalidation writes.
+     - Requests are delayed, never retried. The reserve of line buffers is
+       kept for CopyBack and back-invalidation writes (section 6.1), and
+       four slots of each SN-F port for writes and far atomics.
    * - Requester's DAT credits all held or withheld
      - The requester's flows that send line-buffer data wait before they
-       take buffers, never retried. Other requesters' flows are allocated
-       meanwhile (section 6.1).
+       take buffers, never retried, and its memory lines can be reclaimed
+       and read again. Other requesters' flows are allocated meanwhile
+       (section 6.1).
    * - Ingress FIFO full
      - The requester holds no credit and waits.
    * - Atomic from an RN-F holding the line
