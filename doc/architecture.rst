@@ -494,10 +494,7 @@ PCrdGrant to the re-sent request                                1.4
 The data stage is at its floor of three cycles (the SN-F ingress slot,
 kh_mem's output register and the second beat) in most reads, because a beat
 that finds its direct egress FIFO empty is sent from kh_mem's output
-register without a cycle in the FIFO (section 3). Without that bypass the
-stage took 5.3 cycles. Two reads of one requester returned back to back on
-one SN-F port then found the two-beat FIFO full, and kh_mem parked the next
-beat and every beat behind it until the backlog cleared.
+register without a cycle in the FIFO (section 3).
 
 The head slots of section 3 present every flit to kh_admit in the same cycle
 as the single head register did, so no stage of the breakdown depends on
@@ -712,12 +709,15 @@ While a waiter is set, a reserve user is offered only while reserve users
 hold fewer than ``DBUF_RESERVE`` (4) buffers, so the buffers held by other
 flows only fall and the waiter fits once the flows ahead of it have freed
 theirs. Without a waiter a reserve user may take any free buffer. The
-buffers of reserve users are counted from their grants and frees
-(``resv_used_r``), and the room flag is registered for the next cycle, with
-the cycle's reserve grant selecting between two compares made without it.
-The flag has one copy per group of 16 contexts (``resv_room_copy_r``), as
-the waiter flag has, and the request mask lets a reserve user pass the
-waiter term only through it.
+buffers of reserve users are counted as the buffers in use are. The grant
+and free of a cycle are registered (``resv_take_r``, ``resv_free_r``) and
+added to ``resv_used_r`` one cycle later. The room flag is registered for
+the next cycle from that sum and cannot see the reserve grant of its own
+cycle, so it is high only while the sum is below ``DBUF_RESERVE - 1``, and
+reserve users reach the full reserve while a waiter is set only by grants in
+consecutive cycles. The flag has one copy per group of 16 contexts
+(``resv_room_copy_r``), as the waiter flag has, and the request mask lets a
+reserve user pass the waiter term only through it.
 
 ================  =====  ========================================================
 Register          Bits   Content
@@ -728,7 +728,9 @@ Register          Bits   Content
 ``wait_send_r``   1      Send flag of the waiter
 ``ctx_room_r``    80     Credit room of each context's requester port
 ``port_asked_r``  16     Ports offered a send allocation in the last cycle
-``resv_used_r``   6      Buffers held by reserve users
+``resv_used_r``   6      Buffers held by reserve users, up to the last cycle
+``resv_take_r``   1      A reserve user was granted in the last cycle
+``resv_free_r``   1      A reserve user freed its buffer in the last cycle
 ================  =====  ========================================================
 
 While no waiter is set, ``wait_ctx_r``, ``wait_port_r`` and ``wait_send_r``
@@ -738,7 +740,8 @@ gate. They change only while an allocation is offered or a waiter is set,
 and an offer or a waiter always has a valid context, which keeps the shared
 enable high. ``port_asked_r`` is part of the busy output of kh_pocq_direct,
 which the shared enable takes. ``a_cg_hold_waiter`` and ``a_cg_hold_room``
-check them.
+check them, and ``a_cg_hold_reserve`` checks the reserve count and its flag
+against the same enable.
 
 The tracker is the only allocator of line buffers, and it counts the buffers
 in use exactly as kh_dbuf does, so it forms the grant of every context
@@ -780,6 +783,9 @@ Assertion                    Checks
 ``a_waiter_requesting``      The waiter is one entry, valid and requesting
 ``a_waiter_request_kept``    The waiter's request keeps its port and send flag
 ``a_waiter_no_decision``     No refusal in the cycle of a direct decision
+``a_reserve_waiter``         While a waiter is set, a reserve user is granted
+                             only while reserve users hold fewer than
+                             ``DBUF_RESERVE`` buffers
 ``a_refusal_counted``        kh_dbuf refuses an allocation without the reserve
                              exactly when the tracker's count cannot fit it
 ``a_grant_counted``          The tracker grants an offer exactly when kh_dbuf
@@ -798,8 +804,9 @@ flag, the free credits of every send allocation, that no two send
 allocations of one port fall in consecutive cycles, and that no read is
 confirmed or read by DMT while its buffer is held. Its cases
 ``first_waiter_order``, ``first_waiter_credit_loss``,
-``credit_room_gating``, ``credit_room_one_line`` and the four
-``atomic_send`` cases cover the first waiter, the loss of its place, the
+``first_waiter_copy_back_stream``, ``credit_room_gating``,
+``credit_room_one_line`` and the four ``atomic_send`` cases cover the first
+waiter, the loss of its place, the reserve users' limit beside it, the
 credit room on both paths and the send flags of atomics. The random cases
 add atomics and give some ports credits for one or two lines only.
 
@@ -1124,13 +1131,13 @@ first, in the order the SN-F returned them. The room of an RN port is the
 count of its DMT egress FIFO, reported by kh_link, plus the beats already
 picked for it, so a beat sent to the egress is always accepted. A beat that
 passes straight through sees this room exactly. The drain arbiter reads it
-from a register, in which a beat the FIFO sent is seen a cycle late. While any parked beat can go, the
-output is fed from the parking RAM alone, one beat a cycle with the slots
-taken round-robin, and new beats park behind it, so a backlog drains at the
-full rate of the port. A
-requester that withholds its DAT credits therefore keeps only its own beats
-parked, and the SN-F port goes on at its unloaded pace. The cost is the
-parking RAM of each port and a second and third egress FIFO per RN port.
+from a register, in which a beat the FIFO sent is seen a cycle late. While
+any parked beat can go, the output is fed from the parking RAM alone, one
+beat a cycle with the slots taken round-robin, and new beats park behind it,
+so a backlog drains at the full rate of the port. A requester that withholds
+its DAT credits therefore keeps only its own beats parked, and the SN-F port
+goes on at its unloaded pace. The cost is the parking RAM of each port and a
+second and third egress FIFO per RN port.
 
 The lines of one requester leave one after another. The first beat of a
 slot to leave, from the drain or straight through, needs room for one beat
@@ -1143,17 +1150,19 @@ a new line would then wait for its requester's FIFO to empty, which costs
 read bandwidth.
 
 Parked lines still hold their read slots. Each RN port of an SN-F port
-counts the cycles in which it has a first beat parked that may not leave,
-up to ``SN_STARVE_CYCLES`` (16). When the count is full, a slot of
-that requester with both beats parked is stuck. While a request in kh_mem's
-read or write register waits for room at the port, the port reclaims its
-lowest stuck slot that holds a confirmed read: the parked beats are
-cleared, the slot is marked dropped and ``MEM_EVT_RD_DROPPED`` frees it, so
-the flow reads the line again (interface section 6.1). A write or far
-atomic is never reclaimed, because the SN-F has already acted on it. A port
-has one reclaim in flight at a time, from the flush until the slot retires.
-The slot is free three cycles after the flush, and a waiting read is
-presented to the SN-F in that cycle.
+counts the consecutive cycles in which it has a first beat parked that may
+not leave (``starve_r``), up to ``SN_STARVE_CYCLES`` (16), and the count
+restarts from zero once no such beat waits. When the count is full, a slot
+of that requester with both beats parked is stuck. While a request in
+kh_mem's read or write register waits for room at the port, the port
+reclaims its lowest stuck slot that holds a confirmed read. The parked beats
+are cleared and the slot is marked dropped, and it retires once
+``MEM_EVT_RD_DROPPED`` has gone out, so the flow reads the line again
+(interface section 6.1). A write or far atomic is never reclaimed, because
+the SN-F has already acted on it. A port has one reclaim in flight at a
+time, from the flush until the slot retires. The slot is free three cycles
+after the flush at the earliest, and a waiting read can be presented to the
+SN-F in that cycle.
 
 The line buffers' write ready comes late, through the source arbiter of the
 line buffers and the heads of the link's data receive buffers. It decides
@@ -1750,7 +1759,9 @@ models for error injection.
 * ``o_rn_dat_valid[NUM_SNF]``, ``o_rn_dat_flit[NUM_SNF]``: CompData for direct
   memory transfer, always accepted, and ``i_rn_dat_count[NUM_SNF]``
   (``kh_dmt_count_t``) from kh_link. A beat is sent only when the count of
-  its RN port plus the beats already picked for it is below ``DMT_DEPTH``.
+  its RN port plus the beats already picked for it is below ``DMT_DEPTH``,
+  and the first beat of a line only when its RN port has no other line half
+  sent from that SN-F port.
 * ``o_buf_wr_valid[NUM_SNF]``, ``o_buf_wr_flit[NUM_SNF]`` (TxnID is the
   context), ``i_buf_wr_ready[NUM_SNF]``
 * ``o_buf_rd_valid[NUM_SNF]``, ``o_buf_rd[NUM_SNF]`` (``kh_buf_sn_rd_t``),
@@ -2062,8 +2073,8 @@ kh_mem requests        request enable      Read, decision and write registers, t
 kh_mem port (2)        port enable         Request queue, slots and payloads, drain
                                            and parked-beat state, output, events,
                                            errors
-kh_mem room (2)        room enable         Registered room of each RN port in the
-                                           port's drain
+kh_mem room (2)        room enable         Registered room and starve count of
+                                           each RN port in the port's drain
 kh_mem error report    report enable       Error arbiter of the two ports
 kh_amo, ALU            atomic enable       Request registers and queues, issue and
                                            credits, the ALU decode and stages (one
@@ -2587,7 +2598,8 @@ The snoop filter, the tracker, the memory requester with the line
 buffers, and the links' forward slots and data receive buffers also have
 unit testbenches of their own. The memory requester's drives the SN-F side
 and the RN egress counts with models, and checks parked reads behind a
-stalled requester, far atomics and the atomic unit's buffer ports. The
+stalled requester, whole lines per requester, the reclaim of stuck lines,
+far atomics and their busy flags, and the atomic unit's buffer ports. The
 register block and the error reports of the links, the tracker and an SF
 bank are tested by making two error events meet at every offset from -3 to
 +3 cycles, for every pair of sources, idle and behind waiting reports
@@ -3109,9 +3121,9 @@ snoop.
   the decision cycle, which the decision cannot see, and a free in that
   cycle is not counted. The direct allocation of one buffer without the
   reserve one cycle later then finds at most 27 buffers in use, which the
-  line buffers grant, so the direct path takes the engine path's place at
-  the same point as before (24 or fewer in use) and never asks for a buffer
-  that is not there (``a_direct_buffer_granted``). The two event registers
+  line buffers grant, so the direct path is taken with 24 or fewer buffers
+  in use and never asks for a buffer that is not there
+  (``a_direct_buffer_granted``). The two event registers
   keep the tracker's shared enable high while they are set. Neither latency
   of section 4 changes, because the count is zero when the tracker is idle.
 * ``kh_rr_arb`` builds its lowest-request pick and its pointer update from a
@@ -3204,13 +3216,11 @@ snoop.
   request takes a miss's next state from the take-back alone, not from the
   hit entry, and the victim buffer receives the chosen entry as a one-hot
   mask formed before the grant.
-* kh_mem registers the tracker's reads, decisions and writes at its input.
-  A read that finds its port's request queue empty is presented to the
-  SN-F in the cycle it takes its slot, so the miss latency stays at four
-  cycles.
+* kh_mem registers the tracker's reads, decisions and writes at its input,
+  and a read that finds its port's request queue empty bypasses the queue
+  (section 8).
 * kh_mem's drain reads each RN port's room from a register and takes the
-  drained slot's beat, route and port by AND-OR on the one-hot grant. The
-  room was a sum and compare in front of the slot arbiter.
+  drained slot's beat, route and port by AND-OR on the one-hot grant.
 * The data receive buffers hold the head fields that their consumers decode
   in a register (``HEAD_MASK``, section 3): the opcode and ``tgt_id`` of an
   RN buffer, which form the forward decision and the valid into the line
@@ -3247,16 +3257,11 @@ snoop.
 * The SF bank's L3 row copies load on every valid L2, with a repaired way
   chosen by its own error flags. A sweep step never reads the copies back,
   so the row-wide mux and enables no longer wait for the error summary.
-* kh_mem registers ``o_wr_ready`` from the next state of its write register
-  and of the port slots, so the ready is a flop and equals the write
-  register's load condition in every cycle (``a_wr_ready_load``). The slot
-  check of the leaving write had reached the tracker's write arbiter in the
-  same cycle. A read slot freed by its last beat, which comes late from the
-  line buffers' write grant, is added to the room of the next cycle last.
-  The second write register that had held a write unable to enter is
-  removed, which saves 79 registers and about 400 cells of the full build
-  (``make area``), and the write register loads only with a valid write. The
-  latency of a write into an empty register is unchanged.
+* kh_mem registers ``o_wr_ready`` (section 8, ``a_wr_ready_load``), so the
+  slot check of a leaving write stays out of the tracker's write arbiter. A
+  read slot freed by its last beat, which comes late from the line buffers'
+  write grant, is added to the room of the next cycle last. kh_mem has one
+  write register, which loads only with a valid write.
 * kh_dbuf forms its free-count flags from the map's registers in the cycle
   of the request, in place of flags registered a cycle ahead from the grant
   and the freed count. The tracker's allocation request only selects a
