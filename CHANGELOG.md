@@ -2,26 +2,24 @@
 
 ## 1.5
 
-Release 1.5 ends two waits that release 1.4 still allowed. A requester
-that withholds its DAT credits no longer holds an SN-F port's read slots
-with its parked memory lines, and CopyBacks no longer take the line buffers
-kept for the first flow that waits for them. Both faults also failed on the
-RTL of release 1.3. After synthesis the full build misses 360 MHz by
-138.5 ps and the reduced build by 34.3 ps, on paths that this release did
-not change, after two attempts at them. The four blocks that the release
-touches (pocq, mem, sf_bank and regs) lay out at both corners with their
-equivalence proved.
+Release 1.5 ends two waits. A requester that withholds its DAT credits no
+longer holds an SN-F port's read slots with its parked memory lines, and
+CopyBacks no longer take the line buffers kept for the first flow that waits
+for them. After synthesis the full build misses 360 MHz by 138.5 ps and the
+reduced build by 34.3 ps. The four blocks that the release touches (pocq,
+mem, sf_bank and regs) lay out at both corners with their equivalence
+proved.
 
 ### Added
 
-- Reclaim of parked memory lines: a read's line that has waited 16 cycles or
-  more in its SN-F slot for its requester's DAT credits is dropped when
-  another request waits for a slot of that port, the slot is freed with
-  `MEM_EVT_RD_DROPPED`, and the flow reads the line again (interface section
-  6.1, microarchitecture section 8).
+- Reclaim of parked memory lines. Once a requester's memory data has waited
+  16 cycles in a row for its DAT credits, a whole line of that requester is
+  dropped when another request waits for a slot of the same SN-F port. The
+  slot is freed with `MEM_EVT_RD_DROPPED` and the flow reads the line again
+  (interface section 6.1, microarchitecture section 8).
 - The memory requester reports which requesters have a far atomic that
   returns data in its slots or registers (`o_amo_busy`).
-- Tests: `test_memory_isolation` (one and three withholding RN-Is, a
+- Tests `test_memory_isolation` (one and three withholding RN-Is, a
   withholding RN-F's speculative reads, far atomics beside a withholder) and
   `test_buffer_waiter` (a near AtomicLoad beside every RN-F writing back its
   lines, an endless CopyBack stream, and CopyBacks beside a waiting flow).
@@ -34,30 +32,30 @@ equivalence proved.
 
 ### Changed
 
-- A read decided for direct transfer is sent to the SN-F only while its
-  requester has two DAT credits free, and a far atomic that returns data
-  only while no other such atomic of its requester holds an SN-F slot.
+- A read that is decided for direct transfer when it is issued waits for
+  its requester to have two DAT credits free before it goes to the SN-F, and
+  a far atomic that returns data is sent only while no other such atomic of
+  its requester holds an SN-F slot.
 - The first beat of a memory line waits while its requester has another
   line half sent on the same SN-F port, so each requester holds at most one
   half-sent line per port.
 - While a flow waits for line buffers, a CopyBack or back-invalidation write
-  takes a buffer only while such writes hold fewer than four.
+  takes a buffer only while such writes hold fewer than four, counted from
+  the grants and frees of the cycle before.
 - Interface section 6.1 says that only a waiting flow that sends line-buffer
-  data loses its place while its requester has no two DAT credits free.
-- Timing, each with an assertion against the earlier form: the register
-  block decodes an APB write's register in the setup phase, and each SF
-  bank finds whether a lookup follows from flops and applies the row's
-  error last.
+  data loses its place when its requester has no two DAT credits free.
+- Timing, each with an assertion against the earlier form. The register
+  block decodes an APB write's register in the setup phase, each SF bank
+  finds whether a lookup follows from flops and applies the row's error
+  last, and the tracker's atomic request arbiter picks in groups of eight.
 
 ### Fixed
 
 - A withholding requester's parked memory lines could take every read slot
-  of an SN-F port, so other requesters' reads waited until it returned its
-  credits (939 cycles where the bound is 54).
+  of an SN-F port and hold up the reads of other requesters.
   `test_memory_isolation.WithheldReadSlots` covers it.
-- CopyBacks took the buffers freed for the first waiting flow, so an
-  atomic beside a CopyBack stream waited until the stream ended, and beside
-  an endless stream never completed.
+- CopyBacks could take the buffers freed for the first waiting flow, so an
+  atomic beside an endless CopyBack stream never completed.
   `test_buffer_waiter.CopyBackStreamAtomic` covers it.
 
 ## 1.4
