@@ -474,20 +474,20 @@ how long each read holds its tracker entry, because 64 entries must cover
 every read in flight. The measured stream is all in the low class, so its
 reads and their Evicts share at most 60 entries. The table below gives the
 mean time of each stage of a ReadShared in the measured window of seed 1 of
-``make bandwidth-seeds``, which reached 0.872 of the SN-F read data
+``make bandwidth-seeds``, which reached 0.866 of the SN-F read data
 bandwidth against a target of 0.85. Allocation and release are taken from
 ``trk_valid``, and the entry from the ``dbid`` of CompData.
 
 ==============================================================  ==========
 Stage                                                           Cycles
 ==============================================================  ==========
-Allocation to ReadNoSnp at the SN-F port                        1.1
-ReadNoSnp to the first SN-F data beat                           43.2
-First SN-F beat to the last CompData beat at the requester      3.2
+Allocation to ReadNoSnp at the SN-F port                        1.2
+ReadNoSnp to the first SN-F data beat                           43.3
+First SN-F beat to the last CompData beat at the requester      3.4
 Last CompData beat to CompAck at the home node                  1.0
 CompAck to the entry's release                                  2.0
-Release to the entry's next allocation                          7.4
-RetryAck to PCrdGrant                                           40.8
+Release to the entry's next allocation                          7.3
+RetryAck to PCrdGrant                                           41.1
 PCrdGrant to the re-sent request                                1.4
 ==============================================================  ==========
 
@@ -498,22 +498,8 @@ register without a cycle in the FIFO (section 3).
 
 The head slots of section 3 present every flit to kh_admit in the same cycle
 as the single head register did, so no stage of the breakdown depends on
-them. The ten seeds of ``make bandwidth-seeds`` give the fractions below.
-
-======  ========
-Seed    Fraction
-======  ========
-1       0.872
-2       0.870
-3       0.873
-4       0.870
-5       0.871
-6       0.871
-7       0.873
-8       0.868
-9       0.869
-10      0.873
-======  ========
+them. ``make bandwidth-seeds`` repeats the measurement on seeds 1 to 10 and
+prints each seed's fraction and the lowest.
 
 5 Tracker
 =========
