@@ -1011,12 +1011,12 @@ when it frees its buffers, and a read whose line goes to it by DMT frees its
 buffer before the memory data is sent.
 
 A flow that finds too few buffers free waits, never retried. The first flow
-to wait keeps every buffer freed from then on until it fits. While it waits,
-no other flow takes a buffer, except a CopyBack or back-invalidation write
-while such writes hold fewer buffers than the reserve. A waiting flow that
-sends line-buffer data loses its place when its requester has no two DAT
-credits free, and competes again later. A flow therefore waits only for
-flows that held buffers or waited before it, unless it lost its place.
+to wait keeps every buffer freed from then on until it fits. A flow that
+sends line-buffer data loses that place while its requester has no two DAT
+credits free. While a flow keeps that place, no other flow takes a buffer,
+except a CopyBack or back-invalidation write while such writes hold fewer
+buffers than the reserve. A flow therefore waits only for flows that held
+buffers or waited before it, unless it lost its place.
 
 The home node accepts SN-F read data whatever the DAT credits of the RN
 ports, and holds in its read slot a line that the requester cannot yet take.
