@@ -88,10 +88,11 @@ The features below are built and tested at the top level.
   buffers only with two of that requester's DAT credits held for the data,
   so no line buffer waits for a withholder, and the first flow that finds
   too few buffers free keeps those freed after it until it fits, while
-  CopyBacks and back-invalidation writes keep to the four reserve buffers.
+  CopyBacks and back-invalidation writes then hold at most the four
+  buffers of the reserve.
   A withholder's parked memory lines are dropped and read again when
   another request waits for a slot of their SN-F port, its decided reads go
-  to the SN-F only with DAT credits free, and it has at most one far atomic
+  to the SN-F only with two DAT credits free, and it has at most one far atomic
   that returns data in an SN-F slot (`test_slow_consumer`,
   `test_memory_isolation`, `test_buffer_waiter`, `make test-mem`, `make
   test-pocq`, `make test-link`).
@@ -376,7 +377,7 @@ without failing. None is listed.
 - A requester's line whose first beat has left cannot be reclaimed, so each
   withholding requester can keep one read slot per SN-F port, besides the
   slot of one far atomic that returns data. The far atomics of one requester
-  that return data therefore go to the SN-F one at a time.
+  that return data go to the SN-F one at a time.
 - While a flow waits for line buffers, CopyBacks and back-invalidation
   writes reach four buffers only by grants in consecutive cycles, and
   otherwise keep to three, because the room flag reads the grants of the
@@ -386,8 +387,7 @@ without failing. None is listed.
   sections 5.5 and 8), for ReadOnce only. Another request without CompAck
   that releases with its completion queued would be checked in one order.
 
-- Synthesis misses the clock in both builds (two attempts were made in
-  this release). The full build misses it by 138.5 ps at 62 endpoints
+- Synthesis misses the clock in both builds. The full build misses it by 138.5 ps at 62 endpoints
   (`make synth`), mostly the tracker's line-buffer allocation into the line
   buffers' map, and the reduced build by 34.3 ps at 4 endpoints inside one
   SF bank (`make synth CFG=reduced`), against -13.7 ps and +90.1 ps on
