@@ -352,7 +352,8 @@ DIRTY_OWNERS = (3, 4, 6, 7)
 @pyuvm.test()
 class WithheldSnoopedDirtyData(WithheldProbe):
     """RN-F 5 withholds its DAT credits and reads lines that RN-F 3, 4, 6 and 7
-    hold UD, ReadShareds and ReadUniques in turn, all SN-F 0 lines. Each
+    hold UD, ReadShareds and ReadUniques in turn, all SN-F 0 lines, 16 on the
+    full build and four fewer than the low class on the reduced. Each
     owner declines to forward, so the data RN-F 5 cannot take is snooped dirty
     data that would pass through a line buffer. Beside them an RN-F 1
     ReadShared of an uncached SN-F 0 line must finish within twice its
@@ -367,7 +368,8 @@ class WithheldSnoopedDirtyData(WithheldProbe):
     async def setup(self, bench):
         self.probe_lines = lines_on(0, PROBE_LINE + 0x1000)
         source = lines_on(0, DIRTY_LINE)
-        self.dirty = [next(source) for _ in range(self.reads)]
+        count = min(self.reads, low_class_size(bench) - 4)
+        self.dirty = [next(source) for _ in range(count)]
         for number, line in enumerate(self.dirty):
             await bench.make_state(DIRTY_OWNERS[number % len(DIRTY_OWNERS)], line, CState.UD)
 
