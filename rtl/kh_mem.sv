@@ -296,12 +296,10 @@ module kh_mem
   // tracker's write register, in the write register here or in a slot. The
   // flag is a cycle late, which the tracker covers by holding the
   // requester's next data atomic for a cycle after it picks one.
-  function automatic logic [NUM_RN-1:0] amo_data_of(input logic valid, input logic atomic,
-                                                    input kh_req_op_e opcode,
-                                                    input logic [RN_W-1:0] port);
+  function automatic logic [NUM_RN-1:0] amo_data_of(input logic valid, input kh_mem_wr_t wr);
     logic [NUM_RN-1:0] flags;
     for (int n = 0; n < NUM_RN; n++) begin
-      flags[n] = valid && atomic && (opcode != REQ_ATOMIC_STORE) && (port == RN_W'(n));
+      flags[n] = valid && kh_mem_wr_amo_data(wr) && (wr.port == RN_W'(n));
     end
     return flags;
   endfunction
@@ -312,8 +310,7 @@ module kh_mem
   logic              amo_gclk;
 
   always_comb begin
-    amo_now = amo_data_of(i_wr_valid, i_wr.atomic, i_wr.opcode, i_wr.port)
-            | amo_data_of(wr_valid_r, wr_r.atomic, wr_r.opcode, wr_r.port);
+    amo_now = amo_data_of(i_wr_valid, i_wr) | amo_data_of(wr_valid_r, wr_r);
     for (int p = 0; p < NUM_SNF; p++) amo_now = amo_now | amo_rn[p];
   end
 

@@ -624,7 +624,7 @@ module kh_mem_port
         full_r[alloc_slot]     <= i_wr.full;
         sel_r[alloc_slot]      <= i_wr.sel;
         amo_r[alloc_slot]      <= i_wr.atomic;
-        amo_data_r[alloc_slot] <= i_wr.atomic && (i_wr.opcode != REQ_ATOMIC_STORE);
+        amo_data_r[alloc_slot] <= kh_mem_wr_amo_data(i_wr);
         opcode_r[alloc_slot]   <= i_wr.opcode;
         amo_op_r[alloc_slot]   <= i_wr.amo_op;
         size_r[alloc_slot]     <= i_wr.size;
