@@ -164,7 +164,7 @@ module kh_mem_drain
       held = 32'(i_rn_dat_count[n])
            + 32'(out_valid_r && !out_to_buf_r && (out_rn_r == RN_W'(n)));
       rn_room_now[n] = held < DMT_DEPTH;
-      rn_line_now[n] = (held < DMT_DEPTH) && !rn_half_r[n];
+      rn_line_now[n] = rn_room_now[n] && !rn_half_r[n];
     end
   end
 
