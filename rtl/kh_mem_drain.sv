@@ -52,6 +52,17 @@ module kh_mem_drain
 
   typedef logic [SLOT_W-1:0] slot_t;
 
+  // Requesters that own any of the slots in a set
+  function automatic logic [NUM_RN-1:0] rn_of_slots(input logic [SN_SLOTS-1:0] slots,
+                                                    input logic [SN_SLOTS-1:0][RN_W-1:0] slot_rn);
+    logic [NUM_RN-1:0] rns;
+    rns = '0;
+    for (int s = 0; s < SN_SLOTS; s++) begin
+      for (int n = 0; n < NUM_RN; n++) rns[n] = rns[n] || (slots[s] && (slot_rn[s] == RN_W'(n)));
+    end
+    return rns;
+  endfunction
+
   // Routing fields of the SN-F beat are not used
   /* verilator lint_off UNUSEDSIGNAL */
   kh_dat_flit_t dat;
@@ -319,21 +330,21 @@ module kh_mem_drain
 
   // Beats picked or passed through for each RN port in this cycle, and
   // those that end a half-sent line
+  logic [SN_SLOTS-1:0] drain_to_rn;
+  logic [  NUM_RN-1:0] cut_to_rn;
+
+  assign drain_to_rn = drain_gnt & ~i_slot_to_buf & {SN_SLOTS{drain_pick}};
+
   always_comb begin
     for (int n = 0; n < NUM_RN; n++) begin
-      rn_new[n]        = 1'b0;
-      rn_new_second[n] = 1'b0;
-      for (int s = 0; s < SN_SLOTS; s++) begin
-        rn_new[n] = rn_new[n] || (drain_pick && drain_gnt[s] && !i_slot_to_buf[s]
-                                  && (i_slot_rn[s] == RN_W'(n)));
-        rn_new_second[n] = rn_new_second[n] || (drain_pick && drain_gnt[s] && half_r[s]
-                                                && !i_slot_to_buf[s] && (i_slot_rn[s] == RN_W'(n)));
-      end
-      rn_new[n] = rn_new[n] || (cut && !dat_to_buf && (i_slot_rn[dat_slot] == RN_W'(n)));
-      rn_new_second[n] = rn_new_second[n] || (cut && !dat_to_buf && half_r[dat_slot]
-                                              && (i_slot_rn[dat_slot] == RN_W'(n)));
+      cut_to_rn[n] = cut && !dat_to_buf && (i_slot_rn[dat_slot] == RN_W'(n));
     end
   end
+
+  assign rn_new        = rn_of_slots(drain_to_rn, i_slot_rn) | cut_to_rn;
+  assign rn_new_second = rn_of_slots(drain_to_rn & half_r, i_slot_rn)
+                       | (cut_to_rn & {NUM_RN{half_r[dat_slot]}});
+
   assign park = i_dat_deliver && !cut;
 
   // ---------------------------------------------------------------------------
@@ -384,16 +395,7 @@ module kh_mem_drain
   logic [  NUM_RN-1:0][STARVE_W-1:0] starve_nxt;
   logic [ 2**RN_W-1:0]               rn_starved;
 
-  always_comb begin
-    rn_first_parked = '0;
-    for (int s = 0; s < SN_SLOTS; s++) begin
-      for (int n = 0; n < NUM_RN; n++) begin
-        if (slot_parked[s] && !half_r[s] && !i_slot_to_buf[s] && (i_slot_rn[s] == RN_W'(n))) begin
-          rn_first_parked[n] = 1'b1;
-        end
-      end
-    end
-  end
+  assign rn_first_parked = rn_of_slots(slot_parked & ~half_r & ~i_slot_to_buf, i_slot_rn);
 
   always_comb begin
     rn_starved = '0;
