@@ -236,8 +236,7 @@ module kh_pocq_issue
   logic [ 2**RN_W-1:0] amo_free;
   logic [  NUM_RN-1:0] amo_pick_r;
   logic [  NUM_RN-1:0] amo_pick_nxt;
-  logic [ NUM_TRK-1:0] rd_held_r;
-  logic [ NUM_TRK-1:0] rd_held_nxt;
+  logic [ NUM_TRK-1:0] rd_held;
   logic [ NUM_CTX-1:0] wr_amo_data;
 
   // Port numbers past the last RN repeat ports 8 to 11, as for the sends
@@ -251,7 +250,7 @@ module kh_pocq_issue
   always_comb begin
     for (int i = 0; i < NUM_TRK; i++) begin
       rd_ok[i] = i_rd_req[i] &&
-                 ((i_rd_pay[i].mode != RD_DMT) || dat_room[i_rd_pay[i].port] || rd_held_r[i]);
+                 ((i_rd_pay[i].mode != RD_DMT) || dat_room[i_rd_pay[i].port] || rd_held[i]);
     end
     for (int c = 0; c < NUM_CTX; c++) begin
       wr_amo_data[c] = i_wr_pay[c].atomic && (i_wr_pay[c].opcode != REQ_ATOMIC_STORE);
@@ -261,18 +260,12 @@ module kh_pocq_issue
 
   // The memory requester's busy flag covers a pick from the second cycle
   // after it, so the pick itself stands in for it in the first
-  assign rd_held_nxt  = (o_mem_rd_valid && !i_mem_rd_ready) ? rd_arb_gnt : '0;
   assign amo_pick_nxt = (wr_any && wr_pick.atomic && (wr_pick.opcode != REQ_ATOMIC_STORE)) ?
                         (NUM_RN'(1) << wr_pick.port) : '0;
 
   always_ff @(posedge gclk) begin
-    if (!i_rst_n) begin
-      rd_held_r  <= '0;
-      amo_pick_r <= '0;
-    end else begin
-      rd_held_r  <= rd_held_nxt;
-      amo_pick_r <= amo_pick_nxt;
-    end
+    if (!i_rst_n) amo_pick_r <= '0;
+    else amo_pick_r <= amo_pick_nxt;
   end
 
   kh_pocq_arb #(
@@ -286,9 +279,7 @@ module kh_pocq_issue
       .o_valid  (o_mem_rd_valid),
       .o_gnt    (rd_arb_gnt),
       .o_gnt_idx(rd_idx),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .o_held   ()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .o_held   (rd_held)
   );
 
   always_comb begin
@@ -859,19 +850,16 @@ module kh_pocq_issue
   else $error("tracker output registers change with their clock enable low");
   a_cg_hold_mask :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ((rd_held_nxt != rd_held_r) || (amo_pick_nxt != amo_pick_r) ||
-     (amo_keep_nxt != amo_keep_r) || (amo_hold_nxt != amo_hold_r)) |-> i_cg_en)
+    ((amo_pick_nxt != amo_pick_r) || (amo_keep_nxt != amo_keep_r) ||
+     (amo_hold_nxt != amo_hold_r)) |-> i_cg_en)
   else $error("issue mask registers change with their clock enable low");
 
   // Issue masks
   a_rd_dmt_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_mem_rd_valid && (o_mem_rd.mode == RD_DMT)) |->
-      (i_dat_room[o_mem_rd.port] || ((rd_held_r & rd_arb_gnt) != '0)))
+      (i_dat_room[o_mem_rd.port] || ((rd_held & rd_arb_gnt) != '0)))
   else $error("decided read offered without its requester's DAT room");
-  a_rd_held_match :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    rd_held_r == (u_rd_arb.hold_r ? u_rd_arb.hold_gnt_r : '0));
 
   // Far atomics that return data, per requester, counted from the pick until
   // the memory requester's busy flag falls
