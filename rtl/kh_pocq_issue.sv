@@ -157,6 +157,16 @@ module kh_pocq_issue
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Requester ports
+  // ---------------------------------------------------------------------------
+
+  // Port numbers past the last RN never occur. Their entries repeat ports 8
+  // to 11, which keeps a select by port as short as that of twelve entries.
+  function automatic logic [2**RN_W-1:0] pad_ports(input logic [NUM_RN-1:0] per_port);
+    return {per_port[NUM_RN-1-:(2**RN_W-NUM_RN)], per_port};
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Snoop filter lookups
   // ---------------------------------------------------------------------------
 
@@ -232,19 +242,15 @@ module kh_pocq_issue
   // between this arbiter and the SN-F. Each mask selects a registered
   // per-port flag by the entry's own port and mode, which are registers
   // too, so it settles early and adds one AND gate ahead of the arbiter.
-  logic [ 2**RN_W-1:0] dat_room;
-  logic [ 2**RN_W-1:0] amo_free;
-  logic [  NUM_RN-1:0] amo_pick_r;
-  logic [  NUM_RN-1:0] amo_pick_nxt;
-  logic [ NUM_TRK-1:0] rd_held;
-  logic [ NUM_CTX-1:0] wr_amo_data;
+  logic [2**RN_W-1:0] dat_room;
+  logic [2**RN_W-1:0] amo_free;
+  logic [ NUM_RN-1:0] amo_pick_r;
+  logic [ NUM_RN-1:0] amo_pick_nxt;
+  logic [NUM_TRK-1:0] rd_held;
+  logic [NUM_CTX-1:0] wr_amo_data;
 
-  // Port numbers past the last RN repeat ports 8 to 11, as for the sends
-  always_comb begin
-    dat_room = {i_dat_room[NUM_RN-1-:(2**RN_W-NUM_RN)], i_dat_room};
-    amo_free = {~(i_amo_busy[NUM_RN-1-:(2**RN_W-NUM_RN)] | amo_pick_r[NUM_RN-1-:(2**RN_W-NUM_RN)]),
-                ~(i_amo_busy | amo_pick_r)};
-  end
+  assign dat_room = pad_ports(i_dat_room);
+  assign amo_free = pad_ports(~(i_amo_busy | amo_pick_r));
 
   // A read held at the arbiter's output keeps its request
   always_comb begin
@@ -393,7 +399,6 @@ module kh_pocq_issue
   // not yet counted in that room, so its port waits until it has left.
   logic [NUM_TRK-1:0] send_arb_gnt;
   logic [NUM_TRK-1:0] send_ok;
-  logic [ NUM_RN-1:0] room;
   logic [2**RN_W-1:0] send_room;
   logic               send_load;
   logic               send_any;
@@ -405,12 +410,9 @@ module kh_pocq_issue
 
   assign send_load = !send_valid_r || i_buf_send_ready;
 
-  assign room = i_buf_send_room & ~send_port_r;
+  assign send_room = pad_ports(i_buf_send_room & ~send_port_r);
 
-  // Port numbers past the last RN never occur. Their entries repeat ports 8
-  // to 11, which keeps the select as short as that of twelve entries.
   always_comb begin
-    send_room = {room[NUM_RN-1-:(2**RN_W-NUM_RN)], room};
     for (int i = 0; i < NUM_TRK; i++) begin
       send_ok[i] = i_send_req[i] && send_room[i_send_pay[i].port];
     end
