@@ -692,8 +692,7 @@ module kh_pocq_entry
       // their buffers, and take DAT credits with them
       st_nxt.buf_send    = (st_nxt.flow inside {FLOW_READ_ONCE, FLOW_READ_SHARED,
                                                 FLOW_READ_UNIQUE}) ||
-                           ((st_nxt.flow == FLOW_ATOMIC) && !i_alloc_data.far_exec &&
-                            (i_alloc_data.req.opcode != REQ_ATOMIC_STORE));
+                           (!i_alloc_data.far_exec && kh_amo_returns_data(st_nxt.opcode));
       st_nxt.dbid_todo = st_nxt.buf_todo;
       st_nxt.beats_left = st_nxt.buf_todo ? '1 : '0;
       st_nxt.wr_todo = st_nxt.flow inside {FLOW_WRITE_NO_SNP, FLOW_WRITE_UNIQUE};
@@ -730,7 +729,7 @@ module kh_pocq_entry
         st_nxt.amo_todo  = !i_alloc_data.far_exec;
         st_nxt.fwd_todo  = i_alloc_data.far_exec;
         st_nxt.comp_todo = i_alloc_data.req.opcode == REQ_ATOMIC_STORE;
-        st_nxt.send_todo = !i_alloc_data.far_exec && (i_alloc_data.req.opcode != REQ_ATOMIC_STORE);
+        st_nxt.send_todo = !i_alloc_data.far_exec && kh_amo_returns_data(st_nxt.opcode);
       end
     end
   end

@@ -247,7 +247,6 @@ module kh_pocq_issue
   logic [ NUM_RN-1:0] amo_pick_r;
   logic [ NUM_RN-1:0] amo_pick_nxt;
   logic [NUM_TRK-1:0] rd_held;
-  logic [NUM_CTX-1:0] wr_amo_data;
 
   assign dat_room = pad_ports(i_dat_room);
   assign amo_free = pad_ports(~(i_amo_busy | amo_pick_r));
@@ -259,15 +258,13 @@ module kh_pocq_issue
                  ((i_rd_pay[i].mode != RD_DMT) || dat_room[i_rd_pay[i].port] || rd_held[i]);
     end
     for (int c = 0; c < NUM_CTX; c++) begin
-      wr_amo_data[c] = i_wr_pay[c].atomic && (i_wr_pay[c].opcode != REQ_ATOMIC_STORE);
-      wr_ok[c]       = i_wr_req[c] && (!wr_amo_data[c] || amo_free[i_wr_pay[c].port]);
+      wr_ok[c] = i_wr_req[c] && (!kh_mem_wr_amo_data(i_wr_pay[c]) || amo_free[i_wr_pay[c].port]);
     end
   end
 
   // The memory requester's busy flag covers a pick from the second cycle
   // after it, so the pick itself stands in for it in the first
-  assign amo_pick_nxt = (wr_any && wr_pick.atomic && (wr_pick.opcode != REQ_ATOMIC_STORE)) ?
-                        (NUM_RN'(1) << wr_pick.port) : '0;
+  assign amo_pick_nxt = (wr_any && kh_mem_wr_amo_data(wr_pick)) ? (NUM_RN'(1) << wr_pick.port) : '0;
 
   always_ff @(posedge gclk) begin
     if (!i_rst_n) amo_pick_r <= '0;
@@ -857,6 +854,14 @@ module kh_pocq_issue
   else $error("issue mask registers change with their clock enable low");
 
   // Issue masks
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_wr_assert
+    // The write mask takes a write marked atomic with any opcode but
+    // AtomicLoad, AtomicSwap and AtomicCompare for an AtomicStore
+    a_wr_atomic_opcode :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_wr_req[c] && i_wr_pay[c].atomic) |-> kh_is_atomic(i_wr_pay[c].opcode))
+    else $error("atomic memory write of context %0d without an atomic opcode", c);
+  end
   a_rd_dmt_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_mem_rd_valid && (o_mem_rd.mode == RD_DMT)) |->
