@@ -108,6 +108,7 @@ module kh_pocq_issue
     logic [PICK_GROUPS-1:0]                 group;
     logic [PICK_GROUPS-1:0][PICK_GROUP-1:0] member;
     logic [PICK_SLOTS-1:0]                  above;
+    logic [PICK_SLOTS-1:0]                  grant;
   } pick_t;
 
   function automatic logic [PICK_GROUP-1:0] below_in_group(input logic [PICK_GROUP-1:0] vec);
@@ -151,6 +152,7 @@ module kh_pocq_issue
     for (int g = 0; g < PICK_GROUPS; g++) begin
       for (int k = 0; k < PICK_GROUP; k++) begin
         pick.above[g*PICK_GROUP+k] = source_below[g] || (pick.group[g] && member_below[g][k]);
+        pick.grant[g*PICK_GROUP+k] = pick.group[g] && pick.member[g][k];
       end
     end
     return pick;
@@ -317,10 +319,9 @@ module kh_pocq_issue
       end
       if (dec_pick.group[g]) dec_sel = dec_sel | dec_group_pay[g];
     end
-    for (int i = 0; i < NUM_TRK; i++) begin
-      dec_arb_gnt[i] = dec_pick.group[i/PICK_GROUP] && dec_pick.member[i/PICK_GROUP][i%PICK_GROUP];
-    end
   end
+
+  assign dec_arb_gnt = dec_pick.grant[NUM_TRK-1:0];
 
   always_ff @(posedge gclk) begin
     if (!i_rst_n) begin
@@ -362,11 +363,9 @@ module kh_pocq_issue
       end
       if (wr_arb_pick.group[g]) wr_pick = wr_pick | wr_group_pay[g];
     end
-    for (int c = 0; c < NUM_CTX; c++) begin
-      wr_arb_gnt[c] = wr_load && wr_arb_pick.group[c/PICK_GROUP] &&
-                      wr_arb_pick.member[c/PICK_GROUP][c%PICK_GROUP];
-    end
   end
+
+  assign wr_arb_gnt = wr_load ? wr_arb_pick.grant[NUM_CTX-1:0] : '0;
 
   always_ff @(posedge gclk) begin
     if (!i_rst_n) begin
@@ -436,11 +435,9 @@ module kh_pocq_issue
       end
       if (send_arb_pick.group[g]) send_pick = send_pick | send_group_pay[g];
     end
-    for (int i = 0; i < NUM_TRK; i++) begin
-      send_arb_gnt[i] = send_arb_pick.group[i/PICK_GROUP] &&
-                        send_arb_pick.member[i/PICK_GROUP][i%PICK_GROUP];
-    end
   end
+
+  assign send_arb_gnt = send_arb_pick.grant[NUM_TRK-1:0];
 
   always_ff @(posedge gclk) begin
     if (!i_rst_n) send_mask_r <= '1;
@@ -501,11 +498,9 @@ module kh_pocq_issue
       end
       if (amo_arb_pick.group[g]) o_amo_req = o_amo_req | amo_group_pay[g];
     end
-    for (int i = 0; i < NUM_TRK; i++) begin
-      amo_arb_gnt[i] = amo_arb_pick.group[i/PICK_GROUP] &&
-                       amo_arb_pick.member[i/PICK_GROUP][i%PICK_GROUP];
-    end
   end
+
+  assign amo_arb_gnt = amo_arb_pick.grant[NUM_TRK-1:0];
 
   // Pointer moves when a pick is first offered
   assign amo_hold_nxt = o_amo_req_valid && !i_amo_req_ready;
@@ -568,10 +563,9 @@ module kh_pocq_issue
         o_excl_set = o_excl_set | excl_group_set[g];
       end
     end
-    for (int i = 0; i < NUM_TRK; i++) begin
-      o_excl_gnt[i] = excl_pick.group[i/PICK_GROUP] && excl_pick.member[i/PICK_GROUP][i%PICK_GROUP];
-    end
   end
+
+  assign o_excl_gnt = excl_pick.grant[NUM_TRK-1:0];
 
   always_ff @(posedge gclk) begin
     if (!i_rst_n) excl_mask_r <= '1;
