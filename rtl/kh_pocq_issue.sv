@@ -108,6 +108,7 @@ module kh_pocq_issue
     logic [PICK_GROUPS-1:0]                 group;
     logic [PICK_GROUPS-1:0][PICK_GROUP-1:0] member;
     logic [PICK_SLOTS-1:0]                  above;
+    logic [PICK_SLOTS-1:0]                  grant;
   } pick_t;
 
   function automatic logic [PICK_GROUP-1:0] below_in_group(input logic [PICK_GROUP-1:0] vec);
@@ -151,9 +152,20 @@ module kh_pocq_issue
     for (int g = 0; g < PICK_GROUPS; g++) begin
       for (int k = 0; k < PICK_GROUP; k++) begin
         pick.above[g*PICK_GROUP+k] = source_below[g] || (pick.group[g] && member_below[g][k]);
+        pick.grant[g*PICK_GROUP+k] = pick.group[g] && pick.member[g][k];
       end
     end
     return pick;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Requester ports
+  // ---------------------------------------------------------------------------
+
+  // Port numbers past the last RN never occur. Their entries repeat ports 8
+  // to 11, which keeps a select by port as short as that of twelve entries.
+  function automatic logic [2**RN_W-1:0] pad_ports(input logic [NUM_RN-1:0] per_port);
+    return {per_port[NUM_RN-1-:(2**RN_W-NUM_RN)], per_port};
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -232,47 +244,33 @@ module kh_pocq_issue
   // between this arbiter and the SN-F. Each mask selects a registered
   // per-port flag by the entry's own port and mode, which are registers
   // too, so it settles early and adds one AND gate ahead of the arbiter.
-  logic [ 2**RN_W-1:0] dat_room;
-  logic [ 2**RN_W-1:0] amo_free;
-  logic [  NUM_RN-1:0] amo_pick_r;
-  logic [  NUM_RN-1:0] amo_pick_nxt;
-  logic [ NUM_TRK-1:0] rd_held_r;
-  logic [ NUM_TRK-1:0] rd_held_nxt;
-  logic [ NUM_CTX-1:0] wr_amo_data;
+  logic [2**RN_W-1:0] dat_room;
+  logic [2**RN_W-1:0] amo_free;
+  logic [ NUM_RN-1:0] amo_pick_r;
+  logic [ NUM_RN-1:0] amo_pick_nxt;
+  logic [NUM_TRK-1:0] rd_held;
 
-  // Port numbers past the last RN repeat ports 8 to 11, as for the sends
-  always_comb begin
-    dat_room = {i_dat_room[NUM_RN-1-:(2**RN_W-NUM_RN)], i_dat_room};
-    amo_free = {~(i_amo_busy[NUM_RN-1-:(2**RN_W-NUM_RN)] | amo_pick_r[NUM_RN-1-:(2**RN_W-NUM_RN)]),
-                ~(i_amo_busy | amo_pick_r)};
-  end
+  assign dat_room = pad_ports(i_dat_room);
+  assign amo_free = pad_ports(~(i_amo_busy | amo_pick_r));
 
   // A read held at the arbiter's output keeps its request
   always_comb begin
     for (int i = 0; i < NUM_TRK; i++) begin
       rd_ok[i] = i_rd_req[i] &&
-                 ((i_rd_pay[i].mode != RD_DMT) || dat_room[i_rd_pay[i].port] || rd_held_r[i]);
+                 ((i_rd_pay[i].mode != RD_DMT) || dat_room[i_rd_pay[i].port] || rd_held[i]);
     end
     for (int c = 0; c < NUM_CTX; c++) begin
-      wr_amo_data[c] = i_wr_pay[c].atomic && (i_wr_pay[c].opcode != REQ_ATOMIC_STORE);
-      wr_ok[c]       = i_wr_req[c] && (!wr_amo_data[c] || amo_free[i_wr_pay[c].port]);
+      wr_ok[c] = i_wr_req[c] && (!kh_mem_wr_amo_data(i_wr_pay[c]) || amo_free[i_wr_pay[c].port]);
     end
   end
 
   // The memory requester's busy flag covers a pick from the second cycle
   // after it, so the pick itself stands in for it in the first
-  assign rd_held_nxt  = (o_mem_rd_valid && !i_mem_rd_ready) ? rd_arb_gnt : '0;
-  assign amo_pick_nxt = (wr_any && wr_pick.atomic && (wr_pick.opcode != REQ_ATOMIC_STORE)) ?
-                        (NUM_RN'(1) << wr_pick.port) : '0;
+  assign amo_pick_nxt = (wr_any && kh_mem_wr_amo_data(wr_pick)) ? (NUM_RN'(1) << wr_pick.port) : '0;
 
   always_ff @(posedge gclk) begin
-    if (!i_rst_n) begin
-      rd_held_r  <= '0;
-      amo_pick_r <= '0;
-    end else begin
-      rd_held_r  <= rd_held_nxt;
-      amo_pick_r <= amo_pick_nxt;
-    end
+    if (!i_rst_n) amo_pick_r <= '0;
+    else amo_pick_r <= amo_pick_nxt;
   end
 
   kh_pocq_arb #(
@@ -286,9 +284,7 @@ module kh_pocq_issue
       .o_valid  (o_mem_rd_valid),
       .o_gnt    (rd_arb_gnt),
       .o_gnt_idx(rd_idx),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .o_held   ()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .o_held   (rd_held)
   );
 
   always_comb begin
@@ -323,10 +319,9 @@ module kh_pocq_issue
       end
       if (dec_pick.group[g]) dec_sel = dec_sel | dec_group_pay[g];
     end
-    for (int i = 0; i < NUM_TRK; i++) begin
-      dec_arb_gnt[i] = dec_pick.group[i/PICK_GROUP] && dec_pick.member[i/PICK_GROUP][i%PICK_GROUP];
-    end
   end
+
+  assign dec_arb_gnt = dec_pick.grant[NUM_TRK-1:0];
 
   always_ff @(posedge gclk) begin
     if (!i_rst_n) begin
@@ -368,11 +363,9 @@ module kh_pocq_issue
       end
       if (wr_arb_pick.group[g]) wr_pick = wr_pick | wr_group_pay[g];
     end
-    for (int c = 0; c < NUM_CTX; c++) begin
-      wr_arb_gnt[c] = wr_load && wr_arb_pick.group[c/PICK_GROUP] &&
-                      wr_arb_pick.member[c/PICK_GROUP][c%PICK_GROUP];
-    end
   end
+
+  assign wr_arb_gnt = wr_load ? wr_arb_pick.grant[NUM_CTX-1:0] : '0;
 
   always_ff @(posedge gclk) begin
     if (!i_rst_n) begin
@@ -402,7 +395,6 @@ module kh_pocq_issue
   // not yet counted in that room, so its port waits until it has left.
   logic [NUM_TRK-1:0] send_arb_gnt;
   logic [NUM_TRK-1:0] send_ok;
-  logic [ NUM_RN-1:0] room;
   logic [2**RN_W-1:0] send_room;
   logic               send_load;
   logic               send_any;
@@ -414,12 +406,9 @@ module kh_pocq_issue
 
   assign send_load = !send_valid_r || i_buf_send_ready;
 
-  assign room = i_buf_send_room & ~send_port_r;
+  assign send_room = pad_ports(i_buf_send_room & ~send_port_r);
 
-  // Port numbers past the last RN never occur. Their entries repeat ports 8
-  // to 11, which keeps the select as short as that of twelve entries.
   always_comb begin
-    send_room = {room[NUM_RN-1-:(2**RN_W-NUM_RN)], room};
     for (int i = 0; i < NUM_TRK; i++) begin
       send_ok[i] = i_send_req[i] && send_room[i_send_pay[i].port];
     end
@@ -446,11 +435,9 @@ module kh_pocq_issue
       end
       if (send_arb_pick.group[g]) send_pick = send_pick | send_group_pay[g];
     end
-    for (int i = 0; i < NUM_TRK; i++) begin
-      send_arb_gnt[i] = send_arb_pick.group[i/PICK_GROUP] &&
-                        send_arb_pick.member[i/PICK_GROUP][i%PICK_GROUP];
-    end
   end
+
+  assign send_arb_gnt = send_arb_pick.grant[NUM_TRK-1:0];
 
   always_ff @(posedge gclk) begin
     if (!i_rst_n) send_mask_r <= '1;
@@ -511,11 +498,9 @@ module kh_pocq_issue
       end
       if (amo_arb_pick.group[g]) o_amo_req = o_amo_req | amo_group_pay[g];
     end
-    for (int i = 0; i < NUM_TRK; i++) begin
-      amo_arb_gnt[i] = amo_arb_pick.group[i/PICK_GROUP] &&
-                       amo_arb_pick.member[i/PICK_GROUP][i%PICK_GROUP];
-    end
   end
+
+  assign amo_arb_gnt = amo_arb_pick.grant[NUM_TRK-1:0];
 
   // Pointer moves when a pick is first offered
   assign amo_hold_nxt = o_amo_req_valid && !i_amo_req_ready;
@@ -578,10 +563,9 @@ module kh_pocq_issue
         o_excl_set = o_excl_set | excl_group_set[g];
       end
     end
-    for (int i = 0; i < NUM_TRK; i++) begin
-      o_excl_gnt[i] = excl_pick.group[i/PICK_GROUP] && excl_pick.member[i/PICK_GROUP][i%PICK_GROUP];
-    end
   end
+
+  assign o_excl_gnt = excl_pick.grant[NUM_TRK-1:0];
 
   always_ff @(posedge gclk) begin
     if (!i_rst_n) excl_mask_r <= '1;
@@ -859,19 +843,24 @@ module kh_pocq_issue
   else $error("tracker output registers change with their clock enable low");
   a_cg_hold_mask :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ((rd_held_nxt != rd_held_r) || (amo_pick_nxt != amo_pick_r) ||
-     (amo_keep_nxt != amo_keep_r) || (amo_hold_nxt != amo_hold_r)) |-> i_cg_en)
+    ((amo_pick_nxt != amo_pick_r) || (amo_keep_nxt != amo_keep_r) ||
+     (amo_hold_nxt != amo_hold_r)) |-> i_cg_en)
   else $error("issue mask registers change with their clock enable low");
 
   // Issue masks
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_wr_assert
+    // The write mask takes a write marked atomic with any opcode but
+    // AtomicLoad, AtomicSwap and AtomicCompare for an AtomicStore
+    a_wr_atomic_opcode :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_wr_req[c] && i_wr_pay[c].atomic) |-> kh_is_atomic(i_wr_pay[c].opcode))
+    else $error("atomic memory write of context %0d without an atomic opcode", c);
+  end
   a_rd_dmt_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_mem_rd_valid && (o_mem_rd.mode == RD_DMT)) |->
-      (i_dat_room[o_mem_rd.port] || ((rd_held_r & rd_arb_gnt) != '0)))
+      (i_dat_room[o_mem_rd.port] || ((rd_held & rd_arb_gnt) != '0)))
   else $error("decided read offered without its requester's DAT room");
-  a_rd_held_match :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    rd_held_r == (u_rd_arb.hold_r ? u_rd_arb.hold_gnt_r : '0));
 
   // Far atomics that return data, per requester, counted from the pick until
   // the memory requester's busy flag falls
