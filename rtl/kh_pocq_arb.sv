@@ -101,9 +101,11 @@ module kh_pocq_arb #(
         hold_gnt_r <= '0;
         hold_idx_r <= '0;
       end else begin
-        hold_r     <= o_valid && !i_ready;
-        hold_gnt_r <= o_gnt;
-        hold_idx_r <= o_gnt_idx;
+        hold_r <= o_valid && !i_ready;
+        if (o_valid) begin
+          hold_gnt_r <= o_gnt;
+          hold_idx_r <= o_gnt_idx;
+        end
       end
     end
   end else begin : g_no_hold
