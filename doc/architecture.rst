@@ -603,8 +603,8 @@ Two masks keep a requester that withholds its DAT credits from taking SN-F
 slots that it cannot empty (section 9.7). A read in ``RD_DMT`` mode is
 offered to the read arbiter only while its requester's DAT room
 (``i_dat_room``, the same flag as the buffer arbiter's credit room) is
-high, and a read held at the arbiter's output keeps its request
-(``rd_held_r``). A far atomic that returns data is offered to the write
+high, and a read held at the arbiter's output keeps its request (the
+arbiter's held grant, ``o_held``). A far atomic that returns data is offered to the write
 arbiter only while kh_mem's ``i_amo_busy`` of its requester is low and no
 such atomic of that requester was picked in the cycle before
 (``amo_pick_r``). ``i_amo_busy`` covers kh_mem's slots and registers and the
