@@ -144,6 +144,8 @@ module kh_pocq
   logic      [NUM_TRK-1:0] entry_valid;
   logic      [NUM_TRK-1:0] entry_high;
   logic      [NUM_TRK-1:0] entry_closing;
+  logic      [NUM_TRK-1:0] entry_amo_far;
+  logic      [NUM_TRK-1:0] entry_amo_held;
   kh_ctx_t   [        1:0] alloc_ctx;
   kh_line_t  [        1:0] alloc_line;
   kh_alloc_t [NUM_TRK-1:0] entry_alloc_data;
@@ -396,6 +398,8 @@ module kh_pocq
         .o_replay_wait   (entry_replay_wait[i]),
         .o_release       (entry_release[i]),
         .o_closing       (entry_closing[i]),
+        .o_amo_far       (entry_amo_far[i]),
+        .o_amo_held      (entry_amo_held[i]),
         .o_lkup_req      (lkup_req[i]),
         .o_lkup          (lkup_pay[i]),
         .i_lkup_gnt      (lkup_gnt[i]),
@@ -697,6 +701,8 @@ module kh_pocq
       .o_buf_alloc      (o_buf_alloc),
       .i_buf_alloc_gnt  (i_buf_alloc_gnt),
       .i_buf_crd_room   (i_buf_crd_room),
+      .i_amo_far        (entry_amo_far),
+      .i_amo_held       (entry_amo_held),
       .i_free_req       (free_req),
       .o_free_gnt       (free_gnt),
       .o_buf_free_valid (o_buf_free_valid),

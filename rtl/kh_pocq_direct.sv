@@ -36,6 +36,8 @@ module kh_pocq_direct
     output kh_buf_alloc_t               o_buf_alloc,
     input  logic                        i_buf_alloc_gnt,
     input  logic          [ NUM_RN-1:0] i_buf_crd_room,
+    input  logic          [NUM_TRK-1:0] i_amo_far,
+    input  logic          [NUM_TRK-1:0] i_amo_held,
 
     input  logic    [NUM_CTX-1:0] i_free_req,
     output logic    [NUM_CTX-1:0] o_free_gnt,
@@ -138,6 +140,51 @@ module kh_pocq_direct
   end
 
   // ---------------------------------------------------------------------------
+  // Far atomics returning data
+  // ---------------------------------------------------------------------------
+
+  // The write path admits one far atomic that returns data per requester,
+  // and its CompData waits for the requester's DAT credits. A second one of
+  // the same requester holding buffers would keep them until the first ends,
+  // so it is offered only while no other of its requester is past its buffer
+  // grant. The entries' flags are registered per port, and the granted port
+  // is registered to cover the cycle before that register sees the grant.
+  logic [2**RN_W-1:0] amo_held_port;
+  logic [2**RN_W-1:0] amo_gnt_port;
+  logic [2**RN_W-1:0] amo_held_r;
+  logic [2**RN_W-1:0] amo_gnt_r;
+  logic [2**RN_W-1:0] amo_block;
+  logic [NUM_CTX-1:0] ctx_amo_ok;
+
+  always_comb begin
+    amo_held_port = '0;
+    amo_gnt_port  = '0;
+    for (int c = 0; c < NUM_TRK; c++) begin
+      if (i_amo_held[c]) amo_held_port[i_buf_pay[c].port] = 1'b1;
+      if (buf_gnt[c] && i_amo_far[c]) amo_gnt_port[i_buf_pay[c].port] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge gclk) begin
+    if (!i_rst_n) begin
+      amo_held_r <= '0;
+      amo_gnt_r  <= '0;
+    end else begin
+      amo_held_r <= amo_held_port;
+      amo_gnt_r  <= amo_gnt_port;
+    end
+  end
+
+  assign amo_block = amo_held_r | amo_gnt_r;
+
+  always_comb begin
+    ctx_amo_ok = '1;
+    for (int c = 0; c < NUM_TRK; c++) begin
+      ctx_amo_ok[c] = !(i_amo_far[c] && amo_block[i_buf_pay[c].port]);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // First waiter
   // ---------------------------------------------------------------------------
 
@@ -221,7 +268,7 @@ module kh_pocq_direct
   // term only while no waiter is set
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
-      buf_req_ok[c] = i_buf_req[c] &&
+      buf_req_ok[c] = i_buf_req[c] && ctx_amo_ok[c] &&
                       ((ctx_reserve[c] && resv_room_copy_r[c/WAIT_GROUP]) ||
                        ((!ctx_send[c] || ctx_room_r[c]) &&
                         (!wait_any_copy_r[c/WAIT_GROUP] || wait_mask[c])));
@@ -651,7 +698,8 @@ module kh_pocq_direct
   // ---------------------------------------------------------------------------
 
   assign o_busy = dsnp_valid_r || dbuf_valid_r || (fwd_take_r != '0) || (take_r != '0) ||
-                  (free_r != '0) || (port_asked_r != '0);
+                  (free_r != '0) || (port_asked_r != '0) || (amo_held_r != '0) ||
+                  (amo_gnt_r != '0);
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -814,6 +862,37 @@ module kh_pocq_direct
       o_snp_req
   )));
 
+  // Far atomics returning data: one per port past its buffer grant. A waiter
+  // is never held back by this rule, because while it waits no other entry
+  // without the reserve is granted, and the direct path binds no atomic.
+  for (genvar p = 0; p < NUM_RN; p++) begin : g_amo_assert
+    logic [NUM_TRK-1:0] amo_port_held;
+
+    always_comb begin
+      for (int c = 0; c < NUM_TRK; c++) begin
+        amo_port_held[c] = i_amo_held[c] && (i_buf_pay[c].port == RN_W'(p));
+      end
+    end
+
+    a_amo_one_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(amo_port_held))
+    else $error("two far atomics of port %0d hold their buffer grant", p);
+  end
+  for (genvar c = 0; c < NUM_TRK; c++) begin : g_amo_entry_assert
+    a_amo_held_after_grant :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_amo_held[c] && !$past(i_amo_held[c]) |-> $past(buf_gnt[c] && i_amo_far[c]));
+    a_amo_held_far :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_amo_held[c] |-> i_amo_far[c]);
+  end
+  a_amo_waiter_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    wait_any_r |-> (wait_ctx_r & ~ctx_amo_ok[NUM_TRK-1:0]) == '0)
+  else $error("the waiter is held back by a far atomic of its requester");
+  a_amo_not_direct :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    dbuf_valid_r |-> (direct_onehot_r[NUM_TRK-1:0] & i_amo_far) == '0);
+
   // Gated registers hold while the enable is low
   a_cg_hold_direct :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -843,6 +922,10 @@ module kh_pocq_direct
      (resv_room_copy_r != {WAIT_COPIES{resv_room_nxt}})) |->
       i_cg_en)
   else $error("reserve users' count changes with its clock enable low");
+  a_cg_hold_amo :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((amo_held_port != amo_held_r) || (amo_gnt_port != amo_gnt_r)) |-> i_cg_en)
+  else $error("far atomic flags change with their clock enable low");
 `endif
 
 endmodule

@@ -23,6 +23,8 @@ module kh_pocq_entry
     output logic      o_replay_wait,
     output logic      o_release,
     output logic      o_closing,
+    output logic      o_amo_far,
+    output logic      o_amo_held,
 
     output logic        o_lkup_req,
     output kh_sf_lkup_t o_lkup,
@@ -240,6 +242,10 @@ module kh_pocq_entry
   assign o_amo_visible = st_r.valid && atomic &&
                          (amo_data_evt || (i_wr_evt_valid && i_wr_evt.kind == MEM_EVT_WR_COMP)) &&
                          (st_r.far_exec ? !st_r.fwd_todo : !st_r.amo_todo && !st_r.amo_wait);
+
+  // A far atomic that returns data, and the same past its buffer grant
+  assign o_amo_far  = st_r.valid && atomic && st_r.far_exec && kh_amo_returns_data(st_r.opcode);
+  assign o_amo_held = o_amo_far && !st_r.buf_todo;
 
   assign o_valid = st_r.valid;
   assign o_ord_pred = st_r.ord_pred;
