@@ -1170,6 +1170,61 @@ task automatic t_amo_busy();
         {name, ": RN-I 9's atomic held back by RN-I 8's"});
 endtask
 
+// RN-I 8 sends two far AtomicLoads and RN-I 9 one, with a slow SN-F. The
+// second atomic of RN-I 8 is granted its buffers only after the entry of the
+// first has been released, and RN-I 9's atomic is granted at once.
+task automatic t_amo_buffers();
+  localparam int AT_ONCE = 8;
+  string name;
+  int    ctx   [3];
+  int    gnt   [3];
+  int    rel   [3];
+  int    first;
+  int    second;
+  int    n;
+  name = "far_atomic_buffers_one_per_port";
+  begin_test(name);
+  wr_comp_lat = 60;
+  issue_atomic(83, REQ_ATOMIC_LOAD, NUM_RNF, line_of(143), 1'b1);
+  issue_atomic(84, REQ_ATOMIC_LOAD, NUM_RNF, line_of(144), 1'b1);
+  issue_atomic(85, REQ_ATOMIC_LOAD, NUM_RNF + 1, line_of(145), 1'b1);
+  #0.1;
+  for (int i = 0; i < 3; i++) begin
+    ctx[i] = ctx_of(83 + i);
+    gnt[i] = -1;
+    rel[i] = -1;
+  end
+  check(ctx[0] >= 0 && ctx[1] >= 0 && ctx[2] >= 0, {name, ": atomics not all allocated"});
+
+  // Grant and release cycles
+  n = 0;
+  while ((rel[0] < 0 || rel[1] < 0 || rel[2] < 0) && n < 2000) begin
+    @(posedge i_clk);
+    #0.1;
+    n++;
+    for (int i = 0; i < 3; i++) begin
+      if (ctx[i] >= 0 && gnt[i] < 0 && buf_alloc_at(ctx[i]) >= 0) begin
+        gnt[i] = buf_log[buf_alloc_at(ctx[i])].cyc;
+      end
+      if (ctx[i] >= 0 && gnt[i] >= 0 && rel[i] < 0 && !u_dut.entry_valid[ctx[i]]) rel[i] = cycle;
+    end
+  end
+  end_test(name);
+
+  check(gnt[0] >= 0 && gnt[1] >= 0 && gnt[2] >= 0, {name, ": atomics not all granted buffers"});
+  check(rel[0] >= 0 && rel[1] >= 0 && rel[2] >= 0, {name, ": atomics not all released"});
+  if (gnt[0] >= 0 && gnt[1] >= 0 && rel[0] >= 0 && rel[1] >= 0) begin
+    first  = (gnt[0] < gnt[1]) ? 0 : 1;
+    second = 1 - first;
+    check(gnt[second] > rel[first],
+          $sformatf("%s: second atomic of RN-I 8 granted in cycle %0d, first released in %0d",
+                    name, gnt[second], rel[first]));
+  end
+  check(gnt[2] >= 0 && gnt[2] <= txns[85].alloc_cycle + AT_ONCE,
+        $sformatf("%s: RN-I 9's atomic granted in cycle %0d, allocated in %0d", name, gnt[2],
+                  txns[85].alloc_cycle));
+endtask
+
 // -----------------------------------------------------------------------------
 // Memory write response order
 // -----------------------------------------------------------------------------
@@ -2053,6 +2108,7 @@ task automatic run_all();
   t_atomic_send(REQ_ATOMIC_STORE, 1'b1);
   t_dmt_room();
   t_amo_busy();
+  t_amo_buffers();
   t_comp_before_data();
   t_write_comp_first(1'b0);
   t_write_comp_first(1'b1);
