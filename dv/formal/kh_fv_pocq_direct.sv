@@ -15,6 +15,7 @@ module kh_fv_pocq_direct #(
     input logic                [ kh_pkg::NUM_TRK-1:0]    i_alloc_atomic,
     input logic                [ kh_pkg::NUM_TRK-1:0]    i_alloc_reserve,
     input logic                [ kh_pkg::NUM_TRK-1:0]    i_alloc_send,
+    input logic                [ kh_pkg::NUM_TRK-1:0]    i_alloc_amo_far,
     input logic                [  kh_pkg::NUM_VB-1:0]    i_victim_load,
     input logic                [ kh_pkg::NUM_CTX-1:0]    i_release,
     input logic                [ kh_pkg::NUM_CTX-1:0]    i_buf_ask,
@@ -63,6 +64,10 @@ module kh_fv_pocq_direct #(
   logic          [NUM_CTX-1:0] snp_gnt;
   logic          [NUM_CTX-1:0] free_gnt;
   logic          [NUM_CTX-1:0] direct_snp;
+  logic          [NUM_TRK-1:0] amo_far_r;
+  logic          [NUM_TRK-1:0] amo_got_r;
+  logic          [NUM_TRK-1:0] amo_far;
+  logic          [NUM_TRK-1:0] amo_held;
 
   assign direct_snp = u_dut.decide_snp ? u_dut.direct_onehot : '0;
 
@@ -99,12 +104,30 @@ module kh_fv_pocq_direct #(
     for (int c = 0; c < NUM_CTX; c++) if (load[c]) pay_r[c] <= load_pay[c];
   end
 
+  // A far atomic that returns data is past its buffer grant from the grant
+  // until its release, as the entry reports it
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      amo_got_r <= '0;
+    end else begin
+      amo_got_r <= (amo_got_r | buf_gnt[NUM_TRK-1:0]) & ~i_release[NUM_TRK-1:0] &
+                   ~i_alloc_entry;
+    end
+    for (int c = 0; c < NUM_TRK; c++) if (i_alloc_entry[c]) amo_far_r[c] <= i_alloc_amo_far[c];
+  end
+
+  assign amo_far  = valid_r[NUM_TRK-1:0] & amo_far_r;
+  assign amo_held = amo_far & amo_got_r;
+
   // Requests and results come from valid contexts only, as the entries and
   // the snoop filter give them
   always_comb begin
     if (rst_n) begin
       for (int c = 0; c < NUM_CTX; c++) begin
         if (load[c]) assume (!valid_r[c]);
+        if (c < NUM_TRK && load[c] && i_alloc_amo_far[c]) begin
+          assume (!load_pay[c].use_reserve && !load_pay[c].send && load_pay[c].count == 2'd3);
+        end
         if (load[c] && load_pay[c].use_reserve) begin
           assume (!load_pay[c].send && load_pay[c].count == 2'd1);
         end
@@ -218,6 +241,8 @@ module kh_fv_pocq_direct #(
       .o_buf_alloc      (alloc),
       .i_buf_alloc_gnt  (alloc_gnt),
       .i_buf_crd_room   (i_buf_crd_room),
+      .i_amo_far        (amo_far),
+      .i_amo_held       (amo_held),
       .i_free_req       (held_r & i_free_ask),
       .o_free_gnt       (free_gnt),
       .o_buf_free_valid (free_valid),
@@ -263,6 +288,9 @@ module kh_fv_pocq_direct #(
           assert (pay_r[c].count inside {2'd1, 2'd3});
           if (pay_r[c].use_reserve) assert (!pay_r[c].send && pay_r[c].count == 2'd1);
           if (c >= NUM_TRK) assert (pay_r[c].use_reserve);
+          if (c < NUM_TRK && amo_far_r[c]) begin
+            assert (pay_r[c].count == 2'd3 && !pay_r[c].use_reserve && !pay_r[c].send);
+          end
         end
       end
       assert (u_dut.buf_used_nxt == used_r);
@@ -277,6 +305,8 @@ module kh_fv_pocq_direct #(
       end
       assert (!u_dut.dbuf_valid_r || alloc_gnt);
       assert ((held_r & ~valid_r) == '0);
+      assert ((amo_got_r & ~valid_r[NUM_TRK-1:0]) == '0);
+      if (u_dut.dbuf_valid_r) assert ((u_dut.direct_onehot_r[NUM_TRK-1:0] & amo_far) == '0);
       assert ((breq_r & ~valid_r) == '0);
       if (u_dut.wait_any_r) begin
         assert ($countones(u_dut.wait_ctx_r) == 1);
@@ -318,6 +348,50 @@ module kh_fv_pocq_direct #(
           end
         end
         if (!init_q && refused_q && !wait_q) assert (u_dut.wait_any_r);
+      end
+    end
+  end
+
+  // Far atomics returning data: no two of one port are past their buffer
+  // grant, and the first waiter is never held back by one. The per-port
+  // registers follow the entries' flags and the grants of the cycle before.
+  if (PROPERTY == "all" || PROPERTY == "amo") begin : g_amo
+    logic [2**RN_W-1:0] held_port_q;
+    logic [2**RN_W-1:0] gnt_port_q;
+    logic [2**RN_W-1:0] held_port;
+    logic [2**RN_W-1:0] gnt_port;
+
+    always_comb begin
+      held_port = '0;
+      gnt_port  = '0;
+      for (int c = 0; c < NUM_TRK; c++) begin
+        if (amo_held[c]) held_port[pay_r[c].port] = 1'b1;
+        if (buf_gnt[c] && amo_far[c]) gnt_port[pay_r[c].port] = 1'b1;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      held_port_q <= rst_n ? held_port : '0;
+      gnt_port_q  <= rst_n ? gnt_port : '0;
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (rst_n) begin
+        for (int p = 0; p < 2 ** RN_W; p++) begin
+          logic [NUM_TRK-1:0] one_port;
+          for (int c = 0; c < NUM_TRK; c++) begin
+            one_port[c] = amo_held[c] && (pay_r[c].port == RN_W'(p));
+          end
+          assert ($countones(one_port) <= 1);
+        end
+        if (!init_q) begin
+          assert (u_dut.amo_held_r == held_port_q);
+          assert (u_dut.amo_gnt_r == gnt_port_q);
+        end
+        assert ((gnt_port & (u_dut.amo_held_r | u_dut.amo_gnt_r)) == '0);
+        if (u_dut.wait_any_r) begin
+          assert ((u_dut.wait_ctx_r & amo_far & ~u_dut.ctx_amo_ok[NUM_TRK-1:0]) == '0);
+        end
       end
     end
   end
@@ -381,6 +455,7 @@ module kh_fv_pocq_direct #(
                     u_dut.fwd_used_r, u_dut.buf_used_r, u_dut.take_r, u_dut.free_r,
                     u_dut.resv_used_r, u_dut.resv_take_r, u_dut.resv_free_r,
                     u_dut.resv_room_copy_r,
+                    u_dut.amo_held_r, u_dut.amo_gnt_r,
                     u_dut.u_snp_arb.mask_r, u_dut.u_snp_arb.hold_r, held_grant,
                     u_dut.u_buf_arb.mask_r, u_dut.u_free_arb.mask_r};
 
