@@ -604,8 +604,8 @@ slots that it cannot empty (section 9.7). A read in ``RD_DMT`` mode is
 offered to the read arbiter only while its requester's DAT room
 (``i_dat_room``, the same flag as the buffer arbiter's credit room) is
 high, and a read held at the arbiter's output keeps its request (the
-arbiter's held grant, ``o_held``). A far atomic that returns data is offered to the write
-arbiter only while kh_mem's ``i_amo_busy`` of its requester is low and no
+arbiter's held grant, ``o_held``). A far atomic that returns data is offered
+to the write arbiter only while kh_mem's ``i_amo_busy`` of its requester is low and no
 such atomic of that requester was picked in the cycle before
 (``amo_pick_r``). ``i_amo_busy`` covers kh_mem's slots and registers and the
 tracker's write register one cycle late, and ``amo_pick_r`` covers the
@@ -705,6 +705,20 @@ consecutive cycles. The flag has one copy per group of 16 contexts
 (``resv_room_copy_r``), as the waiter flag has, and the request mask lets a
 reserve user pass the waiter term only through it.
 
+A far atomic that returns data is offered for buffers only while no other
+such atomic of its requester is past its buffer grant. Its CompData waits in
+an SN-F slot for the requester's DAT credits, and the write arbiter admits
+one per requester (section 5.1), so a second one holding buffers would keep
+them until the first ends. Each entry reports the flow (``o_amo_far``) and
+the flow past its grant (``o_amo_held``) from its own registers, and stays
+valid until the CompData has been sent. kh_pocq_direct registers the held
+flags per port (``amo_held_r``) and the port of a far atomic granted in the
+last cycle (``amo_gnt_r``), which covers the cycle before the entry's flag
+rises. A waiter is never held back by this mask, because while it waits no
+other entry is granted without the reserve, and the direct path binds no
+atomic. ``a_amo_waiter_open`` and ``a_amo_not_direct`` check both, and
+``a_amo_one_held`` checks one such atomic per port past its grant.
+
 ================  =====  ========================================================
 Register          Bits   Content
 ================  =====  ========================================================
@@ -717,6 +731,10 @@ Register          Bits   Content
 ``resv_used_r``   6      Buffers held by reserve users, up to the last cycle
 ``resv_take_r``   1      A reserve user was granted in the last cycle
 ``resv_free_r``   1      A reserve user freed its buffer in the last cycle
+``amo_held_r``    16     Ports with a far atomic that returns data past its
+                         buffer grant
+``amo_gnt_r``     16     Port of a far atomic that returns data granted in
+                         the last cycle
 ================  =====  ========================================================
 
 While no waiter is set, ``wait_ctx_r``, ``wait_port_r`` and ``wait_send_r``
@@ -727,7 +745,8 @@ and an offer or a waiter always has a valid context, which keeps the shared
 enable high. ``port_asked_r`` is part of the busy output of kh_pocq_direct,
 which the shared enable takes. ``a_cg_hold_waiter`` and ``a_cg_hold_room``
 check them, and ``a_cg_hold_reserve`` checks the reserve count and its flag
-against the same enable.
+against the same enable. ``amo_held_r`` and ``amo_gnt_r`` are part of the
+busy output of kh_pocq_direct, and ``a_cg_hold_amo`` checks them.
 
 The tracker is the only allocator of line buffers, and it counts the buffers
 in use exactly as kh_dbuf does, so it forms the grant of every context
@@ -772,6 +791,10 @@ Assertion                    Checks
 ``a_reserve_waiter``         While a waiter is set, a reserve user is granted
                              only while reserve users hold fewer than
                              ``DBUF_RESERVE`` buffers
+``a_amo_one_held``           At most one far atomic that returns data per port
+                             is past its buffer grant
+``a_amo_waiter_open``        The waiter is never masked by the far atomic rule
+``a_amo_not_direct``         The direct path binds no far atomic
 ``a_refusal_counted``        kh_dbuf refuses an allocation without the reserve
                              exactly when the tracker's count cannot fit it
 ``a_grant_counted``          The tracker grants an offer exactly when kh_dbuf

@@ -1027,8 +1027,9 @@ a slot of the port. The home node then drops the line, frees the slot and
 reads the line again for the flow. A read that is decided for DMT when it is
 issued (a ReadNoSnp, or a read issued again after its line was dropped)
 waits for its requester to have two DAT credits free before it is sent to
-the SN-F. A far atomic that returns data is sent only while no other such
-atomic of its requester holds an SN-F slot.
+the SN-F. A far atomic that returns data takes its line buffers only while
+no other such atomic of its requester has taken them and is still in
+flight, so a requester has at most one of them past its buffer grant.
 
 A requester that withholds its DAT credits delays no memory data and no
 line-buffer data (snooped dirty data, atomic return data, merged data) sent

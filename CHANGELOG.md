@@ -36,6 +36,9 @@ proved.
   its requester to have two DAT credits free before it goes to the SN-F, and
   a far atomic that returns data is sent only while no other such atomic of
   its requester holds an SN-F slot.
+- A far atomic that returns data takes its line buffers only while no other
+  such atomic of its requester is past its buffer grant, so a withholding
+  requester's far atomics hold no buffers while they wait.
 - The first beat of a memory line waits while its requester has another
   line half sent on the same SN-F port, so each requester holds at most one
   half-sent line per port.
