@@ -92,10 +92,10 @@ The features below are built and tested at the top level.
   buffers of the reserve.
   A withholder's parked memory lines are dropped and read again when
   another request waits for a slot of their SN-F port, its decided reads go
-  to the SN-F only with two DAT credits free, and it has at most one far atomic
-  that returns data in an SN-F slot (`test_slow_consumer`,
-  `test_memory_isolation`, `test_buffer_waiter`, `make test-mem`, `make
-  test-pocq`, `make test-link`).
+  to the SN-F only with two DAT credits free, and it has at most one far
+  atomic that returns data past its buffer grant (`test_slow_consumer`,
+  `test_memory_isolation`, `test_buffer_waiter`, `test_isolation_probe`,
+  `make test-mem`, `make test-pocq`, `make test-link`).
 - Near and far AtomicStore, AtomicLoad, AtomicSwap and AtomicCompare in
   both byte orders, executed by a three-stage atomic ALU or forwarded to the
   SN-F by region (`test_atomics`, `make test-amo`).
@@ -376,8 +376,11 @@ without failing. None is listed.
   a request waits, has its lines read again too.
 - A requester's line whose first beat has left cannot be reclaimed, so each
   withholding requester can keep one read slot per SN-F port, besides the
-  slot of one far atomic that returns data. The far atomics of one requester
-  that return data go to the SN-F one at a time.
+  slot of one far atomic that returns data.
+- The far atomics of one requester that return data take their line
+  buffers one at a time, each after the flow before it has sent its
+  CompData, so their snoops and TxnData no longer overlap. No test measures
+  the throughput of such a stream.
 - While a flow waits for line buffers, CopyBacks and back-invalidation
   writes reach four buffers only by grants in consecutive cycles, and
   otherwise keep to three, because the room flag reads the grants of the
