@@ -1170,6 +1170,46 @@ task automatic t_amo_busy();
         {name, ": RN-I 9's atomic held back by RN-I 8's"});
 endtask
 
+// RN-I 8's WriteNoSnp leaves for memory while its far AtomicLoad waits for
+// its CompData, because only atomics that return data are held per requester
+task automatic t_amo_busy_write();
+  string name;
+  int    ca;
+  int    cw;
+  int    wa;
+  int    ww;
+  int    waited;
+  name = "plain_write_beside_busy_atomic";
+  begin_test(name);
+  wr_comp_lat = 60;
+  issue_atomic(83, REQ_ATOMIC_LOAD, NUM_RNF, line_of(143), 1'b1);
+  #0.1;
+  ca     = ctx_of(83);
+  waited = 0;
+  while (waited < 200 && !amo_busy[NUM_RNF]) begin
+    @(posedge i_clk);
+    waited++;
+  end
+  check(amo_busy[NUM_RNF], {name, ": the atomic never made RN-I 8 busy"});
+  issue(84, REQ_WRITE_NO_SNP_FULL, NUM_RNF, line_of(144), 1'b0);
+  #0.1;
+  cw = ctx_of(84);
+  end_test(name);
+  wa = -1;
+  ww = -1;
+  foreach (wr_log[i]) begin
+    if (wr_log[i].ctx == ca && wa < 0) wa = wr_log[i].cyc;
+    if (wr_log[i].ctx == cw && ww < 0) ww = wr_log[i].cyc;
+  end
+  check(wa >= 0 && ww >= 0, {name, ": atomic or write not sent to memory"});
+  check(amo_data_cyc.exists(ca), {name, ": CompData of the atomic not seen"});
+  if (ww >= 0 && amo_data_cyc.exists(ca)) begin
+    check(ww < amo_data_cyc[ca],
+          $sformatf("%s: WriteNoSnp sent in cycle %0d, after the atomic's CompData in cycle %0d",
+                    name, ww, amo_data_cyc[ca]));
+  end
+endtask
+
 // RN-I 8 sends two far AtomicLoads and RN-I 9 one, with a slow SN-F. The
 // second atomic of RN-I 8 is granted its buffers only after the entry of the
 // first has been released, and RN-I 9's atomic is granted at once.
@@ -2108,6 +2148,7 @@ task automatic run_all();
   t_atomic_send(REQ_ATOMIC_STORE, 1'b1);
   t_dmt_room();
   t_amo_busy();
+  t_amo_busy_write();
   t_amo_buffers();
   t_comp_before_data();
   t_write_comp_first(1'b0);
