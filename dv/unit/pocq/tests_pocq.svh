@@ -1170,7 +1170,7 @@ task automatic t_amo_busy();
         {name, ": RN-I 9's atomic held back by RN-I 8's"});
 endtask
 
-// RN-I 8's WriteNoSnp leaves for memory while its far AtomicLoad waits for
+// RN-F 0's WriteNoSnp leaves for memory while its far AtomicLoad waits for
 // its CompData, because only atomics that return data are held per requester
 task automatic t_amo_busy_write();
   string name;
@@ -1182,16 +1182,16 @@ task automatic t_amo_busy_write();
   name = "plain_write_beside_busy_atomic";
   begin_test(name);
   wr_comp_lat = 60;
-  issue_atomic(83, REQ_ATOMIC_LOAD, NUM_RNF, line_of(143), 1'b1);
+  issue_atomic(83, REQ_ATOMIC_LOAD, 0, line_of(143), 1'b1);
   #0.1;
   ca     = ctx_of(83);
   waited = 0;
-  while (waited < 200 && !amo_busy[NUM_RNF]) begin
+  while (waited < 200 && !amo_busy[0]) begin
     @(posedge i_clk);
     waited++;
   end
-  check(amo_busy[NUM_RNF], {name, ": the atomic never made RN-I 8 busy"});
-  issue(84, REQ_WRITE_NO_SNP_FULL, NUM_RNF, line_of(144), 1'b0);
+  check(amo_busy[0], {name, ": the atomic never made RN-F 0 busy"});
+  issue(84, REQ_WRITE_NO_SNP_FULL, 0, line_of(144), 1'b0);
   #0.1;
   cw = ctx_of(84);
   end_test(name);
