@@ -156,9 +156,9 @@ full build.
 | SF macro enables per request, mixed trace at quarter load, 4 ways held from reset | at most 1.3 | 1.14 | `test_sf_activity.SfActivity4Ways` |
 | SF macro enables per request, mixed trace at quarter load, after a forced shrink from 16 to 4 ways through `SF_WAY_CTRL` | at most 1.3 | 1.14 | `test_power_ways.ActivityAfterShrink` |
 | Tracker, buffer and pipeline clock enables low after the last completion | within 32 cycles | met in every test | checked at the end of every test |
-| Worst setup slack at 360 MHz (2.78 ns), ASAP7 slow corner, after synthesis, full build | no negative slack | missed: -138.5 ps, 62 failing endpoints, the tracker's line-buffer allocation into the line buffers' map (see known issues) | `make synth` |
-| The same, reduced build | no negative slack | missed: -34.3 ps, 4 failing endpoints inside one SF bank (see known issues) | `make synth CFG=reduced` |
-| Layout of the reduced build, block by block, at 360 MHz, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | 13 of 13 blocks pass, the 4 blocks that this release touches laid out on its RTL (table below) | `make pnr` |
+| Worst setup slack at 360 MHz (2.78 ns), ASAP7 slow corner, after synthesis, full build | no negative slack | met: +32.2 ps, no failing endpoint | `make synth` |
+| The same, reduced build | no negative slack | missed: -46.8 ps, 13 failing endpoints, 9 from the tracker's line-buffer allocation into the line buffers' map and 4 inside one SF bank (see known issues) | `make synth CFG=reduced` |
+| Layout of the reduced build, block by block, at 360 MHz, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | 13 of 13 blocks pass, the 4 blocks that this release touches laid out on its final RTL (table below) | `make pnr` |
 | Routed netlists equal to their RTL | proved | 13 of 13 proved | `make pnr-equiv` (run by `make pnr`) |
 | Synthesized reduced netlist runs a top-level test | passes | `test_smoke` passes | `make netlist-sim` |
 | Synthesized reduced netlist out of reset from an unknown start | every control output known | passes | `make netlist-xcheck` |
@@ -178,15 +178,15 @@ named tests on the full build, for the five previous releases and this one
 
 | Figure | Release 1.0 | Release 1.1 | Release 1.2 | Release 1.3 | Release 1.4 | Release 1.5 | Test or target |
 |---|---|---|---|---|---|---|---|
-| Idle power, links up, no traffic | 30.14 mW | 30.23 mW | 6.48 mW | 6.46 mW | 6.54 mW | 6.47 mW | `make power` |
+| Idle power, links up, no traffic | 30.14 mW | 30.23 mW | 6.48 mW | 6.46 mW | 6.54 mW | 6.46 mW | `make power` |
 | The same, macros | | 23.22 mW | 0.00 mW | 0.00 mW | 0.00 mW | 0.00 mW | `make power` |
 | The same, registers | | 0.54 mW | 0.06 mW | 0.06 mW | 0.06 mW | 0.06 mW | `make power` |
 | The same, clock gates | | 0.03 mW | 0.03 mW | 0.03 mW | 0.03 mW | 0.03 mW | `make power` |
-| The same, other cells | | 1.82 mW | 1.77 mW | 1.74 mW | 1.79 mW | 1.72 mW | `make power` |
+| The same, other cells | | 1.82 mW | 1.77 mW | 1.74 mW | 1.79 mW | 1.71 mW | `make power` |
 | The same, leakage | | 4.63 mW | 4.62 mW | 4.63 mW | 4.66 mW | 4.66 mW | `make power` |
-| Energy per request, mixed trace at quarter load | 320.2 pJ | 164.1 pJ | 105.9 pJ | 106.3 pJ | 115.2 pJ | 115.5 pJ | `make power` |
+| Energy per request, mixed trace at quarter load | 320.2 pJ | 164.1 pJ | 105.9 pJ | 106.3 pJ | 115.2 pJ | 115.7 pJ | `make power` |
 | The same, macros | | 75.2 pJ | 13.7 pJ | 13.7 pJ | 13.7 pJ | 13.7 pJ | `make power` |
-| The same, registers | 174.6 pJ | 61.9 pJ | 63.4 pJ | 64.0 pJ | 70.9 pJ | 71.0 pJ | `make power` |
+| The same, registers | 174.6 pJ | 61.9 pJ | 63.4 pJ | 64.0 pJ | 70.9 pJ | 71.1 pJ | `make power` |
 | Tracker entry clock-enable cycles per allocated request (`CNT_CG_TRK` per `CNT_REQ`), mixed trace at quarter load | 7.39 | 7.63 | 7.63 | 7.65 | 7.65 | 7.65 | `test_sf_activity.SfActivity16Ways` |
 | The same, read bandwidth run | 5.34 | 6.65 | 6.65 | 6.65 | 6.65 | 6.76 | `test_bandwidth.ReadBandwidth` |
 | Clock gates, full and reduced build | 176, 128 | 285, 237 | 346, 282 | 346, 282 | 346, 282 | 347, 283 | `make area` |
@@ -199,14 +199,14 @@ bits left on the free-running clock are the power manager's 82 (74 in
 release 1.2, before its macro wake counter and the synchronizer's mask),
 which decide when the gates open, and in the full build the 16 read-block
 registers of the SF macros. The energy per request of this release is
-0.3 pJ above that of release 1.4, and the one clock gate added in each
+0.5 pJ above that of release 1.4, and the one clock gate added in each
 build is that of the far-atomic flags. In the read bandwidth run the
 tracker entries' enables are high for 0.11 more cycles per request than on
 release 1.4.
 
 The layout figures below were measured by `make pnr`. The four blocks
 whose RTL changed in this release (pocq, mem, sf_bank and regs) were laid
-out again on the RTL of this release, beside their cells of the last
+out again on the final RTL of this release, beside their cells of the last
 layout. The other nine keep the figures of the release whose RTL they have.
 No ECO or metal change was made, so no such script is kept. Cells
 are those of the laid-out block with its clock tree and buffers, without
@@ -217,10 +217,10 @@ listed in microarchitecture section 13.4.
 | Block | RTL | Cells, last layout | Cells | Area (um2) | Utilization | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Time (s) | Equivalence |
 |---|---|---|---|---|---|---|---|
 | admit | 1.4 | 14,644 | 14,591 | 1,695 | 38% | 69.5 | 36.5 | 554.6 | 20.1 | 0 | 71 | proved |
-| pocq | 1.5 | 60,432 | 61,934 | 7,332 | 39% | 122.0 | 41.6 | 576.7 | 18.8 | 0 | 335 | proved |
+| pocq | 1.5 | 60,432 | 64,544 | 7,628 | 40% | 144.7 | 33.2 | 588.5 | 19.8 | 0 | 378 | proved |
 | excl | 1.4 | 14,446 | 14,421 | 1,852 | 42% | 726.4 | 79.6 | 881.9 | 25.0 | 0 | 95 | proved |
 | snp | 1.2 | | 19,310 | 2,405 | 41% | 644.7 | 39.9 | 842.9 | 19.0 | 0 | 545 | proved |
-| mem | 1.5 | 69,893 | 72,409 | 10,428 | 44% | 146.1 | 40.6 | 592.4 | 17.5 | 0 | 487 | proved |
+| mem | 1.5 | 69,893 | 71,028 | 10,422 | 44% | 159.7 | 35.7 | 596.7 | 17.8 | 0 | 394 | proved |
 | dbuf | 1.4 | 63,606 | 64,093 | 8,752 | 9% | 142.5 | 61.7 | 583.5 | 15.3 | 0 | 311 | proved |
 | amo | 1.1 | | 15,098 | 2,073 | 43% | 832.7 | 36.3 | 923.6 | 18.7 | 0 | 1,398 | proved |
 | pwr | 1.3 | 763 | 827 | 90 | 48% | 734.6 | 53.1 | 888.1 | 19.6 | 0 | 32 | proved |
@@ -233,8 +233,9 @@ listed in microarchitecture section 13.4.
 The clock tree builds one tree from the clock port through every gate, and
 the macro clock pins are sinks of it behind their gates. It places them 130
 to 290 ps ahead of the registers at the WC corner in the blocks of earlier
-releases, and 136 to 206 ps in the mem and sf_bank blocks of this release,
-and every path into and out of a macro still meets setup and hold
+releases, 136 to 206 ps in the sf_bank block and in the first layout of the
+mem block of this release, and 145 to 177 ps in the last layout of mem, and
+every path into and out of a macro still meets setup and hold
 (microarchitecture section 13.4).
 
 Every net of every block is routed. In the pwr block the Q-Channel
@@ -390,18 +391,15 @@ without failing. None is listed.
   sections 5.5 and 8), for ReadOnce only. Another request without CompAck
   that releases with its completion queued would be checked in one order.
 
-- Synthesis misses the clock in both builds. The full build misses it by 138.5 ps at 62 endpoints
-  (`make synth`), mostly the tracker's line-buffer allocation into the line
-  buffers' map, and the reduced build by 34.3 ps at 4 endpoints inside one
-  SF bank (`make synth CFG=reduced`), against -13.7 ps and +90.1 ps on
-  release 1.4. The fixes of this release (the register block's write
-  selects, the SF bank's bypass flags and the tracker's atomic arbiter) each
-  met their own paths, and the best figures seen on intermediate RTL of this
-  release were -8.2 ps for the full build and +93.8 ps for the reduced one,
-  but synthesis moves paths that a change did not touch by 100 to 300 ps
-  from one build to the next (microarchitecture section 13.2), and the
-  failing paths of the final RTL are ones that passed before. Every
-  laid-out block meets the clock at both corners.
+- Synthesis misses the clock in the reduced build by 46.8 ps at 13
+  endpoints (`make synth CFG=reduced`), 9 of them on the tracker's
+  line-buffer allocation into the line buffers' map and 4 inside one SF
+  bank. The full build meets it with 32.2 ps to spare (`make synth`).
+  Synthesis moves paths that a change did not touch by
+  100 to 300 ps from one build to the next (microarchitecture section
+  13.2), and the same allocation path missed by 138.5 ps in the full build
+  of earlier RTL of this release. Every laid-out block meets the clock at
+  both corners.
 - The clock-gate enable margin of 180 ps was measured on one block (the
   atomic unit). It stays in force after clock tree synthesis, where the
   real lead is also timed, so the layout's enables are pessimistic by about
