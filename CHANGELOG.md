@@ -5,8 +5,8 @@
 Release 1.5 ends two waits. A requester that withholds its DAT credits no
 longer holds an SN-F port's read slots with its parked memory lines, and
 CopyBacks no longer take the line buffers kept for the first flow that waits
-for them. After synthesis the full build misses 360 MHz by 138.5 ps and the
-reduced build by 34.3 ps. The four blocks that the release touches (pocq,
+for them. After synthesis the full build meets 360 MHz with 32.2 ps to
+spare and the reduced build misses it by 46.8 ps. The four blocks that the release touches (pocq,
 mem, sf_bank and regs) lay out at both corners with their equivalence
 proved.
 
@@ -25,9 +25,14 @@ proved.
   lines, an endless CopyBack stream, and CopyBacks beside a waiting flow).
   Unit cases in the memory testbench (`whole_lines`, `starved_reclaim`,
   `amo_busy`) and the tracker testbench (`dmt_read_waits_for_dat_room`,
-  `far_atomic_waits_for_busy`, `first_waiter_copy_back_stream`), and the
-  `reserve` proof of `kh_fv_pocq_direct`.
-- Mutant rows M138 to M148 and M150, and gating rows G69 and G70
+  `far_atomic_waits_for_busy`, `first_waiter_copy_back_stream`,
+  `far_atomic_buffers_one_per_port`, `plain_write_beside_busy_atomic`), the
+  `reserve` and `amo` proofs of `kh_fv_pocq_direct`, and the `held_output`
+  proof of `kh_fv_pocq_arb`.
+- `test_isolation_probe`: withheld reads spread over both SN-F ports,
+  withheld snooped dirty data, two withholders' far atomic streams, and a
+  waiting atomic beside CopyBacks on both ports.
+- Mutant rows M138 to M143, M145 and M150 to M156, and gating rows G69 and G70
   (`dv/mutants`).
 
 ### Changed
@@ -51,6 +56,10 @@ proved.
   block decodes an APB write's register in the setup phase, each SF bank
   finds whether a lookup follows from flops and applies the row's error
   last, and the tracker's atomic request arbiter picks in groups of eight.
+- The tracker's arbiter reports its held grant (`o_held`), which the read
+  mask uses in place of a copy of its own, and loads that grant only with a
+  request. `kh_pkg` tests for an atomic that returns data in one function
+  (`kh_amo_returns_data`, `kh_mem_wr_amo_data`).
 
 ### Fixed
 
@@ -60,6 +69,10 @@ proved.
 - CopyBacks could take the buffers freed for the first waiting flow, so an
   atomic beside an endless CopyBack stream never completed.
   `test_buffer_waiter.CopyBackStreamAtomic` covers it.
+- Far atomics of withholding requesters that return data could hold the
+  line buffers while they waited for the SN-F, and delay another
+  requester's far atomic. `test_isolation_probe.WithheldFarAtomicStreams`
+  covers it.
 
 ## 1.4
 
