@@ -261,6 +261,9 @@ not passed, and named below the table with the result of its run alone.
 | Release 1.3 | the simulator | 2 to 5 | 12 | 12 |
 | Release 1.4 | the simulator | 2 to 6 | 15 | 15 |
 
+The RTL of release 1.5 was not swept. Its random modules ran on seed 1 in
+`make test` only.
+
 On release 1.1, `test_random` on seed 1 under the simulator and
 `test_random` and `test_random_seeds` on seed 35 under Verilator reached
 the limit of 20 minutes under load, and passed when run again alone. The
