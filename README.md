@@ -162,9 +162,9 @@ full build.
 | Routed netlists equal to their RTL | proved | 13 of 13 proved | `make pnr-equiv` (run by `make pnr`) |
 | Synthesized reduced netlist runs a top-level test | passes | `test_smoke` passes | `make netlist-sim` |
 | Synthesized reduced netlist out of reset from an unknown start | every control output known | passes | `make netlist-xcheck` |
-| Line and branch coverage of the RTL (Verilator's line and branch points) | at least 90% each | 99.8% of lines (2,278 of 2,282 points), 98.2% of branches (1,393 of 1,418), under Verilator with every test and unit testbench passing; 344 of 388 cover points hit, every hole ruled out by the specification with its reason | `make coverage` |
-| Formal properties | proved at small sizes | 62 of 62, of which 7 bounded (depth 7 to 12) in the CAM, snoop-unit and line-buffer proofs | `make formal` |
-| Mutants (deliberate test bugs) | none surviving, at most two waived | 119 rows: 110 killed and 8 proved equivalent in the CI run of this release, none surviving or waived; M146 timed out there on a testbench hang, since fixed, and is killed when run alone (section Running); 62 of 63 clock-enable faults caught by their hold assertions and one waived (G66, a term that another term of its enable always covers, `dv/mutants/gating_waived.txt`) | `make mutants` |
+| Line and branch coverage of the RTL (Verilator's line and branch points) | at least 90% each | 99.8% of lines (2,273 of 2,277 points), 98.2% of branches (1,401 of 1,426), under Verilator with every test and unit testbench passing; 344 of 388 cover points hit, every hole ruled out by the specification with its reason | `make coverage` |
+| Formal properties | proved at small sizes | 65 of 65, of which 7 bounded (depth 7 to 12) in the CAM, snoop-unit and line-buffer proofs | `make formal` |
+| Mutants (deliberate test bugs) | none surviving, at most two waived | 120 rows: 112 killed and 8 proved equivalent in the CI run of this release, none surviving or waived; 62 of 63 clock-enable faults caught by their hold assertions and one waived (G66, a term that another term of its enable always covers, `dv/mutants/gating_waived.txt`) | `make mutants` |
 
 The single-owner hit is measured on the forwarding snoop and meets its
 limit with no margin. The first 4-way figure is taken with the way count
@@ -328,15 +328,10 @@ block equal to its RTL, and `make netlist-sim` and `make netlist-xcheck`
 run a top-level test and the reset check on the synthesized netlist.
 
 On a shallow clone of the final RTL of this release (one commit, no origin
-to fetch from) with eight cores and an empty HOME, `.ci/run` ran with the
-layout, synthesis and power runs of this release beside it for its first
-half. Lint, elaboration, 263 top-level tests, every unit testbench, 62 of 62
-proofs, the coverage figures above and 63 gating rows (62 caught, 1 waived)
-passed. Of the 119 mutant rows, 110 were killed and 8 proved equivalent,
-and M146 counted as not run: the tracker unit testbench's random case had no
-cycle watchdog in its issue loop, so under `make -k` the mutant's reduced
-run hung until the 1800 s wall-clock limit. The loop now has one, and M146
-is killed in 28 s that way, but the table has not been run whole again.
+to fetch from) with eight cores and an empty HOME, `.ci/run` passed in 42
+minutes. Lint, elaboration, 269 top-level tests, every unit testbench, 65
+of 65 proofs, the coverage figures above, 63 gating rows (62 caught, 1
+waived) and 120 mutant rows (112 killed, 8 proved equivalent) passed.
 
 The tools needed are Verilator, slang, Yosys with eqy and SymbiYosys, the
 team's simulator and synthesis tools (see `tools/README.rst`), and the
