@@ -6,7 +6,8 @@ import cocotb
 import pyuvm
 from cocotb.triggers import FallingEdge
 
-from khtb.directed import MemoryReads, MemoryRequests, PreparedTest, WithheldDatCredits
+from khtb.directed import (FAR_LINE, MemoryReads, MemoryRequests, PreparedTest,
+                           WithheldDatCredits, far_region)
 from khtb.env import KhTest
 from khtb.flits import ATOMICS, NUM_RNF, CState, Dat, DatFlit, Req, Rsp, RspFlit, sn_port
 from khtb.nodes import Txn
@@ -42,9 +43,6 @@ NS_LINE       = 0x340_0000
 SNOOPABLE_LINE = 0x3_4000
 PROBE_LINE    = 0x2_C000
 DIRTY_LINE    = 0x5_0000
-FAR_BASE      = 0x2000_0000
-FAR_MASK      = ((1 << 44) - 1) & ~((1 << 29) - 1)
-FAR_LINE      = FAR_BASE >> 6
 SPEND_LINE    = 0x360_0000
 
 # -----------------------------------------------------------------------------
@@ -419,7 +417,7 @@ class WithheldFarAtomicStreams(WithheldProbe):
     withholders = (8, 5)
 
     async def setup(self, bench):
-        bench.set_amo_regions([(FAR_BASE, FAR_MASK, True)])
+        far_region(bench)
         self.probe_lines = lines_on(0, PROBE_LINE + 0x2000)
         self.far_lines = lines_on(0, FAR_LINE)
 
