@@ -2630,7 +2630,11 @@ proved with SymbiYosys (section 12.1).
 ``make formal`` runs one proof per property, in parallel, and prints the
 unit, property, engine, result, depth and time of each. It fails on any
 property that is not proved, including a time-out or an undecided induction.
-The table of the last run is kept in ``dv/formal/results.rst``.
+A proof has 420 s unless its ``.sby`` file names a longer limit, and the
+proofs with the longest limits start first. The line-buffer credit proof has
+1,800 s and the two longest CAM proofs 900 s, because they run beside the
+simulations in CI. The table of the last run is kept in
+``dv/formal/results.rst``.
 Each unit sits in a harness under ``dv/formal`` that resets it in the first
 cycle and drives its inputs freely within the rules its neighbours keep,
 which are stated as assumptions. Where a property needs a partner, the

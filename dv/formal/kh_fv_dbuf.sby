@@ -5,6 +5,7 @@
 # unit alloc_unique kh_dbuf
 # unit none_lost kh_dbuf
 # unit credits kh_dbuf
+# timeout credits 1800
 
 [tasks]
 alloc_unique

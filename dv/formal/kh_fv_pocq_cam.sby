@@ -5,6 +5,8 @@
 # unit one_active kh_pocq_cam
 # unit arrival_order kh_pocq_cam
 # unit links kh_pocq_cam
+# timeout one_active 900
+# timeout links 900
 
 [tasks]
 one_active

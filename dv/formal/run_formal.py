@@ -37,6 +37,16 @@ def read_units(path):
     return units
 
 
+def read_timeouts(path):
+    # A long proof names its own time limit, as in "# timeout credits 1800"
+    timeouts = {}
+    for line in path.read_text().splitlines():
+        match = re.match(r"^#\s*timeout\s+(\w+)\s+(\d+)\s*$", line)
+        if match:
+            timeouts[match.group(1)] = int(match.group(2))
+    return timeouts
+
+
 def task_options(lines, task):
     # A line may start with the task it applies to, as in "name: depth 8"
     options = {}
@@ -51,11 +61,12 @@ def task_options(lines, task):
     return options
 
 
-def list_proofs(sby_files):
+def list_proofs(sby_files, timeout):
     proofs = []
     for sby in sby_files:
         sections = read_sections(sby)
         units = read_units(sby)
+        timeouts = read_timeouts(sby)
         tasks = sections.get("tasks", [])
         if not tasks:
             raise SystemExit(f"{sby}: no [tasks] section")
@@ -69,11 +80,12 @@ def list_proofs(sby_files):
                 "unit": units[task],
                 "mode": options.get("mode", ""),
                 "depth": options.get("depth", "20"),
+                "timeout": max(timeout, timeouts.get(task, 0)),
             })
     return proofs
 
 
-def run_proof(proof, out_dir, timeout):
+def run_proof(proof, out_dir):
     work = out_dir / f"{proof['sby'].stem}_{proof['task']}"
     if work.exists():
         shutil.rmtree(work)
@@ -83,7 +95,7 @@ def run_proof(proof, out_dir, timeout):
         ["sby", "-f", str(proof["sby"]), proof["task"], "-d", str(work)],
         stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True, start_new_session=True)
     try:
-        log, _ = run.communicate(timeout=timeout)
+        log, _ = run.communicate(timeout=proof["timeout"])
         returncode = run.returncode
     except subprocess.TimeoutExpired:
         os.killpg(run.pid, signal.SIGKILL)
@@ -122,7 +134,8 @@ def main():
     parser = argparse.ArgumentParser(description="Run the formal proofs of dv/formal")
     parser.add_argument("sby", nargs="+", type=Path)
     parser.add_argument("--jobs", type=int, default=8)
-    parser.add_argument("--timeout", type=int, default=420)
+    parser.add_argument("--timeout", type=int, default=420,
+                        help="time limit of a proof that names none longer")
     parser.add_argument("--out", type=Path, default=Path("build/formal"))
     parser.add_argument("--table", type=Path)
     args = parser.parse_args()
@@ -132,9 +145,13 @@ def main():
         return 1
 
     args.out.mkdir(parents=True, exist_ok=True)
-    proofs = list_proofs(args.sby)
+    proofs = list_proofs(args.sby, args.timeout)
+
+    # The proofs with the longest limits start first, so they do not end the run alone
+    order = sorted(range(len(proofs)), key=lambda i: -proofs[i]["timeout"])
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = list(pool.map(lambda p: run_proof(p, args.out, args.timeout), proofs))
+        futures = {i: pool.submit(run_proof, proofs[i], args.out) for i in order}
+        results = [futures[i].result() for i in range(len(proofs))]
 
     header = ("Unit", "Property", "Engine", "Result", "Depth", "Time (s)")
     rows = [(r["unit"], r["task"], r["engine"], r["result"], r["depth"], f"{r['time']:.1f}")
