@@ -19,7 +19,7 @@ TESTS      ?= $(LONG_TESTS) $(filter-out $(LONG_TESTS) $(OWN_TARGET_TESTS),$(sor
 # Modules run from a random initial state instead of the simulator's default
 RANDOM_INIT_TESTS := test_random_init
 # Modules run on the reduced build
-REDUCED_TESTS     := test_reduced test_regs_reduced
+REDUCED_TESTS     := test_reduced test_regs_reduced test_reduced_isolation
 # Modules run with the RAM wrappers mapped onto the macro models
 MACRO_TESTS       := test_macro_build
 TB_MACRO_F        := dv/tb/kh_tb_macros.f

@@ -9,9 +9,9 @@ COV_LIMIT ?= 90
 # force, which gives the same way count as the register's reset value. Left
 # out: test_sf_activity, whose 4-way case needs that force, test_bandwidth,
 # the longest module, whose random reads test_random and test_random_seeds
-# also send, the two modules of the reduced build, and test_macro_build, which
+# also send, the modules of the reduced build, and test_macro_build, which
 # runs on the simulation models of the RAM macros.
-COV_SKIP  := test_sf_activity test_bandwidth test_reduced test_regs_reduced test_macro_build
+COV_SKIP  := test_sf_activity test_bandwidth $(REDUCED_TESTS) test_macro_build
 COV_TESTS ?= $(filter-out $(COV_SKIP),$(TESTS))
 
 # Unit testbenches in the full build: name, file list, top, pass line, seeds
