@@ -537,8 +537,12 @@ without failing. None is listed.
   are past the house limit of about 600 lines of logic per file, and
   kh_dbuf.sv, kh_mem_port.sv and kh_pocq.sv are at it.
 - Tests of the full build assume 64 tracker entries, and the bandwidth target
-  cannot be met by the reduced build's 16 entries. Only `test_reduced` and
-  `test_regs_reduced` run on the reduced build in CI.
+  cannot be met by the reduced build's 16 entries. Only `test_reduced`,
+  `test_regs_reduced` and `test_reduced_isolation` run on the reduced build
+  in CI. The withheld reads of `test_reduced_isolation` have 16 tracker
+  entries at most, fewer than a port's 32 SN-F slots, so the reclaim of a
+  withholding requester's parked lines is not exercised in the reduced
+  build.
 - The gate of an SF macro block opens for any lookup waiting in its bank's
   queue, also one stalled behind the L3 write or the L2 hold, and the
   line-buffer RAM's read gate for any queued send or memory write, also one
