@@ -611,7 +611,11 @@ such atomic of that requester was picked in the cycle before
 tracker's write register one cycle late, and ``amo_pick_r`` covers the
 cycle that it misses. Each mask selects a registered flag by the entry's
 own port and mode, so it adds one AND gate ahead of the arbiter.
-Speculative and buffer reads are never masked.
+Speculative and buffer reads are never masked. The buffer rule of section
+5.2 keeps a requester's second such atomic from its buffers, and so from
+the write arbiter, until the first has been released, which is after
+``i_amo_busy`` has fallen. The atomic mask is kept as a backstop, which by
+that rule never holds a write back.
 
 The monitor arbiter also decodes, for every entry, whether its request sets
 a monitor, and the group picks select that flag beside the payload. The
@@ -713,11 +717,13 @@ them until the first ends. Each entry reports the flow (``o_amo_far``) and
 the flow past its grant (``o_amo_held``) from its own registers, and stays
 valid until the CompData has been sent. kh_pocq_direct registers the held
 flags per port (``amo_held_r``) and the port of a far atomic granted in the
-last cycle (``amo_gnt_r``), which covers the cycle before the entry's flag
-rises. A waiter is never held back by this mask, because while it waits no
+last cycle (``amo_gnt_r``), which covers the cycle after the grant, before
+``amo_held_r`` has the entry's flag. A waiter is never held back by this mask, because while it waits no
 other entry is granted without the reserve, and the direct path binds no
 atomic. ``a_amo_waiter_open`` and ``a_amo_not_direct`` check both, and
 ``a_amo_one_held`` checks one such atomic per port past its grant.
+``a_amo_not_direct`` holds by the plan table, which gives an atomic no
+buffer at its lookup, and guards that table.
 
 ================  =====  ========================================================
 Register          Bits   Content

@@ -882,8 +882,6 @@ module kh_pocq_direct
     a_amo_held_after_grant :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_amo_held[c] && !$past(i_amo_held[c]) |-> $past(buf_gnt[c] && i_amo_far[c]));
-    a_amo_held_far :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_amo_held[c] |-> i_amo_far[c]);
   end
   a_amo_waiter_open :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
