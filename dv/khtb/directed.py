@@ -2,8 +2,10 @@
 # directed.py  Set placement, memory reads and setup for directed tests
 # =============================================================================
 
+from collections import deque
+
 from .env import KhTest
-from .flits import RN_DAT_CREDITS_MIN, ReqFlit, Req
+from .flits import RN_DAT_CREDITS_MIN, CState, ReqFlit, Req, sn_port
 from .link import Backpressure
 from .nodes import Txn
 
@@ -20,6 +22,39 @@ FAR_LINE = FAR_BASE >> 6
 
 def far_region(bench):
     bench.set_amo_regions([(FAR_BASE, FAR_MASK, True)])
+
+
+def atomic_load(line, qos=0):
+    """AtomicLoad ADD of a little-endian doubleword, far or near by its line's region."""
+    return Txn(Req.ATOMIC_LOAD, line << 6, size=3, qos=qos, fields={"amo_op": 0, "endian": 0})
+
+
+# -----------------------------------------------------------------------------
+# Lines, latency and figures
+# -----------------------------------------------------------------------------
+
+def lines_on(port, base):
+    """Endless lines of one SN-F port from base upwards."""
+    line = base
+    while True:
+        if sn_port(line) == port:
+            yield line
+        line += 1
+
+
+async def timed(bench, port, txn, limit):
+    """Cycles from the first REQ flit of txn at its port to its completion, or None past limit."""
+    bench.rn[port].submit(txn)
+    await bench.wait_for(lambda: txn.port_cycle is not None, 200, f"the REQ flit of {txn}")
+    start = txn.port_cycle
+    await bench.wait_for(lambda: txn.done or bench.cycle > start + limit, limit + 10, f"{txn}")
+    return txn.done_cycle - start if txn.done else None
+
+
+def report(bench, name, figures):
+    summary = " ".join(f"{name}_{key}={value}" for key, value in figures.items())
+    print(summary)
+    bench.log.info(summary)
 
 
 class MemoryReads:
@@ -183,6 +218,14 @@ class WithheldDatCredits:
         for channel in channels:
             channel.hold = True
 
+    async def spend_granted(self, lines):
+        """One ReadNoSnp of the next of lines per port takes the credits it granted, so none is left."""
+        for port in self.ports:
+            txn = self.bench.rn[port].submit(Txn(Req.READ_NO_SNP, next(lines) << 6, qos=0, exp_comp_ack=0))
+            await self.bench.wait_for(lambda: txn.done, 500, f"RN {port} to spend its granted DAT credits")
+        left = [channel.granted for channel in self.channels]
+        assert not any(left), f"DAT credits {left} still granted after one read each"
+
     def release(self):
         for channel in self.channels:
             channel.hold = False
@@ -196,3 +239,57 @@ class WithholdingTest(PreparedTest):
 
     def prepare(self, bench):
         self.withholding = WithheldDatCredits(bench, self.withholders)
+
+
+# -----------------------------------------------------------------------------
+# Dirty lines and CopyBack streams
+# -----------------------------------------------------------------------------
+
+async def make_dirty(bench, lines_by_port, depth=6):
+    """ReadUnique and a store to every line, so each RN-F holds its lines in UD."""
+    reads = []
+    for port, lines in lines_by_port.items():
+        rnf = bench.rnf[port]
+        rnf.max_outstanding = depth
+
+        def store(txn, cycle, rnf=rnf):
+            rnf.store(txn.line, cycle)
+
+        for line in lines:
+            reads.append(rnf.submit(Txn(Req.READ_UNIQUE, line << 6, then=store)))
+    await bench.wait_for(lambda: all(txn.done for txn in reads), 40 * len(reads),
+                         "the ReadUniques of the stream lines")
+    for port, lines in lines_by_port.items():
+        clean = [line for line in lines if bench.rnf[port].state_of(line) != CState.UD]
+        assert not clean, f"RN-F {port} holds {len(clean)} stream lines outside UD, first {clean[0]:#x}"
+
+
+class CopyBackStream:
+    """WriteBackFull of one RN-F's lines, depth outstanding, until they run out or the stream stops."""
+
+    def __init__(self, lines, depth):
+        self.lines = deque(lines)
+        self.depth = depth
+        self.stopped = False
+        self.sent = []
+
+    @property
+    def remaining(self):
+        return 0 if self.stopped else len(self.lines)
+
+    def __call__(self, node, cycle):
+        if self.stopped or not self.lines:
+            return
+        if sum(1 for txn in node.outstanding.values() if txn.op == Req.WRITE_BACK_FULL) < self.depth:
+            self.sent.append(node.submit(Txn(Req.WRITE_BACK_FULL, self.lines.popleft() << 6)))
+
+
+def start_streams(bench, lines_by_port, depth):
+    """One CopyBackStream per RN-F, as its workload."""
+    streams = []
+    for port, lines in lines_by_port.items():
+        stream = CopyBackStream(lines, depth)
+        bench.rnf[port].max_outstanding = depth
+        bench.rnf[port].workload = stream
+        streams.append(stream)
+    return streams

@@ -2,10 +2,9 @@
 # test_buffer_waiter.py  CopyBack streams beside the first line-buffer waiter
 # =============================================================================
 
-from collections import deque
-
 import pyuvm
 
+from khtb.directed import atomic_load, make_dirty, report, start_streams
 from khtb.env import KhTest
 from khtb.flits import NUM_RNF, CState, Dat, DatFlit, Req, Rsp, RspFlit
 from khtb.nodes import Txn
@@ -21,7 +20,6 @@ BLOCKER_BASE     = 0x8_1000
 STREAM_LINES     = 150
 ENDLESS_LINES    = 300
 STREAM_DEPTH     = 6
-PREPARE_DEPTH    = 6
 ATOMIC_PORT      = 9
 BLOCKER_PORT     = 10
 BLOCKERS         = 9
@@ -49,10 +47,6 @@ COPYBACK_HOLD  = 2 * SN_WRITE_DELAY + BUFFER_DRAIN + COPYBACK_LINKS
 # The atomic counts as finished long before the stream ends while a quarter
 # of the stream's CopyBacks are still to complete
 LATE_SHARE     = 4
-
-
-def atomic_load(line):
-    return Txn(Req.ATOMIC_LOAD, line << 6, size=3, qos=0, fields={"amo_op": 0, "endian": 0})
 
 
 def atomic_store(line):
@@ -111,55 +105,6 @@ def accepted(txn):
 
 def stream_lines(count):
     return {port: [STREAM_BASE + port * count + index for index in range(count)] for port in range(NUM_RNF)}
-
-
-async def make_dirty(bench, lines_by_port):
-    """ReadUnique and a store to every line, so each RN-F holds its lines in UD."""
-    reads = []
-    for port, lines in lines_by_port.items():
-        rnf = bench.rnf[port]
-        rnf.max_outstanding = PREPARE_DEPTH
-
-        def store(txn, cycle, rnf=rnf):
-            rnf.store(txn.line, cycle)
-
-        for line in lines:
-            reads.append(rnf.submit(Txn(Req.READ_UNIQUE, line << 6, then=store)))
-    total = sum(len(lines) for lines in lines_by_port.values())
-    await bench.wait_for(lambda: all(txn.done for txn in reads), 40 * total, "the ReadUniques of the stream lines")
-    for port, lines in lines_by_port.items():
-        clean = [line for line in lines if bench.rnf[port].state_of(line) != CState.UD]
-        assert not clean, f"RN-F {port} holds {len(clean)} stream lines outside UD, first {clean[0]:#x}"
-
-
-class CopyBackStream:
-    """WriteBackFull of one RN-F's lines, depth outstanding, until they run out or the stream stops."""
-
-    def __init__(self, lines, depth):
-        self.lines = deque(lines)
-        self.depth = depth
-        self.stopped = False
-        self.sent = []
-
-    @property
-    def remaining(self):
-        return 0 if self.stopped else len(self.lines)
-
-    def __call__(self, node, cycle):
-        if self.stopped or not self.lines:
-            return
-        if sum(1 for txn in node.outstanding.values() if txn.op == Req.WRITE_BACK_FULL) < self.depth:
-            self.sent.append(node.submit(Txn(Req.WRITE_BACK_FULL, self.lines.popleft() << 6)))
-
-
-def start_streams(bench, lines_by_port):
-    streams = []
-    for port, lines in lines_by_port.items():
-        stream = CopyBackStream(lines, STREAM_DEPTH)
-        bench.rnf[port].max_outstanding = STREAM_DEPTH
-        bench.rnf[port].workload = stream
-        streams.append(stream)
-    return streams
 
 
 def copybacks(streams):
@@ -224,12 +169,6 @@ def send_atomic(bench, responses, line):
     return txn, times
 
 
-def report(bench, name, figures):
-    summary = " ".join(f"{name}_{key}={value}" for key, value in figures.items())
-    print(summary)
-    bench.log.info(summary)
-
-
 def check_latency(txn, times, since, bound_dbid, bound_data, what):
     dbid = times["dbid"] - since
     data = times["data"] - since
@@ -267,7 +206,7 @@ class CopyBackStreamAtomic(KhTest):
 
         await bench.settle(quiet=64)
         start = bench.cycle
-        streams = start_streams(bench, lines)
+        streams = start_streams(bench, lines, STREAM_DEPTH)
         await bench.cycles(ATOMIC_AT)
         txn, times = send_atomic(bench, responses, ATOMIC_BASE + 0x100)
         await bench.wait_for(lambda: txn.done and not any(stream.remaining for stream in streams)
@@ -303,7 +242,7 @@ class EndlessCopyBackStream(KhTest):
             await prepare_stream(bench, ENDLESS_LINES, 2)
 
         await bench.settle(quiet=64)
-        streams = start_streams(bench, lines)
+        streams = start_streams(bench, lines, STREAM_DEPTH)
         await bench.cycles(ATOMIC_AT)
         txn, times = send_atomic(bench, responses, ATOMIC_BASE + 0x100)
         sent_at = bench.cycle
@@ -387,7 +326,7 @@ class CopyBacksProgressBesideWaiter(KhTest):
         assert used == expected, f"{BLOCKERS} AtomicStores waiting for TxnData hold {used} line buffers, expected {expected}"
 
         # The waiter beside the stream
-        streams = start_streams(bench, lines)
+        streams = start_streams(bench, lines, STREAM_DEPTH)
         await bench.cycles(ATOMIC_AT)
         txn, times = send_atomic(bench, responses, ATOMIC_BASE + 0x100)
         await bench.cycles(WAIT_CYCLES)

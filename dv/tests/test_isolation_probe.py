@@ -6,8 +6,8 @@ import cocotb
 import pyuvm
 from cocotb.triggers import FallingEdge
 
-from khtb.directed import (FAR_LINE, MemoryReads, MemoryRequests, PreparedTest,
-                           WithheldDatCredits, far_region)
+from khtb.directed import (FAR_LINE, MemoryReads, MemoryRequests, WithholdingTest, atomic_load, far_region,
+                           lines_on, make_dirty, report, start_streams, timed)
 from khtb.env import KhTest
 from khtb.flits import ATOMICS, NUM_RNF, CState, Dat, DatFlit, Req, Rsp, RspFlit, sn_port
 from khtb.nodes import Txn
@@ -50,25 +50,8 @@ SPEND_LINE    = 0x360_0000
 # -----------------------------------------------------------------------------
 
 
-def lines_on(port, base):
-    """Endless lines of one SN-F port from base upwards."""
-    line = base
-    while True:
-        if sn_port(line) == port:
-            yield line
-        line += 1
-
-
-def far_load(line):
-    return Txn(Req.ATOMIC_LOAD, line << 6, size=3, qos=0, fields={"amo_op": 0, "endian": 0})
-
-
 def far_swap(line):
     return Txn(Req.ATOMIC_SWAP, line << 6, size=3, qos=0, fields={"endian": 0})
-
-
-def near_load(line, qos=0):
-    return Txn(Req.ATOMIC_LOAD, line << 6, size=3, qos=qos, fields={"amo_op": 0, "endian": 0})
 
 
 def low_class_size(bench):
@@ -94,25 +77,10 @@ class CycleWatchdog:
                 return
 
 
-async def timed(bench, port, txn, limit):
-    """Cycles from the REQ flit of txn at its port to its completion, or None past limit."""
-    bench.rn[port].submit(txn)
-    await bench.wait_for(lambda: txn.port_cycle is not None, 200, f"the REQ flit of {txn}")
-    start = txn.port_cycle
-    await bench.wait_for(lambda: txn.done or bench.cycle > start + limit, limit + 10, f"{txn}")
-    return txn.done_cycle - start if txn.done else None
-
-
 async def occupancy(bench):
     """Tracker entries and line buffers in use, from OCC_STATUS."""
     value = await bench.apb.read_ok(bench.regs.offset("OCC_STATUS"))
     return bench.regs.field(value, "KH_OCC_TRK_USED"), bench.regs.field(value, "KH_OCC_DBUF_USED")
-
-
-def report(bench, name, figures):
-    summary = " ".join(f"{name}_{key}={value}" for key, value in figures.items())
-    print(summary)
-    bench.log.info(summary)
 
 
 def check_bound(failures, name, seen, unloaded):
@@ -143,16 +111,13 @@ def spread(first, second, count, second_share):
 # Base of the withholding cases
 # -----------------------------------------------------------------------------
 
-class WithheldProbe(PreparedTest):
+class WithheldProbe(WithholdingTest):
     """Withholding requesters grant two DAT credits and return none (section
     4.1 asks for at least two). The probes are measured unloaded in the same
     test, as section 12.3 gives, then one at a time while the credits are
     withheld, each the only request in flight beside the withheld flows."""
 
     withholders = (8,)
-
-    def prepare(self, bench):
-        self.withholding = WithheldDatCredits(bench, self.withholders)
 
     async def body(self, bench):
         attach_registers(bench)
@@ -427,16 +392,11 @@ class WithheldFarAtomicStreams(WithheldProbe):
                 ("RN-F 2 far AtomicSwap of SN-F 0", SWAP_PORT, lambda: far_swap(next(self.far_lines)))]
 
     async def before_queue(self, bench):
-        lines = lines_on(0, SPEND_LINE)
-        for port in self.withholders:
-            txn = bench.rn[port].submit(Txn(Req.READ_NO_SNP, next(lines) << 6, qos=0, exp_comp_ack=0))
-            await bench.wait_for(lambda: txn.done, 500, f"RN {port} to spend its granted DAT credits")
-        left = [channel.granted for channel in self.withholding.channels]
-        assert not any(left), f"DAT credits {left} still granted after one read each"
+        await self.withholding.spend_granted(lines_on(0, SPEND_LINE))
 
     def queue(self, bench):
         count = min(8, (low_class_size(bench) - 2) // len(self.withholders))
-        return {port: self.submit_all(bench, port, [far_load(next(self.far_lines)) for _ in range(count)])
+        return {port: self.submit_all(bench, port, [atomic_load(next(self.far_lines)) for _ in range(count)])
                 for port in self.withholders}
 
     def withheld_at_memory(self, flows, since):
@@ -462,7 +422,6 @@ class WithheldFarAtomicStreams(WithheldProbe):
 STREAM_BASE     = 0x6_0000
 STREAM_LINES    = 80
 STREAM_DEPTH    = 6
-PREPARE_DEPTH   = 6
 WAITER_PORT     = 9
 WAITER_LINE     = 0x9_0000
 # The CopyBacks fill the low class, so the waiter is in the high class
@@ -512,24 +471,6 @@ class BufferEvents:
                 self.data[uid] = cycle
 
 
-class CopyBackStream:
-    """WriteBackFull of one RN-F's lines, depth outstanding, until they run out."""
-
-    def __init__(self, lines, depth):
-        self.lines = list(lines)
-        self.depth = depth
-        self.sent = []
-
-    @property
-    def remaining(self):
-        return len(self.lines)
-
-    def __call__(self, node, cycle):
-        if self.lines and sum(1 for txn in node.outstanding.values()
-                              if txn.op == Req.WRITE_BACK_FULL) < self.depth:
-            self.sent.append(node.submit(Txn(Req.WRITE_BACK_FULL, self.lines.pop(0) << 6)))
-
-
 @pyuvm.test()
 class WaiterBesideCopyBacks(KhTest):
     """Every RN-F writes back 80 UD lines of both SN-F ports, six at a time,
@@ -557,13 +498,13 @@ class WaiterBesideCopyBacks(KhTest):
                  for port in range(NUM_RNF)}
         ports = {sn_port(line) for mine in lines.values() for line in mine}
         assert ports == {0, 1}, f"the CopyBack lines cover SN-F ports {sorted(ports)} only"
-        await self.make_dirty(bench, lines)
+        await make_dirty(bench, lines)
 
         # Unloaded AtomicLoad, before the SN-F writes are slowed
         unloaded_dbid = unloaded_data = 0
         for index in range(UNLOADED_SAMPLES):
             await bench.settle(quiet=64)
-            txn = near_load(WAITER_LINE + index, WAITER_QOS)
+            txn = atomic_load(WAITER_LINE + index, WAITER_QOS)
             events.watch(WAITER_PORT, txn)
             await bench.run_txn(bench.rn[WAITER_PORT], txn, 2000)
             assert txn.uid in events.dbid and txn.uid in events.data, \
@@ -576,12 +517,7 @@ class WaiterBesideCopyBacks(KhTest):
             sn.write_resp = "combined"
             sn.write_jitter = SN_WRITE_JITTER
         await bench.settle(quiet=64)
-        streams = []
-        for port, mine in lines.items():
-            stream = CopyBackStream(mine, STREAM_DEPTH)
-            bench.rnf[port].max_outstanding = STREAM_DEPTH
-            bench.rnf[port].workload = stream
-            streams.append(stream)
+        streams = start_streams(bench, lines, STREAM_DEPTH)
         await bench.cycles(WAITER_AT)
         samples = []
         while True:
@@ -594,7 +530,7 @@ class WaiterBesideCopyBacks(KhTest):
             f"OCC_STATUS shows {buffers} line buffers in use before the AtomicLoad, so it would not wait"
 
         # The waiter
-        txn = near_load(WAITER_LINE + 0x100, WAITER_QOS)
+        txn = atomic_load(WAITER_LINE + 0x100, WAITER_QOS)
         events.watch(WAITER_PORT, txn)
         bench.rn[WAITER_PORT].submit(txn)
         await bench.wait_for(lambda: txn.port_cycle is not None, 200, "the REQ flit of the AtomicLoad")
@@ -641,21 +577,3 @@ class WaiterBesideCopyBacks(KhTest):
     def granted_by(events, cb, cycle):
         grants = events.copyback_grant.get((cb.node_ref.port, cb.txn_id), [])
         return any(cb.port_cycle <= when <= cycle for when in grants)
-
-    async def make_dirty(self, bench, lines_by_port):
-        """ReadUnique and a store to every line, so each RN-F holds its lines in UD."""
-        reads = []
-        for port, lines in lines_by_port.items():
-            rnf = bench.rnf[port]
-            rnf.max_outstanding = PREPARE_DEPTH
-
-            def store(txn, cycle, rnf=rnf):
-                rnf.store(txn.line, cycle)
-
-            for line in lines:
-                reads.append(rnf.submit(Txn(Req.READ_UNIQUE, line << 6, then=store)))
-        await bench.wait_for(lambda: all(txn.done for txn in reads), 40 * len(reads),
-                             "the ReadUniques of the stream lines")
-        for port, lines in lines_by_port.items():
-            clean = [line for line in lines if bench.rnf[port].state_of(line) != CState.UD]
-            assert not clean, f"RN-F {port} holds {len(clean)} stream lines outside UD, first {clean[0]:#x}"

@@ -4,8 +4,9 @@
 
 import pyuvm
 
-from khtb.directed import FAR_LINE, MemoryReads, MemoryRequests, WithholdingTest, far_region
-from khtb.flits import ATOMICS, Req, sn_port
+from khtb.directed import (FAR_LINE, MemoryReads, MemoryRequests, WithholdingTest, atomic_load, far_region,
+                           lines_on, timed)
+from khtb.flits import ATOMICS, Req
 from khtb.nodes import Txn
 from khtb.regtest import attach_registers
 
@@ -24,28 +25,6 @@ SNOOPABLE_LINE = 0x3_0000
 NS_LINE = 0x300_0000
 MEMORY_PORT = 0
 WITHHELD_FAR_ATOMIC_LIMIT = 2
-
-
-def lines_on(port, base):
-    """Endless lines of one SN-F port from base upwards."""
-    line = base
-    while True:
-        if sn_port(line) == port:
-            yield line
-        line += 1
-
-
-def far_load(line):
-    return Txn(Req.ATOMIC_LOAD, line << 6, size=3, qos=0, fields={"amo_op": 0, "endian": 0})
-
-
-async def timed(bench, port, txn, limit):
-    """Cycles from the first REQ flit of txn at its port to its completion, or None past limit."""
-    bench.rn[port].submit(txn)
-    await bench.wait_for(lambda: txn.port_cycle is not None, 200, f"the REQ flit of {txn}")
-    start = txn.port_cycle
-    await bench.wait_for(lambda: txn.done or bench.cycle > start + limit, limit + 10, f"{txn}")
-    return txn.done_cycle - start if txn.done else None
 
 
 async def low_class_room(bench):
@@ -97,7 +76,7 @@ class WithheldSlots(WithholdingTest):
             unloaded["read"] = max(unloaded["read"], seen)
             if self.far_atomics:
                 await bench.settle(quiet=64)
-                seen = await timed(bench, ATOMIC_PORT, far_load(next(self.far_lines)), 2000)
+                seen = await timed(bench, ATOMIC_PORT, atomic_load(next(self.far_lines)), 2000)
                 assert seen is not None, "unloaded far AtomicLoad of RN-F 2 did not finish"
                 unloaded["far_atomic"] = max(unloaded["far_atomic"], seen)
 
@@ -106,7 +85,7 @@ class WithheldSlots(WithholdingTest):
         bench.watchdog = WITHHOLD_WATCHDOG
         await self.withholding.stop()
         if self.spend_first:
-            await self.spend_credits(bench)
+            await self.withholding.spend_granted(lines_on(MEMORY_PORT, NS_LINE + 0x10_0000))
         withheld_from = bench.cycle
         beats_before = self.withholding.received()
         done_before = {port: bench.rn[port].completed for port in self.withholders}
@@ -128,7 +107,7 @@ class WithheldSlots(WithholdingTest):
         self.check_bound("RN-F 1 ReadShared", loaded["read"], unloaded["read"])
         if self.far_atomics:
             limit = ISOLATION_FACTOR * unloaded["far_atomic"]
-            loaded["far_atomic"] = await timed(bench, ATOMIC_PORT, far_load(next(self.far_lines)), 4 * limit)
+            loaded["far_atomic"] = await timed(bench, ATOMIC_PORT, atomic_load(next(self.far_lines)), 4 * limit)
             self.check_bound("RN-F 2 far AtomicLoad", loaded["far_atomic"], unloaded["far_atomic"])
         still = sum(1 for txn in everything if not txn.done)
         withheld_atomics = self.memory_requests.count(ATOMICS, self.withheld_far_lines(flows),
@@ -200,7 +179,7 @@ class WithheldSlots(WithholdingTest):
             source = ns_lines if self.read_op == Req.READ_NO_SNP else snoopable_lines
             reads = [Txn(self.read_op, next(source) << 6, qos=0, exp_comp_ack=self.read_op != Req.READ_NO_SNP)
                      for _ in range(self.reads)]
-            atomics = [far_load(next(self.far_lines)) for _ in range(self.far_atomics)]
+            atomics = [atomic_load(next(self.far_lines)) for _ in range(self.far_atomics)]
             mine = []
             for number in range(max(len(reads), len(atomics))):
                 if number < len(atomics):
@@ -216,15 +195,6 @@ class WithheldSlots(WithholdingTest):
 
     def withheld_far_lines(self, flows):
         return {txn.line for mine in flows.values() for txn in mine if txn.op in ATOMICS}
-
-    async def spend_credits(self, bench):
-        """One ReadNoSnp per withholder takes its two granted credits, so none is free afterwards."""
-        lines = lines_on(MEMORY_PORT, NS_LINE + 0x10_0000)
-        for port in self.withholders:
-            txn = bench.rn[port].submit(Txn(Req.READ_NO_SNP, next(lines) << 6, qos=0, exp_comp_ack=0))
-            await bench.wait_for(lambda: txn.done, 500, f"RN {port} to spend its granted DAT credits")
-        left = [channel.granted for channel in self.withholding.channels]
-        assert not any(left), f"DAT credits {left} still granted after one read each"
 
 
 @pyuvm.test()
