@@ -9,7 +9,7 @@ import cocotb
 import pyuvm
 from cocotb.triggers import FallingEdge
 
-from khtb.directed import same_set
+from khtb.directed import FAR_BASE, FAR_LINE, FAR_MASK, same_set
 from khtb.errlog import sn_node
 from khtb.flits import ATOMICS, NUM_RN, NUM_RNF, Err, ErrKind, Req, Rsp, Snp
 from khtb.nodes import Txn
@@ -17,9 +17,6 @@ from khtb.regtest import RegisterTest
 from khtb.workload import NON_SNOOPABLE_BASE_LINE, CpuWorkload, IoWorkload, random_atomic
 
 NEAR_BASE_LINE = 0xD000
-FAR_BASE = 0x2000_0000
-FAR_MASK = ((1 << 44) - 1) & ~((1 << 29) - 1)
-FAR_LINE = FAR_BASE >> 6
 EXCL_LINE = 0x40_0000 + 0x9000
 ORDERED_LINE = 0x40_0000 + 0x12000
 ERROR_LINE = NON_SNOOPABLE_BASE_LINE + 0x900

@@ -7,7 +7,7 @@ import random
 import pyuvm
 
 from khtb.amo import SIZES, legal_offsets, new_line
-from khtb.directed import MemoryReads
+from khtb.directed import FAR_LINE, MemoryReads, far_region
 from khtb.env import KhTest
 from khtb.flits import ATOMICS, CState, Dat, Err, ErrKind, Req, Rsp, Snp, sn_port
 from khtb.memory import SnWrite
@@ -16,17 +16,10 @@ from khtb.regtest import attach_registers
 from khtb.workload import CpuWorkload, IoWorkload, random_atomic
 
 NEAR_LINE = 0x9000
-FAR_BASE = 0x2000_0000
-FAR_MASK = ((1 << 44) - 1) & ~((1 << 29) - 1)
-FAR_LINE = FAR_BASE >> 6
 TXN_LIMIT = 3000
 
 PRESENCE_0 = 1
 TAG_0 = 9
-
-
-def far_region(bench):
-    bench.set_amo_regions([(FAR_BASE, FAR_MASK, True)])
 
 
 def every_kind():

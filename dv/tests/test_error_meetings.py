@@ -6,14 +6,12 @@ import random
 
 import pyuvm
 
+from khtb.directed import FAR_LINE, far_region
 from khtb.errlog import ERR_KINDS, sn_node
 from khtb.flits import NODE_HN, CState, Dat, DatFlit, Err, ErrKind, Req, Rsp, RspFlit, sn_port
 from khtb.nodes import Txn
 from khtb.regtest import RegisterTest
 
-FAR_BASE = 0x2000_0000
-FAR_MASK = ((1 << 44) - 1) & ~((1 << 29) - 1)
-FAR_LINE = FAR_BASE >> 6
 CPU_LINE = 0x9000
 TAG_0 = 9
 RESP_I = (0, CState.I, 0)
@@ -369,7 +367,7 @@ class PairSweep(RegisterTest):
     pair = ()
 
     async def body(self, bench):
-        bench.set_amo_regions([(FAR_BASE, FAR_MASK, True)])
+        far_region(bench)
         self.schedule = Schedule(bench)
         self.totals = [0] * ERR_KINDS
         self.index = 0
@@ -593,7 +591,7 @@ class FarAtomicErrorsVaried(RegisterTest):
     change from atomic to atomic, one at a time and eight at once."""
 
     async def body(self, bench):
-        bench.set_amo_regions([(FAR_BASE, FAR_MASK, True)])
+        far_region(bench)
         rng = random.Random(29)
         total = 0
         index = 0
@@ -741,7 +739,7 @@ class FarAtomicErrorsBesideStrays(RegisterTest):
     before the atomics until the last one completes."""
 
     async def body(self, bench):
-        bench.set_amo_regions([(FAR_BASE, FAR_MASK, True)])
+        far_region(bench)
         rng = random.Random(83)
         stray_ids = (5, bench.num_trk - 1)
         totals = {ErrKind.SN_RESP: 0, ErrKind.STRAY_RSP: 0}

@@ -7,7 +7,7 @@ import random
 import pyuvm
 
 from khtb.amo import new_line
-from khtb.directed import PreparedTest, grant_dat_credits, spend_dat_credits
+from khtb.directed import FAR_LINE, PreparedTest, far_region, grant_dat_credits, spend_dat_credits
 from khtb.env import KhTest
 from khtb.flits import (NODE_SN_BASE, CState, Dat, DatFlit, Err, ErrKind, Req, ReqFlit, Snp, chunks_covered,
                         chunks_touched, merge, sn_port)
@@ -19,9 +19,6 @@ LINE = 0xB000
 RNI = 8
 HELD_RNF = 7
 NS_LINE = 0x100_0E00
-FAR_BASE = 0x2000_0000
-FAR_MASK = ((1 << 44) - 1) & ~((1 << 29) - 1)
-FAR_LINE = FAR_BASE >> 6
 
 # Snoop answers as (carries data, state after, pass_dirty)
 DATA_I_PD = (1, I, 1)
@@ -430,7 +427,7 @@ class SnoopUniqueErrorAtomics(SnoopErrorBase):
     logged = 0
 
     async def cases(self, bench, found):
-        bench.set_amo_regions([(FAR_BASE, FAR_MASK, True)])
+        far_region(bench)
         rng = random.Random(29)
         self.expected = []
 
@@ -567,7 +564,7 @@ class CleanSnoopDataDiscarded(SnoopErrorBase):
     clean data their snoop returned."""
 
     async def cases(self, bench, found):
-        bench.set_amo_regions([(FAR_BASE, FAR_MASK, True)])
+        far_region(bench)
         self.writes = SnWrites(bench)
         self.expected = []
         self.verified = 0
