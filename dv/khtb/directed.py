@@ -30,32 +30,8 @@ def atomic_load(line, qos=0):
 
 
 # -----------------------------------------------------------------------------
-# Lines, latency and figures
+# Memory logs, set placement and setup
 # -----------------------------------------------------------------------------
-
-def lines_on(port, base):
-    """Endless lines of one SN-F port from base upwards."""
-    line = base
-    while True:
-        if sn_port(line) == port:
-            yield line
-        line += 1
-
-
-async def timed(bench, port, txn, limit):
-    """Cycles from the first REQ flit of txn at its port to its completion, or None past limit."""
-    bench.rn[port].submit(txn)
-    await bench.wait_for(lambda: txn.port_cycle is not None, 200, f"the REQ flit of {txn}")
-    start = txn.port_cycle
-    await bench.wait_for(lambda: txn.done or bench.cycle > start + limit, limit + 10, f"{txn}")
-    return txn.done_cycle - start if txn.done else None
-
-
-def report(bench, name, figures):
-    summary = " ".join(f"{name}_{key}={value}" for key, value in figures.items())
-    print(summary)
-    bench.log.info(summary)
-
 
 class MemoryReads:
     """Cycle of every ReadNoSnp the SN-F models receive, per line."""
@@ -154,6 +130,34 @@ class SetPlru:
                 return way, False
         macro = self._choose(self.macro_bits)
         return 4 * macro + self._choose(self.row_bits[macro]), True
+
+
+# -----------------------------------------------------------------------------
+# Lines, latency and figures
+# -----------------------------------------------------------------------------
+
+def lines_on(port, base):
+    """Endless lines of one SN-F port from base upwards."""
+    line = base
+    while True:
+        if sn_port(line) == port:
+            yield line
+        line += 1
+
+
+async def timed(bench, port, txn, limit):
+    """Cycles from the first REQ flit of txn at its port to its completion, or None past limit."""
+    bench.rn[port].submit(txn)
+    await bench.wait_for(lambda: txn.port_cycle is not None, 200, f"the REQ flit of {txn}")
+    start = txn.port_cycle
+    await bench.wait_for(lambda: txn.done or bench.cycle > start + limit, limit + 10, f"{txn}")
+    return txn.done_cycle - start if txn.done else None
+
+
+def report(bench, name, figures):
+    summary = " ".join(f"{name}_{key}={value}" for key, value in figures.items())
+    print(summary)
+    bench.log.info(summary)
 
 
 # -----------------------------------------------------------------------------
