@@ -2,10 +2,9 @@
 # directed.py  Set placement, memory reads and setup for directed tests
 # =============================================================================
 
-from collections import deque
-
 from .env import KhTest
-from .flits import RN_DAT_CREDITS_MIN, CState, ReqFlit, Req, sn_port
+from .flits import RN_DAT_CREDITS_MIN, CState, ReqFlit, Req
+from .isolation import CopyBackStream
 from .link import Backpressure
 from .nodes import Txn
 
@@ -22,11 +21,6 @@ FAR_LINE = FAR_BASE >> 6
 
 def far_region(bench):
     bench.set_amo_regions([(FAR_BASE, FAR_MASK, True)])
-
-
-def atomic_load(line, qos=0):
-    """AtomicLoad ADD of a little-endian doubleword, far or near by its line's region."""
-    return Txn(Req.ATOMIC_LOAD, line << 6, size=3, qos=qos, fields={"amo_op": 0, "endian": 0})
 
 
 # -----------------------------------------------------------------------------
@@ -133,17 +127,8 @@ class SetPlru:
 
 
 # -----------------------------------------------------------------------------
-# Lines, latency and figures
+# Probe latency
 # -----------------------------------------------------------------------------
-
-def lines_on(port, base):
-    """Endless lines of one SN-F port from base upwards."""
-    line = base
-    while True:
-        if sn_port(line) == port:
-            yield line
-        line += 1
-
 
 async def timed(bench, port, txn, limit):
     """Cycles from the first REQ flit of txn at its port to its completion, or None past limit."""
@@ -152,12 +137,6 @@ async def timed(bench, port, txn, limit):
     start = txn.port_cycle
     await bench.wait_for(lambda: txn.done or bench.cycle > start + limit, limit + 10, f"{txn}")
     return txn.done_cycle - start if txn.done else None
-
-
-def report(bench, name, figures):
-    summary = " ".join(f"{name}_{key}={value}" for key, value in figures.items())
-    print(summary)
-    bench.log.info(summary)
 
 
 # -----------------------------------------------------------------------------
@@ -246,7 +225,7 @@ class WithholdingTest(PreparedTest):
 
 
 # -----------------------------------------------------------------------------
-# Dirty lines and CopyBack streams
+# Dirty lines and CopyBack streams of every RN-F
 # -----------------------------------------------------------------------------
 
 async def make_dirty(bench, lines_by_port, depth=6):
@@ -266,26 +245,6 @@ async def make_dirty(bench, lines_by_port, depth=6):
     for port, lines in lines_by_port.items():
         clean = [line for line in lines if bench.rnf[port].state_of(line) != CState.UD]
         assert not clean, f"RN-F {port} holds {len(clean)} stream lines outside UD, first {clean[0]:#x}"
-
-
-class CopyBackStream:
-    """WriteBackFull of one RN-F's lines, depth outstanding, until they run out or the stream stops."""
-
-    def __init__(self, lines, depth):
-        self.lines = deque(lines)
-        self.depth = depth
-        self.stopped = False
-        self.sent = []
-
-    @property
-    def remaining(self):
-        return 0 if self.stopped else len(self.lines)
-
-    def __call__(self, node, cycle):
-        if self.stopped or not self.lines:
-            return
-        if sum(1 for txn in node.outstanding.values() if txn.op == Req.WRITE_BACK_FULL) < self.depth:
-            self.sent.append(node.submit(Txn(Req.WRITE_BACK_FULL, self.lines.popleft() << 6)))
 
 
 def start_streams(bench, lines_by_port, depth):

@@ -4,10 +4,10 @@
 
 import pyuvm
 
-from khtb.directed import atomic_load, make_dirty, report, start_streams
+from khtb.directed import make_dirty, start_streams
 from khtb.env import KhTest
 from khtb.flits import NUM_RNF, CState, Dat, DatFlit, Req, Rsp, RspFlit
-from khtb.nodes import Txn
+from khtb.isolation import HeldWriteData, atomic, report
 from khtb.regtest import attach_registers
 
 # -----------------------------------------------------------------------------
@@ -47,10 +47,6 @@ COPYBACK_HOLD  = 2 * SN_WRITE_DELAY + BUFFER_DRAIN + COPYBACK_LINKS
 # The atomic counts as finished long before the stream ends while a quarter
 # of the stream's CopyBacks are still to complete
 LATE_SHARE     = 4
-
-
-def atomic_store(line):
-    return Txn(Req.ATOMIC_STORE, line << 6, size=3, qos=0, fields={"amo_op": 0, "endian": 0})
 
 
 # -----------------------------------------------------------------------------
@@ -139,7 +135,7 @@ async def unloaded_atomic(bench, responses):
     dbid = data = 0
     for index in range(UNLOADED_SAMPLES):
         await bench.settle(quiet=64)
-        txn = atomic_load(ATOMIC_BASE + index)
+        txn = atomic(Req.ATOMIC_LOAD, ATOMIC_BASE + index)
         times = responses.watch(ATOMIC_PORT, txn)
         await bench.run_txn(bench.rn[ATOMIC_PORT], txn, 2000)
         assert times["dbid"] is not None and times["data"] is not None, \
@@ -163,7 +159,7 @@ async def prepare_stream(bench, count, holds):
 
 
 def send_atomic(bench, responses, line):
-    txn = atomic_load(line)
+    txn = atomic(Req.ATOMIC_LOAD, line)
     times = responses.watch(ATOMIC_PORT, txn)
     bench.rn[ATOMIC_PORT].submit(txn)
     return txn, times
@@ -270,28 +266,6 @@ class EndlessCopyBackStream(KhTest):
         check_latency(txn, times, accepted(txn), bound_dbid, bound_data, "after its accepted send")
 
 
-class HeldTxnData:
-    """Keeps back the write data of a requester's requests until released."""
-
-    def __init__(self, node):
-        self.node = node
-        self.held = []
-        self.send = node.send_write_data
-        node.send_write_data = self.hold
-
-    def hold(self, txn, cycle, *args, **options):
-        self.held.append((txn, args, options))
-
-    def release(self, cycle):
-        del self.node.send_write_data
-        for txn, args, options in self.held:
-            self.send(txn, cycle, *args, **options)
-            # A request whose completion came before its data finishes once the data is sent
-            if txn.comp and not txn.done:
-                self.node.finish(txn, cycle)
-        self.held = []
-
-
 @pyuvm.test()
 class CopyBacksProgressBesideWaiter(KhTest):
     """RN-I 10 holds the TxnData of nine near AtomicStores, whose 27 line
@@ -316,8 +290,8 @@ class CopyBacksProgressBesideWaiter(KhTest):
         # AtomicStores that keep their buffers
         await bench.settle(quiet=64)
         blocker = bench.rn[BLOCKER_PORT]
-        held = HeldTxnData(blocker)
-        blockers = [blocker.submit(atomic_store(BLOCKER_BASE + index)) for index in range(BLOCKERS)]
+        held = HeldWriteData(blocker)
+        blockers = [blocker.submit(atomic(Req.ATOMIC_STORE, BLOCKER_BASE + index)) for index in range(BLOCKERS)]
         await bench.wait_for(lambda: all(txn.comp for txn in blockers), 2000,
                              f"the completions of RN-I {BLOCKER_PORT}'s AtomicStores")
         value = await bench.apb.read_ok(bench.regs.offset("OCC_STATUS"))

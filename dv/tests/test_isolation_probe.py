@@ -6,10 +6,11 @@ import cocotb
 import pyuvm
 from cocotb.triggers import FallingEdge
 
-from khtb.directed import (FAR_LINE, MemoryReads, MemoryRequests, WithholdingTest, atomic_load, far_region,
-                           lines_on, make_dirty, report, start_streams, timed)
+from khtb.directed import (FAR_LINE, MemoryReads, MemoryRequests, WithholdingTest, far_region, make_dirty,
+                           start_streams, timed)
 from khtb.env import KhTest
 from khtb.flits import ATOMICS, NUM_RNF, CState, Dat, DatFlit, Req, Rsp, RspFlit, sn_port
+from khtb.isolation import atomic, occupancy, port_lines, report
 from khtb.nodes import Txn
 from khtb.regtest import attach_registers
 
@@ -50,10 +51,6 @@ SPEND_LINE    = 0x360_0000
 # -----------------------------------------------------------------------------
 
 
-def far_swap(line):
-    return Txn(Req.ATOMIC_SWAP, line << 6, size=3, qos=0, fields={"endian": 0})
-
-
 def low_class_size(bench):
     return bench.num_trk - HIGH_RESERVE
 
@@ -75,12 +72,6 @@ class CycleWatchdog:
                 self.bench.errors.error(f"watchdog: test still running {self.limit} cycles after its start "
                                         f"({self.bench.describe_busy()})")
                 return
-
-
-async def occupancy(bench):
-    """Tracker entries and line buffers in use, from OCC_STATUS."""
-    value = await bench.apb.read_ok(bench.regs.offset("OCC_STATUS"))
-    return bench.regs.field(value, "KH_OCC_TRK_USED"), bench.regs.field(value, "KH_OCC_DBUF_USED")
 
 
 def check_bound(failures, name, seen, unloaded):
@@ -244,7 +235,7 @@ class SpreadReads(WithheldProbe):
     sn1_share = 0.5
 
     async def setup(self, bench):
-        self.probe_lines = lines_on(1, PROBE_LINE)
+        self.probe_lines = port_lines(1, PROBE_LINE)
 
     def probes(self):
         return [("RN-F 1 ReadShared of SN-F 1", PROBE_PORT,
@@ -253,7 +244,7 @@ class SpreadReads(WithheldProbe):
     def queue(self, bench):
         count = (low_class_size(bench) - 4) // len(self.withholders)
         base = NS_LINE if self.read_op == Req.READ_NO_SNP else SNOOPABLE_LINE
-        sn0, sn1 = lines_on(0, base), lines_on(1, base)
+        sn0, sn1 = port_lines(0, base), port_lines(1, base)
         flows = {}
         for port in self.withholders:
             lines = spread(sn0, sn1, count, round(count * self.sn1_share))
@@ -299,7 +290,7 @@ class SpreadSpeculativeReadsTwoRequesters(SpreadReads):
         count = (low_class_size(bench) - 4) // len(self.withholders)
         flows = {}
         for port, op, base in ((5, Req.READ_SHARED, SNOOPABLE_LINE), (9, Req.READ_NO_SNP, NS_LINE)):
-            lines = spread(lines_on(0, base), lines_on(1, base), count, count // 2)
+            lines = spread(port_lines(0, base), port_lines(1, base), count, count // 2)
             mine = [Txn(op, line << 6, qos=0, exp_comp_ack=op != Req.READ_NO_SNP) for line in lines]
             flows[port] = self.submit_all(bench, port, mine)
         return flows
@@ -329,8 +320,8 @@ class WithheldSnoopedDirtyData(WithheldProbe):
     reads = 16
 
     async def setup(self, bench):
-        self.probe_lines = lines_on(0, PROBE_LINE + 0x1000)
-        source = lines_on(0, DIRTY_LINE)
+        self.probe_lines = port_lines(0, PROBE_LINE + 0x1000)
+        source = port_lines(0, DIRTY_LINE)
         count = min(self.reads, low_class_size(bench) - 4)
         self.dirty = [next(source) for _ in range(count)]
         for number, line in enumerate(self.dirty):
@@ -383,20 +374,21 @@ class WithheldFarAtomicStreams(WithheldProbe):
 
     async def setup(self, bench):
         far_region(bench)
-        self.probe_lines = lines_on(0, PROBE_LINE + 0x2000)
-        self.far_lines = lines_on(0, FAR_LINE)
+        self.probe_lines = port_lines(0, PROBE_LINE + 0x2000)
+        self.far_lines = port_lines(0, FAR_LINE)
 
     def probes(self):
         return [("RN-F 1 ReadShared of SN-F 0", PROBE_PORT,
                  lambda: Txn(Req.READ_SHARED, next(self.probe_lines) << 6, qos=0)),
-                ("RN-F 2 far AtomicSwap of SN-F 0", SWAP_PORT, lambda: far_swap(next(self.far_lines)))]
+                ("RN-F 2 far AtomicSwap of SN-F 0", SWAP_PORT, lambda: atomic(Req.ATOMIC_SWAP, next(self.far_lines)))]
 
     async def before_queue(self, bench):
-        await self.withholding.spend_granted(lines_on(0, SPEND_LINE))
+        await self.withholding.spend_granted(port_lines(0, SPEND_LINE))
 
     def queue(self, bench):
         count = min(8, (low_class_size(bench) - 2) // len(self.withholders))
-        return {port: self.submit_all(bench, port, [atomic_load(next(self.far_lines)) for _ in range(count)])
+        return {port: self.submit_all(bench, port,
+                                      [atomic(Req.ATOMIC_LOAD, next(self.far_lines)) for _ in range(count)])
                 for port in self.withholders}
 
     def withheld_at_memory(self, flows, since):
@@ -504,7 +496,7 @@ class WaiterBesideCopyBacks(KhTest):
         unloaded_dbid = unloaded_data = 0
         for index in range(UNLOADED_SAMPLES):
             await bench.settle(quiet=64)
-            txn = atomic_load(WAITER_LINE + index, WAITER_QOS)
+            txn = atomic(Req.ATOMIC_LOAD, WAITER_LINE + index, WAITER_QOS)
             events.watch(WAITER_PORT, txn)
             await bench.run_txn(bench.rn[WAITER_PORT], txn, 2000)
             assert txn.uid in events.dbid and txn.uid in events.data, \
@@ -530,7 +522,7 @@ class WaiterBesideCopyBacks(KhTest):
             f"OCC_STATUS shows {buffers} line buffers in use before the AtomicLoad, so it would not wait"
 
         # The waiter
-        txn = atomic_load(WAITER_LINE + 0x100, WAITER_QOS)
+        txn = atomic(Req.ATOMIC_LOAD, WAITER_LINE + 0x100, WAITER_QOS)
         events.watch(WAITER_PORT, txn)
         bench.rn[WAITER_PORT].submit(txn)
         await bench.wait_for(lambda: txn.port_cycle is not None, 200, "the REQ flit of the AtomicLoad")

@@ -4,9 +4,9 @@
 
 import pyuvm
 
-from khtb.directed import (FAR_LINE, MemoryReads, MemoryRequests, WithholdingTest, atomic_load, far_region,
-                           lines_on, timed)
+from khtb.directed import FAR_LINE, MemoryReads, MemoryRequests, WithholdingTest, far_region, timed
 from khtb.flits import ATOMICS, Req
+from khtb.isolation import atomic, port_lines
 from khtb.nodes import Txn
 from khtb.regtest import attach_registers
 
@@ -63,8 +63,8 @@ class WithheldSlots(WithholdingTest):
             far_region(bench)
         self.memory_reads = MemoryReads(bench)
         self.memory_requests = MemoryRequests(bench)
-        self.probe_lines = lines_on(MEMORY_PORT, PROBE_LINE)
-        self.far_lines = lines_on(MEMORY_PORT, FAR_LINE)
+        self.probe_lines = port_lines(MEMORY_PORT, PROBE_LINE)
+        self.far_lines = port_lines(MEMORY_PORT, FAR_LINE)
         self.failures = []
 
         # Unloaded latency, as section 12.3 measures it
@@ -76,7 +76,7 @@ class WithheldSlots(WithholdingTest):
             unloaded["read"] = max(unloaded["read"], seen)
             if self.far_atomics:
                 await bench.settle(quiet=64)
-                seen = await timed(bench, ATOMIC_PORT, atomic_load(next(self.far_lines)), 2000)
+                seen = await timed(bench, ATOMIC_PORT, atomic(Req.ATOMIC_LOAD, next(self.far_lines)), 2000)
                 assert seen is not None, "unloaded far AtomicLoad of RN-F 2 did not finish"
                 unloaded["far_atomic"] = max(unloaded["far_atomic"], seen)
 
@@ -85,7 +85,7 @@ class WithheldSlots(WithholdingTest):
         bench.watchdog = WITHHOLD_WATCHDOG
         await self.withholding.stop()
         if self.spend_first:
-            await self.withholding.spend_granted(lines_on(MEMORY_PORT, NS_LINE + 0x10_0000))
+            await self.withholding.spend_granted(port_lines(MEMORY_PORT, NS_LINE + 0x10_0000))
         withheld_from = bench.cycle
         beats_before = self.withholding.received()
         done_before = {port: bench.rn[port].completed for port in self.withholders}
@@ -107,7 +107,8 @@ class WithheldSlots(WithholdingTest):
         self.check_bound("RN-F 1 ReadShared", loaded["read"], unloaded["read"])
         if self.far_atomics:
             limit = ISOLATION_FACTOR * unloaded["far_atomic"]
-            loaded["far_atomic"] = await timed(bench, ATOMIC_PORT, atomic_load(next(self.far_lines)), 4 * limit)
+            probe = atomic(Req.ATOMIC_LOAD, next(self.far_lines))
+            loaded["far_atomic"] = await timed(bench, ATOMIC_PORT, probe, 4 * limit)
             self.check_bound("RN-F 2 far AtomicLoad", loaded["far_atomic"], unloaded["far_atomic"])
         still = sum(1 for txn in everything if not txn.done)
         withheld_atomics = self.memory_requests.count(ATOMICS, self.withheld_far_lines(flows),
@@ -173,13 +174,13 @@ class WithheldSlots(WithholdingTest):
 
     def queue(self, bench):
         flows = {}
-        ns_lines = lines_on(MEMORY_PORT, NS_LINE)
-        snoopable_lines = lines_on(MEMORY_PORT, SNOOPABLE_LINE)
+        ns_lines = port_lines(MEMORY_PORT, NS_LINE)
+        snoopable_lines = port_lines(MEMORY_PORT, SNOOPABLE_LINE)
         for port in self.withholders:
             source = ns_lines if self.read_op == Req.READ_NO_SNP else snoopable_lines
             reads = [Txn(self.read_op, next(source) << 6, qos=0, exp_comp_ack=self.read_op != Req.READ_NO_SNP)
                      for _ in range(self.reads)]
-            atomics = [atomic_load(next(self.far_lines)) for _ in range(self.far_atomics)]
+            atomics = [atomic(Req.ATOMIC_LOAD, next(self.far_lines)) for _ in range(self.far_atomics)]
             mine = []
             for number in range(max(len(reads), len(atomics))):
                 if number < len(atomics):
