@@ -3,7 +3,8 @@
 # =============================================================================
 
 from .env import KhTest
-from .flits import RN_DAT_CREDITS_MIN, ReqFlit, Req
+from .flits import RN_DAT_CREDITS_MIN, CState, ReqFlit, Req
+from .isolation import CopyBackStream
 from .link import Backpressure
 from .nodes import Txn
 
@@ -21,6 +22,10 @@ FAR_LINE = FAR_BASE >> 6
 def far_region(bench):
     bench.set_amo_regions([(FAR_BASE, FAR_MASK, True)])
 
+
+# -----------------------------------------------------------------------------
+# Memory logs, set placement and setup
+# -----------------------------------------------------------------------------
 
 class MemoryReads:
     """Cycle of every ReadNoSnp the SN-F models receive, per line."""
@@ -122,6 +127,19 @@ class SetPlru:
 
 
 # -----------------------------------------------------------------------------
+# Probe latency
+# -----------------------------------------------------------------------------
+
+async def timed(bench, port, txn, limit):
+    """Cycles from the first REQ flit of txn at its port to its completion, or None past limit."""
+    bench.rn[port].submit(txn)
+    await bench.wait_for(lambda: txn.port_cycle is not None, 200, f"the REQ flit of {txn}")
+    start = txn.port_cycle
+    await bench.wait_for(lambda: txn.done or bench.cycle > start + limit, limit + 10, f"{txn}")
+    return txn.done_cycle - start if txn.done else None
+
+
+# -----------------------------------------------------------------------------
 # DAT credits of a requester that withholds them
 # -----------------------------------------------------------------------------
 
@@ -183,6 +201,14 @@ class WithheldDatCredits:
         for channel in channels:
             channel.hold = True
 
+    async def spend_granted(self, lines):
+        """One ReadNoSnp of the next of lines per port takes the credits it granted, so none is left."""
+        for port in self.ports:
+            txn = self.bench.rn[port].submit(Txn(Req.READ_NO_SNP, next(lines) << 6, qos=0, exp_comp_ack=0))
+            await self.bench.wait_for(lambda: txn.done, 500, f"RN {port} to spend its granted DAT credits")
+        left = [channel.granted for channel in self.channels]
+        assert not any(left), f"DAT credits {left} still granted after one read each"
+
     def release(self):
         for channel in self.channels:
             channel.hold = False
@@ -196,3 +222,37 @@ class WithholdingTest(PreparedTest):
 
     def prepare(self, bench):
         self.withholding = WithheldDatCredits(bench, self.withholders)
+
+
+# -----------------------------------------------------------------------------
+# Dirty lines and CopyBack streams of every RN-F
+# -----------------------------------------------------------------------------
+
+async def make_dirty(bench, lines_by_port, depth=6):
+    """ReadUnique and a store to every line, so each RN-F holds its lines in UD."""
+    reads = []
+    for port, lines in lines_by_port.items():
+        rnf = bench.rnf[port]
+        rnf.max_outstanding = depth
+
+        def store(txn, cycle, rnf=rnf):
+            rnf.store(txn.line, cycle)
+
+        for line in lines:
+            reads.append(rnf.submit(Txn(Req.READ_UNIQUE, line << 6, then=store)))
+    await bench.wait_for(lambda: all(txn.done for txn in reads), 40 * len(reads),
+                         "the ReadUniques of the stream lines")
+    for port, lines in lines_by_port.items():
+        clean = [line for line in lines if bench.rnf[port].state_of(line) != CState.UD]
+        assert not clean, f"RN-F {port} holds {len(clean)} stream lines outside UD, first {clean[0]:#x}"
+
+
+def start_streams(bench, lines_by_port, depth):
+    """One CopyBackStream per RN-F, as its workload."""
+    streams = []
+    for port, lines in lines_by_port.items():
+        stream = CopyBackStream(lines, depth)
+        bench.rnf[port].max_outstanding = depth
+        bench.rnf[port].workload = stream
+        streams.append(stream)
+    return streams

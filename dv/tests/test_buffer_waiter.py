@@ -2,13 +2,12 @@
 # test_buffer_waiter.py  CopyBack streams beside the first line-buffer waiter
 # =============================================================================
 
-from collections import deque
-
 import pyuvm
 
+from khtb.directed import make_dirty, start_streams
 from khtb.env import KhTest
 from khtb.flits import NUM_RNF, CState, Dat, DatFlit, Req, Rsp, RspFlit
-from khtb.nodes import Txn
+from khtb.isolation import HeldWriteData, atomic, report
 from khtb.regtest import attach_registers
 
 # -----------------------------------------------------------------------------
@@ -21,7 +20,6 @@ BLOCKER_BASE     = 0x8_1000
 STREAM_LINES     = 150
 ENDLESS_LINES    = 300
 STREAM_DEPTH     = 6
-PREPARE_DEPTH    = 6
 ATOMIC_PORT      = 9
 BLOCKER_PORT     = 10
 BLOCKERS         = 9
@@ -49,14 +47,6 @@ COPYBACK_HOLD  = 2 * SN_WRITE_DELAY + BUFFER_DRAIN + COPYBACK_LINKS
 # The atomic counts as finished long before the stream ends while a quarter
 # of the stream's CopyBacks are still to complete
 LATE_SHARE     = 4
-
-
-def atomic_load(line):
-    return Txn(Req.ATOMIC_LOAD, line << 6, size=3, qos=0, fields={"amo_op": 0, "endian": 0})
-
-
-def atomic_store(line):
-    return Txn(Req.ATOMIC_STORE, line << 6, size=3, qos=0, fields={"amo_op": 0, "endian": 0})
 
 
 # -----------------------------------------------------------------------------
@@ -113,55 +103,6 @@ def stream_lines(count):
     return {port: [STREAM_BASE + port * count + index for index in range(count)] for port in range(NUM_RNF)}
 
 
-async def make_dirty(bench, lines_by_port):
-    """ReadUnique and a store to every line, so each RN-F holds its lines in UD."""
-    reads = []
-    for port, lines in lines_by_port.items():
-        rnf = bench.rnf[port]
-        rnf.max_outstanding = PREPARE_DEPTH
-
-        def store(txn, cycle, rnf=rnf):
-            rnf.store(txn.line, cycle)
-
-        for line in lines:
-            reads.append(rnf.submit(Txn(Req.READ_UNIQUE, line << 6, then=store)))
-    total = sum(len(lines) for lines in lines_by_port.values())
-    await bench.wait_for(lambda: all(txn.done for txn in reads), 40 * total, "the ReadUniques of the stream lines")
-    for port, lines in lines_by_port.items():
-        clean = [line for line in lines if bench.rnf[port].state_of(line) != CState.UD]
-        assert not clean, f"RN-F {port} holds {len(clean)} stream lines outside UD, first {clean[0]:#x}"
-
-
-class CopyBackStream:
-    """WriteBackFull of one RN-F's lines, depth outstanding, until they run out or the stream stops."""
-
-    def __init__(self, lines, depth):
-        self.lines = deque(lines)
-        self.depth = depth
-        self.stopped = False
-        self.sent = []
-
-    @property
-    def remaining(self):
-        return 0 if self.stopped else len(self.lines)
-
-    def __call__(self, node, cycle):
-        if self.stopped or not self.lines:
-            return
-        if sum(1 for txn in node.outstanding.values() if txn.op == Req.WRITE_BACK_FULL) < self.depth:
-            self.sent.append(node.submit(Txn(Req.WRITE_BACK_FULL, self.lines.popleft() << 6)))
-
-
-def start_streams(bench, lines_by_port):
-    streams = []
-    for port, lines in lines_by_port.items():
-        stream = CopyBackStream(lines, STREAM_DEPTH)
-        bench.rnf[port].max_outstanding = STREAM_DEPTH
-        bench.rnf[port].workload = stream
-        streams.append(stream)
-    return streams
-
-
 def copybacks(streams):
     return [txn for stream in streams for txn in stream.sent]
 
@@ -194,7 +135,7 @@ async def unloaded_atomic(bench, responses):
     dbid = data = 0
     for index in range(UNLOADED_SAMPLES):
         await bench.settle(quiet=64)
-        txn = atomic_load(ATOMIC_BASE + index)
+        txn = atomic(Req.ATOMIC_LOAD, ATOMIC_BASE + index)
         times = responses.watch(ATOMIC_PORT, txn)
         await bench.run_txn(bench.rn[ATOMIC_PORT], txn, 2000)
         assert times["dbid"] is not None and times["data"] is not None, \
@@ -218,16 +159,10 @@ async def prepare_stream(bench, count, holds):
 
 
 def send_atomic(bench, responses, line):
-    txn = atomic_load(line)
+    txn = atomic(Req.ATOMIC_LOAD, line)
     times = responses.watch(ATOMIC_PORT, txn)
     bench.rn[ATOMIC_PORT].submit(txn)
     return txn, times
-
-
-def report(bench, name, figures):
-    summary = " ".join(f"{name}_{key}={value}" for key, value in figures.items())
-    print(summary)
-    bench.log.info(summary)
 
 
 def check_latency(txn, times, since, bound_dbid, bound_data, what):
@@ -267,7 +202,7 @@ class CopyBackStreamAtomic(KhTest):
 
         await bench.settle(quiet=64)
         start = bench.cycle
-        streams = start_streams(bench, lines)
+        streams = start_streams(bench, lines, STREAM_DEPTH)
         await bench.cycles(ATOMIC_AT)
         txn, times = send_atomic(bench, responses, ATOMIC_BASE + 0x100)
         await bench.wait_for(lambda: txn.done and not any(stream.remaining for stream in streams)
@@ -303,7 +238,7 @@ class EndlessCopyBackStream(KhTest):
             await prepare_stream(bench, ENDLESS_LINES, 2)
 
         await bench.settle(quiet=64)
-        streams = start_streams(bench, lines)
+        streams = start_streams(bench, lines, STREAM_DEPTH)
         await bench.cycles(ATOMIC_AT)
         txn, times = send_atomic(bench, responses, ATOMIC_BASE + 0x100)
         sent_at = bench.cycle
@@ -331,28 +266,6 @@ class EndlessCopyBackStream(KhTest):
         check_latency(txn, times, accepted(txn), bound_dbid, bound_data, "after its accepted send")
 
 
-class HeldTxnData:
-    """Keeps back the write data of a requester's requests until released."""
-
-    def __init__(self, node):
-        self.node = node
-        self.held = []
-        self.send = node.send_write_data
-        node.send_write_data = self.hold
-
-    def hold(self, txn, cycle, *args, **options):
-        self.held.append((txn, args, options))
-
-    def release(self, cycle):
-        del self.node.send_write_data
-        for txn, args, options in self.held:
-            self.send(txn, cycle, *args, **options)
-            # A request whose completion came before its data finishes once the data is sent
-            if txn.comp and not txn.done:
-                self.node.finish(txn, cycle)
-        self.held = []
-
-
 @pyuvm.test()
 class CopyBacksProgressBesideWaiter(KhTest):
     """RN-I 10 holds the TxnData of nine near AtomicStores, whose 27 line
@@ -377,8 +290,8 @@ class CopyBacksProgressBesideWaiter(KhTest):
         # AtomicStores that keep their buffers
         await bench.settle(quiet=64)
         blocker = bench.rn[BLOCKER_PORT]
-        held = HeldTxnData(blocker)
-        blockers = [blocker.submit(atomic_store(BLOCKER_BASE + index)) for index in range(BLOCKERS)]
+        held = HeldWriteData(blocker)
+        blockers = [blocker.submit(atomic(Req.ATOMIC_STORE, BLOCKER_BASE + index)) for index in range(BLOCKERS)]
         await bench.wait_for(lambda: all(txn.comp for txn in blockers), 2000,
                              f"the completions of RN-I {BLOCKER_PORT}'s AtomicStores")
         value = await bench.apb.read_ok(bench.regs.offset("OCC_STATUS"))
@@ -387,7 +300,7 @@ class CopyBacksProgressBesideWaiter(KhTest):
         assert used == expected, f"{BLOCKERS} AtomicStores waiting for TxnData hold {used} line buffers, expected {expected}"
 
         # The waiter beside the stream
-        streams = start_streams(bench, lines)
+        streams = start_streams(bench, lines, STREAM_DEPTH)
         await bench.cycles(ATOMIC_AT)
         txn, times = send_atomic(bench, responses, ATOMIC_BASE + 0x100)
         await bench.cycles(WAIT_CYCLES)
