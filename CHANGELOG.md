@@ -32,6 +32,12 @@ proved.
 - `test_isolation_probe`: withheld reads spread over both SN-F ports,
   withheld snooped dirty data, two withholders' far atomic streams, and a
   waiting atomic beside CopyBacks on both ports.
+- `test_reduced_isolation`: the isolation rules on the reduced build, with
+  withheld memory reads, far atomics and line-buffer data beside another
+  requester's read or atomic, and the first waiter beside CopyBacks.
+- `test_far_atomic_stream`: streams of far AtomicLoads from one and from two
+  requesters. The single-requester cases miss their bound by 2 cycles per
+  atomic and are listed in `dv/known_failures.txt`.
 - Mutant rows M138 to M143, M145 and M150 to M156, and gating rows G69 and G70
   (`dv/mutants`).
 
@@ -60,6 +66,11 @@ proved.
   mask uses in place of a copy of its own, and loads that grant only with a
   request. `kh_pkg` tests for an atomic that returns data in one function
   (`kh_amo_returns_data`, `kh_mem_wr_amo_data`).
+- A formal proof may name a time limit longer than the 420 s of the others,
+  and the proofs with the longest limits start first. The line-buffer credit
+  proof has 1,800 s and the two longest CAM proofs 900 s.
+- The isolation, buffer-waiter, atomic and error tests share their setup
+  through `khtb.directed` and `khtb.isolation`.
 
 ### Fixed
 

@@ -149,7 +149,7 @@ full build.
 
 | Target | Requirement | Measured | Test or target |
 |---|---|---|---|
-| Read bandwidth, all RN-F random ReadShared to uncached lines, SN-F latency 40 | at least 85% of the two ports | 86.6% on seed 1 (87.2% on release 1.4); on the RTL of release 1.1, lowest 86.8% on seeds 1 to 10 (87.2, 87.0, 87.3, 87.0, 87.1, 87.1, 87.3, 86.8, 86.9 and 87.3%); `make bandwidth-seeds` was not run on this release | `test_bandwidth.ReadBandwidth`, `make bandwidth-seeds` |
+| Read bandwidth, all RN-F random ReadShared to uncached lines, SN-F latency 40 | at least 85% of the two ports | lowest 86.4% on seeds 1 to 10 (86.6, 87.0, 87.0, 87.1, 87.0, 86.9, 87.0, 86.9, 86.4 and 87.0%); 87.2% on seed 1 on release 1.4 | `test_bandwidth.ReadBandwidth`, `make bandwidth-seeds` |
 | SF miss to ReadNoSnp at the SN-F port, unloaded | within 6 cycles | 4 cycles | `test_latency.LatencySfMiss` |
 | Single-owner hit to its forwarding snoop at the RN-F port, unloaded | within 8 cycles | 8 cycles | `test_latency.LatencySingleOwnerHit` |
 | SF macro enables per request, mixed trace at quarter load, 16 ways | at most 4.5 | 3.08 | `test_sf_activity.SfActivity16Ways` |
@@ -260,9 +260,7 @@ not passed, and named below the table with the result of its run alone.
 | Release 1.2 | Verilator | 1 to 10 | 30 | 30 |
 | Release 1.3 | the simulator | 2 to 5 | 12 | 12 |
 | Release 1.4 | the simulator | 2 to 6 | 15 | 15 |
-
-The RTL of release 1.5 was not swept. Its random modules ran on seed 1 in
-`make test` only.
+| Release 1.5 | the simulator | 2 to 6 | 15 | 15 |
 
 On release 1.1, `test_random` on seed 1 under the simulator and
 `test_random` and `test_random_seeds` on seed 35 under Verilator reached
@@ -356,8 +354,8 @@ Every feature of the requirements is built. The changes by release are in
 ## Known issues
 
 Each line gives the issue and its reason or the figure measured. Failing
-tests would be listed in `dv/known_failures.txt`, so that CI reports them
-without failing. None is listed.
+tests are listed in `dv/known_failures.txt`, so that CI reports them
+without failing. Two are listed, both in `test_far_atomic_stream`.
 
 - A withholding requester's flows keep their tracker entries while they
   wait for its DAT credits, so its requests can fill the low class, and
@@ -378,8 +376,19 @@ without failing. None is listed.
   slot of one far atomic that returns data.
 - The far atomics of one requester that return data take their line
   buffers one at a time, each after the flow before it has sent its
-  CompData, so their snoops and TxnData no longer overlap. No test measures
-  the throughput of such a stream.
+  CompData, so their snoops and TxnData no longer overlap. A stream of 32
+  far AtomicLoads from one requester takes 36 cycles per atomic against an
+  unloaded latency of 34, because the next one's DBIDResp comes 6 cycles
+  after the last CompData beat of the one before
+  (`test_far_atomic_stream.StreamRnf` and `StreamRni`, listed as failing
+  their bound of one unloaded latency per atomic). Two requesters' streams
+  overlap and each keeps 36 cycles per atomic (`StreamRnfAndRni`).
+- The tracker's atomic write mask (`amo_pick_r`) and kh_mem's atomic busy
+  flag stay as a backstop behind the buffer rule, which keeps them from
+  ever holding a write back (microarchitecture section 5.1), so no test
+  reaches their effect. The far-atomic terms of the direct path's clock
+  enable are covered by other terms in the whole design, so its hold
+  assertion for them fails only in the unit's formal harness.
 - While a flow waits for line buffers, CopyBacks and back-invalidation
   writes reach four buffers only by grants in consecutive cycles, and
   otherwise keep to three, because the room flag reads the grants of the
@@ -396,8 +405,13 @@ without failing. None is listed.
   Synthesis moves paths that a change did not touch by
   100 to 300 ps from one build to the next (microarchitecture section
   13.2), and the same allocation path missed by 138.5 ps in the full build
-  of earlier RTL of this release. Every laid-out block meets the clock at
-  both corners.
+  of earlier RTL of this release. A third attempt took the tracker's
+  far-atomic block flag and the SF bank's occupancy flag a cycle ahead.
+  The reduced build then met the clock with 72.4 ps to spare, but the full
+  build missed it by 76.0 ps at 109 endpoints on paths the change did not
+  touch (SF result into the tracker's CAM, tracker state into the error
+  log), so that change is not in this release. Every laid-out block meets
+  the clock at both corners.
 - The clock-gate enable margin of 180 ps was measured on one block (the
   atomic unit). It stays in force after clock tree synthesis, where the
   real lead is also timed, so the layout's enables are pessimistic by about
@@ -440,7 +454,7 @@ without failing. None is listed.
   60 under Verilator on the RTL of release 1.1, on 10 seeds each on the RTL
   of release 1.2, on seeds 2 to 5 under the simulator on that of release
   1.3, and on seeds 2 to 6 under the simulator beside the fixed seed of
-  `make test` and `make coverage` on the RTL of this release
+  `make test` and `make coverage` on the RTL of releases 1.4 and 1.5
   (section Measured results), not the 200 seeds that were planned, for
   machine time.
 - An AtomicStore's speculative read is dropped and read again when the
