@@ -10,6 +10,7 @@ from khtb.amo import legal_offsets, new_line
 from khtb.directed import FAR_LINE, MemoryRequests, far_region
 from khtb.env import KhTest
 from khtb.flits import ATOMICS, Dat, DatFlit, Err, Req, ReqFlit, Rsp, RspFlit, sn_port
+from khtb.isolation import port_lines, report
 from khtb.nodes import Txn
 
 # -----------------------------------------------------------------------------
@@ -37,15 +38,6 @@ UNLOADED_LIMIT = 2000
 # -----------------------------------------------------------------------------
 
 
-def lines_on(port, base):
-    """Endless lines of one SN-F port from base upwards."""
-    line = base
-    while True:
-        if sn_port(line) == port:
-            yield line
-        line += 1
-
-
 def far_load(rng, line):
     offset = rng.choice(legal_offsets(Req.ATOMIC_LOAD, 3))
     return Txn(Req.ATOMIC_LOAD, (line << 6) | offset, size=3, qos=0,
@@ -54,12 +46,6 @@ def far_load(rng, line):
 
 def requester_name(port):
     return f"RN-F {port}" if port < 8 else f"RN-I {port}"
-
-
-def report(bench, name, figures):
-    summary = " ".join(f"{name}_{key}={value}" for key, value in figures.items())
-    print(summary)
-    bench.log.info(summary)
 
 
 class AtomicEvents:
@@ -163,7 +149,7 @@ class FarLoadStream(KhTest):
         unloaded = {}
         unloaded_dbid = {}
         for port in self.ports:
-            sources = [lines_on(sn, UNLOADED_LINE + port * STREAM_SPACING) for sn in (0, 1)]
+            sources = [port_lines(sn, UNLOADED_LINE + port * STREAM_SPACING) for sn in (0, 1)]
             worst = worst_dbid = 0
             for _ in range(UNLOADED_RUNS):
                 for source in sources:
