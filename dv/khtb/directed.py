@@ -130,7 +130,7 @@ class SetPlru:
 # Probe latency
 # -----------------------------------------------------------------------------
 
-async def timed(bench, port, txn, limit):
+async def latency_from_first_flit(bench, port, txn, limit):
     """Cycles from the first REQ flit of txn at its port to its completion, or None past limit."""
     bench.rn[port].submit(txn)
     await bench.wait_for(lambda: txn.port_cycle is not None, 200, f"the REQ flit of {txn}")

@@ -35,7 +35,7 @@ def atomic(op, line, qos=0):
 # Timing and occupancy
 # -----------------------------------------------------------------------------
 
-async def timed(bench, port, txn, limit):
+async def latency_from_acceptance(bench, port, txn, limit):
     """Cycles from the accepted REQ flit of txn at its port to its completion, or None past limit."""
     bench.rn[port].submit(txn)
     await bench.wait_for(lambda: txn.port_cycle is not None and not txn.waiting_credit, 2000,

@@ -6,8 +6,8 @@ import cocotb
 import pyuvm
 from cocotb.triggers import FallingEdge
 
-from khtb.directed import (FAR_LINE, MemoryReads, MemoryRequests, WithholdingTest, far_region, make_dirty,
-                           start_streams, timed)
+from khtb.directed import (FAR_LINE, MemoryReads, MemoryRequests, WithholdingTest, far_region,
+                           latency_from_first_flit, make_dirty, start_streams)
 from khtb.env import KhTest
 from khtb.flits import ATOMICS, NUM_RNF, CState, Dat, DatFlit, Req, Rsp, RspFlit, sn_port
 from khtb.isolation import atomic, occupancy, port_lines, report
@@ -127,7 +127,7 @@ class WithheldProbe(WithholdingTest):
         for _ in range(UNLOADED_RUNS):
             for name, port, make in self.probes():
                 await bench.settle(quiet=64)
-                seen = await timed(bench, port, make(), 2000)
+                seen = await latency_from_first_flit(bench, port, make(), 2000)
                 assert seen is not None, f"unloaded {name} did not finish"
                 unloaded[name] = max(unloaded.get(name, 0), seen)
 
@@ -156,7 +156,7 @@ class WithheldProbe(WithholdingTest):
         for name, port, make in self.probes():
             limit = ISOLATION_FACTOR * unloaded[name]
             probes[name] = make()
-            loaded[name] = await timed(bench, port, probes[name], 2 * limit)
+            loaded[name] = await latency_from_first_flit(bench, port, probes[name], 2 * limit)
             check_bound(self.failures, name, loaded[name], unloaded[name])
         still = sum(1 for txn in everything if not txn.done)
         at_memory = self.withheld_at_memory(flows, withheld_from)

@@ -4,7 +4,8 @@
 
 import pyuvm
 
-from khtb.directed import FAR_LINE, MemoryReads, MemoryRequests, WithholdingTest, far_region, timed
+from khtb.directed import (FAR_LINE, MemoryReads, MemoryRequests, WithholdingTest, far_region,
+                           latency_from_first_flit)
 from khtb.flits import ATOMICS, Req
 from khtb.isolation import atomic, port_lines
 from khtb.nodes import Txn
@@ -71,12 +72,13 @@ class WithheldSlots(WithholdingTest):
         unloaded = {"read": 0, "far_atomic": 0}
         for _ in range(2):
             await bench.settle(quiet=64)
-            seen = await timed(bench, PROBE_PORT, self.probe_read(), 2000)
+            seen = await latency_from_first_flit(bench, PROBE_PORT, self.probe_read(), 2000)
             assert seen is not None, "unloaded ReadShared of RN-F 1 did not finish"
             unloaded["read"] = max(unloaded["read"], seen)
             if self.far_atomics:
                 await bench.settle(quiet=64)
-                seen = await timed(bench, ATOMIC_PORT, atomic(Req.ATOMIC_LOAD, next(self.far_lines)), 2000)
+                probe = atomic(Req.ATOMIC_LOAD, next(self.far_lines))
+                seen = await latency_from_first_flit(bench, ATOMIC_PORT, probe, 2000)
                 assert seen is not None, "unloaded far AtomicLoad of RN-F 2 did not finish"
                 unloaded["far_atomic"] = max(unloaded["far_atomic"], seen)
 
@@ -103,12 +105,12 @@ class WithheldSlots(WithholdingTest):
         # Probes, one at a time, while the credits are withheld
         loaded = {}
         limit = ISOLATION_FACTOR * unloaded["read"]
-        loaded["read"] = await timed(bench, PROBE_PORT, self.probe_read(), 4 * limit)
+        loaded["read"] = await latency_from_first_flit(bench, PROBE_PORT, self.probe_read(), 4 * limit)
         self.check_bound("RN-F 1 ReadShared", loaded["read"], unloaded["read"])
         if self.far_atomics:
             limit = ISOLATION_FACTOR * unloaded["far_atomic"]
             probe = atomic(Req.ATOMIC_LOAD, next(self.far_lines))
-            loaded["far_atomic"] = await timed(bench, ATOMIC_PORT, probe, 4 * limit)
+            loaded["far_atomic"] = await latency_from_first_flit(bench, ATOMIC_PORT, probe, 4 * limit)
             self.check_bound("RN-F 2 far AtomicLoad", loaded["far_atomic"], unloaded["far_atomic"])
         still = sum(1 for txn in everything if not txn.done)
         withheld_atomics = self.memory_requests.count(ATOMICS, self.withheld_far_lines(flows),

@@ -7,7 +7,7 @@ import pyuvm
 from khtb.directed import FAR_LINE, MemoryReads, MemoryRequests, PreparedTest, WithheldDatCredits, far_region
 from khtb.flits import ATOMICS, NUM_RNF, CState, Req
 from khtb.isolation import (Bound, CopyBackStream, HeldWriteData, ResponseLog, atomic, class_size,
-                            occupancy, port_lines, report, timed)
+                            latency_from_acceptance, occupancy, port_lines, report)
 from khtb.nodes import Txn
 from khtb.regtest import attach_registers
 
@@ -78,7 +78,7 @@ class ReducedIsolation(PreparedTest):
         for _ in range(UNLOADED_RUNS):
             for name, port, make in self.probes():
                 await bench.settle(quiet=64)
-                self.bound.note_unloaded(name, await timed(bench, port, make(), 2000))
+                self.bound.note_unloaded(name, await latency_from_acceptance(bench, port, make(), 2000))
 
         # Withheld flows
         await bench.settle(quiet=64)
@@ -113,7 +113,7 @@ class ReducedIsolation(PreparedTest):
         # Probes beside the withheld flows
         beside = f"{len(self.withholders)} withholding requester(s)"
         for name, port, make in self.probes():
-            seen = await timed(bench, port, make(), 2 * self.bound.limit(name))
+            seen = await latency_from_acceptance(bench, port, make(), 2 * self.bound.limit(name))
             self.bound.check(name, seen, beside)
         still = sum(1 for txn in everything if not txn.done)
         self.at_memory(flows, withheld_from)
