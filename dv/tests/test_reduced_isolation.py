@@ -4,10 +4,11 @@
 
 import pyuvm
 
-from khtb.directed import FAR_LINE, MemoryReads, MemoryRequests, PreparedTest, WithheldDatCredits, far_region
+from khtb.directed import (FAR_LINE, MemoryReads, MemoryRequests, PreparedTest, WithholdingTest, far_region,
+                           start_streams)
 from khtb.flits import ATOMICS, NUM_RNF, CState, Req
-from khtb.isolation import (Bound, CopyBackStream, HeldWriteData, ResponseLog, atomic, class_size,
-                            latency_from_acceptance, occupancy, port_lines, report)
+from khtb.isolation import (Bound, HeldWriteData, ResponseLog, atomic, class_size, latency_from_acceptance,
+                            occupancy, port_lines, report)
 from khtb.nodes import Txn
 from khtb.regtest import attach_registers
 
@@ -43,7 +44,7 @@ DIRTY_LINE     = 0x5_8000
 ATOMIC_LINE    = 0x7_0000
 
 
-class ReducedIsolation(PreparedTest):
+class ReducedIsolation(WithholdingTest):
     """Withholding requesters grant two DAT credits, the least section 4.1
     allows, and return none. Each probe is measured unloaded first, as
     section 12.3 gives, then while the withheld flows wait, each probe the
@@ -57,9 +58,6 @@ class ReducedIsolation(PreparedTest):
     # Most free low-class entries the stimulus is sized to leave, where it matters
     low_room = None
     tag = "reduced"
-
-    def prepare(self, bench):
-        self.withholding = WithheldDatCredits(bench, self.withholders)
 
     async def body(self, bench):
         assert bench.num_trk == REDUCED_TRK, \
@@ -297,12 +295,7 @@ class ReducedWithheldFarAtomics(WithheldReads):
                                     lambda: atomic(Req.ATOMIC_LOAD, next(self.far_lines)))]
 
     async def before_queue(self, bench):
-        spend = port_lines(MEMORY_PORT, NS_LINE + 0x1_0000)
-        for port in self.withholders:
-            txn = bench.rn[port].submit(Txn(Req.READ_NO_SNP, next(spend) << 6, qos=0, exp_comp_ack=0))
-            await bench.wait_for(lambda: txn.done, 500, f"RN {port} to spend its granted DAT credits")
-        left = [channel.granted for channel in self.withholding.channels]
-        assert not any(left), f"DAT credits {left} still granted after one read each"
+        await self.withholding.spend_granted(port_lines(MEMORY_PORT, NS_LINE + 0x1_0000))
 
     def mix(self, reads):
         atomics = [atomic(Req.ATOMIC_LOAD, next(self.far_lines)) for _ in range(self.far_atomics)]
@@ -522,12 +515,7 @@ class ReducedWaiterBesideCopyBacks(PreparedTest):
         bench.rn[LATE_PORT].submit(late)
         await bench.wait_for(lambda: late.port_cycle is not None and not late.waiting_credit, 200,
                              "the REQ flit of the WriteNoSnpFull")
-        streams = []
-        for port, mine in lines.items():
-            stream = CopyBackStream(mine, STREAM_DEPTH)
-            bench.rnf[port].max_outstanding = STREAM_DEPTH
-            bench.rnf[port].workload = stream
-            streams.append(stream)
+        streams = start_streams(bench, lines, STREAM_DEPTH)
 
         # The wait, OCC_STATUS read throughout
         wait_start = waiter.port_cycle
