@@ -4,7 +4,7 @@
 
 import pyuvm
 
-from khtb.directed import PreparedTest, WithheldDatCredits
+from khtb.directed import PreparedTest, WithheldDatCredits, WithholdingTest
 from khtb.env import KhTest
 from khtb.flits import LINK_CREDITS_MAX, NUM_SNF, CState, Req, Snp, sn_port
 from khtb.nodes import Txn
@@ -319,7 +319,7 @@ DIRTY_OWNER = 3
 WITHHELD_FACTOR = 2
 
 
-class WithheldLineBuffers(PreparedTest):
+class WithheldLineBuffers(WithholdingTest):
     """RN-I 8 grants two DAT credits, returns none, and queues near AtomicLoads
     and ReadOnces of dirty lines. At most one of its flows gets data. The rest
     wait for credits before they take line buffers, so no buffer is held for
@@ -331,9 +331,6 @@ class WithheldLineBuffers(PreparedTest):
     atomics = 16
     reads = 8
     reads_first = False
-
-    def prepare(self, bench):
-        self.withholding = WithheldDatCredits(bench, self.withholders)
 
     async def body(self, bench):
         attach_registers(bench)
@@ -584,7 +581,7 @@ class WithholdingElevenRequesters(WithholderIsolation):
 # -----------------------------------------------------------------------------
 
 @pyuvm.test()
-class HeldLineAtomicAndWrites(PreparedTest):
+class HeldLineAtomicAndWrites(WithholdingTest):
     """RN-I 8 grants two DAT credits and returns none. Its AtomicLoad waits on a
     line behind a read whose CompAck is held, and seven WriteUniquePtl of the
     RN-I to the same line queue behind it. None of them holds a line buffer
@@ -592,8 +589,7 @@ class HeldLineAtomicAndWrites(PreparedTest):
     returns its data on the two credits, and the writes, which send no data to
     the RN-I, finish after it."""
 
-    def prepare(self, bench):
-        self.withholding = WithheldDatCredits(bench, (8,))
+    withholders = (8,)
 
     async def body(self, bench):
         attach_registers(bench)
@@ -621,9 +617,8 @@ class HeldLineAtomicAndWrites(PreparedTest):
         self.withholding.release()
 
 
-class HeldRnf(PreparedTest):
-    def prepare(self, bench):
-        self.withholding = WithheldDatCredits(bench, (1,))
+class HeldRnf(WithholdingTest):
+    withholders = (1,)
 
 
 @pyuvm.test()
