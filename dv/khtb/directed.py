@@ -61,6 +61,19 @@ class MemoryRequests:
                    if opcode in opcodes and line in lines and cycle >= since and (until is None or cycle < until))
 
 
+class MemoryWrites:
+    """Cycle of the first memory write of each line at the SN-F models."""
+
+    def __init__(self, bench):
+        self.first = {}
+        self.inner = bench.mem_written
+        bench.mem_written = self
+
+    def __call__(self, sn, line, data, poison, cycle, be):
+        self.first.setdefault(line, cycle)
+        self.inner(sn, line, data, poison, cycle, be)
+
+
 class PreparedTest(KhTest):
     """Calls prepare() on the bench before reset, so a partner can hold credits from the start."""
 

@@ -9,7 +9,7 @@ import cocotb
 import pyuvm
 from cocotb.triggers import FallingEdge
 
-from khtb.directed import FAR_BASE, FAR_LINE, FAR_MASK, same_set
+from khtb.directed import FAR_BASE, FAR_LINE, FAR_MASK, MemoryWrites, same_set
 from khtb.errlog import sn_node
 from khtb.flits import ATOMICS, NUM_RN, NUM_RNF, Err, ErrKind, Req, Rsp, Snp
 from khtb.nodes import Txn
@@ -127,19 +127,6 @@ class FlowCoverage:
                 f"back_invalidations={self.back_invalidations} retries={self.retries} "
                 f"far_atomics={self.far_atomics} exclusive={self.exclusive} ordered={self.ordered} "
                 f"sn_errors={self.sn_errors}")
-
-
-class FirstMemoryWrite:
-    """Cycle of the first memory write of each line."""
-
-    def __init__(self, bench):
-        self.first = {}
-        self.inner = bench.mem_written
-        bench.mem_written = self
-
-    def __call__(self, sn, line, data, poison, cycle, be):
-        self.first.setdefault(line, cycle)
-        self.inner(sn, line, data, poison, cycle, be)
 
 
 # -----------------------------------------------------------------------------
@@ -302,7 +289,7 @@ class EveryFlowAtOnce(AllFlowsBase):
         apb = bench.apb
         coverage = FlowCoverage(bench)
         bench.watchers.append(coverage)
-        writes = FirstMemoryWrite(bench)
+        writes = MemoryWrites(bench)
 
         await write_region(bench, 0, FAR_BASE, FAR_MASK, far=True)
         self.start_traffic(bench, footprint(bench), 100000, 100000)

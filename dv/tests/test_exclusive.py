@@ -7,6 +7,7 @@ import random
 import cocotb
 import pyuvm
 
+from khtb.directed import MemoryWrites
 from khtb.env import KhTest
 from khtb.flits import NUM_RNF, CState, Err, Req
 from khtb.nodes import Txn
@@ -512,19 +513,6 @@ def ordered(op, line, stream, **options):
     fields = dict(options.pop("fields", {}))
     fields.update(order=1, stream_id=stream)
     return Txn(op, line << 6, fields=fields, **options)
-
-
-class MemoryWrites:
-    """Cycle of the first memory write of each line at the SN-F models."""
-
-    def __init__(self, bench):
-        self.first = {}
-        self.inner = bench.mem_written
-        bench.mem_written = self
-
-    def __call__(self, sn, line, data, poison, cycle, be):
-        self.first.setdefault(line, cycle)
-        self.inner(sn, line, data, poison, cycle, be)
 
 
 @pyuvm.test()
