@@ -25,6 +25,15 @@ def port_lines(port, base):
         line += 1
 
 
+def submit_all(bench, port, txns):
+    """Every one of txns at RN port at once, outstanding together."""
+    node = bench.rn[port]
+    node.max_outstanding = max(node.max_outstanding, len(txns))
+    for txn in txns:
+        node.submit(txn)
+    return txns
+
+
 def atomic(op, line, qos=0):
     """An 8-byte atomic at the start of line, little-endian, AMO_ADD where an operation is given."""
     fields = {"endian": 0} if op in (Req.ATOMIC_SWAP, Req.ATOMIC_COMPARE) else {"amo_op": 0, "endian": 0}

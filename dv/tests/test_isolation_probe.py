@@ -10,7 +10,7 @@ from khtb.directed import (FAR_LINE, MemoryReads, MemoryRequests, WithholdingTes
                            latency_from_first_flit, make_dirty, start_streams)
 from khtb.env import KhTest
 from khtb.flits import ATOMICS, NUM_RNF, CState, Dat, DatFlit, Req, Rsp, RspFlit, sn_port
-from khtb.isolation import atomic, occupancy, port_lines, report
+from khtb.isolation import atomic, occupancy, port_lines, report, submit_all
 from khtb.nodes import Txn
 from khtb.regtest import attach_registers
 
@@ -210,13 +210,6 @@ class WithheldProbe(WithholdingTest):
     def check_after(self, bench, flows):
         pass
 
-    def submit_all(self, bench, port, mine):
-        node = bench.rn[port]
-        node.max_outstanding = max(node.max_outstanding, len(mine))
-        for txn in mine:
-            node.submit(txn)
-        return mine
-
 
 # -----------------------------------------------------------------------------
 # (a) Withheld reads over both SN-F ports, probe on SN-F 1
@@ -250,7 +243,7 @@ class SpreadReads(WithheldProbe):
             lines = spread(sn0, sn1, count, round(count * self.sn1_share))
             mine = [Txn(self.read_op, line << 6, qos=0, exp_comp_ack=self.read_op != Req.READ_NO_SNP)
                     for line in lines]
-            flows[port] = self.submit_all(bench, port, mine)
+            flows[port] = submit_all(bench, port, mine)
         return flows
 
     def withheld_at_memory(self, flows, since):
@@ -292,7 +285,7 @@ class SpreadSpeculativeReadsTwoRequesters(SpreadReads):
         for port, op, base in ((5, Req.READ_SHARED, SNOOPABLE_LINE), (9, Req.READ_NO_SNP, NS_LINE)):
             lines = spread(port_lines(0, base), port_lines(1, base), count, count // 2)
             mine = [Txn(op, line << 6, qos=0, exp_comp_ack=op != Req.READ_NO_SNP) for line in lines]
-            flows[port] = self.submit_all(bench, port, mine)
+            flows[port] = submit_all(bench, port, mine)
         return flows
 
 
@@ -338,7 +331,7 @@ class WithheldSnoopedDirtyData(WithheldProbe):
             bench.rnf[owner].snoop_plan[line] = {"forward": False}
             op = Req.READ_SHARED if number % 2 == 0 else Req.READ_UNIQUE
             mine.append(Txn(op, line << 6, qos=0))
-        return {5: self.submit_all(bench, 5, mine)}
+        return {5: submit_all(bench, 5, mine)}
 
     def check_withheld(self, bench, flows, served, buffers):
         assert served[5] <= 1, f"RN-F 5 finished {served[5]} snooped reads on its two DAT credits"
@@ -387,8 +380,8 @@ class WithheldFarAtomicStreams(WithheldProbe):
 
     def queue(self, bench):
         count = min(8, (low_class_size(bench) - 2) // len(self.withholders))
-        return {port: self.submit_all(bench, port,
-                                      [atomic(Req.ATOMIC_LOAD, next(self.far_lines)) for _ in range(count)])
+        return {port: submit_all(bench, port,
+                                 [atomic(Req.ATOMIC_LOAD, next(self.far_lines)) for _ in range(count)])
                 for port in self.withholders}
 
     def withheld_at_memory(self, flows, since):

@@ -8,7 +8,7 @@ from khtb.directed import (FAR_LINE, MemoryReads, MemoryRequests, PreparedTest, 
                            start_streams)
 from khtb.flits import ATOMICS, NUM_RNF, CState, Req
 from khtb.isolation import (Bound, HeldWriteData, ResponseLog, atomic, class_size, latency_from_acceptance,
-                            occupancy, port_lines, report)
+                            occupancy, port_lines, report, submit_all)
 from khtb.nodes import Txn
 from khtb.regtest import attach_registers
 
@@ -159,13 +159,6 @@ class ReducedIsolation(WithholdingTest):
     def check_after(self, bench, flows):
         pass
 
-    def submit_all(self, bench, port, mine):
-        node = bench.rn[port]
-        node.max_outstanding = max(node.max_outstanding, len(mine))
-        for txn in mine:
-            node.submit(txn)
-        return mine
-
 
 # -----------------------------------------------------------------------------
 # Memory reads of withholding requesters
@@ -196,7 +189,7 @@ class WithheldReads(ReducedIsolation):
         flows = {}
         for port in self.withholders:
             mine = [Txn(self.read_op, next(lines) << 6, qos=0, exp_comp_ack=comp_ack) for _ in range(self.reads)]
-            flows[port] = self.submit_all(bench, port, self.mix(mine))
+            flows[port] = submit_all(bench, port, self.mix(mine))
         return flows
 
     def mix(self, reads):
@@ -374,7 +367,7 @@ class WithheldLineBuffers(ReducedIsolation):
             mine = []
             for number in range(max(len(reads), len(atomics))):
                 mine += [kind[number] for kind in (atomics, reads) if number < len(kind)]
-            flows[port] = self.submit_all(bench, port, mine)
+            flows[port] = submit_all(bench, port, mine)
         return flows
 
     def check_withheld(self, bench, flows, buffers):
