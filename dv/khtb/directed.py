@@ -61,6 +61,19 @@ class MemoryRequests:
                    if opcode in opcodes and line in lines and cycle >= since and (until is None or cycle < until))
 
 
+class MemoryWrites:
+    """Cycle of the first memory write of each line at the SN-F models."""
+
+    def __init__(self, bench):
+        self.first = {}
+        self.inner = bench.mem_written
+        bench.mem_written = self
+
+    def __call__(self, sn, line, data, poison, cycle, be):
+        self.first.setdefault(line, cycle)
+        self.inner(sn, line, data, poison, cycle, be)
+
+
 class PreparedTest(KhTest):
     """Calls prepare() on the bench before reset, so a partner can hold credits from the start."""
 
@@ -130,7 +143,7 @@ class SetPlru:
 # Probe latency
 # -----------------------------------------------------------------------------
 
-async def timed(bench, port, txn, limit):
+async def latency_from_first_flit(bench, port, txn, limit):
     """Cycles from the first REQ flit of txn at its port to its completion, or None past limit."""
     bench.rn[port].submit(txn)
     await bench.wait_for(lambda: txn.port_cycle is not None, 200, f"the REQ flit of {txn}")

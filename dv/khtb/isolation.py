@@ -25,6 +25,15 @@ def port_lines(port, base):
         line += 1
 
 
+def submit_all(bench, port, txns):
+    """Every one of txns at RN port at once, outstanding together."""
+    node = bench.rn[port]
+    node.max_outstanding = max(node.max_outstanding, len(txns))
+    for txn in txns:
+        node.submit(txn)
+    return txns
+
+
 def atomic(op, line, qos=0):
     """An 8-byte atomic at the start of line, little-endian, AMO_ADD where an operation is given."""
     fields = {"endian": 0} if op in (Req.ATOMIC_SWAP, Req.ATOMIC_COMPARE) else {"amo_op": 0, "endian": 0}
@@ -35,7 +44,7 @@ def atomic(op, line, qos=0):
 # Timing and occupancy
 # -----------------------------------------------------------------------------
 
-async def timed(bench, port, txn, limit):
+async def latency_from_acceptance(bench, port, txn, limit):
     """Cycles from the accepted REQ flit of txn at its port to its completion, or None past limit."""
     bench.rn[port].submit(txn)
     await bench.wait_for(lambda: txn.port_cycle is not None and not txn.waiting_credit, 2000,

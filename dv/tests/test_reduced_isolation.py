@@ -4,10 +4,11 @@
 
 import pyuvm
 
-from khtb.directed import FAR_LINE, MemoryReads, MemoryRequests, PreparedTest, WithheldDatCredits, far_region
+from khtb.directed import (FAR_LINE, MemoryReads, MemoryRequests, PreparedTest, WithholdingTest, far_region,
+                           start_streams)
 from khtb.flits import ATOMICS, NUM_RNF, CState, Req
-from khtb.isolation import (Bound, CopyBackStream, HeldWriteData, ResponseLog, atomic, class_size,
-                            occupancy, port_lines, report, timed)
+from khtb.isolation import (Bound, HeldWriteData, ResponseLog, atomic, class_size, latency_from_acceptance,
+                            occupancy, port_lines, report, submit_all)
 from khtb.nodes import Txn
 from khtb.regtest import attach_registers
 
@@ -43,7 +44,7 @@ DIRTY_LINE     = 0x5_8000
 ATOMIC_LINE    = 0x7_0000
 
 
-class ReducedIsolation(PreparedTest):
+class ReducedIsolation(WithholdingTest):
     """Withholding requesters grant two DAT credits, the least section 4.1
     allows, and return none. Each probe is measured unloaded first, as
     section 12.3 gives, then while the withheld flows wait, each probe the
@@ -57,9 +58,6 @@ class ReducedIsolation(PreparedTest):
     # Most free low-class entries the stimulus is sized to leave, where it matters
     low_room = None
     tag = "reduced"
-
-    def prepare(self, bench):
-        self.withholding = WithheldDatCredits(bench, self.withholders)
 
     async def body(self, bench):
         assert bench.num_trk == REDUCED_TRK, \
@@ -78,7 +76,7 @@ class ReducedIsolation(PreparedTest):
         for _ in range(UNLOADED_RUNS):
             for name, port, make in self.probes():
                 await bench.settle(quiet=64)
-                self.bound.note_unloaded(name, await timed(bench, port, make(), 2000))
+                self.bound.note_unloaded(name, await latency_from_acceptance(bench, port, make(), 2000))
 
         # Withheld flows
         await bench.settle(quiet=64)
@@ -113,7 +111,7 @@ class ReducedIsolation(PreparedTest):
         # Probes beside the withheld flows
         beside = f"{len(self.withholders)} withholding requester(s)"
         for name, port, make in self.probes():
-            seen = await timed(bench, port, make(), 2 * self.bound.limit(name))
+            seen = await latency_from_acceptance(bench, port, make(), 2 * self.bound.limit(name))
             self.bound.check(name, seen, beside)
         still = sum(1 for txn in everything if not txn.done)
         self.at_memory(flows, withheld_from)
@@ -161,13 +159,6 @@ class ReducedIsolation(PreparedTest):
     def check_after(self, bench, flows):
         pass
 
-    def submit_all(self, bench, port, mine):
-        node = bench.rn[port]
-        node.max_outstanding = max(node.max_outstanding, len(mine))
-        for txn in mine:
-            node.submit(txn)
-        return mine
-
 
 # -----------------------------------------------------------------------------
 # Memory reads of withholding requesters
@@ -198,7 +189,7 @@ class WithheldReads(ReducedIsolation):
         flows = {}
         for port in self.withholders:
             mine = [Txn(self.read_op, next(lines) << 6, qos=0, exp_comp_ack=comp_ack) for _ in range(self.reads)]
-            flows[port] = self.submit_all(bench, port, self.mix(mine))
+            flows[port] = submit_all(bench, port, self.mix(mine))
         return flows
 
     def mix(self, reads):
@@ -297,12 +288,7 @@ class ReducedWithheldFarAtomics(WithheldReads):
                                     lambda: atomic(Req.ATOMIC_LOAD, next(self.far_lines)))]
 
     async def before_queue(self, bench):
-        spend = port_lines(MEMORY_PORT, NS_LINE + 0x1_0000)
-        for port in self.withholders:
-            txn = bench.rn[port].submit(Txn(Req.READ_NO_SNP, next(spend) << 6, qos=0, exp_comp_ack=0))
-            await bench.wait_for(lambda: txn.done, 500, f"RN {port} to spend its granted DAT credits")
-        left = [channel.granted for channel in self.withholding.channels]
-        assert not any(left), f"DAT credits {left} still granted after one read each"
+        await self.withholding.spend_granted(port_lines(MEMORY_PORT, NS_LINE + 0x1_0000))
 
     def mix(self, reads):
         atomics = [atomic(Req.ATOMIC_LOAD, next(self.far_lines)) for _ in range(self.far_atomics)]
@@ -381,7 +367,7 @@ class WithheldLineBuffers(ReducedIsolation):
             mine = []
             for number in range(max(len(reads), len(atomics))):
                 mine += [kind[number] for kind in (atomics, reads) if number < len(kind)]
-            flows[port] = self.submit_all(bench, port, mine)
+            flows[port] = submit_all(bench, port, mine)
         return flows
 
     def check_withheld(self, bench, flows, buffers):
@@ -522,12 +508,7 @@ class ReducedWaiterBesideCopyBacks(PreparedTest):
         bench.rn[LATE_PORT].submit(late)
         await bench.wait_for(lambda: late.port_cycle is not None and not late.waiting_credit, 200,
                              "the REQ flit of the WriteNoSnpFull")
-        streams = []
-        for port, mine in lines.items():
-            stream = CopyBackStream(mine, STREAM_DEPTH)
-            bench.rnf[port].max_outstanding = STREAM_DEPTH
-            bench.rnf[port].workload = stream
-            streams.append(stream)
+        streams = start_streams(bench, lines, STREAM_DEPTH)
 
         # The wait, OCC_STATUS read throughout
         wait_start = waiter.port_cycle
