@@ -326,10 +326,11 @@ block equal to its RTL, and `make netlist-sim` and `make netlist-xcheck`
 run a top-level test and the reset check on the synthesized netlist.
 
 On a shallow clone of the final RTL of this release (one commit, no origin
-to fetch from) with eight cores and an empty HOME, `.ci/run` passed in 42
-minutes. Lint, elaboration, 269 top-level tests, every unit testbench, 65
-of 65 proofs, the coverage figures above, 63 gating rows (62 caught, 1
-waived) and 120 mutant rows (112 killed, 8 proved equivalent) passed.
+to fetch from) with eight cores and an empty HOME, `.ci/run` passed in 21
+minutes. Lint, elaboration, 280 top-level tests (besides the 2 listed as
+known failures), every unit testbench, 65 of 65 proofs, the coverage figures
+above, 63 gating rows (62 caught, 1 waived) and 120 mutant rows (112 killed,
+8 proved equivalent) passed.
 
 The tools needed are Verilator, slang, Yosys with eqy and SymbiYosys, the
 team's simulator and synthesis tools (see `tools/README.rst`), and the
@@ -463,9 +464,12 @@ without failing. Two are listed, both in `test_far_atomic_stream`.
   decision only (microarchitecture section 8). The data is right, and the
   flow takes about 14 cycles and one SN-F read more. It was seen in
   `test_random.SameLineCollisions` on sweep seed 17.
-- `.ci/run` took 20.9 minutes on eight cores shared with other work, and
-  takes far longer on fewer cores, against the aim of about half an hour. `make coverage` takes most
-  of it, mainly the Verilator build of the top.
+- `.ci/run` took 21 minutes on eight cores with no other work, within the
+  aim of about half an hour, but 48 minutes on another machine where the
+  proofs ran about three times slower, past the aim. `make coverage` takes
+  most of it, mainly the Verilator build of the top. The longest proofs name
+  time limits of their own for such machines (microarchitecture section
+  12.1).
 - A victim context reports a back-invalidation's snoop and write errors as
   two events of count one rather than one merged event. The counts are
   right.
