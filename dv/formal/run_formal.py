@@ -70,6 +70,9 @@ def list_proofs(sby_files, timeout):
         tasks = sections.get("tasks", [])
         if not tasks:
             raise SystemExit(f"{sby}: no [tasks] section")
+        for task in timeouts:
+            if task not in tasks:
+                raise SystemExit(f"{sby}: time limit for {task}, which is no task")
         for task in tasks:
             if task not in units:
                 raise SystemExit(f"{sby}: task {task} names no unit")
