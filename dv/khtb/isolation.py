@@ -70,15 +70,21 @@ async def class_size(bench, high):
 
 
 class Bound:
-    """Latencies against twice their unloaded figure, with the failures in words."""
+    """Latencies against twice their unloaded figure, with the failures in words.
 
-    def __init__(self):
+    A probe is waited for wait times its bound, so a late one is still seen."""
+
+    def __init__(self, wait=2, failures=None):
+        self.wait = wait
         self.unloaded = {}
         self.loaded = {}
-        self.failures = []
+        self.failures = [] if failures is None else failures
 
     def limit(self, name):
         return ISOLATION_FACTOR * self.unloaded[name]
+
+    def wait_limit(self, name):
+        return self.wait * self.limit(name)
 
     def note_unloaded(self, name, seen):
         assert seen is not None, f"unloaded {name} did not finish"
@@ -88,7 +94,7 @@ class Bound:
         self.loaded[name] = seen
         limit = self.limit(name)
         if seen is None:
-            self.failures.append(f"{name} did not finish within {2 * limit} cycles beside {beside}, "
+            self.failures.append(f"{name} did not finish within {self.wait * limit} cycles beside {beside}, "
                                  f"bound {limit} (twice {self.unloaded[name]} unloaded)")
         elif seen > limit:
             self.failures.append(f"{name} took {seen} cycles beside {beside}, bound {limit} "

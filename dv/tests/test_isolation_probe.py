@@ -10,7 +10,7 @@ from khtb.directed import (FAR_LINE, MemoryReads, MemoryRequests, WithholdingTes
                            latency_from_first_flit, make_dirty, start_streams)
 from khtb.env import KhTest
 from khtb.flits import ATOMICS, NUM_RNF, CState, Dat, DatFlit, Req, Rsp, RspFlit, sn_port
-from khtb.isolation import atomic, occupancy, port_lines, report, submit_all
+from khtb.isolation import ISOLATION_FACTOR, Bound, atomic, occupancy, port_lines, report, submit_all
 from khtb.nodes import Txn
 from khtb.regtest import attach_registers
 
@@ -18,7 +18,6 @@ from khtb.regtest import attach_registers
 # Bounds (interface specification sections 1.1, 5.3 and 6.1)
 # -----------------------------------------------------------------------------
 
-ISOLATION_FACTOR = 2
 NUM_DBUF         = 32
 ATOMIC_BUFFERS   = 3
 HIGH_RESERVE     = 4
@@ -74,17 +73,6 @@ class CycleWatchdog:
                 return
 
 
-def check_bound(failures, name, seen, unloaded):
-    """Twice the unloaded latency, naming the bound and the seen value."""
-    limit = ISOLATION_FACTOR * unloaded
-    if seen is None:
-        failures.append(f"{name} did not finish within {2 * limit} cycles beside the withholding requesters, "
-                        f"bound {limit} (twice {unloaded} unloaded)")
-    elif seen > limit:
-        failures.append(f"{name} took {seen} cycles beside the withholding requesters, bound {limit} "
-                        f"(twice {unloaded} unloaded)")
-
-
 def spread(first, second, count, second_share):
     """count lines, second_share of them from second, interleaved."""
     out = []
@@ -120,16 +108,14 @@ class WithheldProbe(WithholdingTest):
         self.memory_reads = MemoryReads(bench)
         self.memory_requests = MemoryRequests(bench)
         self.failures = []
+        bound = Bound(failures=self.failures)
         await self.setup(bench)
 
         # Unloaded probes
-        unloaded = {}
         for _ in range(UNLOADED_RUNS):
             for name, port, make in self.probes():
                 await bench.settle(quiet=64)
-                seen = await latency_from_first_flit(bench, port, make(), 2000)
-                assert seen is not None, f"unloaded {name} did not finish"
-                unloaded[name] = max(unloaded.get(name, 0), seen)
+                bound.note_unloaded(name, await latency_from_first_flit(bench, port, make(), 2000))
 
         # Withheld flows
         await bench.settle(quiet=64)
@@ -151,13 +137,11 @@ class WithheldProbe(WithholdingTest):
         self.check_withheld(bench, flows, served, buffers)
 
         # Probes beside the withheld flows
-        loaded = {}
         probes = {}
         for name, port, make in self.probes():
-            limit = ISOLATION_FACTOR * unloaded[name]
             probes[name] = make()
-            loaded[name] = await latency_from_first_flit(bench, port, probes[name], 2 * limit)
-            check_bound(self.failures, name, loaded[name], unloaded[name])
+            seen = await latency_from_first_flit(bench, port, probes[name], bound.wait_limit(name))
+            bound.check(name, seen, "the withholding requesters")
         still = sum(1 for txn in everything if not txn.done)
         at_memory = self.withheld_at_memory(flows, withheld_from)
 
@@ -168,7 +152,7 @@ class WithheldProbe(WithholdingTest):
                              "every withheld flow after the credits returned")
         finished = bench.cycle - released
         await bench.drain(RELEASE_LIMIT)
-        late = {name: txn for name, txn in probes.items() if loaded[name] is None}
+        late = {name: txn for name, txn in probes.items() if bound.loaded[name] is None}
         for name, txn in late.items():
             self.failures.append(f"{name} finished {txn.done_cycle - txn.port_cycle} cycles after its REQ flit, "
                                  f"{txn.done_cycle - released} cycles after the credits returned")
@@ -179,10 +163,7 @@ class WithheldProbe(WithholdingTest):
                    "low_free": free, "buffers_used": buffers,
                    "served_while_held": sum(served.values()), "waiting_at_release": still,
                    "release_to_last": finished}
-        for name in unloaded:
-            key = name.lower().replace(" ", "_").replace("-", "")
-            figures[f"{key}_unloaded"] = unloaded[name]
-            figures[f"{key}_loaded"] = loaded[name]
+        figures.update(bound.figures())
         figures.update(at_memory)
         report(bench, self.tag, figures)
 

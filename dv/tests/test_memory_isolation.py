@@ -7,14 +7,12 @@ import pyuvm
 from khtb.directed import (FAR_LINE, MemoryReads, MemoryRequests, WithholdingTest, far_region,
                            latency_from_first_flit)
 from khtb.flits import ATOMICS, Req
-from khtb.isolation import atomic, port_lines
+from khtb.isolation import Bound, atomic, class_size, occupancy, port_lines
 from khtb.nodes import Txn
 from khtb.regtest import attach_registers
 
 SN_READ_LATENCY = 20
 WITHHOLD_WAIT = 1520
-# Section 6.1 bounds a read beside withholding requesters at twice its unloaded latency
-ISOLATION_FACTOR = 2
 PROBE_PORT = 1
 ATOMIC_PORT = 2
 RELEASE_LIMIT = 8000
@@ -26,18 +24,19 @@ SNOOPABLE_LINE = 0x3_0000
 NS_LINE = 0x300_0000
 MEMORY_PORT = 0
 WITHHELD_FAR_ATOMIC_LIMIT = 2
+# A probe is waited for four times its bound
+PROBE_WAIT = 4
+
+READ_PROBE = "RN-F 1 ReadShared"
+ATOMIC_PROBE = "RN-F 2 far AtomicLoad"
 
 
 async def low_class_room(bench):
     """Free low-class entries, entries in use and line buffers in use, from OCC_STATUS and QOS_CTRL.
 
     Every request of these tests is in the low class."""
-    occupancy = await bench.apb.read_ok(bench.regs.offset("OCC_STATUS"))
-    qos = await bench.apb.read_ok(bench.regs.offset("QOS_CTRL"))
-    used = bench.regs.field(occupancy, "KH_OCC_TRK_USED")
-    reserve = min(bench.regs.field(qos, "KH_QOS_HIGH_RESERVE"), bench.num_trk - 1)
-    buffers = bench.regs.field(occupancy, "KH_OCC_DBUF_USED")
-    return bench.num_trk - reserve - used, used, buffers
+    used, buffers = await occupancy(bench)
+    return await class_size(bench, False) - used, used, buffers
 
 
 class WithheldSlots(WithholdingTest):
@@ -67,20 +66,18 @@ class WithheldSlots(WithholdingTest):
         self.probe_lines = port_lines(MEMORY_PORT, PROBE_LINE)
         self.far_lines = port_lines(MEMORY_PORT, FAR_LINE)
         self.failures = []
+        bound = Bound(wait=PROBE_WAIT, failures=self.failures)
 
         # Unloaded latency, as section 12.3 measures it
-        unloaded = {"read": 0, "far_atomic": 0}
         for _ in range(2):
             await bench.settle(quiet=64)
             seen = await latency_from_first_flit(bench, PROBE_PORT, self.probe_read(), 2000)
-            assert seen is not None, "unloaded ReadShared of RN-F 1 did not finish"
-            unloaded["read"] = max(unloaded["read"], seen)
+            bound.note_unloaded(READ_PROBE, seen)
             if self.far_atomics:
                 await bench.settle(quiet=64)
                 probe = atomic(Req.ATOMIC_LOAD, next(self.far_lines))
                 seen = await latency_from_first_flit(bench, ATOMIC_PORT, probe, 2000)
-                assert seen is not None, "unloaded far AtomicLoad of RN-F 2 did not finish"
-                unloaded["far_atomic"] = max(unloaded["far_atomic"], seen)
+                bound.note_unloaded(ATOMIC_PROBE, seen)
 
         # The withholding requesters queue their flows
         await bench.settle(quiet=64)
@@ -103,15 +100,13 @@ class WithheldSlots(WithholdingTest):
             f"OCC_STATUS shows {used} tracker entries in use and no free low-class entry before the probe"
 
         # Probes, one at a time, while the credits are withheld
-        loaded = {}
-        limit = ISOLATION_FACTOR * unloaded["read"]
-        loaded["read"] = await latency_from_first_flit(bench, PROBE_PORT, self.probe_read(), 4 * limit)
-        self.check_bound("RN-F 1 ReadShared", loaded["read"], unloaded["read"])
+        beside = "the withholding requesters"
+        seen = await latency_from_first_flit(bench, PROBE_PORT, self.probe_read(), bound.wait_limit(READ_PROBE))
+        bound.check(READ_PROBE, seen, beside)
         if self.far_atomics:
-            limit = ISOLATION_FACTOR * unloaded["far_atomic"]
             probe = atomic(Req.ATOMIC_LOAD, next(self.far_lines))
-            loaded["far_atomic"] = await latency_from_first_flit(bench, ATOMIC_PORT, probe, 4 * limit)
-            self.check_bound("RN-F 2 far AtomicLoad", loaded["far_atomic"], unloaded["far_atomic"])
+            seen = await latency_from_first_flit(bench, ATOMIC_PORT, probe, bound.wait_limit(ATOMIC_PROBE))
+            bound.check(ATOMIC_PROBE, seen, beside)
         still = sum(1 for txn in everything if not txn.done)
         withheld_atomics = self.memory_requests.count(ATOMICS, self.withheld_far_lines(flows),
                                                       since=withheld_from)
@@ -138,12 +133,13 @@ class WithheldSlots(WithholdingTest):
         summary = (f"withheld_ports={len(self.withholders)} withheld_flows={len(everything)} "
                    f"withheld_entries_used={used} withheld_low_free={free} withheld_buffers_used={buffers} "
                    f"withheld_served_while_held={served} withheld_waiting_at_release={still} "
-                   f"probe_read_unloaded={unloaded['read']} probe_read_loaded={loaded['read']} "
+                   f"probe_read_unloaded={bound.unloaded[READ_PROBE]} probe_read_loaded={bound.loaded[READ_PROBE]} "
                    f"extra_memory_reads={extra_reads} reread_lines={reread_lines} "
                    f"withheld_completions={completions} withheld_beats={beats} "
                    f"release_to_last={finished}")
         if self.far_atomics:
-            summary += (f" far_atomic_unloaded={unloaded['far_atomic']} far_atomic_loaded={loaded['far_atomic']}"
+            summary += (f" far_atomic_unloaded={bound.unloaded[ATOMIC_PROBE]} "
+                        f"far_atomic_loaded={bound.loaded[ATOMIC_PROBE]}"
                         f" withheld_far_atomics_at_memory={withheld_atomics}")
         print(summary)
         bench.log.info(summary)
@@ -164,15 +160,6 @@ class WithheldSlots(WithholdingTest):
 
     def probe_read(self):
         return Txn(Req.READ_SHARED, next(self.probe_lines) << 6, qos=0)
-
-    def check_bound(self, name, seen, unloaded):
-        limit = ISOLATION_FACTOR * unloaded
-        if seen is None:
-            self.failures.append(f"{name} did not finish within {4 * limit} cycles beside the withholding "
-                                 f"requesters, bound {limit} (twice {unloaded} unloaded)")
-        elif seen > limit:
-            self.failures.append(f"{name} took {seen} cycles beside the withholding requesters, bound {limit} "
-                                 f"(twice {unloaded} unloaded)")
 
     def queue(self, bench):
         flows = {}

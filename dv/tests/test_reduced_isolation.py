@@ -111,7 +111,7 @@ class ReducedIsolation(WithholdingTest):
         # Probes beside the withheld flows
         beside = f"{len(self.withholders)} withholding requester(s)"
         for name, port, make in self.probes():
-            seen = await latency_from_acceptance(bench, port, make(), 2 * self.bound.limit(name))
+            seen = await latency_from_acceptance(bench, port, make(), self.bound.wait_limit(name))
             self.bound.check(name, seen, beside)
         still = sum(1 for txn in everything if not txn.done)
         self.at_memory(flows, withheld_from)
