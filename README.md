@@ -326,7 +326,7 @@ block equal to its RTL, and `make netlist-sim` and `make netlist-xcheck`
 run a top-level test and the reset check on the synthesized netlist.
 
 On a shallow clone of the final RTL of this release (one commit, no origin
-to fetch from) with eight cores and an empty HOME, `.ci/run` passed in 21
+to fetch from) with eight cores and an empty HOME, `.ci/run` passed in 23
 minutes. Lint, elaboration, 280 top-level tests (besides the 2 listed as
 known failures), every unit testbench, 65 of 65 proofs, the coverage figures
 above, 63 gating rows (62 caught, 1 waived) and 120 mutant rows (112 killed,
@@ -464,7 +464,7 @@ without failing. Two are listed, both in `test_far_atomic_stream`.
   decision only (microarchitecture section 8). The data is right, and the
   flow takes about 14 cycles and one SN-F read more. It was seen in
   `test_random.SameLineCollisions` on sweep seed 17.
-- `.ci/run` took 21 minutes on eight cores with no other work, within the
+- `.ci/run` took 23 minutes on eight cores with no other work, within the
   aim of about half an hour, but 48 minutes on another machine where the
   proofs ran about three times slower, past the aim. `make coverage` takes
   most of it, mainly the Verilator build of the top. The longest proofs name
